@@ -1,0 +1,36 @@
+// included inside a module body, after wbl_defs.vh
+
+// slice of a line address
+function [`WBL_SLICE_W-1:0] wbl_slice_of;
+  input [`WBL_LINE_W-1:0] line;
+  begin
+    wbl_slice_of = line[2:0] ^ line[5:3] ^ line[8:6] ^ line[11:9] ^ line[14:12];
+  end
+endfunction
+
+// local line of a line address (the slice drops the three hashed bits)
+function [`WBL_LOCAL_LINE_W-1:0] wbl_local_of;
+  input [`WBL_LINE_W-1:0] line;
+  begin
+    wbl_local_of = line[`WBL_LINE_W-1:3];
+  end
+endfunction
+
+// line address rebuilt from a slice and its local line
+function [`WBL_LINE_W-1:0] wbl_line_of;
+  input [`WBL_SLICE_W-1:0] slice;
+  input [`WBL_LOCAL_LINE_W-1:0] local_line;
+  begin
+    wbl_line_of = {local_line,
+                   slice ^ local_line[2:0] ^ local_line[5:3] ^ local_line[8:6] ^ local_line[11:9]};
+  end
+endfunction
+
+// channel-local byte address of a local line's tag line
+function [`WBL_AXI_ADDR_W-1:0] wbl_tag_line_addr;
+  input [`WBL_AXI_ADDR_W-1:0] tag_base;
+  input [`WBL_LOCAL_LINE_W-1:0] local_line;
+  begin
+    wbl_tag_line_addr = tag_base + {local_line[`WBL_LOCAL_LINE_W-1:5], 6'b0};
+  end
+endfunction

@@ -1,0 +1,8 @@
++incdir+rtl/include
+-f rtl/lib/lib.f
+-f rtl/ctrl/ctrl.f
+-f rtl/l1/l1.f
+-f rtl/xbar/xbar.f
+-f rtl/l2mem/l2mem.f
+-f rtl/slice/slice.f
+rtl/top/wbl_top.v
