@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/ctrl/wbl_fault_unit.v
+rtl/ctrl/wbl_tenant_mgr.v
+rtl/ctrl/wbl_ctrl.v
