@@ -1,0 +1,469 @@
+Memory side: tag cache, write-back buffer and AXI port
+======================================================
+
+Each slice reaches its HBM pseudo-channel through ``wbl_l2_mem``. The wrapper
+contains three units. The AXI manager (``wbl_axi_mgr``) issues line reads for the
+MSHRs and tag-line reads for the tag cache, and it lands every read beat in a fill
+buffer. The write-back buffer (``wbl_wbb``) holds evictions, write-arounds, system
+write-throughs and tag-line write-backs, drives the AXI write channels and tracks
+every write until its response. The tag cache (``wbl_tag_cache``) holds 128 tag lines
+of 64 B and answers the pipeline's tag lookups before commit. Its tag stores and
+write-backs run through an op queue kept in its own module (``wbl_tag_ops``). All units
+run on the slice clock with the synchronous active-low reset.
+
+.. code-block:: text
+
+                     +--------------------------------------------------+
+   s_tcl, s_tcu, --->| wbl_tag_cache --- tag-line reads ---+            |
+   s_tca             |   |       ^                          |            |
+   m_tcl_*, m_tcf <--|   |       +---- tag fills ------+    |            |
+                     |   | dirty tag lines             |    v            |
+                     |   v                          wbl_axi_mgr          |---> AR
+   reserve, push --->| wbl_wbb <--- line check ---- gate, fill buffer    |<--- R
+   s_wt_check ------>|   buffer,                       ^       |         |
+                     |   write tracking                |       |         |
+   s_rd ------------>|---------------------------------+       |         |
+   m_fill <----------|-----------------------------------------+         |
+                     |   wbl_wbb --- AW, W queues ---------------------- |---> AW, W
+                     |           <-- responses ------------------------- |<--- B
+                     +--------------------------------------------------+
+
+The AR and R channels belong to the AXI manager and the AW, W and B channels to the
+write-back buffer. Both sides use channel-local 37-bit byte addresses, INCR bursts of
+one or two 64 B beats and ``AxSIZE`` 6. ``AxCACHE`` is 4'b0011 and ``AxPROT`` is zero.
+
+Ports
+-----
+
+Widths follow ``wbl_defs.vh``. Per-tenant buses carry tenant *t* at bits
+``[t*W +: W]``. Stage names refer to the slice pipeline (S1 tag read, S2 compare, S3
+tag-cache data, S4 commit).
+
+==========================  ======  ====  ==================================================
+Signal                      Dir     Bits  Meaning
+==========================  ======  ====  ==================================================
+``cfg_tag_base``            in      37    Channel-local byte address of the tag carve-out
+``cfg_quota``               in      8x7   Maximum MSHRs per tenant, also the limit of its
+                                          write-tracking entries
+``s_tcl_valid``             in      1     Tag lookup in S1
+``s_tcl_local``             in      30    Local line of the lookup
+``s_tcl_tenant``            in      3     Tenant of the lookup
+``m_tcl_hit``               out     1     Tag line present (S2)
+``m_tcl_pending``           out     1     Tag line being fetched (S2)
+``m_tcl_alloc_ok``          out     1     Tenant may allocate the tag line now (S2)
+``m_tcl_tags``              out     16    The local line's 16 tag bits (S3), valid after a
+                                          hit
+``m_tcl_wake``              out     8     Wake pulse for channels that sleep on the tag
+                                          cache
+``s_tcu_valid``             in      1     Tag store into a present tag line (S4)
+``s_tcu_local``             in      30    Local line of the tag store
+``s_tcu_sectors``           in      4     Sectors whose tag is set
+``s_tcu_tag``               in      4     New allocation tag
+``s_tca_valid``             in      1     Allocate the tag line and fetch it (S4)
+``s_tca_local``             in      30    Local line whose tag line is allocated
+``s_tca_tenant``            in      3     Tenant charged with the allocation
+``s_tca_id``                in      7     MSHR waiting for the tag line
+``m_tcf_valid``             out     1     Tag line of MSHR ``m_tcf_id`` is present
+``m_tcf_id``                out     7     MSHR of the completion
+``m_tcf_error``             out     1     The tag-line read failed, the line stays invalid
+``s_wt_check_local``        in      30    Line checked against write tracking (S1)
+``m_wt_busy``               out     1     A write of that line is buffered or awaits B (S2)
+``m_wbb_space_ok``          out     8     Tenant *t* may reserve one buffer and tracking
+                                          entry in this cycle
+``s_wbb_reserve_valid``     in      1     Reservation at commit, at most one per cycle
+``s_wbb_reserve_tenant``    in      3     Tenant of the reservation
+``s_wbb_push_valid``        in      1     Write data, consumes one earlier reservation
+``s_wbb_push_tenant``       in      3     Tenant of the push
+``s_wbb_push_local``        in      30    Local line of the write
+``s_wbb_push_data``         in      1024  Line-positioned data
+``s_wbb_push_strb``         in      128   Byte strobes, bit *i* for byte *i* of the line
+``s_wbb_push_sys``          in      1     System write-through, kept in tenant order
+``s_rd_valid``              in      1     MSHR line read
+``s_rd_ready``              out     1     Read accepted
+``s_rd_id``                 in      7     MSHR index, used as ARID
+``s_rd_local``              in      30    Local line
+``s_rd_halves``             in      2     Bit *h* reads 64 B half *h* (01, 10 or 11)
+``s_rd_tenant``             in      3     Tenant charged with the fill-buffer line
+``m_rd_space_ok``           out     8     Tenant *t* has a fill-buffer line for a new read
+``m_fill_valid``            out     1     Fill beat offered
+``m_fill_ready``            in      1     Fill beat taken
+``m_fill_id``               out     7     MSHR of the beat
+``m_fill_half``             out     1     Half of the line carried by the beat
+``m_fill_last``             out     1     Final beat of the read
+``m_fill_error``            out     1     The beat came back with SLVERR or DECERR
+``m_fill_data``             out     512   Beat data, byte *i* of the half at bits 8i+7:8i
+``m_tenant_busy``           out     8     Tenant has a reservation, a buffered write or a
+                                          write awaiting its response
+``m_error_valid``           out     1     One-cycle pulse per failed write response
+``m_error_addr``            out     37    ``AWADDR`` of the failed write
+``sys_accepted_seq``        out     8x8   System pushes per tenant, modulo 256
+``sys_done_seq``            out     8x8   System write responses per tenant, modulo 256
+``tc_lookups``              out     32    Tag lookups that were not refused
+``tc_hits``                 out     32    Of those, lookups whose tag line was present or
+                                          pending
+``m_axi_*``                 both          One AXI4 manager port, as at the top level
+==========================  ======  ====  ==================================================
+
+Line reads
+----------
+
+Read path
+~~~~~~~~~
+
+A line read passes through a gate before it is issued on AR. An accepted MSHR read
+waits in the fill-buffer line it has taken, marked for issue, and tag-line reads wait
+in a queue of two. Each cycle the gate picks, in round robin, either a marked line or
+the head of the tag-read queue, and the read moves into the check stage, where its
+128 B line is compared with the write-tracking table. The result is registered, and in
+the next cycle the issue stage drives ``ARVALID`` from its own register. A read whose
+line has a buffered or outstanding write is marked for issue again (or goes back to
+the tail of the tag-read queue), so a held read never blocks reads of other lines or
+other tenants. The issue stage holds its request while ``ARREADY`` is low, and the
+gate stalls behind it.
+
+The gate compares against writes that have been pushed. A write committed before a
+read of the same line must therefore be pushed no later than the cycle of ``s_rd``.
+The read is compared against the push of the same cycle as well as the tracking
+table.
+
+==============  ======================  ================================
+Read            ARID                    Address and length
+==============  ======================  ================================
+MSHR line read  ``{1'b0, s_rd_id}``     ``{local, 7'b0}``, ``ARLEN`` 1 for
+                                        both halves; ``{local, h, 6'b0}``
+                                        and ``ARLEN`` 0 for half *h*
+Tag-line read   ``{1'b1, line index}``  Tag-line address, ``ARLEN`` 0
+==============  ======================  ================================
+
+Every read ID has at most one burst outstanding, because an MSHR has one read at a
+time and a tag-cache line one fetch at a time.
+
+Fill buffer
+~~~~~~~~~~~
+
+``RREADY`` is high in every cycle after reset. A read owns a line of the fill buffer
+from the cycle it is accepted on ``s_rd`` until its last beat is taken on ``m_fill``,
+so every R beat has a place to land whatever the pipeline does. Tag-line reads take a
+place in an 8-beat tag fill queue when they enter the gate, for the same reason. A
+fill that the pipeline refuses therefore never stops ``RREADY``, and a tag-line beat
+that such a fill waits for always arrives.
+
+The fill buffer has 76 lines. Each tenant has one line of its own and may use the
+68 shared lines beyond it, so one tenant can hold 69 lines, one more than its largest
+MSHR quota. ``s_rd_ready`` is low while the read's tenant has no line, and it depends
+on ``s_rd_tenant`` and registered state only. ``m_rd_space_ok`` gives the same
+condition per tenant, so that the pipeline can present a read of a tenant that can
+take one. The pipeline may change the read it presents while ``s_rd_ready`` is low.
+
+The data is kept in two ``wbl_ram_sp`` banks of 76 words of 512 bits. A line lives in
+the bank given by its index parity, half *h* at word ``{index[6:1], h}``. Lines are
+given out alternately from the two banks, and a beat is read for the pipeline only
+from the bank that the incoming R beat does not write in that cycle.
+
+Offering fills
+~~~~~~~~~~~~~~
+
+A beat is offered from one output register. When nothing else is waiting, an R beat
+goes to the output register in the cycle after it arrives. Otherwise a round-robin
+arbiter picks a line with a waiting beat, the beat is read from its bank and offered
+two cycles later. Half 0 of a two-beat read is always offered before half 1, and
+``m_fill_last`` marks the final beat. Beats of different reads interleave freely.
+
+An offer that is not taken (``m_fill_valid`` high and ``m_fill_ready`` low) is
+withdrawn in the next cycle together with any beat already read behind it, and the
+beats are offered again later. Lines whose offer was refused are offered only when no
+other beat is waiting. A fill that waits for its tag line thus never hides the fills
+of other MSHRs. ``m_fill`` is consequently not a hold-until-ready interface. The
+pipeline must decide from the offer of the current cycle.
+
+Write-back buffer
+-----------------
+
+Reservation and push
+~~~~~~~~~~~~~~~~~~~~
+
+The pipeline reserves space at commit and pushes the data later, exactly one push per
+reservation. ``m_wbb_space_ok`` is registered and already accounts for every
+reservation up to the previous cycle, so a reservation is legal in any cycle in which
+the tenant's bit is high. A push has no ready. An eviction is reserved and pushed
+under the tenant whose fill caused it.
+
+=========================  =======  ==================================================
+Pool                       Entries  Use
+=========================  =======  ==================================================
+Buffer, per tenant         1 x 8    Always available to the tenant
+Buffer, shared             6        Any tenant, beyond its own entry
+Buffer, tag write-backs    2        Dirty tag lines from the tag cache only
+Tracking, per tenant       4 x 8    Always available to the tenant
+Tracking, shared           64       Any tenant, beyond its own four
+Tracking, tag write-backs  4        Dirty tag lines from the tag cache only
+=========================  =======  ==================================================
+
+A tenant's tracking use (reservations not yet pushed plus writes not yet answered)
+never exceeds its ``cfg_quota``. A buffer entry is held from reservation until the
+last W beat of its write is accepted, and a tracking entry from reservation until the
+write response. A tenant can therefore keep up to 68 writes in flight with one to
+seven buffer entries, which is what carries a stream of evictions at the memory
+latency. ``m_tenant_busy[t]`` is high while tenant *t* holds any tracking entry.
+
+Each buffer entry stores 1024 bits of data and 128 strobes in two ``wbl_ram_sp`` of 16
+words of 576 bits, one per half. A push is first placed in a staging register per half
+and written in a cycle in which no W beat is read from that half, or at the latest
+when the next push arrives. An entry becomes eligible for issue once both halves are
+written.
+
+Write order
+~~~~~~~~~~~
+
+Two writes of one 128 B line are never on AXI at once, and they go out in push order.
+At push the line is compared with the tracking table. The newest write of the same line
+becomes the predecessor of the new write, which is issued only after the predecessor's
+write response. Writes of different lines are issued in round robin among eligible
+entries.
+
+A tenant's system write-throughs go out in push order on ``AWID {1'b1, 4'b0, tenant}``.
+A system entry is eligible only after the tenant's previous system entry has been
+issued, and AXI keeps responses of one ID in order. ``sys_accepted_seq[t]`` counts the
+tenant's system pushes and ``sys_done_seq[t]`` their write responses, both modulo 256.
+A system release of tenant *t* is complete once ``sys_done_seq[t]`` has reached the
+value ``sys_accepted_seq[t]`` had when the release arrived. At most 68 system writes
+of a tenant can be outstanding, so the 8-bit counters do not alias.
+
+Every other write, including tag-line write-backs, uses ``AWID {1'b0, tracking
+index}``, which is unique while the write is outstanding.
+
+=======================  ==============================================================
+Strobes of the entry     Burst
+=======================  ==============================================================
+Both halves              ``{local, 7'b0}``, ``AWLEN`` 1
+Half 0 only              ``{local, 7'b0}``, ``AWLEN`` 0
+Half 1 only              ``{local, 1'b1, 6'b0}``, ``AWLEN`` 0
+None                     One beat of half 0 with all strobes low
+=======================  ==============================================================
+
+AW and W are queued separately in issue order, so W beats may reach the port before
+their address. A three-beat W queue keeps one beat per cycle with the one-cycle RAM
+read.
+
+Responses and errors
+~~~~~~~~~~~~~~~~~~~~
+
+``BREADY`` is high in every cycle after reset. A response of an ordinary write frees
+the tracking entry named by its ID. A response on a system ID frees the oldest
+outstanding system write of that tenant. A response with ``BRESP[1]`` set (SLVERR or
+DECERR) gives a one-cycle ``m_error_valid`` two cycles after the handshake, with the
+``AWADDR`` of the write in ``m_error_addr``. A failed write is not retried.
+
+Write-tracking check
+~~~~~~~~~~~~~~~~~~~~
+
+``m_wt_busy`` answers in the cycle after ``s_wt_check_local`` whether a pushed write
+of that line is buffered or awaits its response. It covers the push of the same cycle
+but not reservations whose data has not been pushed yet.
+
+Tag cache
+---------
+
+Organisation
+~~~~~~~~~~~~
+
+The tag cache holds 128 tag lines of 64 B in 16 sets of 8 ways. The tag line of local
+line *LL* is at ``cfg_tag_base + (LL >> 5) * 64``, its set is ``LL[8:5]`` and its
+address tag ``LL[29:9]``. The 16 tag bits of *LL* are at ``[LL[4:0]*16 +: 16]`` of the
+line, four bits per sector with sector 0 lowest. Address tags, valid, pending, dirty,
+fetch-needed, recently-used and owner bits are flops. The data is one ``wbl_ram_sp``
+of 128 words of 512 bits.
+
+Lookup
+~~~~~~
+
+A lookup compares the eight ways of its set in S1 and registers ``m_tcl_hit``,
+``m_tcl_pending`` and ``m_tcl_alloc_ok`` for S2. A hit reads the data RAM in S2 and
+``m_tcl_tags`` is selected from the RAM output in S3. Tag stores still waiting in the
+op queue (see below) are merged into ``m_tcl_tags`` in queue order, so a lookup sees
+every tag store committed up to the cycle before its S3. A lookup sees the line
+states as of the end of the previous cycle, so a completion (``m_tcf_valid`` in cycle
+*t*) is seen by lookups from S1 in cycle *t*.
+
+``m_tcl_alloc_ok`` is high when the tag line is neither present nor pending, the
+tenant holds no pending line in the set, and the set has a way that is not pending.
+A tenant may hold at most one pending tag line per set. With eight ways and eight
+tenants every set therefore always has a way that each tenant can take.
+
+A lookup is refused when its result could not be honoured. It then reports hit,
+pending and alloc_ok all low and is not counted in ``tc_lookups``.
+
+=====================================  =================================================
+Refusal                                Reason
+=====================================  =================================================
+Op queue holds five or more entries    Room for the tag stores and victims of the
+                                       three older requests in flight
+Background work waited 8 cycles        Tag fills, tag stores and victim reads get the
+                                       data RAM
+Same tenant, same set, other tag line  An older request in S2, S3 or S4 may allocate
+allocatable in S2, S3 or S4            that set, and the one-pending rule must hold
+=====================================  =================================================
+
+``m_tcl_wake[t]`` is pulsed for tenant *t* in the S4 cycle of each of its refused
+lookups, and for all tenants with every ``m_tcf_valid``. A channel that sleeps
+after a refusal or a low ``m_tcl_alloc_ok`` therefore always wakes.
+
+Allocation and fetch
+~~~~~~~~~~~~~~~~~~~~
+
+``s_tca`` in S4 allocates the tag line for MSHR ``s_tca_id``. The victim is an invalid
+way, then a way not recently used, then any way, never a pending way. Ways hit by the
+lookups now in S1, S2 and S3 are avoided while another way exists, because their
+requests may still send a tag store. The line becomes pending and waits for its
+fetch. A dirty victim is queued for write-back, and no tag-line read is issued while
+any victim of the tag cache is still on its way into the write-back buffer. The refetch
+of a line just written back is therefore held behind its write by the read gate.
+Fetches are picked in round robin and enter the AXI manager's tag-read queue. A way
+whose old line was evicted in the last three cycles is not fetched yet (see tag stores
+below).
+
+An ``s_tca`` for a tag line that became present in the window the lookup could not
+see completes in the next cycle. One for a tag line that is already pending joins it
+(up to four joins at once) and completes with the fill. Every ``s_tca`` gives exactly
+one ``m_tcf_valid`` with its id.
+
+The fill is written into the data RAM when the RAM is free, the line becomes valid
+and clean, and ``m_tcf_valid`` is raised in the next cycle. A fill with a read error
+leaves the line invalid and raises ``m_tcf_valid`` with ``m_tcf_error``.
+
+Tag stores and write-backs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``s_tcu`` updates a present tag line in place and marks it dirty. Because the data
+RAM has no write mask, the store is queued in the eight-entry op queue of
+``wbl_tag_ops`` and applied by a read-modify-write in free RAM cycles. Victim write-backs go through the same queue in
+order, so a victim always carries the stores queued before its eviction. A victim is
+read from the RAM and pushed to the write-back buffer as a one-beat write in its half
+of the 128 B line, charged to the tag pools.
+
+A tag store whose line was evicted in the three cycles since its lookup is applied to
+the old copy, which is still in the RAM because the new line is not fetched yet, and
+that copy is written back. The data-RAM port serves in order of priority the S2
+lookup read, then the op queue and tag fills in turn.
+
+Counters
+~~~~~~~~
+
+``tc_lookups`` counts lookups that were not refused. ``tc_hits`` counts those whose tag
+line was present or already pending, that is lookups that needed no fetch. Both wrap
+at 2^32.
+
+Reset
+-----
+
+Every control register is reset. RAM contents are never used before they are written.
+From the second cycle of reset every valid output is low, and ``s_rd_ready``,
+``m_rd_space_ok`` and the internal tag-read ready are gated by ``rst_n``, so no read is
+accepted during reset. A read presented in the first cycle after reset is accepted in
+that cycle. ``m_wbb_space_ok`` is registered and rises in the second cycle after reset.
+Requests in flight at reset are dropped, and the memory must drop its own bursts too.
+
+Assertions
+----------
+
+Bound checkers in ``dv/checkers`` cover the port and the internal invariants.
+
+========================  ============================================================
+Checker                   Properties
+========================  ============================================================
+``wbl_l2_mem_chk``        AW, W and AR stay valid with a stable payload until ready.
+                          Bursts are one or two 64 B beats inside one line. ``WLAST``
+                          is set exactly on the last beat, also when W leads AW. Each
+                          read ID and ordinary write ID has one burst outstanding.
+                          ``RREADY`` and ``BREADY`` are high after reset, and no valid
+                          is high from the second cycle of reset. A reservation comes
+                          only with space.
+``wbl_wbb_chk``           A push always finds a free buffer and tracking entry. A line
+                          has one chain tail. Every response matches a tracked write.
+                          No queue overflows and no staged half is lost.
+``wbl_axi_mgr_chk``       Every R beat lands in a line its read owns. The read and tag
+                          queues never overflow. No beat is read in a refused cycle.
+``wbl_tag_ops_chk``       The op queue never overflows and its victim count stays
+                          within it. The RAM is granted only on request, and a
+                          write-back offer is held until taken.
+``wbl_tag_cache_chk``     A tag store targets a present or just-evicted line. An
+                          allocation always finds a way. The join table never
+                          overflows. Fills arrive only for pending lines. The data
+                          RAM sees one access per cycle.
+========================  ============================================================
+
+Verification
+------------
+
+The unit testbench ``tb_l2mem`` (``dv/l2mem``) drives the pipeline side from tasks and
+has its own AXI4 memory model. The model has random (150 to 400 cycles) or fixed
+latency, extra latency for tag-line reads, read and write error ranges, random
+``ARREADY``, ``AWREADY`` and ``WREADY``, responses out of order across IDs and
+optionally interleaved R beats. It counts reads or writes that overlap an outstanding
+write of the same line as errors. Expected read data and tags come from a reference
+copy of memory that the testbench updates at each push, and memory is compared with it
+after the writes drain. ``dv/l2mem/run.sh`` builds and runs the list in
+``dv/l2mem/tests.txt``.
+
+=====================  ================================================================
+Test                   What it covers
+=====================  ================================================================
+read_basic             One- and two-beat reads of every half pattern
+read_pressure          Pipeline refuses 70% of offers, random AXI ready, interleaved
+                       and reordered R beats, 400 reads
+read_after_write       Reads held behind buffered and outstanding writes of their line,
+                       ``m_wt_busy``
+read_hold_isolation    Reads of one tenant held behind its writes while another
+                       tenant's reads complete
+read_error             Read errors on every beat of the failing reads
+write_strobes          Evictions and write-arounds with strobes, repeated lines
+sys_order              System write order on one ID per tenant, sequence counters
+write_error            SLVERR responses raise ``m_error_valid`` with the address
+tag_basic              Allocate, fetch, complete, hit with memory tags, tag store
+tag_pending_rule       One pending tag line per tenant per set, other tenants served,
+                       wake on completion
+tag_dirty_refetch      Dirty tag line evicted and fetched again at once
+tag_read_error         Failed tag-line read, line left invalid, retry
+tag_stress             Back-to-back lookups of eight tenants on four sets with
+                       allocations, tag stores, evictions, joins and refusals
+tag_starve             Hits in every cycle give the data RAM to a waiting tag store
+wt_quota               Quota limit of one tenant, shared tracking use, reserved
+                       entries of the others
+fill_hang              90 refused fills returned long before their tag line, ``RREADY``
+                       stays high, another tenant's reads still complete
+random_mix             Random reads, writes and system writes of all tenants on 64 lines
+reset_mid_traffic      Reset during reads, writes and a tag fetch, read in the first
+                       cycle after reset
+miss_bw                One tenant streaming two-beat reads at a fixed 173-cycle latency
+wb_bw                  One tenant streaming evictions at a fixed 173-cycle latency
+wb_bw_all              Evictions of four tenants at a fixed 173-cycle latency
+tag_hit_rate           Sequential stream of 2048 lookups
+=====================  ================================================================
+
+Measured results at 575 MHz with a fixed memory latency of 173 cycles (300 ns):
+
+=========================================  ============  ===========
+Figure                                     Result        Target
+=========================================  ============  ===========
+Line-read bandwidth, one tenant            26.45 GB/s    25.6 GB/s
+Mean read time, ``s_rd`` to last beat      183 cycles
+Write-back bandwidth, one tenant           26.99 GB/s
+Write-back bandwidth, four tenants         31.70 GB/s
+Tag-cache hit rate, sequential stream      0.969         0.95
+=========================================  ============  ===========
+
+One tenant's read bandwidth is bounded by its 68 MSHRs over the read time. One
+tenant's write-back bandwidth is bounded by its 68 tracking entries over the write
+round trip, and the four-tenant figure approaches the 36.8 GB/s of the W channel.
+
+Limitations
+-----------
+
+* Tag-line reads in flight are limited to the eight places of the tag fill queue. A
+  stream whose every miss needs a new tag line is limited to about one tag fetch per
+  35 cycles at a 275-cycle mean latency.
+* A tag store must follow its hit lookup by exactly three cycles (S1 to S4). A later
+  tag store may find its line evicted beyond the three-cycle history, and the checker
+  flags it.
+* ``m_wt_busy`` and the read gate see pushed writes only. Writes reserved but not yet
+  pushed must be covered by the pipeline's own in-flight checks.

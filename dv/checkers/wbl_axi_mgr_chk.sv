@@ -1,0 +1,79 @@
+module wbl_axi_mgr_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        r_fill,
+    input wire [ 6:0] r_slot,
+    input wire [75:0] slot_busy_reg,
+    input wire        rd_take,
+    input wire [ 6:0] free_slot,
+    input wire        tag_fifo_push,
+    input wire        unused_tag_ready,
+    input wire        trd_push,
+    input wire        unused_trd_ready,
+    input wire        out0_valid_reg,
+    input wire        direct,
+    input wire        read_valid_reg,
+    input wire        refuse,
+    input wire        offer_read,
+    input wire        m_axi_rvalid,
+    input wire        m_axi_rready
+);
+
+  // every r beat lands in a line of the fill buffer that its read owns
+  a_fill_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fill |-> slot_busy_reg[r_slot])
+  else $error("r beat without a fill-buffer line");
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> !slot_busy_reg[free_slot])
+  else $error("read accepted without a free line");
+
+  // queues with space taken in advance never overflow
+  a_tag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_fifo_push |-> unused_tag_ready)
+  else $error("tag fill queue overflow");
+
+
+  a_trd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) trd_push |-> unused_trd_ready)
+  else $error("tag read queue overflow");
+
+  a_direct_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) direct |-> !read_valid_reg && !offer_read)
+  else $error("direct beat meets a ram read");
+
+  a_no_read_on_refuse :
+  assert property (@(posedge clk) disable iff (!rst_n) refuse |-> !offer_read)
+  else $error("ram read in a refused cycle");
+
+  c_refuse :
+  cover property (@(posedge clk) disable iff (!rst_n) refuse);
+  c_r_while_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) refuse && m_axi_rvalid && m_axi_rready);
+  c_direct :
+  cover property (@(posedge clk) disable iff (!rst_n) direct);
+  c_fill_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &slot_busy_reg);
+
+endmodule
+
+bind wbl_axi_mgr wbl_axi_mgr_chk u_wbl_axi_mgr_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .r_fill          (r_fill),
+    .r_slot          (r_slot),
+    .slot_busy_reg   (slot_busy_reg),
+    .rd_take         (rd_take),
+    .free_slot       (free_slot),
+    .tag_fifo_push   (tag_fifo_push),
+    .unused_tag_ready(unused_tag_ready),
+    .trd_push        (trd_push),
+    .unused_trd_ready(unused_trd_ready),
+    .out0_valid_reg  (out0_valid_reg),
+    .direct          (direct),
+    .read_valid_reg  (read_valid_reg),
+    .refuse          (refuse),
+    .offer_read      (offer_read),
+    .m_axi_rvalid    (m_axi_rvalid),
+    .m_axi_rready    (m_axi_rready)
+);

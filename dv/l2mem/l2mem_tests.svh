@@ -1,0 +1,728 @@
+// directed and random tests, selected with +test=<name>
+
+localparam logic [36:0] TAG_BASE = 37'h1f_8000_0000;
+
+function automatic logic [127:0] full_strb();
+  return {128{1'b1}};
+endfunction
+
+function automatic logic [127:0] random_strb();
+  logic [127:0] value;
+  for (int k = 0; k < 4; k++) value[k*32+:32] = $urandom;
+  return value;
+endfunction
+
+// line reads of one and two beats
+task automatic test_read_basic();
+  for (int k = 0; k < 48; k++) begin
+    logic [1:0] halves;
+    halves = (k % 3 == 0) ? 2'b01 : (k % 3 == 1) ? 2'b10 : 2'b11;
+    read_line(7'(k), 30'(1000 + 7 * k), halves, 3'(k % 8));
+  end
+  wait_reads_idle();
+  if (reads_done != 48) fail("not every read completed");
+endtask
+
+// fills under pipeline refusals, random ready on axi, interleaved and reordered r beats
+task automatic test_read_pressure();
+  fill_ready_pct   = 30;
+  u_mem.ready_pct  = 60;
+  u_mem.interleave = 1'b1;
+  for (int k = 0; k < 400; k++) begin
+    read_line(7'($urandom_range(95)), 30'($urandom_range(1 << 20)), 2'($urandom_range(1, 3)),
+              3'($urandom_range(7)));
+  end
+  wait_reads_idle(60000);
+  $display("reads %0d, rready low cycles %0d", reads_done, u_mem.rready_low_cycles);
+endtask
+
+// a read waits behind a buffered or outstanding write of its line
+task automatic test_read_after_write();
+  u_mem.fixed_latency = 300;
+  for (int k = 0; k < 16; k++) begin
+    logic [29:0] local_line;
+    local_line = 30'(5000 + 3 * k);
+    write_line(3'(k % 8), local_line, random_line(), (k % 2) ? full_strb() : random_strb(), 1'b0);
+  end
+  // the pushes land before the reads are issued
+  while (wr_q.size() > 0 || push_q.size() > 0) @(posedge clk);
+  @(posedge clk);
+  for (int k = 0; k < 16; k++) begin
+    read_line(7'(k), 30'(5000 + 3 * k), 2'b11, 3'(k % 8));
+  end
+  // the write tracking check of the pipeline reports the lines busy
+  @(posedge clk);
+  s_wt_check_local <= 30'(5000);
+  @(negedge clk);
+  @(negedge clk);
+  if (!m_wt_busy) fail("m_wt_busy low for a line with an outstanding write");
+  s_wt_check_local <= 30'(4999);
+  @(negedge clk);
+  @(negedge clk);
+  if (m_wt_busy) fail("m_wt_busy high for a line without writes");
+  wait_reads_idle();
+  wait_writes_idle();
+  check_memory();
+endtask
+
+// reads held behind writes of their lines do not hold up reads of other lines
+task automatic test_read_hold_isolation();
+  longint start;
+  u_mem.fixed_latency = 400;
+  for (int k = 0; k < 20; k++) write_line(3'd0, 30'(90000 + k), random_line(), full_strb(), 1'b0);
+  while (wr_q.size() > 0 || push_q.size() > 0) @(posedge clk);
+  @(posedge clk);
+  for (int k = 0; k < 20; k++) read_line(7'(k), 30'(90000 + k), 2'b11, 3'd0);
+  start = cycle;
+  u_mem.fixed_latency = 150;
+  for (int k = 0; k < 20; k++) read_line(7'(40 + k), 30'(95000 + k), 2'b11, 3'd1);
+  while (reads_done < 20 && cycle < start + 2000) @(posedge clk);
+  for (int k = 0; k < 20; k++) begin
+    if (exp_active[40+k]) fail($sformatf("tenant 1 read %0d waited behind tenant 0 writes", k));
+    if (!exp_active[k] && exp_issue[k] != 0 && m_tenant_busy[0]) begin
+      fail("tenant 0 read finished before its write");
+    end
+  end
+  $display("tenant 1 reads done %0d cycles after issue, tenant 0 writes busy %0d", cycle - start,
+           m_tenant_busy[0]);
+  wait_reads_idle();
+  wait_writes_idle();
+  check_memory();
+endtask
+
+// evictions and write-arounds with byte strobes, one or two beats each
+task automatic test_write_strobes();
+  u_mem.ready_pct = 70;
+  for (int k = 0; k < 200; k++) begin
+    logic [127:0] strb;
+    case (k % 4)
+      0: strb = full_strb();
+      1: strb = {64'd0, random_strb() [63:0]};
+      2: strb = {random_strb() [63:0], 64'd0};
+      default: strb = random_strb();
+    endcase
+    // repeated lines exercise the per-line write chain
+    write_line(3'($urandom_range(7)), 30'(8000 + $urandom_range(40)), random_line(), strb, 1'b0);
+  end
+  wait_writes_idle(60000);
+  check_memory();
+endtask
+
+// system write-throughs keep acceptance order on one id per tenant
+task automatic test_sys_order();
+  int seen[TENANTS];
+  u_mem.interleave = 1'b1;
+  for (int k = 0; k < 160; k++) begin
+    logic [2:0] tenant;
+    tenant = 3'($urandom_range(3));
+    write_line(tenant, 30'(20000 + $urandom_range(60)), random_line(),
+               (k % 3 == 0) ? {random_strb() [63:0], 64'd0} : random_strb(), 1'b1);
+    if (k % 5 == 0) write_line(tenant, 30'(30000 + k), random_line(), full_strb(), 1'b0);
+  end
+  // the accepted counter follows the pushes and done never passes it
+  for (int c = 0; c < 3000; c++) begin
+    @(negedge clk);
+    for (int t = 0; t < 4; t++) begin
+      if (8'(sys_done_seq[t*8+:8] - sys_accepted_seq[t*8+:8]) < 8'd128
+          && sys_done_seq[t*8+:8] != sys_accepted_seq[t*8+:8]) begin
+        fail($sformatf("tenant %0d done count ahead of accepted", t));
+      end
+    end
+  end
+  wait_writes_idle(60000);
+  for (int t = 0; t < 4; t++) begin
+    if (sys_accepted_seq[t*8+:8] != 8'(sys_pushed[t])) fail("accepted count wrong");
+    if (sys_done_seq[t*8+:8] != 8'(sys_pushed[t])) fail("done count wrong");
+  end
+  // aw order of every system id equals push order
+  foreach (u_mem.aw_log_id[k]) begin
+    if (u_mem.aw_log_id[k][7]) begin
+      int t;
+      t = int'(u_mem.aw_log_id[k][2:0]);
+      if (u_mem.aw_log_id[k][6:3] != 4'd0) fail("system write with a bad id");
+      if (seen[t] >= sys_order[t].size()) begin
+        fail("more system writes than pushes");
+      end else if (u_mem.aw_log_addr[k] != sys_order[t][seen[t]]) begin
+        fail($sformatf("tenant %0d system write %0d out of order", t, seen[t]));
+      end
+      seen[t]++;
+    end
+  end
+  for (int t = 0; t < 4; t++) begin
+    if (seen[t] != sys_order[t].size()) fail("system writes missing");
+  end
+  check_memory();
+endtask
+
+// write responses with slverr raise m_error_valid with the write address
+task automatic test_write_error();
+  u_mem.wr_err_lo = line_addr(30'(40000));
+  u_mem.wr_err_hi = line_addr(30'(40009)) + 37'd127;
+  for (int k = 0; k < 30; k++) begin
+    write_line(3'(k % 8), 30'(39990 + k), random_line(),
+               (k % 2) ? full_strb() : {random_strb() [63:0], 64'd0}, 1'b0);
+  end
+  wait_writes_idle();
+  if (error_reports != 10) fail($sformatf("%0d error reports, expected 10", error_reports));
+  foreach (error_addrs[k]) begin
+    if (!in_write_error(error_addrs[k])) fail($sformatf("error address %h", error_addrs[k]));
+  end
+  check_memory();
+endtask
+
+// tag line allocate, fetch, complete, then hits with the right tags and a tag store
+task automatic test_tag_basic();
+  logic [15:0] tags;
+  bit          was_hit;
+  bit          hit;
+  bit          pending;
+  bit          alloc_ok;
+  for (int k = 0; k < 40; k++) begin
+    logic [29:0] local_line;
+    local_line = 30'(64 * k + 3);
+    tc_lookup(3'(k % 8), local_line, hit, pending, alloc_ok, tags);
+    if (hit || pending || !alloc_ok) fail("first lookup of a tag line should allocate");
+    tc_alloc(3'(k % 8), local_line, 7'(k));
+    // the pending line is seen as pending
+    tc_lookup(3'((k + 1) % 8), local_line + 30'd1, hit, pending, alloc_ok, tags);
+    if (!pending || hit) fail("pending tag line not reported");
+    wait_tcf(7'(k));
+    if (tcf_err[k]) fail("unexpected tag read error");
+    tc_get(3'(k % 8), local_line, 7'(k), tags, was_hit);
+    if (!was_hit) fail("tag line not present after completion");
+    if (tags !== ref_tags(local_line))
+      fail($sformatf("tags %h expected %h", tags, ref_tags(local_line)));
+    tc_store(local_line, 4'b0101, 4'(k));
+    tc_get(3'(k % 8), local_line, 7'(k), tags, was_hit);
+    if (tags !== ref_tags(local_line))
+      fail($sformatf("stored tags %h expected %h", tags, ref_tags(local_line)));
+    tc_get(3'(k % 8), local_line + 30'd5, 7'(k), tags, was_hit);
+    if (!was_hit || tags !== ref_tags(local_line + 30'd5)) fail("neighbour tags wrong");
+  end
+endtask
+
+// a tenant holds at most one pending tag line per set
+task automatic test_tag_pending_rule();
+  logic [15:0] tags;
+  bit hit;
+  bit pending;
+  bit alloc_ok;
+  int wakes;
+  u_mem.fixed_latency = 400;
+  // set 2: tag lines 2, 18, 34 ...
+  tc_lookup(3'd1, 30'(2 * 32), hit, pending, alloc_ok, tags);
+  if (!alloc_ok) fail("first allocation refused");
+  tc_alloc(3'd1, 30'(2 * 32), 7'd10);
+  repeat (3) @(posedge clk);
+  tc_lookup(3'd1, 30'(18 * 32), hit, pending, alloc_ok, tags);
+  if (alloc_ok) fail("second pending line of one tenant in one set allowed");
+  // every other tenant can still take a way of the set
+  for (int t = 0; t < 8; t++) begin
+    if (t == 1) continue;
+    tc_lookup(3'(t), 30'((34 + 16 * t) * 32), hit, pending, alloc_ok, tags);
+    if (!alloc_ok) fail($sformatf("tenant %0d refused in a set with one pending line", t));
+    tc_alloc(3'(t), 30'((34 + 16 * t) * 32), 7'(20 + t));
+  end
+  // seven lines pending; tenant 1 still refused, its own line keeps a way free for the others
+  tc_lookup(3'd1, 30'(18 * 32), hit, pending, alloc_ok, tags);
+  if (alloc_ok) fail("tenant 1 allowed while its line is pending");
+  wakes = wake_pulses[1];
+  wait_tcf(7'd10);
+  repeat (2) @(posedge clk);
+  if (wake_pulses[1] == wakes) fail("no wake on tag completion");
+  tc_lookup(3'd1, 30'(18 * 32), hit, pending, alloc_ok, tags);
+  if (!alloc_ok) fail("tenant 1 still refused after its line completed");
+  for (int t = 0; t < 8; t++) begin
+    if (t != 1) wait_tcf(7'(20 + t));
+  end
+endtask
+
+// a dirty tag line is evicted and fetched again at once; the refetch waits for the write
+task automatic test_tag_dirty_refetch();
+  logic [15:0] tags;
+  bit was_hit;
+  u_mem.fixed_latency = 300;
+  for (int round = 0; round < 4; round++) begin
+    logic [29:0] target;
+    target = 30'((5 + 16 * round) * 32 + 7);
+    tc_get(3'd2, target, 7'd1, tags, was_hit);
+    tc_store(target, 4'b1111, 4'(round + 9));
+    tc_store(target + 30'd1, 4'b0011, 4'(round + 3));
+    // fill the set with eight other lines, one tenant after the other
+    for (int k = 1; k <= 8; k++) begin
+      tc_get(3'(k % 8), 30'((5 + 16 * (round + 4 * k + 10)) * 32), 7'(k + 1), tags, was_hit);
+    end
+    // the target was the oldest line and has been evicted; fetch it right away
+    tc_get(3'd2, target, 7'd1, tags, was_hit);
+    if (was_hit) fail("target not evicted");
+    if (tags !== ref_tags(target))
+      fail($sformatf("refetched tags %h expected %h", tags, ref_tags(target)));
+    tc_get(3'd2, target + 30'd1, 7'd1, tags, was_hit);
+    if (tags !== ref_tags(target + 30'd1)) fail("refetched neighbour tags wrong");
+  end
+endtask
+
+// a failed tag-line read completes with an error and leaves the line invalid
+task automatic test_tag_read_error();
+  logic [15:0] tags;
+  bit hit;
+  bit pending;
+  bit alloc_ok;
+  bit was_hit;
+  logic [29:0] local_line;
+  local_line = 30'(77 * 32);
+  u_mem.rd_err_lo = tag_addr(local_line);
+  u_mem.rd_err_hi = tag_addr(local_line) + 37'd63;
+  tc_lookup(3'd3, local_line, hit, pending, alloc_ok, tags);
+  tc_alloc(3'd3, local_line, 7'd50);
+  wait_tcf(7'd50);
+  if (!tcf_err[50]) fail("tag read error not reported");
+  tc_lookup(3'd3, local_line, hit, pending, alloc_ok, tags);
+  if (hit || pending) fail("failed tag line left present");
+  u_mem.rd_err_lo = '1;
+  u_mem.rd_err_hi = '0;
+  tc_get(3'd3, local_line, 7'd51, tags, was_hit);
+  if (tags !== ref_tags(local_line)) fail("tags after retry wrong");
+endtask
+
+// tracking quotas: one tenant at its maximum, every other tenant keeps its reserved entries
+task automatic test_wt_quota();
+  u_mem.fixed_latency = 400;
+  set_quota_all(68);
+  cfg_quota[0+:7] = 7'd20;
+  for (int k = 0; k < 40; k++) write_line(3'd0, 30'(50000 + k), random_line(), full_strb(), 1'b0);
+  repeat (150) @(posedge clk);
+  if (m_tenant_busy[0] != 1'b1) fail("tenant 0 not busy");
+  if (reserves_done[0] != 20) fail($sformatf("tenant 0 reserved %0d, quota 20", reserves_done[0]));
+  if (m_wbb_space_ok[0]) fail("tenant 0 space_ok above its quota");
+  if (m_wbb_space_ok[7:1] != 7'h7f) fail("other tenants lost space");
+  wait_writes_idle();
+  // six tenants at quota 68 fill the shared 64; the last two still get their four
+  cfg_quota[0+:7] = 7'd68;
+  for (int t = 0; t < TENANTS; t++) reserves_done[t] = 0;
+  for (int t = 0; t < 6; t++) begin
+    for (int k = 0; k < 20; k++)
+    write_line(3'(t), 30'(60000 + 100 * t + k), random_line(), full_strb(), 1'b0);
+  end
+  repeat (300) @(posedge clk);
+  begin
+    int total;
+    total = 0;
+    for (int t = 0; t < 6; t++) total += reserves_done[t];
+    if (total != 64 + 24) fail($sformatf("%0d entries for six tenants, expected 88", total));
+  end
+  for (int t = 6; t < 8; t++) begin
+    if (!m_wbb_space_ok[t]) fail($sformatf("tenant %0d lost its reserved entries", t));
+    for (int k = 0; k < 4; k++)
+    write_line(3'(t), 30'(70000 + 100 * t + k), random_line(), full_strb(), 1'b0);
+  end
+  repeat (20) @(posedge clk);
+  if (reserves_done[6] != 4 || reserves_done[7] != 4) fail("reserved entries not granted");
+  wait_writes_idle(20000);
+  check_memory();
+endtask
+
+// refused fills that wait for a tag line never stop rready
+task automatic test_fill_hang();
+  logic [15:0] tags;
+  bit hit;
+  bit pending;
+  bit alloc_ok;
+  logic [29:0] tag_line;
+  u_mem.fixed_latency = 160;
+  u_mem.tag_extra_latency = 1400;
+  watchdog_limit = 20000;
+  tag_line = 30'(900 * 32);
+  tc_lookup(3'd0, tag_line, hit, pending, alloc_ok, tags);
+  tc_alloc(3'd0, tag_line, 7'd0);
+  // tenant 0 fills wait for that tag line, so the pipeline refuses them
+  fill_any_block = 1'b1;
+  for (int k = 0; k < 90; k++) begin
+    fill_block[k] = 1'b1;
+    read_line(7'(k), 30'(900 * 32 + k), 2'b11, 3'd0);
+  end
+  // tenant 5 keeps its own line of the fill buffer, so its reads go on one after the other
+  for (int k = 0; k < 6; k++) read_line(7'(100 + k), 30'(300000 + k), 2'b11, 3'd5);
+  repeat (1300) @(posedge clk);
+  if (reads_done != 6) fail($sformatf("tenant 5 reads done %0d of 6", reads_done));
+  if (tcf_seen[0]) fail("tag line arrived before the check");
+  wait_tcf(7'd0, 2000);
+  fill_any_block = 1'b0;
+  wait_reads_idle();
+  if (reads_done != 96) fail("blocked fills not delivered");
+endtask
+
+// read error of a data line reaches every beat of the fill
+task automatic test_read_error();
+  u_mem.rd_err_lo = line_addr(30'(12000));
+  u_mem.rd_err_hi = line_addr(30'(12010));
+  for (int k = 0; k < 30; k++) read_line(7'(k), 30'(11995 + k), 2'($urandom_range(1, 3)), 3'd2);
+  wait_reads_idle();
+endtask
+
+// one tenant streaming line reads at a fixed 300 ns latency
+task automatic test_miss_bw();
+  longint start_cycle;
+  longint start_bytes;
+  real    gbps;
+  int     next_line;
+  u_mem.fixed_latency = 173;
+  next_line = 0;
+  for (int k = 0; k < 68; k++) begin
+    read_line(7'(k), 30'(next_line), 2'b11, 3'd4);
+    next_line++;
+  end
+  repeat (1000) @(posedge clk);
+  start_cycle = cycle;
+  start_bytes = fill_bytes;
+  while (cycle < start_cycle + 4000) begin
+    @(posedge clk);
+    for (int k = 0; k < 68; k++) begin
+      if (!exp_active[k] && rd_q.size() < 4) begin
+        bit queued;
+        queued = 1'b0;
+        foreach (rd_q[j]) if (rd_q[j].id == 7'(k)) queued = 1'b1;
+        if (!queued) begin
+          read_line(7'(k), 30'(next_line), 2'b11, 3'd4);
+          next_line++;
+        end
+      end
+    end
+  end
+  gbps = real'(fill_bytes - start_bytes) / real'(cycle - start_cycle) * CLOCK_GHZ;
+  $display("mean read latency %0.1f cycles", real'(read_latency_sum) / real'(reads_done));
+  $display("FIGURE miss_bw_gbps %0.2f", gbps);
+  if (gbps < 25.6) fail($sformatf("miss bandwidth %0.2f GB/s below 25.6", gbps));
+  wait_reads_idle();
+endtask
+
+// a stream of dirty evictions at a fixed 300 ns latency
+task automatic test_wb_bw();
+  longint start_cycle;
+  longint start_beats;
+  real    gbps;
+  u_mem.fixed_latency = 173;
+  for (int k = 0; k < 3000; k++)
+    write_line(3'd3, 30'(100000 + k), random_line(), full_strb(), 1'b0);
+  repeat (1000) @(posedge clk);
+  start_cycle = cycle;
+  start_beats = u_mem.w_beats;
+  repeat (3000) @(posedge clk);
+  gbps = real'(u_mem.w_beats - start_beats) * 64.0 / real'(cycle - start_cycle) * CLOCK_GHZ;
+  $display("FIGURE wb_bw_gbps %0.2f", gbps);
+  wait_writes_idle(40000);
+  check_memory();
+endtask
+
+// evictions spread over four tenants, bounded by the w channel rather than one quota
+task automatic test_wb_bw_all();
+  longint start_cycle;
+  longint start_beats;
+  real    gbps;
+  u_mem.fixed_latency = 173;
+  for (int k = 0; k < 4000; k++)
+    write_line(3'(k % 4), 30'(200000 + k), random_line(), full_strb(), 1'b0);
+  repeat (1000) @(posedge clk);
+  start_cycle = cycle;
+  start_beats = u_mem.w_beats;
+  repeat (3000) @(posedge clk);
+  gbps = real'(u_mem.w_beats - start_beats) * 64.0 / real'(cycle - start_cycle) * CLOCK_GHZ;
+  $display("FIGURE wb_bw_all_gbps %0.2f", gbps);
+  wait_writes_idle(40000);
+  check_memory();
+endtask
+
+// reset in the middle of reads, writes and tag fetches, then traffic from the first cycle
+task automatic test_reset_mid_traffic();
+  logic [15:0] tags;
+  bit was_hit;
+  bit hit;
+  bit pending;
+  bit alloc_ok;
+  u_mem.ready_pct = 80;
+  for (int k = 0; k < 60; k++) begin
+    read_line(7'(k), 30'(400000 + k), 2'($urandom_range(1, 3)), 3'(k % 8));
+    write_line(3'(k % 8), 30'(410000 + k), random_line(), random_strb(), k % 3 == 0);
+  end
+  tc_lookup(3'd1, 30'(4000 * 32), hit, pending, alloc_ok, tags);
+  tc_alloc(3'd1, 30'(4000 * 32), 7'd3);
+  repeat (220) @(posedge clk);
+  if (reads_done == 0 || reads_done == 60) fail("reset not in the middle of the reads");
+  rst_n <= 1'b0;
+  repeat (4) @(posedge clk);
+  // writes cut by the reset leave their lines undefined; they are not checked again
+  rd_q.delete();
+  wr_q.delete();
+  push_q.delete();
+  for (int k = 0; k < 128; k++) begin
+    exp_active[k] = 1'b0;
+    tcf_seen[k]   = 1'b0;
+  end
+  reads_issued = 0;
+  reads_done   = 0;
+  ref_mem.delete();
+  for (int t = 0; t < TENANTS; t++) begin
+    sys_pushed[t] = 0;
+    sys_order[t].delete();
+  end
+  @(negedge clk);
+  if (s_rd_ready || m_fill_valid || m_tcf_valid || m_wbb_space_ok != 8'd0 || m_tenant_busy != 8'd0
+      || m_error_valid) begin
+    fail("outputs active in reset");
+  end
+  // access in the first cycle after reset
+  read_line(7'd0, 30'(420000), 2'b11, 3'd2);
+  @(posedge clk);
+  rst_n <= 1'b1;
+  begin
+    longint release_cycle;
+    release_cycle = cycle;
+    @(posedge clk);
+    @(negedge clk);
+    if (reads_issued != 1 || exp_issue[0] != release_cycle + 1) begin
+      fail("read not accepted in the first cycle after reset");
+    end
+  end
+  for (int k = 1; k < 40; k++) begin
+    read_line(7'(k), 30'(420000 + k), 2'($urandom_range(1, 3)), 3'(k % 8));
+    write_line(3'(k % 8), 30'(430000 + k), random_line(), random_strb(), k % 3 == 0);
+  end
+  tc_get(3'd1, 30'(4000 * 32), 7'd4, tags, was_hit);
+  if (was_hit) fail("tag line survived reset");
+  if (tags !== ref_tags(30'(4000 * 32))) fail("tags after reset wrong");
+  wait_reads_idle();
+  wait_writes_idle();
+  if (sys_accepted_seq[1*8+:8] != 8'(sys_pushed[1])) fail("sequence counter not reset");
+  check_memory();
+endtask
+
+// back-to-back lookups of eight tenants on four sets, with allocations, tag stores and
+// evictions decided in s4 as the pipeline would; races between neighbours are intended
+task automatic test_tag_stress();
+  logic [ 2:0] l_tenant[  4];
+  logic [29:0] l_line  [  4];
+  bit          l_valid [  4];
+  bit          l_hit   [  4];
+  bit          l_pend  [  4];
+  bit          l_ok    [  4];
+  bit          id_busy [128];
+  int          next_id;
+  int          allocs;
+  int          stores;
+  int          checked;
+  int          refused;
+  logic [15:0] tags;
+  bit          was_hit;
+  u_mem.min_latency = 40;
+  u_mem.max_latency = 120;
+  next_id = 0;
+  allocs = 0;
+  stores = 0;
+  checked = 0;
+  refused = 0;
+  for (int k = 0; k < 4; k++) l_valid[k] = 1'b0;
+  for (int c = 0; c < 6000; c++) begin
+    @(negedge clk);
+    // completions free their ids
+    for (int k = 0; k < 128; k++) begin
+      if (id_busy[k] && tcf_seen[k]) begin
+        id_busy[k] = 1'b0;
+        if (tcf_err[k]) fail($sformatf("tag read error for id %0d", k));
+      end
+    end
+    // s3 of the lookup issued two cycles ago, against stores committed before this cycle
+    if (l_valid[1] && l_hit[1]) begin
+      if (m_tcl_tags !== ref_tags(l_line[1])) begin
+        fail($sformatf(
+             "tags of %h: %h expected %h", line_addr(l_line[1]), m_tcl_tags, ref_tags(l_line[1])));
+      end
+      checked++;
+    end
+    // s2 of the lookup issued one cycle ago
+    if (l_valid[0]) begin
+      l_hit[0]  = m_tcl_hit;
+      l_pend[0] = m_tcl_pending;
+      l_ok[0]   = m_tcl_alloc_ok;
+      if ((l_hit[0] && l_pend[0]) || (l_ok[0] && (l_hit[0] || l_pend[0]))) begin
+        fail("inconsistent lookup result");
+      end
+      if (!l_hit[0] && !l_pend[0] && !l_ok[0]) refused++;
+    end
+    // s4 of the lookup issued three cycles ago
+    s_tca_valid = 1'b0;
+    s_tcu_valid = 1'b0;
+    if (l_valid[2] && l_ok[2] && !id_busy[next_id]) begin
+      id_busy[next_id]  = 1'b1;
+      tcf_seen[next_id] = 1'b0;
+      s_tca_valid       = 1'b1;
+      s_tca_local       = l_line[2];
+      s_tca_tenant      = l_tenant[2];
+      s_tca_id          = 7'(next_id);
+      next_id           = (next_id + 1) % 128;
+      allocs++;
+    end else if (l_valid[2] && l_hit[2] && $urandom_range(2) == 0) begin
+      logic [ 3:0] sectors;
+      logic [ 3:0] tag;
+      logic [15:0] value;
+      sectors = 4'($urandom_range(1, 15));
+      tag     = 4'($urandom);
+      value   = ref_tags(l_line[2]);
+      for (int k = 0; k < 4; k++) if (sectors[k]) value[k*4+:4] = tag;
+      ref_tag_store[l_line[2]] = value;
+      s_tcu_valid              = 1'b1;
+      s_tcu_local              = l_line[2];
+      s_tcu_sectors            = sectors;
+      s_tcu_tag                = tag;
+      stores++;
+    end
+    // s1 of a new lookup
+    for (int k = 3; k > 0; k--) begin
+      l_valid[k]  = l_valid[k-1];
+      l_tenant[k] = l_tenant[k-1];
+      l_line[k]   = l_line[k-1];
+      l_hit[k]    = l_hit[k-1];
+      l_pend[k]   = l_pend[k-1];
+      l_ok[k]     = l_ok[k-1];
+    end
+    l_valid[0] = (c < 5800) && ($urandom_range(3) != 0);
+    l_tenant[0] = 3'($urandom_range(7));
+    l_line[0] = 30'((($urandom_range(15) * 16) + $urandom_range(3)) * 32 + $urandom_range(31));
+    s_tcl_valid = l_valid[0];
+    s_tcl_local = l_line[0];
+    s_tcl_tenant = l_tenant[0];
+  end
+  @(negedge clk);
+  s_tcl_valid = 1'b0;
+  s_tca_valid = 1'b0;
+  s_tcu_valid = 1'b0;
+  for (int k = 0; k < 128; k++) begin
+    if (id_busy[k]) wait_tcf(7'(k), 3000);
+  end
+  $display("tag stress: %0d allocations, %0d stores, %0d tag checks, %0d refusals", allocs, stores,
+           checked, refused);
+  // every line stored to reads back its tags, through evictions and refetches
+  foreach (ref_tag_store[ll]) begin
+    tc_get(3'(ll % 8), ll, 7'd0, tags, was_hit);
+    if (tags !== ref_tags(ll))
+      fail($sformatf("tags of %h after the run: %h expected %h", line_addr(ll), tags, ref_tags(ll)
+           ));
+  end
+endtask
+
+// lookups that hit every cycle leave the data ram to a waiting tag store after eight cycles
+task automatic test_tag_starve();
+  logic [15:0] tags;
+  bit          was_hit;
+  int          refusals;
+  int          wakes;
+  logic [29:0] target;
+  target = 30'(123 * 32 + 4);
+  tc_get(3'd2, target, 7'd9, tags, was_hit);
+  tc_store(target, 4'b1001, 4'hc);
+  wakes = wake_pulses[2];
+  refusals = 0;
+  for (int c = 0; c < 40; c++) begin
+    @(negedge clk);
+    if (c > 1 && !m_tcl_hit && !m_tcl_pending && !m_tcl_alloc_ok) refusals++;
+    s_tcl_valid  = 1'b1;
+    s_tcl_local  = target + 30'(c % 3);
+    s_tcl_tenant = 3'd2;
+  end
+  @(negedge clk);
+  s_tcl_valid = 1'b0;
+  repeat (10) @(posedge clk);
+  if (refusals == 0) fail("lookups never gave the ram to the waiting tag store");
+  if (wake_pulses[2] == wakes) fail("no wake after a refusal");
+  tc_get(3'd2, target, 7'd9, tags, was_hit);
+  if (tags !== ref_tags(target)) fail($sformatf("tags %h expected %h", tags, ref_tags(target)));
+  $display("refusals %0d", refusals);
+endtask
+
+// sequential stream through the tag cache
+task automatic test_tag_hit_rate();
+  logic [15:0] tags;
+  bit was_hit;
+  real rate;
+  int primary;
+  primary = 0;
+  u_mem.fixed_latency = 173;
+  for (int k = 0; k < 2048; k++) begin
+    logic [29:0] local_line;
+    bit hit;
+    bit pending;
+    bit alloc_ok;
+    local_line = 30'(4096 + k);
+    tc_lookup(3'd6, local_line, hit, pending, alloc_ok, tags);
+    if (alloc_ok) begin
+      tc_alloc(3'd6, local_line, 7'(k % 96));
+      primary++;
+    end else if (!hit && !pending) begin
+      fail("sequential lookup refused");
+    end
+  end
+  rate = real'(tc_hits) / real'(tc_lookups);
+  $display("tag cache: %0d lookups, %0d hits, %0d fetches", tc_lookups, tc_hits, primary);
+  $display("FIGURE tag_hit_rate %0.4f", rate);
+  if (rate < 0.95) fail($sformatf("tag hit rate %0.4f below 0.95", rate));
+endtask
+
+// random reads and writes of all tenants on a small set of lines
+task automatic test_random_mix();
+  int next_id;
+  u_mem.ready_pct = 70;
+  u_mem.interleave = 1'b1;
+  fill_ready_pct = 60;
+  next_id = 0;
+  for (int k = 0; k < 600; k++) begin
+    if ($urandom_range(2) == 0) begin
+      write_line(3'($urandom_range(7)), 30'(7000 + $urandom_range(63)), random_line(),
+                 random_strb(), $urandom_range(3) == 0);
+    end else begin
+      // a read of a line is issued only after the queued writes are pushed
+      while (wr_q.size() > 0 || push_q.size() > 0) @(posedge clk);
+      read_line(7'(next_id), 30'(7000 + $urandom_range(63)), 2'($urandom_range(1, 3)),
+                3'($urandom_range(7)));
+      next_id = (next_id + 1) % 96;
+    end
+    if ($urandom_range(3) == 0) @(posedge clk);
+  end
+  wait_reads_idle(60000);
+  wait_writes_idle(60000);
+  check_memory();
+endtask
+
+initial begin
+  string name;
+  cfg_tag_base = TAG_BASE;
+  set_quota_all(68);
+  if (!$value$plusargs("test=%s", name)) name = "read_basic";
+  $display("test %s", name);
+  reset_dut();
+  case (name)
+    "read_basic":          test_read_basic();
+    "read_pressure":       test_read_pressure();
+    "read_after_write":    test_read_after_write();
+    "read_hold_isolation": test_read_hold_isolation();
+    "write_strobes":       test_write_strobes();
+    "sys_order":           test_sys_order();
+    "write_error":         test_write_error();
+    "tag_basic":           test_tag_basic();
+    "tag_pending_rule":    test_tag_pending_rule();
+    "tag_dirty_refetch":   test_tag_dirty_refetch();
+    "tag_read_error":      test_tag_read_error();
+    "wt_quota":            test_wt_quota();
+    "fill_hang":           test_fill_hang();
+    "read_error":          test_read_error();
+    "miss_bw":             test_miss_bw();
+    "wb_bw":               test_wb_bw();
+    "tag_hit_rate":        test_tag_hit_rate();
+    "wb_bw_all":           test_wb_bw_all();
+    "tag_stress":          test_tag_stress();
+    "tag_starve":          test_tag_starve();
+    "reset_mid_traffic":   test_reset_mid_traffic();
+    "random_mix":          test_random_mix();
+    default:               fail($sformatf("unknown test %s", name));
+  endcase
+  repeat (10) @(posedge clk);
+  finish_test();
+end

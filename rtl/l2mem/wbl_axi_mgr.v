@@ -1,0 +1,627 @@
+`include "wbl_defs.vh"
+
+module wbl_axi_mgr (
+    input wire clk,
+    input wire rst_n,
+
+    // line reads for mshrs
+    input  wire                         s_rd_valid,
+    output wire                         s_rd_ready,
+    input  wire [       `WBL_RID_W-1:0] s_rd_id,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] s_rd_local,
+    input  wire [                  1:0] s_rd_halves,
+    input  wire [    `WBL_TENANT_W-1:0] s_rd_tenant,
+    output wire [  `WBL_NUM_TENANT-1:0] m_rd_space_ok,
+
+    // tag-line reads
+    input  wire                       s_trd_valid,
+    output wire                       s_trd_ready,
+    input  wire [                6:0] s_trd_line,
+    input  wire [`WBL_AXI_ADDR_W-1:0] s_trd_addr,
+
+    // write tracking gate
+    output wire [`WBL_LOCAL_LINE_W-1:0] m_gate_local,
+    input  wire                         s_gate_busy,
+
+    // fills to the pipeline
+    output wire                       m_fill_valid,
+    input  wire                       m_fill_ready,
+    output wire [     `WBL_RID_W-1:0] m_fill_id,
+    output wire                       m_fill_half,
+    output wire                       m_fill_last,
+    output wire                       m_fill_error,
+    output wire [`WBL_AXI_DATA_W-1:0] m_fill_data,
+
+    // tag-line fills to the tag cache
+    output wire                       m_tfill_valid,
+    input  wire                       m_tfill_ready,
+    output wire [                6:0] m_tfill_line,
+    output wire                       m_tfill_error,
+    output wire [`WBL_AXI_DATA_W-1:0] m_tfill_data,
+
+    // axi read channels
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    output wire [  `WBL_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`WBL_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [                7:0] m_axi_arlen,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
+    input  wire [  `WBL_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [`WBL_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    input  wire                       m_axi_rlast
+);
+
+  // fill buffer: one line reserved per tenant, the rest shared
+  localparam TENANTS = `WBL_NUM_TENANT;
+  localparam SLOTS = 76;
+  localparam SLOT_W = 7;
+  localparam HALF_SLOTS = SLOTS / 2;
+  localparam BANK_DEPTH = SLOTS;
+  localparam CNT_W = 7;
+  localparam [CNT_W-1:0] SHARED = 7'd68;
+  localparam IDS = 128;
+  localparam DATA_W = `WBL_AXI_DATA_W;
+  localparam ADDR_W = `WBL_AXI_ADDR_W;
+  localparam ID_W = `WBL_RID_W;
+
+  // tag-line fill queue, a place taken when the read enters the gate
+  localparam TAG_DEPTH = 8;
+  localparam TAG_CNT_W = 4;
+  localparam [TAG_CNT_W-1:0] TAG_LIMIT = 4'd8;
+
+  // read request: tag flag, id, address, two beats, fill-buffer line
+  localparam REQ_W = 1 + ID_W + ADDR_W + 1 + SLOT_W;
+  localparam LINE_W = `WBL_LOCAL_LINE_W;
+  localparam TRD_DEPTH = 2;
+  localparam [2:0] TRD_LIMIT = 3'd2;
+
+  integer                 i;
+
+  // mshr reads waiting for issue
+  reg     [    SLOTS-1:0] slot_issue_reg;
+  reg     [    SLOTS-1:0] slot_issue_next;
+
+  // space counters
+  reg     [    CNT_W-1:0] fill_count_reg   [0:TENANTS-1];
+  reg     [    CNT_W-1:0] fill_count_next  [0:TENANTS-1];
+  reg     [    CNT_W-1:0] shared_reg;
+  reg     [    CNT_W-1:0] shared_next;
+  reg     [TAG_CNT_W-1:0] tag_count_reg;
+  reg     [TAG_CNT_W-1:0] tag_count_next;
+
+  // request sources: mshr reads wait in their fill-buffer lines, tag-line reads in a queue
+  // with room for their own recirculated requests
+  wire    [    REQ_W-1:0] mshr_head;
+  wire    [    REQ_W-1:0] trd_new;
+  wire                    trd_push;
+  wire                    trd_fifo_valid;
+  wire    [    REQ_W-1:0] trd_head;
+  wire    [          1:0] trd_count;
+  wire                    mshr_pop;
+  wire                    trd_pop;
+  wire                    recirc;
+  wire                    stall;
+  wire                    direct;
+  wire                    rd_take;
+  wire                    trd_take;
+  reg                     c_valid_reg;
+  reg     [    REQ_W-1:0] c_req_reg;
+  reg                     d_valid_reg;
+  reg     [    REQ_W-1:0] d_req_reg;
+  reg                     d_busy_reg;
+  wire                    c_tag;
+  wire                    d_tag;
+  wire                    unused_trd_ready;
+  wire                    unused_tag_ready;
+  wire    [          3:0] unused_tag_count;
+  wire                    unused_rresp;
+  wire    [          2:0] trd_held;
+
+  assign trd_new = {1'b1, s_trd_line, s_trd_addr, 1'b0, {SLOT_W{1'b0}}};
+
+  assign c_tag = c_req_reg[REQ_W-1];
+  assign d_tag = d_req_reg[REQ_W-1];
+
+  assign trd_held = {1'b0, trd_count} + {2'b00, c_valid_reg && c_tag}
+      + {2'b00, d_valid_reg && d_tag};
+
+  // a read takes its fill-buffer line when it is accepted
+  genvar gt;
+  generate
+    for (gt = 0; gt < TENANTS; gt = gt + 1) begin : g_space
+      assign m_rd_space_ok[gt] = rst_n
+          && ((fill_count_reg[gt] == {CNT_W{1'b0}}) || (shared_reg < SHARED));
+    end
+  endgenerate
+
+  assign s_rd_ready = m_rd_space_ok[s_rd_tenant];
+  assign s_trd_ready = rst_n && (trd_held < TRD_LIMIT) && !(recirc && d_tag)
+      && (tag_count_reg < TAG_LIMIT);
+  assign rd_take = s_rd_valid && s_rd_ready;
+  assign trd_take = s_trd_valid && s_trd_ready;
+  assign trd_push = (recirc && d_tag) || trd_take;
+
+  wbl_fifo #(
+      .DEPTH(TRD_DEPTH),
+      .WIDTH(REQ_W)
+  ) u_trd_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(trd_push),
+      .s_ready(unused_trd_ready),
+      .s_data ((recirc && d_tag) ? d_req_reg : trd_new),
+      .m_valid(trd_fifo_valid),
+      .m_ready(trd_pop),
+      .m_data (trd_head),
+      .count  (trd_count)
+  );
+
+  // source pick into the check stage
+  wire [1:0] pick;
+
+  wbl_rr_arb #(
+      .N(2)
+  ) u_pick_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    ({trd_fifo_valid, |slot_issue_reg}),
+      .advance(!stall),
+      .grant  (pick)
+  );
+
+  assign mshr_pop = pick[0] && !stall;
+  assign trd_pop = pick[1] && !stall;
+
+  // check stage: write tracking lookup of the line
+  assign m_gate_local = c_req_reg[SLOT_W+ADDR_W:SLOT_W+8];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid_reg <= 1'b0;
+      d_valid_reg <= 1'b0;
+      d_busy_reg  <= 1'b0;
+    end else if (!stall) begin
+      c_valid_reg <= |pick;
+      d_valid_reg <= c_valid_reg;
+      d_busy_reg  <= s_gate_busy;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!stall) begin
+      c_req_reg <= pick[1] ? trd_head : mshr_head;
+      d_req_reg <= c_req_reg;
+    end
+  end
+
+  // issue stage
+  wire [  ID_W-1:0] d_id;
+  wire [ADDR_W-1:0] d_addr;
+  wire              d_two;
+  wire [SLOT_W-1:0] d_slot;
+
+  assign {d_id, d_addr, d_two, d_slot} = d_req_reg[REQ_W-2:0];
+
+  // the issue stage drives ar, and a read of a busy line goes round its queue again
+  assign m_axi_arvalid = d_valid_reg && !d_busy_reg;
+  assign m_axi_arid    = {d_tag, d_id};
+  assign m_axi_araddr  = d_addr;
+  assign m_axi_arlen   = {7'd0, d_two};
+  assign stall  = m_axi_arvalid && !m_axi_arready;
+  assign recirc = d_valid_reg && d_busy_reg;
+
+  // fill slots
+  reg  [        SLOTS-1:0] slot_busy_reg;
+  reg  [        SLOTS-1:0] slot_busy_next;
+  reg  [       LINE_W-1:0] slot_local_reg   [0:SLOTS-1];
+  wire [        SLOTS-1:0] read_grant;
+  reg  [       SLOT_W-1:0] read_slot;
+  reg  [              1:0] slot_halves_reg  [0:SLOTS-1];
+  reg  [              1:0] slot_arrived_reg [0:SLOTS-1];
+  reg  [              1:0] slot_arrived_next[0:SLOTS-1];
+  reg  [              1:0] slot_error_reg   [0:SLOTS-1];
+  reg  [              1:0] slot_queued_reg  [0:SLOTS-1];
+  reg  [              1:0] slot_queued_next [0:SLOTS-1];
+  reg  [              1:0] slot_done_reg    [0:SLOTS-1];
+  reg  [              1:0] slot_done_next   [0:SLOTS-1];
+  reg  [         ID_W-1:0] slot_id_reg      [0:SLOTS-1];
+  reg  [`WBL_TENANT_W-1:0] slot_tenant_reg  [0:SLOTS-1];
+  reg  [       SLOT_W-1:0] slot_of_id_reg   [  0:IDS-1];
+
+  // free slot, alternating banks so that reads and writes rarely meet in one bank
+  reg                      parity_reg;
+  reg  [       SLOT_W-1:0] free_even;
+  reg  [       SLOT_W-1:0] free_odd;
+  reg                      has_even;
+  reg                      has_odd;
+  wire [       SLOT_W-1:0] free_slot;
+
+  always @(*) begin
+    free_even = {SLOT_W{1'b0}};
+    free_odd  = {SLOT_W{1'b0}};
+    has_even  = 1'b0;
+    has_odd   = 1'b0;
+    for (i = HALF_SLOTS - 1; i >= 0; i = i - 1) begin
+      if (!slot_busy_reg[2*i]) begin
+        free_even = {i[SLOT_W-2:0], 1'b0};
+        has_even  = 1'b1;
+      end
+      if (!slot_busy_reg[2*i+1]) begin
+        free_odd = {i[SLOT_W-2:0], 1'b1};
+        has_odd  = 1'b1;
+      end
+    end
+  end
+
+  assign free_slot = ((parity_reg && has_odd) || !has_even) ? free_odd : free_even;
+
+  // reads waiting for issue, in round robin
+  wbl_rr_arb #(
+      .N(SLOTS)
+  ) u_read_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (slot_issue_reg),
+      .advance(mshr_pop),
+      .grant  (read_grant)
+  );
+
+  always @(*) begin
+    read_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (read_grant[i]) begin
+        read_slot = i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  assign mshr_head = {
+    1'b0,
+    slot_id_reg[read_slot],
+    slot_local_reg[read_slot],
+    (slot_halves_reg[read_slot] == 2'b10),
+    6'b0,
+    (slot_halves_reg[read_slot] == 2'b11),
+    read_slot
+  };
+
+  // r beats
+  reg                     rready_reg;
+  reg                     r_valid_reg;
+  reg [`WBL_AXI_ID_W-1:0] r_id_reg;
+  reg [       DATA_W-1:0] r_data_reg;
+  reg                     r_error_reg;
+  reg [       SLOT_W-1:0] r_slot_reg;
+
+  assign m_axi_rready = rready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rready_reg  <= 1'b0;
+      r_valid_reg <= 1'b0;
+    end else begin
+      rready_reg  <= 1'b1;
+      r_valid_reg <= m_axi_rvalid && m_axi_rready;
+    end
+  end
+
+  always @(posedge clk) begin
+    r_id_reg    <= m_axi_rid;
+    r_data_reg  <= m_axi_rdata;
+    r_error_reg <= m_axi_rresp[1];
+    r_slot_reg  <= slot_of_id_reg[m_axi_rid[ID_W-1:0]];
+  end
+
+  wire              r_tag;
+  wire              r_fill;
+  wire [SLOT_W-1:0] r_slot;
+  wire              r_half;
+  wire              tag_fifo_push;
+
+  assign r_tag = r_id_reg[`WBL_AXI_ID_W-1];
+  assign r_fill = r_valid_reg && !r_tag;
+  assign tag_fifo_push = r_valid_reg && r_tag;
+  assign r_slot = r_slot_reg;
+  assign r_half = (slot_halves_reg[r_slot] == 2'b11) ? slot_arrived_reg[r_slot][0]
+      : slot_halves_reg[r_slot][1];
+
+  // m_axi_rlast is implied by the beat count of the slot
+  wire unused_rlast;
+  assign unused_rlast = m_axi_rlast;
+  assign unused_rresp = m_axi_rresp[0];
+
+  wbl_fifo #(
+      .DEPTH(TAG_DEPTH),
+      .WIDTH(7 + 1 + DATA_W)
+  ) u_tag_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(tag_fifo_push),
+      .s_ready(unused_tag_ready),
+      .s_data ({r_id_reg[6:0], r_error_reg, r_data_reg}),
+      .m_valid(m_tfill_valid),
+      .m_ready(m_tfill_ready),
+      .m_data ({m_tfill_line, m_tfill_error, m_tfill_data}),
+      .count  (unused_tag_count)
+  );
+
+  // offer selection
+  reg  [ SLOTS-1:0] selectable;
+  wire [ SLOTS-1:0] preferred;
+  wire [ SLOTS-1:0] offer_req;
+  reg  [ SLOTS-1:0] refused_reg;
+  reg  [ SLOTS-1:0] refused_next;
+  wire [ SLOTS-1:0] offer_grant;
+  reg  [SLOT_W-1:0] offer_slot;
+  wire              offer_half;
+  wire              offer_read;
+  reg               read_valid_reg;
+  reg  [SLOT_W-1:0] read_slot_reg;
+  reg               read_half_reg;
+  reg               out0_valid_reg;
+  reg  [SLOT_W-1:0] out0_slot_reg;
+  reg               out0_half_reg;
+  reg  [DATA_W-1:0] out0_data_reg;
+  wire              refuse;
+  wire              take;
+
+  assign take   = out0_valid_reg && m_fill_ready;
+  assign refuse = out0_valid_reg && !m_fill_ready;
+
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      selectable[i] = slot_busy_reg[i]
+          && (i[0] != r_slot[0] || !r_fill)
+          && ((slot_arrived_reg[i][0] && !slot_queued_reg[i][0] && !slot_done_reg[i][0])
+              || (slot_arrived_reg[i][1] && !slot_queued_reg[i][1] && !slot_done_reg[i][1]
+                  && (!slot_halves_reg[i][0] || slot_queued_reg[i][0]
+                      || slot_done_reg[i][0])));
+    end
+  end
+
+  // a slot whose fill was refused is offered again only when no other fill is waiting
+  assign preferred = selectable & ~refused_reg;
+  assign offer_req = (|preferred) ? preferred : selectable;
+
+  assign offer_read = (|selectable) && !refuse && !direct
+      && ({1'b0, out0_valid_reg} + {1'b0, read_valid_reg} - {1'b0, take} < 2'd2);
+
+  wbl_rr_arb #(
+      .N(SLOTS)
+  ) u_offer_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (offer_req),
+      .advance(offer_read),
+      .grant  (offer_grant)
+  );
+
+  always @(*) begin
+    offer_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (offer_grant[i]) begin
+        offer_slot = i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  assign offer_half = !(slot_arrived_reg[offer_slot][0] && !slot_queued_reg[offer_slot][0]
+                        && !slot_done_reg[offer_slot][0]);
+
+  // fill buffer banks, bank = slot parity, word = {slot / 2, half}
+  wire [DATA_W-1:0] bank_rdata[0:1];
+  genvar gb;
+
+  generate
+    for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
+      wire bank_write = r_fill && (r_slot[0] == gb);
+      wire bank_read = offer_read && (offer_slot[0] == gb);
+      wbl_ram_sp #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(DATA_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (bank_write || bank_read),
+          .we   (bank_write),
+          .addr (bank_write ? {r_slot[SLOT_W-1:1], r_half} : {offer_slot[SLOT_W-1:1], offer_half}),
+          .wdata(r_data_reg),
+          .rdata(bank_rdata[gb])
+      );
+    end
+  endgenerate
+
+  // an r beat goes straight to the offer register when nothing else is waiting for it
+  wire              in_order;
+  wire              incoming;
+  wire [DATA_W-1:0] incoming_data;
+  wire [SLOT_W-1:0] incoming_slot;
+  wire              incoming_half;
+
+  assign in_order = !r_half || !slot_halves_reg[r_slot][0] || slot_queued_reg[r_slot][0]
+      || slot_done_reg[r_slot][0];
+  assign direct = r_fill && in_order && !(|preferred) && !read_valid_reg
+      && (!out0_valid_reg || take);
+  assign incoming = (read_valid_reg && !refuse) || direct;
+  assign incoming_data = direct ? r_data_reg : bank_rdata[read_slot_reg[0]];
+  assign incoming_slot = direct ? r_slot : read_slot_reg;
+  assign incoming_half = direct ? r_half : read_half_reg;
+
+  // one offer register; a refusal drops it and the read behind it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg <= 1'b0;
+      out0_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= offer_read;
+      if (refuse) begin
+        out0_valid_reg <= 1'b0;
+      end else if (take || !out0_valid_reg) begin
+        out0_valid_reg <= incoming;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    read_slot_reg <= offer_slot;
+    read_half_reg <= offer_half;
+    if (!refuse && (take || !out0_valid_reg)) begin
+      out0_slot_reg <= incoming_slot;
+      out0_half_reg <= incoming_half;
+      out0_data_reg <= incoming_data;
+    end
+  end
+
+  assign m_fill_valid = out0_valid_reg;
+  assign m_fill_id    = slot_id_reg[out0_slot_reg];
+  assign m_fill_half  = out0_half_reg;
+  assign m_fill_last  = out0_half_reg || (slot_halves_reg[out0_slot_reg] != 2'b11);
+  assign m_fill_error = slot_error_reg[out0_slot_reg][out0_half_reg];
+  assign m_fill_data  = out0_data_reg;
+
+  // slot state
+  wire [`WBL_TENANT_W-1:0] free_tenant;
+  wire                     slot_free;
+  wire [              1:0] take_mask;
+
+  assign take_mask = out0_half_reg ? 2'b10 : 2'b01;
+  assign slot_free   = take && ((slot_done_reg[out0_slot_reg] | take_mask)
+                                == slot_halves_reg[out0_slot_reg]);
+  assign free_tenant = slot_tenant_reg[out0_slot_reg];
+
+  always @(*) begin
+    slot_busy_next  = slot_busy_reg;
+    slot_issue_next = slot_issue_reg;
+    refused_next    = refused_reg;
+
+    if (mshr_pop) begin
+      slot_issue_next[read_slot] = 1'b0;
+    end
+
+    if (recirc && !d_tag) begin
+      slot_issue_next[d_slot] = 1'b1;
+    end
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      slot_arrived_next[i] = slot_arrived_reg[i];
+      slot_queued_next[i]  = slot_queued_reg[i];
+      slot_done_next[i]    = slot_done_reg[i];
+    end
+
+    // flush returns every queued beat
+    if (refuse) begin
+      refused_next[out0_slot_reg] = 1'b1;
+      if (out0_valid_reg) begin
+        slot_queued_next[out0_slot_reg][out0_half_reg] = 1'b0;
+      end
+      if (read_valid_reg) begin
+        slot_queued_next[read_slot_reg][read_half_reg] = 1'b0;
+      end
+    end
+
+    if (offer_read) begin
+      slot_queued_next[offer_slot][offer_half] = 1'b1;
+    end
+
+    if (direct) begin
+      slot_queued_next[r_slot][r_half] = 1'b1;
+    end
+
+    if (take) begin
+      slot_queued_next[out0_slot_reg][out0_half_reg] = 1'b0;
+      slot_done_next[out0_slot_reg][out0_half_reg]   = 1'b1;
+    end
+
+    if (slot_free) begin
+      slot_busy_next[out0_slot_reg] = 1'b0;
+    end
+
+    if (r_fill) begin
+      slot_arrived_next[r_slot][r_half] = 1'b1;
+    end
+
+    if (rd_take) begin
+      slot_issue_next[free_slot]   = 1'b1;
+      refused_next[free_slot]      = 1'b0;
+      slot_busy_next[free_slot]    = 1'b1;
+      slot_arrived_next[free_slot] = 2'b00;
+      slot_queued_next[free_slot]  = 2'b00;
+      slot_done_next[free_slot]    = 2'b00;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy_reg <= {SLOTS{1'b0}};
+      slot_issue_reg <= {SLOTS{1'b0}};
+      refused_reg   <= {SLOTS{1'b0}};
+      parity_reg    <= 1'b0;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_arrived_reg[i] <= 2'b00;
+        slot_queued_reg[i]  <= 2'b00;
+        slot_done_reg[i]    <= 2'b00;
+      end
+    end else begin
+      slot_busy_reg <= slot_busy_next;
+      slot_issue_reg <= slot_issue_next;
+      refused_reg <= refused_next;
+      if (rd_take) begin
+        parity_reg <= !free_slot[0];
+      end
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_arrived_reg[i] <= slot_arrived_next[i];
+        slot_queued_reg[i]  <= slot_queued_next[i];
+        slot_done_reg[i]    <= slot_done_next[i];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_take) begin
+      slot_halves_reg[free_slot] <= s_rd_halves;
+      slot_local_reg[free_slot]  <= s_rd_local;
+      slot_error_reg[free_slot]  <= 2'b00;
+      slot_id_reg[free_slot]     <= s_rd_id;
+      slot_tenant_reg[free_slot] <= s_rd_tenant;
+      slot_of_id_reg[s_rd_id]    <= free_slot;
+    end
+    if (r_fill && r_error_reg) begin
+      slot_error_reg[r_slot][r_half] <= 1'b1;
+    end
+  end
+
+  // space accounting, shared use is every line a tenant holds beyond its reserved one
+  always @(*) begin
+    shared_next = {CNT_W{1'b0}};
+    for (i = 0; i < TENANTS; i = i + 1) begin
+      fill_count_next[i] = fill_count_reg[i];
+      if (rd_take && (s_rd_tenant == i[`WBL_TENANT_W-1:0])) begin
+        fill_count_next[i] = fill_count_next[i] + 1'b1;
+      end
+      if (slot_free && (free_tenant == i[`WBL_TENANT_W-1:0])) begin
+        fill_count_next[i] = fill_count_next[i] - 1'b1;
+      end
+      if (fill_count_next[i] > 7'd1) begin
+        shared_next = shared_next + fill_count_next[i] - 7'd1;
+      end
+    end
+    tag_count_next = tag_count_reg + {3'b000, trd_take} - {3'b000, m_tfill_valid && m_tfill_ready};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < TENANTS; i = i + 1) begin
+        fill_count_reg[i] <= {CNT_W{1'b0}};
+      end
+      shared_reg    <= {CNT_W{1'b0}};
+      tag_count_reg <= {TAG_CNT_W{1'b0}};
+    end else begin
+      for (i = 0; i < TENANTS; i = i + 1) begin
+        fill_count_reg[i] <= fill_count_next[i];
+      end
+      shared_reg    <= shared_next;
+      tag_count_reg <= tag_count_next;
+    end
+  end
+
+endmodule

@@ -1,0 +1,699 @@
+`include "wbl_defs.vh"
+
+module wbl_tag_cache (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`WBL_AXI_ADDR_W-1:0] cfg_tag_base,
+
+    // lookup, s1 in, s2 and s3 out
+    input  wire                         s_tcl_valid,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] s_tcl_local,
+    input  wire [    `WBL_TENANT_W-1:0] s_tcl_tenant,
+    output wire                         m_tcl_hit,
+    output wire                         m_tcl_pending,
+    output wire                         m_tcl_alloc_ok,
+    output wire [ `WBL_LINE_ATAG_W-1:0] m_tcl_tags,
+    output wire [  `WBL_NUM_TENANT-1:0] m_tcl_wake,
+
+    // commit actions
+    input  wire                         s_tcu_valid,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] s_tcu_local,
+    input  wire [     `WBL_SECTORS-1:0] s_tcu_sectors,
+    input  wire [      `WBL_ATAG_W-1:0] s_tcu_tag,
+    input  wire                         s_tca_valid,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] s_tca_local,
+    input  wire [    `WBL_TENANT_W-1:0] s_tca_tenant,
+    input  wire [       `WBL_RID_W-1:0] s_tca_id,
+    output wire                         m_tcf_valid,
+    output wire [       `WBL_RID_W-1:0] m_tcf_id,
+    output wire                         m_tcf_error,
+
+    // tag-line reads and fills
+    output wire                       m_trd_valid,
+    input  wire                       m_trd_ready,
+    output wire [                6:0] m_trd_line,
+    output wire [`WBL_AXI_ADDR_W-1:0] m_trd_addr,
+    input  wire                       s_tfill_valid,
+    output wire                       s_tfill_ready,
+    input  wire [                6:0] s_tfill_line,
+    input  wire                       s_tfill_error,
+    input  wire [`WBL_AXI_DATA_W-1:0] s_tfill_data,
+
+    // dirty tag-line write-backs
+    output wire                         m_wb_valid,
+    input  wire                         m_wb_ready,
+    output wire [`WBL_LOCAL_LINE_W-1:0] m_wb_local,
+    output wire [   `WBL_LINE_BITS-1:0] m_wb_data,
+    output wire [  `WBL_LINE_BYTES-1:0] m_wb_strb,
+
+    // counters
+    output wire [31:0] tc_lookups,
+    output wire [31:0] tc_hits
+);
+
+  `include "wbl_functions.vh"
+
+  // geometry
+  localparam SETS = 16;
+  localparam WAYS = 8;
+  localparam LINES = SETS * WAYS;
+  localparam INDEX_W = 7;
+  localparam SET_W = 4;
+  localparam WAY_W = 3;
+  localparam ATAG_W = 21;
+  localparam TLN_W = ATAG_W + SET_W;
+  localparam OFF_W = 5;
+  localparam DATA_W = `WBL_AXI_DATA_W;
+  localparam TAGS_W = `WBL_LINE_ATAG_W;
+  localparam TENANTS = `WBL_NUM_TENANT;
+  localparam ID_W = `WBL_RID_W;
+
+  // background ops: tag stores and dirty victims, eight in the queue
+  localparam OP_CNT_W = 4;
+  localparam [OP_CNT_W-1:0] OP_REFUSE = 4'd5;
+  localparam [1:0] KIND_STORE = 2'd0;
+  localparam [1:0] KIND_VICTIM = 2'd1;
+  localparam [1:0] KIND_STORE_WB = 2'd2;
+
+  // lookups are refused once background work has waited this long for the ram
+  localparam STARVE_W = 4;
+  localparam [STARVE_W-1:0] STARVE_LIMIT = 4'd8;
+
+  // raced allocations joined to a pending line
+  localparam JOINS = 4;
+
+  integer i;
+
+  // line state
+  reg [LINES-1:0] valid_reg;
+  reg [LINES-1:0] valid_next;
+  reg [LINES-1:0] pending_reg;
+  reg [LINES-1:0] pending_next;
+  reg [LINES-1:0] dirty_reg;
+  reg [LINES-1:0] dirty_next;
+  reg [LINES-1:0] fetch_reg;
+  reg [LINES-1:0] fetch_next;
+  reg [LINES-1:0] used_reg;
+  reg [LINES-1:0] used_next;
+  reg [ATAG_W-1:0] atag_reg[0:LINES-1];
+  reg [`WBL_TENANT_W-1:0] owner_reg[0:LINES-1];
+  reg [ID_W-1:0] mshr_reg[0:LINES-1];
+
+  // way choice for an allocation: invalid first, then not recently used, never pending
+  function [WAY_W:0] victim_of;
+    input [WAYS-1:0] valid_ways;
+    input [WAYS-1:0] pending_ways;
+    input [WAYS-1:0] used_ways;
+    integer k;
+    reg found;
+    begin
+      victim_of = {1'b0, {WAY_W{1'b0}}};
+      found = 1'b0;
+      for (k = 0; k < WAYS; k = k + 1) begin
+        if (!found && !pending_ways[k] && !valid_ways[k]) begin
+          victim_of = {1'b1, k[WAY_W-1:0]};
+          found = 1'b1;
+        end
+      end
+      for (k = 0; k < WAYS; k = k + 1) begin
+        if (!found && !pending_ways[k] && !used_ways[k]) begin
+          victim_of = {1'b1, k[WAY_W-1:0]};
+          found = 1'b1;
+        end
+      end
+      for (k = 0; k < WAYS; k = k + 1) begin
+        if (!found && !pending_ways[k]) begin
+          victim_of = {1'b1, k[WAY_W-1:0]};
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  reg  [     STARVE_W-1:0] starve_reg;
+  wire [     OP_CNT_W-1:0] op_count;
+  wire                     op_victims;
+
+  // s2 and s3 lookup stages
+  reg                      s2_valid_reg;
+  reg                      s2_refused_reg;
+  reg                      s2_hit_reg;
+  reg                      s2_pending_reg;
+  reg                      s2_alloc_reg;
+  reg  [      INDEX_W-1:0] s2_index_reg;
+  reg  [        OFF_W-1:0] s2_off_reg;
+  reg  [`WBL_TENANT_W-1:0] s2_tenant_reg;
+  reg  [        TLN_W-1:0] s2_tln_reg;
+  reg                      s3_valid_reg;
+  reg                      s3_refused_reg;
+  reg                      s3_alloc_reg;
+  reg                      s3_hit_reg;
+  reg  [      INDEX_W-1:0] s3_index_reg;
+  reg  [        OFF_W-1:0] s3_off_reg;
+  reg  [`WBL_TENANT_W-1:0] s3_tenant_reg;
+  reg  [        TLN_W-1:0] s3_tln_reg;
+
+  // s1 lookup
+  wire [        SET_W-1:0] l_set;
+  wire [       ATAG_W-1:0] l_atag;
+  wire [        TLN_W-1:0] l_tln;
+  reg  [         WAYS-1:0] l_match;
+  reg  [         WAYS-1:0] l_valid;
+  reg  [         WAYS-1:0] l_pending;
+  reg  [         WAYS-1:0] l_tenant_pending;
+  reg  [        WAY_W-1:0] l_way;
+  wire                     l_hit;
+  wire                     l_is_pending;
+  wire                     l_conflict;
+  wire                     l_refused;
+  wire                     l_alloc_ok;
+  wire                     starving;
+
+  assign l_set  = s_tcl_local[8:5];
+  assign l_atag = s_tcl_local[29:9];
+  assign l_tln  = s_tcl_local[29:5];
+
+  always @(*) begin
+    l_way = {WAY_W{1'b0}};
+    for (i = 0; i < WAYS; i = i + 1) begin
+      l_valid[i] = valid_reg[{l_set, i[WAY_W-1:0]}];
+      l_pending[i] = pending_reg[{l_set, i[WAY_W-1:0]}];
+      l_match[i] = (l_valid[i] || l_pending[i]) && (atag_reg[{l_set, i[WAY_W-1:0]}] == l_atag);
+      l_tenant_pending[i] = l_pending[i] && (owner_reg[{l_set, i[WAY_W-1:0]}] == s_tcl_tenant);
+      if (l_match[i]) begin
+        l_way = i[WAY_W-1:0];
+      end
+    end
+  end
+
+  assign l_hit = |(l_match & l_valid);
+  assign l_is_pending = |(l_match & l_pending);
+
+  // an older request of the same tenant may still allocate another line of this set
+  assign l_conflict =
+      (s2_valid_reg && s2_alloc_reg && (s2_tenant_reg == s_tcl_tenant)
+       && (s2_tln_reg[SET_W-1:0] == l_set) && (s2_tln_reg != l_tln))
+      || (s3_valid_reg && s3_alloc_reg && (s3_tenant_reg == s_tcl_tenant)
+          && (s3_tln_reg[SET_W-1:0] == l_set) && (s3_tln_reg != l_tln))
+      || (s_tca_valid && (s_tca_tenant == s_tcl_tenant) && (s_tca_local[8:5] == l_set)
+          && (s_tca_local[29:5] != l_tln));
+
+  assign starving = (starve_reg >= STARVE_LIMIT);
+  assign l_refused = starving || (op_count >= OP_REFUSE) || l_conflict;
+  assign l_alloc_ok = !l_hit && !l_is_pending && !(|l_tenant_pending) && !(&l_pending);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s_tcl_valid;
+      s3_valid_reg <= s2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_refused_reg <= l_refused;
+    s2_hit_reg     <= l_hit && !l_refused;
+    s2_pending_reg <= l_is_pending && !l_refused;
+    s2_alloc_reg   <= l_alloc_ok && !l_refused;
+    s2_index_reg   <= {l_set, l_way};
+    s2_off_reg     <= s_tcl_local[4:0];
+    s2_tenant_reg  <= s_tcl_tenant;
+    s2_tln_reg     <= l_tln;
+    s3_refused_reg <= s2_refused_reg;
+    s3_alloc_reg   <= s2_alloc_reg;
+    s3_hit_reg     <= s2_hit_reg;
+    s3_index_reg   <= s2_index_reg;
+    s3_off_reg     <= s2_off_reg;
+    s3_tenant_reg  <= s2_tenant_reg;
+    s3_tln_reg     <= s2_tln_reg;
+  end
+
+  assign m_tcl_hit      = s2_valid_reg && s2_hit_reg;
+  assign m_tcl_pending  = s2_valid_reg && s2_pending_reg;
+  assign m_tcl_alloc_ok = s2_valid_reg && s2_alloc_reg;
+
+  // counters
+  reg [31:0] lookups_reg;
+  reg [31:0] hits_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lookups_reg <= 32'd0;
+      hits_reg    <= 32'd0;
+    end else begin
+      if (s2_valid_reg && !s2_refused_reg) begin
+        lookups_reg <= lookups_reg + 32'd1;
+      end
+      // a lookup that finds its line present or already being fetched needs no fetch
+      if (s2_valid_reg && (s2_hit_reg || s2_pending_reg)) begin
+        hits_reg <= hits_reg + 32'd1;
+      end
+    end
+  end
+
+  assign tc_lookups = lookups_reg;
+  assign tc_hits    = hits_reg;
+
+  // ram port: the s2 read of a hit comes first, background work takes the free cycles
+  wire               lookup_read;
+  wire               op_wants_port;
+  wire               fill_wants_port;
+  wire               fill_blocked;
+  reg                turn_reg;
+  wire               op_port;
+  wire               fill_port;
+  wire               op_write;
+  wire [INDEX_W-1:0] op_index;
+  wire [ DATA_W-1:0] op_wdata;
+  wire               fill_write;
+  wire               fill_done;
+  wire               tcf_imm;
+  wire               join_drain;
+  wire [ DATA_W-1:0] ram_rdata;
+  wire [  TLN_W-1:0] fill_tln;
+  wire [INDEX_W-1:0] fill_index;
+
+  assign lookup_read = s2_valid_reg && s2_hit_reg;
+  assign fill_index = s_tfill_line;
+  assign fill_tln = {atag_reg[fill_index], fill_index[INDEX_W-1:WAY_W]};
+  assign fill_blocked = tcf_imm || join_drain || (s_tca_valid && (s_tca_local[29:5] == fill_tln));
+  assign fill_wants_port = s_tfill_valid && !fill_blocked;
+  assign op_port = !lookup_read && op_wants_port && (!fill_wants_port || !turn_reg);
+  assign fill_port = !lookup_read && fill_wants_port && !op_port;
+  assign fill_write = fill_port && !s_tfill_error;
+  assign fill_done = fill_port;
+  assign s_tfill_ready = fill_port;
+
+  wbl_ram_sp #(
+      .DEPTH(LINES),
+      .WIDTH(DATA_W)
+  ) u_ram (
+      .clk  (clk),
+      .en   (lookup_read || op_port || fill_write),
+      .we   (op_write || fill_write),
+      .addr (lookup_read ? s2_index_reg : (op_port ? op_index : fill_index)),
+      .wdata(op_write ? op_wdata : s_tfill_data),
+      .rdata(ram_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_reg   <= 1'b0;
+      starve_reg <= {STARVE_W{1'b0}};
+    end else begin
+      if (op_port || fill_port) begin
+        turn_reg <= fill_port;
+      end
+      if (op_port || fill_port || !(op_wants_port || fill_wants_port)) begin
+        starve_reg <= {STARVE_W{1'b0}};
+      end else if (!starving) begin
+        starve_reg <= starve_reg + 1'b1;
+      end
+    end
+  end
+
+  // s4 actions on the line state
+  wire [  SET_W-1:0] a_set;
+  wire [ ATAG_W-1:0] a_atag;
+  reg  [   WAYS-1:0] a_valid;
+  reg  [   WAYS-1:0] a_pending;
+  reg  [   WAYS-1:0] a_used;
+  reg  [   WAYS-1:0] a_present;
+  reg  [   WAYS-1:0] a_waiting;
+  reg  [   WAYS-1:0] a_protect;
+  wire [    WAY_W:0] a_victim;
+  wire [    WAY_W:0] a_victim_free;
+  wire [    WAY_W:0] a_victim_any;
+  wire [INDEX_W-1:0] a_index;
+  wire               a_alloc;
+  wire               a_dirty_victim;
+  wire               a_join;
+  wire [  SET_W-1:0] u_set;
+  reg  [   WAYS-1:0] u_present;
+  reg  [  WAY_W-1:0] u_way;
+  wire [INDEX_W-1:0] u_index;
+  wire               u_enqueue;
+
+  wire [        4:0] unused_tca_off;
+  assign unused_tca_off = s_tca_local[4:0];
+  assign a_set = s_tca_local[8:5];
+  assign a_atag = s_tca_local[29:9];
+
+  always @(*) begin
+    for (i = 0; i < WAYS; i = i + 1) begin
+      a_valid[i] = valid_reg[{a_set, i[WAY_W-1:0]}];
+      a_pending[i] = pending_reg[{a_set, i[WAY_W-1:0]}];
+      a_used[i] = used_reg[{a_set, i[WAY_W-1:0]}];
+      a_present[i] = a_valid[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
+      a_waiting[i] = a_pending[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
+      a_protect[i] = (s_tcl_valid && l_hit && (l_set == a_set) && (l_way == i[WAY_W-1:0]))
+          || (s2_valid_reg && s2_hit_reg && (s2_index_reg == {a_set, i[WAY_W-1:0]}))
+          || (s3_valid_reg && s3_hit_reg && (s3_index_reg == {a_set, i[WAY_W-1:0]}));
+    end
+  end
+
+  // lines hit by requests still ahead of their commit are kept, because a tag store may follow
+  assign a_victim_free  = victim_of(a_valid, a_pending | a_protect, a_used);
+  assign a_victim_any   = victim_of(a_valid, a_pending, a_used);
+  assign a_victim       = a_victim_free[WAY_W] ? a_victim_free : a_victim_any;
+  assign a_index        = {a_set, a_victim[WAY_W-1:0]};
+  assign tcf_imm        = s_tca_valid && ((|a_present) || (!(|a_waiting) && !a_victim[WAY_W]));
+  assign a_join         = s_tca_valid && (|a_waiting);
+  assign a_alloc        = s_tca_valid && !(|a_present) && !(|a_waiting) && a_victim[WAY_W];
+  assign a_dirty_victim = a_alloc && valid_reg[a_index] && dirty_reg[a_index];
+
+  // tag store target
+  assign u_set          = s_tcu_local[8:5];
+
+  always @(*) begin
+    u_way = {WAY_W{1'b0}};
+    for (i = 0; i < WAYS; i = i + 1) begin
+      u_present[i] = valid_reg[{u_set, i[WAY_W-1:0]}]
+          && (atag_reg[{u_set, i[WAY_W-1:0]}] == s_tcu_local[29:9]);
+      if (u_present[i]) begin
+        u_way = i[WAY_W-1:0];
+      end
+    end
+  end
+
+  assign u_index   = {u_set, u_way};
+  assign u_enqueue = s_tcu_valid && (|u_present);
+
+  // lines evicted in the last three cycles. A tag store from a request that hit one of them
+  // before the eviction is applied to the old copy, which is then written back.
+  localparam HISTORY = 3;
+  reg  [HISTORY-1:0] history_valid_reg;
+  reg  [INDEX_W-1:0] history_index_reg [0:HISTORY-1];
+  reg  [  TLN_W-1:0] history_tln_reg   [0:HISTORY-1];
+  reg  [HISTORY-1:0] history_match;
+  reg  [INDEX_W-1:0] history_index;
+  reg  [  LINES-1:0] history_mask;
+  wire               u_redirect;
+  wire               a_evict;
+
+  assign a_evict = a_alloc && valid_reg[a_index];
+
+  always @(*) begin
+    history_index = {INDEX_W{1'b0}};
+    history_mask  = {LINES{1'b0}};
+    for (i = 0; i < HISTORY; i = i + 1) begin
+      history_match[i] = history_valid_reg[i] && (history_tln_reg[i] == s_tcu_local[29:5]);
+      if (history_match[i]) begin
+        history_index = history_index_reg[i];
+      end
+      if (history_valid_reg[i]) begin
+        history_mask[history_index_reg[i]] = 1'b1;
+      end
+    end
+  end
+
+  assign u_redirect = s_tcu_valid && !(|u_present) && (|history_match);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      history_valid_reg <= {HISTORY{1'b0}};
+    end else begin
+      history_valid_reg <= {history_valid_reg[HISTORY-2:0], a_evict};
+    end
+  end
+
+  always @(posedge clk) begin
+    history_index_reg[0] <= a_index;
+    history_tln_reg[0]   <= {atag_reg[a_index], a_set};
+    for (i = 1; i < HISTORY; i = i + 1) begin
+      history_index_reg[i] <= history_index_reg[i-1];
+      history_tln_reg[i]   <= history_tln_reg[i-1];
+    end
+  end
+
+  // fetch requests, held back while any dirty victim is still on its way to the buffer
+  reg                trd_valid_reg;
+  reg  [INDEX_W-1:0] trd_line_reg;
+  reg  [  TLN_W-1:0] trd_tln_reg;
+  reg  [INDEX_W-1:0] fetch_index;
+  wire [  LINES-1:0] fetch_grant;
+  wire               fetch_load;
+
+  wire [  LINES-1:0] fetch_ready;
+
+  assign fetch_ready = fetch_reg & ~history_mask;
+  assign fetch_load  = (|fetch_ready) && !op_victims && (!trd_valid_reg || m_trd_ready);
+
+  // round robin, so a line is never passed over by later allocations
+  wbl_rr_arb #(
+      .N(LINES)
+  ) u_fetch_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (fetch_ready),
+      .advance(fetch_load),
+      .grant  (fetch_grant)
+  );
+
+  always @(*) begin
+    fetch_index = {INDEX_W{1'b0}};
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (fetch_grant[i]) begin
+        fetch_index = i[INDEX_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trd_valid_reg <= 1'b0;
+    end else if (fetch_load) begin
+      trd_valid_reg <= 1'b1;
+    end else if (m_trd_ready) begin
+      trd_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_load) begin
+      trd_line_reg <= fetch_index;
+      trd_tln_reg  <= {atag_reg[fetch_index], fetch_index[INDEX_W-1:WAY_W]};
+    end
+  end
+
+  assign m_trd_valid = trd_valid_reg;
+  assign m_trd_line  = trd_line_reg;
+  assign m_trd_addr  = wbl_tag_line_addr(cfg_tag_base, {trd_tln_reg, 5'b0});
+
+  // line state updates
+  always @(*) begin
+    valid_next   = valid_reg;
+    pending_next = pending_reg;
+    dirty_next   = dirty_reg;
+    fetch_next   = fetch_reg;
+    used_next    = used_reg;
+
+    if (s2_valid_reg && s2_hit_reg) begin
+      used_next[s2_index_reg] = 1'b1;
+    end
+
+    if (fetch_load) begin
+      fetch_next[fetch_index] = 1'b0;
+    end
+
+    if (fill_done) begin
+      valid_next[fill_index]   = !s_tfill_error;
+      pending_next[fill_index] = 1'b0;
+      dirty_next[fill_index]   = 1'b0;
+    end
+
+    if (u_enqueue) begin
+      dirty_next[u_index] = 1'b1;
+    end
+
+    if (a_alloc) begin
+      valid_next[a_index]   = 1'b0;
+      pending_next[a_index] = 1'b1;
+      dirty_next[a_index]   = 1'b0;
+      fetch_next[a_index]   = 1'b1;
+      used_next[a_index]    = 1'b1;
+    end
+
+    // not-recently-used bits of a set clear once every way is used
+    for (i = 0; i < SETS; i = i + 1) begin
+      if (&used_next[i*WAYS+:WAYS]) begin
+        used_next[i*WAYS+:WAYS] = {WAYS{1'b0}};
+        if (a_alloc && (a_set == i[SET_W-1:0])) begin
+          used_next[a_index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg   <= {LINES{1'b0}};
+      pending_reg <= {LINES{1'b0}};
+      dirty_reg   <= {LINES{1'b0}};
+      fetch_reg   <= {LINES{1'b0}};
+      used_reg    <= {LINES{1'b0}};
+    end else begin
+      valid_reg   <= valid_next;
+      pending_reg <= pending_next;
+      dirty_reg   <= dirty_next;
+      fetch_reg   <= fetch_next;
+      used_reg    <= used_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_alloc) begin
+      atag_reg[a_index]  <= a_atag;
+      owner_reg[a_index] <= s_tca_tenant;
+      mshr_reg[a_index]  <= s_tca_id;
+    end
+  end
+
+  // tag stores and write-backs
+  wire               op_push;
+  wire [        1:0] op_kind;
+  wire [INDEX_W-1:0] op_push_index;
+  wire [  TLN_W-1:0] op_tln;
+  wire [ TAGS_W-1:0] s3_ram_tags;
+
+  assign op_push = u_enqueue || u_redirect || a_dirty_victim;
+  assign op_kind = a_dirty_victim ? KIND_VICTIM : u_redirect ? KIND_STORE_WB : KIND_STORE;
+  assign op_push_index = a_dirty_victim ? a_index : u_redirect ? history_index : u_index;
+  assign op_tln = a_dirty_victim ? {atag_reg[a_index], a_set} : s_tcu_local[29:5];
+  assign s3_ram_tags = ram_rdata[{s3_off_reg, 4'b0000}+:TAGS_W];
+
+  wbl_tag_ops u_ops (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_tag_base  (cfg_tag_base),
+      .s_op_valid    (op_push),
+      .s_op_kind     (op_kind),
+      .s_op_index    (op_push_index),
+      .s_op_off      (s_tcu_local[4:0]),
+      .s_op_sectors  (s_tcu_sectors),
+      .s_op_tag      (s_tcu_tag),
+      .s_op_tln      (op_tln),
+      .m_port_request(op_wants_port),
+      .s_port_grant  (op_port),
+      .m_ram_write   (op_write),
+      .m_ram_index   (op_index),
+      .m_ram_wdata   (op_wdata),
+      .s_ram_rdata   (ram_rdata),
+      .s_merge_index (s3_index_reg),
+      .s_merge_off   (s3_off_reg),
+      .s_merge_tags  (s3_ram_tags),
+      .m_merge_tags  (m_tcl_tags),
+      .m_count       (op_count),
+      .m_victims     (op_victims),
+      .m_wb_valid    (m_wb_valid),
+      .m_wb_ready    (m_wb_ready),
+      .m_wb_local    (m_wb_local),
+      .m_wb_data     (m_wb_data),
+      .m_wb_strb     (m_wb_strb)
+  );
+
+  // joins of raced allocations
+  reg [  JOINS-1:0] join_valid_reg;
+  reg [  JOINS-1:0] join_ready_reg;
+  reg [  JOINS-1:0] join_error_reg;
+  reg [INDEX_W-1:0] join_index_reg [0:JOINS-1];
+  reg [   ID_W-1:0] join_id_reg    [0:JOINS-1];
+  reg [  WAY_W-1:0] a_wait_way;
+  reg [        1:0] join_free;
+  reg [        1:0] join_pick;
+  reg               join_any_ready;
+
+  always @(*) begin
+    a_wait_way = {WAY_W{1'b0}};
+    for (i = 0; i < WAYS; i = i + 1) begin
+      if (a_waiting[i]) begin
+        a_wait_way = i[WAY_W-1:0];
+      end
+    end
+    join_free      = 2'd0;
+    join_pick      = 2'd0;
+    join_any_ready = 1'b0;
+    for (i = JOINS - 1; i >= 0; i = i - 1) begin
+      if (!join_valid_reg[i]) begin
+        join_free = i[1:0];
+      end
+      if (join_valid_reg[i] && join_ready_reg[i]) begin
+        join_pick      = i[1:0];
+        join_any_ready = 1'b1;
+      end
+    end
+  end
+
+  assign join_drain = join_any_ready && !tcf_imm;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      join_valid_reg <= {JOINS{1'b0}};
+      join_ready_reg <= {JOINS{1'b0}};
+      join_error_reg <= {JOINS{1'b0}};
+    end else begin
+      for (i = 0; i < JOINS; i = i + 1) begin
+        if (fill_done && join_valid_reg[i] && (join_index_reg[i] == fill_index)) begin
+          join_ready_reg[i] <= 1'b1;
+          join_error_reg[i] <= s_tfill_error;
+        end
+      end
+      if (join_drain) begin
+        join_valid_reg[join_pick] <= 1'b0;
+      end
+      if (a_join) begin
+        join_valid_reg[join_free] <= 1'b1;
+        join_ready_reg[join_free] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_join) begin
+      join_index_reg[join_free] <= {a_set, a_wait_way};
+      join_id_reg[join_free]    <= s_tca_id;
+    end
+  end
+
+  // completions, one per cycle: raced allocation, then joins, then fills
+  reg               tcf_valid_reg;
+  reg [   ID_W-1:0] tcf_id_reg;
+  reg               tcf_error_reg;
+  reg [TENANTS-1:0] wake_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tcf_valid_reg <= 1'b0;
+      tcf_id_reg    <= {ID_W{1'b0}};
+      tcf_error_reg <= 1'b0;
+      wake_reg      <= {TENANTS{1'b0}};
+    end else begin
+      tcf_valid_reg <= tcf_imm || join_drain || fill_done;
+      if (tcf_imm) begin
+        tcf_id_reg    <= s_tca_id;
+        tcf_error_reg <= !(|a_present);
+      end else if (join_drain) begin
+        tcf_id_reg    <= join_id_reg[join_pick];
+        tcf_error_reg <= join_error_reg[join_pick];
+      end else begin
+        tcf_id_reg    <= mshr_reg[fill_index];
+        tcf_error_reg <= s_tfill_error;
+      end
+      wake_reg <= {TENANTS{1'b0}};
+      if (tcf_imm || join_drain || fill_done) begin
+        wake_reg <= {TENANTS{1'b1}};
+      end else if (s3_valid_reg && s3_refused_reg) begin
+        wake_reg[s3_tenant_reg] <= 1'b1;
+      end
+    end
+  end
+
+  assign m_tcf_valid = tcf_valid_reg;
+  assign m_tcf_id    = tcf_id_reg;
+  assign m_tcf_error = tcf_error_reg;
+  assign m_tcl_wake  = wake_reg;
+
+endmodule
