@@ -1,0 +1,469 @@
+L2 slice
+========
+
+A slice (``wbl_slice``) owns one memory channel. It takes request flits from the
+request crossbar into per-tenant channel buffers (``wbl_slice_ingress``), runs every
+request through an eight-stage pipeline that is the only place where cache state
+changes, and hands responses to a per-destination egress buffer
+(``wbl_slice_egress``). Misses, write-backs, the tag cache and the AXI4 port sit on
+the memory side (``wbl_l2_mem``). The cache holds 256 sets of 16 ways with 128 B
+lines in four 32 B sectors. Each line carries its sixteen allocation-tag bits beside
+its sector state.
+
+.. list-table:: Slice modules
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``wbl_l2_pipe_front``
+     - S0 to S3: slot select, tag read, way compare, victim choice, tag write queue
+   * - ``wbl_l2_commit``
+     - S4: the commit decision, every state change, squash and wake
+   * - ``wbl_l2_resp``
+     - S5 to S7: data RAM access, store merge, write-back push, response flits
+   * - ``wbl_l2_tags``
+     - tag RAM (per way two single-port RAMs of 128 x 52 bits, for even and odd
+       sets), tree pseudo-LRU flops, reset walk
+   * - ``wbl_l2_data``
+     - data array of 64 single-port RAMs of 256 x 256 bits, RAM (sector, way)
+   * - ``wbl_l2_mshr``
+     - 96 miss status holding registers, target slots, fill buffer, line read issue,
+       drain slot selection
+
+The local line ``LL`` is the line address without its three hashed bits. The set is
+``LL[7:0]`` and the address tag is ``LL[29:8]``.
+
+Pipeline
+--------
+
+The pipeline never stalls. Each cycle S0 places one slot, or none, and every slot
+moves one stage per cycle. A request that cannot finish at commit squashes itself
+instead of waiting in place.
+
+.. list-table:: Pipeline stages
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - stage
+     - name
+     - work
+   * - S0
+     - select
+     - Chooses the slot source in priority order: tag write slot, store gap, MSHR
+       drain slot (install or answer), ingress pick. Charges every slot that is not a
+       pick to its tenant on ``s_charge``.
+   * - S1
+     - tag read
+     - Reads the 16 way entries of the set. Compares the local line with the 96 MSHR
+       lines. Issues the tag-cache lookup. Compares the line with the tenant's system
+       window. Compares the set with the queued tag writes. Writes the head of the tag
+       write queue unless the slot in S1 reads the same bank (even or odd sets).
+   * - S2
+     - compare
+     - 16-way address compare, invalid ways, victim candidates. Encodes the MSHR match.
+       Registers the tag-cache hit, pending and allocate-permission bits.
+   * - S3
+     - tag-cache data
+     - Selects the matching way and its entry. Chooses the victim. Registers the
+       tag-cache tags.
+   * - S4
+     - commit
+     - Decides the outcome and issues every state change (see below).
+   * - S5
+     - data read
+     - Enables the data RAMs: reads for answers, victims and read-modify-write, writes
+       for fills.
+   * - S6
+     - data out
+     - Takes the RAM data, merges store bytes and writes them back, pushes to the
+       write-back buffer, builds the response flits.
+   * - S7
+     - response
+     - Pushes the response (one or two flits) into the egress buffer.
+
+A pick in S0 reaches the egress push seven cycles later. The smoke testbench measures
+15 cycles from the cycle a load flit is queued at the slice input to the cycle its
+second response flit leaves the egress, on an unloaded hit with the egress grant given
+at once.
+
+Slot kinds
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - source
+     - tag RAM in S1
+     - data RAMs in S5
+   * - pick
+     - ingress
+     - read
+     - as the commit decides
+   * - install
+     - MSHR with its fill data present
+     - none (lookup in the tag cache only)
+     - write of the fetched sectors, read of the others
+   * - answer
+     - MSHR with parked loads
+     - none
+     - read (allocated line) or none (data from the fill buffer)
+   * - tag write
+     - tag write queue not empty
+     - write
+     - none
+   * - store gap
+     - the slot right after every store pick
+     - write if the queue holds one
+     - none
+
+Tag writes wait in a four-entry queue. The head is written in S1 by any slot that
+does not read the same bank. A tag write slot is placed only when two writes are
+waiting or the head has waited two cycles, so a stream of misses to consecutive sets
+rarely spends a slot on it.
+
+Tag RAM entry
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 21:0
+     - address tag ``LL[29:8]``
+   * - 24:22
+     - owner tenant
+   * - 28:25
+     - sector valid
+   * - 32:29
+     - sector dirty
+   * - 48:33
+     - allocation tags, sector s at ``[33+4s +: 4]``
+   * - 49
+     - system-attribute line
+   * - 50
+     - system epoch (written 0, not yet compared)
+   * - 51
+     - pending (an MSHR is filling this way)
+
+A way matches when its tag equals the request's and it has a valid sector or is
+pending. After reset the tags module writes zero entries into all 256 sets, one set
+per cycle, and holds ``ready`` low until the walk ends. The pipeline takes no slot
+before ``ready``.
+
+Commit
+------
+
+Commit handles one slot per cycle and is the only stage that changes the tag RAM,
+the replacement state, the MSHRs, the tag cache, the write-back buffer and the
+egress reservations. A pick either commits (``s_commit`` returns its credits, in pick
+order per tenant) or squashes. Every answer reserves its egress flits at commit, and
+the response is pushed three cycles later.
+
+Loads
+~~~~~
+
+A load hits when the line is present, not pending, and every requested sector is
+valid. It reads those sectors and is answered with the line's allocation tags. A
+system-scope acquire load of a system-attribute line never hits, so it always reads
+memory.
+
+A load to a line with a live MSHR parks in one of the MSHR's four target slots. It
+squashes instead when the slots are full or the MSHR is a tag-only MSHR.
+
+Otherwise the load misses and allocates an MSHR, provided the tenant is below its
+``cfg_quota`` and an entry is free (its four reserved entries first, then the 64
+shared ones). The way is chosen at commit:
+
+* a present line keeps its way and fetches its invalid sectors,
+* an absent line takes the victim way chosen in S3, or is served without allocation
+  when no way qualifies.
+
+A way qualifies when it is in the tenant's way mask, is not pending, and is invalid,
+owned by the tenant, or owned by a tenant whose way mask does not contain it. The
+victim is the lowest qualifying invalid way, otherwise the way the tree pseudo-LRU
+points to, with each tree decision turned toward the half that has a qualifying way.
+A dirty victim reserves a write-back entry at commit. Its dirty sectors are read in
+S5 and pushed in S6 with sector strobes. The new entry is written pending. The MSHR
+reads the halves that hold the line's invalid sectors (a whole line for an absent
+line) through ``s_rd``.
+
+The tags of the line come from the tag cache. A lookup hit gives them at once. A
+tag line that is absent is allocated as pending with ``s_tca`` for this MSHR, and a
+tag line already pending is waited for. A refused lookup squashes the load.
+
+Acquire loads at GPU or system scope are checked against the line's tags when the
+tenant's check mode is not OFF. A mismatch is answered TAG_FAULT with the first
+faulting sector and its tag, with no data, whatever the mode.
+
+Stores
+~~~~~~
+
+A store is checked against the line's tags when the line is present, otherwise
+against the tag cache, before anything changes. In SYNC mode a mismatch is answered
+TAG_FAULT and nothing is written. In ASYNC mode the store is performed and answered
+OKAY. A store performs as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - case
+     - action
+   * - present line, valid sector
+     - read-modify-write of the data RAM, sector made dirty
+   * - present line, invalid sector fully written
+     - written, made valid and dirty
+   * - present line, invalid sector partly written
+     - written around through the write-back buffer with byte strobes
+   * - absent line, every written sector fully written, a way qualifies
+     - allocated valid and dirty without a fetch, tags from the tag cache
+   * - absent line, otherwise
+     - written around with byte strobes
+   * - system-attribute line
+     - present sectors updated, whole store written through (``s_wbb_push_sys``),
+       the line never becomes dirty and is never allocated by a store
+
+A store is acknowledged when performed. It needs one egress flit and, when it writes
+to memory, one write-back entry.
+
+Tag stores
+~~~~~~~~~~
+
+A tag store needs its tag line in the tag cache. It updates the line's tag bits when
+the line is present and writes through with ``s_tcu``. It is not tag-checked.
+
+Tag-only MSHRs
+~~~~~~~~~~~~~~
+
+A store that needs the tags of an absent line, or a tag store, whose tag line is not
+in the tag cache allocates a tag-only MSHR for its line and squashes. The MSHR fetches
+the tag line (or waits for the fetch already pending), reads no data and takes no
+target. Every later request to the line waits on it. The store's channel sleeps until
+a tag line arrives and then replays the store, which finds its own MSHR. If the tag
+line is now present the store proceeds and frees the MSHR in the same commit. If the
+tag read failed the store is answered BUS_ERROR and the MSHR is freed. If the tag line
+is still missing the MSHR is rearmed.
+
+Markers and other operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - flit
+     - answer
+   * - MARKER, RELEASE, GPU
+     - OKAY at commit
+   * - MARKER, RELEASE, SYS
+     - OKAY at commit once the tenant has no buffered or outstanding write
+       (``m_tenant_busy``), else the channel sleeps
+   * - MARKER, ACQUIRE, SYS
+     - REQ_ERROR (the epoch flip and walk are not built)
+   * - ATOMIC
+     - REQ_ERROR (the ALU is not built)
+
+A write or marker answer is one flit with ``sect`` = 0 and ``last`` = 1. A
+TAG_FAULT or BUS_ERROR answer to a load is also a single flit.
+
+Miss handling
+-------------
+
+.. list-table:: MSHR state
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - tenant, local line
+     - owner and line (one live MSHR per line)
+   * - way, allocated
+     - the pending way, or none for a miss served without allocation
+   * - fetched sectors, halves
+     - sectors the fill brings, halves read on AXI
+   * - tag state
+     - present, own fetch (``s_tca`` with this MSHR's id), waiting for another fetch,
+       or failed
+   * - read pending, data error, data written, installed
+     - progress of the data side
+   * - tag-only, done
+     - tag-only MSHR and its completion
+   * - targets
+     - four slots in arrival order: source, rid, tenant, sectors, acquire check, pointer
+       tag
+   * - allocation tags
+     - captured at install for the answers
+
+Entries 0 to 31 are reserved, four per tenant (tenant t owns 4t to 4t+3). Entries 32
+to 95 are shared. A tenant may allocate while it holds fewer than its ``cfg_quota``
+entries.
+
+Fill beats (``m_fill``) are collected in an eight-line fill buffer. A beat is taken
+when it continues a line being collected or a line is free, otherwise it is refused
+and offered again by the memory side. At most two lines may belong to misses served
+without allocation, because such a line stays in the buffer until its last target is
+answered and would otherwise hold up the fills of other tenants. When a line is
+complete its MSHR offers an install slot.
+
+The MSHR keeps the pending way's entry fields (owner, valid, dirty, tags, system and
+epoch bits) from its allocation, so the install slot does not read the tag RAM. It
+writes the fetched sectors into the pending way in S5 and, when the tag cache holds
+the line's tags, rewrites the entry with the fetched sectors valid, the tags from the
+tag cache and the pending bit clear. The same slot answers the first parked load,
+taking fetched sectors from the fill data and the other sectors from the data RAM, if
+the target's tenant has egress space. The fill buffer line is released
+when the install slot is issued, except for a miss served without allocation, which
+keeps its line until its last target is answered. When the tag line is missing at
+install, the data are still written and the MSHR fetches the tags again and offers a
+second install slot without data.
+
+Each further parked load gets an answer slot. Answers leave in target order. A target
+waits in its MSHR while its tenant has no egress space, and other MSHRs continue. Each
+MSHR has at most one drain slot in the pipeline. The MSHR is freed by the commit that
+answers its last target, or by the install when it has none.
+
+A read error on data or tags answers every parked load with BUS_ERROR, installs
+nothing and clears the pending bit.
+
+Hazards, squashes and bypasses
+------------------------------
+
+Requests in S1 to S3 hold copies of tag RAM, MSHR and tag-cache state that a commit
+can change. Commit broadcasts what it changes and the younger slots react.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - event at commit
+     - effect on younger slots
+   * - tag RAM write of set X
+     - every pick of set X in S1 to S3 is marked stale
+   * - MSHR allocated for line L
+     - every pick of line L in S1 to S3 is given the new MSHR (bypass)
+   * - MSHR freed for line L
+     - every pick of line L in S1 to S3 is marked MSHR-stale
+   * - target parked
+     - none (the target count is read live at commit)
+   * - tag-cache allocation (``s_tca``)
+     - every pick in S2 and S3 is marked tag-cache-stale
+   * - tag-cache update (``s_tcu``) of tag line T
+     - every pick of tag line T in S2 and S3 is marked tag-cache-stale
+   * - squash of tenant t
+     - every pick of tenant t in S1 to S3, and a pick of t in S0, is dropped
+
+A pick that reads set X in S1 while the tag write queue holds a write of set X is
+also marked stale. A tag-cache lookup sees the tag-cache actions of its own cycle and
+earlier ones, but not those of the two commits that follow it, hence the
+tag-cache-stale mark. A tag store, or a store to an absent line, that is
+tag-cache-stale squashes at commit, because its lookup may show a tag line that an
+allocation has since evicted or tags that a tag store has since changed. A load miss
+whose tag line was allocated by such a commit waits for that fetch instead of
+allocating the tag line again.
+
+At commit a stale pick, or one whose MSHR view is stale, squashes and wakes its
+channel in the same cycle, so it replays at once. A pick with a live MSHR for its
+line takes the MSHR path whatever its tag view, unless the MSHR is a tag-only MSHR of
+its own tenant. A stale squash costs the squashed tenant its replay, even when another
+tenant's commit changed the set.
+
+Every store pick is followed by a slot that does not touch the data RAMs (a store
+gap or a tag write slot). The store reads its line in S5 and writes the merged sectors in S6, so the following slot must
+leave the RAMs free in that cycle. A load behind a store to the same line therefore
+reads the stored data.
+
+Squash and wake
+~~~~~~~~~~~~~~~
+
+A squash sends ``s_squash`` with the request's ``m_pick_slot``. The channel then
+sleeps until ``s_wake[tenant]``. The slice remembers one wait reason per tenant and
+raises the wake when it holds. A wake in the squash cycle leaves the channel awake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - cause
+     - wake condition
+   * - now
+     - stale view
+     - same cycle
+   * - egress
+     - no egress space for the answer
+     - ``space_ok[t]``
+   * - write-back
+     - no write-back entry for a victim or write-around
+     - ``m_wbb_space_ok[t]``
+   * - MSHR
+     - tenant at quota or no free entry
+     - 16 entries can be allocated, or one can and 15 cycles have passed
+   * - line
+     - line has a live MSHR (non-load, full target slots, tag-only MSHR of another
+       tenant)
+     - an MSHR was freed in the last four cycles
+   * - tag
+     - tag line missing, pending or refused
+     - a tag line completed in the last four cycles, or ``m_tcl_wake[t]``
+   * - writes
+     - system release marker with writes outstanding
+     - ``m_tenant_busy[t]`` low
+
+The MSHR wake waits for a batch because a replay then allocates many entries in a row.
+Waking at the first free entry lets the replay allocate a few and squash again, and a
+tenant streaming misses then settles at a low allocation rate. Event wakes look back
+four cycles, because an event that happens between a slot's
+lookup and its commit is not seen by the lookup. For the same reason an MSHR that
+would wait for a tag line already completed in that window takes it as present.
+
+Timing
+~~~~~~
+
+The 96-entry MSHR compare (S1), the 16-way compare (S2) and the victim choice (S3)
+each have a stage. Two paths are long. Commit reads the live state of one MSHR through
+a 96-way multiplexer and picks a free entry with a 64-entry priority encoder in the same
+cycle. A squash at commit also withdraws the ingress pick of its tenant, which feeds
+S0 in the same cycle. The store merge in S6 goes from the RAM read data through a byte
+multiplexer to the RAM write data.
+
+Status outputs
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - meaning
+   * - ``ready``
+     - tag RAM reset walk finished
+   * - ``hit_event[t]``
+     - pulse at the commit of a load hit
+   * - ``miss_event[t]``
+     - pulse at the commit of a load miss, allocating or parking
+   * - ``tenant_idle[t]``
+     - no flit of t between slice input and commit, no MSHR or parked target of t,
+       no buffered or outstanding write of t
+   * - ``m_error_valid``, ``m_error_addr``
+     - AXI write error, from the memory side
+
+Measured
+--------
+
+.. list-table:: Slice smoke testbench, memory latency 40 cycles, egress granted at once
+   :header-rows: 1
+
+   * - measurement
+     - result
+   * - unloaded hit, load flit queued to second response flit out
+     - 15 cycles
+   * - 40 full-line hits back to back, one tenant
+     - 110 cycles (egress space squashes limit the rate)
+   * - 512 full-line misses, one tenant, memory latency 172 cycles (300 ns)
+     - 1881 cycles, 34.8 B per cycle (20.0 GB/s), 54 MSHRs in use on average
+
+Not built
+---------
+
+The following are not yet in the slice: the atomics ALU and atomic target operands
+(atomics answer REQ_ERROR), system-acquire markers with the epoch flip, stale MSHRs
+and the per-tenant walk, maintenance walks and host probes (the probe port is tied
+off), and the epoch compare on hits.

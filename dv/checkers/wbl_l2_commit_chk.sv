@@ -1,0 +1,90 @@
+module wbl_l2_commit_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [2:0] kind,
+    input wire [2:0] tenant,
+    input wire       commit,
+    input wire       squash,
+    input wire [6:0] reason,
+    input wire       m_reserve_valid,
+    input wire [2:0] m_reserve_tenant,
+    input wire [1:0] m_reserve_flits,
+    input wire [7:0] egress_space_ok,
+    input wire       m_wbb_reserve_valid,
+    input wire [7:0] wbb_space_ok,
+    input wire       c_alloc_valid,
+    input wire       c_park_valid,
+    input wire       c_pop_valid,
+    input wire       c_inst_valid,
+    input wire       tw_valid,
+    input wire       m_tca_valid,
+    input wire       m_tcu_valid,
+    input wire       s4_tc_hit
+);
+
+  localparam [2:0] PICK = 3'd1;
+
+  // commit is the only place that changes state
+  a_commit_or_squash :
+  assert property (@(posedge clk) disable iff (!rst_n) !(commit && squash))
+  else $error("request both committed and squashed");
+
+  a_pick_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (commit || squash) |-> kind == PICK)
+  else $error("commit feedback for a slot that is not a pick");
+
+  a_squash_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) squash |-> $onehot(reason))
+  else $error("squash without exactly one wait reason");
+
+  a_squash_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      squash |-> !m_reserve_valid && !m_wbb_reserve_valid && !c_park_valid && !tw_valid && !m_tcu_valid)
+  else $error("squashed request changed state");
+
+  // reservations only with space
+  a_egress_space :
+  assert property (@(posedge clk) disable iff (!rst_n) m_reserve_valid |-> egress_space_ok[m_reserve_tenant])
+  else $error("egress reserved without space for tenant %0d", m_reserve_tenant);
+
+  a_egress_flits :
+  assert property (@(posedge clk) disable iff (!rst_n) m_reserve_valid |-> m_reserve_flits inside {2'd1, 2'd2})
+  else $error("egress reservation of %0d flits", m_reserve_flits);
+
+  a_wbb_space :
+  assert property (@(posedge clk) disable iff (!rst_n) m_wbb_reserve_valid |-> commit && wbb_space_ok[tenant])
+  else $error("write-back entry reserved without space");
+
+  a_tcu_present :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tcu_valid |-> s4_tc_hit)
+  else $error("tag update to a tag line that is not present");
+
+  a_drain_effects :
+  assert property (@(posedge clk) disable iff (!rst_n) c_pop_valid |-> m_reserve_valid)
+  else $error("target answered without an egress reservation");
+
+endmodule
+
+bind wbl_l2_commit wbl_l2_commit_chk u_wbl_l2_commit_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .kind               (kind),
+    .tenant             (tenant),
+    .commit             (commit),
+    .squash             (squash),
+    .reason             (reason),
+    .m_reserve_valid    (m_reserve_valid),
+    .m_reserve_tenant   (m_reserve_tenant),
+    .m_reserve_flits    (m_reserve_flits),
+    .egress_space_ok    (egress_space_ok),
+    .m_wbb_reserve_valid(m_wbb_reserve_valid),
+    .wbb_space_ok       (wbb_space_ok),
+    .c_alloc_valid      (c_alloc_valid),
+    .c_park_valid       (c_park_valid),
+    .c_pop_valid        (c_pop_valid),
+    .c_inst_valid       (c_inst_valid),
+    .tw_valid           (tw_valid),
+    .m_tca_valid        (m_tca_valid),
+    .m_tcu_valid        (m_tcu_valid),
+    .s4_tc_hit          (s4_tc_hit)
+);

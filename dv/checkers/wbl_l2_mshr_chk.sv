@@ -1,0 +1,110 @@
+module wbl_l2_mshr_chk (
+    input wire          clk,
+    input wire          rst_n,
+    input wire [95:0]   valid_reg,
+    input wire [95:0]   tag_only_reg,
+    input wire [29:0]   local_reg[0:95],
+    input wire [ 2:0]   a_tenant,
+    input wire          a_ok,
+    input wire [ 6:0]   a_id,
+    input wire          c_alloc_valid,
+    input wire [29:0]   c_alloc_local,
+    input wire          c_park_valid,
+    input wire [ 6:0]   c_park_id,
+    input wire          c_pop_valid,
+    input wire [ 6:0]   c_pop_id,
+    input wire [ 2:0]   q_count,
+    input wire [ 6:0]   q_id,
+    input wire          c_free_valid,
+    input wire          free_now,
+    input wire          m_rd_valid,
+    input wire          m_rd_ready,
+    input wire [ 6:0]   m_rd_id,
+    input wire          s_fill_valid,
+    input wire          s_fill_ready,
+    input wire [ 6:0]   s_fill_id,
+    input wire          d_take,
+    input wire          d_valid
+);
+
+  // allocation within quota, into a free entry, reserved entries to their own tenant
+  a_alloc_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) c_alloc_valid |-> a_ok && !valid_reg[a_id])
+  else $error("mshr allocated beyond quota or into a busy entry %0d", a_id);
+
+  a_reserved_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_alloc_valid && (a_id < 7'd32) |-> (a_id[4:2] == a_tenant))
+  else $error("reserved mshr %0d given to tenant %0d", a_id, a_tenant);
+
+  // one live mshr per line: a new one only for a line without one
+  logic [95:0] same_line;
+  always_comb begin
+    for (int i = 0; i < 96; i++) begin
+      same_line[i] = valid_reg[i] && (local_reg[i] == c_alloc_local);
+    end
+  end
+
+  a_one_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) c_alloc_valid && !free_now |-> same_line == 96'd0)
+  else $error("second mshr for line %h", c_alloc_local);
+
+  // target slots
+  a_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_park_valid |-> valid_reg[c_park_id] && !tag_only_reg[c_park_id] && (q_id == c_park_id) && (q_count < 3'd4))
+  else $error("park into a full, free or tag-only mshr %0d", c_park_id);
+
+  a_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) c_pop_valid |-> valid_reg[c_pop_id] && (q_count != 3'd0))
+  else $error("answer popped from an empty mshr %0d", c_pop_id);
+
+  a_free_live :
+  assert property (@(posedge clk) disable iff (!rst_n) c_free_valid |-> valid_reg[q_id] && tag_only_reg[q_id])
+  else $error("free of an idle or data mshr %0d", q_id);
+
+  // read request held until taken
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(m_rd_id))
+  else $error("line read withdrawn");
+
+  // fill beats belong to live data mshrs
+  a_fill_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_fill_valid && s_fill_ready |-> valid_reg[s_fill_id] && !tag_only_reg[s_fill_id])
+  else $error("fill beat for idle or tag-only mshr %0d", s_fill_id);
+
+  a_drain_take :
+  assert property (@(posedge clk) disable iff (!rst_n) d_take |-> d_valid)
+  else $error("drain slot taken while none offered");
+
+endmodule
+
+bind wbl_l2_mshr wbl_l2_mshr_chk u_wbl_l2_mshr_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .valid_reg    (valid_reg),
+    .tag_only_reg (tag_only_reg),
+    .local_reg    (local_reg),
+    .a_tenant     (a_tenant),
+    .a_ok         (a_ok),
+    .a_id         (a_id),
+    .c_alloc_valid(c_alloc_valid),
+    .c_alloc_local(c_alloc_local),
+    .c_park_valid (c_park_valid),
+    .c_park_id    (c_park_id),
+    .c_pop_valid  (c_pop_valid),
+    .c_pop_id     (c_pop_id),
+    .q_count      (q_count),
+    .q_id         (q_id),
+    .c_free_valid (c_free_valid),
+    .free_now     (free_now),
+    .m_rd_valid   (m_rd_valid),
+    .m_rd_ready   (m_rd_ready),
+    .m_rd_id      (m_rd_id),
+    .s_fill_valid (s_fill_valid),
+    .s_fill_ready (s_fill_ready),
+    .s_fill_id    (s_fill_id),
+    .d_take       (d_take),
+    .d_valid      (d_valid)
+);

@@ -1,0 +1,786 @@
+`include "wbl_defs.vh"
+`include "wbl_l2_fields.vh"
+
+module wbl_l2_commit (
+    input wire                                   clk,
+    input wire                                   rst_n,
+    input wire [`WBL_NUM_TENANT*`WBL_MODE_W-1:0] cfg_check_mode,
+
+    // slot at commit; the header's mshr id copy and hashed line bits are not read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [          `L2H_W-1:0] s4_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ `WBL_LINE_BYTES-1:0] s4_be,
+    input wire [  `WBL_LINE_BITS-1:0] s4_data,
+    input wire                        s4_stale,
+    input wire                        s4_mstale,
+    input wire                        s4_present,
+    input wire [                 3:0] s4_way,
+    input wire [          `L2E_W-1:0] s4_entry,
+    input wire                        s4_vok,
+    input wire [                 3:0] s4_vway,
+    // only the victim's address tag, valid and dirty bits matter
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [          `L2E_W-1:0] s4_ventry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                        s4_mhit,
+    input wire [       `L2M_ID_W-1:0] s4_mid,
+    input wire                        s4_tc_hit,
+    input wire                        s4_tc_pend,
+    input wire                        s4_tc_alloc_ok,
+    input wire [`WBL_LINE_ATAG_W-1:0] s4_tc_tags,
+    input wire                        s4_sys,
+    input wire                        s4_tc_stale,
+    input wire                        s4_tc_same,
+
+    // live mshr state
+    output wire [       `L2M_ID_W-1:0] q_id,
+    input  wire                        q_valid,
+    input  wire [   `WBL_TENANT_W-1:0] q_tenant,
+    input  wire                        q_tag_only,
+    input  wire                        q_done,
+    input  wire                        q_error,
+    input  wire                        q_park_ok,
+    input  wire [                 2:0] q_count,
+    input  wire                        q_alloc,
+    input  wire [                 3:0] q_way,
+    input  wire [                 3:0] q_fetched,
+    input  wire                        q_waiting_tags,
+    input  wire [`WBL_LINE_ATAG_W-1:0] q_atags,
+    input  wire [                28:0] q_entry,
+    input  wire [          `L2T_W-1:0] q_head,
+    output wire [   `WBL_TENANT_W-1:0] a_tenant,
+    input  wire                        a_ok,
+    input  wire [       `L2M_ID_W-1:0] a_id,
+    input  wire [ `WBL_NUM_TENANT-1:0] can_alloc,
+    input  wire [ `WBL_NUM_TENANT-1:0] can_alloc_many,
+    input  wire                        free_now,
+    input  wire                        tag_done_event,
+    input  wire [ `WBL_NUM_TENANT-1:0] tcl_wake,
+
+    // mshr actions
+    output reg                         c_alloc_valid,
+    output reg                         c_alloc_way_valid,
+    output reg  [                 3:0] c_alloc_way,
+    output reg                         c_alloc_tag_only,
+    output reg  [                 1:0] c_alloc_tstate,
+    output reg  [                 1:0] c_alloc_halves,
+    output reg  [                 3:0] c_alloc_fetched,
+    output wire [                28:0] c_alloc_entry,
+    output reg                         c_alloc_tgt_valid,
+    output wire [          `L2T_W-1:0] c_tgt,
+    output reg                         c_park_valid,
+    output reg                         c_rearm_valid,
+    output reg  [                 1:0] c_rearm_tstate,
+    output reg                         c_free_valid,
+    output reg                         c_inst_valid,
+    output reg                         c_inst_ok,
+    output reg                         c_inst_written,
+    output reg  [`WBL_LINE_ATAG_W-1:0] c_inst_atags,
+    output reg                         c_pop_valid,
+    output wire                        c_end_valid,
+
+    // broadcast to younger slots
+    output wire                         b_valid,
+    output wire [`WBL_LOCAL_LINE_W-1:0] b_local,
+    output wire                         b_tag,
+    output wire                         b_alloc,
+    output wire [        `L2M_ID_W-1:0] b_alloc_id,
+    output wire                         sq_valid,
+    output wire [    `WBL_TENANT_W-1:0] sq_tenant,
+
+    // tag ram write and replacement
+    output reg                      tw_valid,
+    output wire [              7:0] tw_set,
+    output reg  [              3:0] tw_way,
+    output reg  [       `L2E_W-1:0] tw_entry,
+    output wire [`WBL_TENANT_W-1:0] tw_tenant,
+    output reg                      touch_valid,
+    output wire [              7:0] touch_set,
+    output reg  [              3:0] touch_way,
+
+    // ingress feedback
+    output wire                       m_commit_valid,
+    output wire [  `WBL_TENANT_W-1:0] m_commit_tenant,
+    output wire [                1:0] m_commit_flits,
+    output wire                       m_squash_valid,
+    output wire [  `WBL_TENANT_W-1:0] m_squash_tenant,
+    output wire [                4:0] m_squash_slot,
+    output wire [`WBL_NUM_TENANT-1:0] m_wake,
+
+    // egress, write-back buffer, tag cache
+    input  wire [  `WBL_NUM_TENANT-1:0] egress_space_ok,
+    output wire                         m_reserve_valid,
+    output wire [    `WBL_TENANT_W-1:0] m_reserve_tenant,
+    output wire [                  1:0] m_reserve_flits,
+    input  wire [  `WBL_NUM_TENANT-1:0] wbb_space_ok,
+    output wire                         m_wbb_reserve_valid,
+    output wire [    `WBL_TENANT_W-1:0] m_wbb_reserve_tenant,
+    input  wire [  `WBL_NUM_TENANT-1:0] writes_busy,
+    output wire                         m_tcu_valid,
+    output wire [`WBL_LOCAL_LINE_W-1:0] m_tcu_local,
+    output wire [                  3:0] m_tcu_sectors,
+    output wire [      `WBL_ATAG_W-1:0] m_tcu_tag,
+    output wire                         m_tca_valid,
+    output wire [`WBL_LOCAL_LINE_W-1:0] m_tca_local,
+    output wire [    `WBL_TENANT_W-1:0] m_tca_tenant,
+    output wire [        `L2M_ID_W-1:0] m_tca_id,
+
+    // events
+    output wire [`WBL_NUM_TENANT-1:0] hit_event,
+    output wire [`WBL_NUM_TENANT-1:0] miss_event,
+
+    // slot to data stages
+    output reg [                  7:0] s5_set,
+    output reg [                  3:0] s5_way,
+    output reg [                  3:0] s5_rd_mask,
+    output reg [                  3:0] s5_wr_mask,
+    output reg [                  3:0] s5_w6_mask,
+    output reg [                  3:0] s5_pipe_mask,
+    output reg [  `WBL_LINE_BYTES-1:0] s5_be,
+    output reg [   `WBL_LINE_BITS-1:0] s5_data,
+    output reg                         s5_wbb_valid,
+    output reg                         s5_wbb_victim,
+    output reg [`WBL_LOCAL_LINE_W-1:0] s5_wbb_local,
+    output reg [                  3:0] s5_wbb_mask,
+    output reg                         s5_wbb_sys,
+    output reg [    `WBL_TENANT_W-1:0] s5_wbb_tenant,
+    output reg                         s5_rsp_valid,
+    output reg [    `WBL_TENANT_W-1:0] s5_rsp_tenant,
+    output reg [        `WBL_SM_W-1:0] s5_rsp_dst,
+    output reg [       `WBL_RID_W-1:0] s5_rsp_rid,
+    output reg [    `WBL_STATUS_W-1:0] s5_rsp_status,
+    output reg [                  3:0] s5_rsp_sect,
+    output reg [ `WBL_LINE_ATAG_W-1:0] s5_rsp_atags,
+    output reg [                  1:0] s5_rsp_fsect,
+    output reg [      `WBL_ATAG_W-1:0] s5_rsp_fatag
+);
+
+  localparam TN = `WBL_NUM_TENANT;
+  localparam WW = `L2W_W;
+  localparam RECENT = 4;
+  localparam [3:0] MSHR_PATIENCE = 4'd15;
+
+  // slot fields
+  wire [`L2K_W-1:0] kind = s4_hdr[`L2H_KIND_LSB+:`L2K_W];
+  wire [2:0] tenant = s4_hdr[`L2H_TENANT_LSB+:3];
+  wire [2:0] op = s4_hdr[`L2H_OP_LSB+:3];
+  wire [1:0] sem = s4_hdr[`L2H_SEM_LSB+:2];
+  wire [1:0] scope = s4_hdr[`L2H_SCOPE_LSB+:2];
+  wire [3:0] sect = s4_hdr[`L2H_SECT_LSB+:4];
+  wire [3:0] ptag = s4_hdr[`L2H_PTAG_LSB+:4];
+  wire [`WBL_LOCAL_LINE_W-1:0] local_line = s4_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W];
+  wire [7:0] set = local_line[7:0];
+  wire [`L2E_TAG_W-1:0] ltag = local_line[`WBL_LOCAL_LINE_W-1:8];
+  wire with_data = s4_hdr[`L2H_FILLDATA];
+  wire [1:0] mode = cfg_check_mode[tenant*`WBL_MODE_W+:`WBL_MODE_W];
+  wire chk_on = (mode != `WBL_MODE_OFF);
+
+  wire is_pick = (kind == `L2K_PICK);
+  wire is_load = is_pick && (op == `WBL_OP_LOAD);
+  wire is_store = is_pick && (op == `WBL_OP_STORE);
+  wire is_tstore = is_pick && (op == `WBL_OP_TAG_STORE);
+  wire is_lined = is_load || is_store || is_tstore;
+
+  // line state
+  wire [3:0] e_valid = s4_entry[`L2E_VALID_LSB+:4];
+  wire [3:0] e_dirty = s4_entry[`L2E_DIRTY_LSB+:4];
+  wire [15:0] e_atags = s4_entry[`L2E_ATAGS_LSB+:16];
+  wire e_pend = s4_entry[`L2E_PEND];
+  wire [3:0] v_valid = s4_ventry[`L2E_VALID_LSB+:4];
+  wire [3:0] v_dirty = s4_ventry[`L2E_DIRTY_LSB+:4];
+  wire [`WBL_LOCAL_LINE_W-1:0] v_local = {s4_ventry[`L2E_TAG_LSB+:`L2E_TAG_W], set};
+
+  // byte enables per sector
+  reg [3:0] sbe;
+  reg [3:0] full;
+  integer k;
+  integer j;
+  always @(*) begin
+    for (k = 0; k < 4; k = k + 1) begin
+      sbe[k]  = |s4_be[32*k+:32];
+      full[k] = &s4_be[32*k+:32];
+    end
+  end
+
+  // sectors whose allocation tag differs from a pointer tag
+  function [3:0] mismatch;
+    input [15:0] atags;
+    input [3:0] tag;
+    integer m;
+    begin
+      for (m = 0; m < 4; m = m + 1) begin
+        mismatch[m] = (atags[4*m+:4] != tag);
+      end
+    end
+  endfunction
+
+  function [1:0] first_sector;
+    input [3:0] mask;
+    begin
+      casez (mask)
+        4'b???1: first_sector = 2'd0;
+        4'b??10: first_sector = 2'd1;
+        4'b?100: first_sector = 2'd2;
+        default: first_sector = 2'd3;
+      endcase
+    end
+  endfunction
+
+  function [1:0] flits_of;
+    input [3:0] mask;
+    begin
+      flits_of = {1'b0, |mask[1:0]} + {1'b0, |mask[3:2]};
+    end
+  endfunction
+
+  // head target of a drain slot
+  wire [3:0] h_sect = q_head[`L2T_SECT_LSB+:4];
+  wire [2:0] h_tenant = q_head[`L2T_TENANT_LSB+:3];
+  wire [3:0] h_ptag = q_head[`L2T_PTAG_LSB+:4];
+  wire h_chk = q_head[`L2T_CHK];
+
+  // target built from the committing load
+  wire acq_chk = (sem == `WBL_SEM_ACQUIRE) && (scope != `WBL_SCOPE_CTA) && chk_on;
+  assign c_tgt = {ptag, acq_chk, sect, tenant, s4_hdr[`L2H_RID_LSB+:7], s4_hdr[`L2H_SRC_LSB+:4]};
+
+  assign q_id = s4_mid;
+  assign a_tenant = tenant;
+
+  // events of the last few cycles, newer than the lookups of the slot at commit
+  reg [RECENT-1:0] line_recent_reg;
+  reg [RECENT-1:0] tag_recent_reg;
+  wire line_event = free_now || (|line_recent_reg);
+  wire tag_event = tag_done_event || (|tag_recent_reg);
+
+  // decision
+  reg commit;
+  reg squash;
+  reg [WW-1:0] reason;
+  reg [1:0] rsv_flits;
+  reg rsp;
+  reg [2:0] rsp_tenant;
+  reg [3:0] rsp_dst;
+  reg [6:0] rsp_rid;
+  reg [1:0] rsp_status;
+  reg [3:0] rsp_sect;
+  reg [15:0] rsp_atags;
+  reg [1:0] rsp_fsect;
+  reg [3:0] rsp_fatag;
+  reg wbb;
+  reg wbb_victim;
+  reg [`WBL_LOCAL_LINE_W-1:0] wbb_local;
+  reg [3:0] wbb_mask;
+  reg wbb_sys;
+  reg tca;
+  reg [`L2M_ID_W-1:0] tca_id;
+  reg tcu;
+  reg hit;
+  reg miss;
+  reg [3:0] rd_mask;
+  reg [3:0] wr_mask;
+  reg [3:0] w6_mask;
+  reg [3:0] pipe_mask;
+  reg [3:0] data_way;
+
+  wire own_tonly = s4_mhit && q_valid && q_tag_only && (q_tenant == tenant);
+  wire line_busy = s4_mhit && q_valid && !own_tonly;
+  wire sys_acq = (sem == `WBL_SEM_ACQUIRE) && (scope == `WBL_SCOPE_SYS) && s4_sys;
+  wire [3:0] eff_valid = (s4_present && !sys_acq) ? e_valid : 4'd0;
+  wire load_hit = s4_present && !e_pend && ((sect & ~eff_valid) == 4'd0);
+  wire [3:0] load_mm = mismatch(e_atags, ptag) & sect;
+  wire [3:0] fetch = s4_present ? ~eff_valid : 4'hf;
+  wire vdirty = s4_vok && (|v_valid) && (|(v_dirty & v_valid));
+  // a tag line that completed after this lookup is taken as present, and the install checks again
+  wire [1:0] tag_path = (!s4_tc_pend && s4_tc_alloc_ok && !s4_tc_same) ? `L2TS_OWN :
+                        tag_event ? `L2TS_OK : `L2TS_FOREIGN;
+  wire tc_refused = !s4_tc_hit && !s4_tc_pend && !s4_tc_alloc_ok && !s4_tc_same;
+
+  wire [15:0] st_atags = s4_present ? e_atags : s4_tc_tags;
+  wire st_tags_known = s4_present || s4_tc_hit;
+  wire st_allfull = ((sbe & ~full) == 4'd0);
+  wire st_alloc = !s4_present && !s4_sys && st_allfull && s4_vok;
+  wire st_need_tags = chk_on || st_alloc;
+  wire [3:0] st_mm = mismatch(st_atags, ptag) & sbe;
+  wire [3:0] st_upd = sbe & (e_valid | full);
+  wire [3:0] st_wa = s4_present ? (s4_sys ? 4'd0 : (sbe & ~e_valid & ~full)) : (st_alloc ? 4'd0 : sbe);
+  wire st_wt = s4_present && s4_sys;
+  wire st_vdirty = st_alloc && vdirty;
+  wire st_need_wbb = (|st_wa) || st_wt || st_vdirty;
+
+  wire [3:0] h_mm = mismatch(q_atags, h_ptag) & h_sect;
+  wire [3:0] i_mm = mismatch(s4_tc_tags, h_ptag) & h_sect;
+
+  // first faulting sector and flit counts
+  wire [1:0] load_fs = first_sector(load_mm);
+  wire [1:0] st_fs = first_sector(st_mm);
+  wire [1:0] h_fs = first_sector(h_mm);
+  wire [1:0] i_fs = first_sector(i_mm);
+  wire [1:0] load_flits = flits_of(sect);
+  wire [1:0] h_flits = flits_of(h_sect);
+  wire h_space = egress_space_ok[h_tenant];
+  wire space = egress_space_ok[tenant];
+
+  always @(*) begin
+    j = 0;
+    commit = 1'b0;
+    squash = 1'b0;
+    reason = {WW{1'b0}};
+    rsv_flits = 2'd1;
+    rsp = 1'b0;
+    rsp_tenant = tenant;
+    rsp_dst = s4_hdr[`L2H_SRC_LSB+:4];
+    rsp_rid = s4_hdr[`L2H_RID_LSB+:7];
+    rsp_status = `WBL_ST_OKAY;
+    rsp_sect = 4'd0;
+    rsp_atags = 16'd0;
+    rsp_fsect = 2'd0;
+    rsp_fatag = 4'd0;
+    wbb = 1'b0;
+    wbb_victim = 1'b0;
+    wbb_local = local_line;
+    wbb_mask = 4'd0;
+    wbb_sys = 1'b0;
+    tca = 1'b0;
+    tca_id = a_id;
+    tcu = 1'b0;
+    hit = 1'b0;
+    miss = 1'b0;
+    rd_mask = 4'd0;
+    wr_mask = 4'd0;
+    w6_mask = 4'd0;
+    pipe_mask = 4'd0;
+    data_way = s4_way;
+    tw_valid = 1'b0;
+    tw_way = s4_way;
+    tw_entry = s4_entry;
+    touch_valid = 1'b0;
+    touch_way = s4_way;
+    c_alloc_valid = 1'b0;
+    c_alloc_way_valid = 1'b0;
+    c_alloc_way = s4_way;
+    c_alloc_tag_only = 1'b0;
+    c_alloc_tstate = `L2TS_OK;
+    c_alloc_halves = 2'd0;
+    c_alloc_fetched = 4'd0;
+    c_alloc_tgt_valid = 1'b0;
+    c_park_valid = 1'b0;
+    c_rearm_valid = 1'b0;
+    c_rearm_tstate = tag_path;
+    c_free_valid = 1'b0;
+    c_inst_valid = 1'b0;
+    c_inst_ok = 1'b0;
+    c_inst_written = 1'b0;
+    c_inst_atags = s4_tc_tags;
+    c_pop_valid = 1'b0;
+
+    if (is_pick && !is_lined) begin
+      // markers, atomics and anything else answer at once
+      if (!space) begin
+        squash = 1'b1;
+        reason[`L2W_EGRESS] = 1'b1;
+      end else if ((op == `WBL_OP_MARKER) && (sem == `WBL_SEM_RELEASE) && (scope == `WBL_SCOPE_SYS) &&
+                   writes_busy[tenant]) begin
+        squash = 1'b1;
+        reason[`L2W_WRITES] = 1'b1;
+      end else begin
+        commit = 1'b1;
+        rsp = 1'b1;
+        if (!((op == `WBL_OP_MARKER) && (sem == `WBL_SEM_RELEASE) &&
+              ((scope == `WBL_SCOPE_GPU) || (scope == `WBL_SCOPE_SYS)))) begin
+          rsp_status = `WBL_ST_REQ_ERROR;
+        end
+      end
+    end else if (is_lined && (s4_mstale || (s4_mhit && !q_valid))) begin
+      squash = 1'b1;
+      reason[`L2W_NOW] = 1'b1;
+    end else if (is_lined && line_busy) begin
+      // ordered behind the line's mshr
+      if (is_load && q_park_ok) begin
+        commit = 1'b1;
+        c_park_valid = 1'b1;
+        miss = 1'b1;
+      end else begin
+        squash = 1'b1;
+        reason[`L2W_LINE] = 1'b1;
+      end
+    end else if (is_lined && s4_stale) begin
+      squash = 1'b1;
+      reason[`L2W_NOW] = 1'b1;
+    end else if ((is_tstore || (is_store && !s4_present)) && s4_tc_stale) begin
+      squash = 1'b1;
+      reason[`L2W_NOW] = 1'b1;
+    end else if (is_lined && own_tonly && !q_done) begin
+      squash = 1'b1;
+      reason[`L2W_TAG] = 1'b1;
+    end else if (is_lined && own_tonly && q_error) begin
+      // the tag line could not be read
+      if (!space) begin
+        squash = 1'b1;
+        reason[`L2W_EGRESS] = 1'b1;
+      end else begin
+        commit = 1'b1;
+        rsp = 1'b1;
+        rsp_status = `WBL_ST_BUS_ERROR;
+        c_free_valid = 1'b1;
+      end
+    end else if (is_load) begin
+      if (load_hit) begin
+        if (!space) begin
+          squash = 1'b1;
+          reason[`L2W_EGRESS] = 1'b1;
+        end else begin
+          commit = 1'b1;
+          hit = 1'b1;
+          rsp = 1'b1;
+          touch_valid = 1'b1;
+          rsp_atags = e_atags;
+          if (acq_chk && (|load_mm)) begin
+            rsp_status = `WBL_ST_TAG_FAULT;
+            rsp_fsect  = load_fs;
+            rsp_fatag  = e_atags[4*load_fs+:4];
+          end else begin
+            rsv_flits = load_flits;
+            rsp_sect  = sect;
+            rd_mask   = sect;
+          end
+        end
+      end else if (!a_ok) begin
+        squash = 1'b1;
+        reason[`L2W_MSHR] = 1'b1;
+      end else if (tc_refused) begin
+        squash = 1'b1;
+        reason[`L2W_TAG] = 1'b1;
+      end else if (!s4_present && vdirty && !wbb_space_ok[tenant]) begin
+        squash = 1'b1;
+        reason[`L2W_WBB] = 1'b1;
+      end else begin
+        commit = 1'b1;
+        miss = 1'b1;
+        c_alloc_valid = 1'b1;
+        c_alloc_tgt_valid = 1'b1;
+        c_alloc_fetched = fetch;
+        c_alloc_halves = {|fetch[3:2], |fetch[1:0]};
+        c_alloc_tstate = s4_tc_hit ? `L2TS_OK : tag_path;
+        tca = !s4_tc_hit && (tag_path == `L2TS_OWN);
+        if (s4_present) begin
+          c_alloc_way_valid = 1'b1;
+          c_alloc_way = s4_way;
+          tw_valid = 1'b1;
+          tw_entry[`L2E_PEND] = 1'b1;
+          touch_valid = 1'b1;
+        end else if (s4_vok) begin
+          c_alloc_way_valid = 1'b1;
+          c_alloc_way = s4_vway;
+          tw_valid = 1'b1;
+          tw_way = s4_vway;
+          tw_entry = {1'b1, 1'b0, s4_sys, 16'd0, 4'd0, 4'd0, tenant, ltag};
+          touch_valid = 1'b1;
+          touch_way = s4_vway;
+          if (vdirty) begin
+            wbb = 1'b1;
+            wbb_victim = 1'b1;
+            wbb_local = v_local;
+            wbb_mask = v_dirty & v_valid;
+            data_way = s4_vway;
+            rd_mask = v_dirty & v_valid;
+          end
+        end
+      end
+    end else if (is_store || is_tstore) begin
+      if ((is_store && st_need_tags && !st_tags_known) || (is_tstore && !s4_tc_hit)) begin
+        // the tag line is fetched by a tag-only mshr and the request replays when it arrives
+        if (tc_refused) begin
+          squash = 1'b1;
+          reason[`L2W_TAG] = 1'b1;
+        end else if (own_tonly) begin
+          c_rearm_valid = 1'b1;
+          tca = (tag_path == `L2TS_OWN);
+          tca_id = s4_mid;
+          squash = 1'b1;
+          reason[`L2W_TAG] = 1'b1;
+        end else if (a_ok) begin
+          c_alloc_valid = 1'b1;
+          c_alloc_tag_only = 1'b1;
+          c_alloc_tstate = tag_path;
+          tca = (tag_path == `L2TS_OWN);
+          squash = 1'b1;
+          reason[`L2W_TAG] = 1'b1;
+        end else begin
+          squash = 1'b1;
+          reason[`L2W_MSHR] = 1'b1;
+        end
+      end else if (!space) begin
+        squash = 1'b1;
+        reason[`L2W_EGRESS] = 1'b1;
+      end else if (is_tstore) begin
+        commit = 1'b1;
+        rsp = 1'b1;
+        tcu = 1'b1;
+        if (s4_present) begin
+          tw_valid = 1'b1;
+          for (j = 0; j < 4; j = j + 1) begin
+            if (sect[j]) begin
+              tw_entry[`L2E_ATAGS_LSB+4*j+:4] = ptag;
+            end
+          end
+        end
+      end else if (chk_on && (|st_mm) && (mode == `WBL_MODE_SYNC)) begin
+        commit = 1'b1;
+        rsp = 1'b1;
+        rsp_status = `WBL_ST_TAG_FAULT;
+        rsp_fsect = st_fs;
+        rsp_fatag = st_atags[4*st_fs+:4];
+      end else if (st_need_wbb && !wbb_space_ok[tenant]) begin
+        squash = 1'b1;
+        reason[`L2W_WBB] = 1'b1;
+      end else begin
+        commit = 1'b1;
+        rsp = 1'b1;
+        if (s4_present) begin
+          rd_mask = st_upd;
+          w6_mask = st_upd;
+          touch_valid = 1'b1;
+          tw_entry[`L2E_VALID_LSB+:4] = e_valid | (sbe & full);
+          tw_entry[`L2E_DIRTY_LSB+:4] = s4_sys ? e_dirty : (e_dirty | st_upd);
+          tw_valid = (tw_entry[`L2E_VALID_LSB+:4] != e_valid) || (tw_entry[`L2E_DIRTY_LSB+:4] != e_dirty);
+        end else if (st_alloc) begin
+          tw_valid = 1'b1;
+          tw_way = s4_vway;
+          tw_entry = {1'b0, 1'b0, 1'b0, st_atags, sbe, sbe, tenant, ltag};
+          touch_valid = 1'b1;
+          touch_way = s4_vway;
+          data_way = s4_vway;
+          w6_mask = sbe;
+          if (st_vdirty) begin
+            wbb_victim = 1'b1;
+            wbb_local = v_local;
+            wbb_mask = v_dirty & v_valid;
+            rd_mask = v_dirty & v_valid;
+          end
+        end
+        if (st_need_wbb) begin
+          wbb = 1'b1;
+          wbb_sys = s4_sys && !st_vdirty;
+          if (!st_vdirty) begin
+            wbb_mask = st_wt ? sbe : st_wa;
+          end
+        end
+      end
+    end else if (kind == `L2K_INSTALL) begin
+      c_inst_valid = 1'b1;
+      rsp_tenant = h_tenant;
+      rsp_dst = q_head[`L2T_SRC_LSB+:4];
+      rsp_rid = q_head[`L2T_RID_LSB+:7];
+      data_way = q_way;
+      tw_way = q_way;
+      tw_entry = {1'b1, q_entry, ltag};
+      if (q_error) begin
+        c_inst_ok = 1'b1;
+        tw_valid = q_alloc;
+        tw_entry[`L2E_PEND] = 1'b0;
+        if ((q_count != 3'd0) && h_space) begin
+          c_pop_valid = 1'b1;
+          rsp = 1'b1;
+          rsp_status = `WBL_ST_BUS_ERROR;
+        end
+      end else begin
+        c_inst_written = q_alloc && with_data;
+        wr_mask = (q_alloc && with_data) ? q_fetched : 4'd0;
+        if (s4_tc_hit) begin
+          c_inst_ok = 1'b1;
+          tw_valid = q_alloc;
+          tw_entry[`L2E_PEND] = 1'b0;
+          tw_entry[`L2E_VALID_LSB+:4] = q_entry[`L2E_VALID_LSB-22+:4] | q_fetched;
+          tw_entry[`L2E_ATAGS_LSB+:16] = s4_tc_tags;
+          if ((q_count != 3'd0) && h_space) begin
+            c_pop_valid = 1'b1;
+            rsp = 1'b1;
+            rsp_atags = s4_tc_tags;
+            if (h_chk && (|i_mm)) begin
+              rsp_status = `WBL_ST_TAG_FAULT;
+              rsp_fsect  = i_fs;
+              rsp_fatag  = s4_tc_tags[4*i_fs+:4];
+            end else begin
+              rsv_flits = h_flits;
+              rsp_sect  = h_sect;
+              pipe_mask = with_data ? q_fetched : 4'd0;
+              rd_mask   = h_sect & ~(with_data ? q_fetched : 4'd0);
+            end
+          end
+        end else if (!q_waiting_tags) begin
+          // the tag line left the tag cache before the install
+          c_rearm_valid = 1'b1;
+          tca = (tag_path == `L2TS_OWN);
+          tca_id = s4_mid;
+        end
+      end
+    end else if (kind == `L2K_ANSWER) begin
+      rsp_tenant = h_tenant;
+      rsp_dst = q_head[`L2T_SRC_LSB+:4];
+      rsp_rid = q_head[`L2T_RID_LSB+:7];
+      data_way = q_way;
+      if ((q_count != 3'd0) && h_space) begin
+        c_pop_valid = 1'b1;
+        rsp = 1'b1;
+        rsp_atags = q_atags;
+        if (q_error) begin
+          rsp_status = `WBL_ST_BUS_ERROR;
+        end else if (h_chk && (|h_mm)) begin
+          rsp_status = `WBL_ST_TAG_FAULT;
+          rsp_fsect  = h_fs;
+          rsp_fatag  = q_atags[4*h_fs+:4];
+        end else begin
+          rsv_flits = h_flits;
+          rsp_sect  = h_sect;
+          pipe_mask = q_alloc ? 4'd0 : 4'hf;
+          rd_mask   = q_alloc ? h_sect : 4'd0;
+        end
+      end
+    end
+    if (rsp && (rsp_status == `WBL_ST_OKAY) && (rsp_sect == 4'd0)) begin
+      rsv_flits = 2'd1;
+    end
+    if (commit && own_tonly) begin
+      c_free_valid = 1'b1;
+    end
+  end
+
+  // mshr and tag side effects
+  assign c_end_valid = (kind == `L2K_INSTALL) || (kind == `L2K_ANSWER);
+  assign c_alloc_entry = tw_entry[`L2E_EPOCH:`L2E_OWNER_LSB];
+
+  assign b_valid = tw_valid || c_alloc_valid;
+  assign b_local = local_line;
+  assign b_tag = tw_valid;
+  assign b_alloc = c_alloc_valid;
+  assign b_alloc_id = a_id;
+  assign sq_valid = squash;
+  assign sq_tenant = tenant;
+  assign tw_set = set;
+  assign tw_tenant = (kind == `L2K_PICK) ? tenant : q_tenant;
+  assign touch_set = set;
+
+  assign m_commit_valid = commit;
+  assign m_commit_tenant = tenant;
+  assign m_commit_flits = s4_hdr[`L2H_FLITS_LSB+:2];
+  assign m_squash_valid = squash;
+  assign m_squash_tenant = tenant;
+  assign m_squash_slot = s4_hdr[`L2H_PSLOT_LSB+:5];
+
+  assign m_reserve_valid = rsp;
+  assign m_reserve_tenant = rsp_tenant;
+  assign m_reserve_flits = rsv_flits;
+  assign m_wbb_reserve_valid = wbb;
+  assign m_wbb_reserve_tenant = tenant;
+  assign m_tcu_valid = tcu;
+  assign m_tcu_local = local_line;
+  assign m_tcu_sectors = sect;
+  assign m_tcu_tag = ptag;
+  assign m_tca_valid = tca;
+  assign m_tca_local = local_line;
+  assign m_tca_tenant = (kind == `L2K_PICK) ? tenant : q_tenant;
+  assign m_tca_id = tca_id;
+
+  genvar g;
+  generate
+    for (g = 0; g < TN; g = g + 1) begin : g_event
+      assign hit_event[g]  = hit && (tenant == g);
+      assign miss_event[g] = miss && is_load && (tenant == g);
+    end
+  endgenerate
+
+  // channel sleep and wake
+  reg [WW-1:0] wait_reg[0:TN-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_recent_reg <= {RECENT{1'b0}};
+      tag_recent_reg  <= {RECENT{1'b0}};
+    end else begin
+      line_recent_reg <= {line_recent_reg[RECENT-2:0], free_now};
+      tag_recent_reg  <= {tag_recent_reg[RECENT-2:0], tag_done_event};
+    end
+  end
+
+  wire [WW-1:0] cond [0:TN-1];
+  wire [TN-1:0] wake;
+  generate
+    for (g = 0; g < TN; g = g + 1) begin : g_wake
+      wire [WW-1:0] waiting = (squash && (tenant == g)) ? reason : wait_reg[g];
+
+      // a channel out of mshrs waits until several are free, or for a short time, so that one
+      // replay allocates a batch instead of one entry per squash
+      reg [3:0] mshr_age_reg;
+      always @(posedge clk) begin
+        if (!rst_n || !wait_reg[g][`L2W_MSHR]) begin
+          mshr_age_reg <= 4'd0;
+        end else if (mshr_age_reg != MSHR_PATIENCE) begin
+          mshr_age_reg <= mshr_age_reg + 4'd1;
+        end
+      end
+
+      assign cond[g] = {
+        !writes_busy[g],
+        tag_event || tcl_wake[g],
+        line_event,
+        can_alloc_many[g] || (can_alloc[g] && (mshr_age_reg == MSHR_PATIENCE)),
+        wbb_space_ok[g],
+        egress_space_ok[g],
+        1'b1
+      };
+      assign wake[g] = |(waiting & cond[g]);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          wait_reg[g] <= {WW{1'b0}};
+        end else if (wake[g]) begin
+          wait_reg[g] <= {WW{1'b0}};
+        end else if (squash && (tenant == g)) begin
+          wait_reg[g] <= reason;
+        end
+      end
+    end
+  endgenerate
+
+  assign m_wake = wake;
+
+  // slot to data stages
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s5_rd_mask   <= 4'd0;
+      s5_wr_mask   <= 4'd0;
+      s5_w6_mask   <= 4'd0;
+      s5_wbb_valid <= 1'b0;
+      s5_rsp_valid <= 1'b0;
+    end else begin
+      s5_rd_mask   <= rd_mask;
+      s5_wr_mask   <= wr_mask;
+      s5_w6_mask   <= w6_mask;
+      s5_wbb_valid <= wbb;
+      s5_rsp_valid <= rsp;
+    end
+  end
+
+  always @(posedge clk) begin
+    s5_set <= set;
+    s5_way <= data_way;
+    s5_pipe_mask <= pipe_mask;
+    s5_be <= s4_be;
+    s5_data <= s4_data;
+    s5_wbb_victim <= wbb_victim;
+    s5_wbb_local <= wbb_local;
+    s5_wbb_mask <= wbb_mask;
+    s5_wbb_sys <= wbb_sys;
+    s5_wbb_tenant <= tenant;
+    s5_rsp_tenant <= rsp_tenant;
+    s5_rsp_dst <= rsp_dst;
+    s5_rsp_rid <= rsp_rid;
+    s5_rsp_status <= rsp_status;
+    s5_rsp_sect <= rsp_sect;
+    s5_rsp_atags <= rsp_atags;
+    s5_rsp_fsect <= rsp_fsect;
+    s5_rsp_fatag <= rsp_fatag;
+  end
+
+endmodule

@@ -1,0 +1,608 @@
+`include "wbl_defs.vh"
+`include "wbl_l2_fields.vh"
+
+module wbl_l2_mshr (
+    input wire                                    clk,
+    input wire                                    rst_n,
+    input wire [`WBL_NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota,
+
+    // line match, issued in s1, result in s2
+    input  wire                         lookup_valid,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] lookup_local,
+    output wire                         match_hit,
+    output wire [        `L2M_ID_W-1:0] match_id,
+
+    // live state of one entry for commit
+    input  wire [       `L2M_ID_W-1:0] q_id,
+    output wire                        q_valid,
+    output wire [   `WBL_TENANT_W-1:0] q_tenant,
+    output wire                        q_tag_only,
+    output wire                        q_done,
+    output wire                        q_error,
+    output wire                        q_park_ok,
+    output wire [                 2:0] q_count,
+    output wire                        q_alloc,
+    output wire [                 3:0] q_way,
+    output wire [                 3:0] q_fetched,
+    output wire                        q_waiting_tags,
+    output wire [`WBL_LINE_ATAG_W-1:0] q_atags,
+    output wire [                28:0] q_entry,
+    output wire [          `L2T_W-1:0] q_head,
+
+    // allocation for the committing tenant
+    input  wire [  `WBL_TENANT_W-1:0] a_tenant,
+    output wire                       a_ok,
+    output wire [      `L2M_ID_W-1:0] a_id,
+    output wire [`WBL_NUM_TENANT-1:0] can_alloc,
+    output wire [`WBL_NUM_TENANT-1:0] can_alloc_many,
+
+    // commit actions
+    input  wire                         c_alloc_valid,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] c_alloc_local,
+    input  wire                         c_alloc_way_valid,
+    input  wire [                  3:0] c_alloc_way,
+    input  wire                         c_alloc_tag_only,
+    input  wire [                  1:0] c_alloc_tstate,
+    input  wire [                  1:0] c_alloc_halves,
+    input  wire [                  3:0] c_alloc_fetched,
+    input  wire [                 28:0] c_alloc_entry,
+    input  wire                         c_alloc_tgt_valid,
+    input  wire [           `L2T_W-1:0] c_alloc_tgt,
+    input  wire                         c_park_valid,
+    input  wire [        `L2M_ID_W-1:0] c_park_id,
+    input  wire [           `L2T_W-1:0] c_park_tgt,
+    input  wire                         c_rearm_valid,
+    input  wire [        `L2M_ID_W-1:0] c_rearm_id,
+    input  wire [                  1:0] c_rearm_tstate,
+    input  wire                         c_free_valid,
+    input  wire [        `L2M_ID_W-1:0] c_free_id,
+    input  wire                         c_inst_valid,
+    input  wire [        `L2M_ID_W-1:0] c_inst_id,
+    input  wire                         c_inst_ok,
+    input  wire                         c_inst_written,
+    input  wire [ `WBL_LINE_ATAG_W-1:0] c_inst_atags,
+    input  wire                         c_pop_valid,
+    input  wire [        `L2M_ID_W-1:0] c_pop_id,
+    input  wire                         c_end_valid,
+    input  wire [        `L2M_ID_W-1:0] c_end_id,
+    output wire                         free_now,
+    output wire [`WBL_LOCAL_LINE_W-1:0] free_local,
+
+    // drain slot offered to select
+    input  wire [  `WBL_NUM_TENANT-1:0] egress_space_ok,
+    output wire                         d_valid,
+    output wire [           `L2K_W-1:0] d_kind,
+    output wire [        `L2M_ID_W-1:0] d_id,
+    output wire [    `WBL_TENANT_W-1:0] d_tenant,
+    output wire [`WBL_LOCAL_LINE_W-1:0] d_local,
+    output wire                         d_with_data,
+    output wire [   `WBL_LINE_BITS-1:0] d_data,
+    input  wire                         d_take,
+
+    // line reads
+    output wire                         m_rd_valid,
+    input  wire                         m_rd_ready,
+    output wire [        `L2M_ID_W-1:0] m_rd_id,
+    output wire [`WBL_LOCAL_LINE_W-1:0] m_rd_local,
+    output wire [                  1:0] m_rd_halves,
+    output wire [    `WBL_TENANT_W-1:0] m_rd_tenant,
+
+    // fills and tag lines
+    input  wire                      s_fill_valid,
+    output wire                      s_fill_ready,
+    input  wire [     `L2M_ID_W-1:0] s_fill_id,
+    input  wire                      s_fill_half,
+    input  wire                      s_fill_last,
+    input  wire                      s_fill_error,
+    input  wire [`WBL_HALF_BITS-1:0] s_fill_data,
+    input  wire                      s_tcf_valid,
+    input  wire [     `L2M_ID_W-1:0] s_tcf_id,
+    input  wire                      s_tcf_error,
+    input  wire                      s_tcl_wake_any,
+
+    // status
+    output wire [`WBL_NUM_TENANT-1:0] tenant_busy,
+    output wire                       tag_done_event
+);
+
+  localparam N = `L2M_N;
+  localparam IDW = `L2M_ID_W;
+  localparam TN = `WBL_NUM_TENANT;
+  localparam LLW = `WBL_LOCAL_LINE_W;
+  localparam TGW = `L2T_W;
+
+  // entry state
+  reg [  N-1:0] valid_reg;
+  reg [    2:0] tenant_reg      [  0:N-1];
+  reg [LLW-1:0] local_reg       [  0:N-1];
+  reg [  N-1:0] alloc_reg;
+  reg [    3:0] way_reg         [  0:N-1];
+  reg [  N-1:0] tag_only_reg;
+  reg [  N-1:0] tag_ok_reg;
+  reg [  N-1:0] tag_own_reg;
+  reg [  N-1:0] tag_foreign_reg;
+  reg [  N-1:0] tag_err_reg;
+  reg [    1:0] halves_reg      [  0:N-1];
+  reg [    3:0] fetched_reg     [  0:N-1];
+  reg [  N-1:0] rd_pend_reg;
+  reg [  N-1:0] data_err_reg;
+  reg [  N-1:0] written_reg;
+  reg [  N-1:0] installed_reg;
+  reg [  N-1:0] done_reg;
+  reg [  N-1:0] inflight_reg;
+  reg [   15:0] atags_reg       [  0:N-1];
+  // owner to epoch fields of the pending way, rewritten by the install
+  reg [   28:0] entry_reg       [  0:N-1];
+  reg [TGW-1:0] tgt_reg         [0:4*N-1];
+  reg [    1:0] head_reg        [  0:N-1];
+  reg [    2:0] count_reg       [  0:N-1];
+  reg [    6:0] owned_reg       [ 0:TN-1];
+  reg [    6:0] parked_reg      [ 0:TN-1];
+
+  // fill buffer lines
+  localparam FB = 8;
+  localparam FB_W = 3;
+  localparam FB_NOALLOC = 2;
+  reg     [            FB-1:0] fb_collect_reg;
+  reg     [            FB-1:0] fb_full_reg;
+  reg     [           IDW-1:0] fb_id_reg      [0:FB-1];
+  reg     [            FB-1:0] fb_err_reg;
+  reg     [`WBL_LINE_BITS-1:0] fb_data_reg    [0:FB-1];
+
+  // line match
+  reg     [             N-1:0] match_reg;
+  integer                      i;
+  integer                      i0;
+  integer                      i1;
+  integer                      i2;
+  integer                      i3;
+  integer                      i4;
+  integer                      i5;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      match_reg <= {N{1'b0}};
+    end else begin
+      for (i0 = 0; i0 < N; i0 = i0 + 1) begin
+        match_reg[i0] <= lookup_valid && valid_reg[i0] && (local_reg[i0] == lookup_local);
+      end
+    end
+  end
+
+  reg [IDW-1:0] match_enc;
+  always @(*) begin
+    match_enc = {IDW{1'b0}};
+    for (i1 = N - 1; i1 >= 0; i1 = i1 - 1) begin
+      if (match_reg[i1]) begin
+        match_enc = i1[IDW-1:0];
+      end
+    end
+  end
+  assign match_hit = |match_reg;
+  assign match_id  = match_enc;
+
+  // live query
+  wire [1:0] q_head_ptr = head_reg[q_id];
+  assign q_valid = valid_reg[q_id];
+  assign q_tenant = tenant_reg[q_id];
+  assign q_tag_only = tag_only_reg[q_id];
+  assign q_done = done_reg[q_id];
+  assign q_error = tag_err_reg[q_id] || data_err_reg[q_id];
+  assign q_count = count_reg[q_id];
+  assign q_park_ok = valid_reg[q_id] && !tag_only_reg[q_id] && (count_reg[q_id] < 3'd4);
+  assign q_alloc = alloc_reg[q_id];
+  assign q_way = way_reg[q_id];
+  assign q_fetched = fetched_reg[q_id];
+  assign q_waiting_tags = tag_own_reg[q_id] || tag_foreign_reg[q_id];
+  assign q_atags = atags_reg[q_id];
+  assign q_entry = entry_reg[q_id];
+  assign q_head = tgt_reg[{q_id, q_head_ptr}];
+
+  // allocation choice: own reserved entries first, then shared
+  wire [3:0] rsv_free;
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_rsv
+      assign rsv_free[g] = !valid_reg[{2'b00, a_tenant, g[1:0]}];
+    end
+  endgenerate
+
+  reg [IDW-1:0] shared_enc;
+  reg           shared_any;
+  always @(*) begin
+    shared_enc = {IDW{1'b0}};
+    shared_any = 1'b0;
+    for (i2 = N - 1; i2 >= `L2M_RSV; i2 = i2 - 1) begin
+      if (!valid_reg[i2]) begin
+        shared_enc = i2[IDW-1:0];
+        shared_any = 1'b1;
+      end
+    end
+  end
+
+  reg [1:0] rsv_enc;
+  always @(*) begin
+    casez (rsv_free)
+      4'b???1: rsv_enc = 2'd0;
+      4'b??10: rsv_enc = 2'd1;
+      4'b?100: rsv_enc = 2'd2;
+      default: rsv_enc = 2'd3;
+    endcase
+  end
+
+  wire [6:0] a_quota = cfg_quota[a_tenant*`WBL_QUOTA_W+:`WBL_QUOTA_W];
+  assign a_ok = (owned_reg[a_tenant] < a_quota) && (|rsv_free || shared_any);
+  assign a_id = (|rsv_free) ? {2'b00, a_tenant, rsv_enc} : shared_enc;
+
+  // free shared entries, counted one cycle late
+  reg [6:0] shared_free;
+  reg [6:0] shared_free_reg;
+  integer i6;
+  always @(*) begin
+    shared_free = 7'd0;
+    for (i6 = `L2M_RSV; i6 < N; i6 = i6 + 1) begin
+      shared_free = shared_free + {6'd0, !valid_reg[i6]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shared_free_reg <= 7'd0;
+    end else begin
+      shared_free_reg <= shared_free;
+    end
+  end
+
+  generate
+    for (g = 0; g < TN; g = g + 1) begin : g_can
+      wire [3:0] own_free = ~{valid_reg[4*g+3], valid_reg[4*g+2], valid_reg[4*g+1], valid_reg[4*g]};
+      assign can_alloc[g] = (owned_reg[g] < cfg_quota[g*`WBL_QUOTA_W+:`WBL_QUOTA_W]) &&
+                            (|own_free || shared_any);
+      assign can_alloc_many[g] = ({1'b0, owned_reg[g]} + 8'd16 <= {1'b0, cfg_quota[g*`WBL_QUOTA_W+:`WBL_QUOTA_W]}) &&
+                                 (shared_free_reg >= 7'd16);
+      assign tenant_busy[g] = (owned_reg[g] != 7'd0) || (parked_reg[g] != 7'd0);
+    end
+  endgenerate
+
+  // free on the last answer, or when an install leaves no target
+  wire pop_frees = c_pop_valid && (count_reg[c_pop_id] == 3'd1) &&
+                   (installed_reg[c_pop_id] || (c_inst_valid && c_inst_ok && (c_inst_id == c_pop_id)));
+  wire inst_frees = c_inst_valid && c_inst_ok && !c_pop_valid && (count_reg[c_inst_id] == 3'd0);
+  wire [IDW-1:0] auto_free_id = c_pop_valid ? c_pop_id : c_inst_id;
+  wire auto_free = pop_frees || inst_frees;
+  assign free_now   = auto_free || c_free_valid;
+  assign free_local = c_free_valid ? local_reg[c_free_id] : local_reg[auto_free_id];
+
+  // fill buffer lookup
+  function fb_holds;
+    input [IDW-1:0] id;
+    integer e;
+    begin
+      fb_holds = 1'b0;
+      for (e = 0; e < FB; e = e + 1) begin
+        if (fb_full_reg[e] && (fb_id_reg[e] == id)) begin
+          fb_holds = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // drain candidates, registered, then masked with live state
+  reg [N-1:0] inst_cand_reg;
+  reg [N-1:0] ans_cand_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inst_cand_reg <= {N{1'b0}};
+      ans_cand_reg  <= {N{1'b0}};
+    end else begin
+      for (i3 = 0; i3 < N; i3 = i3 + 1) begin
+        inst_cand_reg[i3] <= valid_reg[i3] && !tag_only_reg[i3] && !installed_reg[i3] && ((fb_holds(
+            i3[IDW-1:0]
+        ) && (alloc_reg[i3] || tag_ok_reg[i3] || tag_err_reg[i3] || data_err_reg[i3])) ||
+            (written_reg[i3] && (tag_ok_reg[i3] || tag_err_reg[i3])));
+        ans_cand_reg[i3] <= valid_reg[i3] && installed_reg[i3] && (count_reg[i3] != 3'd0) &&
+            egress_space_ok[tgt_reg[{i3[IDW-1:0], head_reg[i3]}][`L2T_TENANT_LSB+:3]];
+      end
+    end
+  end
+
+  wire [  N-1:0] inst_live = inst_cand_reg & ~inflight_reg & valid_reg & ~installed_reg;
+  wire [  N-1:0] ans_live = ans_cand_reg & ~inflight_reg & valid_reg;
+  reg  [IDW-1:0] inst_enc;
+  reg  [IDW-1:0] ans_enc;
+  always @(*) begin
+    inst_enc = {IDW{1'b0}};
+    ans_enc  = {IDW{1'b0}};
+    for (i4 = N - 1; i4 >= 0; i4 = i4 - 1) begin
+      if (inst_live[i4]) begin
+        inst_enc = i4[IDW-1:0];
+      end
+      if (ans_live[i4]) begin
+        ans_enc = i4[IDW-1:0];
+      end
+    end
+  end
+
+  wire               d_is_inst = |inst_live;
+  wire    [ IDW-1:0] d_sel = d_is_inst ? inst_enc : ans_enc;
+  wire    [     2:0] d_head_tenant = tgt_reg[{d_sel, head_reg[d_sel]}][`L2T_TENANT_LSB+:3];
+  reg                d_fb_owner;
+  reg     [FB_W-1:0] d_fb_entry;
+  integer            e0;
+  always @(*) begin
+    d_fb_owner = 1'b0;
+    d_fb_entry = {FB_W{1'b0}};
+    for (e0 = 0; e0 < FB; e0 = e0 + 1) begin
+      if (fb_full_reg[e0] && (fb_id_reg[e0] == d_sel)) begin
+        d_fb_owner = 1'b1;
+        d_fb_entry = e0[FB_W-1:0];
+      end
+    end
+  end
+  assign d_valid = d_is_inst || (|ans_live);
+  assign d_kind = d_is_inst ? `L2K_INSTALL : `L2K_ANSWER;
+  assign d_id = d_sel;
+  assign d_tenant = (d_is_inst || (count_reg[d_sel] == 3'd0)) ? tenant_reg[d_sel] : d_head_tenant;
+  assign d_local = local_reg[d_sel];
+  assign d_with_data = d_fb_owner;
+  assign d_data = fb_data_reg[d_fb_entry];
+
+  // the buffer is released once an allocating or failed fill carries its data into the pipe
+  wire fb_release_take = d_take && d_is_inst && d_fb_owner &&
+                         (alloc_reg[d_sel] || data_err_reg[d_sel]);
+  wire [IDW-1:0] freed_id = c_free_valid ? c_free_id : auto_free_id;
+
+  // read issue
+  reg rd_valid_reg;
+  reg [IDW-1:0] rd_id_reg;
+  wire rd_fire = rd_valid_reg && m_rd_ready;
+  wire [N-1:0] rd_cand = rd_pend_reg & ~(rd_valid_reg ? ({{(N-1){1'b0}}, 1'b1} << rd_id_reg) : {N{1'b0}});
+  reg [IDW-1:0] rd_enc;
+  always @(*) begin
+    rd_enc = {IDW{1'b0}};
+    for (i5 = N - 1; i5 >= 0; i5 = i5 - 1) begin
+      if (rd_cand[i5]) begin
+        rd_enc = i5[IDW-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_reg <= 1'b0;
+      rd_id_reg <= {IDW{1'b0}};
+    end else if (!rd_valid_reg || rd_fire) begin
+      rd_valid_reg <= |rd_cand;
+      rd_id_reg <= rd_enc;
+    end
+  end
+
+  assign m_rd_valid = rd_valid_reg;
+  assign m_rd_id = rd_id_reg;
+  assign m_rd_local = local_reg[rd_id_reg];
+  assign m_rd_halves = halves_reg[rd_id_reg];
+  assign m_rd_tenant = tenant_reg[rd_id_reg];
+
+  // fill collection: a beat joins the line collecting its read, or opens a free line
+  reg [FB-1:0] fb_join;
+  reg [FB-1:0] fb_open;
+  integer e1;
+  always @(*) begin
+    fb_join = {FB{1'b0}};
+    fb_open = {FB{1'b0}};
+    for (e1 = 0; e1 < FB; e1 = e1 + 1) begin
+      fb_join[e1] = fb_collect_reg[e1] && (fb_id_reg[e1] == s_fill_id);
+    end
+    for (e1 = FB - 1; e1 >= 0; e1 = e1 - 1) begin
+      if (!fb_collect_reg[e1] && !fb_full_reg[e1]) begin
+        fb_open = {FB{1'b0}};
+        fb_open[e1] = 1'b1;
+      end
+    end
+  end
+
+  // lines kept by misses served without allocation are capped, so other fills keep flowing
+  reg [FB_W:0] fb_noalloc;
+  integer e4;
+  always @(*) begin
+    fb_noalloc = {(FB_W + 1) {1'b0}};
+    for (e4 = 0; e4 < FB; e4 = e4 + 1) begin
+      if ((fb_collect_reg[e4] || fb_full_reg[e4]) && !alloc_reg[fb_id_reg[e4]]) begin
+        fb_noalloc = fb_noalloc + 1'b1;
+      end
+    end
+  end
+
+  wire fb_open_ok = alloc_reg[s_fill_id] || (fb_noalloc < FB_NOALLOC);
+  wire [FB-1:0] fb_take = (|fb_join) ? fb_join : (fb_open_ok ? fb_open : {FB{1'b0}});
+  assign s_fill_ready = |fb_take;
+  wire fill_fire = s_fill_valid && s_fill_ready;
+  wire fill_err = s_fill_error || (|(fb_join & fb_err_reg));
+
+  integer e2;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fb_collect_reg <= {FB{1'b0}};
+      fb_full_reg <= {FB{1'b0}};
+      fb_err_reg <= {FB{1'b0}};
+    end else begin
+      for (e2 = 0; e2 < FB; e2 = e2 + 1) begin
+        if (fill_fire && fb_take[e2]) begin
+          fb_err_reg[e2] <= fill_err;
+          fb_collect_reg[e2] <= !s_fill_last;
+          fb_full_reg[e2] <= s_fill_last;
+        end else if (fb_full_reg[e2] && (fb_id_reg[e2] == d_sel) && fb_release_take) begin
+          fb_full_reg[e2] <= 1'b0;
+        end else if (fb_full_reg[e2] && (fb_id_reg[e2] == freed_id) && free_now) begin
+          fb_full_reg[e2] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  integer e3;
+  always @(posedge clk) begin
+    for (e3 = 0; e3 < FB; e3 = e3 + 1) begin
+      if (fill_fire && fb_take[e3]) begin
+        fb_id_reg[e3] <= s_fill_id;
+        if (s_fill_half) begin
+          fb_data_reg[e3][`WBL_HALF_BITS+:`WBL_HALF_BITS] <= s_fill_data;
+        end else begin
+          fb_data_reg[e3][0+:`WBL_HALF_BITS] <= s_fill_data;
+        end
+      end
+    end
+  end
+
+  assign tag_done_event = s_tcf_valid;
+
+  // entry updates
+  integer t;
+  wire [1:0] park_ptr = head_reg[c_park_id] + count_reg[c_park_id][1:0];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {N{1'b0}};
+      alloc_reg <= {N{1'b0}};
+      tag_only_reg <= {N{1'b0}};
+      tag_ok_reg <= {N{1'b0}};
+      tag_own_reg <= {N{1'b0}};
+      tag_foreign_reg <= {N{1'b0}};
+      tag_err_reg <= {N{1'b0}};
+      rd_pend_reg <= {N{1'b0}};
+      data_err_reg <= {N{1'b0}};
+      written_reg <= {N{1'b0}};
+      installed_reg <= {N{1'b0}};
+      done_reg <= {N{1'b0}};
+      inflight_reg <= {N{1'b0}};
+      for (i = 0; i < N; i = i + 1) begin
+        head_reg[i]   <= 2'd0;
+        count_reg[i]  <= 3'd0;
+        tenant_reg[i] <= 3'd0;
+      end
+      for (t = 0; t < TN; t = t + 1) begin
+        owned_reg[t]  <= 7'd0;
+        parked_reg[t] <= 7'd0;
+      end
+    end else begin
+      // tag lines
+      if (s_tcf_valid || s_tcl_wake_any) begin
+        for (i = 0; i < N; i = i + 1) begin
+          if (valid_reg[i] && tag_foreign_reg[i]) begin
+            tag_foreign_reg[i] <= 1'b0;
+            tag_ok_reg[i] <= 1'b1;
+            if (tag_only_reg[i]) begin
+              done_reg[i] <= 1'b1;
+            end
+          end
+        end
+      end
+      if (s_tcf_valid) begin
+        if (valid_reg[s_tcf_id] && tag_own_reg[s_tcf_id]) begin
+          tag_own_reg[s_tcf_id] <= 1'b0;
+          tag_ok_reg[s_tcf_id]  <= !s_tcf_error;
+          tag_err_reg[s_tcf_id] <= s_tcf_error;
+          if (tag_only_reg[s_tcf_id]) begin
+            done_reg[s_tcf_id] <= 1'b1;
+          end
+        end
+      end
+
+      // fills
+      if (fill_fire && s_fill_last) begin
+        data_err_reg[s_fill_id] <= fill_err;
+      end
+
+      // read issue
+      if (rd_fire) begin
+        rd_pend_reg[rd_id_reg] <= 1'b0;
+      end
+
+      // drain slot in flight
+      if (d_take) begin
+        inflight_reg[d_sel] <= 1'b1;
+      end
+      if (c_end_valid) begin
+        inflight_reg[c_end_id] <= 1'b0;
+      end
+
+      // install
+      if (c_inst_valid) begin
+        if (c_inst_written) begin
+          written_reg[c_inst_id] <= 1'b1;
+        end
+        if (c_inst_ok) begin
+          installed_reg[c_inst_id] <= 1'b1;
+          atags_reg[c_inst_id] <= c_inst_atags;
+        end
+      end
+
+      // answered target
+      if (c_pop_valid) begin
+        head_reg[c_pop_id] <= head_reg[c_pop_id] + 2'd1;
+        count_reg[c_pop_id] <= count_reg[c_pop_id] - 3'd1;
+        parked_reg[tgt_reg[{
+          c_pop_id, head_reg[c_pop_id]
+        }][`L2T_TENANT_LSB+:3]] <=
+            parked_reg[tgt_reg[{c_pop_id, head_reg[c_pop_id]}][`L2T_TENANT_LSB+:3]] - 7'd1;
+      end
+
+      // park
+      if (c_park_valid) begin
+        tgt_reg[{c_park_id, park_ptr}] <= c_park_tgt;
+        count_reg[c_park_id] <= count_reg[c_park_id] + 3'd1;
+        parked_reg[c_park_tgt[`L2T_TENANT_LSB+:3]] <= parked_reg[c_park_tgt[`L2T_TENANT_LSB+:3]] + 7'd1;
+      end
+
+      // tag wait rearmed
+      if (c_rearm_valid) begin
+        done_reg[c_rearm_id] <= tag_only_reg[c_rearm_id] && (c_rearm_tstate == `L2TS_OK);
+        tag_ok_reg[c_rearm_id] <= (c_rearm_tstate == `L2TS_OK);
+        tag_own_reg[c_rearm_id] <= (c_rearm_tstate == `L2TS_OWN);
+        tag_foreign_reg[c_rearm_id] <= (c_rearm_tstate == `L2TS_FOREIGN);
+        tag_err_reg[c_rearm_id] <= 1'b0;
+      end
+
+      // free
+      if (free_now) begin
+        valid_reg[c_free_valid?c_free_id : auto_free_id]   <= 1'b0;
+        rd_pend_reg[c_free_valid?c_free_id : auto_free_id] <= 1'b0;
+      end
+
+      // allocate
+      if (c_alloc_valid) begin
+        valid_reg[a_id] <= 1'b1;
+        tenant_reg[a_id] <= a_tenant;
+        local_reg[a_id] <= c_alloc_local;
+        alloc_reg[a_id] <= c_alloc_way_valid;
+        way_reg[a_id] <= c_alloc_way;
+        tag_only_reg[a_id] <= c_alloc_tag_only;
+        tag_ok_reg[a_id] <= (c_alloc_tstate == `L2TS_OK);
+        tag_own_reg[a_id] <= (c_alloc_tstate == `L2TS_OWN);
+        tag_foreign_reg[a_id] <= (c_alloc_tstate == `L2TS_FOREIGN);
+        tag_err_reg[a_id] <= 1'b0;
+        halves_reg[a_id] <= c_alloc_halves;
+        fetched_reg[a_id] <= c_alloc_fetched;
+        entry_reg[a_id] <= c_alloc_entry;
+        rd_pend_reg[a_id] <= !c_alloc_tag_only;
+        data_err_reg[a_id] <= 1'b0;
+        written_reg[a_id] <= 1'b0;
+        installed_reg[a_id] <= 1'b0;
+        done_reg[a_id] <= c_alloc_tag_only && (c_alloc_tstate == `L2TS_OK);
+        inflight_reg[a_id] <= 1'b0;
+        head_reg[a_id] <= 2'd0;
+        count_reg[a_id] <= {2'b00, c_alloc_tgt_valid};
+        tgt_reg[{a_id, 2'd0}] <= c_alloc_tgt;
+        if (c_alloc_tgt_valid) begin
+          parked_reg[c_alloc_tgt[`L2T_TENANT_LSB+:3]] <=
+              parked_reg[c_alloc_tgt[`L2T_TENANT_LSB+:3]] + 7'd1;
+        end
+      end
+
+      // tenant ownership
+      for (t = 0; t < TN; t = t + 1) begin
+        owned_reg[t] <= owned_reg[t] + {6'd0, c_alloc_valid && (a_tenant == t[2:0])} -
+            {6'd0, free_now && (tenant_reg[c_free_valid ? c_free_id : auto_free_id] == t[2:0])};
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,449 @@
+`include "wbl_defs.vh"
+`include "wbl_l2_fields.vh"
+
+// warp, atomic and flit-position header fields are not used by the pipeline
+/* verilator lint_off UNUSEDSIGNAL */
+module wbl_l2_pipe_front (
+    input wire                                    clk,
+    input wire                                    rst_n,
+    input wire                                    ready,
+    input wire [`WBL_NUM_TENANT*`WBL_WAYS_L2-1:0] cfg_way_mask,
+    input wire [ `WBL_NUM_TENANT*`WBL_LINE_W-1:0] cfg_sys_base,
+    input wire [ `WBL_NUM_TENANT*`WBL_LINE_W-1:0] cfg_sys_limit,
+
+    // ingress pick
+    input  wire                       s_pick_valid,
+    output wire                       s_pick_ready,
+    input  wire [  `WBL_TENANT_W-1:0] s_pick_tenant,
+    input  wire [                4:0] s_pick_slot,
+    input  wire [                1:0] s_pick_flits,
+    input  wire [               74:0] s_pick_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [`WBL_LINE_BYTES-1:0] s_pick_be,
+    input  wire [ `WBL_LINE_BITS-1:0] s_pick_data,
+    output wire                       m_charge_valid,
+    output wire [  `WBL_TENANT_W-1:0] m_charge_tenant,
+
+    // drain slots from the mshrs
+    input  wire                         d_valid,
+    input  wire [           `L2K_W-1:0] d_kind,
+    input  wire [        `L2M_ID_W-1:0] d_id,
+    input  wire [    `WBL_TENANT_W-1:0] d_tenant,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] d_local,
+    input  wire                         d_with_data,
+    input  wire [   `WBL_LINE_BITS-1:0] d_data,
+    output wire                         d_take,
+
+    // commit broadcast
+    input wire                         b_valid,
+    input wire [`WBL_LOCAL_LINE_W-1:0] b_local,
+    input wire                         b_tag,
+    input wire                         b_alloc,
+    input wire [        `L2M_ID_W-1:0] b_alloc_id,
+    input wire                         b_free,
+    input wire [`WBL_LOCAL_LINE_W-1:0] b_free_local,
+    input wire                         b_tca,
+    input wire                         b_tcu,
+    input wire                         sq_valid,
+    input wire [    `WBL_TENANT_W-1:0] sq_tenant,
+
+    // tag writes from commit
+    input wire                     tw_valid,
+    input wire [              7:0] tw_set,
+    input wire [              3:0] tw_way,
+    input wire [       `L2E_W-1:0] tw_entry,
+    input wire [`WBL_TENANT_W-1:0] tw_tenant,
+
+    // tag ram
+    output wire                           tag_rd_en,
+    output wire [                    7:0] tag_rd_set,
+    input  wire [`WBL_WAYS_L2*`L2E_W-1:0] tag_rd_entries,
+    output wire                           tag_wr_en,
+    output wire [                    7:0] tag_wr_set,
+    output wire [                    3:0] tag_wr_way,
+    output wire [             `L2E_W-1:0] tag_wr_entry,
+    output wire [                    7:0] plru_set,
+    input  wire [                   14:0] plru_bits,
+
+    // mshr match
+    output wire                         lookup_valid,
+    output wire [`WBL_LOCAL_LINE_W-1:0] lookup_local,
+    input  wire                         match_hit,
+    input  wire [        `L2M_ID_W-1:0] match_id,
+
+    // tag cache lookup
+    output wire                         m_tcl_valid,
+    output wire [`WBL_LOCAL_LINE_W-1:0] m_tcl_local,
+    output wire [    `WBL_TENANT_W-1:0] m_tcl_tenant,
+    input  wire                         s_tcl_hit,
+    input  wire                         s_tcl_pending,
+    input  wire                         s_tcl_alloc_ok,
+    input  wire [ `WBL_LINE_ATAG_W-1:0] s_tcl_tags,
+
+    // slot at commit
+    output reg [          `L2H_W-1:0] s4_hdr,
+    output reg [ `WBL_LINE_BYTES-1:0] s4_be,
+    output reg [  `WBL_LINE_BITS-1:0] s4_data,
+    output reg                        s4_stale,
+    output reg                        s4_mstale,
+    output reg                        s4_present,
+    output reg [                 3:0] s4_way,
+    output reg [          `L2E_W-1:0] s4_entry,
+    output reg                        s4_vok,
+    output reg [                 3:0] s4_vway,
+    output reg [          `L2E_W-1:0] s4_ventry,
+    output reg                        s4_mhit,
+    output reg [       `L2M_ID_W-1:0] s4_mid,
+    output reg                        s4_tc_hit,
+    output reg                        s4_tc_pend,
+    output reg                        s4_tc_alloc_ok,
+    output reg [`WBL_LINE_ATAG_W-1:0] s4_tc_tags,
+    output reg                        s4_sys,
+    output reg                        s4_tc_stale,
+    output reg                        s4_tc_same
+);
+
+  localparam WAYS = `WBL_WAYS_L2;
+  localparam EW = `L2E_W;
+  localparam HW = `L2H_W;
+  localparam TQ = 4;
+  localparam HDR_SHIFT = 576;
+
+  // stage registers
+  reg [HW-1:0] s1_hdr;
+  reg [`WBL_LINE_BYTES-1:0] s1_be;
+  reg [`WBL_LINE_BITS-1:0] s1_data;
+  reg [HW-1:0] s2_hdr;
+  reg [`WBL_LINE_BYTES-1:0] s2_be;
+  reg [`WBL_LINE_BITS-1:0] s2_data;
+  reg s2_stale;
+  reg s2_mstale;
+  reg s2_byp;
+  reg [`L2M_ID_W-1:0] s2_byp_id;
+  reg s2_sys;
+  reg [HW-1:0] s3_hdr;
+  reg [`WBL_LINE_BYTES-1:0] s3_be;
+  reg [`WBL_LINE_BITS-1:0] s3_data;
+  reg s3_stale;
+  reg s3_mstale;
+  reg s3_mhit;
+  reg [`L2M_ID_W-1:0] s3_mid;
+  reg s3_sys;
+  reg [WAYS-1:0] s3_match;
+  reg [WAYS-1:0] s3_cand;
+  reg [WAYS-1:0] s3_inval;
+  reg [WAYS*EW-1:0] s3_entries;
+  reg s3_tc_hit;
+  reg s3_tc_stale;
+  reg s3_tc_same;
+  reg s3_tc_pend;
+  reg s3_tc_alloc_ok;
+
+  // header fields by stage
+  wire [`L2K_W-1:0] s1_kind = s1_hdr[`L2H_KIND_LSB+:`L2K_W];
+  wire [`L2K_W-1:0] s2_kind = s2_hdr[`L2H_KIND_LSB+:`L2K_W];
+  wire [`L2K_W-1:0] s3_kind = s3_hdr[`L2H_KIND_LSB+:`L2K_W];
+  wire [2:0] s1_tenant = s1_hdr[`L2H_TENANT_LSB+:3];
+  wire [2:0] s2_tenant = s2_hdr[`L2H_TENANT_LSB+:3];
+  wire [2:0] s3_tenant = s3_hdr[`L2H_TENANT_LSB+:3];
+  wire [`WBL_LINE_W-1:0] s1_line = s1_hdr[`L2H_LINE_LSB+:`WBL_LINE_W];
+  wire [`WBL_LOCAL_LINE_W-1:0] s1_local = s1_line[`WBL_LINE_W-1:3];
+  wire [`WBL_LOCAL_LINE_W-1:0] s2_local = s2_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W];
+  wire [`WBL_LOCAL_LINE_W-1:0] s3_local = s3_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W];
+
+  // tag write queue
+  reg [7:0] tq_set_reg[0:TQ-1];
+  reg [3:0] tq_way_reg[0:TQ-1];
+  reg [EW-1:0] tq_entry_reg[0:TQ-1];
+  reg [2:0] tq_tenant_reg[0:TQ-1];
+  reg [1:0] tq_head_reg;
+  reg [2:0] tq_count_reg;
+
+  wire s1_reader = (s1_kind == `L2K_PICK);
+  wire tq_bank_free = !s1_reader || (s1_local[0] != tq_set_reg[tq_head_reg][0]);
+  wire tq_pop = tq_bank_free && (tq_count_reg != 3'd0);
+  wire [1:0] tq_tail = tq_head_reg + tq_count_reg[1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tq_head_reg  <= 2'd0;
+      tq_count_reg <= 3'd0;
+    end else begin
+      if (tq_pop) begin
+        tq_head_reg <= tq_head_reg + 2'd1;
+      end
+      tq_count_reg <= tq_count_reg + {2'd0, tw_valid} - {2'd0, tq_pop};
+    end
+  end
+
+  // cycles the head write has waited for its bank
+  reg [1:0] tq_age_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tq_age_reg <= 2'd0;
+    end else if (tq_pop || (tq_count_reg == 3'd0)) begin
+      tq_age_reg <= 2'd0;
+    end else if (tq_age_reg != 2'd3) begin
+      tq_age_reg <= tq_age_reg + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tw_valid) begin
+      tq_set_reg[tq_tail] <= tw_set;
+      tq_way_reg[tq_tail] <= tw_way;
+      tq_entry_reg[tq_tail] <= tw_entry;
+      tq_tenant_reg[tq_tail] <= tw_tenant;
+    end
+  end
+
+  assign tag_wr_en = tq_pop;
+  assign tag_wr_set = tq_set_reg[tq_head_reg];
+  assign tag_wr_way = tq_way_reg[tq_head_reg];
+  assign tag_wr_entry = tq_entry_reg[tq_head_reg];
+
+  // s0 select: after a store one slot stays off the data rams
+  reg after_store_reg;
+  reg [2:0] store_tenant_reg;
+  // a tag write slot is spent only when writes pile up or the head keeps meeting reads of its bank
+  wire [2:0] tq_left = tq_count_reg - {2'd0, tq_pop};
+  wire tq_need = (tq_left >= 3'd2) || ((tq_left != 3'd0) && (tq_age_reg >= 2'd2));
+  wire sel_twrite = ready && tq_need;
+  wire sel_bubble = ready && !sel_twrite && after_store_reg;
+  wire sel_drain = ready && !sel_twrite && !after_store_reg && d_valid;
+  wire pick_ok = ready && !sel_twrite && !after_store_reg && !d_valid;
+  wire pick_fire = pick_ok && s_pick_valid;
+  wire pick_killed = sq_valid && (sq_tenant == s_pick_tenant);
+  wire [2:0] pick_op = s_pick_hdr[`WBL_RQ_OP_LSB-HDR_SHIFT+:3];
+
+  assign s_pick_ready = pick_ok;
+  assign d_take = sel_drain;
+  assign m_charge_valid = sel_twrite || sel_bubble || sel_drain;
+  assign m_charge_tenant = sel_twrite ? tq_tenant_reg[tq_head_reg + {1'b0, tq_pop}] :
+                           sel_bubble ? store_tenant_reg : d_tenant;
+
+  reg [HW-1:0] s0_hdr;
+  always @(*) begin
+    s0_hdr = {HW{1'b0}};
+    if (sel_twrite) begin
+      s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_TWRITE;
+    end else if (sel_bubble) begin
+      s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_BUBBLE;
+      s0_hdr[`L2H_TENANT_LSB+:3] = store_tenant_reg;
+    end else if (sel_drain) begin
+      s0_hdr[`L2H_KIND_LSB+:`L2K_W] = d_kind;
+      s0_hdr[`L2H_TENANT_LSB+:3] = d_tenant;
+      s0_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W] = d_local;
+      s0_hdr[`L2H_MID_LSB+:`L2M_ID_W] = d_id;
+      s0_hdr[`L2H_FILLDATA] = d_with_data;
+    end else if (pick_fire && !pick_killed) begin
+      s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_PICK;
+      s0_hdr[`L2H_TENANT_LSB+:3] = s_pick_tenant;
+      s0_hdr[`L2H_PSLOT_LSB+:5] = s_pick_slot;
+      s0_hdr[`L2H_FLITS_LSB+:2] = s_pick_flits;
+      s0_hdr[`L2H_SRC_LSB+:4] = s_pick_hdr[`WBL_RQ_SRC_LSB-HDR_SHIFT+:4];
+      s0_hdr[`L2H_RID_LSB+:7] = s_pick_hdr[`WBL_RQ_RID_LSB-HDR_SHIFT+:7];
+      s0_hdr[`L2H_OP_LSB+:3] = pick_op;
+      s0_hdr[`L2H_SEM_LSB+:2] = s_pick_hdr[`WBL_RQ_SEM_LSB-HDR_SHIFT+:2];
+      s0_hdr[`L2H_SCOPE_LSB+:2] = s_pick_hdr[`WBL_RQ_SCOPE_LSB-HDR_SHIFT+:2];
+      s0_hdr[`L2H_LINE_LSB+:`WBL_LINE_W] = s_pick_hdr[`WBL_RQ_LINE_LSB-HDR_SHIFT+:`WBL_LINE_W];
+      s0_hdr[`L2H_SECT_LSB+:4] = s_pick_hdr[`WBL_RQ_SECT_LSB-HDR_SHIFT+:4];
+      s0_hdr[`L2H_PTAG_LSB+:4] = s_pick_hdr[`WBL_RQ_PTAG_LSB-HDR_SHIFT+:4];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      after_store_reg <= 1'b0;
+    end else begin
+      after_store_reg <= pick_fire && (pick_op == `WBL_OP_STORE);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_fire) begin
+      store_tenant_reg <= s_pick_tenant;
+    end
+  end
+
+  // s1: tag read, mshr match, tag cache lookup, window compare
+  assign tag_rd_en = s1_reader;
+  assign tag_rd_set = s1_local[7:0];
+  assign lookup_valid = (s1_kind == `L2K_PICK);
+  assign lookup_local = s1_local;
+  assign m_tcl_valid = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_INSTALL);
+  assign m_tcl_local = s1_local;
+  assign m_tcl_tenant = s1_tenant;
+
+  wire [`WBL_LINE_W-1:0] s1_base = cfg_sys_base[s1_tenant*`WBL_LINE_W+:`WBL_LINE_W];
+  wire [`WBL_LINE_W-1:0] s1_limit = cfg_sys_limit[s1_tenant*`WBL_LINE_W+:`WBL_LINE_W];
+  wire s1_in_window = (s1_line >= s1_base) && (s1_line <= s1_limit);
+
+  reg s1_queue_hit;
+  integer q;
+  always @(*) begin
+    s1_queue_hit = 1'b0;
+    for (q = 0; q < TQ; q = q + 1) begin
+      if ((q < tq_count_reg) && (tq_set_reg[tq_head_reg+q[1:0]] == s1_local[7:0])) begin
+        s1_queue_hit = 1'b1;
+      end
+    end
+  end
+
+  // squash and broadcast effects on younger slots
+  // tag-cache commits that the lookups of s2 and s3 did not see
+  wire s2_tcmark = b_tca || (b_tcu && (b_local[`WBL_LOCAL_LINE_W-1:5] == s2_local[`WBL_LOCAL_LINE_W-1:5]));
+  wire s2_tcsame = b_tca && (b_local[`WBL_LOCAL_LINE_W-1:5] == s2_local[`WBL_LOCAL_LINE_W-1:5]);
+  wire s3_tcsame = b_tca && (b_local[`WBL_LOCAL_LINE_W-1:5] == s3_local[`WBL_LOCAL_LINE_W-1:5]);
+  wire s3_tcmark = b_tca || (b_tcu && (b_local[`WBL_LOCAL_LINE_W-1:5] == s3_local[`WBL_LOCAL_LINE_W-1:5]));
+
+  wire s1_kill = sq_valid && (s1_kind == `L2K_PICK) && (s1_tenant == sq_tenant);
+  wire s2_kill = sq_valid && (s2_kind == `L2K_PICK) && (s2_tenant == sq_tenant);
+  wire s3_kill = sq_valid && (s3_kind == `L2K_PICK) && (s3_tenant == sq_tenant);
+  wire s1_bset = b_valid && b_tag && (b_local[7:0] == s1_local[7:0]);
+  wire s2_bset = b_valid && b_tag && (b_local[7:0] == s2_local[7:0]);
+  wire s3_bset = b_valid && b_tag && (b_local[7:0] == s3_local[7:0]);
+  wire s1_balloc = b_valid && b_alloc && (b_local == s1_local);
+  wire s2_balloc = b_valid && b_alloc && (b_local == s2_local);
+  wire s3_balloc = b_valid && b_alloc && (b_local == s3_local);
+  wire s1_bfree = b_free && (b_free_local == s1_local);
+  wire s2_bfree = b_free && (b_free_local == s2_local);
+  wire s3_bfree = b_free && (b_free_local == s3_local);
+
+  // s2: way compare and victim candidates
+  wire [`L2E_TAG_W-1:0] s2_ltag = s2_local[`WBL_LOCAL_LINE_W-1:8];
+  reg [WAYS-1:0] s2_match;
+  reg [WAYS-1:0] s2_cand;
+  reg [WAYS-1:0] s2_inval;
+  integer w;
+  integer v;
+  always @(*) begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      s2_match[w] = (|tag_rd_entries[w*EW+`L2E_VALID_LSB+:4] || tag_rd_entries[w*EW+`L2E_PEND]) &&
+                    (tag_rd_entries[w*EW+`L2E_TAG_LSB+:`L2E_TAG_W] == s2_ltag);
+      s2_inval[w] = !(|tag_rd_entries[w*EW+`L2E_VALID_LSB+:4]) && !tag_rd_entries[w*EW+`L2E_PEND];
+      s2_cand[w] = cfg_way_mask[s2_tenant*WAYS+w] && !tag_rd_entries[w*EW+`L2E_PEND] &&
+                   (s2_inval[w] ||
+                    (tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3] == s2_tenant) ||
+                    !cfg_way_mask[tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3]*WAYS+w]);
+    end
+  end
+
+  // s3: hit way, victim choice
+  reg [3:0] s3_hway;
+  reg [3:0] s3_iway;
+  always @(*) begin
+    s3_hway = 4'd0;
+    s3_iway = 4'd0;
+    for (v = WAYS - 1; v >= 0; v = v - 1) begin
+      if (s3_match[v]) begin
+        s3_hway = v[3:0];
+      end
+      if (s3_cand[v] && s3_inval[v]) begin
+        s3_iway = v[3:0];
+      end
+    end
+  end
+
+  assign plru_set = s3_local[7:0];
+  wire [15:0] c16 = s3_cand;
+  wire dir0 = plru_bits[0] ? (|c16[15:8]) : !(|c16[7:0]);
+  wire [7:0] c8 = dir0 ? c16[15:8] : c16[7:0];
+  wire [3:0] n1 = 4'd1 + {3'd0, dir0};
+  wire dir1 = plru_bits[n1] ? (|c8[7:4]) : !(|c8[3:0]);
+  wire [3:0] c4 = dir1 ? c8[7:4] : c8[3:0];
+  wire [3:0] n2 = 4'd3 + {2'd0, dir0, dir1};
+  wire dir2 = plru_bits[n2] ? (|c4[3:2]) : !(|c4[1:0]);
+  wire [1:0] c2 = dir2 ? c4[3:2] : c4[1:0];
+  wire [3:0] n3 = 4'd7 + {1'd0, dir0, dir1, dir2};
+  wire dir3 = plru_bits[n3] ? c2[1] : !c2[0];
+  wire [3:0] s3_lru_way = {dir0, dir1, dir2, dir3};
+  wire [3:0] s3_vway = (|(s3_cand & s3_inval)) ? s3_iway : s3_lru_way;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_hdr <= {HW{1'b0}};
+      s2_hdr <= {HW{1'b0}};
+      s3_hdr <= {HW{1'b0}};
+      s4_hdr <= {HW{1'b0}};
+      s2_stale <= 1'b0;
+      s2_mstale <= 1'b0;
+      s2_byp <= 1'b0;
+      s3_stale <= 1'b0;
+      s3_mstale <= 1'b0;
+      s3_mhit <= 1'b0;
+      s4_stale <= 1'b0;
+      s4_mstale <= 1'b0;
+      s4_mhit <= 1'b0;
+    end else begin
+      s1_hdr <= s0_hdr;
+
+      s2_hdr <= s1_hdr;
+      if (s1_kill) begin
+        s2_hdr[`L2H_KIND_LSB+:`L2K_W] <= `L2K_NONE;
+      end
+      s2_stale <= s1_queue_hit || s1_bset;
+      s2_mstale <= s1_bfree;
+      s2_byp <= s1_balloc;
+
+      s3_hdr <= s2_hdr;
+      if (s2_kill) begin
+        s3_hdr[`L2H_KIND_LSB+:`L2K_W] <= `L2K_NONE;
+      end
+      s3_stale <= s2_stale || s2_bset;
+      s3_mstale <= s2_mstale || s2_bfree;
+      s3_mhit <= match_hit || s2_byp || s2_balloc;
+
+      s4_hdr <= s3_hdr;
+      if (s3_kill) begin
+        s4_hdr[`L2H_KIND_LSB+:`L2K_W] <= `L2K_NONE;
+      end
+      s4_stale  <= s3_stale || s3_bset;
+      s4_mstale <= s3_mstale || s3_bfree;
+      s4_mhit   <= s3_mhit || s3_balloc;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_be <= s_pick_be;
+    s1_data <= sel_drain ? d_data : s_pick_data;
+    s2_be <= s1_be;
+    s2_data <= s1_data;
+    s2_byp_id <= b_alloc_id;
+    s2_sys <= s1_in_window;
+    s3_be <= s2_be;
+    s3_data <= s2_data;
+    s3_mid <= s2_balloc ? b_alloc_id : (s2_byp ? s2_byp_id : match_id);
+    s3_sys <= s2_sys;
+    s3_match <= s2_match;
+    s3_cand <= s2_cand;
+    s3_inval <= s2_inval;
+    s3_entries <= tag_rd_entries;
+    s3_tc_hit <= s_tcl_hit;
+    s3_tc_pend <= s_tcl_pending;
+    s3_tc_alloc_ok <= s_tcl_alloc_ok;
+    s4_be <= s3_be;
+    s4_data <= s3_data;
+    if (s3_kind == `L2K_PICK) begin
+      s4_mid <= s3_balloc ? b_alloc_id : s3_mid;
+    end else begin
+      s4_mid <= s3_hdr[`L2H_MID_LSB+:`L2M_ID_W];
+    end
+    s4_sys <= s3_sys;
+    s4_tc_stale <= s3_tc_stale || s3_tcmark;
+    s3_tc_stale <= s2_tcmark;
+    s3_tc_same <= s2_tcsame;
+    s4_tc_same <= s3_tc_same || s3_tcsame;
+    s4_present <= |s3_match;
+    s4_way <= s3_hway;
+    s4_entry <= s3_entries[s3_hway*EW+:EW];
+    s4_vok <= |s3_cand;
+    s4_vway <= s3_vway;
+    s4_ventry <= s3_entries[s3_vway*EW+:EW];
+    s4_tc_hit <= s3_tc_hit;
+    s4_tc_pend <= s3_tc_pend;
+    s4_tc_alloc_ok <= s3_tc_alloc_ok;
+    s4_tc_tags <= s_tcl_tags;
+  end
+
+endmodule

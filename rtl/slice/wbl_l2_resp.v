@@ -1,0 +1,229 @@
+`include "wbl_defs.vh"
+
+module wbl_l2_resp (
+    input wire clk,
+    input wire rst_n,
+
+    // slot from commit
+    input wire [                  7:0] s5_set,
+    input wire [                  3:0] s5_way,
+    input wire [                  3:0] s5_rd_mask,
+    input wire [                  3:0] s5_wr_mask,
+    input wire [                  3:0] s5_w6_mask,
+    input wire [                  3:0] s5_pipe_mask,
+    input wire [  `WBL_LINE_BYTES-1:0] s5_be,
+    input wire [   `WBL_LINE_BITS-1:0] s5_data,
+    input wire                         s5_wbb_valid,
+    input wire                         s5_wbb_victim,
+    input wire [`WBL_LOCAL_LINE_W-1:0] s5_wbb_local,
+    input wire [                  3:0] s5_wbb_mask,
+    input wire                         s5_wbb_sys,
+    input wire [    `WBL_TENANT_W-1:0] s5_wbb_tenant,
+    input wire                         s5_rsp_valid,
+    input wire [    `WBL_TENANT_W-1:0] s5_rsp_tenant,
+    input wire [        `WBL_SM_W-1:0] s5_rsp_dst,
+    input wire [       `WBL_RID_W-1:0] s5_rsp_rid,
+    input wire [    `WBL_STATUS_W-1:0] s5_rsp_status,
+    input wire [                  3:0] s5_rsp_sect,
+    input wire [ `WBL_LINE_ATAG_W-1:0] s5_rsp_atags,
+    input wire [                  1:0] s5_rsp_fsect,
+    input wire [      `WBL_ATAG_W-1:0] s5_rsp_fatag,
+
+    // data rams
+    output wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_en,
+    output wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_we,
+    output wire [                          7:0] ram_addr,
+    output wire [           `WBL_LINE_BITS-1:0] ram_wdata,
+    output wire [                          3:0] ram_rd_way,
+    input  wire [           `WBL_LINE_BITS-1:0] ram_rdata,
+
+    // write-back buffer
+    output wire                         m_wbb_push_valid,
+    output wire [    `WBL_TENANT_W-1:0] m_wbb_push_tenant,
+    output wire [`WBL_LOCAL_LINE_W-1:0] m_wbb_push_local,
+    output wire [   `WBL_LINE_BITS-1:0] m_wbb_push_data,
+    output wire [  `WBL_LINE_BYTES-1:0] m_wbb_push_strb,
+    output wire                         m_wbb_push_sys,
+
+    // egress
+    output wire                       m_push_valid,
+    output wire [  `WBL_TENANT_W-1:0] m_push_tenant,
+    output wire                       m_push_two,
+    output wire [`WBL_RSP_FLIT_W-1:0] m_push_flit0,
+    output wire [`WBL_RSP_FLIT_W-1:0] m_push_flit1
+);
+
+  localparam WAYS = `WBL_WAYS_L2;
+  localparam HB = `WBL_HALF_BITS;
+
+  // s6 registers
+  reg [                  7:0] s6_set;
+  reg [                  3:0] s6_way;
+  reg [                  3:0] s6_w6_mask;
+  reg [                  3:0] s6_pipe_mask;
+  reg [  `WBL_LINE_BYTES-1:0] s6_be;
+  reg [   `WBL_LINE_BITS-1:0] s6_data;
+  reg                         s6_wbb_valid;
+  reg                         s6_wbb_victim;
+  reg [`WBL_LOCAL_LINE_W-1:0] s6_wbb_local;
+  reg [                  3:0] s6_wbb_mask;
+  reg                         s6_wbb_sys;
+  reg [                  2:0] s6_wbb_tenant;
+  reg                         s6_rsp_valid;
+  reg [                  2:0] s6_rsp_tenant;
+  reg [                  3:0] s6_rsp_dst;
+  reg [                  6:0] s6_rsp_rid;
+  reg [                  1:0] s6_rsp_status;
+  reg [                  3:0] s6_rsp_sect;
+  reg [                 15:0] s6_rsp_atags;
+  reg [                  1:0] s6_rsp_fsect;
+  reg [                  3:0] s6_rsp_fatag;
+
+  // s7 registers
+  reg                         s7_valid;
+  reg [                  2:0] s7_tenant;
+  reg                         s7_two;
+  reg [  `WBL_RSP_FLIT_W-1:0] s7_flit0;
+  reg [  `WBL_RSP_FLIT_W-1:0] s7_flit1;
+
+  // byte masks of sectors
+  function [`WBL_LINE_BYTES-1:0] sector_bytes;
+    input [3:0] mask;
+    integer s;
+    begin
+      for (s = 0; s < 4; s = s + 1) begin
+        sector_bytes[32*s+:32] = {32{mask[s]}};
+      end
+    end
+  endfunction
+
+  // s6 merge of store bytes into the line read in s5
+  reg [`WBL_LINE_BITS-1:0] merged;
+  reg [`WBL_LINE_BITS-1:0] answer;
+  integer b;
+  always @(*) begin
+    for (b = 0; b < `WBL_LINE_BYTES; b = b + 1) begin
+      merged[8*b+:8] = s6_be[b] ? s6_data[8*b+:8] : ram_rdata[8*b+:8];
+      answer[8*b+:8] = s6_pipe_mask[b>>5] ? s6_data[8*b+:8] : ram_rdata[8*b+:8];
+    end
+  end
+
+  // ram port: the slot after a store never uses the rams, so the s6 write has them alone
+  wire s6_write = |s6_w6_mask;
+  genvar s, w;
+  generate
+    for (s = 0; s < `WBL_SECTORS; s = s + 1) begin : g_sector
+      for (w = 0; w < WAYS; w = w + 1) begin : g_way
+        wire s5_hit = (s5_way == w) && (s5_rd_mask[s] || s5_wr_mask[s]);
+        wire s6_hit = (s6_way == w) && s6_w6_mask[s];
+        assign ram_en[s*WAYS+w] = s6_write ? s6_hit : s5_hit;
+        assign ram_we[s*WAYS+w] = s6_write ? s6_hit : (s5_hit && s5_wr_mask[s]);
+      end
+    end
+  endgenerate
+  assign ram_addr = s6_write ? s6_set : s5_set;
+  assign ram_wdata = s6_write ? merged : s5_data;
+  assign ram_rd_way = s6_way;
+
+  // write-back push in s6
+  assign m_wbb_push_valid = s6_wbb_valid;
+  assign m_wbb_push_tenant = s6_wbb_tenant;
+  assign m_wbb_push_local = s6_wbb_local;
+  assign m_wbb_push_data = s6_wbb_victim ? ram_rdata : s6_data;
+  assign m_wbb_push_strb = s6_wbb_victim ? sector_bytes(
+      s6_wbb_mask
+  ) : (s6_be & sector_bytes(
+      s6_wbb_mask
+  ));
+  assign m_wbb_push_sys = s6_wbb_sys;
+
+  // response flits
+  wire h0 = |s6_rsp_sect[1:0];
+  wire h1 = |s6_rsp_sect[3:2];
+  wire data_rsp = h0 || h1;
+  wire first_half = !h0;
+
+  function [`WBL_RSP_FLIT_W-1:0] flit;
+    input [3:0] dst;
+    input [6:0] rid;
+    input [1:0] status;
+    input half;
+    input last;
+    input [3:0] sect;
+    input [15:0] atags;
+    input [1:0] fsect;
+    input [3:0] fatag;
+    input [HB-1:0] data;
+    begin
+      flit = {dst, rid, status, half, last, sect, atags, fsect, fatag, data};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s6_w6_mask <= 4'd0;
+      s6_wbb_valid <= 1'b0;
+      s6_rsp_valid <= 1'b0;
+      s7_valid <= 1'b0;
+    end else begin
+      s6_w6_mask <= s5_w6_mask;
+      s6_wbb_valid <= s5_wbb_valid;
+      s6_rsp_valid <= s5_rsp_valid;
+      s7_valid <= s6_rsp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s6_set <= s5_set;
+    s6_way <= s5_way;
+    s6_pipe_mask <= s5_pipe_mask;
+    s6_be <= s5_be;
+    s6_data <= s5_data;
+    s6_wbb_victim <= s5_wbb_victim;
+    s6_wbb_local <= s5_wbb_local;
+    s6_wbb_mask <= s5_wbb_mask;
+    s6_wbb_sys <= s5_wbb_sys;
+    s6_wbb_tenant <= s5_wbb_tenant;
+    s6_rsp_tenant <= s5_rsp_tenant;
+    s6_rsp_dst <= s5_rsp_dst;
+    s6_rsp_rid <= s5_rsp_rid;
+    s6_rsp_status <= s5_rsp_status;
+    s6_rsp_sect <= s5_rsp_sect;
+    s6_rsp_atags <= s5_rsp_atags;
+    s6_rsp_fsect <= s5_rsp_fsect;
+    s6_rsp_fatag <= s5_rsp_fatag;
+    s7_tenant <= s6_rsp_tenant;
+    s7_two <= h0 && h1;
+    s7_flit0 <= flit(
+        s6_rsp_dst,
+        s6_rsp_rid,
+        s6_rsp_status,
+        first_half,
+        !(h0 && h1),
+        s6_rsp_sect & (first_half ? 4'b1100 : 4'b0011),
+        s6_rsp_atags,
+        s6_rsp_fsect,
+        s6_rsp_fatag,
+        data_rsp ? (first_half ? answer[HB+:HB] : answer[0+:HB]) : {HB{1'b0}}
+    );
+    s7_flit1 <= flit(
+        s6_rsp_dst,
+        s6_rsp_rid,
+        s6_rsp_status,
+        1'b1,
+        1'b1,
+        s6_rsp_sect & 4'b1100,
+        s6_rsp_atags,
+        s6_rsp_fsect,
+        s6_rsp_fatag,
+        answer[HB+:HB]
+    );
+  end
+
+  assign m_push_valid = s7_valid;
+  assign m_push_tenant = s7_tenant;
+  assign m_push_two = s7_two;
+  assign m_push_flit0 = s7_flit0;
+  assign m_push_flit1 = s7_flit1;
+
+endmodule
