@@ -1,0 +1,237 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan, and read a second time once the first fixes were
+in. The reviewers worked concrete cases through it and reported faults that
+they could show, and every finding was fixed in the architecture. The tables
+give the failing case, its severity, the
+fix and the test or model run that covers it. Top-level tests are named as in
+``dv/top/tests.txt``, and model runs as in the protocol model document
+(``BUG`` values of ``model/scope_protocol.m``).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR1
+     - Warp 3 of an SM misses on sector 0 of line X, and the miss entry's read
+       leaves. Warp 7 then stores to X and loads it. The load joins the entry,
+       the slice serves that read ahead of the store, and the load sees the
+       value from before its own store. Message passing inside one SM, and a
+       load after a tag store, fail the same way.
+     - critical
+     - A write to a sector that a live L1 miss entry has requested marks the
+       entry stale. Later loads then allocate a fresh entry, which travels
+       behind the write.
+     - ``dr1_stale_entry`` and message-level model ``BUG`` 1
+   * - DR2
+     - The epoch flip of a system-scope acquire marks a system line's MSHR
+       stale, yet a load issued after the acquire still parks on it and is
+       answered with pre-acquire data.
+     - critical
+     - A stale MSHR accepts no new target. A request meeting it sleeps on its
+       channel until the MSHR completes and then misses afresh. The flip marks
+       only the flipping tenant's MSHRs of system-attribute lines.
+     - message-level model ``BUG`` 2, and ``pm_dr2_stale_mshr`` (not yet
+       written)
+   * - DR3
+     - Nothing acknowledged the system-acquire marker, so the L1 could
+       invalidate and answer before a slice had flipped its epoch. The epoch
+       walk ran only in idle slots, never finished while other tenants kept
+       the slice busy, and hung the next system acquire. Running it at high
+       priority instead would take other tenants' slots.
+     - critical
+     - A slice acknowledges the marker once it has flipped, and the L1 waits
+       for all eight slices. Each tenant has its own walk pointer, every walk
+       step is a DRR pick of that tenant charged to its weight, and the next
+       marker of the tenant waits until the walk ends.
+     - message-level model ``BUG`` 7 (acknowledgment) and 4 (walk), and
+       ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait`` and the saturated-slice
+       acquire-latency run (not yet written)
+   * - DR4
+     - A missing atomic was replayed from its channel. With a persistent read
+       error, a fill that allocates nothing or a stale MSHR, every replay
+       missed again, so the atomic was never answered and blocked its
+       tenant's channel and releases.
+     - critical
+     - The atomic parks on the MSHR with its operands and is applied to the
+       fill data, after its tag check, before the line is released. When the
+       line is not installed the result is written around. A read error
+       answers it with BUS_ERROR.
+     - atomic misses with a read error, an empty way mask and an all-owned
+       set (not yet written)
+   * - DR5
+     - A tag store to a present line, or a store to an absent line, could need
+       a tag line that was not cached and that no MSHR was fetching. Its
+       channel then slept with nothing to wake it.
+     - critical
+     - Such a request takes a tag-only MSHR from its tenant's quota and parks
+       on it. A tag-line read also waits for any write of the same tag line
+       still tracked.
+     - ``dr5_tag_miss``, and an evicted dirty tag line refetched at once (not
+       yet written)
+   * - DR6
+     - A full-sector store to an absent line allocated a way, evicted the
+       victim and set the sector valid before the tag-cache data was read, so
+       a sync-mode tag mismatch surfaced after the state had changed.
+     - critical
+     - The tag-cache data RAM is read in the stage that follows the lookup,
+       ahead of commit, and a store that faults changes nothing.
+     - ``dr6_wrong_tag_absent``
+   * - DR7
+     - Aggressor tenants could occupy all eight ways of a tag-cache set with
+       pending tag lines and make a victim's miss wait for their fetches. A tag
+       store already acknowledged against a pending tag line was lost when
+       that line's read failed.
+     - critical
+     - Each tenant may hold one pending tag line per tag-cache set. A tag store
+       that meets a pending tag line parks, and is acknowledged once applied
+       or answered BUS_ERROR if the read fails.
+     - isolation variant aimed at one tag-cache set, and a tag store with a
+       tag-line read error (not yet written)
+   * - DR8
+     - When two tenants shared an SM they also shared its outgoing queue, its
+       miss entries and its flash invalidates, so a blocked channel or an
+       acquire of one tenant stalled the other.
+     - critical
+     - An SM works for one tenant at a time. A request of a different tenant
+       waits until the SM has no request unanswered and its fault record has
+       drained, and the L1 flash-invalidates before it switches.
+     - ``dr8_tenant_switch``
+   * - DR9
+     - Fills and parked-load replays used top-priority slots that no tenant
+       paid for. Aggressors sending repeat loads to lines they were already
+       missing cut the victim to 74% of its share at about 174 cycles of
+       latency.
+     - critical
+     - Every pipeline cycle, including fills, replays, tag write slots and
+       squashed picks, is charged to the tenant that caused it, and a deficit
+       may go below zero. Parked loads are answered in the slots of their
+       fill.
+     - isolation run and its duplicate-miss variant (not yet written)
+   * - DR10
+     - With six-flit channel buffers and a credit loop of ten cycles from
+       grant to commit, one channel moved at most 0.75 flits per cycle, and a
+       tenant owning all sixteen SMs fell short of 85% of the hit bandwidth.
+     - critical
+     - The channel buffers hold ten flits each and are built in RAM.
+     - ``fig_hit_bw_1tenant`` and ``fig_hit_bw_8tenant``
+   * - DR11
+     - A write-back entry was held for the full write round trip, so the
+       sixteen entries carried about 6.5 GB/s, and other tenants' writes could
+       leave a victim with its single reserved entry.
+     - critical
+     - An entry is released when its last W beat is accepted, and the write is
+       then tracked until its response in a table organized like the MSHRs.
+     - ``fig_wb_bw``, and an isolation variant with aggressor write-arounds
+       (not yet written)
+   * - DR12
+     - With 64 MSHRs of which 32 were reserved, a tenant alone could use only
+       36, about 14.5 GB/s at the memory latency.
+     - critical
+     - 96 MSHRs, of which 64 are shared within the quotas and four are
+       reserved for each tenant.
+     - ``fig_miss_bw``
+   * - DR13
+     - Egress space reserved at commit for a parked load stayed reserved for
+       the whole miss. The egress buffer then either limited miss bandwidth or
+       needed 64 KB per slice, and a single-port macro cannot be written and
+       read in the same cycle.
+     - major
+     - A parked request reserves egress space only when its answer is
+       scheduled. The buffer is sized for the hit loop and split into two
+       flit-wide banks.
+     - ``fig_hit_bw_1tenant`` and ``fig_hit_bw_8tenant``, and a fill whose
+       tenant's egress share is full (not yet written)
+
+Second review
+-------------
+
+A second reading of the fixed architecture found six more cases. Each was
+worked through the architecture and holds. The rules that fix them (M9, M10,
+S1, S3, S5 and S6) are stated with the protocol models, and unit tests are
+named with their folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - SR1
+     - Misses served without a way keep their data in the small fill buffer
+       until their tags arrive. When enough of them wait for tag lines (a
+       tag-line read waits for its write-back, so data comes first), the buffer
+       fills, RREADY drops, and the tag beats they need are stuck behind it.
+       The slice hangs, and any tenant's no-way misses can cause it.
+     - critical
+     - Rule S1. Every data read owns a fill-buffer line from issue until the
+       pipeline takes its last beat, each tenant has one line of its own, and
+       tag-line reads land in a queue of their own, so RREADY never drops.
+     - ``dv/l2mem`` ``fill_hang``, and top-level ``sr1_noway_fill_tag_wait``
+       (not yet written)
+   * - SR2
+     - A tag store to present line 40 whose tag line is being fetched for line
+       41 parks on line 41's MSHR. A later load of line 40 finds no MSHR of its
+       own line, hits with the old tags, gets a false TAG_FAULT, and the L1
+       installs the stale tag. A store to an absent line is overtaken the same
+       way by a later miss.
+     - critical
+     - Rule M10. The tag store (or store) allocates a tag-only MSHR for its own
+       line, which waits for the pending tag line, so later accesses to its
+       line queue behind it.
+     - message-level model ``BUG`` 5, and ``pm_tag_store_shared_tag_line``
+       (not yet written)
+   * - SR3
+     - A two-flit store needs two credits at once. While other inputs of the
+       same tenant offer one-flit loads to the same slice, every returning
+       credit is granted to a load, so the count never reaches two and the
+       store, and its warp's release, starve.
+     - major
+     - Rule S3. A channel whose round-robin candidate is a two-flit store
+       lacking its second credit locks on that input, and returning credits
+       are kept for the store until it has two.
+     - ``dv/xbar`` ``store_starve``, and top-level
+       ``sr3_two_flit_store_starve`` (not yet written)
+   * - SR4
+     - A write-around is acknowledged when it enters the write-back buffer. A
+       probe of the line that follows finds no line and no MSHR and responds
+       while the write has not reached memory, so the host reads stale data.
+       A flush can report done in the same state.
+     - critical
+     - Rule M9. A probe responds, and a flush reports done, only after every
+       earlier write of the selected lines has its write response.
+     - message-level model ``BUG`` 6, and ``pm_probe_write_around`` (not yet
+       written)
+   * - SR5
+     - One miss can need two write-back entries (a dirty data victim and a
+       dirty tag-line victim), but each tenant has one reserved entry. While
+       aggressors keep the shared entries full, the victim's miss squashes
+       without bound.
+     - critical
+     - Rule S5. Dirty tag lines are written back through a pool of their own
+       (two buffer and four tracking entries), so one miss needs at most one
+       entry of its tenant's space. Two reserved entries per tenant in a
+       24-entry buffer would also fix it.
+     - ``sr5_two_writeback_entries`` (not yet written)
+   * - SR6
+     - Crossbar outputs are shared round-robin by input, so when the crossbar
+       is the bottleneck (two-flit stores) each tenant gets a share in
+       proportion to its SM count and the programmed weights have no effect.
+     - major
+     - Rule S6. Each crossbar output picks among eligible tenant channels by
+       deficit round-robin with the programmed weights, charged per flit.
+     - ``dv/xbar`` ``xbar_drr_equal`` and ``xbar_drr_3to1``, and top-level
+       ``sr6_xbar_weights`` (not yet written)

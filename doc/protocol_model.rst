@@ -1,0 +1,459 @@
+Protocol models
+===============
+
+The scope, tag and host-probe protocol and the slice pipeline that carries it
+are model-checked with rumur before and beside the RTL. Two Murphi models are
+kept in ``model/``:
+
+* ``scope_protocol.m`` is a message-level model of two SMs, two slices and one
+  line with its tag line. Every message that a state does not expect is an
+  error.
+* ``slice_pipeline.m`` is a cycle-level model of one slice pipeline with its
+  tag state, MSHRs, target slots, write tracking and channels.
+
+Both are run by ``make model``, outside CI. Each model has a ``BUG`` constant.
+The value 0 checks the rules as specified below. Every other value undoes one
+rule so that the failing case it prevents can be reproduced.
+
+Running the models
+------------------
+
+Each model is translated and compiled as follows (shown for the message-level
+model, the pipeline model is built the same way with two threads).
+
+.. code-block:: sh
+
+   mkdir -p build/model
+   rumur --threads 4 --deadlock-detection stuck \
+     --output build/model/scope_protocol.c model/scope_protocol.m
+   cc -O2 -mcx16 -o build/model/scope_protocol build/model/scope_protocol.c -lpthread
+   build/model/scope_protocol
+
+The verifier prints ``No error found`` and exits with status 0 when every
+property holds. A switch is tried by copying the model with its ``BUG``
+constant changed, for example
+``sed 's/^  BUG: 0;/  BUG: 2;/' model/scope_protocol.m > build/model/bug2.m``.
+
+Deadlock detection is ``stuck``. Both models bound every source of requests
+and every environment event, so every path ends, and a rule named ``idle`` is
+enabled only when every request has been answered and every table is empty. A
+state with no enabled rule is therefore a request that is never answered,
+which is how lost responses and hangs are reported.
+
+Each model also lists cover statements for the situations its run must reach
+(for example a stale MSHR holding parked requests, a system-acquire marker
+waiting for the walk, a probe waiting for a write response, a stale request
+reaching commit, a fill committing while a younger request of its line is in
+flight). A cover that is never reached fails the run, so a rule that is never
+exercised cannot pass unnoticed. With ``BUG`` 0 every cover is reached.
+
+Results
+-------
+
+Run times are wall-clock on the shared eight-core build machine, which other
+jobs loaded to between 16 and 27 runnable processes during the runs, so the
+ranges are the lightest and heaviest load seen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 48 20
+
+   * - model
+     - ``BUG``
+     - result
+     - states, time
+   * - ``scope_protocol.m``
+     - 0
+     - no error, every cover reached
+     - 10,048,503, 110 to 281 s
+   * - ``scope_protocol.m``
+     - 1
+     - a load merged into a miss entry after the SM's own store is answered
+       from a read that the slice ordered before the store (DR1)
+     - 64,048, 1 s
+   * - ``scope_protocol.m``
+     - 2
+     - a load after a system-scope acquire parks on a stale MSHR and misses a
+       host write released before the acquire (DR2)
+     - 2,371,868, 52 s
+   * - ``scope_protocol.m``
+     - 3
+     - as 7
+     - 1,633,146, 32 s
+   * - ``scope_protocol.m``
+     - 4
+     - a further system-acquire marker flips the epoch back before the walk has
+       cleared an old line, which hits again and returns data older than a
+       later write (DR3)
+     - 2,390,020, 31 s
+   * - ``scope_protocol.m``
+     - 5
+     - a store parked on another line's MSHR is overtaken by a later miss of its
+       own line, whose read leaves for memory before the store's write-around
+       (SR2)
+     - 32,193, 1 s
+   * - ``scope_protocol.m``
+     - 6
+     - a host probe is answered while an atomic's write-around of its line is
+       still in the write-back buffer, and memory lacks the write (SR4)
+     - 16,533, 0 s
+   * - ``scope_protocol.m``
+     - 7
+     - without acknowledgments an atomic after a system-scope acquire reaches
+       the line before the slice's marker source flips the epoch, and reads the
+       value from before a host write (DR3)
+     - 1,596,411, 14 s
+   * - ``slice_pipeline.m``
+     - 0
+     - no error, every cover reached
+     - 1,227,969, 19 to 35 s
+   * - ``slice_pipeline.m``
+     - 1
+     - two back-to-back load misses to different lines of one set take the same
+       victim way
+     - 519, 0 s
+   * - ``slice_pipeline.m``
+     - 2
+     - as 1, with the in-flight check comparing lines instead of sets
+     - 3,255, 0 s
+   * - ``slice_pipeline.m``
+     - 3
+     - a load that read an MSHR match parks on the MSHR after its fill was
+       installed and the MSHR freed, and is never answered
+     - 3,133, 0 s
+
+The verifiers search with several threads, so the number of states before the
+first error, and the trace found, can change from run to run.
+
+With the rules as specified neither model finds an error. Writing the models
+found the open points listed under Rules, and the switches show that each rule
+is needed at this size.
+
+Message-level model
+-------------------
+
+Contents
+~~~~~~~~
+
+The line is homed on slice 0, and slice 1 holds no copy, so slice 1 only
+answers markers. Each SM has one warp, an L1 copy of the line, two miss
+entries and a scope engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - part
+     - modelled state and actions
+   * - SM 0
+     - Loads, stores, tag stores and GPU-scope release fences, and inside the
+       system window system-scope release and acquire fences. At most three
+       requests, one data write and one tag store.
+   * - SM 1
+     - Loads, atomics and GPU-scope acquire loads, and inside the system
+       window system-scope acquire loads and fences. At most two requests and
+       one data write.
+   * - L1
+     - The line's data and tags, two miss entries that merge up to two loads
+       each and are marked stale by writes and by the flash invalidate, the
+       outstanding-write counter, and release and acquire sequencing with
+       marker acknowledgments.
+   * - request channel
+     - One in-order channel from each SM to slice 0, two requests deep.
+       System-acquire markers leave it at slice ingress for the marker source.
+   * - slice 0 line
+     - Valid, data, tag bits, dirty and system epoch. A system-attribute line
+       hits only with a matching epoch.
+   * - slice 0 MSHR
+     - One per line, data or tag-only, with a stale flag, a way or none, the
+       data read state and two target slots (loads, acquire loads and atomics,
+       or stores and tag stores on a tag-only MSHR).
+   * - tag cache
+     - The tag line absent, pending (fetched by this line's MSHR or by another
+       line's) or present and possibly dirty.
+   * - write-back buffer and write tracking
+     - Two ordered writes of the line, held until their write responses and
+       marked for pending system-release markers and for a probe, and one
+       tag-line write-back.
+   * - system scope
+     - Release markers are acknowledged once earlier system writes have their
+       responses. Acquire markers flip the epoch, mark a system line's MSHR
+       stale and start the walk, and a further marker waits for the walk.
+   * - host
+     - One write to memory of a system-attribute line, made only while no GPU
+       write of the line is in flight, and one probe of a line outside the
+       window.
+   * - environment
+     - One capacity event per run, which evicts the line or the tag line or
+       starts a fetch of the tag line for another line's miss.
+
+Data and tags are version numbers. Every write performed at the slice and the
+host write take the next data version, and every tag store the next tag
+version, so a version order is the order of writes at the point of coherence.
+
+Properties
+~~~~~~~~~~
+
+* A load returns data and tags no older than the SM's own earlier write and
+  tag store, and never its own later one.
+* A load or atomic after a GPU-scope acquire returns versions no older than
+  every write and tag store whose release finished before the acquire was
+  issued. After a system-scope acquire the same holds for host writes.
+* When a system-scope release of a system-attribute line finishes, memory
+  holds the released write.
+* When a probe is answered, memory holds every write performed at the slice
+  before the probe.
+* A response is delivered only to a request that waits for it, and at most
+  once. Every request is answered (deadlock check).
+* A system-attribute line is never dirty, and no memory read of the line is in
+  flight while a write of the line is tracked.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+To finish in under five minutes the model leaves out the following.
+
+* Sectors and partial-sector merging. A store at an absent line either
+  allocates or is written around, chosen freely.
+* Tag mismatches, check modes, faults and the fault queue. Tags are checked
+  for order only.
+* Tenants, quotas, weights, way masks (a miss may or may not get a way) and
+  egress space.
+* Read and write errors, maintenance commands, reset and tenant switches.
+* More than one warp per SM, GPU-scope acquire fences (an acquire load covers
+  the flash invalidate) and atomics with acquire or release semantics (equal
+  to fences around a relaxed atomic).
+* Tag stores and probes with the line inside the system window, and system
+  scope with the line outside it. Two start states split these.
+* The state of slice 1, whose markers are answered as they arrive. Write,
+  atomic and marker acknowledgments are delivered at once, because a later
+  arrival only holds the SM back. Fill and acquire-load responses travel with
+  delay.
+
+Slice pipeline model
+--------------------
+
+Contents
+~~~~~~~~
+
+One set of two ways is shared by three lines: lines A and B of tenant 0 and
+line C of tenant 1. Tenant 0's way mask holds both ways and tenant 1's only
+way 1. Tenant 0 sends up to three requests and tenant 1 up to two, each a load
+or a full-line store of one of its own lines, in any order and at any time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - part
+     - modelled behaviour
+   * - select
+     - A fill whose data has returned goes first, otherwise a ready channel.
+       When both channels are ready either may go (DRR weights are not
+       modelled).
+   * - tag read
+     - Reads the tag state, matches the MSHRs and chooses the victim, all from
+       the state before this cycle's commit.
+   * - compare
+     - Carries the tag-read result. The architecture's compare and tag-cache
+       data stages are one stage here, so two older commits fall inside a
+       request's window instead of three.
+   * - commit
+     - Hit, park, miss with MSHR and way allocation and dirty-victim
+       write-back, store allocation or write-around, fill install with answers
+       to parked loads, squash with rollback, sleep and wake.
+   * - tag state
+     - Valid, pending, line, dirty and data version of each way.
+   * - MSHRs
+     - Three (one reserved for each tenant and one shared), a quota of two per
+       tenant and two target slots each.
+   * - write tracking
+     - Two entries, one reserved for each tenant. A read waits for every
+       tracked write of its line, and writes of one line complete in order.
+   * - channels
+     - Requests, pick pointer, commit pointer and sleep flag of each tenant. A
+       squash rolls the pick pointer back.
+
+Properties
+~~~~~~~~~~
+
+* A channel commits in pick order.
+* A load returns exactly the last store to its line that committed before it
+  (same-line order).
+* Every request is answered exactly once.
+* A line is in at most one way, no two MSHRs share a line or a way, an MSHR's
+  way stays pending until its fill, every pending way belongs to an MSHR, and
+  a line with an MSHR is not valid in a way (one way has one owner).
+* A fill never evicts another tenant's line from a way in that tenant's mask.
+* A tenant's reserved MSHR is never held by another tenant, and a tenant that
+  holds no MSHR always finds one.
+* Every request is answered (deadlock check), which covers lost wakes.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+The model leaves out sectors, tags and the tag cache, atomics, markers, egress
+space, the data RAM stages after commit, the tag write queue and store gaps,
+errors and maintenance. The slice design gives a younger pick of the same line
+the MSHR that an older commit allocated (a bypass), where the model squashes
+that pick instead. Both are safe, and the model checks the squash.
+
+Rules
+-----
+
+The models needed the following decisions, which the specification must
+state. Rules M1 to M12 come from the message-level model, P1 to P4 from the
+pipeline model, and S1, S3, S5 and S6 from the second design review.
+
+M1. The targets of an MSHR are answered in the order they parked. A parked
+atomic is performed at its place in that order on the fill data, so loads
+parked before it return the old value and loads parked after it the new one.
+
+M2. An atomic that meets a live MSHR of its line that is neither stale nor
+tag-only parks in a target slot. It waits on its channel when the MSHR is
+stale or tag-only, or when the slots are full.
+
+M3. A load that meets a tag-only MSHR waits on its channel, because the MSHR
+brings no data.
+
+M4. A system-scope acquire load of a system-attribute line never parks. It
+waits on its channel while the line has an MSHR, then drops a present copy
+(never dirty) and reads memory through its own MSHR.
+
+M5. System-acquire markers leave the channel at slice ingress and are
+performed by the marker source, so later requests of the channel can reach
+the line first. The L1 must therefore wait for all eight acknowledgments
+before it flash-invalidates and responds (``BUG`` 7 fails without them).
+
+M6. A system-scope release covers system-attribute lines only. Writes outside
+the system window are made visible at GPU scope and are not pushed to memory.
+
+M7. Allocation tags are not written through to memory. A system-scope release
+does not write back dirty tag lines, and a system-scope acquire does not
+refetch tag lines. The host must not write the tag carve-out while a tenant
+runs.
+
+M8. A line with a live MSHR (including a tag-only MSHR) is never chosen as a
+victim.
+
+M9. A host probe waits on its channel while its line has an MSHR. At commit it
+invalidates the line, queues a dirty line's write-back, and responds only
+after every write of the line that was buffered or outstanding at its commit,
+and its own write-back, has its write response (``BUG`` 6 fails without the
+wait). A completed flush waits in the same way for the writes of the lines it
+selected.
+
+M10. A tag store, or a store that needs the tags of an absent line, whose tag
+line is being fetched for another line allocates a tag-only MSHR for its own
+line, which completes when the tag line arrives. It never parks on the other
+line's MSHR (``BUG`` 5 fails when it does).
+
+M11. A tag store to a line whose tag line is cached updates the line's tag
+bits (when the line is present) and the tag cache in the same commit. A tag
+store to an absent line updates only the tag cache.
+
+M12. An MSHR completes only when the write-back space for the write-arounds of
+its parked atomics and stores is available, and holds its fill until then.
+
+P1. Commit squashes a request, and replays it at once without sleeping, when
+its tag read came before a commit that wrote the tag RAM of its set (valid,
+pending, tag, owner or dirty of any way) or allocated or freed an MSHR of a
+line in its set. The compare must use the set, not the line (``BUG`` 2), and a
+fill install counts as such a commit (``BUG`` 3).
+
+P2. A way qualifies as a victim when it is in the tenant's way mask, is not
+pending, and is invalid, owned by the tenant, or owned by a tenant whose mask
+does not contain it. An invalid qualifying way is taken first.
+
+P3. A request squashed for full target slots, a full MSHR quota or no
+write-back space puts its channel to sleep until its own tenant frees an MSHR
+or write-back entry. Because each tenant has reserved entries, a tenant never
+waits on another tenant's event.
+
+P4. A channel commits in pick order, and a squash rolls its pick pointer back
+to the squashed request and drops every younger request of that tenant still
+in the pipeline.
+
+Rules from the design review
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second design review added four rules that neither model covers. Its
+other two cases are fixed by rules M9 and M10 above. The numbers follow the
+review cases SR1 to SR6.
+
+S1. Every data read owns a fill-buffer line from the cycle it is issued until
+the pipeline takes its last beat. Each tenant has one fill-buffer line of its
+own, and tag-line reads land in a tag fill queue of their own, so RREADY never
+drops and a fill waiting for its tag line never blocks that tag line.
+
+S3. When the round-robin candidate of a channel at a crossbar output is a
+two-flit store that lacks its second credit, the channel locks on that input.
+Credits that return are kept for the store until it has two, and no one-flit
+request of the same channel overtakes it.
+
+S5. Dirty tag lines are written back through a write-back pool of their own
+(two buffer entries and four tracking entries), so one miss needs at most one
+entry of its tenant's write-back space.
+
+S6. Each crossbar output picks among its eligible tenant channels by deficit
+round-robin with the programmed weights, charged one per flit, and inputs of
+one tenant are served round-robin.
+
+Directed tests from the counterexamples
+---------------------------------------
+
+Each counterexample becomes a top-level test. Memory latency and the order of
+returns are set per test with the memory model's controls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``dr1_stale_entry``
+     - ``BUG`` 1. Warp 3 of SM 0 loads sector 0 of X (miss, long memory
+       latency). Warp 7 stores sector 0 of X, then loads it. Data and tag-store
+       variants.
+     - the second load returns the stored data (or tag)
+   * - ``pm_dr2_stale_mshr``
+     - ``BUG`` 2. X is a system-attribute line whose tag line is absent, and
+       tag-line reads are slow. SM 0 loads X, which misses, and its data read
+       returns before the host writes X in memory. While the MSHR still waits
+       for the tag line, SM 1 issues a system-scope acquire fence and then
+       loads X.
+     - SM 1's load returns the host's data
+   * - ``pm_dr3_marker_ack``
+     - ``BUG`` 7. X is a system-attribute line held in the L2. The host writes
+       X in memory. SM 1 issues a system-scope acquire fence and then an atomic
+       add on X, while fills keep the slice's higher-priority sources busy.
+     - the atomic's old value is the host's data, and memory then holds the sum
+   * - ``pm_dr3_walk_wait``
+     - ``BUG`` 4. X is a system-attribute line held in the L2. SM 1 issues a
+       system-scope acquire, the host writes X, and SM 0 issues a second
+       system-scope acquire at once while other tenants keep the slice busy.
+       SM 0 then loads X.
+     - SM 0's load returns the host's data, and the second acquire responds
+       only after the first walk
+   * - ``pm_tag_store_shared_tag_line``
+     - ``BUG`` 5. Line 40 is present with tag 1 and its tag line absent. A load
+       of line 41 (same tag line) misses and its tag-line read is delayed. SM 0
+       tag-stores tag 2 on line 40, then loads line 40 with pointer tag 2. A
+       store variant writes an absent line 42 and then loads it.
+     - the load returns OKAY with tag 2, no fault is reported, and the store
+       variant returns the stored data
+   * - ``pm_probe_write_around``
+     - ``BUG`` 6. A partial store (and an atomic on a line with no qualifying
+       way) is written around to X, and the memory model holds its write
+       response. The host probes X.
+     - the probe is answered only after the write response, and memory holds
+       the write when it is
+   * - ``pm_same_set_misses``
+     - Pipeline ``BUG`` 1 and 2. One tenant sends back-to-back loads to two
+       absent lines of one set, then a store to the first.
+     - the lines take two different ways and every request is answered once
+   * - ``pm_fill_meets_parking_load``
+     - Pipeline ``BUG`` 3. A load of X misses, and its fill returns so that the
+       fill commits while a second load of X is between tag read and commit.
+     - the second load is answered once, with the fill data
