@@ -2,6 +2,8 @@
 
 SHELL        := /bin/bash
 TOP          := wbl_top
+# units that are built but not yet instantiated under the top are linted on their own
+LINT_TOPS    := $(TOP) wbl_atomic_alu
 RTL_F        := rtl/wbl.f
 BUILD        := build
 JOBS         ?= $(shell nproc)
@@ -11,12 +13,15 @@ export TMPDIR ?= /tmp
 
 all: lint elab test
 
+# the second pass lints the build that maps every large RAM to ASAP7 macros
 lint:
-	verilator --lint-only -Wall -Wno-fatal --top-module $(TOP) -f $(RTL_F) dv/lint_waivers.vlt 2>&1 | tee $(BUILD)/lint_verilator.log; \
-	  test $${PIPESTATUS[0]} -eq 0
+	@rm -f $(BUILD)/lint_*.log
+	@for top in $(LINT_TOPS); do for defs in "" "+define+WBL_ASAP7_MACROS -f rtl/lib/asap7.f"; do \
+	  echo "lint $$top $$defs"; \
+	  verilator --lint-only -Wall -Wno-fatal --top-module $$top -f $(RTL_F) $$defs >> $(BUILD)/lint_verilator.log 2>&1 || exit 1; \
+	  slang --top $$top -f $(RTL_F) $$defs --error-limit=0 >> $(BUILD)/lint_slang.log 2>&1 || exit 1; \
+	done; done
 	@! grep -E '^%(Warning|Error)' $(BUILD)/lint_verilator.log || { echo "lint: verilator reported warnings"; exit 1; }
-	slang --top $(TOP) -f $(RTL_F) --error-limit=0 2>&1 | tee $(BUILD)/lint_slang.log; \
-	  test $${PIPESTATUS[0]} -eq 0
 	@! grep -E 'warning:' $(BUILD)/lint_slang.log || { echo "lint: slang reported warnings"; exit 1; }
 	@echo "lint: clean"
 

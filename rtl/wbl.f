@@ -1,6 +1,7 @@
 +incdir+rtl/include
 -f rtl/lib/lib.f
 -f rtl/ctrl/ctrl.f
+-f rtl/amo/amo.f
 -f rtl/l1/l1.f
 -f rtl/xbar/xbar.f
 -f rtl/l2mem/l2mem.f

@@ -10,8 +10,8 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-UNITS = ["ctrl", "l1", "xbar", "l2mem", "slice_smoke", "slice", "top"]
-RTL_LISTS = ["rtl/lib/lib.f", "rtl/ctrl/ctrl.f", "rtl/l1/l1.f", "rtl/xbar/xbar.f",
+UNITS = ["ctrl", "amo", "l1", "xbar", "l2mem", "slice_smoke", "slice", "top"]
+RTL_LISTS = ["rtl/lib/lib.f", "rtl/ctrl/ctrl.f", "rtl/amo/amo.f", "rtl/l1/l1.f", "rtl/xbar/xbar.f",
              "rtl/l2mem/l2mem.f", "rtl/slice/slice.f"]
 WATCH_SECONDS = 900
 
@@ -55,8 +55,18 @@ def build(unit, build_dir, jobs, extra_define=None):
     return result.returncode == 0, log
 
 
+def prepare(unit, build_root):
+    generator = ROOT / "dv" / unit / "gen_vectors.py"
+    if not generator.exists():
+        return True
+    result = subprocess.run([sys.executable, str(generator), str(build_root / f"{unit}_vectors")],
+                            cwd=ROOT)
+    return result.returncode == 0
+
+
 def run_one(unit, build_dir, name, args, seed):
     exe = build_dir / f"Vtb_{unit}"
+    args = [a.replace("{build}", str(build_dir.parent)) for a in args]
     cmd = [str(exe), f"+test={name}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
            *args]
     log = build_dir.parent / f"{unit}_{name}.log"
@@ -96,6 +106,7 @@ def main():
     for unit in units:
         build_dir = build_root / unit
         ok, log = build(unit, build_dir, max(1, opts.jobs), opts.define)
+        ok = ok and prepare(unit, build_root)
         tests = read_tests(unit)
         if opts.only:
             tests = [t for t in tests if f"{unit}/{t[0]}" == opts.only]
