@@ -1,0 +1,389 @@
+Crossbar
+========
+
+The crossbar connects the sixteen L1s to the eight L2 slices in both
+directions. It is built from four units. The request crossbar
+(``wbl_xbar_req``, 16 x 8) holds the credits of every slice channel and
+arbitrates each slice input among tenants by deficit round-robin. The slice
+ingress (``wbl_slice_ingress``, one per slice) keeps ten flits per tenant
+channel and picks the channel that feeds the slice pipeline. The slice egress
+(``wbl_slice_egress``, one per slice) keeps outgoing response flits in
+per-destination queues. The response crossbar (``wbl_xbar_rsp``, 8 x 16)
+matches slices to L1 ports every cycle.
+
+.. code-block:: text
+
+   L1 x16 --> wbl_xbar_req --> wbl_slice_ingress --> slice pipeline
+                  ^   credits <------ commit ------------+   |
+                  |                                          v
+   L1 x16 <-- wbl_xbar_rsp <-- wbl_slice_egress <----- reserve, push
+                  |  grant ----------> ^
+
+Both crossbars register their inputs and outputs. A flit presented in cycle
+*n* is in the input register in cycle *n+1*, where it is arbitrated, and in the
+output register in cycle *n+2*, where the slice or the L1 sees it.
+
+Request crossbar
+----------------
+
+Inputs
+~~~~~~
+
+Each L1 port has a two-entry input buffer. ``s_flit_ready`` is high when the
+buffer has a free entry, so it depends on registered state only and is low in
+reset and in the first cycle after reset. On entry the flit's slice
+(``wbl_slice_of`` of its line), its tenant and its flit count are decoded into
+one-hot fields, so the arbitration stage starts from flops. The head of the
+buffer requests an output when it is the first flit of a request. A two-flit
+store requests only when both flits are in the buffer, so the pair can leave
+back to back. An L1 that streams two-flit stores alone therefore reaches two
+thirds of a flit per cycle on its own port.
+
+Credits
+~~~~~~~
+
+Each output keeps one credit counter (``wbl_credit_counter``, 10 after reset)
+for each of its eight tenant channels. A grant takes one credit for a one-flit
+request and two for a store. The slice returns credits on ``s_credit_*`` when
+it commits a request (count 1 or 2), and the counter is updated in that cycle,
+so a credit returned in cycle *n* can be spent in cycle *n+1*.
+
+Output arbitration
+~~~~~~~~~~~~~~~~~~
+
+Every output arbitrates in three steps, all in the cycle after the input
+register.
+
+1. Per channel, a round-robin arbiter over the sixteen inputs picks a
+   candidate among the inputs whose head request is for this output and
+   tenant. Credits play no part in this choice.
+2. The channel is eligible when its candidate has a credit, or two credits
+   for a store.
+3. A deficit round-robin over the eligible channels picks the tenant. Its
+   candidate is granted and its flit is loaded into the output register.
+
+When the candidate of a channel is a store that lacks its second credit, the
+channel locks on that input. While locked, the channel's arbiter sees only
+that input, so credits that come back are kept for the store until it has two
+and no one-flit request of the same channel can overtake it. Other tenants'
+channels at the same output continue. A granted store holds the output in the
+next cycle, when its second flit is taken from the same input without
+arbitration.
+
+The deficit round-robin is charged per flit, so a store costs twice a load.
+Tenants therefore share a congested output by weight, however many L1s each
+tenant uses.
+
+Deficit round-robin
+-------------------
+
+The request crossbar outputs and the slice ingress use the same arbiter
+(``wbl_drr_arb``). Each tenant has a signed deficit. A tenant with a positive
+deficit is served, and the grants move round-robin among the positive
+requesters. When no eligible requester is positive, every tenant is refilled
+by its weight in the same cycle, and a grant is made among the requesters that
+are positive after the refill.
+
+.. list-table:: Deficit rules
+   :header-rows: 1
+
+   * - event
+     - deficit change
+   * - grant
+     - minus 8 per flit (crossbar) or 8 per pick (ingress)
+   * - ``s_charge`` (ingress)
+     - minus 8
+   * - refill, deficit at or below zero
+     - plus the weight, so a debt is kept
+   * - refill, positive, tenant backlogged
+     - plus the weight, at most twice the weight
+   * - refill, positive, tenant idle
+     - set to the weight
+
+Costs are eight times the flit count while a refill adds the plain weight, so
+deficits are kept in eighths of a flit. A round therefore gives a tenant one
+eighth of its weight in flits, and the long-run share is still exactly
+proportional to the weights. The short rounds keep the heaviest tenant's run at
+the end of a round shorter than its credit loop, so the shape of the schedule
+never stalls it on credits. Deficits saturate at the most negative value of the
+register (-2048 at the ingress, 256 picks of debt).
+
+A tenant counts as backlogged when it has work in hand, which is a request at
+this output for the crossbar and any uncommitted flit of its channel for the
+ingress. Its unused deficit is carried into the next round up to two quanta,
+which makes up for rounds in which it was briefly blocked. A tenant that is
+blocked for good never delays a refill, so it never holds up another tenant.
+
+Slice ingress
+-------------
+
+Buffer
+~~~~~~
+
+Each tenant channel has ten flit positions. A position is kept as an index 0
+to 9 with a lap bit above it, which is the 5-bit slot carried on
+``m_pick_slot`` and ``s_squash_slot``. Even positions are in bank 0 and odd
+positions in bank 1, so the two flits of a store are always in different banks
+and are read together. Each bank is a ``wbl_ram_sp`` of 40 words by 651 bits
+(five rows per channel), 52,080 bits per slice in all. A 10-bit flag set per
+channel records which positions start a two-flit request, so the pick knows
+the request length without reading the RAM.
+
+.. list-table:: Per-channel pointers
+   :header-rows: 1
+
+   * - register
+     - meaning
+   * - ``alloc_reg``
+     - position of the next arriving flit
+   * - ``visible_reg``
+     - first position not yet written to the RAM
+   * - ``read_reg``
+     - next position to pick
+   * - ``commit_reg``
+     - oldest position not yet committed
+   * - ``asleep_reg``
+     - channel squashed and not yet woken
+
+Writes and bank conflicts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pick read has the first claim on the banks. An arriving flit is written to
+its bank in the cycle it arrives when the bank is free. Otherwise it is placed
+in a one-flit staging register and written later. The staged flit is written
+in the next cycle unless a pick needs its bank, and it can be held back in
+this way for one cycle only. A pick may hold it back only when the flit
+arriving in the same cycle belongs to another channel and finds its own bank
+free, so an arriving flit always has a place. In the cycle after a hold-back
+the staged flit is written first and picks that need its bank wait. A flit
+becomes readable when it is written, and a channel's flits are written in
+arrival order.
+
+Pick
+~~~~
+
+A channel is eligible for a pick when it is awake, has a readable request (two
+readable flits for a store), its bank is not taken by the staged flit, and its
+tenant is not being squashed in this cycle. The deficit round-robin chooses
+among eligible channels whenever the output stage is empty or is being emptied,
+and each pick is charged to its tenant. The RAM read is issued in the same
+cycle and the pick is offered on ``m_pick_*`` in the next cycle straight from
+the RAM output. If the pipeline does not take it, both bank outputs are copied
+into a holding register, because a later write to the bank would disturb the
+RAM output.
+
+.. list-table:: Pick payload
+   :header-rows: 1
+
+   * - field
+     - content
+   * - ``m_pick_hdr``
+     - bits 650:576 of the first flit
+   * - ``m_pick_be``
+     - two-flit store: both halves. One flit: its enables at the half given by
+       its ``half`` bit, zeros in the other half
+   * - ``m_pick_data[511:0]``
+     - data of the first flit (an atomic's operands stay here)
+   * - ``m_pick_data[1023:512]``
+     - data of the second flit, or of the only flit again
+   * - ``m_pick_slot``
+     - position of the first flit
+   * - ``m_pick_flits``
+     - 1 or 2
+
+Commit, squash and wake
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit frees its flits and returns the credits to the crossbar on
+``m_credit_*`` one cycle later. A squash sets the channel's read pointer to
+``s_squash_slot`` and puts the channel to sleep, unless ``s_wake`` of the same
+tenant is high in the same cycle. An offered pick of the squashed tenant is
+withdrawn in the squash cycle (``m_pick_valid`` falls without a handshake), and
+no pick of that tenant is made in that cycle. A sleeping channel is woken by
+``s_wake``. Sleep and squash affect only their own channel.
+
+Slice egress
+------------
+
+Buffer and queues
+~~~~~~~~~~~~~~~~~
+
+The egress keeps 32 response flits in two banks of ``wbl_ram_sp`` (16 words by
+553 bits each). An entry is named by its row and bank. Each of the sixteen
+destinations has a linked-list queue (head, tail and count registers, and one
+link register per entry), and each bank has a free-row bit map. Sixteen lines
+cover the hit loop of one tenant (about ten flits from reserve to release at
+one flit per cycle) with room for allocator waits.
+
+Space
+~~~~~
+
+Space is counted in flits per tenant. Each tenant owns a minimum of two flits
+and the other sixteen are shared, so one tenant can hold at most eighteen.
+``space_ok[t]`` is registered and is high when tenant *t* can reserve two more
+flits from its own minimum and the shared pool, and the pending write queue
+(below) holds at most three flits. The second condition bounds the queue, and
+it can hold a reservation back for a few cycles while writes catch up. A
+reserve is counted at once. A flit is released when it is read out, and
+``m_space_freed[t]`` pulses in the next cycle for each released flit of tenant
+*t*.
+
+Writes
+~~~~~~
+
+Pushed flits are written in arrival order, oldest first, to whichever bank the
+read of this cycle leaves free, at the lowest free row. When no read is
+made both flits of a line can be written in one cycle. Flits that find no bank
+wait in an eight-flit pending queue and are written in later cycles ahead of
+newer pushes. Two registered masks keep reads off a bank that pending writes
+need: a bank is masked when the queue holds five or more flits and the bank has
+a free row, or when the queue is not empty and only that bank has a free row.
+A destination whose head entry is in a masked bank shows as empty on
+``m_nonempty``. The queue bound rests on the slice pushing a response within a
+few cycles of its reserve. It is checked by assertion, and the queue never held
+more than seven flits in the response tests.
+
+Reads
+~~~~~
+
+A grant in cycle *n* pops the head of the destination queue at once, so
+``m_nonempty`` in cycle *n+1* accounts for it. The entry is read in cycle
+*n+1*, its row and space are released at the end of that cycle, and the flit
+is on ``m_flit`` in cycle *n+2*, straight from the bank output.
+
+Response crossbar
+-----------------
+
+The allocator is one iteration of iSLIP with a spare match. In the iteration
+every destination offers itself to one requesting slice by round-robin, and
+every slice accepts one offer by round-robin. A pointer moves past its choice
+only when the offer is accepted, which keeps the arbiters desynchronized. Beside
+it, and from the same requests, a spare match is made with fixed priority from
+the highest slice and destination index. A spare pair is used when the
+iteration left both its slice and its destination unmatched. The spare adds
+matches without a second iteration in series. Slices with few queued
+destinations collide on them, and with one iteration alone a slice that
+offered a full line every other cycle delivered 0.851 flit per cycle. The
+spare raises this to 0.884. Two full iterations reached 0.980, at about twice
+the logic depth of one, and were not kept.
+
+The grant is combinational from ``s_egress_nonempty`` and goes back to the
+slices in the same cycle. Each slice keeps the destination of its grant for two
+cycles. The flit that arrives then is registered with that destination,
+switched to the destination's output register in the next cycle and presented
+to the L1 with ``m_flit_valid``. No two slices are granted the same
+destination in a cycle, so the switch never has a collision, and a busy
+destination never holds up a flit to another one.
+
+Timing
+------
+
+Three paths are the longest. In the request crossbar the arbitration stage runs
+from the registered request fields through the channel round-robin, the credit
+check, the tenant deficit round-robin and a 16 to 1 selection of 651 bits into
+the output register. The response allocator runs from the egress count
+registers through two round-robin selections and the spare merge to the egress
+queue pointers, the read entry register and ``m_nonempty`` of the next cycle.
+In a generic gate mapping (two-input gates, no timing) it is 43 levels deep,
+against 35 for one iteration alone and 74 for two. The request crossbar output
+is 69 levels in the same mapping, mostly the deficit adders and the carry-based
+priority pick of the round-robin arbiters. The ingress pick runs
+from the channel pointers through eligibility, the deficit round-robin and the
+address multiplexer to the RAM. None of them has been timed yet.
+
+Verification
+------------
+
+The unit testbench (``dv/xbar/tb_xbar.sv``) instantiates the request crossbar
+with eight ingress units and the response crossbar with eight egress units.
+Sixteen L1 models send requests with a serial number in their data, slice
+models take picks, commit them after a set delay, squash and wake channels and
+charge cycles, and egress models reserve, push and count deliveries. The
+scoreboard checks every pick against the flits sent (header, line-positioned
+byte enables and data), every pick against the arrival order of its channel
+including replays after a squash, every commit against the send order of its
+source, slice and tenant, and every response flit against the send order of
+its slice and destination. At the end it checks that every request was
+committed once, every response delivered, and every credit counter is back at
+ten. Bound checkers assert credit bounds, flit conservation through the request
+crossbar, store pairs, bank port use, staging and pending queue limits, pick
+handshakes, reserve and push accounting and the two-cycle egress timing.
+
+.. list-table:: Tests (``dv/xbar/tests.txt``)
+   :header-rows: 1
+
+   * - test
+     - what it does
+     - pass rule
+   * - ``req_random``
+     - random mixed requests to all slices, random ready, squashes, wakes and
+       commit delays, random response traffic
+     - scoreboard clean
+   * - ``req_rate``
+     - one tenant on all sixteen L1s, loads to one slice, commit five cycles
+       after the pick (ten-cycle credit loop)
+     - at least 0.99 flit per cycle
+   * - ``req_blocked``
+     - two tenants to one slice, tenant 0 never commits
+     - tenant 1 at least 0.99 flit per cycle
+   * - ``xbar_drr_equal``, ``xbar_drr_3to1``
+     - tenant 0 on twelve L1s, tenant 1 on four, weights 16:16 and 48:16
+     - output share within 5 percent (relative) of the weight share
+   * - ``ingress_drr``
+     - four tenants, weights 8:16:24:16, pipeline ready 60 percent
+     - pick share within 5 percent
+   * - ``ingress_drr_charge``
+     - as above, ready except for charges of tenant 2 in 20 percent of cycles
+     - share of picks and charges within 5 percent, tenant 2 below zero
+   * - ``store_starve``
+     - one L1 sends two-flit stores, fifteen send loads on the same channel,
+       one pick every other cycle
+     - at least 20 stores, none waits more than 150 cycles
+   * - ``rsp_rate``
+     - every slice offers a full line every other cycle (one flit per cycle)
+       to random destinations and tenants, retried until space is free
+     - at least 0.85 flit per cycle per slice
+   * - ``rsp_saturate``
+     - every slice reserves one or two flits whenever its random tenant has
+       space
+     - at least 0.85 flit per cycle per slice
+   * - ``egress_share``
+     - directed reserves on one slice
+     - 18 flits for one tenant, minimum shares kept, space restored
+   * - ``reset_mid``
+     - reset under random traffic, a flit presented in the first cycle after
+     - flit committed, credits at ten, scoreboard clean
+
+.. list-table:: Measured (seed 1)
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - one channel through crossbar and ingress, ten-cycle credit loop
+     - 1.000 flit per cycle
+   * - tenant beside a blocked tenant
+     - 1.000 flit per cycle
+   * - output share of tenant 0, weights 16:16 / 48:16
+     - 0.500 / 0.750
+   * - ingress share, weights 8:16:24:16
+     - 0.125, 0.250, 0.374, 0.250
+   * - ingress share with charges, weights 8:16:24:16
+     - 0.125, 0.250, 0.375, 0.250 (tenant 2 down to -56, seven picks of debt)
+   * - two-flit store among fifteen loaders
+     - 125 stores in 4000 cycles, longest wait 31 cycles
+   * - response side, a line every other cycle per slice, all sixteen
+       destinations busy
+     - 0.884 flit per cycle per slice
+   * - response side, saturated
+     - 0.895 flit per cycle per slice
+   * - largest pending write queue in the egress
+     - 7 of 8 flits
+
+Limitations
+-----------
+
+The lock of a starved store is not exercised by ``store_starve``. There the
+channel arbiter already stays on the store, because its pointer moves only on
+a grant and no new requester appears ahead of it, so the lock is covered by
+assertion only. The bound on the egress pending queue is shown by assertion
+and test, not proven. No path has been timed against the ASAP7 libraries.

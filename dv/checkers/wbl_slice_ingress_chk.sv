@@ -1,0 +1,115 @@
+`include "wbl_defs.vh"
+
+module wbl_slice_ingress_chk (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       s_flit_valid,
+    input wire [`WBL_REQ_FLIT_W-1:0] s_flit,
+    input wire                       m_pick_valid,
+    input wire                       m_pick_ready,
+    input wire [  `WBL_TENANT_W-1:0] m_pick_tenant,
+    input wire [                4:0] m_pick_slot,
+    input wire [                1:0] m_pick_flits,
+    input wire                       s_commit_valid,
+    input wire [  `WBL_TENANT_W-1:0] s_commit_tenant,
+    input wire [                1:0] s_commit_flits,
+    input wire                       s_squash_valid,
+    input wire [  `WBL_TENANT_W-1:0] s_squash_tenant,
+    input wire [                1:0] bank_read,
+    input wire [                1:0] bank_write,
+    input wire                       stage_valid_reg,
+    input wire                       stage_waited_reg,
+    input wire                       arrival_to_stage,
+    input wire                       stage_written
+);
+
+  localparam int CHANNELS = `WBL_NUM_TENANT;
+  localparam int DEPTH = 10;
+
+  int occupancy[CHANNELS];
+  wire [`WBL_TENANT_W-1:0] arrival_tenant = s_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) occupancy[c] <= 0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        occupancy[c] <= occupancy[c] + ((s_flit_valid && arrival_tenant == c) ? 1 : 0) -
+            ((s_commit_valid && s_commit_tenant == c) ? int'(s_commit_flits) : 0);
+      end
+    end
+  end
+
+  // the crossbar credits keep every channel within its ten flits
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
+    a_occupancy :
+    assert property (@(posedge clk) disable iff (!rst_n) occupancy[c] >= 0 && occupancy[c] <= DEPTH)
+    else $error("ingress: channel %0d holds %0d flits", c, occupancy[c]);
+  end
+
+  a_commit_flits :
+  assert property (@(posedge clk) disable iff (!rst_n) s_commit_valid |-> (s_commit_flits == 2'd1 || s_commit_flits == 2'd2))
+  else $error("ingress: commit of %0d flits", s_commit_flits);
+
+  // one port per bank: a read and a write never meet
+  a_bank_port :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_read & bank_write) == 2'b00)
+  else $error("ingress: bank read and write in one cycle");
+
+  // the staged flit waits at most one cycle, and an arriving flit always has room
+  a_stage_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid_reg && stage_waited_reg |-> stage_written)
+  else $error("ingress: staged flit held back twice");
+
+  a_stage_room :
+  assert property (@(posedge clk) disable iff (!rst_n) arrival_to_stage |-> (!stage_valid_reg || stage_written))
+  else $error("ingress: arriving flit would overwrite the staged flit");
+
+  // a pick stays offered until taken, unless its tenant is squashed
+  a_pick_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pick_valid && !m_pick_ready |=> m_pick_valid || (s_squash_valid && s_squash_tenant == $past(
+      m_pick_tenant
+  )))
+  else $error("ingress: pick withdrawn");
+
+  a_pick_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pick_valid && !m_pick_ready ##1 m_pick_valid |->
+      $stable(
+      m_pick_tenant
+  ) && $stable(
+      m_pick_slot
+  ) && $stable(
+      m_pick_flits
+  ))
+  else $error("ingress: pick changed while offered");
+
+  a_no_pick_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !m_pick_valid)
+  else $error("ingress: pick offered right after reset");
+
+endmodule
+
+bind wbl_slice_ingress wbl_slice_ingress_chk u_wbl_slice_ingress_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_flit_valid    (s_flit_valid),
+    .s_flit          (s_flit),
+    .m_pick_valid    (m_pick_valid),
+    .m_pick_ready    (m_pick_ready),
+    .m_pick_tenant   (m_pick_tenant),
+    .m_pick_slot     (m_pick_slot),
+    .m_pick_flits    (m_pick_flits),
+    .s_commit_valid  (s_commit_valid),
+    .s_commit_tenant (s_commit_tenant),
+    .s_commit_flits  (s_commit_flits),
+    .s_squash_valid  (s_squash_valid),
+    .s_squash_tenant (s_squash_tenant),
+    .bank_read       (bank_read),
+    .bank_write      (bank_stage_write | bank_arrival_write),
+    .stage_valid_reg (stage_valid_reg),
+    .stage_waited_reg(stage_waited_reg),
+    .arrival_to_stage(arrival_to_stage),
+    .stage_written   (stage_written)
+);

@@ -1,0 +1,323 @@
+// measurement helpers
+int win_start;
+int win_flits[SL][TN];
+int win_picks[SL][TN];
+int win_charges[SL][TN];
+int win_rsp[SL];
+int pending_max = 0;
+int rsp_idle_cycles = 0;
+int rsp_lost_cycles = 0;
+
+// slice cycles without a grant: nothing queued, or queued but not matched
+always @(posedge clk) begin
+  if (rst_n && rsp_on) begin
+    for (int s = 0; s < SL; s++) begin
+      if (eg_nonempty[s*SM+:SM] == '0) rsp_idle_cycles++;
+      else if (!eg_grant_valid[s]) rsp_lost_cycles++;
+    end
+  end
+end
+
+for (genvar s = 0; s < SL; s++) begin : g_pend
+  always @(posedge clk)
+    if (rst_n && g_slice[s].u_egress.pending_count_reg > pending_max)
+      pending_max = g_slice[s].u_egress.pending_count_reg;
+end
+
+task automatic window_open();
+  win_start = cycle;
+  for (int s = 0; s < SL; s++) begin
+    win_rsp[s] = rsp_delivered[s];
+    for (int t = 0; t < TN; t++) begin
+      win_flits[s][t]   = xq_flits[s][t];
+      win_picks[s][t]   = picks[s][t];
+      win_charges[s][t] = charges[s][t];
+    end
+  end
+endtask
+
+task automatic window_close(output int length);
+  length = cycle - win_start;
+  for (int s = 0; s < SL; s++) begin
+    win_rsp[s] = rsp_delivered[s] - win_rsp[s];
+    for (int t = 0; t < TN; t++) begin
+      win_flits[s][t]   = xq_flits[s][t] - win_flits[s][t];
+      win_picks[s][t]   = picks[s][t] - win_picks[s][t];
+      win_charges[s][t] = charges[s][t] - win_charges[s][t];
+    end
+  end
+endtask
+
+function automatic bit in_tolerance(real measured, real expected, real tolerance);
+  return (measured >= expected * (1.0 - tolerance)) && (measured <= expected * (1.0 + tolerance));
+endfunction
+
+// every source on one tenant and one slice, loads only
+task automatic setup_one_slice(int tenants);
+  for (int i = 0; i < SM; i++) begin
+    gen_rate[i]   = 100;
+    gen_slice[i]  = 0;
+    gen_kind[i]   = 1;
+    gen_tenant[i] = i * tenants / SM;
+  end
+endtask
+
+task automatic test_req_random();
+  for (int s = 0; s < SL; s++) ready_rate[s] = 70;
+  squash_rate = 8;
+  commit_jitter = 6;
+  rsp_on = 1;
+  rsp_rate = 60;
+  gen_on = 1;
+  repeat (run_cycles) @(posedge clk);
+  $display("FIGURE req_random_requests %0d", committed);
+endtask
+
+task automatic test_req_rate();
+  int len;
+  real rate, loop;
+  setup_one_slice(1);
+  commit_delay = 5;
+  gen_on = 1;
+  repeat (500) @(posedge clk);
+  window_open();
+  loop_sum   = 0;
+  loop_count = 0;
+  repeat (run_cycles) @(posedge clk);
+  window_close(len);
+  rate = real'(win_flits[0][0]) / real'(len);
+  loop = real'(loop_sum) / real'(loop_count);
+  $display("FIGURE req_channel_flits_per_cycle %0.3f", rate);
+  $display("FIGURE req_credit_loop_cycles %0.2f", loop);
+  $display("FIGURE req_channel_picks_per_cycle %0.3f", real'(win_picks[0][0]) / real'(len));
+  if (loop > 10.01) fail($sformatf("credit loop %0.2f cycles is longer than ten", loop));
+  if (rate < 0.99) fail($sformatf("one channel carried %0.3f flits per cycle, below 0.99", rate));
+endtask
+
+task automatic test_req_blocked();
+  int  len;
+  real rate;
+  setup_one_slice(2);
+  no_commit[0][0] = 1;
+  commit_delay = 5;
+  gen_on = 1;
+  repeat (500) @(posedge clk);
+  window_open();
+  repeat (run_cycles) @(posedge clk);
+  window_close(len);
+  rate = real'(win_flits[0][1]) / real'(len);
+  $display("FIGURE req_unblocked_tenant_flits_per_cycle %0.3f", rate);
+  if (rate < 0.99)
+    fail($sformatf("tenant 1 carried %0.3f flits per cycle beside a blocked tenant", rate));
+  if (xq_flits[0][0] != CREDITS)
+    fail($sformatf("blocked tenant delivered %0d flits, expected %0d", xq_flits[0][0], CREDITS));
+endtask
+
+task automatic test_xbar_drr();
+  int len, w0, w1;
+  real share, expected;
+  w0 = 16;
+  w1 = 16;
+  void'($value$plusargs("w0=%d", w0));
+  void'($value$plusargs("w1=%d", w1));
+  cfg_weight[7:0]  = 8'(w0);
+  cfg_weight[15:8] = 8'(w1);
+  setup_one_slice(1);
+  for (int i = 12; i < SM; i++) gen_tenant[i] = 1;
+  commit_delay = 5;
+  gen_on = 1;
+  repeat (500) @(posedge clk);
+  window_open();
+  repeat (run_cycles) @(posedge clk);
+  window_close(len);
+  share = real'(win_flits[0][0]) / real'(win_flits[0][0] + win_flits[0][1]);
+  expected = real'(w0) / real'(w0 + w1);
+  $display("FIGURE xbar_drr_share_t0_w%0d_w%0d %0.3f", w0, w1, share);
+  $display("FIGURE xbar_drr_output_flits_per_cycle %0.3f",
+           real'(win_flits[0][0] + win_flits[0][1]) / real'(len));
+  if (!in_tolerance(share, expected, 0.05))
+    fail($sformatf("tenant 0 share %0.3f, expected %0.3f within 5%%", share, expected));
+  if (!in_tolerance(1.0 - share, 1.0 - expected, 0.05)) fail("tenant 1 share outside 5%");
+endtask
+
+task automatic test_ingress_drr();
+  int len, total;
+  int weight[4] = '{8, 16, 24, 16};
+  real share, expected;
+  int wsum;
+  string tag;
+  logic signed [11:0] lowest;
+  setup_one_slice(4);
+  wsum = 0;
+  for (int t = 0; t < 4; t++) begin
+    cfg_weight[t*8+:8] = 8'(weight[t]);
+    wsum += weight[t];
+  end
+  void'($value$plusargs("charge=%d", charge_rate));
+  charge_who = 2;
+  if (charge_rate == 0) ready_rate[0] = 60;
+  commit_delay = 5;
+  gen_on = 1;
+  repeat (500) @(posedge clk);
+  window_open();
+  lowest = 0;
+  for (int c = 0; c < run_cycles; c++) begin
+    @(posedge clk);
+    if ($signed(g_slice[0].u_ingress.u_drr.deficit_reg[2]) < lowest)
+      lowest = g_slice[0].u_ingress.u_drr.deficit_reg[2];
+  end
+  window_close(len);
+  tag   = (charge_rate > 0) ? "ingress_drr_charge" : "ingress_drr";
+  total = 0;
+  for (int t = 0; t < 4; t++) total += win_picks[0][t] + win_charges[0][t];
+  for (int t = 0; t < 4; t++) begin
+    share = real'(win_picks[0][t] + win_charges[0][t]) / real'(total);
+    expected = real'(weight[t]) / real'(wsum);
+    $display("FIGURE %s_share_t%0d_w%0d %0.3f", tag, t, weight[t], share);
+    if (!in_tolerance(share, expected, 0.05))
+      fail($sformatf("tenant %0d share %0.3f, expected %0.3f within 5%%", t, share, expected));
+  end
+  $display("FIGURE %s_busy_fraction %0.3f", tag, real'(total) / real'(len));
+  if (charge_rate > 0) begin
+    $display("FIGURE ingress_drr_charge_lowest_deficit_t2 %0d", lowest);
+    if (lowest >= 0) fail("charges never drove tenant 2 below zero");
+  end
+  charge_rate = 0;
+endtask
+
+task automatic test_store_starve();
+  setup_one_slice(1);
+  gen_kind[0] = 2;
+  ready_period = 2;
+  commit_delay = 5;
+  gen_on = 1;
+  repeat (run_cycles) @(posedge clk);
+  $display("FIGURE store_starve_stores %0d", stores_done);
+  $display("FIGURE store_starve_max_wait_cycles %0d", store_wait_max);
+  if (stores_done < 20) fail($sformatf("only %0d two-flit stores passed", stores_done));
+  if (store_wait_max > 150) fail($sformatf("a two-flit store waited %0d cycles", store_wait_max));
+endtask
+
+task automatic test_rsp_rate();
+  int len, sum;
+  real   rate;
+  string tag;
+  void'($value$plusargs("two=%d", rsp_two_rate));
+  void'($value$plusargs("period=%d", rsp_period));
+  for (int s = 0; s < SL; s++) rsp_next[s] = cycle;
+  rsp_rate = 100;
+  void'($value$plusargs("rate=%d", rsp_rate));
+  rsp_on = 1;
+  repeat (500) @(posedge clk);
+  window_open();
+  repeat (run_cycles) @(posedge clk);
+  window_close(len);
+  sum = 0;
+  for (int s = 0; s < SL; s++) sum += win_rsp[s];
+  rate = real'(sum) / real'(len * SL);
+  tag  = (rsp_period > 0) ? "rsp_line_every_2" : "rsp_saturated";
+  $display("FIGURE %s_flits_per_cycle_per_slice %0.3f", tag, rate);
+  $display("FIGURE %s_unmatched_fraction %0.3f", tag, real'(rsp_lost_cycles) / real'(cycle * SL));
+  $display("FIGURE %s_empty_fraction %0.3f", tag, real'(rsp_idle_cycles) / real'(cycle * SL));
+  $display("FIGURE egress_pending_max_flits %0d", pending_max);
+  for (int s = 0; s < SL; s++)
+    $display("slice %0d delivered %0.3f flits per cycle", s, real'(win_rsp[s]) / real'(len));
+  if (rate < 0.85) fail($sformatf("slices delivered %0.3f flits per cycle, below 0.85", rate));
+endtask
+
+task automatic reserve_slice0(int tenant, int flits);
+  force_tenant = tenant;
+  force_flits  = flits;
+  @(posedge clk);
+  @(posedge clk);
+endtask
+
+int egress_taken;
+
+task automatic test_egress_share();
+  int taken;
+  force_delay = 200;
+  repeat (4) @(posedge clk);
+  if (space_ok[0] !== {TN{1'b1}}) fail("space_ok not set for every tenant after reset");
+  taken = 0;
+  while (space_ok[0][0] && taken < 64) begin
+    reserve_slice0(0, 2);
+    taken += 2;
+  end
+  $display("FIGURE egress_tenant_capacity_flits %0d", taken);
+  if (taken != EGRESS_MIN + EGRESS_SHARED)
+    fail($sformatf("tenant 0 reserved %0d flits, expected %0d", taken, EGRESS_MIN + EGRESS_SHARED));
+  for (int t = 1; t < TN; t++)
+    if (!space_ok[0][t]) fail($sformatf("tenant %0d lost its minimum share", t));
+  reserve_slice0(1, 2);
+  if (space_ok[0][1]) fail("tenant 1 can still reserve with the shared pool empty");
+  if (!space_ok[0][2]) fail("tenant 2 lost its minimum share");
+  reserve_slice0(2, 1);
+  if (space_ok[0][2]) fail("tenant 2 with one flit of its minimum left cannot fit two");
+  if (!space_ok[0][3]) fail("tenant 3 lost its minimum share");
+  egress_taken = taken;
+endtask
+
+task automatic test_reset_mid();
+  int mark;
+  for (int s = 0; s < SL; s++) ready_rate[s] = 80;
+  squash_rate = 4;
+  commit_jitter = 4;
+  rsp_on = 1;
+  rsp_rate = 70;
+  gen_on = 1;
+  repeat (run_cycles / 2) @(posedge clk);
+
+  // reset under traffic, then a flit in the first cycle after it
+  #0.1 rst_n = 1'b0;
+  gen_on = 0;
+  rsp_on = 0;
+  clear_models();
+  repeat (5) @(posedge clk);
+  gen_slice[3] = 5;
+  gen_kind[3]  = 1;
+  generate_request(3);
+  mark = next_serial - 1;
+  @(posedge clk);
+  #0.1 rst_n = 1'b1;
+  if (!l1_valid[3]) fail("no flit presented in the first cycle after reset");
+  if (l1_ready[3]) fail("input ready in the first cycle after reset");
+  repeat (40) @(posedge clk);
+  if (req_db.exists(mark)) fail("the first flit after reset was not committed");
+  for (int s = 0; s < SL; s++)
+    for (int t = 0; t < TN; t++)
+      if (credit_mon[s][t] != CREDITS)
+        fail($sformatf("slice %0d tenant %0d credits %0d after reset", s, t, credit_mon[s][t]));
+  gen_slice[3] = -1;
+  gen_kind[3] = 0;
+  gen_on = 1;
+  rsp_on = 1;
+  repeat (run_cycles / 2) @(posedge clk);
+endtask
+
+// checks after every request and response has drained
+task automatic post_checks();
+  if (test == "req_blocked" && credit_mon[0][0] != 0)
+    fail("blocked tenant holds credits it never spent");
+  if (test == "egress_share") begin
+    if (freed_count[0][0] != egress_taken)
+      fail($sformatf("tenant 0 freed %0d of %0d flits", freed_count[0][0], egress_taken));
+    if (freed_count[0][1] != 2 || freed_count[0][2] != 1) fail("freed pulses of tenants 1 and 2");
+    if (space_ok[0] !== {TN{1'b1}}) fail("space_ok not restored after the responses left");
+  end
+endtask
+
+task automatic run_test();
+  case (test)
+    "req_random": test_req_random();
+    "req_rate": test_req_rate();
+    "req_blocked": test_req_blocked();
+    "xbar_drr": test_xbar_drr();
+    "ingress_drr": test_ingress_drr();
+    "store_starve": test_store_starve();
+    "rsp_rate": test_rsp_rate();
+    "egress_share": test_egress_share();
+    "reset_mid": test_reset_mid();
+    default: fail({"unknown test ", test});
+  endcase
+endtask

@@ -1,0 +1,106 @@
+`include "wbl_defs.vh"
+
+module wbl_drr_arb #(
+    parameter N          = `WBL_NUM_TENANT,
+    parameter DEFICIT_W  = 12,
+    parameter COST_SHIFT = 3
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [              N-1:0] req,
+    input  wire [              N-1:0] backlog,
+    input  wire                       enable,
+    input  wire                       advance,
+    input  wire [                1:0] cost,
+    input  wire                       charge_valid,
+    input  wire [      $clog2(N)-1:0] charge_index,
+    input  wire [N*`WBL_WEIGHT_W-1:0] cfg_weight,
+    output wire [              N-1:0] grant
+);
+
+  localparam WIDE_W = DEFICIT_W + 2;
+  localparam signed [WIDE_W-1:0] DEFICIT_MIN = -(1 <<< (DEFICIT_W - 1));
+
+  reg signed [DEFICIT_W-1:0] deficit_reg     [0:N-1];
+  reg signed [DEFICIT_W-1:0] deficit_next    [0:N-1];
+
+  reg        [        N-1:0] positive;
+  reg        [        N-1:0] refill_positive;
+  reg signed [   WIDE_W-1:0] refilled        [0:N-1];
+  reg signed [   WIDE_W-1:0] current         [0:N-1];
+  reg signed [   WIDE_W-1:0] weight          [0:N-1];
+  reg signed [   WIDE_W-1:0] charged;
+  reg signed [   WIDE_W-1:0] quantum;
+
+  wire       [        N-1:0] rr_req;
+  wire       [        N-1:0] rr_grant;
+  wire                       any_positive;
+  wire                       refill;
+
+  integer                    i;
+
+  // quantum left now, and after a refill
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      positive[i] = (deficit_reg[i] > 0);
+      current[i] = $signed({{2{deficit_reg[i][DEFICIT_W-1]}}, deficit_reg[i]});
+      weight[i] =
+          $signed({{(WIDE_W - `WBL_WEIGHT_W) {1'b0}}, cfg_weight[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]});
+      refilled[i] = current[i] + weight[i];
+      refill_positive[i] = (refilled[i] > 0);
+    end
+  end
+
+  // a new round starts when no requester has quantum left
+  assign any_positive = |(req & positive);
+  assign refill = enable && !any_positive;
+  assign rr_req = !enable ? {N{1'b0}} : any_positive ? (req & positive) : (req & refill_positive);
+  assign grant = rr_grant;
+
+  wbl_rr_arb #(
+      .N(N)
+  ) u_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rr_req),
+      .advance(advance),
+      .grant  (rr_grant)
+  );
+
+  // refill keeps debt, and carries credit over for a backlogged tenant up to two quanta
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      quantum = weight[i];
+      if (refill && (!positive[i] || (backlog[i] && (refilled[i] <= (quantum <<< 1))))) begin
+        charged = refilled[i];
+      end else if (refill && backlog[i]) begin
+        charged = quantum <<< 1;
+      end else if (refill) begin
+        charged = quantum;
+      end else begin
+        charged = current[i];
+      end
+      if (advance && rr_grant[i]) begin
+        charged = charged - ($signed({{(WIDE_W - 2) {1'b0}}, cost}) <<< COST_SHIFT);
+      end
+      if (charge_valid && (charge_index == i[$clog2(N)-1:0])) begin
+        charged = charged - (1 <<< COST_SHIFT);
+      end
+      if (charged < DEFICIT_MIN) begin
+        charged = DEFICIT_MIN;
+      end
+      deficit_next[i] = $signed(charged[DEFICIT_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < N; i = i + 1) begin
+      if (!rst_n) begin
+        deficit_reg[i] <= {DEFICIT_W{1'b0}};
+      end else begin
+        deficit_reg[i] <= deficit_next[i];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,366 @@
+`include "wbl_defs.vh"
+
+module wbl_slice_egress (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    output wire [`WBL_NUM_TENANT-1:0] space_ok,
+    input  wire                       s_reserve_valid,
+    input  wire [  `WBL_TENANT_W-1:0] s_reserve_tenant,
+    input  wire [                1:0] s_reserve_flits,
+    input  wire                       s_push_valid,
+    input  wire [  `WBL_TENANT_W-1:0] s_push_tenant,
+    input  wire                       s_push_two,
+    input  wire [`WBL_RSP_FLIT_W-1:0] s_push_flit0,
+    input  wire [`WBL_RSP_FLIT_W-1:0] s_push_flit1,
+    output wire [`WBL_NUM_TENANT-1:0] m_space_freed,
+    output wire [    `WBL_NUM_SM-1:0] m_nonempty,
+    input  wire                       s_grant_valid,
+    input  wire [      `WBL_SM_W-1:0] s_grant_dst,
+    output wire                       m_flit_valid,
+    output wire [`WBL_RSP_FLIT_W-1:0] m_flit
+);
+
+  localparam TENANTS = `WBL_NUM_TENANT;
+  localparam DSTS = `WBL_NUM_SM;
+  localparam FLIT_W = `WBL_RSP_FLIT_W;
+  localparam ROWS = 16;
+  localparam ROW_W = 4;
+  localparam ENTRIES = 2 * ROWS;
+  localparam ENTRY_W = ROW_W + 1;
+  localparam COUNT_W = ENTRY_W + 1;
+  localparam [COUNT_W-1:0] MIN_SHARE = 6'd2;
+  localparam [COUNT_W-1:0] SHARED = 6'd16;
+  localparam PENDING = 8;
+  localparam PENDING_PTR_W = 3;
+  localparam PENDING_COUNT_W = 4;
+  localparam [PENDING_COUNT_W-1:0] PENDING_OPEN = 4'd3;
+  localparam [PENDING_COUNT_W-1:0] PENDING_HIGH = 4'd5;
+
+  // space accounting
+  reg     [        COUNT_W-1:0] used_reg           [0:TENANTS-1];
+  reg     [        COUNT_W-1:0] used_next          [0:TENANTS-1];
+  reg     [        COUNT_W-1:0] shared_reg;
+  reg     [        COUNT_W-1:0] shared_next;
+  reg     [        TENANTS-1:0] space_ok_reg;
+  reg     [        TENANTS-1:0] space_ok_next;
+  reg     [        TENANTS-1:0] freed_reg;
+
+  // free rows and destination queues
+  reg     [           ROWS-1:0] free_reg           [        0:1];
+  reg     [           ROWS-1:0] free_next          [        0:1];
+  reg     [        ENTRY_W-1:0] link_reg           [0:ENTRIES-1];
+  reg     [        ENTRY_W-1:0] link_next          [0:ENTRIES-1];
+  reg     [  `WBL_TENANT_W-1:0] owner_reg          [0:ENTRIES-1];
+  reg     [        ENTRY_W-1:0] head_reg           [   0:DSTS-1];
+  reg     [        ENTRY_W-1:0] head_next          [   0:DSTS-1];
+  reg     [        ENTRY_W-1:0] tail_reg           [   0:DSTS-1];
+  reg     [        ENTRY_W-1:0] tail_next          [   0:DSTS-1];
+  reg     [        COUNT_W-1:0] queued_reg         [   0:DSTS-1];
+  reg     [        COUNT_W-1:0] queued_next        [   0:DSTS-1];
+
+  // pending writes
+  reg     [         FLIT_W-1:0] pending_flit_reg   [0:PENDING-1];
+  reg     [  `WBL_TENANT_W-1:0] pending_tenant_reg [0:PENDING-1];
+  reg     [  PENDING_PTR_W-1:0] pending_read_reg;
+  reg     [PENDING_COUNT_W-1:0] pending_count_reg;
+  reg     [PENDING_COUNT_W-1:0] pending_count_next;
+  reg     [                1:0] mask_reg;
+  reg     [                1:0] mask_next;
+
+  // read pipeline
+  reg                           read_valid_reg;
+  reg     [        ENTRY_W-1:0] read_entry_reg;
+  reg                           out_valid_reg;
+  reg                           out_bank_reg;
+
+  // write candidates, oldest first
+  reg                           candidate_valid    [        0:1];
+  reg     [         FLIT_W-1:0] candidate_flit     [        0:1];
+  reg     [  `WBL_TENANT_W-1:0] candidate_tenant   [        0:1];
+  reg     [                1:0] incoming;
+  reg     [                1:0] pending_taken;
+  reg     [                1:0] in_written;
+  reg     [                1:0] in_to_pending;
+
+  reg     [                1:0] bank_avail;
+  reg     [          ROW_W-1:0] free_row           [        0:1];
+  reg                           write_valid        [        0:1];
+  reg                           write_bank         [        0:1];
+  reg     [        ENTRY_W-1:0] write_entry        [        0:1];
+  reg     [                1:0] bank_write;
+  reg     [         FLIT_W-1:0] bank_wdata         [        0:1];
+  reg     [          ROW_W-1:0] bank_wrow          [        0:1];
+  wire    [                1:0] bank_read;
+  wire    [         FLIT_W-1:0] rdata              [        0:1];
+
+  wire                          read_now;
+  wire                          read_bank;
+  wire    [  `WBL_TENANT_W-1:0] read_owner;
+  wire    [  PENDING_PTR_W-1:0] pending_second;
+  wire    [  PENDING_PTR_W-1:0] pending_write;
+  reg     [        TENANTS-1:0] freed_next;
+  reg     [        COUNT_W-1:0] own_left;
+  reg     [        COUNT_W-1:0] over_now;
+  reg     [        COUNT_W-1:0] over_new;
+  reg     [           DSTS-1:0] nonempty;
+  reg     [      `WBL_SM_W-1:0] dst;
+
+  integer                       i;
+  integer                       k;
+  genvar b;
+
+  assign read_now = read_valid_reg;
+  assign read_bank = read_entry_reg[0];
+  assign read_owner = owner_reg[read_entry_reg];
+  assign bank_read = {read_now && read_bank, read_now && !read_bank};
+  assign pending_second = pending_read_reg + 1'b1;
+  assign pending_write = pending_read_reg + pending_count_reg[PENDING_PTR_W-1:0];
+
+  // candidates: pending flits, then the flits pushed this cycle
+  always @(*) begin
+    incoming = !s_push_valid ? 2'd0 : s_push_two ? 2'd2 : 2'd1;
+    candidate_valid[0] = 1'b0;
+    candidate_valid[1] = 1'b0;
+    candidate_flit[0] = s_push_flit0;
+    candidate_flit[1] = s_push_flit1;
+    candidate_tenant[0] = s_push_tenant;
+    candidate_tenant[1] = s_push_tenant;
+    if (pending_count_reg == 4'd0) begin
+      candidate_valid[0] = s_push_valid;
+      candidate_valid[1] = s_push_valid && s_push_two;
+    end else if (pending_count_reg == 4'd1) begin
+      candidate_valid[0]  = 1'b1;
+      candidate_flit[0]   = pending_flit_reg[pending_read_reg];
+      candidate_tenant[0] = pending_tenant_reg[pending_read_reg];
+      candidate_valid[1]  = s_push_valid;
+      candidate_flit[1]   = s_push_flit0;
+    end else begin
+      candidate_valid[0]  = 1'b1;
+      candidate_flit[0]   = pending_flit_reg[pending_read_reg];
+      candidate_tenant[0] = pending_tenant_reg[pending_read_reg];
+      candidate_valid[1]  = 1'b1;
+      candidate_flit[1]   = pending_flit_reg[pending_second];
+      candidate_tenant[1] = pending_tenant_reg[pending_second];
+    end
+  end
+
+  // lowest free row of each bank
+  always @(*) begin
+    for (k = 0; k < 2; k = k + 1) begin
+      free_row[k] = {ROW_W{1'b0}};
+      for (i = ROWS - 1; i >= 0; i = i - 1) begin
+        if (free_reg[k][i]) begin
+          free_row[k] = i[ROW_W-1:0];
+        end
+      end
+      bank_avail[k] = !bank_read[k] && (|free_reg[k]);
+    end
+  end
+
+  // writes go to whichever bank the read leaves free, in order
+  always @(*) begin
+    write_valid[0] = candidate_valid[0] && (|bank_avail);
+    write_bank[0] = !bank_avail[0];
+    write_valid[1] = write_valid[0] && candidate_valid[1] && (&bank_avail);
+    write_bank[1] = 1'b1;
+    write_entry[0] = {free_row[write_bank[0]], write_bank[0]};
+    write_entry[1] = {free_row[1], 1'b1};
+
+    bank_write = 2'b00;
+    bank_wdata[0] = candidate_flit[0];
+    bank_wdata[1] = candidate_flit[0];
+    bank_wrow[0] = free_row[0];
+    bank_wrow[1] = free_row[1];
+    if (write_valid[0]) begin
+      bank_write[write_bank[0]] = 1'b1;
+    end
+    if (write_valid[1]) begin
+      bank_write[1] = 1'b1;
+      bank_wdata[1] = candidate_flit[1];
+    end
+
+    pending_taken = 2'd0;
+    if (pending_count_reg >= 4'd2) begin
+      pending_taken = {1'b0, write_valid[0]} + {1'b0, write_valid[1]};
+    end else if (pending_count_reg == 4'd1) begin
+      pending_taken = {1'b0, write_valid[0]};
+    end
+    in_written = {1'b0, write_valid[0]} + {1'b0, write_valid[1]} - pending_taken;
+    in_to_pending = incoming - in_written;
+    pending_count_next = pending_count_reg - {2'b0, pending_taken} + {2'b0, in_to_pending};
+  end
+
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_bank
+      wbl_ram_sp #(
+          .DEPTH(ROWS),
+          .WIDTH(FLIT_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (bank_read[b] || bank_write[b]),
+          .we   (bank_write[b]),
+          .addr (bank_write[b] ? bank_wrow[b] : read_entry_reg[ENTRY_W-1:1]),
+          .wdata(bank_wdata[b]),
+          .rdata(rdata[b])
+      );
+    end
+  endgenerate
+
+  // queue links: dequeue on grant, then enqueue the writes in order
+  always @(*) begin
+    for (i = 0; i < DSTS; i = i + 1) begin
+      head_next[i]   = head_reg[i];
+      tail_next[i]   = tail_reg[i];
+      queued_next[i] = queued_reg[i];
+    end
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      link_next[i] = link_reg[i];
+    end
+
+    if (s_grant_valid) begin
+      head_next[s_grant_dst]   = link_reg[head_reg[s_grant_dst]];
+      queued_next[s_grant_dst] = queued_reg[s_grant_dst] - 1'b1;
+    end
+
+    for (k = 0; k < 2; k = k + 1) begin
+      dst = candidate_flit[k][`WBL_RS_DST_MSB:`WBL_RS_DST_LSB];
+      if (write_valid[k]) begin
+        if (queued_next[dst] == {COUNT_W{1'b0}}) begin
+          head_next[dst] = write_entry[k];
+        end else begin
+          link_next[tail_next[dst]] = write_entry[k];
+        end
+        tail_next[dst]   = write_entry[k];
+        queued_next[dst] = queued_next[dst] + 1'b1;
+      end
+    end
+  end
+
+  // free rows
+  always @(*) begin
+    free_next[0] = free_reg[0];
+    free_next[1] = free_reg[1];
+    if (read_now) begin
+      free_next[read_bank][read_entry_reg[ENTRY_W-1:1]] = 1'b1;
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      if (write_valid[k]) begin
+        free_next[write_entry[k][0]][write_entry[k][ENTRY_W-1:1]] = 1'b0;
+      end
+    end
+  end
+
+  // tenant space: own minimum first, then the shared pool
+  always @(*) begin
+    shared_next = shared_reg;
+    freed_next  = {TENANTS{1'b0}};
+    for (k = 0; k < TENANTS; k = k + 1) begin
+      used_next[k] = used_reg[k];
+      if (s_reserve_valid && (s_reserve_tenant == k[`WBL_TENANT_W-1:0])) begin
+        used_next[k] = used_next[k] + {4'd0, s_reserve_flits};
+      end
+      if (read_now && (read_owner == k[`WBL_TENANT_W-1:0])) begin
+        used_next[k]  = used_next[k] - 1'b1;
+        freed_next[k] = 1'b1;
+      end
+      over_now = (used_reg[k] > MIN_SHARE) ? used_reg[k] - MIN_SHARE : {COUNT_W{1'b0}};
+      over_new = (used_next[k] > MIN_SHARE) ? used_next[k] - MIN_SHARE : {COUNT_W{1'b0}};
+      shared_next = shared_next + over_new - over_now;
+    end
+    for (k = 0; k < TENANTS; k = k + 1) begin
+      own_left = (used_next[k] < MIN_SHARE) ? MIN_SHARE - used_next[k] : {COUNT_W{1'b0}};
+      space_ok_next[k] = ((own_left + SHARED - shared_next) >= 6'd2) && (pending_count_next <= PENDING_OPEN);
+    end
+  end
+
+  // keep reads off a bank that pending writes need
+  always @(*) begin
+    for (k = 0; k < 2; k = k + 1) begin
+      mask_next[k] = (|free_next[k]) &&
+          ((pending_count_next >= PENDING_HIGH) || ((pending_count_next != 4'd0) && !(|free_next[1-k])));
+    end
+  end
+
+  always @(*) begin
+    for (k = 0; k < DSTS; k = k + 1) begin
+      nonempty[k] = (queued_reg[k] != {COUNT_W{1'b0}}) && !mask_reg[head_reg[k][0]];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (k = 0; k < TENANTS; k = k + 1) begin
+        used_reg[k] <= {COUNT_W{1'b0}};
+      end
+      for (k = 0; k < DSTS; k = k + 1) begin
+        queued_reg[k] <= {COUNT_W{1'b0}};
+      end
+      shared_reg        <= {COUNT_W{1'b0}};
+      space_ok_reg      <= {TENANTS{1'b0}};
+      freed_reg         <= {TENANTS{1'b0}};
+      free_reg[0]       <= {ROWS{1'b1}};
+      free_reg[1]       <= {ROWS{1'b1}};
+      pending_read_reg  <= {PENDING_PTR_W{1'b0}};
+      pending_count_reg <= {PENDING_COUNT_W{1'b0}};
+      mask_reg          <= 2'b00;
+      read_valid_reg    <= 1'b0;
+      out_valid_reg     <= 1'b0;
+    end else begin
+      for (k = 0; k < TENANTS; k = k + 1) begin
+        used_reg[k] <= used_next[k];
+      end
+      for (k = 0; k < DSTS; k = k + 1) begin
+        queued_reg[k] <= queued_next[k];
+      end
+      shared_reg        <= shared_next;
+      space_ok_reg      <= space_ok_next;
+      freed_reg         <= freed_next;
+      free_reg[0]       <= free_next[0];
+      free_reg[1]       <= free_next[1];
+      pending_read_reg  <= pending_read_reg + {1'b0, pending_taken};
+      pending_count_reg <= pending_count_next;
+      mask_reg          <= mask_next;
+      read_valid_reg    <= s_grant_valid;
+      out_valid_reg     <= read_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < DSTS; k = k + 1) begin
+      head_reg[k] <= head_next[k];
+      tail_reg[k] <= tail_next[k];
+    end
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      link_reg[k] <= link_next[k];
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      if (write_valid[k]) begin
+        owner_reg[write_entry[k]] <= candidate_tenant[k];
+      end
+    end
+    if (s_grant_valid) begin
+      read_entry_reg <= head_reg[s_grant_dst];
+    end
+    if (read_now) begin
+      out_bank_reg <= read_bank;
+    end
+
+    // flits that found no bank wait in arrival order
+    if (in_to_pending == 2'd2) begin
+      pending_flit_reg[pending_write]        <= s_push_flit0;
+      pending_tenant_reg[pending_write]      <= s_push_tenant;
+      pending_flit_reg[pending_write+1'b1]   <= s_push_flit1;
+      pending_tenant_reg[pending_write+1'b1] <= s_push_tenant;
+    end else if (in_to_pending == 2'd1) begin
+      pending_flit_reg[pending_write]   <= (incoming == 2'd2) ? s_push_flit1 : s_push_flit0;
+      pending_tenant_reg[pending_write] <= s_push_tenant;
+    end
+  end
+
+  assign space_ok = space_ok_reg;
+  assign m_space_freed = freed_reg;
+  assign m_nonempty = nonempty;
+  assign m_flit_valid = out_valid_reg;
+  assign m_flit = out_bank_reg ? rdata[1] : rdata[0];
+
+endmodule

@@ -1,0 +1,384 @@
+`include "wbl_defs.vh"
+
+module wbl_slice_ingress (
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire                                     s_flit_valid,
+    input  wire [              `WBL_REQ_FLIT_W-1:0] s_flit,
+    output wire                                     m_credit_valid,
+    output wire [                `WBL_TENANT_W-1:0] m_credit_tenant,
+    output wire [                              1:0] m_credit_count,
+    input  wire [`WBL_NUM_TENANT*`WBL_WEIGHT_W-1:0] cfg_weight,
+    output wire                                     m_pick_valid,
+    input  wire                                     m_pick_ready,
+    output wire [                `WBL_TENANT_W-1:0] m_pick_tenant,
+    output wire [                              4:0] m_pick_slot,
+    output wire [                              1:0] m_pick_flits,
+    output wire [                             74:0] m_pick_hdr,
+    output wire [              `WBL_LINE_BYTES-1:0] m_pick_be,
+    output wire [               `WBL_LINE_BITS-1:0] m_pick_data,
+    input  wire                                     s_commit_valid,
+    input  wire [                `WBL_TENANT_W-1:0] s_commit_tenant,
+    input  wire [                              1:0] s_commit_flits,
+    input  wire                                     s_squash_valid,
+    input  wire [                `WBL_TENANT_W-1:0] s_squash_tenant,
+    input  wire [                              4:0] s_squash_slot,
+    input  wire [              `WBL_NUM_TENANT-1:0] s_wake,
+    input  wire                                     s_charge_valid,
+    input  wire [                `WBL_TENANT_W-1:0] s_charge_tenant
+);
+
+  localparam CHANNELS = `WBL_NUM_TENANT;
+  localparam FLIT_W = `WBL_REQ_FLIT_W;
+  localparam DEPTH = 10;
+  localparam ROWS = DEPTH / 2;
+  localparam BANK_DEPTH = CHANNELS * ROWS;
+  localparam ADDR_W = $clog2(BANK_DEPTH);
+  localparam POS_W = 5;
+  localparam IDX_W = 4;
+  localparam LAP = POS_W - 1;
+  localparam [IDX_W-1:0] LAST_IDX = DEPTH - 1;
+  localparam [IDX_W-2:0] LAST_ROW = 3'd4;
+  localparam HDR_LSB = `WBL_RQ_PTAG_LSB;
+
+  // channel positions: lap bit above an index 0..9
+  function [POS_W-1:0] pos_add;
+    input [POS_W-1:0] pos;
+    input [1:0] step;
+    reg [IDX_W:0] sum;
+    begin
+      sum = {1'b0, pos[IDX_W-1:0]} + {3'b0, step};
+      if (sum > {1'b0, LAST_IDX}) begin
+        pos_add = {!pos[LAP], sum[IDX_W-1:0] - 4'd10};
+      end else begin
+        pos_add = {pos[LAP], sum[IDX_W-1:0]};
+      end
+    end
+  endfunction
+
+  function [IDX_W:0] pos_dist;
+    input [POS_W-1:0] ahead;
+    input [POS_W-1:0] behind;
+    begin
+      if (ahead[LAP] == behind[LAP]) begin
+        pos_dist = {1'b0, ahead[IDX_W-1:0]} - {1'b0, behind[IDX_W-1:0]};
+      end else begin
+        pos_dist = {1'b0, ahead[IDX_W-1:0]} + 5'd10 - {1'b0, behind[IDX_W-1:0]};
+      end
+    end
+  endfunction
+
+  function [ADDR_W-1:0] row_addr;
+    input [`WBL_TENANT_W-1:0] channel;
+    input [IDX_W-2:0] row;
+    begin
+      row_addr = {1'b0, channel, 2'b00} + {3'b000, channel} + {3'b000, row};
+    end
+  endfunction
+
+  // channel state
+  reg     [        POS_W-1:0] alloc_reg          [0:CHANNELS-1];
+  reg     [        POS_W-1:0] visible_reg        [0:CHANNELS-1];
+  reg     [        POS_W-1:0] read_reg           [0:CHANNELS-1];
+  reg     [        POS_W-1:0] commit_reg         [0:CHANNELS-1];
+  reg     [        DEPTH-1:0] two_reg            [0:CHANNELS-1];
+  reg     [     CHANNELS-1:0] asleep_reg;
+
+  // write staging
+  reg                         stage_valid_reg;
+  reg                         stage_waited_reg;
+  reg     [`WBL_TENANT_W-1:0] stage_channel_reg;
+  reg                         stage_bank_reg;
+  reg     [       ADDR_W-1:0] stage_addr_reg;
+  reg     [       FLIT_W-1:0] stage_flit_reg;
+
+  // pick output stage
+  reg                         pick_valid_reg;
+  reg     [`WBL_TENANT_W-1:0] pick_tenant_reg;
+  reg     [        POS_W-1:0] pick_slot_reg;
+  reg                         pick_two_reg;
+  reg                         pick_bank_reg;
+  reg                         held_reg;
+  reg     [       FLIT_W-1:0] held_first_reg;
+  reg     [       FLIT_W-1:0] held_second_reg;
+
+  reg                         credit_valid_reg;
+  reg     [`WBL_TENANT_W-1:0] credit_tenant_reg;
+  reg     [              1:0] credit_count_reg;
+
+  // eligibility
+  reg     [          IDX_W:0] unread             [0:CHANNELS-1];
+  reg     [     CHANNELS-1:0] head_two;
+  reg     [     CHANNELS-1:0] eligible;
+  reg     [     CHANNELS-1:0] occupied;
+  wire    [     CHANNELS-1:0] grant;
+  reg     [`WBL_TENANT_W-1:0] pick_channel;
+  wire                        pick;
+  wire                        pick_two;
+  wire    [        POS_W-1:0] pick_pos;
+  wire    [        IDX_W-2:0] second_row;
+  wire                        pick_space;
+  wire                        pick_accept;
+  wire                        pick_drop;
+
+  // banks
+  wire    [       FLIT_W-1:0] rdata              [         0:1];
+  reg     [              1:0] bank_read;
+  reg     [              1:0] bank_stage_write;
+  reg     [              1:0] bank_arrival_write;
+  reg     [       ADDR_W-1:0] bank_read_addr     [         0:1];
+
+  wire    [`WBL_TENANT_W-1:0] arrival_channel;
+  wire    [        IDX_W-1:0] arrival_index;
+  wire                        arrival_bank;
+  wire    [       ADDR_W-1:0] arrival_addr;
+  wire                        arrival_write;
+  wire                        arrival_to_stage;
+  wire                        stage_written;
+  wire                        stage_may_wait;
+
+  wire    [       FLIT_W-1:0] first_flit;
+  wire    [       FLIT_W-1:0] second_flit;
+  wire                        first_half;
+
+  integer                     c;
+  genvar b;
+
+  // channel eligibility
+  always @(*) begin
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      unread[c]   = pos_dist(visible_reg[c], read_reg[c]);
+      head_two[c] = two_reg[c][read_reg[c][IDX_W-1:0]];
+      occupied[c] = (alloc_reg[c] != commit_reg[c]);
+      eligible[c] = !asleep_reg[c] && (unread[c] != 5'd0) && (!head_two[c] || (unread[c] >= 5'd2));
+
+      // a read may hold back the staged flit for one cycle when the arriving flit still finds a bank
+      if (stage_valid_reg && (head_two[c] || (read_reg[c][0] == stage_bank_reg)) &&
+          !(stage_may_wait && !(head_two[c] && s_flit_valid))) begin
+        eligible[c] = 1'b0;
+      end
+      if (s_squash_valid && (s_squash_tenant == c[`WBL_TENANT_W-1:0])) begin
+        eligible[c] = 1'b0;
+      end
+    end
+  end
+
+  assign pick_drop   = pick_valid_reg && s_squash_valid && (s_squash_tenant == pick_tenant_reg);
+  assign pick_accept = m_pick_valid && m_pick_ready;
+  assign pick_space  = !pick_valid_reg || pick_accept || pick_drop;
+
+  wbl_drr_arb #(
+      .N        (CHANNELS),
+      .DEFICIT_W(12)
+  ) u_drr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (eligible),
+      .backlog     (occupied),
+      .enable      (pick_space),
+      .advance     (pick),
+      .cost        (2'd1),
+      .charge_valid(s_charge_valid),
+      .charge_index(s_charge_tenant),
+      .cfg_weight  (cfg_weight),
+      .grant       (grant)
+  );
+
+  always @(*) begin
+    pick_channel = {`WBL_TENANT_W{1'b0}};
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      if (grant[c]) begin
+        pick_channel = c[`WBL_TENANT_W-1:0];
+      end
+    end
+  end
+
+  assign pick = |grant;
+  assign pick_two = head_two[pick_channel];
+  assign pick_pos = read_reg[pick_channel];
+  assign second_row = !pick_pos[0] ? pick_pos[IDX_W-1:1] :
+      (pick_pos[IDX_W-1:1] == LAST_ROW) ? {(IDX_W - 1) {1'b0}} : pick_pos[IDX_W-1:1] + 1'b1;
+
+  // bank use: the read first, then the staged flit, then the arriving flit
+  assign arrival_channel = s_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB];
+  assign arrival_index = alloc_reg[arrival_channel][IDX_W-1:0];
+  assign arrival_bank = arrival_index[0];
+  assign arrival_addr = row_addr(arrival_channel, arrival_index[IDX_W-1:1]);
+  assign stage_may_wait = !stage_waited_reg &&
+      (!s_flit_valid || ((arrival_channel != stage_channel_reg) && (arrival_bank != stage_bank_reg)));
+
+  always @(*) begin
+    bank_read = 2'b00;
+    if (pick) begin
+      bank_read[pick_pos[0]] = 1'b1;
+      if (pick_two) begin
+        bank_read[!pick_pos[0]] = 1'b1;
+      end
+    end
+    bank_read_addr[pick_pos[0]] = row_addr(pick_channel, pick_pos[IDX_W-1:1]);
+    bank_read_addr[!pick_pos[0]] = row_addr(pick_channel, second_row);
+    bank_stage_write = 2'b00;
+    bank_stage_write[stage_bank_reg] = stage_valid_reg && !bank_read[stage_bank_reg];
+  end
+
+  assign stage_written = |bank_stage_write;
+
+  assign arrival_write = s_flit_valid && !bank_read[arrival_bank] && !bank_stage_write[arrival_bank];
+  assign arrival_to_stage = s_flit_valid && !arrival_write;
+
+  always @(*) begin
+    bank_arrival_write = 2'b00;
+    bank_arrival_write[arrival_bank] = arrival_write;
+  end
+
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_bank
+      wire write = bank_stage_write[b] || bank_arrival_write[b];
+
+      wbl_ram_sp #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(FLIT_W)
+      ) u_ram (
+          .clk(clk),
+          .en(bank_read[b] || write),
+          .we(write),
+          .addr (bank_read[b] ? bank_read_addr[b] : bank_stage_write[b] ? stage_addr_reg : arrival_addr),
+          .wdata(bank_stage_write[b] ? stage_flit_reg : s_flit),
+          .rdata(rdata[b])
+      );
+    end
+  endgenerate
+
+  // channel pointers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (c = 0; c < CHANNELS; c = c + 1) begin
+        alloc_reg[c]   <= {POS_W{1'b0}};
+        visible_reg[c] <= {POS_W{1'b0}};
+        read_reg[c]    <= {POS_W{1'b0}};
+        commit_reg[c]  <= {POS_W{1'b0}};
+      end
+      asleep_reg <= {CHANNELS{1'b0}};
+    end else begin
+      for (c = 0; c < CHANNELS; c = c + 1) begin
+        if (s_flit_valid && (arrival_channel == c[`WBL_TENANT_W-1:0])) begin
+          alloc_reg[c] <= pos_add(alloc_reg[c], 2'd1);
+        end
+        if (s_commit_valid && (s_commit_tenant == c[`WBL_TENANT_W-1:0])) begin
+          commit_reg[c] <= pos_add(commit_reg[c], s_commit_flits);
+        end
+        visible_reg[c] <= pos_add(
+            visible_reg[c],
+            {1'b0, stage_written && (stage_channel_reg == c[`WBL_TENANT_W-1:0])} +
+            {1'b0, arrival_write && (arrival_channel == c[`WBL_TENANT_W-1:0])}
+        );
+        if (s_squash_valid && (s_squash_tenant == c[`WBL_TENANT_W-1:0])) begin
+          read_reg[c]   <= s_squash_slot;
+          asleep_reg[c] <= !s_wake[c];
+        end else begin
+          if (pick && grant[c]) begin
+            read_reg[c] <= pos_add(read_reg[c], pick_two ? 2'd2 : 2'd1);
+          end
+          if (s_wake[c]) begin
+            asleep_reg[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_flit_valid) begin
+      two_reg[arrival_channel][arrival_index] <= s_flit[`WBL_RQ_TWO] && !s_flit[`WBL_RQ_HALF];
+    end
+  end
+
+  // staging register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg  <= 1'b0;
+      stage_waited_reg <= 1'b0;
+    end else begin
+      stage_valid_reg  <= arrival_to_stage || (stage_valid_reg && !stage_written);
+      stage_waited_reg <= stage_valid_reg && !stage_written;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arrival_to_stage) begin
+      stage_channel_reg <= arrival_channel;
+      stage_bank_reg    <= arrival_bank;
+      stage_addr_reg    <= arrival_addr;
+      stage_flit_reg    <= s_flit;
+    end
+  end
+
+  // pick stage: ram output, copied aside while the pipeline stalls
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+      held_reg       <= 1'b0;
+    end else begin
+      if (pick) begin
+        pick_valid_reg <= 1'b1;
+        held_reg       <= 1'b0;
+      end else if (pick_accept || pick_drop) begin
+        pick_valid_reg <= 1'b0;
+        held_reg       <= 1'b0;
+      end else if (pick_valid_reg) begin
+        held_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick) begin
+      pick_tenant_reg <= pick_channel;
+      pick_slot_reg   <= pick_pos;
+      pick_two_reg    <= pick_two;
+      pick_bank_reg   <= pick_pos[0];
+    end
+    if (pick_valid_reg && !held_reg) begin
+      held_first_reg  <= first_flit;
+      held_second_reg <= second_flit;
+    end
+  end
+
+  assign first_flit = held_reg ? held_first_reg : rdata[pick_bank_reg];
+  assign second_flit = held_reg ? held_second_reg : rdata[!pick_bank_reg];
+  assign first_half = first_flit[`WBL_RQ_HALF];
+
+  // a pick of the tenant being squashed is withdrawn
+  assign m_pick_valid = pick_valid_reg && !pick_drop;
+  assign m_pick_tenant = pick_tenant_reg;
+  assign m_pick_slot = pick_slot_reg;
+  assign m_pick_flits = pick_two_reg ? 2'd2 : 2'd1;
+  assign m_pick_hdr = first_flit[FLIT_W-1:HDR_LSB];
+
+  // line positioned, a one-flit request repeats its data in both halves
+  assign m_pick_be[`WBL_HALF_BYTES-1:0] = (!pick_two_reg && first_half) ? {`WBL_HALF_BYTES{1'b0}} :
+      first_flit[`WBL_RQ_BE_MSB:`WBL_RQ_BE_LSB];
+  assign m_pick_be[`WBL_LINE_BYTES-1:`WBL_HALF_BYTES] = pick_two_reg ? second_flit[`WBL_RQ_BE_MSB:`WBL_RQ_BE_LSB] :
+      first_half ? first_flit[`WBL_RQ_BE_MSB:`WBL_RQ_BE_LSB] : {`WBL_HALF_BYTES{1'b0}};
+  assign m_pick_data[`WBL_HALF_BITS-1:0] = first_flit[`WBL_RQ_DATA_MSB:`WBL_RQ_DATA_LSB];
+  assign m_pick_data[`WBL_LINE_BITS-1:`WBL_HALF_BITS] = pick_two_reg ?
+      second_flit[`WBL_RQ_DATA_MSB:`WBL_RQ_DATA_LSB] : first_flit[`WBL_RQ_DATA_MSB:`WBL_RQ_DATA_LSB];
+
+  // credits go back at commit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_valid_reg  <= 1'b0;
+      credit_tenant_reg <= {`WBL_TENANT_W{1'b0}};
+      credit_count_reg  <= 2'd0;
+    end else begin
+      credit_valid_reg  <= s_commit_valid;
+      credit_tenant_reg <= s_commit_tenant;
+      credit_count_reg  <= s_commit_flits;
+    end
+  end
+
+  assign m_credit_valid  = credit_valid_reg;
+  assign m_credit_tenant = credit_tenant_reg;
+  assign m_credit_count  = credit_count_reg;
+
+endmodule

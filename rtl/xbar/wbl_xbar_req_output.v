@@ -1,0 +1,173 @@
+`include "wbl_defs.vh"
+
+module wbl_xbar_req_output (
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire [                  `WBL_NUM_SM-1:0] s_request,
+    input  wire [  `WBL_NUM_SM*`WBL_NUM_TENANT-1:0] s_tenant,
+    input  wire [                  `WBL_NUM_SM-1:0] s_two,
+    input  wire [  `WBL_NUM_SM*`WBL_REQ_FLIT_W-1:0] s_head,
+    output wire [                  `WBL_NUM_SM-1:0] m_pop,
+    output wire                                     m_flit_valid,
+    output wire [              `WBL_REQ_FLIT_W-1:0] m_flit,
+    input  wire                                     s_credit_valid,
+    input  wire [                `WBL_TENANT_W-1:0] s_credit_tenant,
+    input  wire [                              1:0] s_credit_count,
+    input  wire [`WBL_NUM_TENANT*`WBL_WEIGHT_W-1:0] cfg_weight
+);
+
+  localparam SM = `WBL_NUM_SM;
+  localparam TENANTS = `WBL_NUM_TENANT;
+  localparam CREDIT_W = 4;
+  localparam CREDITS = 10;
+
+  reg                        hold_reg;
+  reg  [             SM-1:0] hold_input_reg;
+  reg  [        TENANTS-1:0] lock_reg;
+  reg  [             SM-1:0] lock_input_reg [0:TENANTS-1];
+  reg                        flit_valid_reg;
+  reg  [`WBL_REQ_FLIT_W-1:0] flit_reg;
+  reg  [`WBL_REQ_FLIT_W-1:0] flit_next;
+
+  wire [             SM-1:0] channel_req    [0:TENANTS-1];
+  wire [             SM-1:0] candidate      [0:TENANTS-1];
+  wire [        TENANTS-1:0] candidate_two;
+  wire [        TENANTS-1:0] channel_ok;
+  wire [        TENANTS-1:0] starved_store;
+  wire [        TENANTS-1:0] channel_busy;
+  wire [       CREDIT_W-1:0] credits        [0:TENANTS-1];
+  wire [        TENANTS-1:0] tenant_grant;
+  reg  [             SM-1:0] selected;
+  reg                        selected_two;
+  wire                       granted;
+  wire [             SM-1:0] pop;
+
+  genvar t, i;
+  integer k;
+
+  // per channel: round-robin over its inputs, checked against its credits
+  generate
+    for (t = 0; t < TENANTS; t = t + 1) begin : g_channel
+      wire [SM-1:0] rr_req;
+      wire [1:0] take;
+      wire [1:0] give;
+
+      for (i = 0; i < SM; i = i + 1) begin : g_req
+        assign channel_req[t][i] = s_request[i] && s_tenant[i*TENANTS+t];
+      end
+
+      // a locked store stays the candidate until it has two credits
+      assign rr_req = lock_reg[t] ? lock_input_reg[t] : channel_req[t];
+
+      wbl_rr_arb #(
+          .N(SM)
+      ) u_rr (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .req    (rr_req),
+          .advance(tenant_grant[t]),
+          .grant  (candidate[t])
+      );
+
+      assign channel_busy[t] = |candidate[t];
+      assign candidate_two[t] = |(candidate[t] & s_two);
+      assign channel_ok[t] = (|candidate[t]) &&
+          (candidate_two[t] ? (credits[t] >= 4'd2) : (credits[t] != 4'd0));
+      assign starved_store[t] = (|candidate[t]) && candidate_two[t] && (credits[t] < 4'd2);
+
+      assign take = !tenant_grant[t] ? 2'd0 : candidate_two[t] ? 2'd2 : 2'd1;
+      assign give = (s_credit_valid && (s_credit_tenant == t)) ? s_credit_count : 2'd0;
+
+      wbl_credit_counter #(
+          .WIDTH (CREDIT_W),
+          .INIT  (CREDITS),
+          .STEP_W(2)
+      ) u_credit (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .take (take),
+          .give (give),
+          .count(credits[t])
+      );
+    end
+  endgenerate
+
+  // tenant by deficit round-robin, charged per flit
+  wbl_drr_arb #(
+      .N        (TENANTS),
+      .DEFICIT_W(11)
+  ) u_drr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (channel_ok),
+      .backlog     (channel_busy),
+      .enable      (!hold_reg),
+      .advance     (granted),
+      .cost        (selected_two ? 2'd2 : 2'd1),
+      .charge_valid(1'b0),
+      .charge_index(3'd0),
+      .cfg_weight  (cfg_weight),
+      .grant       (tenant_grant)
+  );
+
+  assign granted = |tenant_grant;
+
+  always @(*) begin
+    selected = {SM{1'b0}};
+    selected_two = 1'b0;
+    for (k = 0; k < TENANTS; k = k + 1) begin
+      if (tenant_grant[k]) begin
+        selected = selected | candidate[k];
+        selected_two = selected_two | candidate_two[k];
+      end
+    end
+  end
+
+  // second flit of a store follows on the next cycle
+  assign pop   = hold_reg ? hold_input_reg : selected;
+  assign m_pop = pop;
+
+  always @(*) begin
+    flit_next = {`WBL_REQ_FLIT_W{1'b0}};
+    for (k = 0; k < SM; k = k + 1) begin
+      if (pop[k]) begin
+        flit_next = flit_next | s_head[k*`WBL_REQ_FLIT_W+:`WBL_REQ_FLIT_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg       <= 1'b0;
+      hold_input_reg <= {SM{1'b0}};
+      lock_reg       <= {TENANTS{1'b0}};
+      flit_valid_reg <= 1'b0;
+    end else begin
+      hold_reg       <= granted && selected_two;
+      hold_input_reg <= selected;
+      flit_valid_reg <= |pop;
+      for (k = 0; k < TENANTS; k = k + 1) begin
+        if (tenant_grant[k]) begin
+          lock_reg[k] <= 1'b0;
+        end else if (starved_store[k]) begin
+          lock_reg[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < TENANTS; k = k + 1) begin
+      if (starved_store[k] && !lock_reg[k]) begin
+        lock_input_reg[k] <= candidate[k];
+      end
+    end
+    if (|pop) begin
+      flit_reg <= flit_next;
+    end
+  end
+
+  assign m_flit_valid = flit_valid_reg;
+  assign m_flit = flit_reg;
+
+endmodule

@@ -1,0 +1,231 @@
+`include "wbl_defs.vh"
+
+module wbl_xbar_rsp (
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire [    `WBL_NUM_SLICE*`WBL_NUM_SM-1:0] s_egress_nonempty,
+    output wire [                `WBL_NUM_SLICE-1:0] m_egress_grant_valid,
+    output wire [      `WBL_NUM_SLICE*`WBL_SM_W-1:0] m_egress_grant_dst,
+    input  wire [                `WBL_NUM_SLICE-1:0] s_egress_flit_valid,
+    input  wire [`WBL_NUM_SLICE*`WBL_RSP_FLIT_W-1:0] s_egress_flit,
+    output wire [                   `WBL_NUM_SM-1:0] m_flit_valid,
+    output wire [   `WBL_NUM_SM*`WBL_RSP_FLIT_W-1:0] m_flit
+);
+
+  localparam SM = `WBL_NUM_SM;
+  localparam SLICES = `WBL_NUM_SLICE;
+  localparam FLIT_W = `WBL_RSP_FLIT_W;
+
+  wire [       SM-1:0] accept         [0:SLICES-1];
+  reg  [`WBL_SM_W-1:0] accept_dst     [0:SLICES-1];
+
+  reg  [   SLICES-1:0] grant_valid_reg[       0:1];
+  reg  [`WBL_SM_W-1:0] grant_dst_reg  [       0:1] [0:SLICES-1];
+  reg  [   SLICES-1:0] in_valid_reg;
+  reg  [`WBL_SM_W-1:0] in_dst_reg     [0:SLICES-1];
+  reg  [   FLIT_W-1:0] in_flit_reg    [0:SLICES-1];
+  reg  [       SM-1:0] out_valid_reg;
+  reg  [   FLIT_W-1:0] out_flit_reg   [    0:SM-1];
+  reg  [       SM-1:0] out_valid_next;
+  reg  [   FLIT_W-1:0] out_flit_next  [    0:SM-1];
+
+  genvar s, d;
+  integer i, j;
+
+  // round-robin pick: first request at or above the pointer, else the first request
+  function [SLICES-1:0] pick_slice;
+    input [SLICES-1:0] req;
+    input [SLICES-1:0] mask;
+    reg [SLICES-1:0] masked;
+    reg [SLICES-1:0] source;
+    reg seen;
+    integer n;
+    begin
+      masked = req & mask;
+      source = (|masked) ? masked : req;
+      seen   = 1'b0;
+      for (n = 0; n < SLICES; n = n + 1) begin
+        pick_slice[n] = source[n] && !seen;
+        seen = seen || source[n];
+      end
+    end
+  endfunction
+
+  function [SM-1:0] pick_dst;
+    input [SM-1:0] req;
+    input [SM-1:0] mask;
+    reg [SM-1:0] masked;
+    reg [SM-1:0] source;
+    reg seen;
+    integer n;
+    begin
+      masked = req & mask;
+      source = (|masked) ? masked : req;
+      seen   = 1'b0;
+      for (n = 0; n < SM; n = n + 1) begin
+        pick_dst[n] = source[n] && !seen;
+        seen = seen || source[n];
+      end
+    end
+  endfunction
+
+  // fixed priority from the top index, for the spare match
+  function [SLICES-1:0] last_slice;
+    input [SLICES-1:0] req;
+    reg seen;
+    integer n;
+    begin
+      seen = 1'b0;
+      for (n = SLICES - 1; n >= 0; n = n - 1) begin
+        last_slice[n] = req[n] && !seen;
+        seen = seen || req[n];
+      end
+    end
+  endfunction
+
+  function [SM-1:0] last_dst;
+    input [SM-1:0] req;
+    reg seen;
+    integer n;
+    begin
+      seen = 1'b0;
+      for (n = SM - 1; n >= 0; n = n - 1) begin
+        last_dst[n] = req[n] && !seen;
+        seen = seen || req[n];
+      end
+    end
+  endfunction
+
+  reg [SLICES-1:0] grant_mask_reg [    0:SM-1];
+  reg [    SM-1:0] accept_mask_reg[0:SLICES-1];
+  reg [SLICES-1:0] first_offer    [    0:SM-1];
+  reg [    SM-1:0] first_take     [0:SLICES-1];
+  reg [SLICES-1:0] spare_offer    [    0:SM-1];
+  reg [    SM-1:0] spare_take     [0:SLICES-1];
+  reg [    SM-1:0] first_taken;
+
+  reg [SLICES-1:0] first_matched;
+  reg [SLICES-1:0] column;
+  reg [    SM-1:0] row;
+
+  // one iSLIP iteration, with a spare match computed beside it
+  always @(*) begin
+    for (j = 0; j < SM; j = j + 1) begin
+      for (i = 0; i < SLICES; i = i + 1) begin
+        column[i] = s_egress_nonempty[i*SM+j];
+      end
+      first_offer[j] = pick_slice(column, grant_mask_reg[j]);
+    end
+    first_taken   = {SM{1'b0}};
+    first_matched = {SLICES{1'b0}};
+    for (i = 0; i < SLICES; i = i + 1) begin
+      for (j = 0; j < SM; j = j + 1) begin
+        row[j] = first_offer[j][i];
+      end
+      first_take[i] = pick_dst(row, accept_mask_reg[i]);
+      first_taken = first_taken | first_take[i];
+      first_matched[i] = |first_take[i];
+    end
+    for (j = 0; j < SM; j = j + 1) begin
+      for (i = 0; i < SLICES; i = i + 1) begin
+        column[i] = s_egress_nonempty[i*SM+j];
+      end
+      spare_offer[j] = last_slice(column);
+    end
+    for (i = 0; i < SLICES; i = i + 1) begin
+      for (j = 0; j < SM; j = j + 1) begin
+        row[j] = spare_offer[j][i];
+      end
+      spare_take[i] = last_dst(row) & ~first_taken & {SM{!first_matched[i]}};
+    end
+  end
+
+  generate
+    for (s = 0; s < SLICES; s = s + 1) begin : g_slice
+      assign accept[s] = first_take[s] | spare_take[s];
+      assign m_egress_grant_valid[s] = |accept[s];
+      assign m_egress_grant_dst[s*`WBL_SM_W+:`WBL_SM_W] = accept_dst[s];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    for (j = 0; j < SM; j = j + 1) begin
+      if (!rst_n) begin
+        grant_mask_reg[j] <= {SLICES{1'b1}};
+      end else if (first_taken[j]) begin
+        grant_mask_reg[j] <= ~((first_offer[j] << 1) - 1'b1);
+      end
+    end
+    for (i = 0; i < SLICES; i = i + 1) begin
+      if (!rst_n) begin
+        accept_mask_reg[i] <= {SM{1'b1}};
+      end else if (first_matched[i]) begin
+        accept_mask_reg[i] <= ~((first_take[i] << 1) - 1'b1);
+      end
+    end
+  end
+
+  always @(*) begin
+    for (i = 0; i < SLICES; i = i + 1) begin
+      accept_dst[i] = {`WBL_SM_W{1'b0}};
+      for (j = 0; j < SM; j = j + 1) begin
+        if (accept[i][j]) begin
+          accept_dst[i] = j[`WBL_SM_W-1:0];
+        end
+      end
+    end
+  end
+
+  // the flit of a grant arrives two cycles later
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_valid_reg[0] <= {SLICES{1'b0}};
+      grant_valid_reg[1] <= {SLICES{1'b0}};
+      in_valid_reg       <= {SLICES{1'b0}};
+      out_valid_reg      <= {SM{1'b0}};
+    end else begin
+      grant_valid_reg[0] <= m_egress_grant_valid;
+      grant_valid_reg[1] <= grant_valid_reg[0];
+      in_valid_reg       <= grant_valid_reg[1] & s_egress_flit_valid;
+      out_valid_reg      <= out_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < SLICES; i = i + 1) begin
+      grant_dst_reg[0][i] <= accept_dst[i];
+      grant_dst_reg[1][i] <= grant_dst_reg[0][i];
+      if (grant_valid_reg[1][i]) begin
+        in_dst_reg[i]  <= grant_dst_reg[1][i];
+        in_flit_reg[i] <= s_egress_flit[i*FLIT_W+:FLIT_W];
+      end
+    end
+    for (j = 0; j < SM; j = j + 1) begin
+      if (out_valid_next[j]) begin
+        out_flit_reg[j] <= out_flit_next[j];
+      end
+    end
+  end
+
+  // switch: grants never collide, so at most one slice per destination
+  always @(*) begin
+    for (j = 0; j < SM; j = j + 1) begin
+      out_valid_next[j] = 1'b0;
+      out_flit_next[j]  = {FLIT_W{1'b0}};
+      for (i = 0; i < SLICES; i = i + 1) begin
+        if (in_valid_reg[i] && (in_dst_reg[i] == j[`WBL_SM_W-1:0])) begin
+          out_valid_next[j] = 1'b1;
+          out_flit_next[j]  = out_flit_next[j] | in_flit_reg[i];
+        end
+      end
+    end
+  end
+
+  generate
+    for (d = 0; d < SM; d = d + 1) begin : g_out
+      assign m_flit[d*FLIT_W+:FLIT_W] = out_flit_reg[d];
+    end
+  endgenerate
+  assign m_flit_valid = out_valid_reg;
+
+endmodule
