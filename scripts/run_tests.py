@@ -48,6 +48,8 @@ def build(unit, build_dir, jobs, extra_define=None):
            "-Mdir", str(build_dir)]
     if extra_define:
         cmd.append(f"+define+{extra_define}")
+        if extra_define == "WBL_ASAP7_MACROS":
+            cmd += ["-f", "rtl/lib/asap7.f"]
     log = build_dir.parent / f"{build_dir.name}_build.log"
     build_dir.parent.mkdir(parents=True, exist_ok=True)
     with open(log, "w") as out:

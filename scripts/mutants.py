@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the table, and run each against its test on a copy."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
+
+# fixed operator list: (name, pattern, replacement), first match on the line is used
+OPERATORS = [
+    ("eq-ne", r"==", "!="),
+    ("ne-eq", r"!=", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("lt-le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-gt", r">=", ">"),
+    ("inc-dec", r"\+ 1'b1|\+ 1\b", "- 1"),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("not-drop", r"!(?!=)", ""),
+    ("bitand-bitor", r"(?<![&])&(?![&])", "|"),
+]
+CONTROL_WORDS = re.compile(r"valid|ready|state|_q\b|count|ptr|credit|stall|squash|grant|pending|"
+                           r"full|empty|busy|hold|idle|if \(")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire \[|reg \[|module|end)")
+
+
+def random_source(seed):
+    path = ROOT / "build" / "mutants" / f"random-{seed}"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    block = b""
+    counter = 0
+    while len(block) < 1 << 16:
+        block += hashlib.sha256(f"{seed}:{counter}".encode()).digest()
+        counter += 1
+    path.write_bytes(block)
+    return path
+
+
+def candidates(area):
+    found = {"control": [], "data": []}
+    for path in sorted((ROOT / "rtl" / area).glob("*.v")):
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if SKIP.match(text) or "assign" not in text and "<=" not in text and "if (" not in text:
+                continue
+            for name, pattern, replacement in OPERATORS:
+                if re.search(pattern, text):
+                    kind = "control" if CONTROL_WORDS.search(text) else "data"
+                    found[kind].append(f"{path.relative_to(ROOT)}:{number}:{name}")
+                    break
+    return found
+
+
+def read_table():
+    rows = []
+    if TABLE.exists():
+        for line in TABLE.read_text().splitlines():
+            if line and not line.startswith("#") and not line.startswith("id\t"):
+                rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    lines = ["# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.",
+             "# status: ci (runs in CI), pending (unit's tests not yet passing), waived:<reason>",
+             "\t".join(COLUMNS)]
+    lines += ["\t".join(row[c] for c in COLUMNS) for row in rows]
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def draw(opts):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pools = candidates(opts.area)
+    source = random_source(opts.seed)
+    next_id = max([int(r["id"]) for r in rows] or [0]) + 1
+    for kind, count in (("control", (opts.count + 1) // 2), ("data", opts.count // 2)):
+        pool = [c for c in pools[kind] if tuple(c.split(":")[:2]) not in taken]
+        if not pool:
+            continue
+        picked = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                                input="\n".join(pool) + "\n", capture_output=True, text=True,
+                                check=True).stdout.split()
+        for item in picked:
+            file, line, op = item.split(":")
+            text = (ROOT / file).read_text().splitlines()[int(line) - 1]
+            _, pattern, replacement = next(o for o in OPERATORS if o[0] == op)
+            new = re.sub(pattern, replacement, text, count=1)
+            rows.append({"id": str(next_id), "unit": opts.unit, "file": file, "line": line,
+                         "class": kind, "old": text.strip(), "new": new.strip(),
+                         "test": opts.test, "status": "pending"})
+            next_id += 1
+    write_table(rows)
+
+
+def run_row(row, jobs):
+    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for item in ("rtl", "dv", "scripts"):
+        shutil.copytree(ROOT / item, work / item)
+    target = work / row["file"]
+    lines = target.read_text().splitlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    target.write_text("\n".join(lines) + "\n")
+    test, _, define = row["test"].partition("+")
+    extra = ["--define", define] if define else []
+    result = subprocess.run([sys.executable, "scripts/run_tests.py", "--jobs", str(jobs),
+                             "--only", test, "--build", "build/test", *extra],
+                            cwd=work, capture_output=True, text=True)
+    out = result.stdout
+    if "BUILD FAILED" in out:
+        return row, "does not build"
+    if re.search(r"^PASS ", out, re.M):
+        return row, "survived"
+    return row, "killed"
+
+
+def run(opts):
+    rows = [r for r in read_table() if r["status"] == "ci" or opts.all and r["status"] == "pending"]
+    if not rows:
+        print("mutants: no rows to run")
+        return 1
+    bad = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
+        for row, verdict in pool.map(lambda r: run_row(r, 2), rows):
+            waived = row["status"].startswith("waived")
+            print(f"mutant {row['id']} {row['file']}:{row['line']} {verdict}")
+            if verdict != "killed" and not waived:
+                bad += 1
+    print(f"{len(rows) - bad} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--area", required=True, help="rtl subfolder")
+    d.add_argument("--unit", required=True)
+    d.add_argument("--count", type=int, required=True)
+    d.add_argument("--test", required=True, help="unit/test that must catch it")
+    d.add_argument("--seed", type=int, default=2026)
+    r = sub.add_parser("run")
+    r.add_argument("--jobs", type=int, default=8)
+    r.add_argument("--all", action="store_true", help="also run pending rows")
+    opts = parser.parse_args()
+    return draw(opts) or 0 if opts.command == "draw" else run(opts)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
