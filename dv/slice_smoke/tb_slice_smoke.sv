@@ -1,5 +1,14 @@
 `include "wbl_defs.vh"
 
+// testbench style: clocked blocks use blocking updates, variables start from declared values,
+// task arguments reuse port names, and unused dut outputs and probe bits are left open
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off IMPLICITSTATIC */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off PINCONNECTEMPTY */
+/* verilator lint_off WIDTHEXPAND */
 module tb_slice_smoke;
 
   `include "wbl_functions.vh"
@@ -10,6 +19,17 @@ module tb_slice_smoke;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = !clk;
+
+  // watchdog
+  int cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog");
+  end
+
+  // optional traces
+  bit trace = 0;
+  initial trace = $test$plusargs("trace");
 
   // dut ports
   logic ready;
@@ -178,7 +198,7 @@ module tb_slice_smoke;
     logic [36:0] a;
     logic [63:0] w;
     int p;
-    a = TAG_BASE + {2'b0, ll[29:5], 6'b0};
+    a = TAG_BASE + {6'b0, ll[29:5], 6'b0};
     p = int'(ll[4:0]) * 16;
     w = mem_word(a + 37'(8 * (p / 64)));
     return w[p%64+:16];
@@ -433,8 +453,6 @@ module tb_slice_smoke;
   endfunction
 
   // optional trace of commit decisions
-  bit trace = 0;
-  initial trace = $test$plusargs("trace");
   always @(posedge clk) begin
     if (trace && rst_n) begin
       if (u_dut.u_commit.m_commit_valid)
@@ -480,27 +498,6 @@ module tb_slice_smoke;
                u_dut.fill_ready);
   end
 
-  // mshr lifetime probe
-  int alloc_at[96];
-  int rd_at[96];
-  int fill_at[96];
-  longint life_sum = 0, rd_sum = 0, mem_sum = 0, drain_sum = 0;
-  int life_n = 0;
-  always @(posedge clk) begin
-    if (probe) begin
-      if (u_dut.c_alloc_valid) alloc_at[u_dut.a_id] = cycle;
-      if (u_dut.rd_valid && u_dut.rd_ready) rd_at[u_dut.rd_id] = cycle;
-      if (u_dut.fill_valid && u_dut.fill_ready && u_dut.fill_last) fill_at[u_dut.fill_id] = cycle;
-      if (u_dut.free_now) begin
-        int id = u_dut.c_free_valid ? int'(u_dut.q_id) : int'(u_dut.u_mshr.auto_free_id);
-        life_sum += cycle - alloc_at[id];
-        rd_sum += rd_at[id] - alloc_at[id];
-        mem_sum += fill_at[id] - rd_at[id];
-        drain_sum += cycle - fill_at[id];
-        life_n++;
-      end
-    end
-  end
   longint occ_sum = 0;
   int occ_n = 0;
   always @(posedge clk) if (probe && rst_n && $countones(u_dut.u_mshr.valid_reg) != 0) begin
@@ -508,14 +505,42 @@ module tb_slice_smoke;
     occ_n++;
   end
   final if (probe && occ_n > 0) $display("average mshrs in use %0d over %0d cycles", occ_sum / occ_n, occ_n);
+  // why tenant 0 is below its quota while misses wait in its channel
+  int below_asleep = 0, below_blocked = 0, below_nopick = 0, below_pickflow = 0;
+  always @(posedge clk) begin
+    if (probe && rst_n && u_dut.u_mshr.owned_reg[0] < 7'd68 && u_dut.u_ingress.occupied[0]) begin
+      if (u_dut.u_ingress.asleep_reg[0]) below_asleep++;
+      else if (u_dut.pick_valid && !u_dut.pick_ready) below_blocked++;
+      else if (!u_dut.pick_valid) below_nopick++;
+      else below_pickflow++;
+    end
+  end
+  final if (probe)
+    $display("below quota with work: asleep %0d pick blocked %0d no pick %0d picking %0d", below_asleep,
+             below_blocked, below_nopick, below_pickflow);
+  bit trace_occ = 0;
+  initial trace_occ = $test$plusargs("trace_occ");
+  always @(posedge clk) begin
+    if (trace_occ && rst_n)
+      $display("%0d occ owned %0d asleep %b unread %0d pv %b pr %b dv %b dk %0d tq %0d s1 %0d s4 %0d sq %b free %b wake %b",
+               cycle, u_dut.u_mshr.owned_reg[0], u_dut.u_ingress.asleep_reg[0], u_dut.u_ingress.unread[0],
+               u_dut.pick_valid, u_dut.pick_ready, u_dut.d_valid, u_dut.d_kind, u_dut.u_front.tq_count_reg[0] + u_dut.u_front.tq_count_reg[1],
+               u_dut.u_front.s1_kind, u_dut.u_commit.kind, u_dut.squash_valid, u_dut.free_now, u_dut.wake[0]);
+  end
+  bit trace_eg = 0;
+  initial trace_eg = $test$plusargs("trace_eg");
+  always @(posedge clk) begin
+    if (trace_eg && rst_n)
+      $display("%0d eg s0 %0d s4 %0d commit %b squash %b rsv %b/%0d push %b/%b space %b pend %0d mask %b nonempty %h grant %b out %b",
+               cycle, u_dut.u_front.s1_kind, u_dut.u_commit.kind, u_dut.commit_valid, u_dut.squash_valid,
+               u_dut.reserve_valid, u_dut.reserve_flits, u_dut.push_valid, u_dut.push_two, u_dut.egress_space_ok[2],
+               u_dut.u_egress.pending_count_reg, u_dut.u_egress.mask_reg, egress_nonempty, grant_valid, eg_valid);
+  end
   int kind_count[8];
   always @(posedge clk) if (probe && rst_n) kind_count[u_dut.u_front.s1_kind]++;
   final if (probe)
     $display("s1 slots: none %0d pick %0d install %0d answer %0d twrite %0d gap %0d", kind_count[0], kind_count[1],
              kind_count[2], kind_count[3], kind_count[4], kind_count[5]);
-  final if (probe && life_n > 0)
-    $display("mshr life %0d: alloc->rd %0d rd->fill %0d fill->free %0d", life_sum / life_n, rd_sum / life_n,
-             mem_sum / life_n, drain_sum / life_n);
 
   // load hit and miss events per tenant
   int hits[8];
@@ -525,13 +550,6 @@ module tb_slice_smoke;
       if (hit_event[t]) hits[t]++;
       if (miss_event[t]) misses[t]++;
     end
-  end
-
-  // watchdog
-  int cycle = 0;
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) $fatal(1, "watchdog");
   end
 
   // scenarios
@@ -663,6 +681,9 @@ module tb_slice_smoke;
   task automatic stream();
     logic [29:0] ll;
     int start;
+    int base;
+    int first_out;
+    int last_out;
     for (int i = 0; i < 40; i++) begin
       ll = 30'h4000 + 30'(i);
       load(12, i, 2, ll, 4'hf);
@@ -673,12 +694,23 @@ module tb_slice_smoke;
       errors++;
     end
     start = cycle;
+    base = flits_seen;
+    fork
+      begin
+        while (flits_seen == base) @(posedge clk);
+        first_out = cycle;
+        while (flits_seen - base < 80) @(posedge clk);
+        last_out = cycle;
+      end
+    join_none
     for (int i = 0; i < 40; i++) begin
       ll = 30'h4000 + 30'(i);
       load(13, i, 2, ll, 4'hf);
     end
     for (int i = 0; i < 40; i++) check_load("stream hit", 13, i, 30'h4000 + 30'(i), 4'hf);
+    wait fork;
     $display("40 full-line hits in %0d cycles", cycle - start);
+    $display("FIGURE slice_hit_stream_flits_per_cycle %0.3f", real'(79) / real'(last_out - first_out));
     if (misses[2] != 40 || hits[2] != 40) begin
       $display("ERROR stream: %0d misses and %0d hits counted, expected 40 and 40", misses[2], hits[2]);
       errors++;
@@ -724,7 +756,7 @@ module tb_slice_smoke;
     check_status("system store", 5, 47, `WBL_ST_OKAY);
     load(5, 48, 5, ll, 4'hf);
     check_load("system line after store", 5, 48, ll, 4'hf);
-    load(5, 49, 5, ll, 4'h2, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS, ref_tags(ll) >> 4);
+    load(5, 49, 5, ll, 4'h2, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS, 4'(ref_tags(ll) >> 4));
     check_load("system acquire rereads", 5, 49, ll, 4'h2);
     repeat (100) @(posedge clk);
     begin
@@ -761,7 +793,7 @@ module tb_slice_smoke;
     // a tag store whose tag line cannot be read is answered with a bus error and changes nothing
     ll = 30'h1A_0040;
     begin
-      logic [36:0] ta = TAG_BASE + {2'b0, ll[29:5], 6'b0};
+      logic [36:0] ta = TAG_BASE + {6'b0, ll[29:5], 6'b0};
       u_mem.set_read_error(ta, ta + 37'd63, 0);
       simple(7, 56, 7, `WBL_OP_TAG_STORE, `WBL_SEM_RELAXED, `WBL_SCOPE_CTA, ll, 4'h1, 4'h3);
       check_status("tag store, tag read error", 7, 56, `WBL_ST_BUS_ERROR);
@@ -887,7 +919,7 @@ module tb_slice_smoke;
             logic [3:0] ptag;
             int shape = $urandom_range(0, 3);
             for (int s = 0; s < 4; s++) begin
-              logic use_s = $urandom_range(0, 1);
+              logic use_s = 1'($urandom_range(0, 1));
               be[32*s+:32] = !use_s ? 32'd0 : (shape == 0) ? 32'hffff_ffff : 32'($urandom) | 32'h1;
             end
             if (be == '0) be[31:0] = 32'h0000_00f0;
@@ -947,15 +979,25 @@ module tb_slice_smoke;
     $display("random traffic: %0d requests answered", done);
   endtask
 
-  // miss bandwidth of one tenant at a fixed memory latency of 300 ns (172 cycles)
+  // miss bandwidth of one tenant at a fixed memory latency of 300 ns (173 cycles at 575 MHz)
   int checked;
 
   task automatic miss_bandwidth();
     int start;
-    int lines = 512;
-    u_mem.set_latency(0, 0, 172);
+    int lines = 1024;
+    int window_first = 2 * 128;
+    int window_last = 2 * (1024 - 128);
+    int flits_base;
+    int win_start;
+    int win_end;
+    longint busy_sum;
+    real whole_bpc;
+    real window_bpc;
+    u_mem.set_latency(0, 0, 173);
     start = cycle;
     checked = 0;
+    flits_base = flits_seen;
+    busy_sum = 0;
     fork
       for (int i = 0; i < lines; i++) begin
         while (i - checked >= 500) @(posedge clk);
@@ -965,9 +1007,23 @@ module tb_slice_smoke;
         check_load("miss bandwidth", 8 + (i / 128) % 8, i % 128, 30'h8_0000 + 30'(i), 4'hf);
         checked++;
       end
+      begin
+        while (flits_seen - flits_base < window_first) @(posedge clk);
+        win_start = cycle;
+        while (flits_seen - flits_base < window_last) begin
+          @(posedge clk);
+          busy_sum += longint'(u_dut.u_mshr.owned_reg[0]);
+        end
+        win_end = cycle;
+      end
     join
-    $display("%0d full-line misses in %0d cycles: %0d bytes per 100 cycles", lines, cycle - start,
-             lines * 12800 / (cycle - start));
+    whole_bpc = real'(lines * 128) / real'(cycle - start);
+    window_bpc = real'((window_last - window_first) * 64) / real'(win_end - win_start);
+    $display("%0d full-line misses in %0d cycles: %0.2f bytes per cycle", lines, cycle - start, whole_bpc);
+    $display("steady window: %0.2f bytes per cycle, %0.1f mshrs in use on average", window_bpc,
+             real'(busy_sum) / real'(win_end - win_start));
+    $display("FIGURE slice_miss_bw_gbps %0.2f", window_bpc * 0.575);
+    $display("FIGURE slice_miss_bw_whole_run_gbps %0.2f", whole_bpc * 0.575);
   endtask
 
   task automatic latency();
@@ -1003,7 +1059,7 @@ module tb_slice_smoke;
     if (name == "missbw") miss_bandwidth();
     repeat (50) @(posedge clk);
     begin
-      int guard = 0;
+      static int guard = 0;
       while (tenant_idle != 8'hff && guard < 5000) begin
         @(posedge clk);
         guard++;

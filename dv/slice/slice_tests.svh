@@ -1,0 +1,951 @@
+localparam logic [1:0] MODE_OFF = `WBL_MODE_OFF;
+localparam logic [1:0] MODE_SYNC = `WBL_MODE_SYNC;
+localparam logic [1:0] MODE_ASYNC = `WBL_MODE_ASYNC;
+
+function automatic logic [3:0] tag_of(input logic [29:0] local_line, input int sector);
+  logic [15:0] t = model.get_tags(local_line);
+  return t[4*sector+:4];
+endfunction
+
+function automatic logic [127:0] random_partial_be(input logic [3:0] sect);
+  logic [127:0] be = '0;
+  for (int s = 0; s < 4; s++) begin
+    if (sect[s]) begin
+      int first = $urandom_range(31);
+      int last = $urandom_range(31, first);
+      if (first == 0 && last == 31) last = 30;
+      for (int b = first; b <= last; b++) be[32*s+b] = 1;
+    end
+  end
+  return be;
+endfunction
+
+function automatic logic [3:0] random_sect();
+  logic [3:0] s = 4'($urandom_range(15));
+  return s == 0 ? 4'h1 : s;
+endfunction
+
+task automatic set_way_mask(input int tenant, input logic [15:0] mask);
+  mask_shadow[16*tenant+:16] = mask;
+endtask
+
+task automatic set_quota(input int tenant, input int quota);
+  quota_shadow[7*tenant+:7] = 7'(quota);
+endtask
+
+// bring every dirty line of one set back to memory by loading many other lines into it
+task automatic sweep_set(input int tenant, input int set, input int base_tag, input int count = 40);
+  for (int i = 0; i < count; i++) load(tenant, ll(set, base_tag + i));
+endtask
+
+function automatic bit log_done_before(input logic [29:0] a, input logic [29:0] b);
+  longint ta = -1;
+  longint tb = -1;
+  foreach (env.done_log[i]) begin
+    if (env.done_log[i].local_line == a) ta = env.done_log[i].t_done;
+    if (env.done_log[i].local_line == b) tb = env.done_log[i].t_done;
+  end
+  return ta >= 0 && tb >= 0 && ta < tb;
+endfunction
+
+// resynchronise the model with memory after a reset threw away the slice's contents
+task automatic resync_model();
+  logic [29:0] keys[$];
+  foreach (model.data[k]) keys.push_back(k);
+  foreach (model.tags[k]) keys.push_back(k);
+  foreach (keys[i]) begin
+    logic [1023:0] d;
+    d[511:0] = u_mem.peek({keys[i], 7'b0});
+    d[1023:512] = u_mem.peek({keys[i], 7'b0} + 37'd64);
+    model.set_line(keys[i], d, memory_tags(keys[i]));
+  end
+endtask
+
+
+task automatic t_smoke();
+  logic [29:0] a = ll(1, 1);
+  load(0, a);
+  store(0, a, sector_be(4'b0011));
+  load(0, a);
+  tag_store(0, a, 4'b0001, 4'h3);
+  load(0, a);
+  store(0, a, random_partial_be(4'b0100));
+  load(0, a, 4'b0110);
+  drain();
+endtask
+
+task automatic t_hit_miss();
+  longint h0;
+  longint m0;
+  logic [29:0] slow;
+  u_mem.set_latency(0, 0, 200);
+  h0 = hit_count[0];
+  m0 = miss_count[0];
+  for (int i = 0; i < 16; i++) load(0, ll(16 + i, 3));
+  drain();
+  if (miss_count[0] - m0 != 16)
+    fail($sformatf("%0d miss events for 16 cold loads", miss_count[0] - m0));
+  for (int i = 0; i < 16; i++) load(0, ll(16 + i, 3), 4'($urandom_range(1, 15)));
+  drain();
+  if (hit_count[0] - h0 != 16)
+    fail($sformatf("%0d hit events for 16 warm loads", hit_count[0] - h0));
+  // hit under miss
+  slow = ll(40, 3);
+  load(0, slow);
+  for (int i = 0; i < 8; i++) load(0, ll(16 + i, 3));
+  drain();
+  for (int i = 0; i < 8; i++)
+    if (!log_done_before(ll(16 + i, 3), slow))
+      fail($sformatf("hit to %h did not complete under the miss to %h", ll(16 + i, 3), slow));
+  // second line of a set hit while another way of the set misses
+  load(0, ll(16, 4));
+  load(0, ll(16, 3));
+  drain();
+  if (!log_done_before(ll(16, 3), ll(16, 4))) fail("same-set hit did not pass the miss");
+endtask
+
+task automatic t_same_line();
+  logic [29:0] lines[8];
+  int ops = 600;
+  void'($value$plusargs("ops=%d", ops));
+  for (int i = 0; i < 8; i++) lines[i] = ll(50 + (i % 2), 5 + i);
+  set_mode(0, MODE_SYNC);
+  for (int n = 0; n < ops; n++) begin
+    logic [29:0] a = lines[$urandom_range(7)];
+    int kind = $urandom_range(6);
+    logic [3:0] s = random_sect();
+    int first = 0;
+    for (int k = 3; k >= 0; k--) if (s[k]) first = k;
+    case (kind)
+      0: load(0, a, s);
+      1:
+      load(0, a, s, `WBL_SEM_ACQUIRE, tag_of(a, first), ($urandom_range(1
+           )) ? `WBL_SCOPE_GPU : `WBL_SCOPE_SYS);
+      2: store(0, a, sector_be(s), tag_of(a, first));
+      3: store(0, a, random_partial_be(s), tag_of(a, first));
+      4: tag_store(0, a, s, 4'($urandom_range(15)));
+      5: store(0, a, sector_be(s), 4'($urandom_range(15)));
+      default: load(0, a, 4'hF);
+    endcase
+    if ($urandom_range(9) == 0) wait_cycles($urandom_range(30));
+  end
+  drain();
+  set_mode(0, MODE_OFF);
+  for (int i = 0; i < 8; i++) load(0, lines[i]);
+  drain();
+  sweep_set(0, 50, 100);
+  sweep_set(0, 51, 100);
+  drain();
+  for (int i = 0; i < 8; i++) check_memory_line(lines[i]);
+  for (int i = 0; i < 8; i++) load(0, lines[i]);
+  drain();
+endtask
+
+task automatic t_evict_wb();
+  logic [29:0] lines[12];
+  u_mem.set_latency(150, 400, 0);
+  for (int i = 0; i < 12; i++) lines[i] = ll(9, 7 + i);
+  // whole-line stores to absent lines, partial stores to present ones
+  for (int i = 0; i < 6; i++) store(0, lines[i], sector_be(4'hF));
+  for (int i = 6; i < 12; i++) load(0, lines[i]);
+  drain();
+  for (int i = 6; i < 12; i++) store(0, lines[i], random_partial_be(random_sect()));
+  for (int i = 0; i < 6; i++) store(0, lines[i], random_partial_be(4'b1010));
+  drain();
+  sweep_set(0, 9, 200);
+  drain();
+  for (int i = 0; i < 12; i++) check_memory_line(lines[i]);
+  for (int i = 0; i < 12; i++) load(0, lines[i]);
+  drain();
+endtask
+
+task automatic t_write_around();
+  logic [29:0] lines[8];
+  for (int i = 0; i < 8; i++) lines[i] = ll(60 + i, 9);
+  for (int i = 0; i < 8; i++) store(0, lines[i], random_partial_be(random_sect()));
+  drain();
+  for (int i = 0; i < 8; i++) check_memory_line(lines[i]);
+  // a partial store to an invalid sector of a present line
+  store(0, ll(70, 9), sector_be(4'b0001));
+  store(0, ll(70, 9), random_partial_be(4'b0100));
+  load(0, ll(70, 9));
+  for (int i = 0; i < 8; i++) load(0, lines[i]);
+  drain();
+  sweep_set(0, 70, 300);
+  drain();
+  check_memory_line(ll(70, 9));
+endtask
+
+task automatic t_victim();
+  longint h;
+  longint m;
+  longint reads;
+  int set = 20;
+  set_way_mask(0, 16'h000F);
+  set_way_mask(1, 16'hFFF0);
+  for (int i = 0; i < 4; i++) load(0, ll(set, 10 + i));
+  drain();
+  for (int i = 0; i < 12; i++) load(1, ll(set, 40 + i));
+  drain();
+  h = hit_count[0];
+  for (int i = 0; i < 4; i++) load(0, ll(set, 10 + i));
+  drain();
+  if (hit_count[0] - h != 4)
+    fail($sformatf("way mask: %0d of 4 own lines still hit", hit_count[0] - h));
+  for (int i = 12; i < 36; i++) load(1, ll(set, 40 + i));
+  drain();
+  h = hit_count[0];
+  for (int i = 0; i < 4; i++) load(0, ll(set, 10 + i));
+  drain();
+  if (hit_count[0] - h != 4)
+    fail($sformatf(
+         "way mask: other tenant evicted %0d lines outside its mask", 4 - (hit_count[0] - h)));
+
+  // ownership: tenant 1 may now use every way, but not tenant 0's ways in tenant 0's mask
+  set_way_mask(1, 16'hFFFF);
+  for (int i = 36; i < 60; i++) load(1, ll(set, 40 + i));
+  drain();
+  h = hit_count[0];
+  for (int i = 0; i < 4; i++) load(0, ll(set, 10 + i));
+  drain();
+  if (hit_count[0] - h != 4)
+    fail($sformatf("ownership: tenant 1 evicted %0d lines owned by tenant 0", 4 - (hit_count[0] - h)
+         ));
+
+  // no qualifying way: tenant 2 may use only ways owned by tenant 0
+  set_way_mask(2, 16'h000F);
+  h = hit_count[2];
+  m = miss_count[2];
+  reads = u_mem.read_bursts;
+  load(2, ll(set, 190));
+  drain();
+  load(2, ll(set, 190));
+  drain();
+  if (hit_count[2] - h != 0 || miss_count[2] - m != 2)
+    fail($sformatf(
+         "no qualifying way: %0d hits %0d misses, expected 0 and 2",
+         hit_count[2] - h,
+         miss_count[2] - m
+         ));
+  if (u_mem.read_bursts - reads < 2)
+    fail($sformatf(
+         "no qualifying way: %0d memory reads for two loads of an unallocated line",
+         u_mem.read_bursts - reads
+         ));
+  store(2, ll(set, 191), sector_be(4'hF));
+  store(2, ll(set, 192), random_partial_be(4'b0011));
+  drain();
+  check_memory_line(ll(set, 191));
+  check_memory_line(ll(set, 192));
+  load(2, ll(set, 191));
+  load(2, ll(set, 192));
+  drain();
+  h = hit_count[0];
+  for (int i = 0; i < 4; i++) load(0, ll(set, 10 + i));
+  drain();
+  if (hit_count[0] - h != 4) fail("no qualifying way: tenant 0 lost lines");
+
+  // empty mask
+  set_way_mask(3, 16'h0000);
+  m = miss_count[3];
+  for (int i = 0; i < 3; i++) begin
+    load(3, ll(21, 5));
+    drain();
+  end
+  if (miss_count[3] - m != 3)
+    fail($sformatf("empty mask: %0d misses of 3 loads", miss_count[3] - m));
+  store(3, ll(21, 6), sector_be(4'hF));
+  drain();
+  check_memory_line(ll(21, 6));
+endtask
+
+// loads of a tenant with an empty way mask are served without allocation, many at once and
+// several to one line
+task automatic t_no_alloc();
+  u_mem.set_latency(150, 400, 0);
+  set_way_mask(3, 16'h0000);
+  wait_cycles(2);
+  for (int i = 0; i < 200; i++) load(3, ll(30 + i % 6, 150 + (i / 6) % 12), random_sect());
+  drain();
+  for (int i = 0; i < 100; i++) begin
+    load(3, ll(40 + i % 3, 150 + (i / 3) % 4));
+    if (i % 7 == 0) store(3, ll(40 + i % 3, 150 + (i / 3) % 4), random_partial_be(random_sect()));
+  end
+  drain();
+  // three tenants without ways beside one that allocates, on the same sets
+  for (int t = 1; t < 3; t++) set_way_mask(t, 16'h0000);
+  wait_cycles(2);
+  for (int t = 0; t < 4; t++)
+    for (int set = 30; set < 36; set++) for (int i = 0; i < 24; i++) load(t, ll(set, 300 + 30 * t + i));
+  drain();
+endtask
+
+task automatic t_squash_mshr();
+  u_mem.set_latency(0, 0, 300);
+  set_quota(0, 4);
+  for (int i = 0; i < 48; i++) begin
+    load(0, ll(i, 20));
+    if (i % 3 == 0) store(0, ll(100 + i, 20), sector_be(random_sect()));
+    if (i % 5 == 0) load(0, ll(i, 20), 4'b0011);
+  end
+  drain();
+  for (int i = 0; i < 48; i++) load(0, ll(i, 20));
+  drain();
+  if (max_data_reads > 4)
+    fail($sformatf("%0d data-line reads outstanding with a quota of 4 MSHRs", max_data_reads));
+endtask
+
+// data-line reads in memory at once, for the quota check
+int max_data_reads = 0;
+always @(posedge clk) begin
+  if (rst_n) begin
+    automatic int n = 0;
+    foreach (u_mem.read_queue[i]) if (u_mem.read_queue[i].addr < TAG_BASE) n++;
+    if (u_mem.r_active && u_mem.r_burst.addr < TAG_BASE) n++;
+    if (n > max_data_reads) max_data_reads = n;
+  end
+end
+
+task automatic t_squash_egress();
+  for (int i = 0; i < 8; i++) load(0, ll(120 + i, 2));
+  drain();
+  grant_hold = 1;
+  for (int i = 0; i < 40; i++) begin
+    load(0, ll(120 + (i % 8), 2));
+    load(1, ll(130 + i, 2), random_sect());
+    if (i % 4 == 0) store(0, ll(120 + (i % 8), 2), sector_be(4'b1000));
+  end
+  wait_cycles(3000);
+  if (u_slice.m_egress_nonempty == 0) fail("egress empty while grants are withheld");
+  if (tenant_idle[1:0] != 2'b00 || tenant_idle[7:2] != 6'h3F)
+    fail($sformatf("tenant_idle %b while tenants 0 and 1 wait on egress", tenant_idle));
+  grant_hold = 0;
+  drain();
+  // egress withheld in bursts under a steady stream
+  grant_pct = 20;
+  for (int i = 0; i < 200; i++) load($urandom_range(1), ll(120 + (i % 8), 2));
+  drain();
+  grant_pct = 100;
+endtask
+
+task automatic t_squash_wbb();
+  u_mem.set_latency(0, 0, 400);
+  u_mem.set_stall(80);
+  for (int set = 0; set < 4; set++)
+    for (int i = 0; i < 16; i++) store(0, ll(140 + set, 30 + i), sector_be(4'hF));
+  for (int set = 0; set < 4; set++)
+    for (int i = 16; i < 48; i++) store(0, ll(140 + set, 30 + i), sector_be(4'hF));
+  drain();
+  for (int set = 0; set < 4; set++) sweep_set(0, 140 + set, 400, 20);
+  drain();
+  u_mem.set_stall(0);
+  for (int set = 0; set < 4; set++)
+    for (int i = 0; i < 48; i++) check_memory_line(ll(140 + set, 30 + i));
+  for (int set = 0; set < 4; set++) for (int i = 0; i < 48; i++) load(0, ll(140 + set, 30 + i));
+  drain();
+endtask
+
+task automatic tag_check_stores(input logic [1:0] mode);
+  logic [29:0] present[4];
+  logic [29:0] absent [4];
+  for (int i = 0; i < 4; i++) begin
+    present[i] = ll(150 + i, 11);
+    absent[i]  = ll(160 + i, 11);
+  end
+  set_mode(0, mode);
+  for (int i = 0; i < 4; i++) load(0, present[i]);
+  tag_store(0, present[0], 4'hF, 4'h6);
+  drain();
+  // right tag, wrong tag, wrong tag in one sector of several
+  for (int i = 0; i < 4; i++) begin
+    store(0, present[i], sector_be(4'b0001), tag_of(present[i], 0));
+    store(0, present[i], sector_be(4'b0010), tag_of(present[i], 1) ^ 4'h1);
+    store(0, absent[i], sector_be(4'b0100), tag_of(absent[i], 2));
+    store(0, absent[i], sector_be(4'b1000), tag_of(absent[i], 3) ^ 4'h8);
+    store(0, absent[i], random_partial_be(4'b0001), tag_of(absent[i], 0) ^ 4'h2);
+  end
+  store(0, present[0], sector_be(4'b0111), 4'h6);
+  tag_store(0, present[0], 4'b0100, 4'h7);
+  store(0, present[0], sector_be(4'b0111), 4'h6);
+  drain();
+  set_mode(0, MODE_OFF);
+  for (int i = 0; i < 4; i++) begin
+    load(0, present[i]);
+    load(0, absent[i]);
+  end
+  drain();
+endtask
+
+// a store right behind a tag store of the same sectors is checked against the new tag
+task automatic t_tag_order();
+  logic [29:0] cold = ll(240, 16);
+  logic [29:0] warm = ll(241, 16);
+  logic [29:0] cached_tags = ll(242, 16);
+  set_mode(0, MODE_SYNC);
+  load(0, warm);
+  load(0, {cached_tags[29:5], 5'(cached_tags[4:0] + 5'd4)});
+  drain();
+  for (int round = 0; round < 2; round++) begin
+    tag_store(0, cold, 4'b0100, 4'h2 + 4'(round));
+    store(0, cold, sector_be(4'b0100), 4'h2 + 4'(round));
+    tag_store(0, warm, 4'b0100, 4'h2 + 4'(round));
+    store(0, warm, sector_be(4'b0100), 4'h2 + 4'(round));
+    tag_store(0, cached_tags, 4'b0100, 4'h2 + 4'(round));
+    store(0, cached_tags, sector_be(4'b0100), 4'h2 + 4'(round));
+    drain();
+    cold = cold + 30'h1000;
+    cached_tags = cached_tags + 30'h1000;
+  end
+  // a faulting store between the tag stores, on a cold line
+  for (int round = 0; round < 4; round++) begin
+    logic [29:0] a = ll(243 + round, 16);
+    tag_store(0, a, 4'b0010, 4'h7);
+    store(0, a, sector_be(4'b1101), 4'h7);
+    tag_store(0, a, 4'b0100, 4'h2);
+    store(0, a, sector_be(4'b0110), 4'h7);
+    if (round[0]) drain();
+  end
+  drain();
+  set_mode(0, MODE_OFF);
+endtask
+
+task automatic t_tag_sync();
+  tag_check_stores(MODE_SYNC);
+endtask
+
+task automatic t_tag_async();
+  tag_check_stores(MODE_ASYNC);
+endtask
+
+task automatic t_acquire();
+  logic [29:0] a = ll(170, 12);
+  logic [29:0] b = ll(171, 12);
+  for (int mode = 1; mode <= 2; mode++) begin
+    set_mode(0, 2'(mode));
+    load(0, a);
+    drain();
+    load(0, a, 4'b0001, `WBL_SEM_ACQUIRE, tag_of(a, 0));
+    load(0, a, 4'b0011, `WBL_SEM_ACQUIRE, tag_of(a, 0) ^ 4'h4);
+    load(0, a, 4'hF, `WBL_SEM_ACQUIRE, tag_of(a, 2), `WBL_SCOPE_SYS);
+    load(0, b, 4'b1100, `WBL_SEM_ACQUIRE, tag_of(b, 3) ^ 4'h1);
+    load(0, b, 4'b1000, `WBL_SEM_ACQUIRE, tag_of(b, 3));
+    tag_store(0, a, 4'hF, 4'($urandom_range(15)));
+    load(0, a, 4'hF, `WBL_SEM_ACQUIRE, 4'h0);
+    drain();
+    a = a + 30'h100;
+    b = b + 30'h100;
+  end
+  // mode off: no check
+  set_mode(0, MODE_OFF);
+  load(0, a, 4'hF, `WBL_SEM_ACQUIRE, tag_of(a, 0) ^ 4'hF);
+  drain();
+endtask
+
+// the k-th line whose tag line falls in the same tag-cache set as that of a, taking the set
+// index to be the low four bits of the tag-line number
+function automatic logic [29:0] same_tag_set(input logic [29:0] a, input int k);
+  logic [24:0] tag_line = a[29:5] + 25'(16 * k);
+  return {tag_line, 5'(a[4:0] + 5'(k))};
+endfunction
+
+task automatic t_tagcache_miss();
+  logic [29:0] a = ll(180, 13);
+  set_mode(0, MODE_SYNC);
+  load(0, a);
+  drain();
+  for (int k = 1; k <= 12; k++) load(0, same_tag_set(a, k));
+  drain();
+  // data hit, tag line gone
+  tag_store(0, a, 4'b0011, 4'h9);
+  load(0, a, 4'hF, `WBL_SEM_ACQUIRE, 4'h9);
+  store(0, a, sector_be(4'b0001), 4'h9);
+  store(0, a, sector_be(4'b0100), tag_of(a, 2));
+  drain();
+  for (int k = 13; k <= 24; k++) load(0, same_tag_set(a, k));
+  drain();
+  store(0, a, sector_be(4'b0010), 4'h9);
+  store(0, a, sector_be(4'b1000), tag_of(a, 3) ^ 4'h3);
+  load(0, a);
+  drain();
+  set_mode(0, MODE_OFF);
+endtask
+
+task automatic t_dirty_tag_evict();
+  logic [29:0] a = ll(190, 14);
+  logic [29:0] neighbour = {a[29:5], 5'(a[4:0] + 5'd1)};
+  tag_store(0, a, 4'hF, 4'hA);
+  tag_store(0, neighbour, 4'b0101, 4'h3);
+  drain();
+  for (int k = 1; k <= 12; k++) load(0, same_tag_set(a, k));
+  // refetch at once, through a line that shares the tag line and is absent
+  load(0, {a[29:5], 5'(a[4:0] + 5'd2)});
+  load(0, neighbour);
+  load(0, a, 4'hF, `WBL_SEM_ACQUIRE, 4'hA);
+  drain();
+  for (int k = 13; k <= 30; k++) load(0, same_tag_set(a, k));
+  drain();
+  check_memory_tags(a);
+  check_memory_tags(neighbour);
+  // the data lines themselves out and back
+  sweep_set(0, int'(a[7:0]), 500);
+  sweep_set(0, int'(neighbour[7:0]), 500);
+  drain();
+  load(0, a);
+  load(0, neighbour);
+  drain();
+endtask
+
+task automatic t_errors();
+  logic [29:0] a = ll(200, 15);
+  logic [29:0] b = ll(201, 15);
+  logic [29:0] c = ll(202, 15);
+  logic [29:0] d = ll(203, 15);
+  logic [29:0] e = {30'h0001_2345 << 5};
+  logic [36:0] tag_addr;
+  int pulses;
+  // data line read error
+  set_read_error({a, 7'b0}, {a, 7'b0} + 37'd127, 0);
+  model.force_status = `WBL_ST_BUS_ERROR;
+  load(0, a);
+  model.force_status = -1;
+  drain();
+  set_read_error('1, '0, 0);
+  load(0, a);
+  drain();
+  // tag line read error, for a load miss and for a tag store that needs the tag line
+  tag_addr = wbl_tag_line_addr(TAG_BASE, e);
+  set_read_error(tag_addr, tag_addr + 37'd63, 0);
+  model.force_status = `WBL_ST_BUS_ERROR;
+  load(0, e);
+  drain();
+  tag_store(0, e + 30'd1, 4'b0011, 4'h5);
+  drain();
+  model.force_status = -1;
+  set_read_error('1, '0, 0);
+  load(0, e);
+  load(0, e + 30'd1);
+  drain();
+  // write error on an eviction
+  pulses = error_pulses;
+  store(0, b, sector_be(4'hF));
+  drain();
+  u_mem.set_write_error({b, 7'b0}, {b, 7'b0} + 37'd127, 0);
+  sweep_set(0, 201, 600);
+  drain();
+  if (error_pulses - pulses != 1)
+    fail($sformatf("write error on eviction: %0d error pulses", error_pulses - pulses));
+  else if (error_addrs[$][36:7] != b)
+    fail($sformatf("write error address %h, expected line %h", error_addrs[$], {b, 7'b0}));
+  // write error on a write-around
+  pulses = error_pulses;
+  u_mem.set_write_error({c, 7'b0}, {c, 7'b0} + 37'd127, 0);
+  store(0, c, random_partial_be(4'b0010));
+  drain();
+  if (error_pulses - pulses != 1)
+    fail($sformatf("write error on write-around: %0d error pulses", error_pulses - pulses));
+  // write error on a dirty tag line
+  pulses = error_pulses;
+  tag_store(0, d, 4'hF, 4'hB);
+  drain();
+  tag_addr = wbl_tag_line_addr(TAG_BASE, d);
+  u_mem.set_write_error(tag_addr, tag_addr + 37'd63, 0);
+  for (int k = 1; k <= 16; k++) load(0, same_tag_set(d, k));
+  drain();
+  if (error_pulses - pulses != 1)
+    fail($sformatf("write error on a tag line: %0d error pulses", error_pulses - pulses));
+  else if (error_addrs[$][36:6] != tag_addr[36:6])
+    fail($sformatf("tag line write error address %h, expected %h", error_addrs[$], tag_addr));
+  u_mem.set_write_error('1, '0, 0);
+  // failed writes are lost in memory, which neither model tracks
+  resync_model();
+  ref_model.reset(cycle);
+  load(0, b);
+  load(0, c);
+  // read errors at random on data lines under traffic
+  set_read_error('1, '0, 0);
+  for (int i = 0; i < 20; i++) load(0, ll(210 + i, 15));
+  drain();
+  load(0, d);
+  drain();
+endtask
+
+task automatic t_mshr_reserved();
+  longint victim_done = 0;
+  longint flood_done = 0;
+  int victim_max = 0;
+  u_mem.set_latency(0, 0, 300);
+  set_quota(0, 4);
+  for (int t = 1; t < NT; t++) set_quota(t, 68);
+  for (int i = 0; i < 100; i++)
+    for (int t = 1; t < NT; t++) load(t, ll(i + 2 * t, 1000 + 10 * t + i / 50));
+  wait_cycles(400);
+  for (int i = 0; i < 16; i++) load(0, ll(i * 16, 2000));
+  drain();
+  foreach (env.done_log[i]) begin
+    if (env.done_log[i].tenant == 0 && env.done_log[i].local_line[29:8] == 22'd2000) begin
+      if (env.done_log[i].t_done > victim_done) victim_done = env.done_log[i].t_done;
+      if (env.done_log[i].latency > victim_max) victim_max = env.done_log[i].latency;
+    end else if (env.done_log[i].tenant != 0 && env.done_log[i].t_done > flood_done)
+      flood_done = env.done_log[i].t_done;
+  end
+  $display("reserved MSHRs: victim max latency %0d, victim done %0d, flood done %0d", victim_max,
+           victim_done, flood_done);
+  if (victim_max > 1800)
+    fail($sformatf("tenant with reserved MSHRs waited %0d cycles for a miss", victim_max));
+  if (victim_done >= flood_done) fail("tenant with reserved MSHRs finished after the flood");
+endtask
+
+task automatic t_mask_shrink();
+  logic [29:0] lines[16];
+  int set = 220;
+  for (int i = 0; i < 16; i++) lines[i] = ll(set, 40 + i);
+  for (int i = 0; i < 16; i++) store(0, lines[i], sector_be(4'hF));
+  drain();
+  set_way_mask(0, 16'h000F);
+  set_way_mask(1, 16'hFFF0);
+  for (int i = 0; i < 16; i++) load(0, lines[i]);
+  drain();
+  for (int i = 0; i < 16; i += 2) store(0, lines[i], random_partial_be(4'b0110));
+  for (int i = 0; i < 24; i++) load(1, ll(set, 80 + i));
+  drain();
+  for (int i = 0; i < 16; i++) load(0, lines[i]);
+  drain();
+  for (int i = 0; i < 40; i++) load(1, ll(set, 110 + i));
+  drain();
+  set_way_mask(0, 16'h0000);
+  for (int i = 0; i < 16; i++) store(0, lines[i], sector_be(4'b0001));
+  drain();
+  // tenant 1 owns ways in its mask, so its mask is emptied to open every way to tenant 0
+  set_way_mask(0, 16'hFFFF);
+  set_way_mask(1, 16'h0000);
+  sweep_set(0, set, 200);
+  drain();
+  for (int i = 0; i < 16; i++) check_memory_line(lines[i]);
+endtask
+
+// random traffic on tenant-owned lines, used by the reset and random tests
+task automatic random_ops(input int count, input int tenants, input bit tags_too);
+  for (int n = 0; n < count; n++) begin
+    int t = $urandom_range(tenants - 1);
+    logic [29:0] a = ll(230 + $urandom_range(5), 50 * (t + 1) + $urandom_range(23));
+    logic [3:0] s = random_sect();
+    int first = 0;
+    for (int k = 3; k >= 0; k--) if (s[k]) first = k;
+    case ($urandom_range(
+        tags_too ? 7 : 3
+    ))
+      0, 1: load(t, a, s);
+      2: store(t, a, sector_be(s), tag_of(a, first));
+      3: store(t, a, random_partial_be(s), tag_of(a, first));
+      4: tag_store(t, a, s, 4'($urandom_range(15)));
+      5:
+      load(t, a, s, `WBL_SEM_ACQUIRE, $urandom_range(3) == 0 ? 4'($urandom_range(15)) : tag_of(
+           a, first));
+      6: store(t, a, sector_be(s), 4'($urandom_range(15)));
+      default: load(t, ll($urandom_range(255), 900 + $urandom_range(3)), s);
+    endcase
+  end
+endtask
+
+task automatic t_reset_mid();
+  logic [29:0] a = ll(5, 7777);
+  for (int round = 0; round < 3; round++) begin
+    u_mem.set_latency(150, 400, 0);
+    random_ops(300, 4, 1);
+    wait_cycles(200 + 150 * round);
+    rst_n <= 0;
+    wait_cycles(2);
+    clear_state();
+    ref_model.reset(cycle);
+    wait_cycles(8);
+    resync_model();
+    // a request waits for the first cycle of ready
+    issue_early(0, a);
+    early_armed = 1;
+    rst_n <= 1;
+    wait_cycles(2);
+    wait_ready();
+    wait_cycles(2);
+    if (early_armed) fail("request at the first ready cycle was not sent");
+    drain();
+  end
+  load(0, a);
+  random_ops(200, 4, 1);
+  drain();
+endtask
+
+task automatic t_random();
+  int ops = 3000;
+  int modes = 3;
+  void'($value$plusargs("ops=%d", ops));
+  void'($value$plusargs("modes=%d", modes));
+  u_mem.set_latency(150, 400, 0);
+  u_mem.set_stall(25);
+  grant_pct  = 60;
+  inject_pct = 80;
+  for (int t = 0; t < 4; t++) begin
+    set_mode(t, 2'($urandom_range(modes - 1)));
+    set_quota(t, $urandom_range(4, 68));
+  end
+  set_way_mask(2, 16'h00FF);
+  set_way_mask(3, 16'hFF00);
+  random_ops(ops / 2, 4, 1);
+  wait_cycles(2000);
+  set_read_error('1, '0, 0);
+  set_way_mask(1, 16'h0F0F);
+  random_ops(ops / 2, 4, 1);
+  drain();
+  grant_pct  = 100;
+  inject_pct = 100;
+  for (int t = 0; t < 4; t++) set_mode(t, MODE_OFF);
+  for (int t = 0; t < 4; t++) set_way_mask(t, 16'hFFFF);
+  // with the other masks empty every way is open to tenant 0, so its fills walk the whole
+  // pseudo-LRU tree and evict every line of the set
+  set_way_mask(0, 16'hFFFF);
+  for (int t = 1; t < NT; t++) set_way_mask(t, 16'h0000);
+  for (int set = 230; set < 236; set++) sweep_set(0, set, 3000, 40);
+  drain();
+  for (int t = 0; t < 4; t++)
+    for (int set = 230; set < 236; set++)
+      for (int i = 0; i < 24; i++) check_memory_line(ll(set, 50 * (t + 1) + i));
+  // whatever the slice still holds must be the model's data
+  for (int t = 0; t < 4; t++)
+    for (int set = 230; set < 236; set++)
+      for (int i = 0; i < 24; i++) load(t, ll(set, 50 * (t + 1) + i));
+  drain();
+endtask
+
+// wait for the answer to the request issued last by a tenant
+task automatic wait_answer(input int tenant, input logic [2:0] op, output longint t_done);
+  int seen = env.done_log.size();
+  longint start = cycle;
+  t_done = -1;
+  while (t_done < 0 && cycle - start < 20000) begin
+    @(posedge clk);
+    for (int i = seen; i < env.done_log.size(); i++)
+      if (env.done_log[i].tenant == tenant && env.done_log[i].op == op) t_done = env.done_log[i].t_done;
+    seen = env.done_log.size();
+  end
+endtask
+
+task automatic t_markers();
+  logic [29:0] sys_lines[8];
+  logic [29:0] plain = ll(100, 40);
+  longint t_done;
+  // tenant 0's system window covers tag 41 of every set
+  cfg_sys_base[0+:33] <= wbl_line_of(3'(SLICE), ll(0, 41)) & ~33'h7;
+  cfg_sys_limit[0+:33] <= wbl_line_of(3'(SLICE), ll(255, 41)) | 33'h7;
+  wait_cycles(2);
+  u_mem.set_latency(0, 0, 400);
+  for (int i = 0; i < 8; i++) sys_lines[i] = ll(100 + i, 41);
+  // a GPU release is answered once earlier requests are ordered
+  store(0, plain, sector_be(4'hF));
+  marker(0, `WBL_SEM_RELEASE, `WBL_SCOPE_GPU);
+  load(0, plain);
+  drain();
+  // a system release waits for every earlier system write-through of its tenant
+  for (int i = 0; i < 4; i++) load(0, sys_lines[i]);
+  drain();
+  for (int i = 0; i < 8; i++) store(0, sys_lines[i], random_partial_be(random_sect()));
+  for (int i = 0; i < 4; i++) store(0, sys_lines[i], sector_be(4'hF));
+  marker(0, `WBL_SEM_RELEASE, `WBL_SCOPE_SYS);
+  wait_answer(0, `WBL_OP_MARKER, t_done);
+  if (t_done < 0) fail("system release marker not answered");
+  else for (int i = 0; i < 8; i++) check_memory_line(sys_lines[i]);
+  drain();
+  // system lines are never dirty, so memory already holds them
+  for (int i = 0; i < 8; i++) load(0, sys_lines[i]);
+  drain();
+  for (int i = 0; i < 8; i++) check_memory_line(sys_lines[i]);
+  // a system release of another tenant does not wait for tenant 0's writes
+  for (int i = 0; i < 8; i++) store(0, sys_lines[i], sector_be(4'b0001));
+  marker(1, `WBL_SEM_RELEASE, `WBL_SCOPE_SYS);
+  wait_answer(1, `WBL_OP_MARKER, t_done);
+  if (t_done < 0) fail("system release marker of an idle tenant not answered");
+  else if (u_mem.write_bursts == 0) fail("no write-through seen");
+  drain();
+  cfg_sys_base[0+:33] <= 33'h1_FFFF_FFFF;
+  cfg_sys_limit[0+:33] <= 33'h0;
+endtask
+
+// the system-acquire marker flips the tenant's system epoch, so its system lines miss after it
+task automatic t_sys_acquire();
+  logic [29:0] sys_line = ll(110, 41);
+  longint m;
+  cfg_sys_base[0+:33] <= wbl_line_of(3'(SLICE), ll(0, 41)) & ~33'h7;
+  cfg_sys_limit[0+:33] <= wbl_line_of(3'(SLICE), ll(255, 41)) | 33'h7;
+  wait_cycles(2);
+  load(0, sys_line);
+  drain();
+  marker(0, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS);
+  drain();
+  m = miss_count[0];
+  load(0, sys_line);
+  drain();
+  if (miss_count[0] - m != 1) fail("system line hit after a system acquire");
+  cfg_sys_base[0+:33] <= 33'h1_FFFF_FFFF;
+  cfg_sys_limit[0+:33] <= 33'h0;
+endtask
+
+function automatic logic [63:0] element_of(input logic [29:0] local_line, input int offset,
+                                           input bit wide);
+  logic [1023:0] d = model.get_data(local_line);
+  return wide ? d[8*offset+:64] : {32'b0, d[8*offset+:32]};
+endfunction
+
+function automatic logic [31:0] random_float();
+  return {1'($urandom_range(1)), 8'($urandom_range(100, 150)), 23'($urandom())};
+endfunction
+
+task automatic t_atomics();
+  logic [29:0] hit_line = ll(250, 17);
+  u_mem.set_latency(150, 400, 0);
+  load(0, hit_line);
+  drain();
+  for (int round = 0; round < 3; round++) begin
+    for (int op = 0; op <= 10; op++) begin
+      for (int wide = 0; wide < 2; wide++) begin
+        logic [29:0] cold = ll(251 + round, 100 + 2 * op + wide);
+        int offset = (wide ? 8 : 4) * $urandom_range(wide ? 15 : 31);
+        logic [63:0] operand = {$urandom(), $urandom()};
+        logic [63:0] compare;
+        if (op == 10 && wide) continue;
+        if (op == 10) operand = {32'b0, random_float()};
+        if (op == 10) begin
+          logic [1023:0] d = '0;
+          d[8*offset+:32] = random_float();
+          issue(0, `WBL_OP_STORE, hit_line, 4'(1 << (offset / 32)), 128'(32'hF) << offset, d);
+        end
+        compare = $urandom_range(1) ? element_of(hit_line, offset, wide) : operand ^ 64'h1;
+        atomic(0, hit_line, offset, 4'(op), wide[0], operand, compare);
+        compare = $urandom_range(1) ? element_of(cold, offset, wide) : operand;
+        atomic(0, cold, offset, 4'(op), wide[0], operand, compare);
+        if (round == 2) drain();
+      end
+    end
+    load(0, hit_line);
+    drain();
+  end
+  // tag-checked: a mismatch makes no update in either mode
+  for (int mode = 1; mode <= 2; mode++) begin
+    logic [29:0] a = ll(254, 20 + mode);
+    set_mode(0, 2'(mode));
+    atomic(0, a, 36, `WBL_AMO_CAS, 0, 64'h1234, element_of(a, 36, 0), tag_of(a, 1) ^ 4'h5);
+    atomic(0, a, 40, `WBL_AMO_ADD, 1, 64'h5, 0, tag_of(a, 1) ^ 4'h1);
+    load(0, a);
+    drain();
+    atomic(0, a, 36, `WBL_AMO_CAS, 0, 64'h1234, element_of(a, 36, 0), tag_of(a, 1) ^ 4'h5);
+    atomic(0, a, 36, `WBL_AMO_CAS, 0, 64'h5678, element_of(a, 36, 0), tag_of(a, 1));
+    atomic(0, a, 100, `WBL_AMO_XOR, 1, 64'hFF, 0, tag_of(a, 3));
+    load(0, a);
+    drain();
+  end
+  set_mode(0, MODE_OFF);
+endtask
+
+// measurements
+
+task automatic t_perf_hit_latency();
+  int lat;
+  load(0, ll(3, 3));
+  drain();
+  wait_cycles(50);
+  load(0, ll(3, 3));
+  drain();
+  lat = env.done_log[$].latency;
+  $display("FIGURE slice_hit_latency %0d", lat);
+  load(0, ll(3, 3), 4'b0001);
+  drain();
+  $display("slice hit latency, one sector: %0d", env.done_log[$].latency);
+endtask
+
+task automatic t_perf_hit_tput();
+  longint first = -1;
+  longint last = 0;
+  int base;
+  int flits;
+  int tenants = 8;
+  real rate;
+  void'($value$plusargs("tenants=%d", tenants));
+  for (int t = 0; t < tenants; t++) for (int i = 0; i < 8; i++) load(t, ll(8 * t + i, 60));
+  drain();
+  base  = env.done_log.size();
+  flits = env.rsp_flits;
+  for (int n = 0; n < 1600 / tenants; n++)
+    for (int t = 0; t < tenants; t++) load(t, ll(8 * t + (n % 8), 60));
+  drain();
+  // from the first to the last completion of the stream
+  for (int i = base; i < env.done_log.size(); i++) begin
+    if (first < 0 || env.done_log[i].t_done < first) first = env.done_log[i].t_done;
+    if (env.done_log[i].t_done > last) last = env.done_log[i].t_done;
+  end
+  rate = real'(env.rsp_flits - flits - 2) / real'(last - first);
+  $display("FIGURE slice_hit_flits_per_cycle %0.3f", rate);
+  if (rate < 0.85) fail($sformatf("hit throughput %0.3f flits per cycle, below 0.85", rate));
+endtask
+
+task automatic t_perf_miss_bw();
+  longint first = -1;
+  longint last = 0;
+  int n = 1500;
+  int base;
+  real gbps;
+  void'($value$plusargs("lines=%d", n));
+  u_mem.set_latency(0, 0, 173);
+  set_quota(0, 68);
+  base = env.done_log.size();
+  for (int i = 0; i < n; i++) load(0, 30'h0010_0000 + 30'(i));
+  drain();
+  for (int i = base; i < env.done_log.size(); i++) begin
+    if (first < 0 || env.done_log[i].t_done < first) first = env.done_log[i].t_done;
+    if (env.done_log[i].t_done > last) last = env.done_log[i].t_done;
+  end
+  gbps = real'(n - 1) * 128.0 / real'(last - first) * CLOCK_MHZ / 1000.0;
+  $display("FIGURE slice_miss_bw_gbps %0.2f", gbps);
+  if (gbps < 25.6) fail($sformatf("miss bandwidth %0.2f GB/s, below 25.6", gbps));
+endtask
+
+// every load commits exactly once, as a hit or a miss of its tenant
+task automatic check_event_counts();
+  longint loads[NT];
+  foreach (loads[t]) loads[t] = 0;
+  foreach (env.done_log[i]) if (env.done_log[i].op == `WBL_OP_LOAD) loads[env.done_log[i].tenant]++;
+  for (int t = 0; t < NT; t++)
+    if (hit_count[t] + miss_count[t] != loads[t])
+      fail($sformatf("tenant %0d: %0d hit and %0d miss events for %0d loads", t, hit_count[t],
+                     miss_count[t], loads[t]));
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "smoke": t_smoke();
+    "hit_miss": t_hit_miss();
+    "same_line": t_same_line();
+    "evict_wb": t_evict_wb();
+    "write_around": t_write_around();
+    "victim": t_victim();
+    "no_alloc": t_no_alloc();
+    "squash_mshr": t_squash_mshr();
+    "squash_egress": t_squash_egress();
+    "squash_wbb": t_squash_wbb();
+    "tag_sync": t_tag_sync();
+    "tag_order": t_tag_order();
+    "tag_async": t_tag_async();
+    "acquire": t_acquire();
+    "tagcache_miss": t_tagcache_miss();
+    "dirty_tag_evict": t_dirty_tag_evict();
+    "errors": t_errors();
+    "mshr_reserved": t_mshr_reserved();
+    "mask_shrink": t_mask_shrink();
+    "atomics": t_atomics();
+    "markers": t_markers();
+    "sys_acquire": t_sys_acquire();
+    "reset_mid": t_reset_mid();
+    "random": t_random();
+    "perf_hit_latency": t_perf_hit_latency();
+    "perf_hit_tput": t_perf_hit_tput();
+    "perf_miss_bw": t_perf_miss_bw();
+    default: $fatal(1, "TEST FAILED: unknown test %s", name);
+  endcase
+  if (name != "reset_mid") check_event_counts();
+endtask

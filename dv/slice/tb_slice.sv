@@ -1,0 +1,557 @@
+`timescale 1ns / 1ps
+`include "wbl_defs.vh"
+
+module tb_slice;
+
+  import wbl_ref_model_pkg::*;
+
+  localparam int SLICE = 5;
+  localparam int NT = `WBL_NUM_TENANT;
+  localparam int CREDITS = 10;
+  localparam logic [36:0] TAG_BASE = 37'h10_0000_0000;
+  localparam real CLOCK_MHZ = 575.0;
+
+  `include "wbl_functions.vh"
+
+  // clock and reset
+  logic clk = 0;
+  logic rst_n = 0;
+  always #0.87 clk = ~clk;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // slice ports
+  logic ready;
+  logic s_req_flit_valid;
+  logic [`WBL_REQ_FLIT_W-1:0] s_req_flit;
+  logic drive_valid;
+  logic [`WBL_REQ_FLIT_W-1:0] drive_flit;
+  bit early_armed = 0;
+  logic [`WBL_REQ_FLIT_W-1:0] early_flit;
+
+  // a flit armed during reset goes out in the first cycle that ready is high
+  assign s_req_flit_valid = drive_valid || (early_armed && rst_n && ready === 1'b1);
+  assign s_req_flit = (early_armed && ready === 1'b1) ? early_flit : drive_flit;
+  logic m_req_credit_valid;
+  logic [2:0] m_req_credit_tenant;
+  logic [1:0] m_req_credit_count;
+  logic [15:0] m_egress_nonempty;
+  logic s_egress_grant_valid;
+  logic [3:0] s_egress_grant_dst;
+  logic m_egress_flit_valid;
+  logic [`WBL_RSP_FLIT_W-1:0] m_egress_flit;
+
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [7:0] m_axi_awid;
+  logic [36:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [511:0] m_axi_wdata;
+  logic [63:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [7:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [7:0] m_axi_arid;
+  logic [36:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [7:0] m_axi_rid;
+  logic [511:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+
+  logic [36:0] cfg_tag_base;
+  logic [15:0] mode_shadow;
+  logic [8*16-1:0] mask_shadow;
+  logic [8*7-1:0] quota_shadow;
+  logic [15:0] cfg_check_mode;
+  logic [8*33-1:0] cfg_sys_base;
+  logic [8*33-1:0] cfg_sys_limit;
+  logic [8*16-1:0] cfg_way_mask;
+  logic [8*8-1:0] cfg_weight;
+  logic [8*7-1:0] cfg_quota;
+  logic [7:0] tenant_idle;
+  logic [7:0] hit_event;
+  logic [7:0] miss_event;
+  logic m_error_valid;
+  logic [36:0] m_error_addr;
+  logic s_probe_ready;
+  logic m_probe_done_valid;
+  logic [7:0] m_probe_done_id;
+  logic [1:0] m_probe_done_status;
+
+  wbl_slice #(
+      .SLICE_ID(SLICE)
+  ) u_slice (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ready               (ready),
+      .s_req_flit_valid    (s_req_flit_valid),
+      .s_req_flit          (s_req_flit),
+      .m_req_credit_valid  (m_req_credit_valid),
+      .m_req_credit_tenant (m_req_credit_tenant),
+      .m_req_credit_count  (m_req_credit_count),
+      .m_egress_nonempty   (m_egress_nonempty),
+      .s_egress_grant_valid(s_egress_grant_valid),
+      .s_egress_grant_dst  (s_egress_grant_dst),
+      .m_egress_flit_valid (m_egress_flit_valid),
+      .m_egress_flit       (m_egress_flit),
+      .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awready       (m_axi_awready),
+      .m_axi_awid          (m_axi_awid),
+      .m_axi_awaddr        (m_axi_awaddr),
+      .m_axi_awlen         (m_axi_awlen),
+      .m_axi_awsize        (m_axi_awsize),
+      .m_axi_awburst       (m_axi_awburst),
+      .m_axi_awcache       (m_axi_awcache),
+      .m_axi_awprot        (m_axi_awprot),
+      .m_axi_wvalid        (m_axi_wvalid),
+      .m_axi_wready        (m_axi_wready),
+      .m_axi_wdata         (m_axi_wdata),
+      .m_axi_wstrb         (m_axi_wstrb),
+      .m_axi_wlast         (m_axi_wlast),
+      .m_axi_bvalid        (m_axi_bvalid),
+      .m_axi_bready        (m_axi_bready),
+      .m_axi_bid           (m_axi_bid),
+      .m_axi_bresp         (m_axi_bresp),
+      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arready       (m_axi_arready),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
+      .m_axi_arcache       (m_axi_arcache),
+      .m_axi_arprot        (m_axi_arprot),
+      .m_axi_rvalid        (m_axi_rvalid),
+      .m_axi_rready        (m_axi_rready),
+      .m_axi_rid           (m_axi_rid),
+      .m_axi_rdata         (m_axi_rdata),
+      .m_axi_rresp         (m_axi_rresp),
+      .m_axi_rlast         (m_axi_rlast),
+      .cfg_tag_base        (cfg_tag_base),
+      .cfg_check_mode      (cfg_check_mode),
+      .cfg_sys_base        (cfg_sys_base),
+      .cfg_sys_limit       (cfg_sys_limit),
+      .cfg_way_mask        (cfg_way_mask),
+      .cfg_weight          (cfg_weight),
+      .cfg_quota           (cfg_quota),
+      .tenant_idle         (tenant_idle),
+      .hit_event           (hit_event),
+      .miss_event          (miss_event),
+      .m_error_valid       (m_error_valid),
+      .m_error_addr        (m_error_addr),
+      .s_probe_valid       (1'b0),
+      .s_probe_ready       (s_probe_ready),
+      .s_probe_id          (8'd0),
+      .s_probe_local       (30'd0),
+      .m_probe_done_valid  (m_probe_done_valid),
+      .m_probe_done_id     (m_probe_done_id),
+      .m_probe_done_status (m_probe_done_status)
+  );
+
+  wbl_axi_mem #(
+      .CHANNEL(SLICE),
+      .SEED   (1)
+  ) u_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awvalid(m_axi_awvalid),
+      .s_axi_awready(m_axi_awready),
+      .s_axi_awid   (m_axi_awid),
+      .s_axi_awaddr (m_axi_awaddr),
+      .s_axi_awlen  (m_axi_awlen),
+      .s_axi_awsize (m_axi_awsize),
+      .s_axi_awburst(m_axi_awburst),
+      .s_axi_awcache(m_axi_awcache),
+      .s_axi_awprot (m_axi_awprot),
+      .s_axi_wvalid (m_axi_wvalid),
+      .s_axi_wready (m_axi_wready),
+      .s_axi_wdata  (m_axi_wdata),
+      .s_axi_wstrb  (m_axi_wstrb),
+      .s_axi_wlast  (m_axi_wlast),
+      .s_axi_bvalid (m_axi_bvalid),
+      .s_axi_bready (m_axi_bready),
+      .s_axi_bid    (m_axi_bid),
+      .s_axi_bresp  (m_axi_bresp),
+      .s_axi_arvalid(m_axi_arvalid),
+      .s_axi_arready(m_axi_arready),
+      .s_axi_arid   (m_axi_arid),
+      .s_axi_araddr (m_axi_araddr),
+      .s_axi_arlen  (m_axi_arlen),
+      .s_axi_arsize (m_axi_arsize),
+      .s_axi_arburst(m_axi_arburst),
+      .s_axi_arcache(m_axi_arcache),
+      .s_axi_arprot (m_axi_arprot),
+      .s_axi_rvalid (m_axi_rvalid),
+      .s_axi_rready (m_axi_rready),
+      .s_axi_rid    (m_axi_rid),
+      .s_axi_rdata  (m_axi_rdata),
+      .s_axi_rresp  (m_axi_rresp),
+      .s_axi_rlast  (m_axi_rlast)
+  );
+
+  // reference model and bookkeeping
+
+  `include "slice_model.svh"
+  `include "slice_env.svh"
+
+slice_model model;
+  slice_env env;
+  wbl_ref_model ref_model;
+
+  string test_name;
+  string test_case;
+  int seed = 1;
+  int inject_pct = 100;
+  bit second_pending = 0;
+  logic [`WBL_REQ_FLIT_W-1:0] second_flit;
+  int rr_tenant = 0;
+  longint hit_count[NT];
+  longint miss_count[NT];
+  int error_pulses = 0;
+  logic [36:0] error_addrs[$];
+
+  // egress grants
+  int grant_pct = 100;
+  bit grant_hold = 0;
+  bit grant_hold_q = 0;
+  int grant_rr = 0;
+  logic [3:0] grant_dst_pipe[2];
+  bit grant_valid_pipe[2];
+
+  always @(posedge clk) if (env != null) env.cycle = cycle + 1;
+
+  function automatic void fail(input string msg);
+    env.fail(msg);
+  endfunction
+
+  function automatic logic [29:0] ll(input int set, input int tag);
+    return {22'(tag), 8'(set)};
+  endfunction
+
+  task automatic issue(
+      input int tenant, input logic [2:0] op, input logic [29:0] local_line, input logic [3:0] sect,
+      input logic [127:0] be = '0, input logic [1023:0] data = '0, input logic [3:0] ptag = 0,
+      input logic [1:0] sem = `WBL_SEM_RELAXED, input logic [1:0] scope = `WBL_SCOPE_GPU,
+      input bit early = 0, input logic [3:0] amo = 0, input bit amow = 0);
+    while (!env.try_issue(
+        tenant, op, local_line, sect, be, data, ptag, sem, scope, early, amo, amow
+    ))
+      @(posedge clk);
+    if (early) early_flit = env.early_flit;
+  endtask
+
+  task automatic issue_early(input int tenant, input logic [29:0] local_line);
+    issue(tenant, `WBL_OP_LOAD, local_line, 4'hF, '0, '0, 0, `WBL_SEM_RELAXED, `WBL_SCOPE_GPU, 1);
+  endtask
+
+  task automatic load(input int tenant, input logic [29:0] local_line,
+                      input logic [3:0] sect = 4'hF, input logic [1:0] sem = `WBL_SEM_RELAXED,
+                      input logic [3:0] ptag = 0, input logic [1:0] scope = `WBL_SCOPE_GPU);
+    issue(tenant, `WBL_OP_LOAD, local_line, sect, '0, '0, ptag, sem, scope);
+  endtask
+
+  task automatic store(input int tenant, input logic [29:0] local_line, input logic [127:0] be,
+                       input logic [3:0] ptag = 0, input logic [1:0] sem = `WBL_SEM_RELAXED);
+    issue(tenant, `WBL_OP_STORE, local_line, slice_env::sectors_of(be), be,
+          slice_env::random_line(), ptag, sem);
+  endtask
+
+  task automatic tag_store(input int tenant, input logic [29:0] local_line, input logic [3:0] sect,
+                           input logic [3:0] ptag);
+    issue(tenant, `WBL_OP_TAG_STORE, local_line, sect, '0, '0, ptag);
+  endtask
+
+  // one aligned element at byte offset, operand and compare value in data[127:0]
+  task automatic atomic(input int tenant, input logic [29:0] local_line, input int offset,
+                        input logic [3:0] amo, input bit wide, input logic [63:0] operand,
+                        input logic [63:0] compare = 0, input logic [3:0] ptag = 0);
+    logic [ 127:0] be = '0;
+    logic [1023:0] data = '0;
+    for (int b = 0; b < (wide ? 8 : 4); b++) be[offset+b] = 1;
+    data[63:0]   = operand;
+    data[127:64] = compare;
+    issue(tenant, `WBL_OP_ATOMIC, local_line, 4'(1 << (offset / 32)), be, data, ptag,
+          `WBL_SEM_RELAXED, `WBL_SCOPE_GPU, 0, amo, wide);
+  endtask
+
+  task automatic marker(input int tenant, input logic [1:0] sem, input logic [1:0] scope);
+    issue(tenant, `WBL_OP_MARKER, 30'd0, 4'b0, '0, '0, 0, sem, scope);
+  endtask
+
+  function automatic logic [127:0] sector_be(input logic [3:0] sect);
+    return slice_env::sector_be(sect);
+  endfunction
+
+  // request driver: one flit per cycle, per-tenant credits, round robin over tenants
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drive_valid <= 0;
+      drive_flit <= '0;
+      second_pending <= 0;
+    end else begin
+      drive_valid <= 0;
+      if (early_armed && ready === 1'b1) early_armed <= 0;
+      if (second_pending) begin
+        drive_valid <= 1;
+        drive_flit <= second_flit;
+        second_pending <= 0;
+      end else if (ready === 1'b1 && ($urandom_range(99) < inject_pct)) begin
+        for (int k = 0; k < NT; k++) begin
+          automatic int t = (rr_tenant + k) % NT;
+          if (!env.tenant_hold[t] && env.send_queue[t].size() > 0 && env.credits[t] >= env.send_queue[t][0].flits)
+          begin
+            automatic pending_t p = env.send_queue[t].pop_front();
+            env.credits[t] -= p.flits;
+            drive_valid <= 1;
+            drive_flit  <= p.flit;
+            if (p.flits == 2) begin
+              second_pending <= 1;
+              second_flit <= p.flit1;
+            end
+            rr_tenant <= (t + 1) % NT;
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // credits
+  always @(posedge clk) begin
+    if (rst_n && m_req_credit_valid) begin
+      env.credits[m_req_credit_tenant] += int'(m_req_credit_count);
+      if (m_req_credit_count == 0 || m_req_credit_count > 2)
+        fail($sformatf("credit count %0d", m_req_credit_count));
+      if (env.credits[m_req_credit_tenant] > CREDITS)
+        fail($sformatf("tenant %0d credits above %0d", m_req_credit_tenant, CREDITS));
+    end
+  end
+
+  // egress grants and response flits
+
+  bit grant_allow = 0;
+
+  always_comb begin
+    s_egress_grant_valid = 0;
+    s_egress_grant_dst   = 0;
+    if (rst_n && grant_allow && !grant_hold_q) begin
+      for (int k = 15; k >= 0; k--) begin
+        if (m_egress_nonempty[(grant_rr+k)%16] === 1'b1) begin
+          s_egress_grant_valid = 1;
+          s_egress_grant_dst   = 4'((grant_rr + k) % 16);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_valid_pipe[0] <= 0;
+      grant_valid_pipe[1] <= 0;
+      grant_allow <= 0;
+    end else begin
+      grant_allow <= ($urandom_range(99) < grant_pct);
+      grant_hold_q <= grant_hold;
+      if (env.trace && s_egress_grant_valid)
+        $display("[%0d] grant dst %0d nonempty %b", cycle + 1, s_egress_grant_dst, m_egress_nonempty);
+      if (s_egress_grant_valid) grant_rr <= (int'(s_egress_grant_dst) + 1) % 16;
+      // the flit of a grant seen at edge t is due at edge t + 2
+      grant_valid_pipe[0] <= s_egress_grant_valid;
+      grant_dst_pipe[0]   <= s_egress_grant_dst;
+      grant_valid_pipe[1] <= grant_valid_pipe[0];
+      grant_dst_pipe[1]   <= grant_dst_pipe[0];
+    end
+  end
+
+  // configuration changes land on a clock edge like a register write
+  always @(posedge clk) begin
+    cfg_check_mode <= mode_shadow;
+    cfg_way_mask <= mask_shadow;
+    cfg_quota <= quota_shadow;
+  end
+
+  // request flit arrival times
+  always @(posedge clk) begin
+    if (rst_n && s_req_flit_valid) begin
+      env.flit_in(int'(s_req_flit[`WBL_RQ_SRC_MSB:`WBL_RQ_SRC_LSB]),
+                  int'(s_req_flit[`WBL_RQ_RID_MSB:`WBL_RQ_RID_LSB]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (grant_valid_pipe[1] !== m_egress_flit_valid && !$isunknown(grant_valid_pipe[1]))
+        fail($sformatf(
+             "egress flit valid %0b, expected %0b (two cycles after grant)",
+             m_egress_flit_valid,
+             grant_valid_pipe[1]
+             ));
+      if (m_egress_flit_valid === 1'b1 && grant_valid_pipe[1] === 1'b1) begin
+        if (m_egress_flit[`WBL_RS_DST_MSB:`WBL_RS_DST_LSB] != grant_dst_pipe[1])
+          fail($sformatf(
+               "egress flit dst %0d, granted %0d",
+               m_egress_flit[`WBL_RS_DST_MSB:`WBL_RS_DST_LSB],
+               grant_dst_pipe[1]
+               ));
+        env.check_flit(m_egress_flit);
+      end
+      if (ready !== 1'b1 && (m_egress_nonempty !== 16'h0 || m_req_credit_valid === 1'b1))
+        fail("egress nonempty or credit while not ready");
+    end
+  end
+
+  // events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NT; t++) begin
+        if (hit_event[t] === 1'b1) hit_count[t]++;
+        if (miss_event[t] === 1'b1) miss_count[t]++;
+      end
+      if (m_error_valid === 1'b1) begin
+        error_pulses++;
+        error_addrs.push_back(m_error_addr);
+      end
+    end
+  end
+
+  // test helpers
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic int queued();
+    return env.queued();
+  endfunction
+
+  // every request answered, then the slice and memory idle
+  task automatic drain(input int limit = 200000);
+    longint start = cycle;
+    while ((queued() > 0 || env.outstanding.size() > 0 || second_pending) && cycle - start < limit)
+      @(posedge clk);
+    if (env.outstanding.size() > 0 || queued() > 0) begin
+      $display("stuck: egress nonempty %b, tenant_idle %b, credits %p, memory idle %0b",
+               m_egress_nonempty, tenant_idle, env.credits, u_mem.idle());
+      env.report_stuck(limit);
+      return;
+    end
+    start = cycle;
+    while ((tenant_idle !== 8'hFF || !u_mem.idle()) && cycle - start < 20000) @(posedge clk);
+    if (tenant_idle !== 8'hFF) fail($sformatf("tenant_idle %b after drain", tenant_idle));
+    wait_cycles(4);
+  endtask
+
+  // memory holds the model's data (and tags) of a line the slice no longer holds dirty
+  task automatic check_memory_line(input logic [29:0] local_line);
+    logic [1023:0] mem;
+    logic [1023:0] want;
+    mem[511:0] = u_mem.peek({local_line, 7'b0});
+    mem[1023:512] = u_mem.peek({local_line, 7'b0} + 37'd64);
+    want = model.get_data(local_line);
+    if (mem != want)
+      fail($sformatf("memory line %h: %h..., model %h...", local_line, mem[63:0], want[63:0]));
+  endtask
+
+  function automatic logic [15:0] memory_tags(input logic [29:0] local_line);
+    logic [511:0] beat = u_mem.peek(wbl_tag_line_addr(TAG_BASE, local_line));
+    return beat[16*local_line[4:0]+:16];
+  endfunction
+
+  task automatic check_memory_tags(input logic [29:0] local_line);
+    logic [15:0] mem_tags = memory_tags(local_line);
+    if (mem_tags != model.get_tags(local_line))
+      fail($sformatf(
+           "memory tags of line %h: %h, model %h", local_line, mem_tags, model.get_tags(local_line)
+           ));
+  endtask
+
+  task automatic set_mode(input int tenant, input logic [1:0] mode);
+    mode_shadow[2*tenant+:2] = mode;
+    model.mode[tenant] = mode;
+    ref_model.set_check_mode(tenant, mode);
+  endtask
+
+  task automatic clear_state();
+    env.clear();
+  endtask
+
+  task automatic set_read_error(input logic [36:0] lo, input logic [36:0] hi, input int pct);
+    u_mem.set_read_error(lo, hi, pct);
+    ref_model.set_read_error(SLICE, lo, hi, pct);
+  endtask
+
+  task automatic wait_ready();
+    longint start = cycle;
+    while (ready !== 1'b1 && cycle - start < 5000) @(posedge clk);
+    if (ready !== 1'b1) $fatal(1, "TEST FAILED: ready never rose");
+  endtask
+
+  `include "slice_tests.svh"
+
+  // main
+
+  longint watchdog_limit = 2000000;
+
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("case=%s", test_case)) test_case = test_name;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+    void'($urandom(seed));
+    foreach (hit_count[t]) begin
+      hit_count[t] = 0;
+      miss_count[t] = 0;
+    end
+    model = new(TAG_BASE, SLICE);
+    ref_model = new();
+    ref_model.set_tag_base(TAG_BASE);
+    env = new(model, ref_model, SLICE, test_name);
+    cfg_tag_base <= TAG_BASE;
+    mode_shadow = '0;
+    cfg_sys_base <= {8{33'h1_FFFF_FFFF}};
+    cfg_sys_limit <= '0;
+    mask_shadow = '1;
+    cfg_weight <= {8{8'd16}};
+    quota_shadow = {8{7'd68}};
+    clear_state();
+    rst_n = 0;
+    wait_cycles(8);
+    rst_n <= 1;
+    wait_ready();
+    run_test(test_case);
+    $display("%s: %0d requests answered, %0d response flits, %0d cycles", test_name,
+             env.done_log.size(), env.rsp_flits, cycle);
+    if (!ref_model.quiet()) begin
+      ref_model.dump_inflight(4);
+      fail("reference model has requests without a completed check");
+    end
+    if (ref_model.errors != 0)
+      fail($sformatf("reference model reported %0d errors", ref_model.errors));
+    if (env.errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s (%0d errors)", test_name, env.errors);
+    $finish;
+  end
+
+endmodule
