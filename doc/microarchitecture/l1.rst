@@ -1,0 +1,343 @@
+L1 data cache
+=============
+
+Each SM owns one ``wbl_l1``. It holds 64 KB of data in 128 B lines of four
+32 B sectors, 4 ways by 128 sets, with the set taken from line address bits
+6:0 and the address tag from bits 32:7. The cache is write-through with no
+write-allocate. Loads are served by a six-stage pipeline that accepts one
+request per cycle. A load that misses allocates one of 32 miss entries, or
+merges into the live entry of its line, and is answered from that entry's own
+128 B line buffer when its sectors have arrived. Stores and tag stores pass
+through to the slices, invalidate the sectors they touch and make stale any
+miss entry that could return data older than the write. Every flit bound for
+the slices leaves through one in-order queue, and every response from the
+slices has a reserved landing place, so the L1 never back-pressures the
+response crossbar.
+
+The L1 serves one tenant at a time. Its tag checks use the current tenant's
+check mode, and its faults go to the fault unit through one pending record
+register.
+
+Organization
+------------
+
+=================  ==================================================================
+Module             Contents
+=================  ==================================================================
+``wbl_l1``         Request intake, current tenant, flash control, wiring
+``wbl_l1_pipe``    Stages P1 to P5: tag compare, commit decisions, hit response
+``wbl_l1_decode``  Malformed check and operation kind in P1
+``wbl_l1_tags``    Four address-and-allocation-tag RAMs, sector valid flops, victim pointers
+``wbl_l1_data``    Eight data RAMs and the way select
+``wbl_l1_miss``    32 miss entries with line buffers, fill intake, install candidate
+``wbl_l1_tgt``     64 target slots (loads waiting on an entry) and their arbiter
+``wbl_l1_ack``     32 acknowledgment slots for writes
+``wbl_l1_out``     Outgoing request queue and flit serializer
+``wbl_l1_rsp``     Response port arbitration, response register, fault record register
+=================  ==================================================================
+
+Arrays
+------
+
+The data array is eight ``wbl_ram_sp`` instances of 256 x 256 bits. RAM
+(sector *s*, bank *b*) holds sector *s* of ways 2\ *b* and 2\ *b* + 1 for all
+128 sets, at address ``{set, way[0]}``. One access of a way therefore reads or
+writes the four RAMs of one bank, and a whole line moves in one cycle. The
+RAMs have no write mask, so an install writes only the RAMs of the sectors it
+fills.
+
+The tag array is four ``wbl_ram_sp`` instances of 128 x 42 bits, one per way.
+A word holds the 26-bit address tag and the 16 allocation-tag bits of the line
+(4 bits per sector). The lookup reads all four ways. An install writes only the
+chosen way, so the rest of the set is never rewritten.
+
+The 2048 sector valid bits (128 sets x 4 ways x 4 sectors) are flops, so that a
+flash invalidate clears them in one cycle. A line is present in a way when its
+address tag matches and at least one of its sectors is valid. An install always
+uses the way in which its line is present, so a line is present in at most one
+way. Otherwise the victim is the lowest way with no valid sector, or else the
+way named by the set's round-robin pointer, which then advances.
+
+Hit pipeline
+------------
+
+A load hit is answered exactly six cycles after its request handshake. The
+pipeline never stalls except for a fault record (see below), and its response
+slot has priority over every other response, so the latency is fixed.
+
+=====  ===================  ==================================================================
+Stage  Name                 Work
+=====  ===================  ==================================================================
+P1     request register     Decode and malformed check; tag RAM read of the set
+P2     tag read             Address compare of four ways, allocation-tag compare per sector,
+                            miss entry line compare (32 entries)
+P3     compare, tag check   Valid bits of the set, hit or miss, tag check result, miss entry
+                            allocation or merge, stale marking, install, data RAM access,
+                            outgoing descriptor, fault record
+P4     data read            Data RAM output
+P5     data select          Bank select, registered line
+P6     response register    ``m_rsp_*`` valid
+=====  ===================  ==================================================================
+
+P3 is the single point at which a request changes L1 state. It reads the
+valid bits and miss entry state as they are in that cycle, so every earlier
+request has already taken effect. The tag words were read two cycles earlier.
+When P3 installs a line in the same set as the request in P2, the P2 result is
+corrected for the way written (match, allocation tags and tag check). When P3
+allocates a miss entry, the P2 line compare of that entry is replaced by a
+compare against the P3 line.
+
+An install takes a pipeline slot like a request. It reads the set in P1 and
+writes the tag RAM, the data RAM and the valid bits in P3, so the P1 slot two
+cycles after an install is left empty (the request port is not ready in the
+cycle that would fill it).
+
+Loads and miss entries
+----------------------
+
+An ordinary load, or an acquire load of CTA scope, hits when every requested
+sector is valid in its line. Otherwise it becomes a target, a slot that records
+its ID, warp, sectors, pointer tag, check mode and scope and the entry it waits
+on. The entry is the line's live entry if there is one, otherwise a newly
+allocated entry. A live entry is one that is valid, not stale, not yet
+installed and free of errors. There is at most one live entry per line.
+Allocating a new entry makes every older entry of the same line stale.
+
+Only sectors that the entry does not already cover are requested. An entry
+covers the sectors it has requested and the sectors copied into its buffer by
+partial hits. A load that needs no new sector adds no flit. New sectors of a
+pending line go out as one more request flit on the same entry, so no sector is
+fetched twice. An entry may carry up to four request flits.
+
+A load that hits some sectors and misses others is a partial hit. Its hit
+sectors, with their allocation tags, are read from the data array in P3 and
+written into the entry's line buffer two cycles later. The load is answered
+once, from the line buffer, when every one of its sectors is there.
+
+Fill flits are written into the line buffer of the entry named by their
+``rid``, with their allocation tags. An entry is complete when each of its
+request flits has had its last response flit. A complete entry that is not
+stale and has no error is installed: its fetched sectors and their tags are
+written into the present way or the victim, and the entry is closed to further
+merging. The entry is released once it is installed, stale or in error, has no
+flit outstanding and no target left.
+
+A target is answered when all its sectors have arrived in the line buffer.
+Ordinary loads are tag-checked at that point against the tags that came with
+the fill (or with the copy). A sector that arrived with a non-OKAY status makes
+every load that asked for it answer with that status.
+
+Stores and tag stores
+---------------------
+
+A STORE sends one request flit for each 64 B half with an enabled byte, half 0
+first, and the two flits of one store travel back to back. A TAG_STORE sends one
+flit. Both take an acknowledgment slot in P3, and the slot index is the flit's
+``rid``. The slice's acknowledgment becomes the SM response, with its status
+passed through.
+
+In P3, a write clears the valid bits of its sectors in the way where its line
+is present. A live entry of the same line that covers any of those sectors is
+made stale. A stale entry still answers the loads already merged into it, but
+it is never installed, and no later load merges into it, so a load that follows
+the write allocates a new entry and is ordered behind the write at the slice.
+
+Acquire loads
+-------------
+
+A load with ``sem`` ACQUIRE and scope GPU or SYS bypasses the L1. It allocates
+an entry that is stale from the start, requests every sector it names with
+``sem`` ACQUIRE in the flit, and is checked by the slice. When its response is
+OKAY, the L1 flash-invalidates in the cycle the response is placed in the
+response register. Every valid bit is cleared and every entry is made stale. A
+TAG_FAULT or BUS_ERROR acquire invalidates nothing. The system-acquire markers
+of a system-scope acquire are not sent yet.
+
+Tag checks and fault records
+----------------------------
+
+An ordinary load is checked against the L1's allocation tags of its sectors,
+on a hit in P3 and on a miss when its target is answered. The check mode is the
+current tenant's ``cfg_check_mode`` when the request is accepted.
+
+=======  ===========================================  ==========================
+Mode     Response on a mismatch                       Fault record
+=======  ===========================================  ==========================
+OFF      OKAY with data (no check)                    none
+SYNC     TAG_FAULT, no data, fault fields             ``async`` = 0
+ASYNC    OKAY with data                               ``async`` = 1
+=======  ===========================================  ==========================
+
+The fault fields give the byte address of the lowest faulting sector
+(``{line, sector, 5'b0}``), the request's scope and pointer tag, and that
+sector's allocation tag. A TAG_FAULT returned by the slice for an acquire load,
+store or tag store is passed through with the fault fields from the flit and
+also produces a record (``async`` = 0).
+
+The L1 has one pending fault record register toward the fault unit. A fault
+that finds it full waits. A hit in P3 holds P1 to P3 and the request port
+until the register is empty, and a target or acknowledgment that needs a record
+is not chosen while the register is full. No record is dropped. The fault unit
+drains a record within sixteen cycles, so the wait is bounded. The response
+offers look only at the register, so a response that needs a record can lose
+it to a hit in P3 in the same cycle and then waits for the register.
+
+Response port
+-------------
+
+The response port has no ready and carries one response per cycle. P5 (hits,
+sync faults of hits and REQ_ERROR) always wins. Otherwise targets and
+acknowledgments take turns. The target slots and the acknowledgment slots each
+offer one candidate from a register, picked round-robin a cycle ahead, so a
+load answered from a line buffer appears on the port four cycles after its last
+fill flit at the earliest. When one of them is left waiting, the request port
+is not ready in the next cycle, which frees a response slot six cycles later.
+
+Responses other than OKAY carry ``sectors`` = 0, zero data and zero
+``atags``. OKAY load responses carry the requested sectors, the data of those
+sectors at their line positions with every other sector zero, and their
+allocation tags. Write acknowledgments carry ``sectors`` = 0.
+
+Outgoing queue
+--------------
+
+Misses, second flits of pending lines and writes are placed in one 8-entry
+in-order descriptor queue in P3. The serializer turns a descriptor into one or
+two flits and presents one flit per cycle on ``m_xreq``, holding it until it is
+taken. While ``cfg_tenant_hold`` of the current tenant is set, no new request
+is launched. A flit already presented stays presented, and the second flit of a
+store always follows its first. ``tenant_idle[t]`` is low only for the current
+tenant, while a flit is presented or a request taken by the crossbar has not
+had its last response flit. Requests held in the queue do not count.
+
+Request port
+------------
+
+``s_req_ready`` is high when all of the following hold:
+
+* ``rst_n`` and ``enable`` are high,
+* the request's tenant is the current tenant,
+* each of the miss entries, target slots and acknowledgment slots has at least
+  five free, and the outgoing queue has room for five descriptors,
+* P1 to P3 are not held for a fault record,
+* no install is waiting and the slot is not the one left empty after an install,
+* no response was left waiting in the previous cycle.
+
+The reserve of five covers the requests in P1 to P3, the one being accepted
+and one cycle of lag in the registered counts, so P3 never finds a resource
+missing. The ready output depends combinationally on ``s_req_tenant``.
+
+A request is accepted in the first cycle that ``rst_n`` and ``enable`` are
+both high.
+
+Tenant switch
+-------------
+
+A request whose tenant differs from the current tenant waits. When every
+request of the SM has been answered, no miss entry or acknowledgment slot is
+in use, the outgoing queue is empty and the fault record register is empty, the
+L1 flash-invalidates and takes the new tenant in one cycle. The waiting request
+is accepted in the next cycle. The current tenant is 0 after reset.
+
+Requests answered with REQ_ERROR
+--------------------------------
+
+The L1 answers the following with REQ_ERROR from P5, without issuing anything.
+
+Malformed requests:
+
+* LOAD with an empty sector mask, or with ``sem`` RELEASE or ACQ_REL,
+* LOAD or STORE with a byte enable outside its sector mask,
+* STORE with no byte enable set, or with ``sem`` ACQUIRE or ACQ_REL,
+* TAG_STORE with an empty sector mask, or with ``sem`` ACQUIRE or ACQ_REL
+  (``be`` of a tag store is ignored),
+* FENCE with ``sem`` RELAXED,
+* ``op`` 5 to 7, ``scope`` 3.
+
+Operations not built yet:
+
+* every ATOMIC (so the atomic opcode and element rules are not checked
+  separately),
+* every FENCE,
+* STORE and TAG_STORE with ``sem`` RELEASE.
+
+Release markers, system-acquire markers and the per-warp write counters of the
+scope engine are not built.
+
+Reset
+-----
+
+``rst_n`` is synchronous. Every control flop is reset: the valid bits, the
+victim pointers, the pipeline valid bits, the entry, target and
+acknowledgment state, the queue, the current tenant and the output valids.
+RAM contents, line buffers and payload registers are not reset and are never
+used before they are written. During reset and while ``enable`` is low,
+``s_req_ready`` is low. Flits in the crossbar at reset must be discarded with
+it, because their entries and slots no longer exist.
+
+Ports
+-----
+
+=======================  =====  ======  ==============================================
+Port                     Dir    Width   Meaning
+=======================  =====  ======  ==============================================
+``enable``               in     1       Slices have finished their reset walk
+``s_req_*``              in            SM request (``ready`` out), widths as the top
+``m_rsp_*``              out           SM response, no ready
+``m_xreq_valid/ready``   out/in 1       Request flit handshake
+``m_xreq_flit``          out    651     Request flit
+``s_xrsp_valid``         in     1       Response flit, always accepted
+``s_xrsp_flit``          in     553     Response flit
+``m_fault_valid/ready``  out/in 1       Fault record handshake
+``m_fault_rec``          out    67      Fault record
+``cfg_check_mode``       in     16      Check mode per tenant
+``cfg_tenant_hold``      in     8       No new request of that tenant into the crossbar
+``tenant_idle``          out    8       No request of that tenant in the crossbar or a slice
+=======================  =====  ======  ==============================================
+
+The ``rid`` of a request flit is ``{2'b00, entry}`` for a load and
+``{2'b01, slot}`` for a write.
+
+Verification
+------------
+
+The unit testbench (``dv/l1``) drives the L1 alone. A crossbar and slice model
+answers request flits from a memory image of data and allocation tags with
+random delays, one response flit per cycle, and interleaves responses of
+different requests. It applies a write when its flit arrives and reads a load's
+sectors at the same point, as a slice that orders its channel would. A
+reference model written from this specification computes the expected
+response of every request when the L1 accepts it, from a second image updated
+in SM port order, and lists the fault records that must appear. Writes made
+behind the L1's back (as by another SM) are allowed to be missed until an
+acquire responds or the tenant changes. The bound checker ``wbl_l1_chk``
+asserts the handshakes, one response per request ID, back-to-back store
+flits, the tenant hold, tenant idle, reserved landing places for fills and
+acknowledgments, one live entry per line, a stale state for every entry after a
+flash, the single-port rule of the arrays, the queue bound and a bounded stall.
+
+==================  ===================================================================
+Test                Covers
+==================  ===================================================================
+smoke               Load, store, load, hit
+hit_latency         32 hits one per cycle, each answered in six cycles
+merge               Five loads merged into one entry, three flits, no sector twice
+partial_hit         Hit sectors copied, one flit for the rest, one answer
+copy_race           Store in the cycle after a partial hit, before its copy lands
+stale_write         Miss, store, load on one sector from two warps, data and tag variants
+stale_acquire       Pending entry and valid lines across a GPU and a system acquire
+flash_fill          Fill flits swept across the flash of an acquire
+contention          Hits, fills and acknowledgments competing for the response port
+tenant_switch       Switch waits for the drain, no hit across tenants, tenant idle
+malformed           Every malformed and unbuilt request, nothing issued
+tag_sync            Hit and fill tag faults in sync mode, record register full
+tag_async           The same in async mode
+acquire_fault       Acquire TAG_FAULT leaves lines valid, BUS_ERROR lines
+hold                Tenant hold keeps every flit out, held requests count as idle
+enable              Port closed while enable is low, open in its first cycle
+reset_mid           Reset under random traffic, request accepted in the first cycle after
+random_*            Random mix on fixed seeds, 60 % ready on ``m_xreq``, some with
+                    tenant switches
+==================  ===================================================================
+
+The measured hit latency is printed as ``L1_HIT_LATENCY 6``.

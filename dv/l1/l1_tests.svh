@@ -1,0 +1,604 @@
+// request builders
+logic [2:0] cur_tenant = 3'd0;
+int next_id = 0;
+
+function automatic req_t blank();
+  req_t r;
+  r = '{default: '0};
+  r.tenant = cur_tenant;
+  return r;
+endfunction
+
+function automatic line_t mkline(int tag, int set);
+  return line_t'((tag << 7) | set);
+endfunction
+
+function automatic req_t ld(line_t line, logic [3:0] sectors, int warp = 0);
+  req_t r = blank();
+  r.op = `WBL_OP_LOAD;
+  r.line = line;
+  r.sectors = sectors;
+  r.warp = 6'(warp);
+  r.ptag = ref_tag(line, first_bit(sectors));
+  return r;
+endfunction
+
+function automatic req_t acq(line_t line, logic [3:0] sectors, int warp, logic [1:0] scope);
+  req_t r = ld(line, sectors, warp);
+  r.sem = `WBL_SEM_ACQUIRE;
+  r.scope = scope;
+  return r;
+endfunction
+
+function automatic req_t st(line_t line, logic [127:0] be, data_t data, int warp = 0);
+  req_t r = blank();
+  r.op = `WBL_OP_STORE;
+  r.line = line;
+  r.be = be;
+  r.data = data;
+  r.warp = 6'(warp);
+  for (int s = 0; s < 4; s++) r.sectors[s] = |be[s*32+:32];
+  return r;
+endfunction
+
+function automatic req_t tst(line_t line, logic [3:0] sectors, logic [3:0] ptag, int warp = 0);
+  req_t r = blank();
+  r.op = `WBL_OP_TAG_STORE;
+  r.line = line;
+  r.sectors = sectors;
+  r.ptag = ptag;
+  r.warp = 6'(warp);
+  return r;
+endfunction
+
+function automatic data_t rand_data();
+  data_t d;
+  for (int k = 0; k < 32; k++) d[k*32+:32] = $urandom();
+  return d;
+endfunction
+
+task automatic send(req_t r, bit hit = 0);
+  while (id_busy[next_id]) begin
+    next_id = (next_id + 1) % 256;
+    if (id_busy[next_id]) @(posedge clk);
+  end
+  r.id = 8'(next_id);
+  id_busy[next_id] = 1;
+  expect_hit[next_id] = hit;
+  next_id = (next_id + 1) % 256;
+  if (r.sem != `WBL_SEM_RELAXED || r.op == `WBL_OP_FENCE) warp_blocked[r.warp] = 1;
+  sm_q.push_back(r);
+endtask
+
+task automatic wait_quiet(int settle = 12);
+  int idle = 0;
+  while (idle < settle) begin
+    @(posedge clk);
+    if (sm_q.size() == 0 && !s_req_valid && outstanding == 0 && pend.size() == 0 && !m_fault_valid)
+      idle++;
+    else idle = 0;
+  end
+endtask
+
+task automatic wait_flits(int count);
+  int target = load_flits + count;
+  while (load_flits < target) @(posedge clk);
+endtask
+
+task automatic start();
+  enable = 1'b0;
+  rst_n = 1'b0;
+  repeat (4) @(posedge clk);
+  rst_n <= 1'b1;
+  enable <= 1'b1;
+  @(posedge clk);
+endtask
+
+task automatic finish();
+  wait_quiet(30);
+  if (outstanding != 0) fail($sformatf("%0d requests unanswered", outstanding));
+  if (exp_rec.size() != 0) fail($sformatf("%0d fault records never sent", exp_rec.size()));
+  if (tenant_idle !== {NT{1'b1}}) fail("tenant not idle at the end");
+  $display("requests %0d responses %0d flits %0d waits %0d", accepted, responses, flits_sent,
+           contention);
+  $display("stalls %0d copies %0d merges %0d installs %0d flashes %0d records %0d", stalls, copies,
+           merges, installs, flashes, records);
+  if (errors == 0) $display("TEST PASSED");
+  else $display("TEST FAILED");
+  $finish;
+endtask
+
+// hits: exactly six cycles, one per cycle
+task automatic t_hit_latency();
+  line_t a = mkline(1, 10);
+  line_t b = mkline(2, 11);
+  longint first, last;
+  int base_count;
+  send(ld(a, 4'hf));
+  send(ld(b, 4'hf));
+  wait_quiet();
+  measure_hits = 1;
+  base_count = accepted;
+  for (int k = 0; k < 32; k++) send(ld(k[0] ? a : b, 4'(1 + k % 15), k), 1);
+  @(posedge clk);
+  while (accepted == base_count) @(posedge clk);
+  first = cycle;
+  while (accepted < base_count + 32) @(posedge clk);
+  last = cycle;
+  wait_quiet();
+  measure_hits = 0;
+  if (last - first != 31) fail($sformatf("32 hits took %0d cycles to accept", last - first + 1));
+  if (hit_lat_min != 6 || hit_lat_max != 6) fail($sformatf("hit latency %0d..%0d", hit_lat_min, hit_lat_max));
+  $display("L1_HIT_LATENCY %0d", hit_lat_max);
+  $display("FIGURE l1_hit_latency %0d", hit_lat_max);
+endtask
+
+// sector merging into one live entry
+task automatic t_merge();
+  line_t x = mkline(3, 20);
+  int base_count = load_flits;
+  delay_min = 40;
+  delay_max = 40;
+  send(ld(x, 4'b0001, 1));
+  send(ld(x, 4'b0010, 2));
+  send(ld(x, 4'b0011, 3));
+  send(ld(x, 4'b1100, 4));
+  send(ld(x, 4'b1111, 5));
+  send(ld(x, 4'b0001, 6));
+  wait_quiet();
+  if (load_flits - base_count != 3) fail($sformatf("merge sent %0d load flits, expected 3", load_flits - base_count));
+  delay_min = 8;
+  delay_max = 30;
+  send(ld(x, 4'b1111, 7), 1);
+  wait_quiet();
+endtask
+
+// hit on some sectors, miss on others, one answer
+task automatic t_partial_hit();
+  line_t x = mkline(4, 21);
+  int base_count;
+  send(ld(x, 4'b0011));
+  wait_quiet();
+  base_count = load_flits;
+  send(ld(x, 4'b1111, 1));
+  send(ld(x, 4'b0111, 2));
+  wait_quiet();
+  if (load_flits - base_count != 1) fail($sformatf("partial hit sent %0d load flits", load_flits - base_count));
+  send(ld(x, 4'b1111, 3), 1);
+  wait_quiet();
+endtask
+
+// a store right behind a partial hit, before the hit sectors land in the line buffer
+task automatic t_copy_race();
+  for (int k = 0; k < 4; k++) begin
+    line_t x = mkline(110 + k, 33 + k);
+    send(ld(x, 4'b0011));
+    wait_quiet();
+    forced_delay.push_back(60);
+    send(ld(x, 4'b0101, 1));
+    send(st(x, {96'd0, 32'hffff_ffff}, rand_data(), 2));
+    send(ld(x, 4'b1001, 3));
+    wait_quiet();
+  end
+endtask
+
+// a write between a miss and a later load of the same sector
+task automatic t_stale_write();
+  line_t x = mkline(5, 22);
+  line_t y = mkline(6, 22);
+  int base_count = load_flits;
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_SYNC;
+  forced_delay.push_back(80);
+  send(ld(x, 4'b0001, 3));
+  send(st(x, {96'd0, 32'hffff_ffff}, rand_data(), 7));
+  send(ld(x, 4'b0001, 7));
+  wait_quiet();
+  if (load_flits - base_count != 2) fail("load after a store merged into the earlier miss");
+  send(ld(x, 4'b0001, 8));
+  forced_delay.push_back(80);
+  send(ld(y, 4'b0010, 3));
+  send(tst(y, 4'b0010, ref_tag(y, 1) ^ 4'h5, 7));
+  send(ld(y, 4'b0010, 7));
+  wait_quiet();
+  send(ld(y, 4'b0010, 9));
+  send(ld(x, 4'b0001, 9));
+  wait_quiet();
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_OFF;
+endtask
+
+// acquire flash-invalidates, pending entries go stale
+task automatic t_stale_acquire(logic [1:0] scope);
+  line_t x = mkline(7 + 10 * scope, 30);
+  line_t z = mkline(8 + 10 * scope, 31);
+  line_t y = mkline(9 + 10 * scope, 32);
+  send(ld(x, 4'hf));
+  wait_quiet();
+  forced_delay.push_back(90);
+  send(ld(z, 4'b0001, 1));
+  wait_flits(1);
+  backdoor_write(z, 4'b0001, rand_data());
+  backdoor_write(x, 4'b0001, rand_data());
+  send(ld(x, 4'b0001, 2));
+  send(acq(y, 4'b0001, 3, scope));
+  while (warp_blocked[3]) @(posedge clk);
+  send(ld(x, 4'b0001, 4));
+  send(ld(z, 4'b0001, 5));
+  wait_quiet();
+  send(ld(z, 4'b0001, 6));
+  send(ld(x, 4'b0001, 6));
+  wait_quiet();
+endtask
+
+// fill flits around the flash of an acquire
+task automatic t_flash_fill();
+  for (int d = 4; d <= 30; d++) begin
+    line_t z = mkline(100 + d, 40 + d % 8);
+    line_t y = mkline(200 + d, 60 + d % 8);
+    forced_delay.push_back(d);
+    send(ld(z, 4'hf, 1));
+    wait_flits(1);
+    backdoor_write(z, 4'hf, rand_data());
+    forced_delay.push_back(8);
+    send(acq(y, 4'b0001, 2, `WBL_SCOPE_GPU));
+    wait_quiet(4);
+    send(ld(z, 4'hf, 3));
+    wait_quiet(4);
+  end
+  if (coincide == 0) fail("no fill flit met a flash invalidate");
+  $display("fill flits in a flash cycle: %0d", coincide);
+endtask
+
+// hits, fills and acknowledgments competing for the response port
+task automatic t_contention();
+  line_t h[4];
+  for (int k = 0; k < 4; k++) begin
+    h[k] = mkline(20 + k, 50 + k);
+    send(ld(h[k], 4'hf));
+  end
+  wait_quiet();
+  delay_min = 3;
+  delay_max = 12;
+  for (int k = 0; k < 120; k++) begin
+    case (k % 4)
+      0: send(ld(mkline(300 + k, k % 64), 4'(1 + k % 15), k % 48));
+      1: send(st(mkline(400 + k, 90), {4{$urandom()}}, rand_data(), k % 48));
+      default: send(ld(h[k % 4], 4'hf, k % 48), 1);
+    endcase
+  end
+  wait_quiet();
+  delay_min = 8;
+  delay_max = 30;
+  if (contention == 0) fail("response port never contended");
+endtask
+
+// one tenant at a time
+task automatic t_tenant_switch();
+  line_t x = mkline(30, 70);
+  cfg_check_mode <= {2'd0, 2'd0, 2'd0, 2'd0, 2'd0, 2'd0, `WBL_MODE_ASYNC, `WBL_MODE_SYNC};
+  send(ld(x, 4'hf));
+  wait_quiet();
+  backdoor_write(x, 4'hf, rand_data());
+  delay_min = 30;
+  delay_max = 50;
+  for (int k = 0; k < 6; k++) send(ld(mkline(31 + k, 71), 4'b0001, k));
+  send(st(mkline(40, 72), {32'd0, 32'hffff_ffff, 64'd0}, rand_data(), 9));
+  repeat (10) @(posedge clk);
+  if (tenant_idle[0] !== 1'b0) fail("tenant 0 idle with requests issued");
+  if (tenant_idle[7:1] !== 7'h7f) fail("other tenants not idle");
+  cur_tenant = 3'd1;
+  send(ld(x, 4'hf, 20));
+  send(ld(mkline(41, 73), 4'b1000, 21));
+  wait_quiet();
+  cur_tenant = 3'd0;
+  send(ld(x, 4'hf, 22));
+  send(tst(x, 4'b0100, 4'h9, 22));
+  cur_tenant = 3'd1;
+  send(ld(x, 4'b0100, 23));
+  cur_tenant = 3'd0;
+  send(ld(x, 4'b0001, 24));
+  wait_quiet();
+  delay_min = 8;
+  delay_max = 30;
+  cfg_check_mode <= '0;
+endtask
+
+// requests the l1 refuses
+task automatic t_malformed();
+  req_t r;
+  int base_count = flits_sent;
+  line_t x = mkline(50, 80);
+  r = ld(x, 4'b0000);
+  send(r);
+  r = ld(x, 4'b0001);
+  r.be = 128'h1 << 40;
+  send(r);
+  r = ld(x, 4'b0001);
+  r.sem = `WBL_SEM_RELEASE;
+  send(r);
+  r = ld(x, 4'b0001);
+  r.sem = `WBL_SEM_ACQ_REL;
+  r.scope = `WBL_SCOPE_GPU;
+  send(r);
+  r = ld(x, 4'b0001);
+  r.scope = 2'd3;
+  send(r);
+  r = st(x, 128'd0, rand_data());
+  r.sectors = 4'b0001;
+  send(r);
+  r = st(x, 128'hff, rand_data());
+  r.sectors = 4'b0010;
+  send(r);
+  r = st(x, 128'hff, rand_data());
+  r.sem = `WBL_SEM_ACQUIRE;
+  send(r);
+  r = st(x, 128'hff, rand_data());
+  r.sem = `WBL_SEM_RELEASE;
+  r.scope = `WBL_SCOPE_GPU;
+  send(r);
+  r = tst(x, 4'b0000, 4'h3);
+  send(r);
+  r = tst(x, 4'b0001, 4'h3);
+  r.sem = `WBL_SEM_ACQ_REL;
+  send(r);
+  r = blank();
+  r.op = `WBL_OP_ATOMIC;
+  r.line = x;
+  r.sectors = 4'b0001;
+  r.be = 128'hf;
+  send(r);
+  r = blank();
+  r.op = `WBL_OP_FENCE;
+  r.sem = `WBL_SEM_ACQUIRE;
+  send(r);
+  r = blank();
+  r.op = `WBL_OP_FENCE;
+  send(r);
+  for (int op = 5; op < 8; op++) begin
+    r = ld(x, 4'b0001);
+    r.op = 3'(op);
+    send(r);
+  end
+  wait_quiet();
+  if (flits_sent != base_count) fail("a malformed request reached the crossbar");
+  send(ld(x, 4'b0011));
+  r = ld(x, 4'b0001);
+  r.sectors = 4'b0000;
+  send(r);
+  send(st(x, 128'hff00, rand_data()));
+  wait_quiet();
+endtask
+
+// tag checks in sync and async mode, on hits and at fill time
+task automatic t_tag_check(int mode);
+  line_t x = mkline(60, 90);
+  line_t y = mkline(61, 91);
+  req_t r;
+  cfg_check_mode[cur_tenant*2+:2] <= 2'(mode);
+  send(ld(x, 4'hf));
+  wait_quiet();
+  for (int k = 0; k < 12; k++) begin
+    r = ld(x, 4'(1 + k), k);
+    r.ptag = r.ptag ^ 4'(1 + k % 15);
+    send(r);
+  end
+  r = ld(y, 4'b1110, 20);
+  r.ptag = r.ptag ^ 4'h3;
+  send(r);
+  send(tst(x, 4'b0100, 4'hc, 21));
+  r = ld(x, 4'b0110, 22);
+  r.ptag = 4'hc;
+  send(r);
+  r = ld(x, 4'b0100, 23);
+  r.ptag = 4'hc;
+  send(r);
+  wait_quiet();
+  r = ld(x, 4'b0100, 24);
+  r.ptag = 4'hc;
+  send(r, 1);
+  wait_quiet();
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_OFF;
+endtask
+
+// an acquire that faults leaves the l1 alone
+task automatic t_acquire_fault();
+  line_t x = mkline(70, 95);
+  line_t y = mkline(71, 96);
+  req_t r;
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_SYNC;
+  send(ld(x, 4'hf));
+  wait_quiet();
+  r = acq(y, 4'b0011, 5, `WBL_SCOPE_GPU);
+  r.ptag = r.ptag ^ 4'h1;
+  send(r);
+  wait_quiet();
+  send(ld(x, 4'hf, 6), 1);
+  r = acq(y, 4'b0011, 7, `WBL_SCOPE_SYS);
+  send(r);
+  wait_quiet();
+  send(ld(mkline(72, 97) | (line_t'(1) << 32), 4'b0101, 8));
+  wait_quiet();
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_OFF;
+endtask
+
+// tenant hold keeps new flits out of the crossbar
+task automatic t_hold();
+  int base_count = flits_sent;
+  cfg_tenant_hold[cur_tenant] <= 1'b1;
+  for (int k = 0; k < 3; k++) send(ld(mkline(80 + k, 100), 4'b0001, k));
+  send(st(mkline(84, 101), {128{1'b1}}, rand_data(), 5));
+  repeat (60) @(posedge clk);
+  if (flits_sent != base_count) fail("flits issued while held");
+  if (tenant_idle !== {NT{1'b1}}) fail("held requests counted as issued");
+  cfg_tenant_hold[cur_tenant] <= 1'b0;
+  wait_quiet();
+  if (flits_sent - base_count != 5) fail($sformatf("%0d flits after the hold", flits_sent - base_count));
+endtask
+
+// random traffic
+int random_seed = 0;
+bit switch_tenants = 0;
+
+function automatic req_t rand_req();
+  req_t r;
+  int warp;
+  int kind = $urandom_range(0, 99);
+  int set_pick = $urandom_range(0, 3);
+  line_t line = mkline($urandom_range(0, 5), (set_pick == 3) ? 9 : set_pick);
+  logic [3:0] sectors = 4'($urandom_range(1, 15));
+  logic [127:0] be;
+  if ($urandom_range(0, 49) == 0) line[32] = 1'b1;
+  do warp = $urandom_range(0, 47); while (warp_blocked[warp]);
+  if (kind < 55) begin
+    r = ld(line, sectors, warp);
+    if ($urandom_range(0, 9) == 0) r.ptag = 4'($urandom());
+    if ($urandom_range(0, 19) == 0) begin
+      r.sem = `WBL_SEM_ACQUIRE;
+      r.scope = `WBL_SCOPE_CTA;
+    end
+  end else if (kind < 77) begin
+    for (int s = 0; s < 4; s++) be[s*32+:32] = sectors[s] ? {$urandom(), $urandom()} >> $urandom_range(0, 40) : 32'd0;
+    if (be == 0) be[0] = 1'b1;
+    r = st(line, be, rand_data(), warp);
+  end else if (kind < 84) begin
+    r = tst(line, sectors, 4'($urandom()), warp);
+  end else if (kind < 89) begin
+    r = acq(line, sectors, warp, $urandom_range(0, 1) ? `WBL_SCOPE_GPU : `WBL_SCOPE_SYS);
+    if ($urandom_range(0, 4) == 0) r.ptag = 4'($urandom());
+  end else if (kind < 92) begin
+    r = ld(line, sectors, warp);
+    r.be = 128'd1 << $urandom_range(0, 127);
+    if ($urandom_range(0, 1)) r.sem = `WBL_SEM_RELEASE;
+  end else begin
+    r = ld(line, sectors, warp);
+    r.ptag = ref_tag(line, $urandom_range(0, 3));
+  end
+  return r;
+endfunction
+
+task automatic t_random(int count, int reset_at);
+  int sent = 0;
+  ready_pct = 60;
+  delay_min = 4;
+  delay_max = 70;
+  gap_max = 2;
+  for (int t = 0; t < NT; t++) cfg_check_mode[t*2+:2] <= 2'((random_seed + t) % 3);
+  while (sent < count) begin
+    @(posedge clk);
+    if (switch_tenants && $urandom_range(0, 299) == 0) cur_tenant = 3'($urandom_range(0, 2));
+    if (reset_at > 0 && sent == reset_at) begin
+      do_reset_mid();
+      reset_at = 0;
+    end
+    if (sm_q.size() < 3) begin
+      send(rand_req());
+      sent++;
+    end
+  end
+  wait_quiet();
+  ready_pct = 100;
+  gap_max = 0;
+endtask
+
+// reset in mid-traffic with a request in the first cycle after
+task automatic do_reset_mid();
+  req_t r;
+  line_t x = mkline(90, 120);
+  rst_n <= 1'b0;
+  repeat (3) @(posedge clk);
+  sm_q.delete();
+  for (int k = 0; k < 256; k++) begin
+    exp_rsp[k].valid = 0;
+    id_busy[k] = 0;
+    expect_hit[k] = 0;
+  end
+  for (int k = 0; k < 64; k++) warp_blocked[k] = 0;
+  outstanding = 0;
+  exp_rec.delete();
+  ref_data = mem_data;
+  ref_tags = mem_tags;
+  clear_alt();
+  ref_tenant = 3'd0;
+  r = ld(x, 4'b0101, 1);
+  r.id = 8'd0;
+  id_busy[0] = 1;
+  arm_req = r;
+  arm_valid = 1'b1;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  @(negedge clk);
+  @(negedge clk);
+  arm_valid = 1'b0;
+  if (!first_taken) fail("request not accepted in the first cycle after reset");
+  $display("reset in traffic, first request taken at cycle %0d", cycle);
+endtask
+
+// enable gates the request port
+task automatic t_enable();
+  req_t r = ld(mkline(95, 5), 4'b0011, 1);
+  rst_n <= 1'b0;
+  enable <= 1'b0;
+  repeat (3) @(posedge clk);
+  rst_n <= 1'b1;
+  send(r);
+  repeat (20) @(posedge clk);
+  if (!s_req_valid || s_req_ready) fail("request port open while enable is low");
+  if (accepted != 0) fail("request accepted while enable is low");
+  enable <= 1'b1;
+  @(negedge clk);
+  @(negedge clk);
+  if (accepted != 1) fail("request not accepted in the first cycle after enable");
+  wait_quiet();
+endtask
+
+initial begin
+  string name;
+  int seed;
+  if (!$value$plusargs("test=%s", name)) name = "smoke";
+  if ($value$plusargs("rseed=%d", seed)) begin
+    void'($urandom(seed));
+    random_seed = seed;
+  end
+  switch_tenants = $test$plusargs("switch");
+  $display("test %s", name);
+  if (name == "enable") begin
+    t_enable();
+    finish();
+  end
+  start();
+  case (name)
+    "smoke": begin
+      send(ld(mkline(1, 1), 4'b0101));
+      send(st(mkline(1, 1), {32'd0, {32{1'b1}}, 64'd0}, rand_data()));
+      send(ld(mkline(1, 1), 4'b1111));
+      wait_quiet();
+      send(ld(mkline(1, 1), 4'b1111), 1);
+    end
+    "hit_latency": t_hit_latency();
+    "merge": t_merge();
+    "partial_hit": t_partial_hit();
+    "copy_race": t_copy_race();
+    "stale_write": t_stale_write();
+    "stale_acquire": begin
+      t_stale_acquire(`WBL_SCOPE_GPU);
+      t_stale_acquire(`WBL_SCOPE_SYS);
+    end
+    "flash_fill": t_flash_fill();
+    "contention": t_contention();
+    "tenant_switch": t_tenant_switch();
+    "malformed": t_malformed();
+    "tag_sync": t_tag_check(`WBL_MODE_SYNC);
+    "tag_async": t_tag_check(`WBL_MODE_ASYNC);
+    "acquire_fault": t_acquire_fault();
+    "hold": t_hold();
+    "reset_mid": t_random(1500, 700);
+    default: begin
+      if (name.substr(0, 5) == "random") begin
+        int count;
+        if (!$value$plusargs("count=%d", count)) count = 3000;
+        t_random(count, 0);
+      end
+      else fail($sformatf("unknown test %s", name));
+    end
+  endcase
+  finish();
+end

@@ -1,0 +1,11 @@
++incdir+rtl/include
+rtl/l1/wbl_l1_tags.v
+rtl/l1/wbl_l1_data.v
+rtl/l1/wbl_l1_decode.v
+rtl/l1/wbl_l1_pipe.v
+rtl/l1/wbl_l1_miss.v
+rtl/l1/wbl_l1_tgt.v
+rtl/l1/wbl_l1_ack.v
+rtl/l1/wbl_l1_out.v
+rtl/l1/wbl_l1_rsp.v
+rtl/l1/wbl_l1.v

@@ -1,0 +1,630 @@
+`include "wbl_defs.vh"
+
+module wbl_l1 #(
+    parameter SM_ID = 0
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire enable,
+
+    // sm request
+    input  wire                       s_req_valid,
+    output wire                       s_req_ready,
+    input  wire [      `WBL_ID_W-1:0] s_req_id,
+    input  wire [    `WBL_WARP_W-1:0] s_req_warp,
+    input  wire [  `WBL_TENANT_W-1:0] s_req_tenant,
+    input  wire [      `WBL_OP_W-1:0] s_req_op,
+    input  wire [     `WBL_SEM_W-1:0] s_req_sem,
+    input  wire [   `WBL_SCOPE_W-1:0] s_req_scope,
+    input  wire [     `WBL_AMO_W-1:0] s_req_amo_op,
+    input  wire                       s_req_amo_wide,
+    input  wire [    `WBL_LINE_W-1:0] s_req_line,
+    input  wire [                3:0] s_req_sectors,
+    input  wire [`WBL_LINE_BYTES-1:0] s_req_be,
+    input  wire [ `WBL_LINE_BITS-1:0] s_req_data,
+    input  wire [    `WBL_ATAG_W-1:0] s_req_ptag,
+
+    // sm response
+    output wire                        m_rsp_valid,
+    output wire [       `WBL_ID_W-1:0] m_rsp_id,
+    output wire [     `WBL_WARP_W-1:0] m_rsp_warp,
+    output wire [   `WBL_STATUS_W-1:0] m_rsp_status,
+    output wire [                 3:0] m_rsp_sectors,
+    output wire [  `WBL_LINE_BITS-1:0] m_rsp_data,
+    output wire [`WBL_LINE_ATAG_W-1:0] m_rsp_atags,
+    output wire [     `WBL_ADDR_W-1:0] m_rsp_fault_addr,
+    output wire [    `WBL_SCOPE_W-1:0] m_rsp_fault_scope,
+    output wire [     `WBL_ATAG_W-1:0] m_rsp_fault_ptag,
+    output wire [     `WBL_ATAG_W-1:0] m_rsp_fault_atag,
+
+    // request crossbar
+    output wire                       m_xreq_valid,
+    input  wire                       m_xreq_ready,
+    output wire [`WBL_REQ_FLIT_W-1:0] m_xreq_flit,
+
+    // response crossbar
+    input wire                       s_xrsp_valid,
+    input wire [`WBL_RSP_FLIT_W-1:0] s_xrsp_flit,
+
+    // fault unit
+    output wire                        m_fault_valid,
+    input  wire                        m_fault_ready,
+    output wire [`WBL_FAULT_REC_W-1:0] m_fault_rec,
+
+    // configuration and status
+    input  wire [`WBL_NUM_TENANT*2-1:0] cfg_check_mode,
+    input  wire [  `WBL_NUM_TENANT-1:0] cfg_tenant_hold,
+    output wire [  `WBL_NUM_TENANT-1:0] tenant_idle
+);
+
+  localparam ENT_N = 32;
+  localparam ENT_W = 5;
+  localparam TGT_N = 64;
+  localparam TGT_W = 6;
+  localparam ACK_N = 32;
+  localparam ACK_W = 5;
+  localparam WORD_W = 26 + `WBL_LINE_ATAG_W;
+  localparam DESC_W = `WBL_OP_W + `WBL_AMO_W + 1 + `WBL_SEM_W + `WBL_SCOPE_W + `WBL_LINE_W + 4 + `WBL_ATAG_W +
+      `WBL_RID_W + `WBL_WARP_W + 2 + `WBL_LINE_BYTES + `WBL_LINE_BITS;
+  localparam LINE_W = `WBL_LINE_W;
+  localparam ATAG_W = `WBL_LINE_ATAG_W;
+
+  reg [`WBL_TENANT_W-1:0] tenant_reg;
+  reg starve_reg;
+
+  // pipeline
+  wire stall;
+  wire block_p1;
+  wire pipe_busy;
+  wire tag_rd_en;
+  wire [6:0] tag_rd_set;
+  wire [4*WORD_W-1:0] tag_rd_word;
+  wire [6:0] row_set;
+  wire [15:0] row_valid;
+  wire [1:0] row_victim;
+  wire inv_valid;
+  wire [6:0] inv_set;
+  wire [3:0] inv_ways;
+  wire [3:0] inv_sectors;
+  wire ins_valid;
+  wire [6:0] ins_set;
+  wire [1:0] ins_way;
+  wire [WORD_W-1:0] ins_word;
+  wire [3:0] ins_row;
+  wire data_rd_en;
+  wire data_wr_en;
+  wire [1:0] data_way;
+  wire [6:0] data_set;
+  wire [3:0] data_wr_sectors;
+  wire [`WBL_LINE_BITS-1:0] data_wr_data;
+  wire [`WBL_LINE_BITS-1:0] line_data;
+
+  // miss entries
+  wire [ENT_N*LINE_W-1:0] ent_line;
+  wire [ENT_N-1:0] ent_valid;
+  wire [ENT_N-1:0] ent_open;
+  wire [ENT_N-1:0] ent_stale;
+  wire [ENT_N-1:0] ent_installable;
+  wire [ENT_N-1:0] ent_idle;
+  wire [ENT_N*4-1:0] ent_covered;
+  wire [ENT_N*4-1:0] ent_arrived;
+  wire [ENT_N*4-1:0] ent_avail;
+  wire [ENT_N*4-1:0] ent_errors;
+  wire [ENT_N*`WBL_STATUS_W-1:0] ent_status;
+  wire [ENT_N*ATAG_W-1:0] ent_atags;
+  wire [ENT_W-1:0] free_entry;
+  wire entry_room;
+  wire entry_any;
+  wire inst_cand;
+  wire [ENT_W-1:0] inst_cand_entry;
+  wire [LINE_W-1:0] inst_cand_line;
+  wire [ENT_W-1:0] buf_entry;
+  wire [`WBL_LINE_BITS-1:0] buf_data;
+  wire [ATAG_W-1:0] buf_atags;
+  wire alloc_valid;
+  wire [ENT_W-1:0] alloc_entry;
+  wire [LINE_W-1:0] alloc_line;
+  wire [3:0] alloc_sectors;
+  wire alloc_bypass;
+  wire [3:0] claim_sectors;
+  wire merge_valid;
+  wire [ENT_W-1:0] merge_entry;
+  wire [3:0] merge_sectors;
+  wire [ENT_N-1:0] stale_mask;
+  wire inst_done;
+  wire [ENT_W-1:0] inst_done_entry;
+  wire inst_done_ok;
+  wire copy_valid;
+  wire [ENT_W-1:0] copy_entry;
+  wire [3:0] copy_sectors;
+  wire [ATAG_W-1:0] copy_atags;
+  wire [`WBL_LINE_BITS-1:0] rbuf_data;
+  wire [LINE_W-1:0] rbuf_line;
+  wire [ATAG_W-1:0] rbuf_atags;
+  wire [3:0] rbuf_errors;
+  wire [`WBL_STATUS_W-1:0] rbuf_status;
+  wire [1:0] rbuf_fault_sector;
+  wire [`WBL_ATAG_W-1:0] rbuf_fault_atag;
+
+  // targets
+  wire [TGT_W-1:0] free_target;
+  wire target_room;
+  wire tgt_valid;
+  wire [TGT_W-1:0] tgt_slot;
+  wire [ENT_W-1:0] tgt_entry;
+  wire [`WBL_ID_W-1:0] tgt_id;
+  wire [`WBL_WARP_W-1:0] tgt_warp;
+  wire [3:0] tgt_sectors;
+  wire [`WBL_ATAG_W-1:0] tgt_ptag;
+  wire [`WBL_MODE_W-1:0] tgt_mode;
+  wire [`WBL_SCOPE_W-1:0] tgt_scope;
+  wire tgt_bypass;
+  wire offer_valid;
+  wire [ENT_W-1:0] offer_entry;
+  wire [`WBL_ID_W-1:0] offer_id;
+  wire [`WBL_WARP_W-1:0] offer_warp;
+  wire [3:0] offer_sectors;
+  wire [`WBL_ATAG_W-1:0] offer_ptag;
+  wire [`WBL_MODE_W-1:0] offer_mode;
+  wire [`WBL_SCOPE_W-1:0] offer_scope;
+  wire offer_bypass;
+  wire tgt_take;
+
+  // acknowledgments
+  wire [ACK_W-1:0] free_ack;
+  wire ack_room;
+  wire ack_any;
+  wire ack_valid;
+  wire [ACK_W-1:0] ack_slot;
+  wire [`WBL_ID_W-1:0] ack_id;
+  wire [`WBL_WARP_W-1:0] ack_warp;
+  wire [`WBL_OP_W-1:0] ack_op;
+  wire [LINE_W-1:0] ack_line;
+  wire [`WBL_SCOPE_W-1:0] ack_scope;
+  wire [`WBL_ATAG_W-1:0] ack_ptag;
+  wire ack_offer_valid;
+  wire [`WBL_ID_W-1:0] ack_offer_id;
+  wire [`WBL_WARP_W-1:0] ack_offer_warp;
+  wire [`WBL_OP_W-1:0] ack_offer_op;
+  wire [LINE_W-1:0] ack_offer_line;
+  wire [`WBL_SCOPE_W-1:0] ack_offer_scope;
+  wire [`WBL_ATAG_W-1:0] ack_offer_ptag;
+  wire [`WBL_STATUS_W-1:0] ack_offer_status;
+  wire [1:0] ack_offer_fault_sector;
+  wire [`WBL_ATAG_W-1:0] ack_offer_fault_atag;
+  wire ack_take;
+
+  // outgoing queue, responses, faults
+  wire push_valid;
+  wire [DESC_W-1:0] push_desc;
+  wire queue_room;
+  wire queue_empty;
+  wire outstanding;
+  wire rec_valid;
+  wire [`WBL_FAULT_REC_W-1:0] rec;
+  wire record_blocked;
+  wire fault_busy;
+  wire flash_acquire;
+  wire waiting;
+  wire p5_rsp_valid;
+  wire [`WBL_ID_W-1:0] p5_id;
+  wire [`WBL_WARP_W-1:0] p5_warp;
+  wire [`WBL_STATUS_W-1:0] p5_status;
+  wire [3:0] p5_sectors;
+  wire [ATAG_W-1:0] p5_atags;
+  wire [`WBL_ADDR_W-1:0] p5_fault_addr;
+  wire [`WBL_SCOPE_W-1:0] p5_fault_scope;
+  wire [`WBL_ATAG_W-1:0] p5_fault_ptag;
+  wire [`WBL_ATAG_W-1:0] p5_fault_atag;
+
+  // intake
+  wire tenant_match = (s_req_tenant == tenant_reg);
+  wire room = entry_room && target_room && ack_room && queue_room;
+  wire drained = !pipe_busy && !entry_any && !ack_any && queue_empty && !outstanding &&
+      !m_fault_valid;
+  wire switch_tenant = rst_n && enable && s_req_valid && !tenant_match && drained;
+  wire flash = switch_tenant || flash_acquire;
+  wire inst_go = rst_n && inst_cand && !stall && !block_p1;
+  wire accept;
+
+  // installs go first, and a response left waiting takes the next free slot
+  assign s_req_ready = rst_n && enable && tenant_match && room && !stall && !block_p1 &&
+      !inst_cand && !starve_reg;
+  assign accept = s_req_valid && s_req_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tenant_reg <= {`WBL_TENANT_W{1'b0}};
+      starve_reg <= 1'b0;
+    end else begin
+      if (switch_tenant) begin
+        tenant_reg <= s_req_tenant;
+      end
+      starve_reg <= waiting && !starve_reg;
+    end
+  end
+
+  genvar t;
+  generate
+    for (t = 0; t < `WBL_NUM_TENANT; t = t + 1) begin : g_idle
+      assign tenant_idle[t] = !((tenant_reg == t) && outstanding);
+    end
+  endgenerate
+
+  wbl_l1_pipe #(
+      .SM_ID (SM_ID),
+      .ENT_N (ENT_N),
+      .ENT_W (ENT_W),
+      .TGT_W (TGT_W),
+      .ACK_W (ACK_W),
+      .WORD_W(WORD_W),
+      .DESC_W(DESC_W)
+  ) u_pipe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (accept),
+      .in_id          (s_req_id),
+      .in_warp        (s_req_warp),
+      .in_op          (s_req_op),
+      .in_sem         (s_req_sem),
+      .in_scope       (s_req_scope),
+      .in_amo_op      (s_req_amo_op),
+      .in_amo_wide    (s_req_amo_wide),
+      .in_line        (s_req_line),
+      .in_sectors     (s_req_sectors),
+      .in_be          (s_req_be),
+      .in_data        (s_req_data),
+      .in_ptag        (s_req_ptag),
+      .in_mode        (cfg_check_mode[tenant_reg*2+:2]),
+      .inst_go        (inst_go),
+      .inst_entry     (inst_cand_entry),
+      .inst_line      (inst_cand_line),
+      .tenant         (tenant_reg),
+      .fault_busy     (fault_busy),
+      .stall          (stall),
+      .block_p1       (block_p1),
+      .busy           (pipe_busy),
+      .tag_rd_en      (tag_rd_en),
+      .tag_rd_set     (tag_rd_set),
+      .tag_rd_word    (tag_rd_word),
+      .row_set        (row_set),
+      .row_valid      (row_valid),
+      .row_victim     (row_victim),
+      .inv_valid      (inv_valid),
+      .inv_set        (inv_set),
+      .inv_ways       (inv_ways),
+      .inv_sectors    (inv_sectors),
+      .ins_valid      (ins_valid),
+      .ins_set        (ins_set),
+      .ins_way        (ins_way),
+      .ins_word       (ins_word),
+      .ins_row        (ins_row),
+      .data_rd_en     (data_rd_en),
+      .data_wr_en     (data_wr_en),
+      .data_way       (data_way),
+      .data_set       (data_set),
+      .data_wr_sectors(data_wr_sectors),
+      .data_wr_data   (data_wr_data),
+      .ent_line       (ent_line),
+      .ent_valid      (ent_valid),
+      .ent_open       (ent_open),
+      .ent_stale      (ent_stale),
+      .ent_installable(ent_installable),
+      .ent_covered    (ent_covered),
+      .ent_arrived    (ent_arrived),
+      .free_entry     (free_entry),
+      .buf_entry      (buf_entry),
+      .buf_data       (buf_data),
+      .buf_atags      (buf_atags),
+      .alloc_valid    (alloc_valid),
+      .alloc_entry    (alloc_entry),
+      .alloc_line     (alloc_line),
+      .alloc_sectors  (alloc_sectors),
+      .alloc_bypass   (alloc_bypass),
+      .claim_sectors  (claim_sectors),
+      .merge_valid    (merge_valid),
+      .merge_entry    (merge_entry),
+      .merge_sectors  (merge_sectors),
+      .stale_mask     (stale_mask),
+      .inst_done      (inst_done),
+      .inst_done_entry(inst_done_entry),
+      .inst_done_ok   (inst_done_ok),
+      .free_target    (free_target),
+      .tgt_valid      (tgt_valid),
+      .tgt_slot       (tgt_slot),
+      .tgt_entry      (tgt_entry),
+      .tgt_id         (tgt_id),
+      .tgt_warp       (tgt_warp),
+      .tgt_sectors    (tgt_sectors),
+      .tgt_ptag       (tgt_ptag),
+      .tgt_mode       (tgt_mode),
+      .tgt_scope      (tgt_scope),
+      .tgt_bypass     (tgt_bypass),
+      .free_ack       (free_ack),
+      .ack_valid      (ack_valid),
+      .ack_slot       (ack_slot),
+      .ack_id         (ack_id),
+      .ack_warp       (ack_warp),
+      .ack_op         (ack_op),
+      .ack_line       (ack_line),
+      .ack_scope      (ack_scope),
+      .ack_ptag       (ack_ptag),
+      .push_valid     (push_valid),
+      .push_desc      (push_desc),
+      .rec_valid      (rec_valid),
+      .rec            (rec),
+      .p5_rsp_valid   (p5_rsp_valid),
+      .p5_id          (p5_id),
+      .p5_warp        (p5_warp),
+      .p5_status      (p5_status),
+      .p5_sectors     (p5_sectors),
+      .p5_atags       (p5_atags),
+      .p5_fault_addr  (p5_fault_addr),
+      .p5_fault_scope (p5_fault_scope),
+      .p5_fault_ptag  (p5_fault_ptag),
+      .p5_fault_atag  (p5_fault_atag),
+      .p5_copy_valid  (copy_valid),
+      .p5_copy_entry  (copy_entry),
+      .p5_copy_sectors(copy_sectors),
+      .p5_copy_atags  (copy_atags)
+  );
+
+  wbl_l1_tags #(
+      .SET_W (7),
+      .WAYS  (4),
+      .WORD_W(WORD_W)
+  ) u_tags (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_en      (tag_rd_en),
+      .rd_set     (tag_rd_set),
+      .rd_word    (tag_rd_word),
+      .row_set    (row_set),
+      .row_valid  (row_valid),
+      .row_victim (row_victim),
+      .inv_valid  (inv_valid),
+      .inv_set    (inv_set),
+      .inv_ways   (inv_ways),
+      .inv_sectors(inv_sectors),
+      .ins_valid  (ins_valid),
+      .ins_set    (ins_set),
+      .ins_way    (ins_way),
+      .ins_word   (ins_word),
+      .ins_row    (ins_row),
+      .flash      (flash)
+  );
+
+  wbl_l1_data u_data (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (data_rd_en),
+      .wr_en     (data_wr_en),
+      .way       (data_way),
+      .set       (data_set),
+      .wr_sectors(data_wr_sectors),
+      .wr_data   (data_wr_data),
+      .line_data (line_data)
+  );
+
+  wbl_l1_miss #(
+      .ENT_N(ENT_N),
+      .ENT_W(ENT_W)
+  ) u_miss (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (alloc_valid),
+      .alloc_entry      (alloc_entry),
+      .alloc_line       (alloc_line),
+      .alloc_sectors    (alloc_sectors),
+      .alloc_bypass     (alloc_bypass),
+      .claim_sectors    (claim_sectors),
+      .merge_valid      (merge_valid),
+      .merge_entry      (merge_entry),
+      .merge_sectors    (merge_sectors),
+      .stale_mask       (stale_mask),
+      .flash            (flash),
+      .inst_start       (inst_go),
+      .inst_start_entry (inst_cand_entry),
+      .inst_done        (inst_done),
+      .inst_done_entry  (inst_done_entry),
+      .inst_done_ok     (inst_done_ok),
+      .tgt_add          (tgt_valid),
+      .tgt_add_entry    (tgt_entry),
+      .tgt_done         (tgt_take),
+      .tgt_done_entry   (offer_entry),
+      .copy_valid       (copy_valid),
+      .copy_entry       (copy_entry),
+      .copy_sectors     (copy_sectors),
+      .copy_data        (line_data),
+      .copy_atags       (copy_atags),
+      .fill_valid       (s_xrsp_valid),
+      .fill_flit        (s_xrsp_flit),
+      .ent_line         (ent_line),
+      .ent_valid        (ent_valid),
+      .ent_open         (ent_open),
+      .ent_stale        (ent_stale),
+      .ent_installable  (ent_installable),
+      .ent_idle         (ent_idle),
+      .ent_covered      (ent_covered),
+      .ent_arrived      (ent_arrived),
+      .ent_avail        (ent_avail),
+      .ent_errors       (ent_errors),
+      .ent_status       (ent_status),
+      .ent_atags        (ent_atags),
+      .free_entry       (free_entry),
+      .free_ok          (entry_room),
+      .any_valid        (entry_any),
+      .inst_cand        (inst_cand),
+      .inst_cand_entry  (inst_cand_entry),
+      .inst_cand_line   (inst_cand_line),
+      .ibuf_entry       (buf_entry),
+      .ibuf_data        (buf_data),
+      .ibuf_atags       (buf_atags),
+      .rbuf_entry       (offer_entry),
+      .rbuf_data        (rbuf_data),
+      .rbuf_line        (rbuf_line),
+      .rbuf_atags       (rbuf_atags),
+      .rbuf_errors      (rbuf_errors),
+      .rbuf_status      (rbuf_status),
+      .rbuf_fault_sector(rbuf_fault_sector),
+      .rbuf_fault_atag  (rbuf_fault_atag)
+  );
+
+  wbl_l1_tgt #(
+      .ENT_N(ENT_N),
+      .ENT_W(ENT_W),
+      .TGT_N(TGT_N),
+      .TGT_W(TGT_W)
+  ) u_tgt (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .add_valid     (tgt_valid),
+      .add_slot      (tgt_slot),
+      .add_entry     (tgt_entry),
+      .add_id        (tgt_id),
+      .add_warp      (tgt_warp),
+      .add_sectors   (tgt_sectors),
+      .add_ptag      (tgt_ptag),
+      .add_mode      (tgt_mode),
+      .add_scope     (tgt_scope),
+      .add_bypass    (tgt_bypass),
+      .ent_idle      (ent_idle),
+      .ent_avail     (ent_avail),
+      .ent_errors    (ent_errors),
+      .ent_status    (ent_status),
+      .ent_atags     (ent_atags),
+      .record_blocked(record_blocked),
+      .offer_valid   (offer_valid),
+      .offer_entry   (offer_entry),
+      .offer_id      (offer_id),
+      .offer_warp    (offer_warp),
+      .offer_sectors (offer_sectors),
+      .offer_ptag    (offer_ptag),
+      .offer_mode    (offer_mode),
+      .offer_scope   (offer_scope),
+      .offer_bypass  (offer_bypass),
+      .offer_take    (tgt_take),
+      .free_slot     (free_target),
+      .free_ok       (target_room)
+  );
+
+  wbl_l1_ack #(
+      .ACK_N(ACK_N),
+      .ACK_W(ACK_W)
+  ) u_ack (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .add_valid         (ack_valid),
+      .add_slot          (ack_slot),
+      .add_id            (ack_id),
+      .add_warp          (ack_warp),
+      .add_op            (ack_op),
+      .add_line          (ack_line),
+      .add_scope         (ack_scope),
+      .add_ptag          (ack_ptag),
+      .flit_valid        (s_xrsp_valid),
+      .flit              (s_xrsp_flit),
+      .record_blocked    (record_blocked),
+      .offer_valid       (ack_offer_valid),
+      .offer_id          (ack_offer_id),
+      .offer_warp        (ack_offer_warp),
+      .offer_op          (ack_offer_op),
+      .offer_line        (ack_offer_line),
+      .offer_scope       (ack_offer_scope),
+      .offer_ptag        (ack_offer_ptag),
+      .offer_status      (ack_offer_status),
+      .offer_fault_sector(ack_offer_fault_sector),
+      .offer_fault_atag  (ack_offer_fault_atag),
+      .offer_take        (ack_take),
+      .free_slot         (free_ack),
+      .free_ok           (ack_room),
+      .any_busy          (ack_any)
+  );
+
+  wbl_l1_out #(
+      .SM_ID (SM_ID),
+      .DESC_W(DESC_W),
+      .DEPTH (8)
+  ) u_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tenant      (tenant_reg),
+      .hold        (cfg_tenant_hold[tenant_reg]),
+      .push_valid  (push_valid),
+      .push_desc   (push_desc),
+      .room_ok     (queue_room),
+      .empty       (queue_empty),
+      .m_xreq_valid(m_xreq_valid),
+      .m_xreq_ready(m_xreq_ready),
+      .m_xreq_flit (m_xreq_flit),
+      .rsp_last    (s_xrsp_valid && s_xrsp_flit[`WBL_RS_LAST]),
+      .outstanding (outstanding)
+  );
+
+  wbl_l1_rsp #(
+      .SM_ID(SM_ID)
+  ) u_rsp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tenant           (tenant_reg),
+      .pipe_valid       (p5_rsp_valid),
+      .pipe_id          (p5_id),
+      .pipe_warp        (p5_warp),
+      .pipe_status      (p5_status),
+      .pipe_sectors     (p5_sectors),
+      .pipe_atags       (p5_atags),
+      .pipe_fault_addr  (p5_fault_addr),
+      .pipe_fault_scope (p5_fault_scope),
+      .pipe_fault_ptag  (p5_fault_ptag),
+      .pipe_fault_atag  (p5_fault_atag),
+      .pipe_data        (line_data),
+      .tgt_valid        (offer_valid),
+      .tgt_id           (offer_id),
+      .tgt_warp         (offer_warp),
+      .tgt_sectors      (offer_sectors),
+      .tgt_ptag         (offer_ptag),
+      .tgt_mode         (offer_mode),
+      .tgt_scope        (offer_scope),
+      .tgt_bypass       (offer_bypass),
+      .buf_data         (rbuf_data),
+      .buf_line         (rbuf_line),
+      .buf_atags        (rbuf_atags),
+      .buf_errors       (rbuf_errors),
+      .buf_status       (rbuf_status),
+      .buf_fault_sector (rbuf_fault_sector),
+      .buf_fault_atag   (rbuf_fault_atag),
+      .tgt_take         (tgt_take),
+      .ack_valid        (ack_offer_valid),
+      .ack_id           (ack_offer_id),
+      .ack_warp         (ack_offer_warp),
+      .ack_op           (ack_offer_op),
+      .ack_line         (ack_offer_line),
+      .ack_scope        (ack_offer_scope),
+      .ack_ptag         (ack_offer_ptag),
+      .ack_status       (ack_offer_status),
+      .ack_fault_sector (ack_offer_fault_sector),
+      .ack_fault_atag   (ack_offer_fault_atag),
+      .ack_take         (ack_take),
+      .pipe_rec_valid   (rec_valid),
+      .pipe_rec         (rec),
+      .record_blocked   (record_blocked),
+      .fault_busy       (fault_busy),
+      .flash_acquire    (flash_acquire),
+      .waiting          (waiting),
+      .m_rsp_valid      (m_rsp_valid),
+      .m_rsp_id         (m_rsp_id),
+      .m_rsp_warp       (m_rsp_warp),
+      .m_rsp_status     (m_rsp_status),
+      .m_rsp_sectors    (m_rsp_sectors),
+      .m_rsp_data       (m_rsp_data),
+      .m_rsp_atags      (m_rsp_atags),
+      .m_rsp_fault_addr (m_rsp_fault_addr),
+      .m_rsp_fault_scope(m_rsp_fault_scope),
+      .m_rsp_fault_ptag (m_rsp_fault_ptag),
+      .m_rsp_fault_atag (m_rsp_fault_atag),
+      .m_fault_valid    (m_fault_valid),
+      .m_fault_ready    (m_fault_ready),
+      .m_fault_rec      (m_fault_rec)
+  );
+
+endmodule

@@ -1,0 +1,341 @@
+`include "wbl_defs.vh"
+
+module wbl_l1_miss #(
+    parameter ENT_N = 32,
+    parameter ENT_W = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // commit stage
+    input wire                   alloc_valid,
+    input wire [      ENT_W-1:0] alloc_entry,
+    input wire [`WBL_LINE_W-1:0] alloc_line,
+    input wire [            3:0] alloc_sectors,
+    input wire                   alloc_bypass,
+    input wire [            3:0] claim_sectors,
+    input wire                   merge_valid,
+    input wire [      ENT_W-1:0] merge_entry,
+    input wire [            3:0] merge_sectors,
+    input wire [      ENT_N-1:0] stale_mask,
+    input wire                   flash,
+    input wire                   inst_start,
+    input wire [      ENT_W-1:0] inst_start_entry,
+    input wire                   inst_done,
+    input wire [      ENT_W-1:0] inst_done_entry,
+    input wire                   inst_done_ok,
+
+    // target count
+    input wire             tgt_add,
+    input wire [ENT_W-1:0] tgt_add_entry,
+    input wire             tgt_done,
+    input wire [ENT_W-1:0] tgt_done_entry,
+
+    // hit sectors of a partial hit
+    input wire                        copy_valid,
+    input wire [           ENT_W-1:0] copy_entry,
+    input wire [                 3:0] copy_sectors,
+    input wire [  `WBL_LINE_BITS-1:0] copy_data,
+    input wire [`WBL_LINE_ATAG_W-1:0] copy_atags,
+
+    // fill flits
+    input wire                       fill_valid,
+    // the destination field is spent by the crossbar
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`WBL_RSP_FLIT_W-1:0] fill_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // state
+    output wire [     ENT_N*`WBL_LINE_W-1:0] ent_line,
+    output wire [                 ENT_N-1:0] ent_valid,
+    output wire [                 ENT_N-1:0] ent_open,
+    output wire [                 ENT_N-1:0] ent_stale,
+    output wire [                 ENT_N-1:0] ent_installable,
+    output wire [                 ENT_N-1:0] ent_idle,
+    output wire [               ENT_N*4-1:0] ent_covered,
+    output wire [               ENT_N*4-1:0] ent_arrived,
+    output wire [               ENT_N*4-1:0] ent_avail,
+    output wire [               ENT_N*4-1:0] ent_errors,
+    output wire [   ENT_N*`WBL_STATUS_W-1:0] ent_status,
+    output wire [ENT_N*`WBL_LINE_ATAG_W-1:0] ent_atags,
+    output reg  [                 ENT_W-1:0] free_entry,
+    output reg                               free_ok,
+    output wire                              any_valid,
+    output reg                               inst_cand,
+    output reg  [                 ENT_W-1:0] inst_cand_entry,
+    output wire [           `WBL_LINE_W-1:0] inst_cand_line,
+
+    // line buffer read ports
+    input  wire [           ENT_W-1:0] ibuf_entry,
+    output wire [  `WBL_LINE_BITS-1:0] ibuf_data,
+    output wire [`WBL_LINE_ATAG_W-1:0] ibuf_atags,
+    input  wire [           ENT_W-1:0] rbuf_entry,
+    output wire [  `WBL_LINE_BITS-1:0] rbuf_data,
+    output wire [     `WBL_LINE_W-1:0] rbuf_line,
+    output wire [`WBL_LINE_ATAG_W-1:0] rbuf_atags,
+    output wire [                 3:0] rbuf_errors,
+    output wire [   `WBL_STATUS_W-1:0] rbuf_status,
+    output wire [                 1:0] rbuf_fault_sector,
+    output wire [     `WBL_ATAG_W-1:0] rbuf_fault_atag
+);
+
+  localparam LINE_W = `WBL_LINE_W;
+  localparam ATAG_W = `WBL_LINE_ATAG_W;
+  localparam SECTOR_BITS = 256;
+  localparam [5:0] RESERVE = 6'd5;
+
+  reg [ENT_N-1:0] valid_reg;
+  reg [ENT_N-1:0] stale_reg;
+  reg [ENT_N-1:0] bypass_reg;
+  reg [ENT_N-1:0] installed_reg;
+  reg [ENT_N-1:0] busy_reg;
+  reg [ENT_N-1:0] error_reg;
+  reg [LINE_W-1:0] line_reg[0:ENT_N-1];
+  reg [3:0] requested_reg[0:ENT_N-1];
+  reg [3:0] arrived_reg[0:ENT_N-1];
+  reg [3:0] copied_reg[0:ENT_N-1];
+  reg [3:0] claimed_reg[0:ENT_N-1];
+  reg [3:0] errors_reg[0:ENT_N-1];
+  reg [2:0] pending_reg[0:ENT_N-1];
+  reg [6:0] targets_reg[0:ENT_N-1];
+  reg [`WBL_STATUS_W-1:0] status_reg[0:ENT_N-1];
+  reg [1:0] fault_sector_reg[0:ENT_N-1];
+  reg [`WBL_ATAG_W-1:0] fault_atag_reg[0:ENT_N-1];
+  reg [ATAG_W-1:0] atags_reg[0:ENT_N-1];
+  reg [`WBL_LINE_BITS-1:0] buffer_reg[0:ENT_N-1];
+
+
+  // fill flit fields
+  wire fill_entry_flit = fill_valid && (fill_flit[`WBL_RS_RID_MSB-:2] == 2'b00);
+  wire [ENT_W-1:0] fill_entry = fill_flit[`WBL_RS_RID_LSB+:ENT_W];
+  wire [`WBL_STATUS_W-1:0] fill_status = fill_flit[`WBL_RS_STATUS_MSB:`WBL_RS_STATUS_LSB];
+  wire fill_half = fill_flit[`WBL_RS_HALF];
+  wire fill_last = fill_flit[`WBL_RS_LAST];
+  wire [3:0] fill_sectors = fill_flit[`WBL_RS_SECT_MSB:`WBL_RS_SECT_LSB];
+  wire [ATAG_W-1:0] fill_atags = fill_flit[`WBL_RS_ATAGS_MSB:`WBL_RS_ATAGS_LSB];
+  wire [1:0] fill_fault_sector = fill_flit[`WBL_RS_FSECT_MSB:`WBL_RS_FSECT_LSB];
+  wire [`WBL_ATAG_W-1:0] fill_fault_atag = fill_flit[`WBL_RS_FATAG_MSB:`WBL_RS_FATAG_LSB];
+  wire [`WBL_HALF_BITS-1:0] fill_data = fill_flit[`WBL_RS_DATA_MSB:`WBL_RS_DATA_LSB];
+  wire fill_bad = (fill_status != `WBL_ST_OKAY);
+
+  // entry control
+  always @(posedge clk) begin : b_valid
+    integer i;
+
+    if (!rst_n) begin
+      valid_reg     <= {ENT_N{1'b0}};
+      stale_reg     <= {ENT_N{1'b0}};
+      bypass_reg    <= {ENT_N{1'b0}};
+      installed_reg <= {ENT_N{1'b0}};
+      busy_reg      <= {ENT_N{1'b0}};
+      error_reg     <= {ENT_N{1'b0}};
+      for (i = 0; i < ENT_N; i = i + 1) begin
+        requested_reg[i] <= 4'd0;
+        arrived_reg[i]   <= 4'd0;
+        copied_reg[i]    <= 4'd0;
+        claimed_reg[i]   <= 4'd0;
+        errors_reg[i]    <= 4'd0;
+        pending_reg[i]   <= 3'd0;
+        targets_reg[i]   <= 7'd0;
+        status_reg[i]    <= `WBL_ST_OKAY;
+      end
+    end else begin
+      for (i = 0; i < ENT_N; i = i + 1) begin
+        // release
+        if (valid_reg[i] && (targets_reg[i] == 7'd0) && (pending_reg[i] == 3'd0) &&
+            !busy_reg[i] && (installed_reg[i] || stale_reg[i] || error_reg[i])) begin
+          valid_reg[i] <= 1'b0;
+        end
+
+        // allocation
+        if (alloc_valid && (alloc_entry == i[ENT_W-1:0])) begin
+          valid_reg[i]     <= 1'b1;
+          stale_reg[i]     <= alloc_bypass;
+          bypass_reg[i]    <= alloc_bypass;
+          installed_reg[i] <= 1'b0;
+          error_reg[i]     <= 1'b0;
+          requested_reg[i] <= alloc_sectors;
+          arrived_reg[i]   <= 4'd0;
+          copied_reg[i]    <= 4'd0;
+          claimed_reg[i]   <= claim_sectors;
+          errors_reg[i]    <= 4'd0;
+          status_reg[i]    <= `WBL_ST_OKAY;
+        end
+
+        // staleness
+        if (flash || stale_mask[i]) begin
+          stale_reg[i] <= 1'b1;
+        end
+
+        // merge
+        if (merge_valid && (merge_entry == i[ENT_W-1:0])) begin
+          requested_reg[i] <= requested_reg[i] | merge_sectors;
+          claimed_reg[i]   <= claimed_reg[i] | claim_sectors;
+        end
+
+        // requests in flight
+        if (alloc_valid && (alloc_entry == i[ENT_W-1:0])) begin
+          pending_reg[i] <= 3'd1;
+        end else begin
+          pending_reg[i] <= pending_reg[i] +
+              {2'b0, merge_valid && (merge_entry == i[ENT_W-1:0]) && (|merge_sectors)} -
+              {2'b0, fill_entry_flit && (fill_entry == i[ENT_W-1:0]) && fill_last};
+        end
+
+        // merged loads
+        targets_reg[i] <= targets_reg[i] + {6'd0, tgt_add && (tgt_add_entry == i[ENT_W-1:0])} -
+            {6'd0, tgt_done && (tgt_done_entry == i[ENT_W-1:0])};
+
+        // install
+        if (inst_start && (inst_start_entry == i[ENT_W-1:0])) begin
+          busy_reg[i] <= 1'b1;
+        end
+        if (inst_done && (inst_done_entry == i[ENT_W-1:0])) begin
+          busy_reg[i] <= 1'b0;
+          if (inst_done_ok) begin
+            installed_reg[i] <= 1'b1;
+          end
+        end
+
+        // partial hit copy
+        if (copy_valid && (copy_entry == i[ENT_W-1:0])) begin
+          copied_reg[i] <= copied_reg[i] | copy_sectors;
+        end
+
+        // fill arrival, where an error flit without sectors stands for every sector still due
+        if (fill_entry_flit && (fill_entry == i[ENT_W-1:0])) begin
+          if (fill_bad) begin
+            if (!bypass_reg[i]) begin
+              error_reg[i] <= 1'b1;
+            end
+            if (status_reg[i] == `WBL_ST_OKAY) begin
+              status_reg[i] <= fill_status;
+            end
+            if (fill_sectors == 4'd0) begin
+              errors_reg[i]  <= errors_reg[i] | (requested_reg[i] & ~arrived_reg[i]);
+              arrived_reg[i] <= arrived_reg[i] | requested_reg[i];
+            end else begin
+              errors_reg[i]  <= errors_reg[i] | fill_sectors;
+              arrived_reg[i] <= arrived_reg[i] | fill_sectors;
+            end
+          end else begin
+            arrived_reg[i] <= arrived_reg[i] | fill_sectors;
+          end
+        end
+      end
+    end
+  end
+
+  // entry payload
+  always @(posedge clk) begin : b_line
+    integer i, s;
+
+    for (i = 0; i < ENT_N; i = i + 1) begin
+      if (alloc_valid && (alloc_entry == i[ENT_W-1:0])) begin
+        line_reg[i] <= alloc_line;
+      end
+      if (fill_entry_flit && (fill_entry == i[ENT_W-1:0]) && fill_bad &&
+          (status_reg[i] == `WBL_ST_OKAY)) begin
+        fault_sector_reg[i] <= fill_fault_sector;
+        fault_atag_reg[i]   <= fill_fault_atag;
+      end
+      for (s = 0; s < 4; s = s + 1) begin
+        if (fill_entry_flit && (fill_entry == i[ENT_W-1:0]) && fill_sectors[s] && (fill_half == s[1])) begin
+          buffer_reg[i][s*SECTOR_BITS+:SECTOR_BITS] <= s[0] ? fill_data[2*SECTOR_BITS-1:SECTOR_BITS] :
+              fill_data[SECTOR_BITS-1:0];
+          atags_reg[i][s*4+:4] <= fill_atags[s*4+:4];
+        end else if (copy_valid && (copy_entry == i[ENT_W-1:0]) && copy_sectors[s]) begin
+          buffer_reg[i][s*SECTOR_BITS+:SECTOR_BITS] <= copy_data[s*SECTOR_BITS+:SECTOR_BITS];
+          atags_reg[i][s*4+:4] <= copy_atags[s*4+:4];
+        end
+      end
+    end
+  end
+
+  // state vectors
+  genvar e;
+  generate
+    for (e = 0; e < ENT_N; e = e + 1) begin : g_state
+      assign ent_line[e*LINE_W+:LINE_W] = line_reg[e];
+      assign ent_idle[e] = (pending_reg[e] == 3'd0);
+      assign ent_open[e] = valid_reg[e] && !stale_reg[e] && !installed_reg[e] && !error_reg[e];
+      assign ent_installable[e] = valid_reg[e] && !stale_reg[e] && !bypass_reg[e] &&
+          !installed_reg[e] && !error_reg[e] && ent_idle[e];
+      // hit sectors count as covered from the commit stage on, before their copy lands, so a
+      // write right behind the load still makes the entry stale
+      assign ent_covered[e*4+:4] = requested_reg[e] | claimed_reg[e];
+      assign ent_arrived[e*4+:4] = arrived_reg[e];
+      assign ent_avail[e*4+:4] = arrived_reg[e] | copied_reg[e];
+      assign ent_errors[e*4+:4] = errors_reg[e];
+      assign ent_status[e*`WBL_STATUS_W+:`WBL_STATUS_W] = status_reg[e];
+      assign ent_atags[e*ATAG_W+:ATAG_W] = atags_reg[e];
+    end
+  endgenerate
+
+  assign ent_valid = valid_reg;
+  assign ent_stale = stale_reg;
+  assign any_valid = |valid_reg;
+
+  // free entry and install candidate
+  reg  [      5:0] free_count;
+  reg  [ENT_N-1:0] free_first;
+  reg  [ENT_N-1:0] inst_first;
+  wire [ENT_N-1:0] install_ready = ent_installable & ~busy_reg;
+
+  // lowest set bit, with a log-depth prefix or
+  function automatic [ENT_N-1:0] below_of;
+    input [ENT_N-1:0] bits;
+    integer d;
+    begin
+      below_of = bits << 1;
+      for (d = 1; d < ENT_N; d = d * 2) begin
+        below_of = below_of | (below_of << d);
+      end
+    end
+  endfunction
+
+  function automatic [ENT_N-1:0] lowest_one;
+    input [ENT_N-1:0] bits;
+    begin
+      lowest_one = bits & ~below_of(bits);
+    end
+  endfunction
+
+  always @(*) begin : b_free_entry
+    integer i;
+
+    free_entry      = {ENT_W{1'b0}};
+    free_count      = 6'd0;
+    inst_cand_entry = {ENT_W{1'b0}};
+    free_first      = lowest_one(~valid_reg);
+    inst_first      = lowest_one(install_ready);
+    inst_cand       = |install_ready;
+    for (i = 0; i < ENT_N; i = i + 1) begin
+      free_entry      = free_entry | ({ENT_W{free_first[i]}} & i[ENT_W-1:0]);
+      inst_cand_entry = inst_cand_entry | ({ENT_W{inst_first[i]}} & i[ENT_W-1:0]);
+      free_count      = free_count + {5'd0, !valid_reg[i]};
+    end
+  end
+
+  // room for every request the pipeline may still commit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_ok <= 1'b1;
+    end else begin
+      free_ok <= (free_count >= RESERVE);
+    end
+  end
+
+  // read ports
+  assign ibuf_data = buffer_reg[ibuf_entry];
+  assign ibuf_atags = atags_reg[ibuf_entry];
+  assign inst_cand_line = line_reg[inst_cand_entry];
+  assign rbuf_data = buffer_reg[rbuf_entry];
+  assign rbuf_line = line_reg[rbuf_entry];
+  assign rbuf_atags = atags_reg[rbuf_entry];
+  assign rbuf_errors = errors_reg[rbuf_entry];
+  assign rbuf_status = status_reg[rbuf_entry];
+  assign rbuf_fault_sector = fault_sector_reg[rbuf_entry];
+  assign rbuf_fault_atag = fault_atag_reg[rbuf_entry];
+
+endmodule

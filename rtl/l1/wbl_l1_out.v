@@ -1,0 +1,146 @@
+`include "wbl_defs.vh"
+
+module wbl_l1_out #(
+    parameter SM_ID  = 0,
+    parameter DESC_W = 1220,
+    parameter DEPTH  = 8
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [`WBL_TENANT_W-1:0] tenant,
+    input wire                     hold,
+
+    // request descriptors from the commit stage
+    input  wire              push_valid,
+    input  wire [DESC_W-1:0] push_desc,
+    output reg               room_ok,
+    output wire              empty,
+
+    // request crossbar
+    output reg                        m_xreq_valid,
+    input  wire                       m_xreq_ready,
+    output reg  [`WBL_REQ_FLIT_W-1:0] m_xreq_flit,
+
+    // response flits closing a request
+    input  wire rsp_last,
+    output wire outstanding
+);
+
+  localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam [COUNT_W-1:0] ROOM_MAX = DEPTH - 5;
+  localparam HALF_BITS = `WBL_HALF_BITS;
+  localparam HALF_BYTES = `WBL_HALF_BYTES;
+
+  // descriptor fields
+  localparam DATA_LSB = 0;
+  localparam BE_LSB = DATA_LSB + `WBL_LINE_BITS;
+  localparam HALVES_LSB = BE_LSB + `WBL_LINE_BYTES;
+  localparam WARP_LSB = HALVES_LSB + 2;
+  localparam RID_LSB = WARP_LSB + `WBL_WARP_W;
+  localparam PTAG_LSB = RID_LSB + `WBL_RID_W;
+  localparam SECT_LSB = PTAG_LSB + `WBL_ATAG_W;
+  localparam LINE_LSB = SECT_LSB + 4;
+  localparam SCOPE_LSB = LINE_LSB + `WBL_LINE_W;
+  localparam SEM_LSB = SCOPE_LSB + `WBL_SCOPE_W;
+  localparam AMOW_BIT = SEM_LSB + `WBL_SEM_W;
+  localparam AMO_LSB = AMOW_BIT + 1;
+  localparam OP_LSB = AMO_LSB + `WBL_AMO_W;
+
+  wire               queue_valid;
+  wire [ DESC_W-1:0] head;
+  wire [COUNT_W-1:0] queue_count;
+  wire               queue_ready;
+  reg                second_reg;
+  reg  [        7:0] pending_reg;
+
+  wire               load;
+  wire               start;
+  wire               pop;
+
+  wbl_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH(DESC_W)
+  ) u_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(push_valid && queue_ready),
+      .s_ready(queue_ready),
+      .s_data (push_desc),
+      .m_valid(queue_valid),
+      .m_ready(pop),
+      .m_data (head),
+      .count  (queue_count)
+  );
+
+  // flit of the head descriptor
+  wire [                1:0] head_halves = head[HALVES_LSB+:2];
+  wire                       head_two = (head_halves == 2'b11);
+  wire                       flit_half = second_reg || (head_halves == 2'b10);
+  wire [`WBL_REQ_FLIT_W-1:0] flit;
+
+  assign flit[`WBL_RQ_SRC_MSB:`WBL_RQ_SRC_LSB] = SM_ID[`WBL_SM_W-1:0];
+  assign flit[`WBL_RQ_RID_MSB:`WBL_RQ_RID_LSB] = head[RID_LSB+:`WBL_RID_W];
+  assign flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB] = tenant;
+  assign flit[`WBL_RQ_WARP_MSB:`WBL_RQ_WARP_LSB] = head[WARP_LSB+:`WBL_WARP_W];
+  assign flit[`WBL_RQ_OP_MSB:`WBL_RQ_OP_LSB] = head[OP_LSB+:`WBL_OP_W];
+  assign flit[`WBL_RQ_SEM_MSB:`WBL_RQ_SEM_LSB] = head[SEM_LSB+:`WBL_SEM_W];
+  assign flit[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] = head[SCOPE_LSB+:`WBL_SCOPE_W];
+  assign flit[`WBL_RQ_AMO_MSB:`WBL_RQ_AMO_LSB] = head[AMO_LSB+:`WBL_AMO_W];
+  assign flit[`WBL_RQ_AMOW] = head[AMOW_BIT];
+  assign flit[`WBL_RQ_LINE_MSB:`WBL_RQ_LINE_LSB] = head[LINE_LSB+:`WBL_LINE_W];
+  assign flit[`WBL_RQ_SECT_MSB:`WBL_RQ_SECT_LSB] = head[SECT_LSB+:4];
+  assign flit[`WBL_RQ_HALF] = flit_half;
+  assign flit[`WBL_RQ_TWO] = head_two;
+  assign flit[`WBL_RQ_PTAG_MSB:`WBL_RQ_PTAG_LSB] = head[PTAG_LSB+:`WBL_ATAG_W];
+  assign flit[`WBL_RQ_DATA_MSB:`WBL_RQ_DATA_LSB] = flit_half ?
+      head[DATA_LSB+HALF_BITS+:HALF_BITS] : head[DATA_LSB+:HALF_BITS];
+  assign flit[`WBL_RQ_BE_MSB:`WBL_RQ_BE_LSB] = flit_half ?
+      head[BE_LSB+HALF_BYTES+:HALF_BYTES] : head[BE_LSB+:HALF_BYTES];
+
+
+  // output register; the hold stops a new request, never the second flit of a store
+  assign load = !m_xreq_valid || m_xreq_ready;
+  assign start = queue_valid && (second_reg || !hold);
+  assign pop = load && start && (!head_two || second_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_xreq_valid <= 1'b0;
+      second_reg   <= 1'b0;
+    end else if (load) begin
+      m_xreq_valid <= start;
+      if (start) begin
+        second_reg <= head_two && !second_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load && start) begin
+      m_xreq_flit <= flit;
+    end
+  end
+
+  // requests in the crossbar or a slice without their last response flit
+  wire sent = m_xreq_valid && m_xreq_ready && (!m_xreq_flit[`WBL_RQ_TWO] || m_xreq_flit[`WBL_RQ_HALF]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= 8'd0;
+    end else begin
+      pending_reg <= pending_reg + {7'd0, sent} - {7'd0, rsp_last};
+    end
+  end
+
+  assign outstanding = (pending_reg != 8'd0) || m_xreq_valid;
+  assign empty = !queue_valid && !m_xreq_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      room_ok <= 1'b1;
+    end else begin
+      room_ok <= (queue_count <= ROOM_MAX);
+    end
+  end
+
+endmodule

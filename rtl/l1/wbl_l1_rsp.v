@@ -1,0 +1,281 @@
+`include "wbl_defs.vh"
+
+module wbl_l1_rsp #(
+    parameter SM_ID = 0
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [`WBL_TENANT_W-1:0] tenant,
+
+    // hit pipeline response, highest priority
+    input wire                        pipe_valid,
+    input wire [       `WBL_ID_W-1:0] pipe_id,
+    input wire [     `WBL_WARP_W-1:0] pipe_warp,
+    input wire [   `WBL_STATUS_W-1:0] pipe_status,
+    input wire [                 3:0] pipe_sectors,
+    input wire [`WBL_LINE_ATAG_W-1:0] pipe_atags,
+    input wire [     `WBL_ADDR_W-1:0] pipe_fault_addr,
+    input wire [    `WBL_SCOPE_W-1:0] pipe_fault_scope,
+    input wire [     `WBL_ATAG_W-1:0] pipe_fault_ptag,
+    input wire [     `WBL_ATAG_W-1:0] pipe_fault_atag,
+    input wire [  `WBL_LINE_BITS-1:0] pipe_data,
+
+    // merged load from a line buffer
+    input  wire                        tgt_valid,
+    input  wire [       `WBL_ID_W-1:0] tgt_id,
+    input  wire [     `WBL_WARP_W-1:0] tgt_warp,
+    input  wire [                 3:0] tgt_sectors,
+    input  wire [     `WBL_ATAG_W-1:0] tgt_ptag,
+    input  wire [     `WBL_MODE_W-1:0] tgt_mode,
+    input  wire [    `WBL_SCOPE_W-1:0] tgt_scope,
+    input  wire                        tgt_bypass,
+    input  wire [  `WBL_LINE_BITS-1:0] buf_data,
+    input  wire [     `WBL_LINE_W-1:0] buf_line,
+    input  wire [`WBL_LINE_ATAG_W-1:0] buf_atags,
+    input  wire [                 3:0] buf_errors,
+    input  wire [   `WBL_STATUS_W-1:0] buf_status,
+    input  wire [                 1:0] buf_fault_sector,
+    input  wire [     `WBL_ATAG_W-1:0] buf_fault_atag,
+    output wire                        tgt_take,
+
+    // write acknowledgment
+    input  wire                     ack_valid,
+    input  wire [    `WBL_ID_W-1:0] ack_id,
+    input  wire [  `WBL_WARP_W-1:0] ack_warp,
+    input  wire [    `WBL_OP_W-1:0] ack_op,
+    input  wire [  `WBL_LINE_W-1:0] ack_line,
+    input  wire [ `WBL_SCOPE_W-1:0] ack_scope,
+    input  wire [  `WBL_ATAG_W-1:0] ack_ptag,
+    input  wire [`WBL_STATUS_W-1:0] ack_status,
+    input  wire [              1:0] ack_fault_sector,
+    input  wire [  `WBL_ATAG_W-1:0] ack_fault_atag,
+    output wire                     ack_take,
+
+    // fault record of a hit, from the commit stage
+    input  wire                        pipe_rec_valid,
+    input  wire [`WBL_FAULT_REC_W-1:0] pipe_rec,
+    output wire                        record_blocked,
+    output wire                        fault_busy,
+
+    output wire flash_acquire,
+    output wire waiting,
+
+    // sm response
+    output reg                        m_rsp_valid,
+    output reg [       `WBL_ID_W-1:0] m_rsp_id,
+    output reg [     `WBL_WARP_W-1:0] m_rsp_warp,
+    output reg [   `WBL_STATUS_W-1:0] m_rsp_status,
+    output reg [                 3:0] m_rsp_sectors,
+    output reg [  `WBL_LINE_BITS-1:0] m_rsp_data,
+    output reg [`WBL_LINE_ATAG_W-1:0] m_rsp_atags,
+    output reg [     `WBL_ADDR_W-1:0] m_rsp_fault_addr,
+    output reg [    `WBL_SCOPE_W-1:0] m_rsp_fault_scope,
+    output reg [     `WBL_ATAG_W-1:0] m_rsp_fault_ptag,
+    output reg [     `WBL_ATAG_W-1:0] m_rsp_fault_atag,
+
+    // fault record
+    output reg                         m_fault_valid,
+    input  wire                        m_fault_ready,
+    output reg  [`WBL_FAULT_REC_W-1:0] m_fault_rec
+);
+
+  localparam ATAG_W = `WBL_LINE_ATAG_W;
+  localparam SECTOR_BITS = 256;
+
+
+  function [`WBL_LINE_BITS-1:0] sector_mask;
+    input [3:0] sectors;
+    integer k;
+    begin
+      sector_mask = {`WBL_LINE_BITS{1'b0}};
+      for (k = 0; k < 4; k = k + 1) begin
+        sector_mask[k*SECTOR_BITS+:SECTOR_BITS] = {SECTOR_BITS{sectors[k]}};
+      end
+    end
+  endfunction
+
+  function [ATAG_W-1:0] nibble_mask;
+    input [3:0] sectors;
+    integer k;
+    begin
+      nibble_mask = {ATAG_W{1'b0}};
+      for (k = 0; k < 4; k = k + 1) begin
+        nibble_mask[k*4+:4] = {4{sectors[k]}};
+      end
+    end
+  endfunction
+
+  // merged load check at fill time
+  reg [3:0] tgt_fault_sectors;
+  reg [1:0] tgt_first_fault;
+
+  always @(*) begin : b_tgt_first_fault
+    integer s;
+
+    tgt_first_fault = 2'd0;
+    for (s = 0; s < 4; s = s + 1) begin
+      tgt_fault_sectors[s] = tgt_sectors[s] && (buf_atags[s*4+:4] != tgt_ptag);
+    end
+    for (s = 3; s >= 0; s = s - 1) begin
+      if (tgt_fault_sectors[s]) begin
+        tgt_first_fault = s[1:0];
+      end
+    end
+  end
+
+  wire                     tgt_error = !tgt_bypass && (|(tgt_sectors & buf_errors));
+  wire                     tgt_checked = !tgt_bypass && !tgt_error && (tgt_mode != `WBL_MODE_OFF);
+  wire                     tgt_mismatch = tgt_checked && (|tgt_fault_sectors);
+  wire                     tgt_async = (tgt_mode == `WBL_MODE_ASYNC);
+  wire                     tgt_bypass_fault = tgt_bypass && (buf_status == `WBL_ST_TAG_FAULT);
+  wire                     tgt_record = tgt_mismatch || tgt_bypass_fault;
+  reg  [`WBL_STATUS_W-1:0] tgt_status;
+  reg  [              1:0] tgt_fault_sector;
+  reg  [  `WBL_ATAG_W-1:0] tgt_fault_atag;
+
+  always @(*) begin
+    tgt_fault_sector = tgt_first_fault;
+    tgt_fault_atag   = buf_atags[{tgt_first_fault, 2'b00}+:4];
+    if (tgt_bypass) begin
+      tgt_status       = buf_status;
+      tgt_fault_sector = buf_fault_sector;
+      tgt_fault_atag   = buf_fault_atag;
+    end else if (tgt_error) begin
+      tgt_status = buf_status;
+    end else if (tgt_mismatch && !tgt_async) begin
+      tgt_status = `WBL_ST_TAG_FAULT;
+    end else begin
+      tgt_status = `WBL_ST_OKAY;
+    end
+  end
+
+  wire ack_record = (ack_status == `WBL_ST_TAG_FAULT);
+
+  // fault record register takes one record at a time
+  wire record_free = !m_fault_valid && !pipe_rec_valid;
+
+  // the slot filters see only the register, which keeps the commit stage out of the arbiters,
+  // and a record taken by a hit in the same cycle makes the chosen response wait a cycle
+  assign record_blocked = m_fault_valid;
+  assign fault_busy = m_fault_valid;
+
+  // pipeline first, then fills and acknowledgments in turn
+  reg  prefer_ack_reg;
+  wire tgt_ok = tgt_valid && (!tgt_record || record_free);
+  wire ack_ok = ack_valid && (!ack_record || record_free);
+  wire slot_free = !pipe_valid;
+
+  assign tgt_take = slot_free && tgt_ok && (!ack_ok || !prefer_ack_reg);
+  assign ack_take = slot_free && ack_ok && !tgt_take;
+  assign flash_acquire = tgt_take && tgt_bypass && (tgt_status == `WBL_ST_OKAY);
+  assign waiting = (tgt_valid || ack_valid) && !tgt_take && !ack_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_ack_reg <= 1'b0;
+    end else if (tgt_take) begin
+      prefer_ack_reg <= 1'b1;
+    end else if (ack_take) begin
+      prefer_ack_reg <= 1'b0;
+    end
+  end
+
+  // response register
+  wire tgt_okay = (tgt_status == `WBL_ST_OKAY);
+  wire tgt_fault = (tgt_status == `WBL_ST_TAG_FAULT);
+  wire ack_fault = (ack_status == `WBL_ST_TAG_FAULT);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_rsp_valid <= 1'b0;
+    end else begin
+      m_rsp_valid <= pipe_valid || tgt_take || ack_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_valid) begin
+      m_rsp_id          <= pipe_id;
+      m_rsp_warp        <= pipe_warp;
+      m_rsp_status      <= pipe_status;
+      m_rsp_sectors     <= pipe_sectors;
+      m_rsp_data        <= pipe_data & sector_mask(pipe_sectors);
+      m_rsp_atags       <= pipe_atags;
+      m_rsp_fault_addr  <= pipe_fault_addr;
+      m_rsp_fault_scope <= pipe_fault_scope;
+      m_rsp_fault_ptag  <= pipe_fault_ptag;
+      m_rsp_fault_atag  <= pipe_fault_atag;
+    end else if (tgt_take) begin
+      m_rsp_id          <= tgt_id;
+      m_rsp_warp        <= tgt_warp;
+      m_rsp_status      <= tgt_status;
+      m_rsp_sectors     <= tgt_okay ? tgt_sectors : 4'd0;
+      m_rsp_data        <= buf_data & sector_mask(tgt_okay ? tgt_sectors : 4'd0);
+      m_rsp_atags       <= buf_atags & nibble_mask(tgt_okay ? tgt_sectors : 4'd0);
+      m_rsp_fault_addr  <= tgt_fault ? {buf_line, tgt_fault_sector, 5'b0} : {`WBL_ADDR_W{1'b0}};
+      m_rsp_fault_scope <= tgt_fault ? tgt_scope : 2'd0;
+      m_rsp_fault_ptag  <= tgt_fault ? tgt_ptag : 4'd0;
+      m_rsp_fault_atag  <= tgt_fault ? tgt_fault_atag : 4'd0;
+    end else if (ack_take) begin
+      m_rsp_id          <= ack_id;
+      m_rsp_warp        <= ack_warp;
+      m_rsp_status      <= ack_status;
+      m_rsp_sectors     <= 4'd0;
+      m_rsp_data        <= {`WBL_LINE_BITS{1'b0}};
+      m_rsp_atags       <= {ATAG_W{1'b0}};
+      m_rsp_fault_addr  <= ack_fault ? {ack_line, ack_fault_sector, 5'b0} : {`WBL_ADDR_W{1'b0}};
+      m_rsp_fault_scope <= ack_fault ? ack_scope : 2'd0;
+      m_rsp_fault_ptag  <= ack_fault ? ack_ptag : 4'd0;
+      m_rsp_fault_atag  <= ack_fault ? ack_fault_atag : 4'd0;
+    end
+  end
+
+  // fault record
+  wire [`WBL_FAULT_REC_W-1:0] tgt_rec = {
+    tenant,
+    SM_ID[`WBL_SM_W-1:0],
+    tgt_warp,
+    buf_line,
+    tgt_fault_sector,
+    5'b0,
+    tgt_scope,
+    tgt_ptag,
+    tgt_fault_atag,
+    `WBL_OP_LOAD,
+    tgt_mismatch && tgt_async
+  };
+  wire [`WBL_FAULT_REC_W-1:0] ack_rec = {
+    tenant,
+    SM_ID[`WBL_SM_W-1:0],
+    ack_warp,
+    ack_line,
+    ack_fault_sector,
+    5'b0,
+    ack_scope,
+    ack_ptag,
+    ack_fault_atag,
+    ack_op,
+    1'b0
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_fault_valid <= 1'b0;
+    end else if (pipe_rec_valid || (tgt_take && tgt_record) || (ack_take && ack_record)) begin
+      m_fault_valid <= 1'b1;
+    end else if (m_fault_ready) begin
+      m_fault_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_rec_valid) begin
+      m_fault_rec <= pipe_rec;
+    end else if (tgt_take && tgt_record) begin
+      m_fault_rec <= tgt_rec;
+    end else if (ack_take && ack_record) begin
+      m_fault_rec <= ack_rec;
+    end
+  end
+
+endmodule

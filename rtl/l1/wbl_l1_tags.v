@@ -1,0 +1,119 @@
+`include "wbl_defs.vh"
+
+module wbl_l1_tags #(
+    parameter SET_W  = 7,
+    parameter WAYS   = 4,
+    parameter WORD_W = 42
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // lookup read (request register stage)
+    input  wire                   rd_en,
+    input  wire [      SET_W-1:0] rd_set,
+    output wire [WAYS*WORD_W-1:0] rd_word,
+
+    // valid row and victim of the commit stage set
+    input  wire [ SET_W-1:0] row_set,
+    output wire [WAYS*4-1:0] row_valid,
+    output wire [       1:0] row_victim,
+
+    // sector invalidate by a write
+    input wire             inv_valid,
+    input wire [SET_W-1:0] inv_set,
+    input wire [ WAYS-1:0] inv_ways,
+    input wire [      3:0] inv_sectors,
+
+    // line install
+    input wire              ins_valid,
+    input wire [ SET_W-1:0] ins_set,
+    input wire [       1:0] ins_way,
+    input wire [WORD_W-1:0] ins_word,
+    input wire [       3:0] ins_row,
+
+    input wire flash
+);
+
+  localparam SETS = 1 << SET_W;
+
+  reg [WAYS*4-1:0] valid_reg[0:SETS-1];
+  reg [       1:0] rr_reg   [0:SETS-1];
+
+  genvar w;
+
+  // address and allocation tag arrays, one per way
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_way
+      wire way_write = ins_valid && (ins_way == w);
+
+      wbl_ram_sp #(
+          .DEPTH(SETS),
+          .WIDTH(WORD_W)
+      ) u_tag_ram (
+          .clk  (clk),
+          .en   (rd_en || way_write),
+          .we   (way_write),
+          .addr (way_write ? ins_set : rd_set),
+          .wdata(ins_word),
+          .rdata(rd_word[w*WORD_W+:WORD_W])
+      );
+    end
+  endgenerate
+
+  // commit stage view
+  wire [WAYS*4-1:0] row = valid_reg[row_set];
+  reg  [       1:0] empty_way;
+  reg               empty_any;
+
+  always @(*) begin : b_empty_way
+    integer i;
+
+    empty_way = 2'd0;
+    empty_any = 1'b0;
+    for (i = WAYS - 1; i >= 0; i = i - 1) begin
+      if (row[i*4+:4] == 4'b0) begin
+        empty_way = i[1:0];
+        empty_any = 1'b1;
+      end
+    end
+  end
+
+  assign row_valid  = row;
+  assign row_victim = empty_any ? empty_way : rr_reg[row_set];
+
+  // sector valid bits
+  always @(posedge clk) begin : b_valid
+    integer i;
+
+    if (!rst_n || flash) begin
+      for (i = 0; i < SETS; i = i + 1) begin
+        valid_reg[i] <= {WAYS * 4{1'b0}};
+      end
+    end else begin
+      if (inv_valid) begin
+        for (i = 0; i < WAYS; i = i + 1) begin
+          if (inv_ways[i]) begin
+            valid_reg[inv_set][i*4+:4] <= valid_reg[inv_set][i*4+:4] & ~inv_sectors;
+          end
+        end
+      end
+      if (ins_valid) begin
+        valid_reg[ins_set][{ins_way, 2'b00}+:4] <= ins_row;
+      end
+    end
+  end
+
+  // round-robin victim pointer per set
+  always @(posedge clk) begin : b_rr
+    integer i;
+
+    if (!rst_n) begin
+      for (i = 0; i < SETS; i = i + 1) begin
+        rr_reg[i] <= 2'd0;
+      end
+    end else if (ins_valid && (ins_way == rr_reg[ins_set])) begin
+      rr_reg[ins_set] <= ins_way + 2'd1;
+    end
+  end
+
+endmodule
