@@ -113,7 +113,11 @@ def run_row(row, jobs):
     lines = target.read_text().splitlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
+        # the line may have moved; it is still the same line if its text is unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone"
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"])
     target.write_text("\n".join(lines) + "\n")
     test, _, define = row["test"].partition("+")
