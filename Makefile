@@ -9,7 +9,10 @@ BUILD        := build
 JOBS         ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model mutants figures clean
+.PHONY: all lint test elab model mutants synth pnr clean
+
+# one unit at a time through the OpenROAD flow (outside CI)
+DESIGN       ?= wbl_slice_ingress
 
 all: lint elab test
 
@@ -44,6 +47,12 @@ $(BUILD)/model/%: model/%.m
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
+
+synth:
+	$(MAKE) -C syn synth DESIGN=$(DESIGN)
+
+pnr:
+	$(MAKE) -C syn pnr DESIGN=$(DESIGN)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,355 @@
+Implementation
+==============
+
+Warbler-L2 is implemented on ASAP7 with the OpenROAD flow scripts, one unit at a
+time. The whole block is far beyond the size that the flow can place and route
+in one run, so every unit is taken through the same flow from one configuration
+(``syn/config.mk``) and one constraint file (``syn/constraints.sdc``). The unit
+is chosen by its module name. Synthesis and timing before placement take from
+one to 25 minutes per unit and give the figures that the RTL is checked
+against. Placement and routing are run outside the regression.
+
+Running the flow
+----------------
+
+The flow expects the OpenROAD flow scripts in ``$FLOW_HOME`` (``/opt/orfs/flow``
+when the variable is not set). Every output is written below ``build/syn/``.
+
+.. code-block:: sh
+
+   make -C syn synth DESIGN=wbl_xbar_rsp
+   make -C syn pnr   DESIGN=wbl_slice_ingress NUM_CORES=3
+
+===================  ===========================================================
+Target               Action
+===================  ===========================================================
+``synth``            Array list, Yosys synthesis of ``DESIGN``, timing report
+``synth-arrays``     The list of register arrays over 4,096 bits alone
+``synth-timing``     The timing report alone, on an existing netlist
+``pnr``              The stock flow through detailed route (``route`` target)
+``clean-design``     Removes the build folders of ``DESIGN``
+===================  ===========================================================
+
+``DESIGN`` (or ``DESIGN_NAME``) is any module of the RTL. ``NUM_CORES`` defaults
+to 3 and ``BUILD_DIR`` to ``build/syn``. The flow folders follow the usual
+layout, for example ``build/syn/reports/asap7/wbl_xbar_rsp/base/``.
+
+After synthesis, ``syn/timing.tcl`` loads the netlist into OpenROAD with both
+corners and writes two files to the reports folder:
+
+* ``wbl_timing_summary.txt`` gives the cell count, the number of macros, the
+  worst negative slack, total negative slack and failing endpoints for setup at
+  WC, and the worst path of each group (``reg2reg``, ``in2reg``, ``reg2out``,
+  ``in2out``) with its start point, end point and logic depth.
+* ``wbl_timing.rpt`` lists the ten worst endpoints of each group, the full worst
+  path of each group at WC and the hold endpoints at BC.
+
+Logic depth is the number of cells between the launching flop (or input port)
+and the capturing pin, buffers included. The timing is taken before placement,
+with ideal clocks and no wire load, so it is optimistic by the wire delay and
+the buffering that placement adds, and a unit needs a margin here to close
+after placement.
+
+Configuration
+-------------
+
+The settings in ``syn/config.mk`` and their reasons:
+
+==========================  =====================================================
+Setting                     Value and reason
+==========================  =====================================================
+``DESIGN_NAME``             ``$(DESIGN)``, default ``wbl_xbar_req``
+``VERILOG_FILES``           Expanded from the area file lists (``rtl/lib/lib.f``
+                            plus the unit's own list, or ``rtl/wbl.f`` for the
+                            slice and the top), so that a unit is read
+                            without the RTL of other areas
+``VERILOG_INCLUDE_DIRS``    ``rtl/include`` and the ``+incdir+`` entries of the
+                            lists
+``VERILOG_DEFINES``         ``-D WBL_ASAP7_MACROS``, so that ``wbl_ram_sp``
+                            instantiates the fakeram macros
+``SYNTH_HDL_FRONTEND``      ``slang``
+``SYNTH_SLANG_ARGS``        ``--no-implicit-memories``
+``SYNTH_ARGS``              ``-noabc``
+``SYNTH_HIERARCHICAL``      1 for ``wbl_xbar_req``, ``wbl_l1``, ``wbl_slice``
+                            and ``wbl_top``, 0 otherwise
+``ADDER_MAP_FILE``          Empty
+``ADDITIONAL_LEFS``         The unit's ``fakeram7_*`` views from the platform
+``ADDITIONAL_LIBS``         The matching Liberty files from the platform
+``CORNER``, ``CORNERS``     ``WC``, and ``WC BC``
+``WC_LIB_FILES``            Platform WC cells and ``ADDITIONAL_LIBS``
+``BC_LIB_FILES``            Platform BC cells and ``ADDITIONAL_LIBS``
+``MACRO_PLACE_HALO``        ``2 2``
+``GDS_ALLOW_EMPTY``         ``fake.*``
+``CORE_UTILIZATION``        40 percent, overridable on the command line
+``PRE_CTS_TCL``             ``syn/pre_cts.tcl`` (see `Reset`_)
+==========================  =====================================================
+
+The macro views are used where they lie in ``$FLOW_HOME/platforms/asap7``. The
+flow reads every cell of ``ADDITIONAL_LIBS`` as a black box, so the simulation
+models in ``rtl/lib/asap7`` are never synthesized. The macros of a unit are
+listed in ``WBL_MACROS_<unit>``:
+
+======================  ===================================================
+Unit                    Macros
+======================  ===================================================
+``wbl_slice_ingress``   ``fakeram7_64x256``
+``wbl_l1``              ``fakeram7_256x256``, ``fakeram7_256x32``
+``wbl_l1_data``         ``fakeram7_256x256``
+``wbl_l1_tags``         ``fakeram7_256x32``
+``wbl_ctrl``            ``fakeram7_256x32``
+``wbl_fault_unit``      ``fakeram7_256x32``
+Other listed units      None
+Units not listed        All four macros that ``wbl_ram_sp`` can choose
+======================  ===================================================
+
+Without ``--no-implicit-memories`` the slang front end turns every unpacked
+array into a memory, and the flow refuses any memory over 4,096 bits, including
+pipeline arrays such as the flit registers of ``wbl_xbar_rsp``. Every RAM of the
+design goes through ``wbl_ram_sp``, so every other array is meant to be
+registers, and the option makes it so.
+
+``-noabc`` skips the generic ABC pass inside Yosys ``synth``, and the empty
+``ADDER_MAP_FILE`` keeps adders off the platform's full-adder cells, so that the
+flow's own ABC pass maps all the logic for delay against the WC Liberty files
+and the clock period. The largest units are synthesized hierarchically, because
+ABC on the flat netlists of ``wbl_xbar_req`` and ``wbl_l1`` ran past 25
+minutes. Each module instance above the flow's size threshold is then mapped on
+its own, and the netlist is flattened when OpenROAD links it.
+
+Constraints
+-----------
+
+``syn/constraints.sdc`` serves every unit, because every unit has ``clk`` and
+``rst_n`` and times its ports in the same way.
+
+======================  ============================================  ==============
+Constraint              Value                                         Ports
+======================  ============================================  ==============
+Clock ``clk``           1739 ps (575 MHz)                             ``clk``
+Input delay max / min   522 ps (30 percent of the period) / 20 ps     all but ``clk``
+Output delay max / min  522 ps / 20 ps                                all outputs
+Driving cell            ``BUFx2_ASAP7_75t_R``                         all but ``clk``
+Load                    2 fF                                          all outputs
+False path              from ``rst_n``, until CTS                     ``rst_n``
+======================  ============================================  ==============
+
+Each port of a unit faces another unit, so a path between two units is given
+70 percent of the period on each side, with 30 percent left for the
+neighbour's logic and the wire between them. A port path that fails here is a
+real budget failure only if the neighbour spends its own 30 percent, and an
+``in2out`` path (combinational from an input to an output) is given only 40
+percent of the period. The minimum delay of 20 ps stands for a neighbour flop
+on the same clock edge. It is measured from the clock source, so after CTS it
+falls short by the insertion delay of the clock tree (see `Results`_).
+
+Reset
+~~~~~
+
+``rst_n`` is a synchronous reset and reaches the data logic of every flop as one
+net. Before placement that net has one driver and thousands of loads, and its
+delay means nothing until placement has buffered it. The SDC therefore declares
+every path from ``rst_n`` false. At the start of CTS, ``syn/pre_cts.tcl`` removes
+the exception, and from then on ``rst_n`` is timed like any other input with
+the port budget above.
+
+Results
+-------
+
+Synthesis and timing at the WC corner (0.63 V, 100 C, RVT cells) and 575 MHz,
+before placement. The slack is the worst setup slack over every path group, in
+picoseconds, and a negative value fails. Every synthesis run used ``NUM_CORES=3`` on a
+shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 10 50
+
+   * - Unit
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Measured by
+   * - ``wbl_xbar_req_output``
+     - 15,667
+     - 0
+     - -607.6
+     - ``make -C syn synth DESIGN=wbl_xbar_req_output``
+   * - ``wbl_slice_ingress``
+     - 21,629
+     - 6
+     - -124.3
+     - ``make -C syn synth DESIGN=wbl_slice_ingress``
+   * - ``wbl_xbar_rsp``
+     - 96,061
+     - 0
+     - +10.2
+     - ``make -C syn synth DESIGN=wbl_xbar_rsp``
+   * - ``wbl_ctrl``
+     - 22,715
+     - 2
+     - +194.9
+     - ``make -C syn synth DESIGN=wbl_ctrl``
+   * - ``wbl_xbar_req``
+     - 219,259
+     - 0
+     - -577.7
+     - ``make -C syn synth DESIGN=wbl_xbar_req`` then ``make -C syn synth-timing DESIGN=wbl_xbar_req``
+   * - ``wbl_l1_pipe``
+     - 18,872
+     - 0
+     - +219.9
+     - ``make -C syn synth DESIGN=wbl_l1_pipe``
+   * - ``wbl_l1_tags``
+     - 22,416
+     - 8
+     - +34.6
+     - ``make -C syn synth DESIGN=wbl_l1_tags``
+   * - ``wbl_l1_ack``
+     - 12,718
+     - 0
+     - +558.8
+     - ``make -C syn synth DESIGN=wbl_l1_ack``
+   * - ``wbl_l1_rsp``
+     - 3,563
+     - 0
+     - +163.5
+     - ``make -C syn synth DESIGN=wbl_l1_rsp``
+   * - ``wbl_l1_data``
+     - 6,639
+     - 8
+     - +987.2
+     - ``make -C syn synth DESIGN=wbl_l1_data``
+   * - ``wbl_l1_out``
+     - 53,596
+     - 0
+     - +872.0
+     - ``make -C syn synth DESIGN=wbl_l1_out``
+   * - ``wbl_l1_tgt``
+     - 111,821
+     - 0
+     - +317.8
+     - ``make -C syn synth DESIGN=wbl_l1_tgt``
+   * - ``wbl_l1_miss``
+     - 304,489
+     - 0
+     - +195.2
+     - ``make -C syn synth DESIGN=wbl_l1_miss``
+   * - ``wbl_l1``
+     - not run
+     - 16
+     - not run
+     - ``make -C syn synth DESIGN=wbl_l1``
+
+The synthesis of ``wbl_xbar_req`` took 24 minutes. Its run was stopped by the
+25-minute limit after the netlist and database had been written, and the timing
+report was then taken on them with ``synth-timing``.
+
+``wbl_l1`` has no result. Flat synthesis was stopped in ABC after 25 minutes,
+and the hierarchical run was stopped after 25 minutes while mapping its last
+modules. Most of that time went into ``wbl_l1_miss``, whose miss buffer is 32
+entries of 1024 bits in registers. Every module of the L1 was therefore
+synthesized on its own, and each meets timing. Their port paths are timed
+against the 30 percent budget, which is pessimistic for ports that stay inside
+the L1, and the glue logic in ``wbl_l1`` itself is not covered. The modules add
+up to about 534,000 cells, of which ``wbl_l1_miss`` has 304,000 and
+``wbl_l1_tgt`` 112,000.
+
+The ``pnr`` target was run on ``wbl_slice_ingress`` with ``NUM_CORES=3``.
+Floorplan, macro placement, pin placement and placement finished in 14 minutes.
+After detailed placement the worst register path had 4 ps of slack (308 ps
+before placement), and the worst port path, from ``s_flit[637]`` to the
+``wd_in`` pins of a channel buffer macro, had -500 ps. The run stopped in CTS
+(RSZ-0060, buffer limit) while repairing hold on 2,379 endpoints with a worst
+hold slack of -331 ps at BC. These are the input paths: their 20 ps minimum
+input delay is measured from the clock source, while the capturing flops see
+the insertion delay of the new clock tree. The input and output delays must
+include the expected insertion delay after CTS before any unit can be routed,
+and this has not been done. No unit has been routed.
+
+``syn/pre_cts.tcl`` ran at the start of that CTS step. Its effect was also
+checked on the ``wbl_ctrl`` netlist: no path from ``rst_n`` is reported before
+it, and the paths from ``rst_n`` are timed after it.
+
+Worst paths
+~~~~~~~~~~~
+
+Logic depth counts the cells between the launching flop or port and the
+capturing pin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 10 8 52
+
+   * - Unit
+     - Group
+     - Slack (ps)
+     - Depth
+     - Path
+   * - ``wbl_xbar_req``
+     - reg2reg
+     - -577.7
+     - 45
+     - ``g_input[0].u_input/rd_ptr_reg`` to the deficit register of ``g_output[7].u_output/u_drr``. Input FIFO head, request decode, channel round-robin and credit check in ``wbl_xbar_req_output``, tenant pick in ``wbl_drr_arb``, pick cost, deficit charge and clamp.
+   * - ``wbl_xbar_req``
+     - in2reg
+     - -344.5
+     - 34
+     - ``cfg_weight[4]`` to the deficit register of ``g_output[0].u_output/u_drr``. Refill add and compare, pick, charge.
+   * - ``wbl_xbar_req_output``
+     - in2out
+     - -607.6
+     - 26
+     - ``s_request[6]`` to ``m_pop[15]``. Channel round-robin, credit check, tenant pick, input select.
+   * - ``wbl_xbar_req_output``
+     - in2reg
+     - -218.7
+     - 28
+     - ``s_request[6]`` to ``flit_reg[465]`` (``m_flit``). As above, then the 16-to-1 flit multiplexer.
+   * - ``wbl_slice_ingress``
+     - in2reg
+     - -124.3
+     - 25
+     - ``cfg_weight[24]`` to ``addr_in[0]`` of the channel buffer macro of bank 1. Refill add and compare in ``wbl_drr_arb``, pick, read position, RAM address.
+   * - ``wbl_slice_ingress``
+     - reg2reg
+     - +308.1
+     - 26
+     - ``visible_reg[36]`` to the same macro address.
+   * - ``wbl_xbar_rsp``
+     - in2out
+     - +10.2
+     - 13
+     - ``s_egress_nonempty[29]`` to ``m_egress_grant_valid[4]``.
+   * - ``wbl_ctrl``
+     - in2out
+     - +194.9
+     - 11
+     - ``s_fault_valid[4]`` to ``s_fault_ready[10]`` in ``wbl_fault_unit``.
+   * - ``wbl_l1_tags``
+     - in2out
+     - +34.6
+     - 15
+     - ``row_set[0]`` to ``row_victim[1]``.
+
+Every failing path of ``wbl_slice_ingress`` starts at ``cfg_weight``, which is a
+register output of ``wbl_tenant_mgr``. It fails only against the 30 percent
+input budget, and the unit's own register paths have 308 ps to spare.
+
+Register arrays
+~~~~~~~~~~~~~~~
+
+``make synth`` first lists the unpacked arrays of the unit over 4,096 bits in
+``wbl_arrays.txt``, because ``--no-implicit-memories`` maps them to registers
+without the flow's memory check. The arrays found are:
+
+=====================  ============================  =====  =====  ======
+Unit                   Array                         Rows   Width  Bits
+=====================  ============================  =====  =====  ======
+``wbl_l1``             ``u_miss.buffer_reg``         32     1024   32,768
+``wbl_l1``             ``u_out.u_queue.mem``         8      1220   9,760
+``wbl_xbar_rsp``       ``out_flit_reg``              16     553    8,848
+``wbl_xbar_rsp``       ``in_flit_reg``               8      553    4,424
+=====================  ============================  =====  =====  ======
+
+The two arrays of ``wbl_xbar_rsp`` are pipeline registers. The L1 miss buffer is
+a RAM-sized array in registers.

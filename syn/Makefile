@@ -1,0 +1,45 @@
+# unit synthesis, timing and layout through the OpenROAD flow scripts (asap7)
+#   make -C syn synth DESIGN=wbl_xbar_req
+#   make -C syn pnr   DESIGN=wbl_xbar_req
+
+SYN_DIR   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO      := $(abspath $(SYN_DIR)/..)
+DESIGN    ?= wbl_xbar_req
+FLOW_HOME ?= /opt/orfs/flow
+NUM_CORES ?= 3
+BUILD_DIR ?= $(REPO)/build/syn
+export TMPDIR = /tmp
+
+ORFS = $(MAKE) --no-print-directory -C $(BUILD_DIR) -f $(FLOW_HOME)/Makefile \
+       DESIGN_CONFIG=$(SYN_DIR)/config.mk DESIGN=$(DESIGN) WBL_ROOT=$(REPO) \
+       FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(BUILD_DIR) NUM_CORES=$(NUM_CORES)
+
+REPORTS = $(BUILD_DIR)/reports/asap7/$(DESIGN)/base
+LOGS    = $(BUILD_DIR)/logs/asap7/$(DESIGN)/base
+
+.PHONY: synth synth-arrays synth-timing pnr clean-design
+
+synth:
+	@mkdir -p $(BUILD_DIR)
+	$(MAKE) -f $(SYN_DIR)/Makefile synth-arrays
+	$(ORFS) synth
+	$(MAKE) -f $(SYN_DIR)/Makefile synth-timing
+
+# register arrays over 4096 bits, which the flow maps to flops
+synth-arrays:
+	@mkdir -p $(REPORTS)
+	$(ORFS) run-yosys RUN_YOSYS_ARGS="-q -c $(SYN_DIR)/arrays.tcl"
+	@cat $(REPORTS)/wbl_arrays.txt
+
+# post-synthesis timing at WC without wires, written to wbl_timing.rpt
+synth-timing:
+	$(ORFS) run RUN_SCRIPT=$(SYN_DIR)/timing.tcl RUN_LOG_NAME_STEM=1_3_wbl_timing
+	@cat $(REPORTS)/wbl_timing_summary.txt
+
+# through detailed route, for runs outside CI
+pnr:
+	@mkdir -p $(BUILD_DIR)
+	$(ORFS) route
+
+clean-design:
+	rm -rf $(BUILD_DIR)/*/asap7/$(DESIGN)
