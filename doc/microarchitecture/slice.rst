@@ -50,14 +50,16 @@ instead of waiting in place.
    * - S0
      - select
      - Chooses the slot source in priority order: tag write slot, store gap, MSHR
-       drain slot (install or answer), ingress pick. Charges every slot that is not a
-       pick to its tenant on ``s_charge``.
+       drain slot (install or answer), ingress pick. No pick is taken in the slot
+       right after a load of both halves. Charges every slot that is not a pick to
+       its tenant on ``s_charge``.
    * - S1
      - tag read
      - Reads the 16 way entries of the set. Compares the local line with the 96 MSHR
        lines. Issues the tag-cache lookup. Compares the line with the tenant's system
-       window. Compares the set with the queued tag writes. Writes the head of the tag
-       write queue unless the slot in S1 reads the same bank (even or odd sets).
+       window. Compares the set with the queued tag writes of its bank. Writes the head
+       of each bank's tag write queue unless the slot in S1 reads that bank (even or
+       odd sets).
    * - S2
      - compare
      - 16-way address compare, invalid ways, victim candidates. Encodes the MSHR match.
@@ -117,10 +119,19 @@ Slot kinds
      - write if the queue holds one
      - none
 
-Tag writes wait in a four-entry queue. The head is written in S1 by any slot that
-does not read the same bank. A tag write slot is placed only when two writes are
-waiting or the head has waited two cycles, so a stream of misses to consecutive sets
-rarely spends a slot on it.
+Tag writes wait in two four-entry queues, one for even and one for odd sets. Each
+tag RAM bank has its own write port, so both heads can be written in one cycle, and
+a head is held only by a pick that reads its bank in S1. A tag write slot is placed
+only when two writes of one bank are waiting or a head has waited two cycles. A
+stream of misses, which writes every entry twice (allocation and install), then
+needs almost no tag write slots (19 slots for 1024 misses in the miss bandwidth
+test).
+
+The egress writes one flit per cycle beside its read, so a full-line load answered
+every cycle would fill its pending queue, drop ``space_ok`` and squash. The slot
+after a pick of a load of both halves is therefore never a pick (a drain or tag
+write slot may use it, otherwise it stays empty and is charged to that tenant), and
+a stream of full-line hits runs at the egress rate of one flit per cycle.
 
 Tag RAM entry
 ~~~~~~~~~~~~~
@@ -305,6 +316,11 @@ without allocation, because such a line stays in the buffer until its last targe
 answered and would otherwise hold up the fills of other tenants. When a line is
 complete its MSHR offers an install slot.
 
+Line reads are offered on ``s_rd`` from a register that is chosen again every
+cycle: the lowest MSHR with a read pending whose tenant has fill-buffer space in
+the memory side (``m_rd_space_ok``). A read that is refused is therefore not held,
+and a tenant without fill-buffer space does not block the reads of others.
+
 The MSHR keeps the pending way's entry fields (owner, valid, dirty, tags, system and
 epoch bits) from its allocation, so the install slot does not read the tag RAM. It
 writes the fetched sectors into the pending way in S5 and, when the tag cache holds
@@ -352,7 +368,7 @@ can change. Commit broadcasts what it changes and the younger slots react.
    * - squash of tenant t
      - every pick of tenant t in S1 to S3, and a pick of t in S0, is dropped
 
-A pick that reads set X in S1 while the tag write queue holds a write of set X is
+A pick that reads set X in S1 while the tag write queues hold a write of set X is
 also marked stale. A tag-cache lookup sees the tag-cache actions of its own cycle and
 earlier ones, but not those of the two commits that follow it, hence the
 tag-cache-stale mark. A tag store, or a store to an absent line, that is
@@ -396,7 +412,8 @@ raises the wake when it holds. A wake in the squash cycle leaves the channel awa
      - ``m_wbb_space_ok[t]``
    * - MSHR
      - tenant at quota or no free entry
-     - 16 entries can be allocated, or one can and 15 cycles have passed
+     - an MSHR of the tenant is freed, or a drain slot that will likely free one is
+       placed in S0
    * - line
      - line has a live MSHR (non-load, full target slots, tag-only MSHR of another
        tenant)
@@ -408,10 +425,15 @@ raises the wake when it holds. A wake in the squash cycle leaves the channel awa
      - system release marker with writes outstanding
      - ``m_tenant_busy[t]`` low
 
-The MSHR wake waits for a batch because a replay then allocates many entries in a row.
-Waking at the first free entry lets the replay allocate a few and squash again, and a
-tenant streaming misses then settles at a low allocation rate. Event wakes look back
-four cycles, because an event that happens between a slot's
+A channel that squashed for want of an MSHR owns at least four live entries (its
+quota is at least four, and its reserved entries are taken before shared ones), so
+waking it on its own frees is enough. The wake is given when the install or last
+answer slot of one of its MSHRs is placed in S0 (an install with at most one target,
+an answer with one), four cycles before the commit that frees the entry. The
+replayed pick reaches commit two cycles after the free instead of six. A prediction
+that fails (no egress space, tag line missing) costs one replay of that tenant, and
+the channel sleeps again until the next free. Event wakes of the line and tag
+reasons look back four cycles, because an event that happens between a slot's
 lookup and its commit is not seen by the lookup. For the same reason an MSHR that
 would wait for a tag line already completed in that window takes it as present.
 
@@ -423,7 +445,10 @@ each have a stage. Two paths are long. Commit reads the live state of one MSHR t
 a 96-way multiplexer and picks a free entry with a 64-entry priority encoder in the same
 cycle. A squash at commit also withdraws the ingress pick of its tenant, which feeds
 S0 in the same cycle. The store merge in S6 goes from the RAM read data through a byte
-multiplexer to the RAM write data.
+multiplexer to the RAM write data. The line read offer masks the 96 pending reads with
+their tenants' ``m_rd_space_ok`` ahead of a 96-entry priority encoder, all from
+registers. The S0 pick decision depends on the previous slot only, never on the header
+of the offered pick.
 
 Status outputs
 --------------
@@ -455,10 +480,13 @@ Measured
      - result
    * - unloaded hit, load flit queued to second response flit out
      - 15 cycles
-   * - 40 full-line hits back to back, one tenant
-     - 110 cycles (egress space squashes limit the rate)
-   * - 512 full-line misses, one tenant, memory latency 172 cycles (300 ns)
-     - 1881 cycles, 34.8 B per cycle (20.0 GB/s), 54 MSHRs in use on average
+   * - 40 full-line hits back to back, one tenant, one destination
+     - 93 cycles from the first load queued to the last flit, one flit per cycle
+       after the first response
+   * - 1024 full-line misses, one tenant, memory latency 173 cycles (300 ns)
+     - 44.8 B per cycle (25.7 GB/s) in the steady window from the 128th to the
+       896th line, 66.9 MSHRs in use on average. 3074 cycles for the whole run
+       (42.6 B per cycle), which includes filling and draining the MSHRs
 
 Not built
 ---------

@@ -35,13 +35,20 @@ module wbl_fifo_chk #(
 
   // count follows push and pop
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      1'b1 |=> count == $past(count) + $past(push) - $past(pop))
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
+      count
+  ) + $past(
+      push
+  ) - $past(
+      pop
+  ))
   else $error("fifo count step wrong");
 
   // output side holds until popped
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(m_data))
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+      m_data
+  ))
   else $error("fifo head changed before pop");
 
   a_reset_empty :

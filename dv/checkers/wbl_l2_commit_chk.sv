@@ -23,6 +23,7 @@ module wbl_l2_commit_chk (
 );
 
   localparam [2:0] PICK = 3'd1;
+  localparam [2:0] INSTALL = 3'd2;
 
   // commit is the only place that changes state
   a_commit_or_squash :
@@ -58,6 +59,20 @@ module wbl_l2_commit_chk (
   a_tcu_present :
   assert property (@(posedge clk) disable iff (!rst_n) m_tcu_valid |-> s4_tc_hit)
   else $error("tag update to a tag line that is not present");
+
+  // mshr allocations and tag-line fetches only on a decided pick or an install
+  a_alloc_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) c_alloc_valid |-> kind == PICK && (commit || squash))
+  else $error("mshr allocated by a slot without a decision");
+
+  a_install_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) c_inst_valid |-> kind == INSTALL)
+  else $error("install action from a slot of kind %0d", kind);
+
+  a_tca_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tca_valid |-> c_alloc_valid || c_inst_valid || (kind == PICK && squash))
+  else $error("tag-line allocation without an mshr to fetch it for");
 
   a_drain_effects :
   assert property (@(posedge clk) disable iff (!rst_n) c_pop_valid |-> m_reserve_valid)

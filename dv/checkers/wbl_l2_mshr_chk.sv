@@ -18,8 +18,8 @@ module wbl_l2_mshr_chk (
     input wire          c_free_valid,
     input wire          free_now,
     input wire          m_rd_valid,
-    input wire          m_rd_ready,
     input wire [ 6:0]   m_rd_id,
+    input wire [95:0]   rd_pend_reg,
     input wire          s_fill_valid,
     input wire          s_fill_ready,
     input wire [ 6:0]   s_fill_id,
@@ -63,10 +63,10 @@ module wbl_l2_mshr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) c_free_valid |-> valid_reg[q_id] && tag_only_reg[q_id])
   else $error("free of an idle or data mshr %0d", q_id);
 
-  // read request held until taken
-  a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(m_rd_id))
-  else $error("line read withdrawn");
+  // the offered read belongs to a live entry that still waits for it; a refused offer may change
+  a_rd_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> valid_reg[m_rd_id] && rd_pend_reg[m_rd_id])
+  else $error("line read offered for mshr %0d that has no read pending", m_rd_id);
 
   // fill beats belong to live data mshrs
   a_fill_owner :
@@ -100,8 +100,8 @@ bind wbl_l2_mshr wbl_l2_mshr_chk u_wbl_l2_mshr_chk (
     .c_free_valid (c_free_valid),
     .free_now     (free_now),
     .m_rd_valid   (m_rd_valid),
-    .m_rd_ready   (m_rd_ready),
     .m_rd_id      (m_rd_id),
+    .rd_pend_reg  (rd_pend_reg),
     .s_fill_valid (s_fill_valid),
     .s_fill_ready (s_fill_ready),
     .s_fill_id    (s_fill_id),

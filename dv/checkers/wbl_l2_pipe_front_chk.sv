@@ -2,20 +2,18 @@ module wbl_l2_pipe_front_chk (
     input wire       clk,
     input wire       rst_n,
     input wire       ready,
-    input wire       s_pick_valid,
     input wire       s_pick_ready,
     input wire       sel_twrite,
     input wire       sel_bubble,
     input wire       sel_drain,
     input wire       pick_fire,
     input wire       after_store_reg,
-    input wire [2:0] tq_count_reg,
-    input wire       tw_valid,
-    input wire       tq_pop,
+    input wire [5:0] tq_count,
+    input wire [1:0] tq_push,
+    input wire [1:0] tq_pop,
     input wire       tag_rd_en,
-    input wire [7:0] tag_rd_set,
-    input wire       tag_wr_en,
-    input wire [7:0] tag_wr_set,
+    input wire       tag_rd_bank,
+    input wire [1:0] tag_wr_en,
     input wire [2:0] s1_kind
 );
 
@@ -34,21 +32,27 @@ module wbl_l2_pipe_front_chk (
   assert property (@(posedge clk) disable iff (!rst_n) after_store_reg |-> !sel_drain && !pick_fire)
   else $error("data slot right after a store");
 
-  // tag write queue
+  // tag write queues, one per bank
   a_tq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) tq_count_reg <= 3'd4)
-  else $error("tag write queue count %0d", tq_count_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) (tq_count[2:0] <= 3'd4) && (tq_count[5:3] <= 3'd4))
+  else $error("tag write queue count %0d/%0d", tq_count[2:0], tq_count[5:3]);
 
   a_tq_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) tw_valid && (tq_count_reg == 3'd4) |-> tq_pop)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tq_push[0] && (tq_count[2:0] == 3'd4) |-> tq_pop[0]) and (tq_push[1] && (tq_count[5:3] == 3'd4) |-> tq_pop[1]))
   else $error("tag write queue overflow");
 
+  a_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tq_push))
+  else $error("two tag writes queued in one cycle");
+
   a_tag_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tag_rd_en && tag_wr_en && (tag_rd_set[0] == tag_wr_set[0])))
+  assert property (@(posedge clk) disable iff (!rst_n) !(tag_rd_en && tag_wr_en[tag_rd_bank]))
   else $error("tag read and write of one bank in one cycle");
 
   a_write_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) (s1_kind == 3'd4) && (tq_count_reg != 3'd0) |-> tq_pop)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s1_kind == 3'd4) |-> (tq_pop == {tq_count[5:3] != 3'd0, tq_count[2:0] != 3'd0}))
   else $error("tag write slot left unused");
 
 endmodule
@@ -57,19 +61,17 @@ bind wbl_l2_pipe_front wbl_l2_pipe_front_chk u_wbl_l2_pipe_front_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .ready          (ready),
-    .s_pick_valid   (s_pick_valid),
     .s_pick_ready   (s_pick_ready),
     .sel_twrite     (sel_twrite),
     .sel_bubble     (sel_bubble),
     .sel_drain      (sel_drain),
     .pick_fire      (pick_fire),
     .after_store_reg(after_store_reg),
-    .tq_count_reg   (tq_count_reg),
-    .tw_valid       (tw_valid),
+    .tq_count       ({tq_count_reg[1], tq_count_reg[0]}),
+    .tq_push        (tq_push),
     .tq_pop         (tq_pop),
     .tag_rd_en      (tag_rd_en),
-    .tag_rd_set     (tag_rd_set),
+    .tag_rd_bank    (tag_rd_set[0]),
     .tag_wr_en      (tag_wr_en),
-    .tag_wr_set     (tag_wr_set),
     .s1_kind        (s1_kind)
 );

@@ -30,10 +30,10 @@ module wbl_slice_chk (
       end
     end else begin
       for (int t = 0; t < 8; t++) begin
-        egress_held[t] <= egress_held[t] + ((reserve_valid && reserve_tenant == t) ? int'(reserve_flits) : 0) -
-            ((push_valid && push_tenant == t) ? (push_two ? 2 : 1) : 0);
-        wbb_held[t] <= wbb_held[t] + ((wbb_reserve_valid && wbb_reserve_tenant == t) ? 1 : 0) -
-            ((wbb_push_valid && wbb_push_tenant == t) ? 1 : 0);
+        egress_held[t] <= egress_held[t] + ((reserve_valid && int'(reserve_tenant) == t) ? int'(reserve_flits) : 0) -
+            ((push_valid && int'(push_tenant) == t) ? (push_two ? 2 : 1) : 0);
+        wbb_held[t] <= wbb_held[t] + ((wbb_reserve_valid && int'(wbb_reserve_tenant) == t) ? 1 : 0) -
+            ((wbb_push_valid && int'(wbb_push_tenant) == t) ? 1 : 0);
       end
     end
   end

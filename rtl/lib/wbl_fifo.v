@@ -15,8 +15,8 @@ module wbl_fifo #(
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam COUNT_W = $clog2(DEPTH + 1);
-  localparam [31:0] LAST_INT = DEPTH - 1;
-  localparam [31:0] FULL_INT = DEPTH;
+  localparam integer LAST_INT = DEPTH - 1;
+  localparam integer FULL_INT = DEPTH;
   localparam [PTR_W-1:0] LAST = LAST_INT[PTR_W-1:0];
   localparam [COUNT_W-1:0] FULL = FULL_INT[COUNT_W-1:0];
 

@@ -52,9 +52,10 @@ module wbl_l2_commit (
     output wire [   `WBL_TENANT_W-1:0] a_tenant,
     input  wire                        a_ok,
     input  wire [       `L2M_ID_W-1:0] a_id,
-    input  wire [ `WBL_NUM_TENANT-1:0] can_alloc,
-    input  wire [ `WBL_NUM_TENANT-1:0] can_alloc_many,
     input  wire                        free_now,
+    input  wire [   `WBL_TENANT_W-1:0] free_tenant,
+    input  wire                        free_soon,
+    input  wire [   `WBL_TENANT_W-1:0] free_soon_tenant,
     input  wire                        tag_done_event,
     input  wire [ `WBL_NUM_TENANT-1:0] tcl_wake,
 
@@ -159,7 +160,6 @@ module wbl_l2_commit (
   localparam TN = `WBL_NUM_TENANT;
   localparam WW = `L2W_W;
   localparam RECENT = 4;
-  localparam [3:0] MSHR_PATIENCE = 4'd15;
 
   // slot fields
   wire [`L2K_W-1:0] kind = s4_hdr[`L2H_KIND_LSB+:`L2K_W];
@@ -709,22 +709,11 @@ module wbl_l2_commit (
     for (g = 0; g < TN; g = g + 1) begin : g_wake
       wire [WW-1:0] waiting = (squash && (tenant == g)) ? reason : wait_reg[g];
 
-      // a channel out of mshrs waits until several are free, or for a short time, so that one
-      // replay allocates a batch instead of one entry per squash
-      reg [3:0] mshr_age_reg;
-      always @(posedge clk) begin
-        if (!rst_n || !wait_reg[g][`L2W_MSHR]) begin
-          mshr_age_reg <= 4'd0;
-        end else if (mshr_age_reg != MSHR_PATIENCE) begin
-          mshr_age_reg <= mshr_age_reg + 4'd1;
-        end
-      end
-
       assign cond[g] = {
         !writes_busy[g],
         tag_event || tcl_wake[g],
         line_event,
-        can_alloc_many[g] || (can_alloc[g] && (mshr_age_reg == MSHR_PATIENCE)),
+        (free_now && (free_tenant == g)) || (free_soon && (free_soon_tenant == g)),
         wbb_space_ok[g],
         egress_space_ok[g],
         1'b1

@@ -30,11 +30,9 @@ module wbl_l2_mshr (
     output wire [          `L2T_W-1:0] q_head,
 
     // allocation for the committing tenant
-    input  wire [  `WBL_TENANT_W-1:0] a_tenant,
-    output wire                       a_ok,
-    output wire [      `L2M_ID_W-1:0] a_id,
-    output wire [`WBL_NUM_TENANT-1:0] can_alloc,
-    output wire [`WBL_NUM_TENANT-1:0] can_alloc_many,
+    input  wire [`WBL_TENANT_W-1:0] a_tenant,
+    output wire                     a_ok,
+    output wire [    `L2M_ID_W-1:0] a_id,
 
     // commit actions
     input  wire                         c_alloc_valid,
@@ -67,6 +65,9 @@ module wbl_l2_mshr (
     input  wire [        `L2M_ID_W-1:0] c_end_id,
     output wire                         free_now,
     output wire [`WBL_LOCAL_LINE_W-1:0] free_local,
+    output wire [    `WBL_TENANT_W-1:0] free_tenant,
+    output wire                         free_soon,
+    output wire [    `WBL_TENANT_W-1:0] free_soon_tenant,
 
     // drain slot offered to select
     input  wire [  `WBL_NUM_TENANT-1:0] egress_space_ok,
@@ -86,6 +87,7 @@ module wbl_l2_mshr (
     output wire [`WBL_LOCAL_LINE_W-1:0] m_rd_local,
     output wire [                  1:0] m_rd_halves,
     output wire [    `WBL_TENANT_W-1:0] m_rd_tenant,
+    input  wire [  `WBL_NUM_TENANT-1:0] rd_space_ok,
 
     // fills and tag lines
     input  wire                      s_fill_valid,
@@ -233,32 +235,8 @@ module wbl_l2_mshr (
   assign a_ok = (owned_reg[a_tenant] < a_quota) && (|rsv_free || shared_any);
   assign a_id = (|rsv_free) ? {2'b00, a_tenant, rsv_enc} : shared_enc;
 
-  // free shared entries, counted one cycle late
-  reg [6:0] shared_free;
-  reg [6:0] shared_free_reg;
-  integer i6;
-  always @(*) begin
-    shared_free = 7'd0;
-    for (i6 = `L2M_RSV; i6 < N; i6 = i6 + 1) begin
-      shared_free = shared_free + {6'd0, !valid_reg[i6]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      shared_free_reg <= 7'd0;
-    end else begin
-      shared_free_reg <= shared_free;
-    end
-  end
-
   generate
-    for (g = 0; g < TN; g = g + 1) begin : g_can
-      wire [3:0] own_free = ~{valid_reg[4*g+3], valid_reg[4*g+2], valid_reg[4*g+1], valid_reg[4*g]};
-      assign can_alloc[g] = (owned_reg[g] < cfg_quota[g*`WBL_QUOTA_W+:`WBL_QUOTA_W]) &&
-                            (|own_free || shared_any);
-      assign can_alloc_many[g] = ({1'b0, owned_reg[g]} + 8'd16 <= {1'b0, cfg_quota[g*`WBL_QUOTA_W+:`WBL_QUOTA_W]}) &&
-                                 (shared_free_reg >= 7'd16);
+    for (g = 0; g < TN; g = g + 1) begin : g_busy
       assign tenant_busy[g] = (owned_reg[g] != 7'd0) || (parked_reg[g] != 7'd0);
     end
   endgenerate
@@ -269,8 +247,9 @@ module wbl_l2_mshr (
   wire inst_frees = c_inst_valid && c_inst_ok && !c_pop_valid && (count_reg[c_inst_id] == 3'd0);
   wire [IDW-1:0] auto_free_id = c_pop_valid ? c_pop_id : c_inst_id;
   wire auto_free = pop_frees || inst_frees;
-  assign free_now   = auto_free || c_free_valid;
+  assign free_now = auto_free || c_free_valid;
   assign free_local = c_free_valid ? local_reg[c_free_id] : local_reg[auto_free_id];
+  assign free_tenant = c_free_valid ? tenant_reg[c_free_id] : tenant_reg[auto_free_id];
 
   // fill buffer lookup
   function fb_holds;
@@ -346,18 +325,25 @@ module wbl_l2_mshr (
   assign d_with_data = d_fb_owner;
   assign d_data = fb_data_reg[d_fb_entry];
 
+  // a drain slot that will likely free its entry at commit, four cycles ahead
+  assign free_soon = d_take && (d_is_inst ? (count_reg[d_sel] <= 3'd1) : (count_reg[d_sel] == 3'd1));
+  assign free_soon_tenant = tenant_reg[d_sel];
+
   // the buffer is released once an allocating or failed fill carries its data into the pipe
   wire fb_release_take = d_take && d_is_inst && d_fb_owner &&
                          (alloc_reg[d_sel] || data_err_reg[d_sel]);
   wire [IDW-1:0] freed_id = c_free_valid ? c_free_id : auto_free_id;
 
-  // read issue
+  // read issue: the offer is chosen again every cycle among tenants with fill-buffer space
   reg rd_valid_reg;
   reg [IDW-1:0] rd_id_reg;
   wire rd_fire = rd_valid_reg && m_rd_ready;
-  wire [N-1:0] rd_cand = rd_pend_reg & ~(rd_valid_reg ? ({{(N-1){1'b0}}, 1'b1} << rd_id_reg) : {N{1'b0}});
+  reg [N-1:0] rd_cand;
   reg [IDW-1:0] rd_enc;
   always @(*) begin
+    for (i5 = 0; i5 < N; i5 = i5 + 1) begin
+      rd_cand[i5] = rd_pend_reg[i5] && rd_space_ok[tenant_reg[i5]] && !(rd_fire && (rd_id_reg == i5[IDW-1:0]));
+    end
     rd_enc = {IDW{1'b0}};
     for (i5 = N - 1; i5 >= 0; i5 = i5 - 1) begin
       if (rd_cand[i5]) begin
@@ -370,7 +356,7 @@ module wbl_l2_mshr (
     if (!rst_n) begin
       rd_valid_reg <= 1'b0;
       rd_id_reg <= {IDW{1'b0}};
-    end else if (!rd_valid_reg || rd_fire) begin
+    end else begin
       rd_valid_reg <= |rd_cand;
       rd_id_reg <= rd_enc;
     end

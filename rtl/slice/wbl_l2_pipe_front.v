@@ -58,10 +58,10 @@ module wbl_l2_pipe_front (
     output wire                           tag_rd_en,
     output wire [                    7:0] tag_rd_set,
     input  wire [`WBL_WAYS_L2*`L2E_W-1:0] tag_rd_entries,
-    output wire                           tag_wr_en,
-    output wire [                    7:0] tag_wr_set,
-    output wire [                    3:0] tag_wr_way,
-    output wire [             `L2E_W-1:0] tag_wr_entry,
+    output wire [                    1:0] tag_wr_en,
+    output wire [                   13:0] tag_wr_index,
+    output wire [                    7:0] tag_wr_way,
+    output wire [           2*`L2E_W-1:0] tag_wr_entry,
     output wire [                    7:0] plru_set,
     input  wire [                   14:0] plru_bits,
 
@@ -151,76 +151,90 @@ module wbl_l2_pipe_front (
   wire [`WBL_LOCAL_LINE_W-1:0] s2_local = s2_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W];
   wire [`WBL_LOCAL_LINE_W-1:0] s3_local = s3_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W];
 
-  // tag write queue
-  reg [7:0] tq_set_reg[0:TQ-1];
-  reg [3:0] tq_way_reg[0:TQ-1];
-  reg [EW-1:0] tq_entry_reg[0:TQ-1];
-  reg [2:0] tq_tenant_reg[0:TQ-1];
-  reg [1:0] tq_head_reg;
-  reg [2:0] tq_count_reg;
+  // tag write queues, one per bank, so a write waits only for reads of its own bank
+  reg [6:0] tq_index_reg[0:2*TQ-1];
+  reg [3:0] tq_way_reg[0:2*TQ-1];
+  reg [EW-1:0] tq_entry_reg[0:2*TQ-1];
+  reg [2:0] tq_tenant_reg[0:2*TQ-1];
+  reg [1:0] tq_head_reg[0:1];
+  reg [2:0] tq_count_reg[0:1];
+  reg [1:0] tq_age_reg[0:1];
 
   wire s1_reader = (s1_kind == `L2K_PICK);
-  wire tq_bank_free = !s1_reader || (s1_local[0] != tq_set_reg[tq_head_reg][0]);
-  wire tq_pop = tq_bank_free && (tq_count_reg != 3'd0);
-  wire [1:0] tq_tail = tq_head_reg + tq_count_reg[1:0];
+  wire [1:0] tq_push = {tw_valid && tw_set[0], tw_valid && !tw_set[0]};
+  wire [1:0] tq_pop;
+  wire [1:0] tq_need;
+  wire [2:0] tq_next_tenant[0:1];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tq_head_reg  <= 2'd0;
-      tq_count_reg <= 3'd0;
-    end else begin
-      if (tq_pop) begin
-        tq_head_reg <= tq_head_reg + 2'd1;
+  genvar bk;
+  generate
+    for (bk = 0; bk < 2; bk = bk + 1) begin : g_tq
+      localparam [0:0] BANK = bk;
+      wire [1:0] head = tq_head_reg[bk];
+      wire [1:0] tail = tq_head_reg[bk] + tq_count_reg[bk][1:0];
+      wire [2:0] left = tq_count_reg[bk] - {2'd0, tq_pop[bk]};
+
+      assign tq_pop[bk] = (tq_count_reg[bk] != 3'd0) && (!s1_reader || (s1_local[0] != bk));
+
+      // a write slot is spent only when writes pile up or the head keeps meeting reads of its bank
+      assign tq_need[bk] = (left >= 3'd2) || ((left != 3'd0) && (tq_age_reg[bk] >= 2'd2));
+      assign tq_next_tenant[bk] = tq_tenant_reg[{BANK, head+{1'b0, tq_pop[bk]}}];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          tq_head_reg[bk]  <= 2'd0;
+          tq_count_reg[bk] <= 3'd0;
+          tq_age_reg[bk]   <= 2'd0;
+        end else begin
+          if (tq_pop[bk]) begin
+            tq_head_reg[bk] <= head + 2'd1;
+          end
+          tq_count_reg[bk] <= tq_count_reg[bk] + {2'd0, tq_push[bk]} - {2'd0, tq_pop[bk]};
+          if (tq_pop[bk] || (tq_count_reg[bk] == 3'd0)) begin
+            tq_age_reg[bk] <= 2'd0;
+          end else if (tq_age_reg[bk] != 2'd3) begin
+            tq_age_reg[bk] <= tq_age_reg[bk] + 2'd1;
+          end
+        end
       end
-      tq_count_reg <= tq_count_reg + {2'd0, tw_valid} - {2'd0, tq_pop};
-    end
-  end
 
-  // cycles the head write has waited for its bank
-  reg [1:0] tq_age_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tq_age_reg <= 2'd0;
-    end else if (tq_pop || (tq_count_reg == 3'd0)) begin
-      tq_age_reg <= 2'd0;
-    end else if (tq_age_reg != 2'd3) begin
-      tq_age_reg <= tq_age_reg + 2'd1;
-    end
-  end
+      always @(posedge clk) begin
+        if (tq_push[bk]) begin
+          tq_index_reg[{BANK, tail}] <= tw_set[7:1];
+          tq_way_reg[{BANK, tail}] <= tw_way;
+          tq_entry_reg[{BANK, tail}] <= tw_entry;
+          tq_tenant_reg[{BANK, tail}] <= tw_tenant;
+        end
+      end
 
-  always @(posedge clk) begin
-    if (tw_valid) begin
-      tq_set_reg[tq_tail] <= tw_set;
-      tq_way_reg[tq_tail] <= tw_way;
-      tq_entry_reg[tq_tail] <= tw_entry;
-      tq_tenant_reg[tq_tail] <= tw_tenant;
+      assign tag_wr_en[bk] = tq_pop[bk];
+      assign tag_wr_index[7*bk+:7] = tq_index_reg[{BANK, head}];
+      assign tag_wr_way[4*bk+:4] = tq_way_reg[{BANK, head}];
+      assign tag_wr_entry[EW*bk+:EW] = tq_entry_reg[{BANK, head}];
     end
-  end
-
-  assign tag_wr_en = tq_pop;
-  assign tag_wr_set = tq_set_reg[tq_head_reg];
-  assign tag_wr_way = tq_way_reg[tq_head_reg];
-  assign tag_wr_entry = tq_entry_reg[tq_head_reg];
+  endgenerate
 
   // s0 select: after a store one slot stays off the data rams
   reg after_store_reg;
-  reg [2:0] store_tenant_reg;
-  // a tag write slot is spent only when writes pile up or the head keeps meeting reads of its bank
-  wire [2:0] tq_left = tq_count_reg - {2'd0, tq_pop};
-  wire tq_need = (tq_left >= 3'd2) || ((tq_left != 3'd0) && (tq_age_reg >= 2'd2));
-  wire sel_twrite = ready && tq_need;
+  reg after_line_reg;
+  reg [2:0] last_tenant_reg;
+  wire sel_twrite = ready && (|tq_need);
   wire sel_bubble = ready && !sel_twrite && after_store_reg;
   wire sel_drain = ready && !sel_twrite && !after_store_reg && d_valid;
-  wire pick_ok = ready && !sel_twrite && !after_store_reg && !d_valid;
+  // the egress writes one flit per cycle beside its read, so a load of both halves is not followed
+  // by another pick and the hit stream matches the egress rate without squashes
+  wire pick_ok = ready && !sel_twrite && !after_store_reg && !after_line_reg && !d_valid;
+  wire line_gap = ready && !sel_twrite && !after_store_reg && after_line_reg && !d_valid;
   wire pick_fire = pick_ok && s_pick_valid;
   wire pick_killed = sq_valid && (sq_tenant == s_pick_tenant);
   wire [2:0] pick_op = s_pick_hdr[`WBL_RQ_OP_LSB-HDR_SHIFT+:3];
+  wire [3:0] pick_sect = s_pick_hdr[`WBL_RQ_SECT_LSB-HDR_SHIFT+:4];
 
   assign s_pick_ready = pick_ok;
   assign d_take = sel_drain;
-  assign m_charge_valid = sel_twrite || sel_bubble || sel_drain;
-  assign m_charge_tenant = sel_twrite ? tq_tenant_reg[tq_head_reg + {1'b0, tq_pop}] :
-                           sel_bubble ? store_tenant_reg : d_tenant;
+  assign m_charge_valid = sel_twrite || sel_bubble || sel_drain || line_gap;
+  assign m_charge_tenant = sel_twrite ? tq_next_tenant[tq_need[0] ? 0 : 1] :
+                           (sel_bubble || line_gap) ? last_tenant_reg : d_tenant;
 
   reg [HW-1:0] s0_hdr;
   always @(*) begin
@@ -229,7 +243,7 @@ module wbl_l2_pipe_front (
       s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_TWRITE;
     end else if (sel_bubble) begin
       s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_BUBBLE;
-      s0_hdr[`L2H_TENANT_LSB+:3] = store_tenant_reg;
+      s0_hdr[`L2H_TENANT_LSB+:3] = last_tenant_reg;
     end else if (sel_drain) begin
       s0_hdr[`L2H_KIND_LSB+:`L2K_W] = d_kind;
       s0_hdr[`L2H_TENANT_LSB+:3] = d_tenant;
@@ -255,14 +269,16 @@ module wbl_l2_pipe_front (
   always @(posedge clk) begin
     if (!rst_n) begin
       after_store_reg <= 1'b0;
+      after_line_reg  <= 1'b0;
     end else begin
       after_store_reg <= pick_fire && (pick_op == `WBL_OP_STORE);
+      after_line_reg  <= pick_fire && (pick_op == `WBL_OP_LOAD) && (|pick_sect[1:0]) && (|pick_sect[3:2]);
     end
   end
 
   always @(posedge clk) begin
     if (pick_fire) begin
-      store_tenant_reg <= s_pick_tenant;
+      last_tenant_reg <= s_pick_tenant;
     end
   end
 
@@ -284,7 +300,8 @@ module wbl_l2_pipe_front (
   always @(*) begin
     s1_queue_hit = 1'b0;
     for (q = 0; q < TQ; q = q + 1) begin
-      if ((q < tq_count_reg) && (tq_set_reg[tq_head_reg+q[1:0]] == s1_local[7:0])) begin
+      if ((q < tq_count_reg[s1_local[0]]) &&
+          (tq_index_reg[{s1_local[0], tq_head_reg[s1_local[0]] + q[1:0]}] == s1_local[7:1])) begin
         s1_queue_hit = 1'b1;
       end
     end

@@ -8,10 +8,10 @@ module wbl_l2_tags (
     input  wire                           rd_en,
     input  wire [                    7:0] rd_set,
     output wire [`WBL_WAYS_L2*`L2E_W-1:0] rd_entries,
-    input  wire                           wr_en,
-    input  wire [                    7:0] wr_set,
-    input  wire [                    3:0] wr_way,
-    input  wire [             `L2E_W-1:0] wr_entry,
+    input  wire [                    1:0] wr_en,
+    input  wire [                   13:0] wr_index,
+    input  wire [                    7:0] wr_way,
+    input  wire [           2*`L2E_W-1:0] wr_entry,
     input  wire [                    7:0] plru_set,
     output wire [                   14:0] plru_bits,
     input  wire                           touch_valid,
@@ -41,7 +41,7 @@ module wbl_l2_tags (
     end
   end
 
-  // each way is split into even and odd sets, so a write can go beside a read of the other bank
+  // each way is split into even and odd sets, so each bank takes one write beside a read of the other
   always @(posedge clk) begin
     if (rd_en) begin
       rd_bank_reg <= rd_set[0];
@@ -54,9 +54,9 @@ module wbl_l2_tags (
       wire [`L2E_W-1:0] bank_rdata[0:1];
 
       for (b = 0; b < 2; b = b + 1) begin : g_bank
-        wire bank_we = walking || (wr_en && (wr_way == w) && (wr_set[0] == b));
+        wire bank_we = walking || (wr_en[b] && (wr_way[4*b+:4] == w));
         wire bank_rd = rd_en && (rd_set[0] == b);
-        wire [6:0] bank_addr = walking ? walk_reg[7:1] : (bank_we ? wr_set[7:1] : rd_set[7:1]);
+        wire [6:0] bank_addr = walking ? walk_reg[7:1] : (bank_we ? wr_index[7*b+:7] : rd_set[7:1]);
 
         wbl_ram_sp #(
             .DEPTH(SETS / 2),
@@ -66,7 +66,7 @@ module wbl_l2_tags (
             .en   (bank_we || bank_rd),
             .we   (bank_we),
             .addr (bank_addr),
-            .wdata(walking ? {ENTRY_BITS{1'b0}} : wr_entry),
+            .wdata(walking ? {ENTRY_BITS{1'b0}} : wr_entry[ENTRY_BITS*b+:ENTRY_BITS]),
             .rdata(bank_rdata[b])
         );
       end

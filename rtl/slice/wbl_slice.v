@@ -171,10 +171,10 @@ module wbl_slice #(
   wire                                 tag_rd_en;
   wire [                          7:0] tag_rd_set;
   wire [      `WBL_WAYS_L2*`L2E_W-1:0] tag_rd_entries;
-  wire                                 tag_wr_en;
-  wire [                          7:0] tag_wr_set;
-  wire [                          3:0] tag_wr_way;
-  wire [                   `L2E_W-1:0] tag_wr_entry;
+  wire [                          1:0] tag_wr_en;
+  wire [                         13:0] tag_wr_index;
+  wire [                          7:0] tag_wr_way;
+  wire [                 2*`L2E_W-1:0] tag_wr_entry;
   wire [                          7:0] plru_set;
   wire [                         14:0] plru_bits;
   wire                                 touch_valid;
@@ -203,8 +203,6 @@ module wbl_slice #(
   wire [                          2:0] a_tenant;
   wire                                 a_ok;
   wire [                      IDW-1:0] a_id;
-  wire [                       TN-1:0] can_alloc;
-  wire [                       TN-1:0] can_alloc_many;
   wire                                 c_alloc_valid;
   wire                                 c_alloc_way_valid;
   wire [                          3:0] c_alloc_way;
@@ -228,6 +226,10 @@ module wbl_slice #(
   wire                                 c_end_valid;
   wire                                 free_now;
   wire [                      LLW-1:0] free_local;
+  wire [                          2:0] free_tenant;
+  wire                                 free_soon;
+  wire [                          2:0] free_soon_tenant;
+  wire [                       TN-1:0] rd_space_ok;
   wire                                 d_valid;
   wire [                   `L2K_W-1:0] d_kind;
   wire [                      IDW-1:0] d_id;
@@ -346,7 +348,7 @@ module wbl_slice #(
       .rd_set     (tag_rd_set),
       .rd_entries (tag_rd_entries),
       .wr_en      (tag_wr_en),
-      .wr_set     (tag_wr_set),
+      .wr_index   (tag_wr_index),
       .wr_way     (tag_wr_way),
       .wr_entry   (tag_wr_entry),
       .plru_set   (plru_set),
@@ -401,7 +403,7 @@ module wbl_slice #(
       .tag_rd_set     (tag_rd_set),
       .tag_rd_entries (tag_rd_entries),
       .tag_wr_en      (tag_wr_en),
-      .tag_wr_set     (tag_wr_set),
+      .tag_wr_index   (tag_wr_index),
       .tag_wr_way     (tag_wr_way),
       .tag_wr_entry   (tag_wr_entry),
       .plru_set       (plru_set),
@@ -465,8 +467,6 @@ module wbl_slice #(
       .a_tenant         (a_tenant),
       .a_ok             (a_ok),
       .a_id             (a_id),
-      .can_alloc        (can_alloc),
-      .can_alloc_many   (can_alloc_many),
       .c_alloc_valid    (c_alloc_valid),
       .c_alloc_local    (b_local),
       .c_alloc_way_valid(c_alloc_way_valid),
@@ -497,6 +497,9 @@ module wbl_slice #(
       .c_end_id         (q_id),
       .free_now         (free_now),
       .free_local       (free_local),
+      .free_tenant      (free_tenant),
+      .free_soon        (free_soon),
+      .free_soon_tenant (free_soon_tenant),
       .egress_space_ok  (egress_space_ok),
       .d_valid          (d_valid),
       .d_kind           (d_kind),
@@ -512,6 +515,7 @@ module wbl_slice #(
       .m_rd_local       (rd_local),
       .m_rd_halves      (rd_halves),
       .m_rd_tenant      (rd_tenant),
+      .rd_space_ok      (rd_space_ok),
       .s_fill_valid     (fill_valid),
       .s_fill_ready     (fill_ready),
       .s_fill_id        (fill_id),
@@ -569,9 +573,10 @@ module wbl_slice #(
       .a_tenant            (a_tenant),
       .a_ok                (a_ok),
       .a_id                (a_id),
-      .can_alloc           (can_alloc),
-      .can_alloc_many      (can_alloc_many),
       .free_now            (free_now),
+      .free_tenant         (free_tenant),
+      .free_soon           (free_soon),
+      .free_soon_tenant    (free_soon_tenant),
       .tag_done_event      (tag_done_event),
       .tcl_wake            (tcl_wake),
       .c_alloc_valid       (c_alloc_valid),
@@ -777,6 +782,7 @@ module wbl_slice #(
       .s_rd_local          (rd_local),
       .s_rd_halves         (rd_halves),
       .s_rd_tenant         (rd_tenant),
+      .m_rd_space_ok       (rd_space_ok),
       .m_fill_valid        (fill_valid),
       .m_fill_ready        (fill_ready),
       .m_fill_id           (fill_id),
