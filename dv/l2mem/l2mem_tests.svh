@@ -662,6 +662,11 @@ task automatic test_tag_hit_rate();
   end
   rate = real'(tc_hits) / real'(tc_lookups);
   $display("tag cache: %0d lookups, %0d hits, %0d fetches", tc_lookups, tc_hits, primary);
+  // every lookup that allocated was a miss, every other one a hit
+  if (tc_lookups != 32'd2048 || tc_hits != 32'(2048 - primary)) begin
+    fail($sformatf("tag cache counters %0d/%0d, expected 2048/%0d", tc_hits, tc_lookups,
+                   2048 - primary));
+  end
   $display("FIGURE tag_hit_rate %0.4f", rate);
   if (rate < 0.95) fail($sformatf("tag hit rate %0.4f below 0.95", rate));
 endtask
