@@ -12,7 +12,8 @@ through to the slices, invalidate the sectors they touch and make stale any
 miss entry that could return data older than the write. Every flit bound for
 the slices leaves through one in-order queue, and every response from the
 slices has a reserved landing place, so the L1 never back-pressures the
-response crossbar.
+response crossbar. A scope engine holds fences and GPU-scope releases at the
+request port until the earlier requests they order are done.
 
 The L1 serves one tenant at a time. Its tag checks use the current tenant's
 check mode, and its faults go to the fault unit through one pending record
@@ -32,6 +33,7 @@ Module             Contents
 ``wbl_l1_miss``    32 miss entries with line buffers, fill intake, install candidate
 ``wbl_l1_tgt``     64 target slots (loads waiting on an entry) and their arbiter
 ``wbl_l1_ack``     32 acknowledgment slots for writes
+``wbl_l1_scope``   Scope engine: per-warp counts, release markers, fence wait
 ``wbl_l1_out``     Outgoing request queue and flit serializer
 ``wbl_l1_rsp``     Response port arbitration, response register, fault record register
 =================  ==================================================================
@@ -134,13 +136,18 @@ A STORE sends one request flit for each 64 B half with an enabled byte, half 0
 first, and the two flits of one store travel back to back. A TAG_STORE sends one
 flit. Both take an acknowledgment slot in P3, and the slot index is the flit's
 ``rid``. The slice's acknowledgment becomes the SM response, with its status
-passed through.
+passed through, except for the asynchronous store fault described under tag
+checks.
 
 In P3, a write clears the valid bits of its sectors in the way where its line
 is present. A live entry of the same line that covers any of those sectors is
 made stale. A stale entry still answers the loads already merged into it, but
 it is never installed, and no later load merges into it, so a load that follows
 the write allocates a new entry and is ordered behind the write at the slice.
+
+A STORE or TAG_STORE with ``sem`` RELEASE is issued in the same way once the
+scope engine lets it through the request port, and its flit carries ``sem``
+RELEASE and its scope.
 
 Acquire loads
 -------------
@@ -153,12 +160,72 @@ response register. Every valid bit is cleared and every entry is made stale. A
 TAG_FAULT or BUS_ERROR acquire invalidates nothing. The system-acquire markers
 of a system-scope acquire are not sent yet.
 
+Scope engine
+------------
+
+The scope engine keeps two counts for each of the 48 warps. The write count is
+incremented when a store or tag store takes its acknowledgment slot in P3 and
+decremented when its acknowledgment flit arrives. The request count is
+incremented when a request of the warp is accepted and decremented when its
+response leaves on ``m_rsp``.
+
+The engine acts on the request presented at the port, before it is accepted.
+A request that needs it is held (``s_req_ready`` low) while the engine works,
+and is accepted in the usual way once the engine is done. The engine handles
+one request at a time, and a held request also holds the requests of other
+warps behind it, because the port is in order.
+
+==================================  ===============================================================
+Request                             Engine steps before acceptance
+==================================  ===============================================================
+STORE, TAG_STORE, RELEASE, GPU      Release steps, then the request is issued as a write
+FENCE RELEASE, GPU                  Release steps, then the fence is answered OKAY from P5
+FENCE ACQ_REL, GPU                  Release steps, then the fence flash-invalidates in P3 and is
+                                    answered OKAY
+FENCE ACQUIRE, GPU                  Wait for the request count, then flash-invalidate in P3, OKAY
+FENCE any ``sem``, CTA              Wait for the request count, then OKAY
+STORE, TAG_STORE, RELEASE, CTA      None, issued as an ordinary write
+==================================  ===============================================================
+
+The release steps are the following:
+
+#. Wait until P1 to P3 are empty and the warp's write count is zero. The
+   pipeline check covers a write of the warp that was accepted but has not yet
+   reached P3.
+#. Send one release marker to each slice. A marker is a MARKER flit with
+   ``sem`` RELEASE, scope GPU and line ``{30'b0, s}``, which hashes to slice
+   *s*, and ``rid`` ``{4'b1000, s}``. Markers are injected into P1 one per
+   cycle, for slices 0 to 7 in turn, in the slots that the request port and
+   installs leave free, and they join the outgoing queue in P3 behind every
+   earlier request. Installs have priority, and a marker waits for room in the
+   queue.
+#. Wait for all eight marker acknowledgments. Each slice has its own
+   acknowledgment place in the engine, set when its marker is injected and
+   cleared by the acknowledgment flit.
+
+The write count is sufficient for a release because every earlier load of the
+warp is already ahead of the markers in the outgoing queue, and a slice
+acknowledges a GPU release marker only when the marker commits, after every
+earlier request of that channel. Fences other than releases wait for the
+request count instead, so that no earlier load of the warp can still be in
+flight when a later load is issued past an acquire fence. A CTA-scope fence
+needs no flit, because the L1 is the point of coherence for CTA scope.
+
+The flash invalidate of a fence uses the same one-cycle clear as an acquire
+load, in the cycle the fence is in P3. Requests accepted after the fence see
+the cleared valid bits and stale entries in their own P3.
+
+System-scope releases, system-scope fences and the system markers are not
+built, and neither are atomics (see the REQ_ERROR list).
+
 Tag checks and fault records
 ----------------------------
 
-An ordinary load is checked against the L1's allocation tags of its sectors,
-on a hit in P3 and on a miss when its target is answered. The check mode is the
-current tenant's ``cfg_check_mode`` when the request is accepted.
+A load that is not a GPU or system-scope acquire is checked against the L1's
+allocation tags of its sectors, on a hit in P3 and on a miss when its target is
+answered. The check mode is the current tenant's ``cfg_check_mode`` when the
+request is accepted. A CTA-scope acquire load in ASYNC mode is checked as in
+SYNC mode, because acquires always fault precisely.
 
 =======  ===========================================  ==========================
 Mode     Response on a mismatch                       Fault record
@@ -170,9 +237,27 @@ ASYNC    OKAY with data                               ``async`` = 1
 
 The fault fields give the byte address of the lowest faulting sector
 (``{line, sector, 5'b0}``), the request's scope and pointer tag, and that
-sector's allocation tag. A TAG_FAULT returned by the slice for an acquire load,
-store or tag store is passed through with the fault fields from the flit and
-also produces a record (``async`` = 0).
+sector's allocation tag.
+
+Acquire loads of GPU and system scope, stores and tag stores are checked by the
+slice, which returns TAG_FAULT with the first faulting sector (``fsect``) and
+its allocation tag (``fatag``). The L1 turns such a response into an SM
+response and a fault record as follows.
+
+=========================  ======================================  ====================
+Request                    SM response                             Fault record
+=========================  ======================================  ====================
+STORE, ASYNC mode          OKAY (the slice performed the store)    ``async`` = 1
+STORE, other modes         TAG_FAULT with fault fields             ``async`` = 0
+TAG_STORE                  TAG_FAULT with fault fields             ``async`` = 0
+Acquire load               TAG_FAULT with fault fields             ``async`` = 0
+=========================  ======================================  ====================
+
+The mode of a store is the current tenant's ``cfg_check_mode`` in the cycle the
+acknowledgment flit arrives, which is when the slot records its status. A check
+mode should therefore be changed only while the tenant has no write in flight,
+because the slice and the L1 read the mode at different times. Every record
+carries the request's ``op``.
 
 The L1 has one pending fault record register toward the fault unit. A fault
 that finds it full waits. A hit in P3 holds P1 to P3 and the request port
@@ -221,11 +306,15 @@ Request port
   five free, and the outgoing queue has room for five descriptors,
 * P1 to P3 are not held for a fault record,
 * no install is waiting and the slot is not the one left empty after an install,
-* no response was left waiting in the previous cycle.
+* no response was left waiting in the previous cycle,
+* the request does not need the scope engine, or the engine has finished its
+  steps for it.
 
 The reserve of five covers the requests in P1 to P3, the one being accepted
 and one cycle of lag in the registered counts, so P3 never finds a resource
-missing. The ready output depends combinationally on ``s_req_tenant``.
+missing. The ready output depends combinationally on ``s_req_tenant``,
+``s_req_op``, ``s_req_sem`` and ``s_req_scope``. A request held by the scope
+engine must stay presented, unchanged, until it is accepted.
 
 A request is accepted in the first cycle that ``rst_n`` and ``enable`` are
 both high.
@@ -235,8 +324,8 @@ Tenant switch
 
 A request whose tenant differs from the current tenant waits. When every
 request of the SM has been answered, no miss entry or acknowledgment slot is
-in use, the outgoing queue is empty and the fault record register is empty, the
-L1 flash-invalidates and takes the new tenant in one cycle. The waiting request
+in use, the outgoing queue is empty, the scope engine is idle and the fault
+record register is empty, the L1 flash-invalidates and takes the new tenant in one cycle. The waiting request
 is accepted in the next cycle. The current tenant is 0 after reset.
 
 Requests answered with REQ_ERROR
@@ -258,11 +347,10 @@ Operations not built yet:
 
 * every ATOMIC (so the atomic opcode and element rules are not checked
   separately),
-* every FENCE,
-* STORE and TAG_STORE with ``sem`` RELEASE.
+* FENCE with scope SYS,
+* STORE and TAG_STORE with ``sem`` RELEASE and scope SYS.
 
-Release markers, system-acquire markers and the per-warp write counters of the
-scope engine are not built.
+System release markers and system-acquire markers are not sent.
 
 Reset
 -----
@@ -278,25 +366,25 @@ it, because their entries and slots no longer exist.
 Ports
 -----
 
-=======================  =====  ======  ==============================================
-Port                     Dir    Width   Meaning
-=======================  =====  ======  ==============================================
-``enable``               in     1       Slices have finished their reset walk
-``s_req_*``              in            SM request (``ready`` out), widths as the top
-``m_rsp_*``              out           SM response, no ready
-``m_xreq_valid/ready``   out/in 1       Request flit handshake
-``m_xreq_flit``          out    651     Request flit
-``s_xrsp_valid``         in     1       Response flit, always accepted
-``s_xrsp_flit``          in     553     Response flit
-``m_fault_valid/ready``  out/in 1       Fault record handshake
-``m_fault_rec``          out    67      Fault record
-``cfg_check_mode``       in     16      Check mode per tenant
-``cfg_tenant_hold``      in     8       No new request of that tenant into the crossbar
-``tenant_idle``          out    8       No request of that tenant in the crossbar or a slice
-=======================  =====  ======  ==============================================
+=======================  =======  =====  =====================================================
+Port                     Dir      Width  Meaning
+=======================  =======  =====  =====================================================
+``enable``               in       1      Slices have finished their reset walk
+``s_req_*``              in              SM request (``ready`` out), widths as the top
+``m_rsp_*``              out             SM response, no ready
+``m_xreq_valid/ready``   out/in   1      Request flit handshake
+``m_xreq_flit``          out      651    Request flit
+``s_xrsp_valid``         in       1      Response flit, always accepted
+``s_xrsp_flit``          in       553    Response flit
+``m_fault_valid/ready``  out/in   1      Fault record handshake
+``m_fault_rec``          out      67     Fault record
+``cfg_check_mode``       in       16     Check mode per tenant
+``cfg_tenant_hold``      in       8      No new request of that tenant into the crossbar
+``tenant_idle``          out      8      No request of that tenant in the crossbar or a slice
+=======================  =======  =====  =====================================================
 
-The ``rid`` of a request flit is ``{2'b00, entry}`` for a load and
-``{2'b01, slot}`` for a write.
+The ``rid`` of a request flit is ``{2'b00, entry}`` for a load,
+``{2'b01, slot}`` for a write and ``{4'b1000, slice}`` for a release marker.
 
 Verification
 ------------
@@ -304,8 +392,14 @@ Verification
 The unit testbench (``dv/l1``) drives the L1 alone. A crossbar and slice model
 answers request flits from a memory image of data and allocation tags with
 random delays, one response flit per cycle, and interleaves responses of
-different requests. It applies a write when its flit arrives and reads a load's
-sectors at the same point, as a slice that orders its channel would. A
+different requests. It applies a write when its last flit arrives and reads a
+load's sectors at the same point, as a slice that orders its channel would. It
+checks stores and acquire loads against its own tags in the tenant's mode, and
+acknowledges release markers. For every warp it checks that a marker arrives
+only after all the warp's earlier writes have been acknowledged, that each
+release sends exactly one marker to each slice, and that a GPU release store or
+fence is issued or answered only after all eight marker acknowledgments. A CTA
+or acquire fence must be answered after every earlier request of its warp. A
 reference model written from this specification computes the expected
 response of every request when the L1 accepts it, from a second image updated
 in SM port order, and lists the fault records that must appear. Writes made
@@ -333,11 +427,18 @@ malformed           Every malformed and unbuilt request, nothing issued
 tag_sync            Hit and fill tag faults in sync mode, record register full
 tag_async           The same in async mode
 acquire_fault       Acquire TAG_FAULT leaves lines valid, BUS_ERROR lines
+store_fault         Store faults in each mode, one- and two-flit stores, tag store first
+acquire_async       CTA-scope acquire hit and miss faults in ASYNC mode, GPU acquire
+release_wait        GPU release store waits for a slow earlier store, release tag store,
+                    CTA release store
+release_markers     Eight markers with spread delays, release and acq_rel fences
+fence_acquire       CTA fences wait for a slow load and send nothing, GPU acquire fence
+                    invalidates
 hold                Tenant hold keeps every flit out, held requests count as idle
 enable              Port closed while enable is low, open in its first cycle
 reset_mid           Reset under random traffic, request accepted in the first cycle after
-random_*            Random mix on fixed seeds, 60 % ready on ``m_xreq``, some with
-                    tenant switches
+random_*            Random mix on fixed seeds, 60 % ready on ``m_xreq``, fences and
+                    releases of every scope, some with tenant switches
 ==================  ===================================================================
 
 The measured hit latency is printed as ``L1_HIT_LATENCY 6``.

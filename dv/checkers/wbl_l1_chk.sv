@@ -40,6 +40,8 @@ module wbl_l1_chk (
     input wire                        queue_ready,
     input wire [                31:0] ack_busy,
     input wire [                31:0] ack_done,
+    input wire [                 7:0] mark_wait,
+    input wire                        mark_go,
     input wire                        switch_tenant
 );
 
@@ -157,9 +159,21 @@ module wbl_l1_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !fill_lost)
   else $error("fill flit for entry %0d with nothing pending", rsp_rid[4:0]);
 
+  wire mark_lost = s_xrsp_valid && (rsp_rid[6:5] == 2'b10) &&
+      !((rsp_rid[4:3] == 2'b00) && mark_wait[rsp_rid[2:0]]);
+
   a_ack_sinks :
-  assert property (@(posedge clk) disable iff (!rst_n) !ack_lost && (rsp_rid[6:5] != 2'b10 || !s_xrsp_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) !ack_lost && (rsp_rid[6:5] != 2'b11 || !s_xrsp_valid))
   else $error("acknowledgment for slot %0d with no write", rsp_rid[4:0]);
+
+  a_marker_sinks :
+  assert property (@(posedge clk) disable iff (!rst_n) !mark_lost)
+  else $error("marker acknowledgment from slice %0d with no marker", rsp_rid[2:0]);
+
+  // a marker is injected only into an empty first stage, while its release waits at the port
+  a_marker_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_go |-> !(s_req_valid && s_req_ready))
+  else $error("marker injected in the cycle of a request");
 
   // one live entry per line
   logic dup_open;
@@ -258,5 +272,7 @@ bind wbl_l1 wbl_l1_chk u_wbl_l1_chk (
     .queue_ready    (u_out.queue_ready),
     .ack_busy       (u_ack.busy_reg),
     .ack_done       (u_ack.done_reg),
+    .mark_wait      (u_scope.wait_reg),
+    .mark_go        (mark_go),
     .switch_tenant  (switch_tenant)
 );

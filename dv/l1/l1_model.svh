@@ -90,9 +90,12 @@ task automatic clear_alt();
   ref_alt_valid.delete();
 endtask
 
-// malformed rules of the sm port, and what is not built yet
+// malformed rules of the sm port, and what is not built yet (atomics, system-scope
+// releases and fences)
 function automatic bit malformed(req_t r);
   logic [127:0] in_sectors;
+  bit write_sem_bad = (r.sem == `WBL_SEM_ACQUIRE) || (r.sem == `WBL_SEM_ACQ_REL) ||
+      (r.sem == `WBL_SEM_RELEASE && r.scope == `WBL_SCOPE_SYS);
   for (int s = 0; s < 4; s++) in_sectors[s*32+:32] = {32{r.sectors[s]}};
   if (r.op > 3'd4) return 1;
   if (r.scope == 2'd3) return 1;
@@ -105,15 +108,23 @@ function automatic bit malformed(req_t r);
     `WBL_OP_STORE: begin
       if (r.be == 0) return 1;
       if ((r.be & ~in_sectors) != 0) return 1;
-      if (r.sem != `WBL_SEM_RELAXED) return 1;
+      if (write_sem_bad) return 1;
     end
     `WBL_OP_TAG_STORE: begin
       if (r.sectors == 0) return 1;
-      if (r.sem != `WBL_SEM_RELAXED) return 1;
+      if (write_sem_bad) return 1;
+    end
+    `WBL_OP_FENCE: begin
+      if (r.sem == `WBL_SEM_RELAXED) return 1;
+      if (r.scope == `WBL_SCOPE_SYS) return 1;
     end
     default: return 1;
   endcase
   return 0;
+endfunction
+
+function automatic logic [2:0] slice_of(line_t line);
+  return line[2:0] ^ line[5:3] ^ line[8:6] ^ line[11:9] ^ line[14:12];
 endfunction
 
 exp_t exp_rsp[256];
@@ -122,6 +133,15 @@ bit expect_hit[256];
 rec_t exp_rec[$];
 bit warp_blocked[64];
 int outstanding = 0;
+int warp_open[64];
+
+// release bookkeeping of the slice model, per warp
+int warp_writes[64];
+logic [7:0] mark_seen[64];
+logic [7:0] mark_acked[64];
+int markers = 0;
+longint last_mark_ack = 0;
+longint release_done = 0;
 
 function automatic int first_bit(logic [3:0] v);
   for (int s = 0; s < 4; s++) if (v[s]) return s;
@@ -149,8 +169,15 @@ task automatic ref_accept(req_t r);
   end
   if (malformed(r)) begin
     e.status = `WBL_ST_REQ_ERROR;
+  end else if (r.op == `WBL_OP_FENCE) begin
+    e.status = `WBL_ST_OKAY;
+    e.fence = 1;
+    e.acquire = (r.scope == `WBL_SCOPE_GPU) && (r.sem == `WBL_SEM_ACQUIRE || r.sem == `WBL_SEM_ACQ_REL);
+    e.releasing = (r.scope == `WBL_SCOPE_GPU) && (r.sem == `WBL_SEM_RELEASE || r.sem == `WBL_SEM_ACQ_REL);
   end else if (r.op == `WBL_OP_LOAD) begin
     bypass = (r.sem == `WBL_SEM_ACQUIRE) && (r.scope != `WBL_SCOPE_CTA);
+    // acquires always behave as in sync mode
+    if (r.sem == `WBL_SEM_ACQUIRE && mode == `WBL_MODE_ASYNC) mode = `WBL_MODE_SYNC;
     e.acquire = bypass;
     d = ref_get(r.line);
     t = ref_tag_get(r.line);
@@ -188,11 +215,28 @@ task automatic ref_accept(req_t r);
       end
     end
   end else if (r.op == `WBL_OP_STORE) begin
-    d = ref_get(r.line);
-    for (int b = 0; b < 128; b++) if (r.be[b]) d[b*8+:8] = r.data[b*8+:8];
-    ref_data[r.line] = d;
-    if (ref_alt_valid.exists(r.line)) ref_alt_valid[r.line] &= ~r.sectors;
+    // the slice checks the sectors with an enabled byte; async faults are performed
+    t = ref_tag_get(r.line);
+    for (int s = 0; s < 4; s++) mism[s] = (|r.be[s*32+:32]) && (t[s*4+:4] != r.ptag);
+    if (mode == `WBL_MODE_OFF) mism = 4'd0;
     e.status = `WBL_ST_OKAY;
+    if (mism != 0) begin
+      exp_rec.push_back('{r.tenant, r.warp, {r.line, 2'(first_bit(mism)), 5'b0}, r.scope,
+                          r.ptag, t[first_bit(mism)*4+:4], `WBL_OP_STORE,
+                          1'(mode == `WBL_MODE_ASYNC)});
+    end
+    if (mism != 0 && mode == `WBL_MODE_SYNC) begin
+      e.status = `WBL_ST_TAG_FAULT;
+      e.fault_addr = {r.line, 2'(first_bit(mism)), 5'b0};
+      e.fault_scope = r.scope;
+      e.fault_ptag = r.ptag;
+      e.fault_atag = t[first_bit(mism)*4+:4];
+    end else begin
+      d = ref_get(r.line);
+      for (int b = 0; b < 128; b++) if (r.be[b]) d[b*8+:8] = r.data[b*8+:8];
+      ref_data[r.line] = d;
+    end
+    if (ref_alt_valid.exists(r.line)) ref_alt_valid[r.line] &= ~r.sectors;
   end else begin
     t = ref_tag_get(r.line);
     for (int s = 0; s < 4; s++) if (r.sectors[s]) t[s*4+:4] = r.ptag;
@@ -202,6 +246,7 @@ task automatic ref_accept(req_t r);
   end
   if (exp_rsp[r.id].valid) fail($sformatf("id %0d reused while outstanding", r.id));
   exp_rsp[r.id] = e;
+  warp_open[r.warp]++;
   outstanding++;
   accepted++;
 endtask
@@ -246,6 +291,16 @@ task automatic check_response();
     if (lat < hit_lat_min) hit_lat_min = lat;
     if (lat > hit_lat_max) hit_lat_max = lat;
   end
+  // a cta or acquire fence is answered after every earlier request of its warp, and a gpu
+  // release after all eight marker acknowledgments
+  if (e.fence && !e.releasing && warp_open[e.warp] != 1) fail($sformatf("fence id %0d answered before earlier requests of warp %0d", m_rsp_id, e.warp));
+  if (e.releasing) begin
+    if (mark_acked[e.warp] !== 8'hff) fail($sformatf("release fence id %0d answered with markers acknowledged %b", m_rsp_id, mark_acked[e.warp]));
+    mark_seen[e.warp] = 8'd0;
+    mark_acked[e.warp] = 8'd0;
+    release_done = cycle;
+  end
+  warp_open[e.warp]--;
   if (e.acquire && m_rsp_status == `WBL_ST_OKAY) clear_alt();
   if (e.blocking) warp_blocked[e.warp] = 0;
   exp_rsp[m_rsp_id].valid = 0;
@@ -345,6 +400,20 @@ task automatic xbar_receive(logic [`WBL_REQ_FLIT_W-1:0] f);
   if (cfg_tenant_hold[tenant] && !(two && half)) fail("flit issued while its tenant is held");
   p.due = cycle + pick_delay();
   p.next = 0;
+  p.warp = int'(f[`WBL_RQ_WARP_MSB:`WBL_RQ_WARP_LSB]);
+  p.write = (op == `WBL_OP_STORE || op == `WBL_OP_TAG_STORE);
+  p.marker = (op == `WBL_OP_MARKER);
+  if (p.write && !(two && !half)) begin
+    warp_writes[p.warp]++;
+    if (sem == `WBL_SEM_RELEASE) begin
+      if (f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] == `WBL_SCOPE_GPU) begin
+        if (mark_acked[p.warp] !== 8'hff) fail($sformatf("release write of warp %0d issued with markers acknowledged %b", p.warp, mark_acked[p.warp]));
+        mark_seen[p.warp] = 8'd0;
+        mark_acked[p.warp] = 8'd0;
+        release_done = cycle;
+      end
+    end
+  end
   case (op)
     `WBL_OP_LOAD: begin
       load_flits++;
@@ -386,12 +455,33 @@ task automatic xbar_receive(logic [`WBL_REQ_FLIT_W-1:0] f);
         if (half_flit[`WBL_RQ_RID_MSB:`WBL_RQ_RID_LSB] != rid) fail("store halves from two requests");
         half_held = 0;
       end
-      d = mem_get(line);
-      for (int b = 0; b < 64; b++) if (be[b]) d[half*512+b*8+:8] = wdata[b*8+:8];
-      mem_data[line] = d;
+      // the whole store is checked and applied with its last flit
       if (!two || half) begin
+        logic [127:0] lbe = '0;
+        data_t ldata = '0;
+        logic [1:0] status = `WBL_ST_OKAY;
+        bit perform = 1;
+        lbe[half*64+:64] = be;
+        ldata[half*512+:512] = wdata;
+        if (two) begin
+          lbe[63:0] = half_flit[`WBL_RQ_BE_MSB:`WBL_RQ_BE_LSB];
+          ldata[511:0] = half_flit[`WBL_RQ_DATA_MSB:`WBL_RQ_DATA_LSB];
+        end
+        t = mem_tag_get(line);
+        for (int s = 0; s < 4; s++) mism[s] = (|lbe[s*32+:32]) && (t[s*4+:4] != ptag);
+        if (mode_of(tenant) != `WBL_MODE_OFF && mism != 0) begin
+          status = `WBL_ST_TAG_FAULT;
+          perform = (mode_of(tenant) == `WBL_MODE_ASYNC);
+        end
+        if (perform) begin
+          d = mem_get(line);
+          for (int b = 0; b < 128; b++) if (lbe[b]) d[b*8+:8] = ldata[b*8+:8];
+          mem_data[line] = d;
+        end
         p.count = 1;
-        p.flit[0] = rsp_flit(rid, `WBL_ST_OKAY, 0, 1, 4'd0, 16'd0, 2'd0, 4'd0, '0);
+        p.flit[0] = rsp_flit(rid, status, 0, 1, 4'd0, 16'd0,
+                             (status == `WBL_ST_TAG_FAULT) ? 2'(first_bit(mism)) : 2'd0,
+                             (status == `WBL_ST_TAG_FAULT) ? t[first_bit(mism)*4+:4] : 4'd0, '0);
         pend.push_back(p);
       end
     end
@@ -399,6 +489,19 @@ task automatic xbar_receive(logic [`WBL_REQ_FLIT_W-1:0] f);
       t = mem_tag_get(line);
       for (int s = 0; s < 4; s++) if (sect[s]) t[s*4+:4] = ptag;
       mem_tags[line] = t;
+      p.count = 1;
+      p.flit[0] = rsp_flit(rid, `WBL_ST_OKAY, 0, 1, 4'd0, 16'd0, 2'd0, 4'd0, '0);
+      pend.push_back(p);
+    end
+    `WBL_OP_MARKER: begin
+      markers++;
+      if (sem != `WBL_SEM_RELEASE || f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] != `WBL_SCOPE_GPU)
+        fail("marker other than a gpu release marker");
+      if (rid[6:5] != 2'b10) fail($sformatf("marker with rid %h", rid));
+      if (warp_writes[p.warp] != 0) fail($sformatf("marker of warp %0d before its writes were acknowledged", p.warp));
+      if (mark_seen[p.warp][slice_of(line)]) fail($sformatf("second marker to slice %0d", slice_of(line)));
+      mark_seen[p.warp][slice_of(line)] = 1'b1;
+      p.slice = int'(slice_of(line));
       p.count = 1;
       p.flit[0] = rsp_flit(rid, `WBL_ST_OKAY, 0, 1, 4'd0, 16'd0, 2'd0, 4'd0, '0);
       pend.push_back(p);
@@ -414,6 +517,11 @@ always @(posedge clk) begin
   if (!rst_n) begin
     pend.delete();
     half_held = 0;
+    for (int w = 0; w < 64; w++) begin
+      warp_writes[w] = 0;
+      mark_seen[w] = 8'd0;
+      mark_acked[w] = 8'd0;
+    end
     s_xrsp_valid <= 1'b0;
     m_xreq_ready <= 1'b0;
     for (int r = 0; r < 128; r++) rid_sectors[r] = 4'd0;
@@ -432,6 +540,11 @@ always @(posedge clk) begin
         f = pend[k].flit[pend[k].next];
         rid = f[`WBL_RS_RID_MSB:`WBL_RS_RID_LSB];
         rid_sectors[rid] &= ~f[`WBL_RS_SECT_MSB:`WBL_RS_SECT_LSB];
+        if (pend[k].write) warp_writes[pend[k].warp]--;
+        if (pend[k].marker) begin
+          mark_acked[pend[k].warp][pend[k].slice] = 1'b1;
+          last_mark_ack = cycle;
+        end
         if (f[`WBL_RS_STATUS_MSB:`WBL_RS_STATUS_LSB] == `WBL_ST_TAG_FAULT) rid_sectors[rid] = 4'd0;
       end
       pend[k].next++;
@@ -493,7 +606,7 @@ initial trace = $test$plusargs("trace");
 always @(posedge clk) begin
   if (trace && rst_n) begin
     if (s_req_valid && s_req_ready)
-      $display("%0d accept id %0d op %0d line %h sect %h", cycle, drive.id, drive.op, drive.line, drive.sectors);
+      $display("%0d accept id %0d warp %0d op %0d sem %0d scope %0d line %h sect %h", cycle, drive.id, drive.warp, drive.op, drive.sem, drive.scope, drive.line, drive.sectors);
     if (m_rsp_valid) $display("%0d response id %0d status %0d", cycle, m_rsp_id, m_rsp_status);
     if (m_xreq_valid && m_xreq_ready)
       $display("%0d flit rid %h op %0d line %h sect %h", cycle, m_xreq_flit[`WBL_RQ_RID_MSB:`WBL_RQ_RID_LSB],

@@ -38,6 +38,7 @@ function automatic req_t st(line_t line, logic [127:0] be, data_t data, int warp
   r.data = data;
   r.warp = 6'(warp);
   for (int s = 0; s < 4; s++) r.sectors[s] = |be[s*32+:32];
+  r.ptag = ref_tag(line, first_bit(r.sectors));
   return r;
 endfunction
 
@@ -47,6 +48,15 @@ function automatic req_t tst(line_t line, logic [3:0] sectors, logic [3:0] ptag,
   r.line = line;
   r.sectors = sectors;
   r.ptag = ptag;
+  r.warp = 6'(warp);
+  return r;
+endfunction
+
+function automatic req_t fence(logic [1:0] sem, logic [1:0] scope, int warp);
+  req_t r = blank();
+  r.op = `WBL_OP_FENCE;
+  r.sem = sem;
+  r.scope = scope;
   r.warp = 6'(warp);
   return r;
 endfunction
@@ -333,7 +343,11 @@ task automatic t_malformed();
   send(r);
   r = st(x, 128'hff, rand_data());
   r.sem = `WBL_SEM_RELEASE;
-  r.scope = `WBL_SCOPE_GPU;
+  r.scope = `WBL_SCOPE_SYS;
+  send(r);
+  r = tst(x, 4'b0001, 4'h3);
+  r.sem = `WBL_SEM_RELEASE;
+  r.scope = `WBL_SCOPE_SYS;
   send(r);
   r = tst(x, 4'b0000, 4'h3);
   send(r);
@@ -346,13 +360,11 @@ task automatic t_malformed();
   r.sectors = 4'b0001;
   r.be = 128'hf;
   send(r);
-  r = blank();
-  r.op = `WBL_OP_FENCE;
-  r.sem = `WBL_SEM_ACQUIRE;
-  send(r);
-  r = blank();
-  r.op = `WBL_OP_FENCE;
-  send(r);
+  send(fence(`WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS, 0));
+  send(fence(`WBL_SEM_RELEASE, `WBL_SCOPE_SYS, 0));
+  send(fence(`WBL_SEM_ACQ_REL, `WBL_SCOPE_SYS, 0));
+  send(fence(`WBL_SEM_RELAXED, `WBL_SCOPE_GPU, 0));
+  send(fence(`WBL_SEM_ACQUIRE, 2'd3, 0));
   for (int op = 5; op < 8; op++) begin
     r = ld(x, 4'b0001);
     r.op = 3'(op);
@@ -420,6 +432,164 @@ task automatic t_acquire_fault();
   cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_OFF;
 endtask
 
+// stores checked by the slice: sync faults are not performed, async faults are
+task automatic t_store_fault();
+  line_t x = mkline(74, 98);
+  line_t y = mkline(75, 99);
+  req_t r;
+  for (int mode = 0; mode < 3; mode++) begin
+    cfg_check_mode[cur_tenant*2+:2] <= 2'(mode);
+    send(ld(x, 4'hf));
+    send(ld(y, 4'hf));
+    wait_quiet();
+    r = st(x, {32'd0, 32'hffff_0000, 32'h0000_ffff, 32'd0}, rand_data(), 1);
+    r.ptag = r.ptag ^ 4'h6;
+    send(r);
+    send(ld(x, 4'hf, 2));
+    r = st(y, {32'hffff_ffff, 64'd0, 32'h0000_00f0}, rand_data(), 3);
+    send(tst(y, 4'b1000, r.ptag ^ 4'h2, 4));
+    send(r);
+    send(ld(y, 4'hf, 5));
+    for (int k = 0; k < 6; k++) begin
+      r = st(mkline(76 + k, 98), {96'd0, 32'h0f0f_0f0f}, rand_data(), 6 + k);
+      r.ptag = r.ptag ^ 4'(1 + k);
+      send(r);
+    end
+    send(tst(x, 4'b0001, 4'h7, 12));
+    r = st(x, {96'd0, 32'h1}, rand_data(), 13);
+    r.ptag = 4'h7;
+    send(r);
+    wait_quiet();
+    send(ld(x, 4'hf, 14));
+    send(ld(y, 4'hf, 15));
+    wait_quiet();
+  end
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_OFF;
+endtask
+
+// acquire loads fault as in sync mode when the tenant is in async mode
+task automatic t_acquire_async();
+  line_t x = mkline(78, 102);
+  line_t y = mkline(79, 103);
+  req_t r;
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_ASYNC;
+  send(ld(x, 4'hf));
+  wait_quiet();
+  r = acq(x, 4'b0110, 1, `WBL_SCOPE_CTA);
+  r.ptag = r.ptag ^ 4'h3;
+  send(r);
+  while (warp_blocked[1]) @(posedge clk);
+  r = ld(x, 4'b0110, 2);
+  r.ptag = r.ptag ^ 4'h3;
+  send(r);
+  r = acq(y, 4'b1100, 3, `WBL_SCOPE_CTA);
+  r.ptag = r.ptag ^ 4'h5;
+  send(r);
+  r = acq(y, 4'b0011, 4, `WBL_SCOPE_CTA);
+  send(r);
+  r = acq(y, 4'b0001, 5, `WBL_SCOPE_GPU);
+  r.ptag = r.ptag ^ 4'h1;
+  send(r);
+  wait_quiet();
+  r = acq(y, 4'b1111, 6, `WBL_SCOPE_CTA);
+  r.ptag = r.ptag ^ 4'h8;
+  send(r, 1);
+  wait_quiet();
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_OFF;
+endtask
+
+// a gpu release waits for the warp's outstanding store, then for eight markers
+task automatic t_release_wait();
+  line_t a = mkline(120, 3);
+  line_t b = mkline(121, 4);
+  req_t r;
+  int base_markers = markers;
+  longint store_ack;
+  send(ld(b, 4'hf, 1));
+  wait_quiet();
+  forced_delay.push_back(150);
+  send(st(a, {96'd0, 32'hffff_ffff}, rand_data(), 5));
+  send(ld(mkline(122, 5), 4'b0011, 6));
+  r = st(b, {32'hffff_ffff, 96'd0}, rand_data(), 5);
+  r.sem = `WBL_SEM_RELEASE;
+  r.scope = `WBL_SCOPE_GPU;
+  send(r);
+  while (warp_writes[5] == 0) @(posedge clk);
+  while (warp_writes[5] != 0) @(posedge clk);
+  store_ack = cycle;
+  if (markers != base_markers) fail("marker sent before the earlier store was acknowledged");
+  while (warp_blocked[5]) @(posedge clk);
+  if (markers - base_markers != 8) fail($sformatf("%0d markers for one release", markers - base_markers));
+  if (release_done <= store_ack) fail("release store issued before the earlier store was acknowledged");
+  send(ld(b, 4'hf, 7));
+  r = tst(a, 4'b0010, 4'h6, 8);
+  r.sem = `WBL_SEM_RELEASE;
+  r.scope = `WBL_SCOPE_GPU;
+  send(r);
+  r = st(a, {32'hffff_ffff, 96'd0}, rand_data(), 9);
+  r.sem = `WBL_SEM_RELEASE;
+  r.scope = `WBL_SCOPE_CTA;
+  send(r);
+  wait_quiet();
+  if (markers - base_markers != 16) fail($sformatf("%0d markers for two gpu releases", markers - base_markers));
+  send(ld(a, 4'hf, 10));
+  wait_quiet();
+endtask
+
+// all eight markers go out and the release completes after the last acknowledgment
+task automatic t_release_markers();
+  int base_markers = markers;
+  line_t x = mkline(123, 6);
+  send(ld(x, 4'hf, 1));
+  wait_quiet();
+  for (int k = 0; k < 8; k++) forced_delay.push_back(10 + 15 * ((k * 5) % 8));
+  send(fence(`WBL_SEM_RELEASE, `WBL_SCOPE_GPU, 7));
+  send(ld(x, 4'hf, 8), 0);
+  while (warp_blocked[7]) @(posedge clk);
+  if (markers - base_markers != 8) fail($sformatf("%0d markers for one release fence", markers - base_markers));
+  if (release_done <= last_mark_ack) fail("release fence answered before its last marker acknowledgment");
+  wait_quiet();
+  for (int k = 0; k < 8; k++) forced_delay.push_back(10 + 9 * k);
+  backdoor_write(x, 4'b0100, rand_data());
+  send(fence(`WBL_SEM_ACQ_REL, `WBL_SCOPE_GPU, 9));
+  while (warp_blocked[9]) @(posedge clk);
+  if (markers - base_markers != 16) fail($sformatf("%0d markers after an acq_rel fence", markers - base_markers));
+  if (release_done <= last_mark_ack) fail("acq_rel fence answered before its last marker acknowledgment");
+  send(ld(x, 4'hf, 10));
+  wait_quiet();
+endtask
+
+// an acquire fence invalidates the l1, a cta fence waits for its warp
+task automatic t_fence_acquire();
+  line_t x = mkline(124, 7);
+  line_t y = mkline(125, 8);
+  int base_flashes;
+  int base_flits;
+  send(ld(x, 4'hf, 1));
+  send(ld(y, 4'hf, 1));
+  wait_quiet();
+  send(ld(x, 4'hf, 2), 1);
+  wait_quiet();
+  backdoor_write(x, 4'b0011, rand_data());
+  base_flashes = flashes;
+  base_flits = flits_sent;
+  forced_delay.push_back(60);
+  send(ld(mkline(126, 9), 4'b0001, 3));
+  send(fence(`WBL_SEM_ACQUIRE, `WBL_SCOPE_CTA, 3));
+  send(fence(`WBL_SEM_RELEASE, `WBL_SCOPE_CTA, 4));
+  send(ld(y, 4'hf, 5), 1);
+  wait_quiet();
+  if (flashes != base_flashes) fail("cta fence invalidated the l1");
+  if (flits_sent - base_flits != 1) fail("cta fence sent flits");
+  send(fence(`WBL_SEM_ACQUIRE, `WBL_SCOPE_GPU, 6));
+  while (warp_blocked[6]) @(posedge clk);
+  if (flashes != base_flashes + 1) fail("gpu acquire fence did not invalidate the l1");
+  send(ld(x, 4'hf, 7));
+  send(ld(y, 4'hf, 8));
+  wait_quiet();
+  if (flits_sent - base_flits != 3) fail($sformatf("%0d flits after the acquire fence, expected 3", flits_sent - base_flits));
+endtask
+
 // tenant hold keeps new flits out of the crossbar
 task automatic t_hold();
   int base_count = flits_sent;
@@ -459,15 +629,32 @@ function automatic req_t rand_req();
     for (int s = 0; s < 4; s++) be[s*32+:32] = sectors[s] ? {$urandom(), $urandom()} >> $urandom_range(0, 40) : 32'd0;
     if (be == 0) be[0] = 1'b1;
     r = st(line, be, rand_data(), warp);
+    if ($urandom_range(0, 9) == 0) r.ptag = 4'($urandom());
   end else if (kind < 84) begin
     r = tst(line, sectors, 4'($urandom()), warp);
   end else if (kind < 89) begin
     r = acq(line, sectors, warp, $urandom_range(0, 1) ? `WBL_SCOPE_GPU : `WBL_SCOPE_SYS);
     if ($urandom_range(0, 4) == 0) r.ptag = 4'($urandom());
-  end else if (kind < 92) begin
+  end else if (kind < 91) begin
     r = ld(line, sectors, warp);
     r.be = 128'd1 << $urandom_range(0, 127);
     if ($urandom_range(0, 1)) r.sem = `WBL_SEM_RELEASE;
+  end else if (kind < 93) begin
+    logic [1:0] scope = ($urandom_range(0, 5) == 0) ? `WBL_SCOPE_SYS : 2'($urandom_range(0, 1));
+    case ($urandom_range(0, 2))
+      0: r = fence(2'($urandom_range(1, 3)), scope, warp);
+      1: begin
+        r = st(line, {4{$urandom()}} & {{32{sectors[3]}}, {32{sectors[2]}}, {32{sectors[1]}}, {32{sectors[0]}}}, rand_data(), warp);
+        if (r.be == 0) r = st(line, 128'd1 << (32 * first_bit(sectors)), rand_data(), warp);
+        r.sem = `WBL_SEM_RELEASE;
+        r.scope = scope;
+      end
+      default: begin
+        r = tst(line, sectors, ref_tag(line, first_bit(sectors)), warp);
+        r.sem = `WBL_SEM_RELEASE;
+        r.scope = scope;
+      end
+    endcase
   end else begin
     r = ld(line, sectors, warp);
     r.ptag = ref_tag(line, $urandom_range(0, 3));
@@ -511,7 +698,10 @@ task automatic do_reset_mid();
     id_busy[k] = 0;
     expect_hit[k] = 0;
   end
-  for (int k = 0; k < 64; k++) warp_blocked[k] = 0;
+  for (int k = 0; k < 64; k++) begin
+    warp_blocked[k] = 0;
+    warp_open[k] = 0;
+  end
   outstanding = 0;
   exp_rec.delete();
   ref_data = mem_data;
@@ -589,6 +779,11 @@ initial begin
     "tag_sync": t_tag_check(`WBL_MODE_SYNC);
     "tag_async": t_tag_check(`WBL_MODE_ASYNC);
     "acquire_fault": t_acquire_fault();
+    "store_fault": t_store_fault();
+    "acquire_async": t_acquire_async();
+    "release_wait": t_release_wait();
+    "release_markers": t_release_markers();
+    "fence_acquire": t_fence_acquire();
     "hold": t_hold();
     "reset_mid": t_random(1500, 700);
     default: begin

@@ -42,6 +42,8 @@ module tb_l1;
     logic [3:0]  fault_atag;
     bit          acquire;
     bit          blocking;
+    bit          fence;
+    bit          releasing;
   } exp_t;
 
   typedef struct {
@@ -60,6 +62,10 @@ module tb_l1;
     logic [`WBL_RSP_FLIT_W-1:0] flit[2];
     int count;
     int next;
+    int warp;
+    bit write;
+    bit marker;
+    int slice;
   } pend_t;
 
   // clock, reset

@@ -190,9 +190,24 @@ module wbl_l1 #(
   wire [`WBL_SCOPE_W-1:0] ack_offer_scope;
   wire [`WBL_ATAG_W-1:0] ack_offer_ptag;
   wire [`WBL_STATUS_W-1:0] ack_offer_status;
+  wire ack_offer_record;
+  wire ack_offer_async;
   wire [1:0] ack_offer_fault_sector;
   wire [`WBL_ATAG_W-1:0] ack_offer_fault_atag;
   wire ack_take;
+  wire acked;
+  wire [`WBL_WARP_W-1:0] acked_warp;
+
+  // scope engine
+  wire scope_need;
+  wire scope_go;
+  wire scope_idle;
+  wire mark_want;
+  wire mark_go;
+  wire [`WBL_SLICE_W-1:0] mark_slice;
+  wire [`WBL_WARP_W-1:0] mark_warp;
+  wire front_empty;
+  wire fence_flash;
 
   // outgoing queue, responses, faults
   wire push_valid;
@@ -221,15 +236,18 @@ module wbl_l1 #(
   wire tenant_match = (s_req_tenant == tenant_reg);
   wire room = entry_room && target_room && ack_room && queue_room;
   wire drained = !pipe_busy && !entry_any && !ack_any && queue_empty && !outstanding &&
-      !m_fault_valid;
+      !m_fault_valid && scope_idle;
   wire switch_tenant = rst_n && enable && s_req_valid && !tenant_match && drained;
-  wire flash = switch_tenant || flash_acquire;
+  wire flash = switch_tenant || flash_acquire || fence_flash;
   wire inst_go = rst_n && inst_cand && !stall && !block_p1;
   wire accept;
 
+  // markers go out while their release waits at the port
+  assign mark_go = rst_n && mark_want && !inst_cand && !stall && !block_p1 && queue_room;
+
   // installs go first, and a response left waiting takes the next free slot
   assign s_req_ready = rst_n && enable && tenant_match && room && !stall && !block_p1 &&
-      !inst_cand && !starve_reg;
+      !inst_cand && !starve_reg && (!scope_need || scope_go);
   assign accept = s_req_valid && s_req_ready;
 
   always @(posedge clk) begin
@@ -279,11 +297,16 @@ module wbl_l1 #(
       .inst_go        (inst_go),
       .inst_entry     (inst_cand_entry),
       .inst_line      (inst_cand_line),
+      .mark_go        (mark_go),
+      .mark_slice     (mark_slice),
+      .mark_warp      (mark_warp),
       .tenant         (tenant_reg),
       .fault_busy     (fault_busy),
       .stall          (stall),
       .block_p1       (block_p1),
       .busy           (pipe_busy),
+      .front_empty    (front_empty),
+      .fence_flash    (fence_flash),
       .tag_rd_en      (tag_rd_en),
       .tag_rd_set     (tag_rd_set),
       .tag_rd_word    (tag_rd_word),
@@ -522,6 +545,7 @@ module wbl_l1 #(
       .add_line          (ack_line),
       .add_scope         (ack_scope),
       .add_ptag          (ack_ptag),
+      .async_mode        (cfg_check_mode[tenant_reg*2+:2] == `WBL_MODE_ASYNC),
       .flit_valid        (s_xrsp_valid),
       .flit              (s_xrsp_flit),
       .record_blocked    (record_blocked),
@@ -533,12 +557,44 @@ module wbl_l1 #(
       .offer_scope       (ack_offer_scope),
       .offer_ptag        (ack_offer_ptag),
       .offer_status      (ack_offer_status),
+      .offer_record      (ack_offer_record),
+      .offer_async       (ack_offer_async),
       .offer_fault_sector(ack_offer_fault_sector),
       .offer_fault_atag  (ack_offer_fault_atag),
       .offer_take        (ack_take),
+      .acked             (acked),
+      .acked_warp        (acked_warp),
       .free_slot         (free_ack),
       .free_ok           (ack_room),
       .any_busy          (ack_any)
+  );
+
+  wbl_l1_scope u_scope (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_valid      (rst_n && enable && s_req_valid && tenant_match),
+      .req_warp       (s_req_warp),
+      .req_op         (s_req_op),
+      .req_sem        (s_req_sem),
+      .req_scope      (s_req_scope),
+      .need           (scope_need),
+      .go             (scope_go),
+      .accept         (accept),
+      .front_empty    (front_empty),
+      .write_add      (ack_valid),
+      .write_add_warp (ack_warp),
+      .write_done     (acked),
+      .write_done_warp(acked_warp),
+      .accept_warp    (s_req_warp),
+      .rsp_valid      (m_rsp_valid),
+      .rsp_warp       (m_rsp_warp),
+      .mark_want      (mark_want),
+      .mark_go        (mark_go),
+      .mark_slice     (mark_slice),
+      .mark_warp      (mark_warp),
+      .flit_valid     (s_xrsp_valid),
+      .flit           (s_xrsp_flit),
+      .idle           (scope_idle)
   );
 
   wbl_l1_out #(
@@ -602,6 +658,8 @@ module wbl_l1 #(
       .ack_scope        (ack_offer_scope),
       .ack_ptag         (ack_offer_ptag),
       .ack_status       (ack_offer_status),
+      .ack_record       (ack_offer_record),
+      .ack_async        (ack_offer_async),
       .ack_fault_sector (ack_offer_fault_sector),
       .ack_fault_atag   (ack_offer_fault_atag),
       .ack_take         (ack_take),

@@ -18,6 +18,7 @@ module wbl_l1_ack #(
     input wire [ `WBL_ATAG_W-1:0] add_ptag,
 
     // acknowledgment flits
+    input wire                       async_mode,
     input wire                       flit_valid,
     // an acknowledgment carries no data
     /* verilator lint_off UNUSEDSIGNAL */
@@ -34,9 +35,15 @@ module wbl_l1_ack #(
     output wire [ `WBL_SCOPE_W-1:0] offer_scope,
     output wire [  `WBL_ATAG_W-1:0] offer_ptag,
     output wire [`WBL_STATUS_W-1:0] offer_status,
+    output wire                     offer_record,
+    output wire                     offer_async,
     output wire [              1:0] offer_fault_sector,
     output wire [  `WBL_ATAG_W-1:0] offer_fault_atag,
     input  wire                     offer_take,
+
+    // write acknowledged this cycle, for the warp counts
+    output wire                   acked,
+    output wire [`WBL_WARP_W-1:0] acked_warp,
 
     output reg  [ACK_W-1:0] free_slot,
     output reg              free_ok,
@@ -58,6 +65,7 @@ module wbl_l1_ack #(
   reg [`WBL_SCOPE_W-1:0] scope_reg[0:ACK_N-1];
   reg [`WBL_ATAG_W-1:0] ptag_reg[0:ACK_N-1];
   reg [`WBL_STATUS_W-1:0] status_reg[0:ACK_N-1];
+  reg [ACK_N-1:0] async_reg;
   reg [1:0] fault_sector_reg[0:ACK_N-1];
   reg [`WBL_ATAG_W-1:0] fault_atag_reg[0:ACK_N-1];
 
@@ -67,6 +75,11 @@ module wbl_l1_ack #(
 
   wire ack_flit = flit_valid && (flit[`WBL_RS_RID_MSB-:2] == 2'b01);
   wire [ACK_W-1:0] ack_slot = flit[`WBL_RS_RID_LSB+:ACK_W];
+  wire [`WBL_STATUS_W-1:0] ack_status = flit[`WBL_RS_STATUS_MSB:`WBL_RS_STATUS_LSB];
+
+  // an async store fault was performed by the slice, so the sm sees OKAY and only a record follows
+  wire ack_async = async_mode && (ack_status == `WBL_ST_TAG_FAULT) &&
+      (op_reg[ack_slot] == `WBL_OP_STORE);
 
   always @(posedge clk) begin : b_busy
     integer i;
@@ -100,9 +113,19 @@ module wbl_l1_ack #(
       ptag_reg[add_slot]  <= add_ptag;
     end
     if (ack_flit) begin
-      status_reg[ack_slot]       <= flit[`WBL_RS_STATUS_MSB:`WBL_RS_STATUS_LSB];
+      status_reg[ack_slot]       <= ack_async ? `WBL_ST_OKAY : ack_status;
       fault_sector_reg[ack_slot] <= flit[`WBL_RS_FSECT_MSB:`WBL_RS_FSECT_LSB];
       fault_atag_reg[ack_slot]   <= flit[`WBL_RS_FATAG_MSB:`WBL_RS_FATAG_LSB];
+    end
+  end
+
+  always @(posedge clk) begin : b_async
+    integer i;
+
+    for (i = 0; i < ACK_N; i = i + 1) begin
+      if (ack_flit && (ack_slot == i[ACK_W-1:0])) begin
+        async_reg[i] <= ack_async;
+      end
     end
   end
 
@@ -111,7 +134,7 @@ module wbl_l1_ack #(
     integer i;
 
     for (i = 0; i < ACK_N; i = i + 1) begin
-      faulted[i] = (status_reg[i] == `WBL_ST_TAG_FAULT);
+      faulted[i] = (status_reg[i] == `WBL_ST_TAG_FAULT) || async_reg[i];
     end
   end
 
@@ -163,9 +186,13 @@ module wbl_l1_ack #(
   assign offer_scope = scope_reg[offer_slot_reg];
   assign offer_ptag = ptag_reg[offer_slot_reg];
   assign offer_status = status_reg[offer_slot_reg];
+  assign offer_record = faulted[offer_slot_reg];
+  assign offer_async = async_reg[offer_slot_reg];
   assign offer_fault_sector = fault_sector_reg[offer_slot_reg];
   assign offer_fault_atag = fault_atag_reg[offer_slot_reg];
   assign any_busy = |busy_reg;
+  assign acked = ack_flit;
+  assign acked_warp = warp_reg[ack_slot];
 
   // free slot, the lowest one with a log-depth prefix or
   reg [ACK_N-1:0] free_first;

@@ -2,6 +2,7 @@
 
 module wbl_l1_decode (
     input  wire                       install,
+    input  wire                       marker,
     input  wire [      `WBL_OP_W-1:0] op,
     input  wire [     `WBL_SEM_W-1:0] sem,
     input  wire [   `WBL_SCOPE_W-1:0] scope,
@@ -17,6 +18,8 @@ module wbl_l1_decode (
   localparam [2:0] KIND_STORE = 3'd3;
   localparam [2:0] KIND_TAG_STORE = 3'd4;
   localparam [2:0] KIND_INSTALL = 3'd5;
+  localparam [2:0] KIND_MARKER = 3'd6;
+  localparam [2:0] KIND_FENCE = 3'd7;
 
   wire [`WBL_LINE_BYTES-1:0] sector_bytes;
   wire                       be_outside;
@@ -29,7 +32,10 @@ module wbl_l1_decode (
   assign be_none = ~|be;
   assign sectors_none = ~|sectors;
 
-  // atomics, fences and release semantics are answered with REQ_ERROR
+  // atomics and system-scope releases and fences are answered with REQ_ERROR
+  wire sem_write_bad = (sem == `WBL_SEM_ACQUIRE) || (sem == `WBL_SEM_ACQ_REL) ||
+      ((sem == `WBL_SEM_RELEASE) && (scope == `WBL_SCOPE_SYS));
+
   always @(*) begin
     malformed = 1'b0;
     if (scope == 2'd3) begin
@@ -42,12 +48,17 @@ module wbl_l1_decode (
         end
       end
       `WBL_OP_STORE: begin
-        if (be_none || be_outside || (sem != `WBL_SEM_RELAXED)) begin
+        if (be_none || be_outside || sem_write_bad) begin
           malformed = 1'b1;
         end
       end
       `WBL_OP_TAG_STORE: begin
-        if (sectors_none || (sem != `WBL_SEM_RELAXED)) begin
+        if (sectors_none || sem_write_bad) begin
+          malformed = 1'b1;
+        end
+      end
+      `WBL_OP_FENCE: begin
+        if ((sem == `WBL_SEM_RELAXED) || (scope == `WBL_SCOPE_SYS)) begin
           malformed = 1'b1;
         end
       end
@@ -58,8 +69,12 @@ module wbl_l1_decode (
   always @(*) begin
     if (install) begin
       kind = KIND_INSTALL;
+    end else if (marker) begin
+      kind = KIND_MARKER;
     end else if (malformed) begin
       kind = KIND_ERROR;
+    end else if (op == `WBL_OP_FENCE) begin
+      kind = KIND_FENCE;
     end else if (op == `WBL_OP_STORE) begin
       kind = KIND_STORE;
     end else if (op == `WBL_OP_TAG_STORE) begin

@@ -30,11 +30,16 @@ module wbl_l1_pipe #(
     input  wire                       inst_go,
     input  wire [          ENT_W-1:0] inst_entry,
     input  wire [    `WBL_LINE_W-1:0] inst_line,
+    input  wire                       mark_go,
+    input  wire [   `WBL_SLICE_W-1:0] mark_slice,
+    input  wire [    `WBL_WARP_W-1:0] mark_warp,
     input  wire [  `WBL_TENANT_W-1:0] tenant,
     input  wire                       fault_busy,
     output wire                       stall,
     output wire                       block_p1,
     output wire                       busy,
+    output wire                       front_empty,
+    output wire                       fence_flash,
 
     // tag array
     output wire                tag_rd_en,
@@ -143,6 +148,8 @@ module wbl_l1_pipe #(
   localparam [2:0] KIND_STORE = 3'd3;
   localparam [2:0] KIND_TAG_STORE = 3'd4;
   localparam [2:0] KIND_INSTALL = 3'd5;
+  localparam [2:0] KIND_MARKER = 3'd6;
+  localparam [2:0] KIND_FENCE = 3'd7;
 
   localparam ATAG_W = `WBL_LINE_ATAG_W;
   localparam LINE_W = `WBL_LINE_W;
@@ -151,6 +158,7 @@ module wbl_l1_pipe #(
   // p1
   reg                        p1_valid_reg;
   reg                        p1_install_reg;
+  reg                        p1_marker_reg;
   reg  [          ENT_W-1:0] p1_entry_reg;
   reg  [      `WBL_ID_W-1:0] p1_id_reg;
   reg  [    `WBL_WARP_W-1:0] p1_warp_reg;
@@ -169,6 +177,8 @@ module wbl_l1_pipe #(
   // p2
   reg                        p2_valid_reg;
   reg  [                2:0] p2_kind_reg;
+  reg  [     `WBL_SEM_W-1:0] p2_sem_reg;
+  reg                        p2_flash_reg;
   reg  [          ENT_W-1:0] p2_entry_reg;
   reg  [      `WBL_ID_W-1:0] p2_id_reg;
   reg  [    `WBL_WARP_W-1:0] p2_warp_reg;
@@ -185,6 +195,8 @@ module wbl_l1_pipe #(
   // p3
   reg                        p3_valid_reg;
   reg  [                2:0] p3_kind_reg;
+  reg  [     `WBL_SEM_W-1:0] p3_sem_reg;
+  reg                        p3_flash_reg;
   reg  [          ENT_W-1:0] p3_entry_reg;
   reg  [      `WBL_ID_W-1:0] p3_id_reg;
   reg  [    `WBL_WARP_W-1:0] p3_warp_reg;
@@ -241,6 +253,7 @@ module wbl_l1_pipe #(
 
   wbl_l1_decode u_decode (
       .install(p1_install_reg),
+      .marker (p1_marker_reg),
       .op     (p1_op_reg),
       .sem    (p1_sem_reg),
       .scope  (p1_scope_reg),
@@ -256,6 +269,7 @@ module wbl_l1_pipe #(
   assign advance = !stall;
   assign p3_go = p3_valid_reg && advance;
   assign block_p1 = p2_valid_reg && (p2_kind_reg == KIND_INSTALL);
+  assign front_empty = !p1_valid_reg && !p2_valid_reg && !p3_valid_reg;
   assign busy = p1_valid_reg || p2_valid_reg || p3_valid_reg || p4_rsp_reg || p4_copy_reg ||
       p5_rsp_reg || p5_copy_reg;
 
@@ -264,9 +278,11 @@ module wbl_l1_pipe #(
     if (!rst_n) begin
       p1_valid_reg   <= 1'b0;
       p1_install_reg <= 1'b0;
+      p1_marker_reg  <= 1'b0;
     end else if (advance) begin
-      p1_valid_reg   <= in_valid || inst_go;
+      p1_valid_reg   <= in_valid || inst_go || mark_go;
       p1_install_reg <= !in_valid && inst_go;
+      p1_marker_reg  <= !in_valid && !inst_go && mark_go;
     end
   end
 
@@ -288,11 +304,26 @@ module wbl_l1_pipe #(
     end else if (advance && inst_go) begin
       p1_entry_reg <= inst_entry;
       p1_line_reg  <= inst_line;
+    end else if (advance && mark_go) begin
+      // the line hashes to the marker's slice
+      p1_warp_reg    <= mark_warp;
+      p1_scope_reg   <= `WBL_SCOPE_GPU;
+      p1_line_reg    <= {{(LINE_W - `WBL_SLICE_W) {1'b0}}, mark_slice};
+      p1_ptag_reg    <= {`WBL_ATAG_W{1'b0}};
+      p1_sectors_reg <= 4'd0;
     end
   end
 
   assign tag_rd_en  = p1_valid_reg && advance;
   assign tag_rd_set = p1_line_reg[6:0];
+
+  // acquires are checked as in sync mode
+  wire [`WBL_MODE_W-1:0] p1_mode = ((p1_sem_reg == `WBL_SEM_ACQUIRE) &&
+      (p1_mode_reg == `WBL_MODE_ASYNC)) ? `WBL_MODE_SYNC : p1_mode_reg;
+
+  // a gpu acquire or acq_rel fence invalidates the l1 in p3
+  wire p1_flash = (p1_op_reg == `WBL_OP_FENCE) && (p1_scope_reg == `WBL_SCOPE_GPU) &&
+      ((p1_sem_reg == `WBL_SEM_ACQUIRE) || (p1_sem_reg == `WBL_SEM_ACQ_REL));
 
   // p2 register
   always @(posedge clk) begin
@@ -306,6 +337,8 @@ module wbl_l1_pipe #(
   always @(posedge clk) begin
     if (advance && p1_valid_reg) begin
       p2_kind_reg     <= p1_kind;
+      p2_sem_reg      <= p1_sem_reg;
+      p2_flash_reg    <= p1_flash;
       p2_entry_reg    <= p1_entry_reg;
       p2_id_reg       <= p1_id_reg;
       p2_warp_reg     <= p1_warp_reg;
@@ -317,7 +350,7 @@ module wbl_l1_pipe #(
       p2_be_reg       <= p1_be_reg;
       p2_data_reg     <= p1_data_reg;
       p2_ptag_reg     <= p1_ptag_reg;
-      p2_mode_reg     <= p1_mode_reg;
+      p2_mode_reg     <= p1_mode;
     end
   end
 
@@ -376,6 +409,8 @@ module wbl_l1_pipe #(
   always @(posedge clk) begin
     if (advance && p2_valid_reg) begin
       p3_kind_reg     <= p2_kind_reg;
+      p3_sem_reg      <= p2_sem_reg;
+      p3_flash_reg    <= p2_flash_reg;
       p3_entry_reg    <= p2_entry_reg;
       p3_id_reg       <= p2_id_reg;
       p3_warp_reg     <= p2_warp_reg;
@@ -403,6 +438,8 @@ module wbl_l1_pipe #(
   wire              is_tag_store = (p3_kind_reg == KIND_TAG_STORE);
   wire              is_write = is_store || is_tag_store;
   wire              is_install = (p3_kind_reg == KIND_INSTALL);
+  wire              is_marker = (p3_kind_reg == KIND_MARKER);
+  wire              is_fence = (p3_kind_reg == KIND_FENCE);
 
   reg  [       3:0] present;
   reg  [       1:0] present_way;
@@ -573,15 +610,18 @@ module wbl_l1_pipe #(
 
   // p3 outgoing request
   wire [`WBL_OP_W-1:0] desc_op = is_store ? `WBL_OP_STORE :
-      is_tag_store ? `WBL_OP_TAG_STORE : `WBL_OP_LOAD;
-  wire [`WBL_SEM_W-1:0] desc_sem = is_bypass ? `WBL_SEM_ACQUIRE : `WBL_SEM_RELAXED;
+      is_tag_store ? `WBL_OP_TAG_STORE : is_marker ? `WBL_OP_MARKER : `WBL_OP_LOAD;
+  wire [`WBL_SEM_W-1:0] desc_sem = is_bypass ? `WBL_SEM_ACQUIRE :
+      is_marker ? `WBL_SEM_RELEASE : is_write ? p3_sem_reg : `WBL_SEM_RELAXED;
   wire [3:0] desc_sectors = load_merge ? merge_new : load_alloc ? miss_sectors : p3_sectors_reg;
-  wire [`WBL_RID_W-1:0] desc_rid = is_write ? {2'b01, free_ack} : {2'b00, target_entry};
+  wire [`WBL_RID_W-1:0] desc_rid = is_write ? {2'b01, free_ack} :
+      is_marker ? {4'b1000, p3_line_reg[`WBL_SLICE_W-1:0]} : {2'b00, target_entry};
   wire [1:0] desc_halves = is_store ? {|p3_be_reg[127:64], |p3_be_reg[63:0]} : 2'b01;
   wire [`WBL_LINE_BYTES-1:0] desc_be = is_store ? p3_be_reg : {`WBL_LINE_BYTES{1'b0}};
   wire [`WBL_LINE_BITS-1:0] desc_data = is_store ? p3_data_reg : {`WBL_LINE_BITS{1'b0}};
 
-  assign push_valid = p3_go && (need_entry || (load_merge && (|merge_new)) || is_write);
+  assign push_valid = p3_go && (need_entry || (load_merge && (|merge_new)) || is_write ||
+      is_marker);
   assign push_desc = {
     desc_op,
     p3_amo_reg,
@@ -597,6 +637,8 @@ module wbl_l1_pipe #(
     desc_be,
     desc_data
   };
+
+  assign fence_flash = p3_go && is_fence && p3_flash_reg;
 
   // p3 fault record
   wire [`WBL_ADDR_W-1:0] fault_addr = {p3_line_reg, fault_sector, 5'b0};
@@ -616,10 +658,11 @@ module wbl_l1_pipe #(
   };
 
   // p4, p5
-  wire p3_rsp = p3_go && (is_error || load_hit);
+  wire p3_rsp = p3_go && (is_error || load_hit || is_fence);
   wire [1:0] p3_status = is_error ? `WBL_ST_REQ_ERROR :
       sync_fault ? `WBL_ST_TAG_FAULT : `WBL_ST_OKAY;
   wire p3_okay = (p3_status == `WBL_ST_OKAY);
+  wire p3_hit_okay = p3_okay && load_hit;
   wire [ATAG_W-1:0] sector_nibbles = {
     {4{p3_sectors_reg[3]}}, {4{p3_sectors_reg[2]}}, {4{p3_sectors_reg[1]}}, {4{p3_sectors_reg[0]}}
   };
@@ -643,8 +686,8 @@ module wbl_l1_pipe #(
       p4_id_reg           <= p3_id_reg;
       p4_warp_reg         <= p3_warp_reg;
       p4_status_reg       <= p3_status;
-      p4_sectors_reg      <= p3_okay ? p3_sectors_reg : 4'd0;
-      p4_atags_reg        <= p3_okay ? (present_atags & sector_nibbles) : {ATAG_W{1'b0}};
+      p4_sectors_reg      <= p3_hit_okay ? p3_sectors_reg : 4'd0;
+      p4_atags_reg        <= p3_hit_okay ? (present_atags & sector_nibbles) : {ATAG_W{1'b0}};
       p4_fault_addr_reg   <= sync_fault ? fault_addr : {`WBL_ADDR_W{1'b0}};
       p4_fault_scope_reg  <= sync_fault ? p3_scope_reg : 2'd0;
       p4_fault_ptag_reg   <= sync_fault ? p3_ptag_reg : 4'd0;

@@ -47,6 +47,8 @@ module wbl_l1_rsp #(
     input  wire [ `WBL_SCOPE_W-1:0] ack_scope,
     input  wire [  `WBL_ATAG_W-1:0] ack_ptag,
     input  wire [`WBL_STATUS_W-1:0] ack_status,
+    input  wire                     ack_record,
+    input  wire                     ack_async,
     input  wire [              1:0] ack_fault_sector,
     input  wire [  `WBL_ATAG_W-1:0] ack_fault_atag,
     output wire                     ack_take,
@@ -148,8 +150,6 @@ module wbl_l1_rsp #(
       tgt_status = `WBL_ST_OKAY;
     end
   end
-
-  wire ack_record = (ack_status == `WBL_ST_TAG_FAULT);
 
   // fault record register takes one record at a time
   wire record_free = !m_fault_valid && !pipe_rec_valid;
@@ -255,7 +255,7 @@ module wbl_l1_rsp #(
     ack_ptag,
     ack_fault_atag,
     ack_op,
-    1'b0
+    ack_async
   };
 
   always @(posedge clk) begin
