@@ -917,10 +917,11 @@ Features not built
 
 The following behaviour is specified above but not yet present in the RTL.
 
-* Scope engine: release semantics on stores, tag stores and atomics, fences,
-  release markers and system-acquire markers. Requests that need them are
-  answered REQ_ERROR by the L1. A SYS-scope acquire load is served like a
-  GPU-scope one, without the system-acquire markers.
+* System scope in the scope engine: SYS-scope releases and fences, the system
+  release and system-acquire markers and the epoch flip. Requests that need them
+  are answered REQ_ERROR by the L1. A SYS-scope acquire load is served like a
+  GPU-scope one, without the system-acquire markers. CTA- and GPU-scope
+  releases and fences are built.
 * Atomics. Every ATOMIC request is answered REQ_ERROR by the L1.
 * Host probe. ``s_probe_req_ready`` and ``m_probe_rsp_valid`` stay low.
 * Maintenance commands (flush and invalidate by tenant, by address range or of
