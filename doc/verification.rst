@@ -1,0 +1,436 @@
+Verification
+============
+
+The top-level testbench (``tb_top`` in ``dv/top``) drives ``wbl_top`` through
+its ports only. Sixteen SM models issue warp streams, eight AXI4 memory models
+stand in for the HBM pseudo-channels, and APB and host-probe models drive the
+remaining ports. Every response is checked against one transaction-level
+reference model, written from the interface specification, which the slice
+testbench also uses. The testbench is module-based SystemVerilog with tasks
+and bus-functional models and runs under Verilator 5.052 with assertions on.
+
+Testbench structure
+-------------------
+
+.. code-block:: text
+
+   tests (tb_top_tests.svh) --push--> wbl_sm_agent x16 <--> wbl_sm_bfm x16 --> SM ports
+                                                                                 |
+   wbl_apb_bfm ----------------------------------------------------------> APB   wbl_top --> AXI4 x8 --> wbl_axi_mem x8
+   wbl_probe_bfm --------------------------------------------------------> probe   |
+                                                                                   v
+   scoreboard (tb_top.sv): request handshake -> model.accept, response -> model.answer
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``dv/common/wbl_ref_model.sv``
+     - Package ``wbl_ref_model_pkg``: address map, initial memory contents,
+       malformed-request rules, atomic and FP32 results, and the class
+       ``wbl_ref_model``
+   * - ``dv/common/wbl_sm_agent.sv``
+     - Package ``wbl_sm_agent_pkg``: per-SM warp queues, ID allocation,
+       responses and latency statistics (``wbl_sm_agent``), request builders
+       and the test-data stream (``wbl_stim``)
+   * - ``dv/common/wbl_sm_bfm.sv``
+     - Pin driver of one SM port, with handshake assertions
+   * - ``dv/common/wbl_apb_bfm.sv``
+     - APB4 requester with wait-state count and assertions
+   * - ``dv/common/wbl_probe_bfm.sv``
+     - Host-probe requester with random response backpressure
+   * - ``dv/common/wbl_axi_mem.sv``
+     - AXI4 memory of one channel (shared with the slice testbench)
+   * - ``dv/top/tb_top.sv``
+     - Instances, scoreboard and watchdogs
+   * - ``dv/top/tb_top_tests.svh``
+     - Test tasks, selected with ``+test=<name>``
+   * - ``dv/top/tb_top.vlt``
+     - Verilator configuration that keeps the design apart from the
+       testbench, so that a testbench change recompiles only the testbench
+   * - ``dv/top/tests.txt``
+     - The regression list
+   * - ``dv/top/tests_long.txt``
+     - Longer random runs, outside the regression
+
+SM models
+~~~~~~~~~
+
+A test pushes requests into the queue of a warp (48 per SM). Each cycle the
+SM model picks the next warp round-robin among warps that may issue, takes a
+free ID and presents that warp's oldest request, holding it stable until it is
+accepted. A warp that has issued an acquire, a release or a fence issues
+nothing more until that response arrives, and the model asserts at every
+handshake that the warp had no such request in flight. A request pushed with
+``hold`` also blocks its warp until its response, which tests use to order
+writes through acknowledgments. The model keeps every response per warp, the
+latency of each request (handshake cycle to response cycle) and, in a
+measurement window, the bytes returned by responses slower than a given
+latency.
+
+Memory models
+~~~~~~~~~~~~~
+
+Each slice has its own ``wbl_axi_mem`` holding one channel. Latency is drawn
+per burst from 150 to 400 cycles on a fixed seed per channel, or fixed for the
+figures. Ready backpressure (a percentage of stalled cycles), a 25.6 GB/s rate
+limit, and read and write error ranges are set per test. The memory returns
+SLVERR on a read or write burst that overlaps an error range and does not apply
+a failing write. It asserts the AXI rules that the interface specification
+gives (INCR bursts of 64 B beats within 4 KB, valid held until ready, stable
+payload, WLAST on the last beat, no overlapping outstanding accesses).
+
+Never-written memory holds a hash of the channel and address: the 64-bit word
+at 8-byte-aligned channel-local address ``a`` of channel ``c`` is
+``w ^ (w >> 29)`` with ``w = ((c << 37) | a) * 0x9E3779B97F4A7C15`` modulo
+2\ :sup:`64`. The reference model uses the same function for data and for the
+tag carve-out, so loads of lines that were never written, and their allocation
+tags, are checked exactly.
+
+Scoreboard and watchdogs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every request handshake is passed to ``model.accept`` with its cycle, and every
+response to ``model.answer``. The scoreboard flags a response whose ID has no
+request in flight and an ID reused while in flight, so every request must get
+exactly one response. At the end of a test every request must have been
+answered and checked. A test fails on the first reference-model error beyond
+twenty, when any check fails, when no response arrives for 40,000 cycles while
+requests are in flight, or after 3,000,000 cycles in total.
+
+Reset and initial state
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The design is built with ``--x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2`` on a fixed seed, so every flop and RAM starts from
+a random value. The SM models assert that no request is accepted and no
+response is given from the second cycle of reset on. The reset test resets the
+block in the middle of random traffic with every SM presenting a request during
+reset, checks that each SM presents it in the first cycle after reset, and
+continues with new traffic. After a reset the model treats every line written
+before it as unknown, because dirty data in the caches is lost, until it is
+written again.
+
+Reference model
+---------------
+
+The model records every write (store, tag store, atomic) of each line with
+the SM that issued it, its acceptance cycle and its response cycle. A load is
+checked byte by byte, and its allocation tags sector by sector, against the
+values the specification allows. A write answered TAG_FAULT, BUS_ERROR or
+REQ_ERROR counts as not performed, so each check waits until every write to the
+line accepted before the response has been answered.
+
+Visibility
+~~~~~~~~~~
+
+A write is visible to a request of SM ``s`` when one of these holds:
+
+* it was accepted earlier from SM ``s`` (the L1 keeps acceptance order on one
+  line);
+* it was answered before the horizon of SM ``s`` at the request's acceptance;
+* the request is performed at the slice (GPU or SYS acquire load, store, tag
+  store, atomic) and the write was answered before the request was accepted.
+
+The horizon of an SM moves when one of its GPU- or SYS-scope acquires is
+answered OKAY. From that response on, every write answered before the acquire
+was accepted is visible, and so is every write answered before the write that
+the acquire observed was accepted. A release observed by an acquire also makes
+visible every write that the releasing SM had accepted before it and its own
+horizon at that time. A tenant switch on an SM moves the horizon to the
+acceptance of the new tenant's first request.
+
+A value is allowed for a byte when some write, accepted before the response
+and not a later write of the same SM, holds it and no visible write is ordered
+after it. Two writes are ordered when the first was answered before the second
+was accepted, or when both come from one SM in acceptance order. The initial
+contents are allowed when no visible write covers the byte. A load of a line
+that no other SM writes is therefore checked exactly, a relaxed load may return
+any value not hidden by a visible write, and a GPU-scope acquire load sees every
+write answered before it was accepted.
+
+Status and fields
+~~~~~~~~~~~~~~~~~
+
+=======================  ==========================================================
+Request                  Expected status
+=======================  ==========================================================
+malformed                REQ_ERROR; no other request may get REQ_ERROR
+LOAD, mode OFF           OKAY
+LOAD relaxed, SYNC       OKAY with every returned tag equal to ``ptag``, or
+                         TAG_FAULT when an allowed tag differs
+LOAD relaxed, ASYNC      OKAY
+LOAD acquire             as SYNC unless the mode is OFF; GPU and SYS acquires use
+                         the slice's visibility
+STORE                    SYNC: TAG_FAULT when the slice's tags can differ from
+                         ``ptag`` on a requested sector, and OKAY when they cannot;
+                         ASYNC and OFF: OKAY
+TAG_STORE                OKAY, never checked
+ATOMIC                   as a SYNC store unless OFF; the old value is checked and the
+                         written value computed from it
+FENCE                    OKAY
+any                      BUS_ERROR only when the line's data or tag line lies in a
+                         read-error range of its channel
+=======================  ==========================================================
+
+A TAG_FAULT is also checked for ``fault_addr`` (lowest faulting requested
+sector), ``fault_scope``, ``fault_ptag`` and an allowed ``fault_atag``. Fields
+that the specification gives as zero (data and tags outside the requested
+sectors, every payload field of a write, fence or error response, and the fault
+fields outside TAG_FAULT) are checked to be zero. The model checks the
+specified behaviour, so requests of kinds that are not built (atomics,
+releases, fences) fail against the current design.
+
+Tests
+-----
+
+Tests are tasks in ``tb_top_tests.svh``. Each one ends by waiting until every
+SM is idle and every check has run, and prints ``TEST PASSED`` or
+``TEST FAILED``. Every test uses a fixed seed (``+seed``, default 1).
+Addresses are built from a slice number and a local line from ``2^24`` up, which
+keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and check
+   * - smoke_one_sm
+     - One SM and slice 0: load miss and L1 hit, partial-sector load, full and
+       partial stores (write-around), tag store, hit store, GPU acquire load,
+       then the same back to back from several warps.
+   * - all_sm_slices
+     - All 16 SMs on lines of all 8 slices: loads, full-sector and partial
+       stores, tag stores and reloads, each SM on its own lines (exact).
+   * - rand_private
+     - Random loads, acquire loads, stores of any byte pattern and tag stores
+       by 48 warps of every SM on its own lines, random memory latency and 20%
+       ready backpressure (exact values).
+   * - rand_shared
+     - Random mix by every SM on 16 shared lines, checked by the visibility
+       rules.
+   * - rand_tags
+     - Random loads, acquire loads, stores and tag stores of a SYNC, an ASYNC
+       and an unchecked tenant, pointer tags right three times in four.
+   * - same_line_seq
+     - A line passed from SM to SM: acquire load, store, tag store and load by
+       each in turn; every SM first holds the line in its L1.
+   * - msg_pass
+     - Eight producer and consumer pairs. The consumer holds the data lines in
+       its L1, the producer stores them and, after their acknowledgments,
+       stores a flag; the consumer polls the flag with GPU acquire loads and
+       then reads the data with relaxed loads.
+   * - msg_pass_release
+     - As msg_pass with the flag written by a GPU-scope release store; a
+       consumer gives up after 200 polls.
+   * - evict_wb
+     - Forty lines per slice in one L2 set from full, partial and hit stores,
+       so dirty lines are written back, then all read back.
+   * - write_around
+     - Partial stores to absent lines and partial stores to present lines,
+       each followed by loads.
+   * - merge
+     - L1 sector merging of loads from eight warps, L2 misses from 16 SMs to
+       one line, and a load that hits some sectors and misses others.
+   * - dr1_stale_entry
+     - Warp 3 misses on sector 0 of X, warp 7 stores to X (and, in a second
+       pass, tag-stores it) and loads X; the load must see the write.
+   * - dr5_tag_miss
+     - A present line whose tag line was pushed out of the tag cache by 200
+       other tag lines gets a tag store, and a store goes to an absent line
+       whose tag line is not cached; both are read back.
+   * - pm_tag_store_shared_tag_line
+     - SYNC mode. A present line whose tag line is not cached gets a tag store
+       and a load with the new tag while a miss of a neighbouring line is
+       fetching that tag line; a store to a third line of the tag line is read
+       back.
+   * - pm_same_set_misses
+     - Back-to-back misses to two absent lines of one L2 set in every slice,
+       then a store to the first and loads of both.
+   * - pm_fill_meets_parking_load
+     - A second load of a missing line from another SM, issued 180 to 227
+       cycles after the first with memory latency fixed at 200, so that it
+       meets the fill at each pipeline stage in turn.
+   * - dr6_wrong_tag_absent
+     - SYNC stores with wrong tags to absent lines must fault and change
+       neither data nor tags.
+   * - tag_modes
+     - Right and wrong pointer tags on loads, acquire loads and stores in
+       OFF, SYNC and ASYNC.
+   * - dr8_tenant_switch
+     - One SM alternates tenants while another SM writes the lines it holds;
+       after each switch the loads must see those writes. Then switches under
+       load from the other SMs.
+   * - malformed
+     - Every malformed kind of the interface specification (18 requests)
+       between well-formed ones.
+   * - mem_read_error
+     - SLVERR on the lines of a range: loads get BUS_ERROR, loads of other
+       lines are unaffected, and the lines read correctly once the error is
+       removed.
+   * - mem_write_error
+     - Dirty evictions into a failing range: ``irq_error``, ``ERR_STATUS``
+       with the slice, ``ERR_ADDR`` inside the range, and the clear.
+   * - apb_regs
+     - Reset value of every register, write and read back, clamps, read-only
+       registers, PSLVERR and zero data on unmapped offsets, at least one wait
+       state per transfer.
+   * - counters_faults
+     - L2 hit and miss counters of one tenant, a SYNC load fault with its
+       queue record, ``FAULT_PENDING``, ``irq_fault`` and ``FQ_POP``, then a
+       queue overflow.
+   * - tag_base
+     - Random traffic with ``TAG_BASE`` moved; no tag-line read below it.
+   * - sys_window
+     - Loads, stores and SYS acquire loads of tenant 4 on lines of its system
+       window; memory must hold every store once the block is idle.
+   * - reset_mid_traffic
+     - Reset during random traffic, an access in the first cycle after reset,
+       then traffic to old and new lines.
+   * - atomics
+     - Integer, CAS and FP32 atomics and a reload (not built).
+   * - fences
+     - Release, acquire and acq_rel fences and a SYS acquire load (fences
+       not built).
+   * - host_probe
+     - One probe, which must be answered within 5,000 cycles (not built).
+
+Figures
+-------
+
+Each figure is printed as ``FIGURE <name> <value>`` by its own test, at a
+575 MHz clock for bandwidths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Test, figure
+     - Measurement
+     - Target
+   * - fig_l1_hit, l1_hit_latency_cycles
+     - Handshake to response of a load repeated on an idle block.
+     - 6
+   * - fig_l2_hit, l2_hit_latency_cycles
+     - GPU acquire load from another SM of a line just loaded, one per
+       slice, worst case (``l2_hit_latency_relaxed_cycles`` gives the same for
+       a relaxed load that misses its L1).
+     - at most 36
+   * - fig_hit_bw_1tenant, hit_bw_1tenant_pct
+     - 16 SMs of one tenant stream full-line loads over 1,024 lines warmed in
+       the L2 (twice the L1), 3,000 cycles from the 200th; bytes of responses
+       slower than 8 cycles over 64 B per cycle per slice.
+     - at least 85
+   * - fig_hit_bw_8tenant, hit_bw_8tenant_pct
+     - The same with eight tenants of two SMs each, each on its own lines.
+     - at least 85
+   * - fig_miss_bw, miss_bw_one_slice_gbps
+     - 16,000 loads of distinct lines of slice 0 from one tenant on all SMs,
+       memory latency fixed at 173 cycles (300 ns), AXI read beats of slice 0
+       from cycle 1,500 to 4,500.
+     - at least 25.6
+   * - fig_miss_bw_all_slices, miss_bw_per_slice_all_slices_gbps
+     - The same spread over all slices. The sixteen L1s hold at most 512
+       misses, 64 lines per slice, so this figure is bounded by the L1s.
+     - reported
+   * - fig_wb_bw, writeback_bw_per_slice_gbps
+     - 16,384 full-line stores on 128 lines per L2 set, 300 ns memory, AXI write
+       beats from cycle 1,000 to 3,000.
+     - reported
+   * - fig_tag_cache, tag_cache_hit_rate_pct
+     - A sequential miss stream; tag-line reads (AXI read ID bit 7) against
+       data-line reads.
+     - at least 95
+
+Results
+-------
+
+The tests below were run on one build of the complete design, seed 1, with
+every bound checker of ``dv/checkers`` compiled in. ``rand_tags`` failed on
+that build through a fault of the reference model, which checked a load before
+the earlier store whose TAG_FAULT showed that the store was not performed. The
+model was corrected afterwards and the test passes against a behavioural
+stand-in of the block, but it has not been rerun on the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome
+     - Tests
+   * - pass
+     - smoke_one_sm, all_sm_slices, rand_private, rand_shared, same_line_seq,
+       msg_pass, evict_wb, write_around, merge, dr1_stale_entry, dr5_tag_miss,
+       pm_tag_store_shared_tag_line, pm_same_set_misses,
+       pm_fill_meets_parking_load, dr6_wrong_tag_absent, tag_modes,
+       dr8_tenant_switch, malformed, mem_read_error, mem_write_error, apb_regs,
+       counters_faults, tag_base, sys_window, reset_mid_traffic, fig_l1_hit,
+       fig_l2_hit, fig_hit_bw_1tenant, fig_miss_bw_all_slices, fig_tag_cache
+   * - fail, feature not built
+     - atomics, fences and msg_pass_release (answered REQ_ERROR), host_probe
+       (no ready)
+   * - fail, target missed
+     - fig_hit_bw_8tenant (47.4%), fig_miss_bw (23.77 GB/s)
+   * - fail
+     - fig_wb_bw: a stream of 16,384 full-line stores to 128 lines per set
+       shows no AXI write beat from cycle 1,000 to 3,000 and has not finished
+       after 30,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 18 20 18
+
+   * - Figure
+     - Measured
+     - Target
+     - Met
+   * - l1_hit_latency_cycles
+     - 6
+     - 6
+     - yes
+   * - l2_hit_latency_cycles (GPU acquire load)
+     - 26
+     - at most 36
+     - yes
+   * - l2_hit_latency_relaxed_cycles
+     - 26
+     - at most 36
+     - yes
+   * - hit_bw_1tenant_pct
+     - 94.7
+     - at least 85
+     - yes
+   * - hit_bw_8tenant_pct
+     - 47.4
+     - at least 85
+     - no
+   * - miss_bw_one_slice_gbps
+     - 23.77
+     - at least 25.6
+     - no
+   * - miss_bw_per_slice_all_slices_gbps
+     - 20.03
+     - bounded by the L1s
+     - not a target
+   * - writeback_bw_per_slice_gbps
+     - not measured
+     - reported
+     - no
+   * - tag_cache_hit_rate_pct
+     - 96.9
+     - at least 95
+     - yes
+
+Running
+-------
+
+``make test`` builds every testbench and runs its ``tests.txt``. One top-level
+test can be run with ``python3 scripts/run_tests.py --units top --only
+top/<name>``, and the simulator directly with ``Vtb_top +test=<name>
++verilator+seed+1 +verilator+rand+reset+2``. ``+ops=<n>`` sets the length of
+the random tests and ``+seed=<n>`` their data and choice stream.
+``+trace_line=<hex line>`` prints every request and response of one line, and a
+data mismatch prints the writes of the line that cover the byte.

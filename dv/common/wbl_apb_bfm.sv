@@ -1,0 +1,84 @@
+module wbl_apb_bfm (
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic        m_apb_psel,
+    output logic        m_apb_penable,
+    output logic        m_apb_pwrite,
+    output logic [11:0] m_apb_paddr,
+    output logic [31:0] m_apb_pwdata,
+    output logic [3:0]  m_apb_pstrb,
+    output logic [2:0]  m_apb_pprot,
+    input  logic        s_apb_pready,
+    input  logic [31:0] s_apb_prdata,
+    input  logic        s_apb_pslverr
+);
+
+  localparam int MAX_WAIT = 1000;
+
+  longint transfers;
+  longint wait_states;
+
+  initial begin
+    m_apb_psel = 0;
+    m_apb_penable = 0;
+    m_apb_pwrite = 0;
+    m_apb_paddr = '0;
+    m_apb_pwdata = '0;
+    m_apb_pstrb = '0;
+    m_apb_pprot = '0;
+    transfers = 0;
+    wait_states = 0;
+  end
+
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
+    int waited;
+    @(posedge clk);
+    m_apb_psel <= 1;
+    m_apb_penable <= 0;
+    m_apb_pwrite <= write;
+    m_apb_paddr <= addr;
+    m_apb_pwdata <= write ? wdata : 32'h0;
+    m_apb_pstrb <= write ? strb : 4'h0;
+    m_apb_pprot <= 3'b000;
+    @(posedge clk);
+    m_apb_penable <= 1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      if (!s_apb_pready) begin
+        waited++;
+        wait_states++;
+        if (waited > MAX_WAIT) $fatal(1, "apb: no PREADY within %0d cycles at 0x%h", MAX_WAIT, addr);
+      end
+    end while (!s_apb_pready);
+    rdata = s_apb_prdata;
+    slverr = s_apb_pslverr;
+    transfers++;
+    m_apb_psel <= 0;
+    m_apb_penable <= 0;
+  endtask
+
+  task automatic write(input logic [11:0] addr, input logic [31:0] data, output bit slverr);
+    logic [31:0] unused;
+    transfer(1, addr, data, 4'hf, unused, slverr);
+  endtask
+
+  task automatic read(input logic [11:0] addr, output logic [31:0] data, output bit slverr);
+    transfer(0, addr, 32'h0, 4'h0, data, slverr);
+  endtask
+
+  a_penable_after_psel :
+  assert property (@(posedge clk) disable iff (!rst_n) m_apb_penable |-> m_apb_psel)
+  else $error("apb: PENABLE without PSEL");
+  a_pready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_apb_psel && m_apb_penable |->
+      !$isunknown(s_apb_pready))
+  else $error("apb: unknown PREADY");
+  a_prdata_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_apb_psel && m_apb_penable && s_apb_pready && !m_apb_pwrite |->
+      !$isunknown({s_apb_prdata, s_apb_pslverr}))
+  else $error("apb: unknown PRDATA or PSLVERR at the end of a read");
+
+endmodule
