@@ -21,6 +21,9 @@ its sector state.
      - S4: the commit decision, every state change, squash and wake
    * - ``wbl_l2_resp``
      - S5 to S7: data RAM access, store merge, write-back push, response flits
+   * - ``wbl_l2_amo``
+     - atomic operand registers, the far-atomics ALU (``wbl_atomic_alu``), element
+       write-back
    * - ``wbl_l2_tags``
      - tag RAM (per way two single-port RAMs of 128 x 52 bits, for even and odd
        sets), tree pseudo-LRU flops, reset walk
@@ -51,8 +54,9 @@ instead of waiting in place.
      - select
      - Chooses the slot source in priority order: tag write slot, store gap, MSHR
        drain slot (install or answer), ingress pick. No pick is taken in the slot
-       right after a load of both halves. Charges every slot that is not a pick to
-       its tenant on ``s_charge``.
+       right after a load of both halves, and neither a pick nor a drain slot in the
+       five slots after an atomic pick. Charges every slot that is not a pick to its
+       tenant on ``s_charge``.
    * - S1
      - tag read
      - Reads the 16 way entries of the set. Compares the local line with the 96 MSHR
@@ -115,7 +119,7 @@ Slot kinds
      - write
      - none
    * - store gap
-     - the slot right after every store pick
+     - the slot right after every store pick, the five slots after every atomic pick
      - write if the queue holds one
      - none
 
@@ -170,7 +174,8 @@ Commit handles one slot per cycle and is the only stage that changes the tag RAM
 the replacement state, the MSHRs, the tag cache, the write-back buffer and the
 egress reservations. A pick either commits (``s_commit`` returns its credits, in pick
 order per tenant) or squashes. Every answer reserves its egress flits at commit, and
-the response is pushed three cycles later.
+the response is pushed three cycles later (seven cycles later for an atomic that is
+performed).
 
 Loads
 ~~~~~
@@ -212,9 +217,30 @@ Stores
 ~~~~~~
 
 A store is checked against the line's tags when the line is present, otherwise
-against the tag cache, before anything changes. In SYNC mode a mismatch is answered
-TAG_FAULT and nothing is written. In ASYNC mode the store is performed and answered
-OKAY. A store performs as follows.
+against the tag cache, before anything changes. The check uses the check mode of the
+request's tenant and compares the pointer tag with the tag of every sector that has an
+enabled byte.
+
+.. list-table:: Store acknowledgment
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - check mode
+     - store
+     - acknowledgment flit
+   * - OFF, or no mismatch
+     - performed
+     - OKAY
+   * - SYNC, mismatch
+     - not performed
+     - TAG_FAULT, ``fsect`` and ``fatag``
+   * - ASYNC, mismatch
+     - performed
+     - TAG_FAULT, ``fsect`` and ``fatag``
+
+``fsect`` is the lowest mismatching sector and ``fatag`` its allocation tag. The L1
+tells the two TAG_FAULT cases apart by the tenant's mode. An ASYNC fault is answered
+OKAY to the SM and reported as a fault record. A store performs as follows.
 
 .. list-table::
    :header-rows: 1
@@ -257,6 +283,74 @@ line is now present the store proceeds and frees the MSHR in the same commit. If
 tag read failed the store is answered BUS_ERROR and the MSHR is freed. If the tag line
 is still missing the MSHR is rearmed.
 
+Atomics
+~~~~~~~
+
+An atomic is performed on its line in the slice. It hits when the line is present, not
+pending, and the element's sector is valid. It is tag-checked first, against the
+line's tags or, for an absent line, the tag cache's, whenever the tenant's check mode
+is not OFF. A mismatch is answered TAG_FAULT with ``fsect`` and ``fatag`` in SYNC and
+ASYNC mode alike, and the element is not changed.
+
+.. list-table:: Atomic at commit
+   :header-rows: 1
+   :widths: 35 65
+
+   * - case
+     - action
+   * - tag mismatch
+     - TAG_FAULT, no update
+   * - hit
+     - sector read in S5, sector made dirty, answer reserved
+   * - line with a live MSHR
+     - squash, wait for a freed MSHR
+   * - miss, a way qualifies or the line is present
+     - MSHR allocated without a target (a fetch), squash, replay when an MSHR is freed
+   * - absent line and no way qualifies
+     - REQ_ERROR
+   * - system-attribute line
+     - REQ_ERROR
+
+A fetch MSHR reads the line's missing sectors and its tag line like a load miss, and
+is freed by its install. The replayed atomic then hits. A miss therefore makes a
+squash with side effects, which is the only case besides the tag-only MSHR.
+
+The hit path runs past S7. S6 selects the element from the RAM output and loads the
+ALU operand registers, so every ALU input comes from a flop. The ALU returns the new
+value three cycles later, in S10. In that cycle the element is merged into a copy of its
+sector taken in S6 and the whole sector is written back, and the answer is loaded
+into the S7 push registers and pushed in S11.
+
+.. list-table:: Atomic pick at cycle t
+   :header-rows: 1
+   :widths: 15 85
+
+   * - cycle
+     - work
+   * - t + 4
+     - commit, egress reservation of one flit, dirty bit queued
+   * - t + 5
+     - sector read
+   * - t + 6
+     - element select, sector copy, ALU operands registered
+   * - t + 7 to t + 10
+     - ALU
+   * - t + 10
+     - sector write when ``m_write`` is set, answer registered
+   * - t + 11
+     - answer pushed
+
+The five slots after an atomic pick carry neither a pick nor a drain slot. The slot
+at t + 4 would otherwise write the data RAMs in S6, the slot at t + 5 would use
+them in S5, and the slots at t + 3 and t + 4 would push in the cycles of the answer.
+The next data slot reads the RAMs at t + 11 or later, after the write-back, so the
+ALU needs no forwarding path. Only one atomic is in the ALU at a time, and a slice
+performs at most one atomic every six cycles.
+
+The answer is one flit with status OKAY, ``sect`` = 0, ``last`` = 1, ``half`` the
+element's half and the old value in ``data[63:0]`` (bits 63:32 zero for a 32-bit
+element). A CAS whose compare fails writes nothing and still returns the old value.
+
 Markers and other operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -272,8 +366,6 @@ Markers and other operations
        (``m_tenant_busy``), else the channel sleeps
    * - MARKER, ACQUIRE, SYS
      - REQ_ERROR (the epoch flip and walk are not built)
-   * - ATOMIC
-     - REQ_ERROR (the ALU is not built)
 
 A write or marker answer is one flit with ``sect`` = 0 and ``last`` = 1. A
 TAG_FAULT or BUS_ERROR answer to a load is also a single flit.
@@ -491,7 +583,9 @@ Measured
 Not built
 ---------
 
-The following are not yet in the slice: the atomics ALU and atomic target operands
-(atomics answer REQ_ERROR), system-acquire markers with the epoch flip, stale MSHRs
+The following are not yet in the slice: atomic operands parked on an MSHR (a miss
+fetches the line and replays instead), atomics on system-attribute lines and on
+absent lines without a qualifying way (both answer REQ_ERROR), system-acquire markers
+with the epoch flip, stale MSHRs
 and the per-tenant walk, maintenance walks and host probes (the probe port is tied
 off), and the epoch compare on hits.

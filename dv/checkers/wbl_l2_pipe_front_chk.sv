@@ -8,6 +8,7 @@ module wbl_l2_pipe_front_chk (
     input wire       sel_drain,
     input wire       pick_fire,
     input wire       after_store_reg,
+    input wire [2:0] amo_gap_reg,
     input wire [5:0] tq_count,
     input wire [1:0] tq_push,
     input wire [1:0] tq_pop,
@@ -31,6 +32,10 @@ module wbl_l2_pipe_front_chk (
   a_store_gap :
   assert property (@(posedge clk) disable iff (!rst_n) after_store_reg |-> !sel_drain && !pick_fire)
   else $error("data slot right after a store");
+
+  a_atomic_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) (amo_gap_reg != 3'd0) |-> !sel_drain && !pick_fire)
+  else $error("data slot within five slots of an atomic");
 
   // tag write queues, one per bank
   a_tq_bound :
@@ -67,6 +72,7 @@ bind wbl_l2_pipe_front wbl_l2_pipe_front_chk u_wbl_l2_pipe_front_chk (
     .sel_drain      (sel_drain),
     .pick_fire      (pick_fire),
     .after_store_reg(after_store_reg),
+    .amo_gap_reg    (amo_gap_reg),
     .tq_count       ({tq_count_reg[1], tq_count_reg[0]}),
     .tq_push        (tq_push),
     .tq_pop         (tq_pop),

@@ -5,13 +5,36 @@ module wbl_l2_resp_chk (
     input wire [3:0] s5_rd_mask,
     input wire [3:0] s5_wr_mask,
     input wire       m_push_valid,
-    input wire       m_push_two
+    input wire       m_push_two,
+    input wire       s5_amo_valid,
+    input wire       s6_rsp_valid,
+    input wire       s6_amo_valid,
+    input wire       amo_write,
+    input wire       amo_rsp_valid
 );
 
   // a store's write in s6 has the data rams alone
   a_store_write_alone :
   assert property (@(posedge clk) disable iff (!rst_n) s6_write |-> (s5_rd_mask == 4'd0) && (s5_wr_mask == 4'd0))
   else $error("data ram access in s5 under a store write in s6");
+
+  // an atomic is answered and written back exactly four cycles after its read data
+  a_amo_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) s6_amo_valid |-> ##4 amo_rsp_valid)
+  else $error("atomic result missing four cycles after its read");
+
+  a_amo_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_write |-> !s6_write && (s5_rd_mask == 4'd0) && (s5_wr_mask == 4'd0))
+  else $error("data ram access beside an atomic write-back");
+
+  a_amo_push_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) amo_rsp_valid |-> !s6_rsp_valid)
+  else $error("atomic answer and a pipeline answer in one slot");
+
+  a_amo_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s5_amo_valid |-> (s5_rd_mask != 4'd0))
+  else $error("atomic without a data read");
 
   a_push_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_push_valid) && (!m_push_valid || !$isunknown(m_push_two)))
@@ -26,5 +49,10 @@ bind wbl_l2_resp wbl_l2_resp_chk u_wbl_l2_resp_chk (
     .s5_rd_mask  (s5_rd_mask),
     .s5_wr_mask  (s5_wr_mask),
     .m_push_valid(m_push_valid),
-    .m_push_two  (m_push_two)
+    .m_push_two  (m_push_two),
+    .s5_amo_valid (s5_amo_valid),
+    .s6_rsp_valid (s6_rsp_valid),
+    .s6_amo_valid (s6_amo_valid),
+    .amo_write    (amo_write),
+    .amo_rsp_valid(amo_rsp_valid)
 );

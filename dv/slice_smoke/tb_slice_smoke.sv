@@ -377,6 +377,83 @@ module tb_slice_smoke;
     send_flit(header(src, rid, tenant, op, sem, scope, line_of_local(ll), sect, 1'b0, 1'b0, ptag));
   endtask
 
+  // offset is the element's byte position in the line
+  task automatic atomic(input int src, input int rid, input int tenant, input logic [29:0] ll, input int offset,
+                        input logic [3:0] amo, input logic wide, input logic [63:0] operand,
+                        input logic [63:0] compare, input logic [3:0] ptag = 4'd0);
+    logic [`WBL_REQ_FLIT_W-1:0] f;
+    logic [127:0] be = (wide ? 128'hFF : 128'hF) << offset;
+    logic half = offset >= 64;
+    wait_credit(tenant, 1);
+    rsp_tab.delete(src * 128 + rid);
+    f = header(src, rid, tenant, `WBL_OP_ATOMIC, `WBL_SEM_RELAXED, `WBL_SCOPE_GPU, line_of_local(ll),
+               4'(1 << (offset / 32)), half, 1'b0, ptag);
+    f[`WBL_RQ_AMO_MSB:`WBL_RQ_AMO_LSB] = amo;
+    f[`WBL_RQ_AMOW] = wide;
+    f[`WBL_RQ_BE_MSB:`WBL_RQ_BE_LSB] = half ? be[127:64] : be[63:0];
+    f[`WBL_RQ_DATA_LSB+:128] = {compare, operand};
+    send_flit(f);
+  endtask
+
+  // integer atomics of the reference (no fp32 add here)
+  function automatic logic [63:0] amo_ref(input logic [3:0] amo, input logic wide, input logic [63:0] a,
+                                          input logic [63:0] b, input logic [63:0] c);
+    logic [63:0] r;
+    if (!wide) begin
+      a = {32'd0, a[31:0]};
+      b = {32'd0, b[31:0]};
+      c = {32'd0, c[31:0]};
+    end
+    case (amo)
+      `WBL_AMO_ADD: r = a + b;
+      `WBL_AMO_SMIN: r = wide ? (($signed(a) < $signed(b)) ? a : b) : (($signed(a[31:0]) < $signed(b[31:0])) ? a : b);
+      `WBL_AMO_SMAX: r = wide ? (($signed(a) > $signed(b)) ? a : b) : (($signed(a[31:0]) > $signed(b[31:0])) ? a : b);
+      `WBL_AMO_UMIN: r = (a < b) ? a : b;
+      `WBL_AMO_UMAX: r = (a > b) ? a : b;
+      `WBL_AMO_AND: r = a & b;
+      `WBL_AMO_OR: r = a | b;
+      `WBL_AMO_XOR: r = a ^ b;
+      `WBL_AMO_XCHG: r = b;
+      `WBL_AMO_CAS: r = (a == c) ? b : a;
+      default: r = a;
+    endcase
+    return wide ? r : {32'd0, r[31:0]};
+  endfunction
+
+  function automatic logic [63:0] ref_element(input logic [29:0] ll, input int offset, input logic wide);
+    logic [1023:0] d = ref_data(ll);
+    return wide ? d[8*offset+:64] : {32'd0, d[8*offset+:32]};
+  endfunction
+
+  // applies the atomic to the reference and returns the old value
+  function automatic logic [63:0] ref_atomic(input logic [29:0] ll, input int offset, input logic [3:0] amo,
+                                             input logic wide, input logic [63:0] operand,
+                                             input logic [63:0] compare);
+    logic [1023:0] d = ref_data(ll);
+    logic [63:0] old = ref_element(ll, offset, wide);
+    logic [63:0] result = amo_ref(amo, wide, old, operand, compare);
+    if (wide) d[8*offset+:64] = result;
+    else d[8*offset+:32] = result[31:0];
+    exp_data[ll] = d;
+    return old;
+  endfunction
+
+  task automatic check_atomic(input string what, input int src, input int rid, input int offset,
+                              input logic wide, input logic [63:0] old);
+    rsp_t r;
+    logic [63:0] seen;
+    int half = offset >= 64;
+    wait_rsp(src, rid, r);
+    seen = wide ? r.data[512*half+:64] : {32'd0, r.data[512*half+:32]};
+    if (r.status != `WBL_ST_OKAY || r.sect != 4'd0) begin
+      $display("ERROR %s: status %0d sect %h (expected OKAY, 0)", what, r.status, r.sect);
+      errors++;
+    end else if (seen !== old) begin
+      $display("ERROR %s: old value %h expected %h", what, seen, old);
+      errors++;
+    end
+  endtask
+
   task automatic wait_rsp(input int src, input int rid, output rsp_t r);
     int key = src * 128 + rid;
     int guard = 0;
@@ -602,8 +679,30 @@ module tb_slice_smoke;
     // marker and atomic
     simple(5, 11, 0, `WBL_OP_MARKER, `WBL_SEM_RELEASE, `WBL_SCOPE_GPU, 30'd0, 4'h0, 4'h0);
     check_status("gpu release marker", 5, 11, `WBL_ST_OKAY);
-    simple(5, 12, 0, `WBL_OP_ATOMIC, `WBL_SEM_RELAXED, `WBL_SCOPE_GPU, a, 4'h1, 4'h0);
-    check_status("atomic", 5, 12, `WBL_ST_REQ_ERROR);
+
+    // atomics on a present line, each followed at once by a load of the line
+    begin
+      logic [63:0] old;
+      atomic(5, 12, 0, a, 68, `WBL_AMO_ADD, 1'b0, 64'h1_0000_0001, 64'h0);
+      old = ref_atomic(a, 68, `WBL_AMO_ADD, 1'b0, 64'h1_0000_0001, 64'h0);
+      load(5, 13, 0, a, 4'hf);
+      check_atomic("atomic add", 5, 12, 68, 1'b0, old);
+      check_load("load behind atomic add", 5, 13, a, 4'hf);
+      atomic(5, 14, 0, a, 8, `WBL_AMO_CAS, 1'b1, 64'h0123_4567_89ab_cdef, ref_element(a, 8, 1'b1));
+      old = ref_atomic(a, 8, `WBL_AMO_CAS, 1'b1, 64'h0123_4567_89ab_cdef, ref_element(a, 8, 1'b1));
+      atomic(5, 15, 0, a, 8, `WBL_AMO_CAS, 1'b1, 64'h5, 64'h6);
+      load(5, 16, 0, a, 4'h1);
+      check_atomic("atomic cas", 5, 14, 8, 1'b1, old);
+      old = ref_atomic(a, 8, `WBL_AMO_CAS, 1'b1, 64'h5, 64'h6);
+      check_atomic("failing cas", 5, 15, 8, 1'b1, old);
+      check_load("load behind cas", 5, 16, a, 4'h1);
+      // a miss fetches the line and then performs
+      atomic(5, 17, 0, b + 30'h40, 124, `WBL_AMO_XOR, 1'b0, 64'hffff, 64'h0);
+      old = ref_atomic(b + 30'h40, 124, `WBL_AMO_XOR, 1'b0, 64'hffff, 64'h0);
+      check_atomic("atomic miss", 5, 17, 124, 1'b0, old);
+      load(5, 18, 0, b + 30'h40, 4'hf);
+      check_load("after atomic miss", 5, 18, b + 30'h40, 4'hf);
+    end
   endtask
 
   task automatic tag_checks();
@@ -771,15 +870,25 @@ module tb_slice_smoke;
     sys_base[5*33+:33] = '1;
     sys_limit[5*33+:33] = '0;
 
-    // async mode: a mismatching store is performed and answered OKAY
+    // async mode: a mismatching store is performed and answered TAG_FAULT
     mode_reg[2*6+:2] = `WBL_MODE_ASYNC;
     ll = 30'h100;
     tg = ref_tags(ll);
     store(6, 50, 6, ll, sector_be(4'h8), pattern(60), tg[15:12] ^ 4'h6);
     ref_store(ll, sector_be(4'h8), pattern(60));
-    check_status("async store", 6, 50, `WBL_ST_OKAY);
+    check_status("async store", 6, 50, `WBL_ST_TAG_FAULT, 2'd3, tg[15:12]);
     load(6, 51, 6, ll, 4'hf);
     check_load("after async store", 6, 51, ll, 4'hf);
+    // an atomic with a wrong tag is not performed in either mode
+    tg = ref_tags(ll);
+    atomic(6, 56, 6, ll, 36, `WBL_AMO_ADD, 1'b0, 64'h7, 64'h0, tg[7:4] ^ 4'h2);
+    check_status("async atomic fault", 6, 56, `WBL_ST_TAG_FAULT, 2'd1, tg[7:4]);
+    mode_reg[2*6+:2] = `WBL_MODE_SYNC;
+    repeat (2) @(posedge clk);
+    atomic(6, 57, 6, ll, 40, `WBL_AMO_XCHG, 1'b1, 64'h7, 64'h0, tg[7:4] ^ 4'h4);
+    check_status("sync atomic fault", 6, 57, `WBL_ST_TAG_FAULT, 2'd1, tg[7:4]);
+    load(6, 58, 6, ll, 4'hf);
+    check_load("after atomic faults", 6, 58, ll, 4'hf);
     mode_reg[2*6+:2] = `WBL_MODE_OFF;
 
     // tag store to a line whose tag line is not cached, then a load sees it
@@ -862,6 +971,7 @@ module tb_slice_smoke;
 
   task automatic random_traffic(input int count);
     int issued = 0;
+    int amo_rejected = 0;
     int rid_next[8];
     int done = 0;
     way_mask[4*16+:16] = 16'h00ff;
@@ -928,13 +1038,12 @@ module tb_slice_smoke;
             for (int s = 0; s < 4; s++) p.sect[s] = |be[32*s+:32];
             ptag = $urandom_range(0, 3) == 0 ? 4'($urandom) : tg[4*(p.sect[0] ? 0 : p.sect[1] ? 1 : p.sect[2] ? 2 : 3)+:4];
             for (int s = 0; s < 4; s++) mm[s] = p.sect[s] && (tg[4*s+:4] != ptag);
-            if (mode == `WBL_MODE_SYNC && mm != 4'd0) begin
+            if (mode != `WBL_MODE_OFF && mm != 4'd0) begin
               p.status = `WBL_ST_TAG_FAULT;
               p.fsect = mm[0] ? 2'd0 : mm[1] ? 2'd1 : mm[2] ? 2'd2 : 2'd3;
               p.fatag = tg[4*p.fsect+:4];
-            end else begin
-              ref_store(p.ll, be, d);
             end
+            if (mode != `WBL_MODE_SYNC || mm == 4'd0) ref_store(p.ll, be, d);
             store(t, rid_next[t], t, p.ll, be, d, ptag);
           end else if (pick < 90) begin
             logic [3:0] ptag = 4'($urandom);
@@ -946,11 +1055,40 @@ module tb_slice_smoke;
             p.kind = 3;
             simple(t, rid_next[t], t, `WBL_OP_MARKER, `WBL_SEM_RELEASE, `WBL_SCOPE_GPU, 30'd0, 4'd0, 4'd0);
           end else begin
+            // an atomic is answered before the next request is issued, because an absent line
+            // without a qualifying way is answered REQ_ERROR and leaves the line unchanged
+            logic wide = 1'($urandom_range(0, 1));
+            int offset = (wide ? 8 : 4) * $urandom_range(0, wide ? 15 : 31);
+            logic [3:0] amo = 4'($urandom_range(0, 9));
+            logic [63:0] operand = {$urandom, $urandom};
+            logic [63:0] compare = ($urandom_range(0, 1) != 0) ? ref_element(p.ll, offset, wide) : operand;
+            int sector = offset / 32;
+            logic [3:0] ptag = $urandom_range(0, 3) == 0 ? 4'($urandom) : tg[4*sector+:4];
+            logic fault = (mode != `WBL_MODE_OFF) && (tg[4*sector+:4] != ptag);
+            logic [63:0] old = ref_element(p.ll, offset, wide);
+            logic [63:0] seen;
+            rsp_t r;
             p.kind = 4;
-            p.status = `WBL_ST_REQ_ERROR;
-            simple(t, rid_next[t], t, `WBL_OP_ATOMIC, `WBL_SEM_RELAXED, `WBL_SCOPE_GPU, p.ll, 4'h1, 4'd0);
+            atomic(t, rid_next[t], t, p.ll, offset, amo, wide, operand, compare, ptag);
+            wait_rsp(t, rid_next[t], r);
+            seen = wide ? r.data[512*(offset/64)+:64] : {32'd0, r.data[512*(offset/64)+:32]};
+            if (r.status == `WBL_ST_REQ_ERROR) begin
+              amo_rejected++;
+            end else if (fault) begin
+              if (r.status != `WBL_ST_TAG_FAULT || r.fsect != 2'(sector) || r.fatag != tg[4*sector+:4]) begin
+                $display("ERROR random atomic ll %h: status %0d fault %0d/%h expected TAG_FAULT %0d/%h", p.ll,
+                         r.status, r.fsect, r.fatag, sector, tg[4*sector+:4]);
+                errors++;
+              end
+            end else if (r.status != `WBL_ST_OKAY || seen !== old) begin
+              $display("ERROR random atomic ll %h amo %0d wide %0b: status %0d old %h expected OKAY %h", p.ll, amo,
+                       wide, r.status, seen, old);
+              errors++;
+            end
+            if (r.status == `WBL_ST_OKAY) void'(ref_atomic(p.ll, offset, amo, wide, operand, compare));
+            done++;
           end
-          pend_tab[key] = p;
+          if (p.kind != 4) pend_tab[key] = p;
           rid_next[t] = (rid_next[t] + 1) % 128;
           issued++;
         end
@@ -976,7 +1114,7 @@ module tb_slice_smoke;
         $fatal(1, "random traffic stalled");
       end
     end
-    $display("random traffic: %0d requests answered", done);
+    $display("random traffic: %0d requests answered, %0d atomics rejected", done, amo_rejected);
   endtask
 
   // miss bandwidth of one tenant at a fixed memory latency of 300 ns (173 cycles at 575 MHz)

@@ -154,7 +154,10 @@ module wbl_l2_commit (
     output reg [                  3:0] s5_rsp_sect,
     output reg [ `WBL_LINE_ATAG_W-1:0] s5_rsp_atags,
     output reg [                  1:0] s5_rsp_fsect,
-    output reg [      `WBL_ATAG_W-1:0] s5_rsp_fatag
+    output reg [      `WBL_ATAG_W-1:0] s5_rsp_fatag,
+    output reg                         s5_amo_valid,
+    output reg [       `WBL_AMO_W-1:0] s5_amo_op,
+    output reg                         s5_amo_wide
 );
 
   localparam TN = `WBL_NUM_TENANT;
@@ -180,7 +183,8 @@ module wbl_l2_commit (
   wire is_load = is_pick && (op == `WBL_OP_LOAD);
   wire is_store = is_pick && (op == `WBL_OP_STORE);
   wire is_tstore = is_pick && (op == `WBL_OP_TAG_STORE);
-  wire is_lined = is_load || is_store || is_tstore;
+  wire is_atomic = is_pick && (op == `WBL_OP_ATOMIC);
+  wire is_lined = is_load || is_store || is_tstore || is_atomic;
 
   // line state
   wire [3:0] e_valid = s4_entry[`L2E_VALID_LSB+:4];
@@ -282,6 +286,7 @@ module wbl_l2_commit (
   reg [3:0] w6_mask;
   reg [3:0] pipe_mask;
   reg [3:0] data_way;
+  reg amo;
 
   wire own_tonly = s4_mhit && q_valid && q_tag_only && (q_tenant == tenant);
   wire line_busy = s4_mhit && q_valid && !own_tonly;
@@ -308,12 +313,19 @@ module wbl_l2_commit (
   wire st_vdirty = st_alloc && vdirty;
   wire st_need_wbb = (|st_wa) || st_wt || st_vdirty;
 
+  // atomics hit only on a valid sector of an allocated line
+  wire amo_hit = s4_present && !e_pend && ((sect & ~e_valid) == 4'd0);
+  wire [3:0] amo_mm = mismatch(st_atags, ptag) & sect;
+  wire amo_fault = chk_on && st_tags_known && (|amo_mm);
+  wire amo_reject = s4_sys || (!s4_present && !s4_vok);
+
   wire [3:0] h_mm = mismatch(q_atags, h_ptag) & h_sect;
   wire [3:0] i_mm = mismatch(s4_tc_tags, h_ptag) & h_sect;
 
   // first faulting sector and flit counts
   wire [1:0] load_fs = first_sector(load_mm);
   wire [1:0] st_fs = first_sector(st_mm);
+  wire [1:0] amo_fs = first_sector(amo_mm);
   wire [1:0] h_fs = first_sector(h_mm);
   wire [1:0] i_fs = first_sector(i_mm);
   wire [1:0] load_flits = flits_of(sect);
@@ -336,6 +348,7 @@ module wbl_l2_commit (
     rsp_atags = 16'd0;
     rsp_fsect = 2'd0;
     rsp_fatag = 4'd0;
+    amo = 1'b0;
     wbb = 1'b0;
     wbb_victim = 1'b0;
     wbb_local = local_line;
@@ -375,7 +388,7 @@ module wbl_l2_commit (
     c_pop_valid = 1'b0;
 
     if (is_pick && !is_lined) begin
-      // markers, atomics and anything else answer at once
+      // markers and anything else answer at once
       if (!space) begin
         squash = 1'b1;
         reason[`L2W_EGRESS] = 1'b1;
@@ -407,7 +420,7 @@ module wbl_l2_commit (
     end else if (is_lined && s4_stale) begin
       squash = 1'b1;
       reason[`L2W_NOW] = 1'b1;
-    end else if ((is_tstore || (is_store && !s4_present)) && s4_tc_stale) begin
+    end else if ((is_tstore || ((is_store || is_atomic) && !s4_present)) && s4_tc_stale) begin
       squash = 1'b1;
       reason[`L2W_NOW] = 1'b1;
     end else if (is_lined && own_tonly && !q_done) begin
@@ -537,6 +550,12 @@ module wbl_l2_commit (
       end else begin
         commit = 1'b1;
         rsp = 1'b1;
+        // async mode performs the store and still reports the fault to the l1
+        if (chk_on && (|st_mm)) begin
+          rsp_status = `WBL_ST_TAG_FAULT;
+          rsp_fsect  = st_fs;
+          rsp_fatag  = st_atags[4*st_fs+:4];
+        end
         if (s4_present) begin
           rd_mask = st_upd;
           w6_mask = st_upd;
@@ -564,6 +583,69 @@ module wbl_l2_commit (
           wbb_sys = s4_sys && !st_vdirty;
           if (!st_vdirty) begin
             wbb_mask = st_wt ? sbe : st_wa;
+          end
+        end
+      end
+    end else if (is_atomic) begin
+      if ((amo_reject || amo_fault || amo_hit) && !space) begin
+        squash = 1'b1;
+        reason[`L2W_EGRESS] = 1'b1;
+      end else if (amo_fault) begin
+        commit = 1'b1;
+        rsp = 1'b1;
+        rsp_status = `WBL_ST_TAG_FAULT;
+        rsp_fsect = amo_fs;
+        rsp_fatag = st_atags[4*amo_fs+:4];
+      end else if (amo_reject) begin
+        commit = 1'b1;
+        rsp = 1'b1;
+        rsp_status = `WBL_ST_REQ_ERROR;
+      end else if (amo_hit) begin
+        // the answer is pushed by the atomic unit, which takes this reservation
+        commit = 1'b1;
+        amo = 1'b1;
+        rd_mask = sect;
+        touch_valid = 1'b1;
+        tw_entry[`L2E_DIRTY_LSB+:4] = e_dirty | sect;
+        tw_valid = ((e_dirty & sect) != sect);
+      end else if (!a_ok) begin
+        squash = 1'b1;
+        reason[`L2W_MSHR] = 1'b1;
+      end else if (tc_refused) begin
+        squash = 1'b1;
+        reason[`L2W_TAG] = 1'b1;
+      end else if (!s4_present && vdirty && !wbb_space_ok[tenant]) begin
+        squash = 1'b1;
+        reason[`L2W_WBB] = 1'b1;
+      end else begin
+        // a miss fetches the line with an mshr that takes no target, and the atomic replays
+        // when that mshr is freed at install
+        squash = 1'b1;
+        reason[`L2W_LINE] = 1'b1;
+        c_alloc_valid = 1'b1;
+        c_alloc_fetched = fetch;
+        c_alloc_halves = {|fetch[3:2], |fetch[1:0]};
+        c_alloc_tstate = s4_tc_hit ? `L2TS_OK : tag_path;
+        tca = !s4_tc_hit && (tag_path == `L2TS_OWN);
+        c_alloc_way_valid = 1'b1;
+        if (s4_present) begin
+          tw_valid = 1'b1;
+          tw_entry[`L2E_PEND] = 1'b1;
+          touch_valid = 1'b1;
+        end else begin
+          c_alloc_way = s4_vway;
+          tw_valid = 1'b1;
+          tw_way = s4_vway;
+          tw_entry = {1'b1, 1'b0, 1'b0, 16'd0, 4'd0, 4'd0, tenant, ltag};
+          touch_valid = 1'b1;
+          touch_way = s4_vway;
+          if (vdirty) begin
+            wbb = 1'b1;
+            wbb_victim = 1'b1;
+            wbb_local = v_local;
+            wbb_mask = v_dirty & v_valid;
+            data_way = s4_vway;
+            rd_mask = v_dirty & v_valid;
           end
         end
       end
@@ -668,7 +750,7 @@ module wbl_l2_commit (
   assign m_squash_tenant = tenant;
   assign m_squash_slot = s4_hdr[`L2H_PSLOT_LSB+:5];
 
-  assign m_reserve_valid = rsp;
+  assign m_reserve_valid = rsp || amo;
   assign m_reserve_tenant = rsp_tenant;
   assign m_reserve_flits = rsv_flits;
   assign m_wbb_reserve_valid = wbb;
@@ -742,12 +824,14 @@ module wbl_l2_commit (
       s5_w6_mask   <= 4'd0;
       s5_wbb_valid <= 1'b0;
       s5_rsp_valid <= 1'b0;
+      s5_amo_valid <= 1'b0;
     end else begin
       s5_rd_mask   <= rd_mask;
       s5_wr_mask   <= wr_mask;
       s5_w6_mask   <= w6_mask;
       s5_wbb_valid <= wbb;
       s5_rsp_valid <= rsp;
+      s5_amo_valid <= amo;
     end
   end
 
@@ -770,6 +854,8 @@ module wbl_l2_commit (
     s5_rsp_atags <= rsp_atags;
     s5_rsp_fsect <= rsp_fsect;
     s5_rsp_fatag <= rsp_fatag;
+    s5_amo_op <= s4_hdr[`L2H_AMO_LSB+:`WBL_AMO_W];
+    s5_amo_wide <= s4_hdr[`L2H_AMOW];
   end
 
 endmodule

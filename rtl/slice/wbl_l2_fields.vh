@@ -37,7 +37,9 @@
 `define L2H_PTAG_LSB      68
 `define L2H_MID_LSB       72
 `define L2H_FILLDATA      79
-`define L2H_W             80
+`define L2H_AMO_LSB       80
+`define L2H_AMOW          84
+`define L2H_W             85
 
 // mshr target slot
 `define L2T_SRC_LSB       0

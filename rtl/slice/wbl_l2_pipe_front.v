@@ -1,7 +1,7 @@
 `include "wbl_defs.vh"
 `include "wbl_l2_fields.vh"
 
-// warp, atomic and flit-position header fields are not used by the pipeline
+// warp and flit-position header fields are not used by the pipeline
 /* verilator lint_off UNUSEDSIGNAL */
 module wbl_l2_pipe_front (
     input wire                                    clk,
@@ -108,6 +108,7 @@ module wbl_l2_pipe_front (
   localparam HW = `L2H_W;
   localparam TQ = 4;
   localparam HDR_SHIFT = 576;
+  localparam [2:0] AMO_GAP = 3'd5;
 
   // stage registers
   reg [HW-1:0] s1_hdr;
@@ -217,14 +218,18 @@ module wbl_l2_pipe_front (
   // s0 select: after a store one slot stays off the data rams
   reg after_store_reg;
   reg after_line_reg;
+  reg [2:0] amo_gap_reg;
   reg [2:0] last_tenant_reg;
+  // an atomic writes its sector back five cycles after reading it, so the five slots behind it stay
+  // off the data rams and the egress push, and the next data slot reads the new value
+  wire hold = after_store_reg || (amo_gap_reg != 3'd0);
   wire sel_twrite = ready && (|tq_need);
-  wire sel_bubble = ready && !sel_twrite && after_store_reg;
-  wire sel_drain = ready && !sel_twrite && !after_store_reg && d_valid;
+  wire sel_bubble = ready && !sel_twrite && hold;
+  wire sel_drain = ready && !sel_twrite && !hold && d_valid;
   // the egress writes one flit per cycle beside its read, so a load of both halves is not followed
   // by another pick and the hit stream matches the egress rate without squashes
-  wire pick_ok = ready && !sel_twrite && !after_store_reg && !after_line_reg && !d_valid;
-  wire line_gap = ready && !sel_twrite && !after_store_reg && after_line_reg && !d_valid;
+  wire pick_ok = ready && !sel_twrite && !hold && !after_line_reg && !d_valid;
+  wire line_gap = ready && !sel_twrite && !hold && after_line_reg && !d_valid;
   wire pick_fire = pick_ok && s_pick_valid;
   wire pick_killed = sq_valid && (sq_tenant == s_pick_tenant);
   wire [2:0] pick_op = s_pick_hdr[`WBL_RQ_OP_LSB-HDR_SHIFT+:3];
@@ -263,6 +268,8 @@ module wbl_l2_pipe_front (
       s0_hdr[`L2H_LINE_LSB+:`WBL_LINE_W] = s_pick_hdr[`WBL_RQ_LINE_LSB-HDR_SHIFT+:`WBL_LINE_W];
       s0_hdr[`L2H_SECT_LSB+:4] = s_pick_hdr[`WBL_RQ_SECT_LSB-HDR_SHIFT+:4];
       s0_hdr[`L2H_PTAG_LSB+:4] = s_pick_hdr[`WBL_RQ_PTAG_LSB-HDR_SHIFT+:4];
+      s0_hdr[`L2H_AMO_LSB+:`WBL_AMO_W] = s_pick_hdr[`WBL_RQ_AMO_LSB-HDR_SHIFT+:`WBL_AMO_W];
+      s0_hdr[`L2H_AMOW] = s_pick_hdr[`WBL_RQ_AMOW-HDR_SHIFT];
     end
   end
 
@@ -270,9 +277,15 @@ module wbl_l2_pipe_front (
     if (!rst_n) begin
       after_store_reg <= 1'b0;
       after_line_reg  <= 1'b0;
+      amo_gap_reg     <= 3'd0;
     end else begin
       after_store_reg <= pick_fire && (pick_op == `WBL_OP_STORE);
       after_line_reg  <= pick_fire && (pick_op == `WBL_OP_LOAD) && (|pick_sect[1:0]) && (|pick_sect[3:2]);
+      if (pick_fire && (pick_op == `WBL_OP_ATOMIC)) begin
+        amo_gap_reg <= AMO_GAP;
+      end else if (amo_gap_reg != 3'd0) begin
+        amo_gap_reg <= amo_gap_reg - 3'd1;
+      end
     end
   end
 

@@ -28,6 +28,9 @@ module wbl_l2_resp (
     input wire [ `WBL_LINE_ATAG_W-1:0] s5_rsp_atags,
     input wire [                  1:0] s5_rsp_fsect,
     input wire [      `WBL_ATAG_W-1:0] s5_rsp_fatag,
+    input wire                         s5_amo_valid,
+    input wire [       `WBL_AMO_W-1:0] s5_amo_op,
+    input wire                         s5_amo_wide,
 
     // data rams
     output wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_en,
@@ -79,6 +82,11 @@ module wbl_l2_resp (
   reg [                  1:0] s6_rsp_fsect;
   reg [                  3:0] s6_rsp_fatag;
 
+  reg                         s6_amo_valid;
+  reg [       `WBL_AMO_W-1:0] s6_amo_op;
+  reg                         s6_amo_wide;
+  reg [                  4:0] s6_amo_word;
+
   // s7 registers
   reg                         s7_valid;
   reg [                  2:0] s7_tenant;
@@ -108,7 +116,61 @@ module wbl_l2_resp (
     end
   end
 
-  // ram port: the slot after a store never uses the rams, so the s6 write has them alone
+  // element of an atomic, from its byte enables
+  reg [4:0] s5_amo_word;
+  integer e;
+  always @(*) begin
+    s5_amo_word = 5'd0;
+    for (e = `WBL_LINE_BYTES / 4 - 1; e >= 0; e = e - 1) begin
+      if (|s5_be[4*e+:4]) begin
+        s5_amo_word = e[4:0];
+      end
+    end
+  end
+
+  // atomic unit
+  wire                     amo_write;
+  wire [              7:0] amo_write_set;
+  wire [              3:0] amo_write_way;
+  wire [              1:0] amo_write_sector;
+  wire [            255:0] amo_write_data;
+  wire                     amo_rsp_valid;
+  wire [`WBL_TENANT_W-1:0] amo_rsp_tenant;
+  wire [    `WBL_SM_W-1:0] amo_rsp_dst;
+  wire [   `WBL_RID_W-1:0] amo_rsp_rid;
+  wire                     amo_rsp_half;
+  wire [             63:0] amo_rsp_old;
+
+  wbl_l2_amo u_amo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_valid       (s6_amo_valid),
+      .s_op          (s6_amo_op),
+      .s_wide        (s6_amo_wide),
+      .s_word        (s6_amo_word),
+      .s_set         (s6_set),
+      .s_way         (s6_way),
+      .s_tenant      (s6_rsp_tenant),
+      .s_dst         (s6_rsp_dst),
+      .s_rid         (s6_rsp_rid),
+      .s_operand     (s6_data[63:0]),
+      .s_compare     (s6_data[127:64]),
+      .s_line        (ram_rdata),
+      .m_write_valid (amo_write),
+      .m_write_set   (amo_write_set),
+      .m_write_way   (amo_write_way),
+      .m_write_sector(amo_write_sector),
+      .m_write_data  (amo_write_data),
+      .m_rsp_valid   (amo_rsp_valid),
+      .m_rsp_tenant  (amo_rsp_tenant),
+      .m_rsp_dst     (amo_rsp_dst),
+      .m_rsp_rid     (amo_rsp_rid),
+      .m_rsp_half    (amo_rsp_half),
+      .m_rsp_old     (amo_rsp_old)
+  );
+
+  // ram port: the slot after a store never uses the rams, so the s6 write has them alone, and
+  // the five slots after an atomic stay off them, so its write-back has them alone too
   wire s6_write = |s6_w6_mask;
   genvar s, w;
   generate
@@ -116,13 +178,14 @@ module wbl_l2_resp (
       for (w = 0; w < WAYS; w = w + 1) begin : g_way
         wire s5_hit = (s5_way == w) && (s5_rd_mask[s] || s5_wr_mask[s]);
         wire s6_hit = (s6_way == w) && s6_w6_mask[s];
-        assign ram_en[s*WAYS+w] = s6_write ? s6_hit : s5_hit;
-        assign ram_we[s*WAYS+w] = s6_write ? s6_hit : (s5_hit && s5_wr_mask[s]);
+        wire amo_hit = (amo_write_way == w) && (amo_write_sector == s);
+        assign ram_en[s*WAYS+w] = amo_write ? amo_hit : s6_write ? s6_hit : s5_hit;
+        assign ram_we[s*WAYS+w] = amo_write ? amo_hit : s6_write ? s6_hit : (s5_hit && s5_wr_mask[s]);
       end
     end
   endgenerate
-  assign ram_addr = s6_write ? s6_set : s5_set;
-  assign ram_wdata = s6_write ? merged : s5_data;
+  assign ram_addr = amo_write ? amo_write_set : s6_write ? s6_set : s5_set;
+  assign ram_wdata = amo_write ? {`WBL_SECTORS{amo_write_data}} : s6_write ? merged : s5_data;
   assign ram_rd_way = s6_way;
 
   // write-back push in s6
@@ -164,12 +227,14 @@ module wbl_l2_resp (
       s6_w6_mask <= 4'd0;
       s6_wbb_valid <= 1'b0;
       s6_rsp_valid <= 1'b0;
+      s6_amo_valid <= 1'b0;
       s7_valid <= 1'b0;
     end else begin
       s6_w6_mask <= s5_w6_mask;
       s6_wbb_valid <= s5_wbb_valid;
       s6_rsp_valid <= s5_rsp_valid;
-      s7_valid <= s6_rsp_valid;
+      s6_amo_valid <= s5_amo_valid;
+      s7_valid <= s6_rsp_valid || amo_rsp_valid;
     end
   end
 
@@ -192,20 +257,46 @@ module wbl_l2_resp (
     s6_rsp_atags <= s5_rsp_atags;
     s6_rsp_fsect <= s5_rsp_fsect;
     s6_rsp_fatag <= s5_rsp_fatag;
-    s7_tenant <= s6_rsp_tenant;
-    s7_two <= h0 && h1;
-    s7_flit0 <= flit(
-        s6_rsp_dst,
-        s6_rsp_rid,
-        s6_rsp_status,
-        first_half,
-        !(h0 && h1),
-        s6_rsp_sect & (first_half ? 4'b1100 : 4'b0011),
-        s6_rsp_atags,
-        s6_rsp_fsect,
-        s6_rsp_fatag,
-        data_rsp ? (first_half ? answer[HB+:HB] : answer[0+:HB]) : {HB{1'b0}}
-    );
+    s6_amo_op <= s5_amo_op;
+    s6_amo_wide <= s5_amo_wide;
+    s6_amo_word <= s5_amo_word;
+  end
+
+  // an atomic answer comes back from the alu in a slot that the atomic's gap left free
+  always @(posedge clk) begin
+    if (amo_rsp_valid) begin
+      s7_tenant <= amo_rsp_tenant;
+      s7_two <= 1'b0;
+      s7_flit0 <= flit(
+          amo_rsp_dst,
+          amo_rsp_rid,
+          `WBL_ST_OKAY,
+          amo_rsp_half,
+          1'b1,
+          4'd0,
+          16'd0,
+          2'd0,
+          4'd0,
+          {
+            {(HB - 64) {1'b0}}, amo_rsp_old
+          }
+      );
+    end else begin
+      s7_tenant <= s6_rsp_tenant;
+      s7_two <= h0 && h1;
+      s7_flit0 <= flit(
+          s6_rsp_dst,
+          s6_rsp_rid,
+          s6_rsp_status,
+          first_half,
+          !(h0 && h1),
+          s6_rsp_sect & (first_half ? 4'b1100 : 4'b0011),
+          s6_rsp_atags,
+          s6_rsp_fsect,
+          s6_rsp_fatag,
+          data_rsp ? (first_half ? answer[HB+:HB] : answer[0+:HB]) : {HB{1'b0}}
+      );
+    end
     s7_flit1 <= flit(
         s6_rsp_dst,
         s6_rsp_rid,

@@ -301,6 +301,9 @@ module wbl_slice #(
   wire [                         15:0] s5_rsp_atags;
   wire [                          1:0] s5_rsp_fsect;
   wire [                          3:0] s5_rsp_fatag;
+  wire                                 s5_amo_valid;
+  wire [               `WBL_AMO_W-1:0] s5_amo_op;
+  wire                                 s5_amo_wide;
 
   // data rams
   wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_en;
@@ -661,7 +664,10 @@ module wbl_slice #(
       .s5_rsp_sect         (s5_rsp_sect),
       .s5_rsp_atags        (s5_rsp_atags),
       .s5_rsp_fsect        (s5_rsp_fsect),
-      .s5_rsp_fatag        (s5_rsp_fatag)
+      .s5_rsp_fatag        (s5_rsp_fatag),
+      .s5_amo_valid        (s5_amo_valid),
+      .s5_amo_op           (s5_amo_op),
+      .s5_amo_wide         (s5_amo_wide)
   );
 
   wbl_l2_resp u_resp (
@@ -690,6 +696,9 @@ module wbl_slice #(
       .s5_rsp_atags     (s5_rsp_atags),
       .s5_rsp_fsect     (s5_rsp_fsect),
       .s5_rsp_fatag     (s5_rsp_fatag),
+      .s5_amo_valid     (s5_amo_valid),
+      .s5_amo_op        (s5_amo_op),
+      .s5_amo_wide      (s5_amo_wide),
       .ram_en           (ram_en),
       .ram_we           (ram_we),
       .ram_addr         (ram_addr),

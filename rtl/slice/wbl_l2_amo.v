@@ -1,0 +1,145 @@
+`include "wbl_defs.vh"
+
+module wbl_l2_amo (
+    input wire clk,
+    input wire rst_n,
+
+    // atomic in s6, with its line as read in s5
+    input wire                      s_valid,
+    input wire [    `WBL_AMO_W-1:0] s_op,
+    input wire                      s_wide,
+    input wire [               4:0] s_word,
+    input wire [               7:0] s_set,
+    input wire [               3:0] s_way,
+    input wire [ `WBL_TENANT_W-1:0] s_tenant,
+    input wire [     `WBL_SM_W-1:0] s_dst,
+    input wire [    `WBL_RID_W-1:0] s_rid,
+    input wire [              63:0] s_operand,
+    input wire [              63:0] s_compare,
+    input wire [`WBL_LINE_BITS-1:0] s_line,
+
+    // element write-back
+    output wire         m_write_valid,
+    output wire [  7:0] m_write_set,
+    output wire [  3:0] m_write_way,
+    output wire [  1:0] m_write_sector,
+    output reg  [255:0] m_write_data,
+
+    // answer
+    output wire                     m_rsp_valid,
+    output wire [`WBL_TENANT_W-1:0] m_rsp_tenant,
+    output wire [    `WBL_SM_W-1:0] m_rsp_dst,
+    output wire [   `WBL_RID_W-1:0] m_rsp_rid,
+    output wire                     m_rsp_half,
+    output wire [             63:0] m_rsp_old
+);
+
+  localparam SECTOR_BITS = 256;
+  localparam WORDS = `WBL_LINE_BITS / 32;
+  localparam TAG_W = `WBL_TENANT_W + `WBL_SM_W + `WBL_RID_W;
+
+  // element select from the line read
+  reg [31:0] old_low;
+  reg [31:0] old_high;
+  integer w;
+  always @(*) begin
+    old_low  = 32'd0;
+    old_high = 32'd0;
+    for (w = 0; w < WORDS; w = w + 1) begin
+      if (s_word == w[4:0]) begin
+        old_low = s_line[32*w+:32];
+      end
+      if (s_word + 5'd1 == w[4:0]) begin
+        old_high = s_line[32*w+:32];
+      end
+    end
+  end
+
+  // alu inputs
+  reg                   alu_valid_reg;
+  reg [ `WBL_AMO_W-1:0] alu_op_reg;
+  reg                   alu_wide_reg;
+  reg [           63:0] alu_old_reg;
+  reg [           63:0] alu_operand_reg;
+  reg [           63:0] alu_compare_reg;
+  reg [      TAG_W-1:0] alu_tag_reg;
+
+  // element position and sector, held until the result returns
+  reg [            4:0] word_reg;
+  reg [            7:0] set_reg;
+  reg [            3:0] way_reg;
+  reg [SECTOR_BITS-1:0] sector_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alu_valid_reg <= 1'b0;
+    end else begin
+      alu_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      alu_op_reg <= s_op;
+      alu_wide_reg <= s_wide;
+      alu_old_reg <= {s_wide ? old_high : 32'd0, old_low};
+      alu_operand_reg <= s_operand;
+      alu_compare_reg <= s_compare;
+      alu_tag_reg <= {s_tenant, s_dst, s_rid};
+      word_reg <= s_word;
+      set_reg <= s_set;
+      way_reg <= s_way;
+      sector_reg <= s_line[SECTOR_BITS*s_word[4:3]+:SECTOR_BITS];
+    end
+  end
+
+  wire             result_valid;
+  wire [     63:0] result_new;
+  wire             result_write;
+  wire [     63:0] result_old;
+  wire [TAG_W-1:0] result_tag;
+
+  wbl_atomic_alu #(
+      .TAG_W(TAG_W)
+  ) u_alu (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_valid  (alu_valid_reg),
+      .s_op     (alu_op_reg),
+      .s_wide   (alu_wide_reg),
+      .s_old    (alu_old_reg),
+      .s_operand(alu_operand_reg),
+      .s_compare(alu_compare_reg),
+      .s_tag    (alu_tag_reg),
+      .m_valid  (result_valid),
+      .m_new    (result_new),
+      .m_write  (result_write),
+      .m_old    (result_old),
+      .m_tag    (result_tag)
+  );
+
+  // result merged into the held sector
+  integer k;
+  always @(*) begin
+    m_write_data = sector_reg;
+    for (k = 0; k < SECTOR_BITS / 32; k = k + 1) begin
+      if (word_reg[2:0] == k[2:0]) begin
+        m_write_data[32*k+:32] = result_new[31:0];
+      end
+      if (alu_wide_reg && ({1'b0, word_reg[2:0]} + 4'd1 == k[3:0])) begin
+        m_write_data[32*k+:32] = result_new[63:32];
+      end
+    end
+  end
+
+  assign m_write_valid = result_valid && result_write;
+  assign m_write_set = set_reg;
+  assign m_write_way = way_reg;
+  assign m_write_sector = word_reg[4:3];
+
+  assign m_rsp_valid = result_valid;
+  assign {m_rsp_tenant, m_rsp_dst, m_rsp_rid} = result_tag;
+  assign m_rsp_half = word_reg[4];
+  assign m_rsp_old = result_old;
+
+endmodule
