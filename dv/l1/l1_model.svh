@@ -27,6 +27,16 @@ function automatic bit error_line(line_t line);
   return line[32];
 endfunction
 
+// lines whose load reads fail in the slice, answered as the slice does with one flit of
+// BUS_ERROR and no sectors; a load that hits every sector is still answered OKAY
+bit fail_lines[line_t];
+bit error_flit = 0;
+initial error_flit = $test$plusargs("error_flit");
+
+function automatic bit read_fails(line_t line);
+  return fail_lines.exists(line) || (error_flit && error_line(line));
+endfunction
+
 function automatic data_t mem_get(line_t line);
   if (!mem_data.exists(line)) mem_data[line] = init_data(line);
   return mem_data[line];
@@ -190,7 +200,7 @@ task automatic ref_accept(req_t r);
       e.fault_atag = t[first_bit(mism)*4+:4];
       exp_rec.push_back('{r.tenant, r.warp, e.fault_addr, r.scope, r.ptag, e.fault_atag,
                           `WBL_OP_LOAD, 1'b0});
-    end else if (error_line(r.line)) begin
+    end else if (error_line(r.line) || (fail_lines.exists(r.line) && !expect_hit[r.id])) begin
       e.status = `WBL_ST_BUS_ERROR;
     end else if (!bypass && mode == `WBL_MODE_SYNC && mism != 0) begin
       e.status = `WBL_ST_TAG_FAULT;
@@ -399,6 +409,7 @@ task automatic xbar_receive(logic [`WBL_REQ_FLIT_W-1:0] f);
   if (f[`WBL_RQ_SRC_MSB:`WBL_RQ_SRC_LSB] != 4'(SM)) fail("request flit with wrong source");
   if (cfg_tenant_hold[tenant] && !(two && half)) fail("flit issued while its tenant is held");
   p.due = cycle + pick_delay();
+  p.sect = sect;
   p.next = 0;
   p.warp = int'(f[`WBL_RQ_WARP_MSB:`WBL_RQ_WARP_LSB]);
   p.write = (op == `WBL_OP_STORE || op == `WBL_OP_TAG_STORE);
@@ -428,6 +439,9 @@ task automatic xbar_receive(logic [`WBL_REQ_FLIT_W-1:0] f);
         p.count = 1;
         p.flit[0] = rsp_flit(rid, `WBL_ST_TAG_FAULT, 0, 1, 4'd0, 16'd0, 2'(first_bit(mism)),
                              t[first_bit(mism)*4+:4], '0);
+      end else if (read_fails(line)) begin
+        p.count = 1;
+        p.flit[0] = rsp_flit(rid, `WBL_ST_BUS_ERROR, 0, 1, 4'd0, 16'd0, 2'd0, 4'd0, '0);
       end else begin
         logic [1:0] st = error_line(line) ? `WBL_ST_BUS_ERROR : `WBL_ST_OKAY;
         p.count = 0;
@@ -546,6 +560,9 @@ always @(posedge clk) begin
           last_mark_ack = cycle;
         end
         if (f[`WBL_RS_STATUS_MSB:`WBL_RS_STATUS_LSB] == `WBL_ST_TAG_FAULT) rid_sectors[rid] = 4'd0;
+        if (f[`WBL_RS_STATUS_MSB:`WBL_RS_STATUS_LSB] == `WBL_ST_BUS_ERROR &&
+            f[`WBL_RS_SECT_MSB:`WBL_RS_SECT_LSB] == 4'd0)
+          rid_sectors[rid] &= ~pend[k].sect;
       end
       pend[k].next++;
       if (pend[k].next == pend[k].count) begin

@@ -604,8 +604,62 @@ task automatic t_hold();
   if (flits_sent - base_count != 5) fail($sformatf("%0d flits after the hold", flits_sent - base_count));
 endtask
 
+// load reads that fail in the slice
+task automatic t_fill_error();
+  line_t x = mkline(80, 40);
+  line_t y = mkline(81, 41);
+  line_t z = mkline(82, 42);
+  int base_count;
+
+  // single miss
+  fail_lines[x] = 1;
+  base_count = load_flits;
+  send(ld(x, 4'b0011, 1));
+  wait_quiet();
+  if (load_flits - base_count != 1) fail($sformatf("failed miss sent %0d load flits", load_flits - base_count));
+
+  // loads merged into one failing entry, the third adding a flit
+  fail_lines[y] = 1;
+  base_count = load_flits;
+  delay_min = 40;
+  delay_max = 40;
+  send(ld(y, 4'b0011, 2));
+  send(ld(y, 4'b0001, 3));
+  send(ld(y, 4'b1100, 4));
+  wait_quiet();
+  delay_min = 8;
+  delay_max = 30;
+  if (load_flits - base_count != 2) fail($sformatf("merged failing loads sent %0d load flits", load_flits - base_count));
+
+  // partial hit whose missing sectors fail, resident sectors untouched
+  send(ld(z, 4'b0011, 5));
+  wait_quiet();
+  fail_lines[z] = 1;
+  base_count = load_flits;
+  send(ld(z, 4'b1111, 6));
+  send(ld(z, 4'b0111, 7));
+  wait_quiet();
+  if (load_flits - base_count != 1) fail($sformatf("failing partial hit sent %0d load flits", load_flits - base_count));
+  send(ld(z, 4'b0011, 8), 1);
+  wait_quiet();
+
+  // retries succeed and install
+  fail_lines.delete();
+  base_count = load_flits;
+  send(ld(x, 4'b0011, 9));
+  send(ld(y, 4'b1111, 10));
+  send(ld(z, 4'b1111, 11));
+  wait_quiet();
+  if (load_flits - base_count != 3) fail($sformatf("retries sent %0d load flits", load_flits - base_count));
+  send(ld(x, 4'b0011, 12), 1);
+  send(ld(y, 4'b1111, 13), 1);
+  send(ld(z, 4'b1111, 14), 1);
+  wait_quiet();
+endtask
+
 // random traffic
 int random_seed = 0;
+int error_pct = -1;
 bit switch_tenants = 0;
 
 function automatic req_t rand_req();
@@ -616,7 +670,11 @@ function automatic req_t rand_req();
   line_t line = mkline($urandom_range(0, 5), (set_pick == 3) ? 9 : set_pick);
   logic [3:0] sectors = 4'($urandom_range(1, 15));
   logic [127:0] be;
-  if ($urandom_range(0, 49) == 0) line[32] = 1'b1;
+  if (error_pct < 0) begin
+    if ($urandom_range(0, 49) == 0) line[32] = 1'b1;
+  end else if ($urandom_range(0, 99) < error_pct) begin
+    line[32] = 1'b1;
+  end
   do warp = $urandom_range(0, 47); while (warp_blocked[warp]);
   if (kind < 55) begin
     r = ld(line, sectors, warp);
@@ -749,6 +807,7 @@ initial begin
     random_seed = seed;
   end
   switch_tenants = $test$plusargs("switch");
+  if (!$value$plusargs("error_pct=%d", error_pct)) error_pct = -1;
   $display("test %s", name);
   if (name == "enable") begin
     t_enable();
@@ -785,6 +844,7 @@ initial begin
     "release_markers": t_release_markers();
     "fence_acquire": t_fence_acquire();
     "hold": t_hold();
+    "fill_error": t_fill_error();
     "reset_mid": t_random(1500, 700);
     default: begin
       if (name.substr(0, 5) == "random") begin

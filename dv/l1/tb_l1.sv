@@ -60,6 +60,7 @@ module tb_l1;
   typedef struct {
     longint due;
     logic [`WBL_RSP_FLIT_W-1:0] flit[2];
+    logic [3:0] sect;
     int count;
     int next;
     int warp;
