@@ -170,11 +170,23 @@ two cycles later. Half 0 of a two-beat read is always offered before half 1, and
 ``m_fill_last`` marks the final beat. Beats of different reads interleave freely.
 
 An offer that is not taken (``m_fill_valid`` high and ``m_fill_ready`` low) is
-withdrawn in the next cycle together with any beat already read behind it, and the
-beats are offered again later. Lines whose offer was refused are offered only when no
-other beat is waiting. A fill that waits for its tag line thus never hides the fills
-of other MSHRs. ``m_fill`` is consequently not a hold-until-ready interface. The
-pipeline must decide from the offer of the current cycle.
+withdrawn in the next cycle and offered again later. A beat already read behind it
+moves up to the output register in its place, unless that beat is half 1 of the same
+read, which goes back to the buffer with half 0. A refusal therefore never costs
+another read its turn. ``m_fill`` is consequently not a hold-until-ready interface,
+and the pipeline must decide from the offer of the current cycle.
+
+The arbiter chooses in three priority classes:
+
+#. Half 1 of a read whose half 0 has been taken.
+#. Beats of lines whose last offer was not refused.
+#. Beats of lines whose last offer was refused.
+
+The first class keeps a line that the pipeline has started moving, because the
+pipeline can refuse every other first beat until that line is complete. A buffered
+half 1 is thus offered within a few cycles of its half 0 being taken. The third class
+keeps a fill that waits for its tag line from hiding the fills of other MSHRs. An R
+beat bypasses the fill buffer only when no beat of the first two classes is waiting.
 
 Write-back buffer
 -----------------
@@ -382,7 +394,9 @@ Checker                   Properties
                           has one chain tail. Every response matches a tracked write.
                           No queue overflows and no staged half is lost.
 ``wbl_axi_mgr_chk``       Every R beat lands in a line its read owns. The read and tag
-                          queues never overflow. No beat is read in a refused cycle.
+                          queues never overflow. No beat is read in a refused cycle. A
+                          refusal moves the beat behind it up unless it belongs to the
+                          same read.
 ``wbl_tag_ops_chk``       The op queue never overflows and its victim count stays
                           within it. The RAM is granted only on request, and a
                           write-back offer is held until taken.
@@ -402,8 +416,8 @@ latency, extra latency for tag-line reads, read and write error ranges, random
 optionally interleaved R beats. It counts reads or writes that overlap an outstanding
 write of the same line as errors. Expected read data and tags come from a reference
 copy of memory that the testbench updates at each push, and memory is compared with it
-after the writes drain. ``dv/l2mem/run.sh`` builds and runs the list in
-``dv/l2mem/tests.txt``.
+after the writes drain. ``scripts/run_tests.py --units l2mem`` builds and runs the
+list in ``dv/l2mem/tests.txt``.
 
 =====================  ================================================================
 Test                   What it covers
@@ -431,6 +445,9 @@ wt_quota               Quota limit of one tenant, shared tracking use, reserved
                        entries of the others
 fill_hang              90 refused fills returned long before their tag line, ``RREADY``
                        stays high, another tenant's reads still complete
+fill_collect           40 rounds of 4 to 16 buffered two-beat reads. The pipeline takes
+                       half 0 of two chosen reads and refuses every other first beat
+                       until both are complete. Half 1 must follow within 32 cycles
 random_mix             Random reads, writes and system writes of all tenants on 64 lines
 reset_mid_traffic      Reset during reads, writes and a tag fetch, read in the first
                        cycle after reset

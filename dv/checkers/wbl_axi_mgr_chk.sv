@@ -13,6 +13,8 @@ module wbl_axi_mgr_chk (
     input wire        out0_valid_reg,
     input wire        direct,
     input wire        read_valid_reg,
+    input wire [ 6:0] read_slot_reg,
+    input wire [ 6:0] out0_slot_reg,
     input wire        refuse,
     input wire        offer_read,
     input wire        m_axi_rvalid,
@@ -46,10 +48,22 @@ module wbl_axi_mgr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) refuse |-> !offer_read)
   else $error("ram read in a refused cycle");
 
+  // a refusal drops only the second beat of its own line
+  a_refuse_promotes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refuse && read_valid_reg && (read_slot_reg != out0_slot_reg)
+      |=> out0_valid_reg && (out0_slot_reg == $past(
+      read_slot_reg
+  )))
+  else $error("read behind a refused offer was dropped");
+
   c_refuse :
   cover property (@(posedge clk) disable iff (!rst_n) refuse);
   c_r_while_refused :
   cover property (@(posedge clk) disable iff (!rst_n) refuse && m_axi_rvalid && m_axi_rready);
+  c_refuse_promotes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      refuse && read_valid_reg && (read_slot_reg != out0_slot_reg));
   c_direct :
   cover property (@(posedge clk) disable iff (!rst_n) direct);
   c_fill_buffer_full :
@@ -72,6 +86,8 @@ bind wbl_axi_mgr wbl_axi_mgr_chk u_wbl_axi_mgr_chk (
     .out0_valid_reg  (out0_valid_reg),
     .direct          (direct),
     .read_valid_reg  (read_valid_reg),
+    .read_slot_reg   (read_slot_reg),
+    .out0_slot_reg   (out0_slot_reg),
     .refuse          (refuse),
     .offer_read      (offer_read),
     .m_axi_rvalid    (m_axi_rvalid),

@@ -289,7 +289,39 @@ end
 // fill acceptance policy
 logic fill_random;
 always @(posedge clk) fill_random <= ($urandom_range(99) < fill_ready_pct);
-assign m_fill_ready = fill_random && !(fill_any_block && fill_block[m_fill_id]);
+
+// collecting pipeline: holds at most fill_collect_lines half-taken two-beat reads, always
+// takes a second beat, and takes first beats only of ids in fill_pick while it has room
+bit fill_collect = 1'b0;
+bit fill_collect_hold = 1'b0;
+bit fill_pick[128];
+int fill_collect_lines = 2;
+int fill_held = 0;
+logic collect_ready;
+
+int fill_collect_bound = 32;
+longint first_taken[128];
+always @(posedge clk) begin
+  if (m_fill_valid && m_fill_ready && exp_halves[m_fill_id] == 2'b11) begin
+    fill_held <= fill_held + (m_fill_half ? -1 : 1);
+    first_taken[m_fill_id] <= cycle;
+  end
+end
+
+// a buffered second beat of a half-taken read must come within the bound
+always @(negedge clk) begin
+  if (fill_collect && rst_n) begin
+    for (int k = 0; k < 128; k++) begin
+      if (exp_active[k] && exp_got[k] == 2'b01 && cycle - first_taken[k] == fill_collect_bound)
+        fail($sformatf("id %0d half 1 not offered %0d cycles after half 0", k, fill_collect_bound));
+    end
+  end
+end
+
+assign collect_ready = m_fill_half
+    || (!fill_collect_hold && fill_pick[m_fill_id] && (fill_held < fill_collect_lines));
+assign m_fill_ready = fill_collect ? collect_ready
+    : (fill_random && !(fill_any_block && fill_block[m_fill_id]));
 
 // fill checks
 always @(negedge clk) begin

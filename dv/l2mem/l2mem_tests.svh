@@ -347,7 +347,8 @@ task automatic test_fill_hang();
   if (reads_done != 6) fail($sformatf("tenant 5 reads done %0d of 6", reads_done));
   if (tcf_seen[0]) fail("tag line arrived before the check");
   wait_tcf(7'd0, 2000);
-  fill_any_block = 1'b0;
+  // change the acceptance policy away from the clock edge that samples it
+  @(negedge clk) fill_any_block = 1'b0;
   wait_reads_idle();
   if (reads_done != 96) fail("blocked fills not delivered");
 endtask
@@ -638,6 +639,49 @@ task automatic test_tag_starve();
   $display("refusals %0d", refusals);
 endtask
 
+// buffered reads, of which the pipeline collects two chosen lines first and refuses the
+// first beats of all others until both are complete
+task automatic test_fill_collect();
+  fill_collect = 1'b1;
+  for (int round = 0; round < 40; round++) begin
+    int count;
+    int base;
+    int first;
+    int second;
+    int waited;
+    count = $urandom_range(4, 16);
+    base = (round % 2) * 64;
+    first = $urandom_range(count - 1);
+    second = (first + $urandom_range(1, count - 1)) % count;
+    for (int k = 0; k < 128; k++) fill_pick[k] = 1'b0;
+    fill_collect_hold = 1'b1;
+    for (int k = 0; k < count; k++) begin
+      read_line(7'(base + k), 30'(50000 + round * 32 + k), 2'b11, 3'(k % 8));
+    end
+    repeat (600) @(posedge clk);
+    @(negedge clk);
+    fill_pick[base+first]  = 1'b1;
+    fill_pick[base+second] = 1'b1;
+    fill_collect_hold = 1'b0;
+    waited = 0;
+    while ((exp_active[base+first] || exp_active[base+second]) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 2000) begin
+      fail($sformatf("round %0d: lines %0d and %0d of %0d not collected", round, first, second,
+                     count));
+    end
+    @(negedge clk);
+    for (int k = 0; k < 128; k++) fill_pick[k] = 1'b1;
+    wait_reads_idle(4000);
+    repeat (2) @(posedge clk);
+    if (fill_held != 0) fail($sformatf("round %0d: %0d reads left half taken", round, fill_held));
+    if (errors > 0) break;
+  end
+  $display("reads %0d of %0d", reads_done, reads_issued);
+endtask
+
 // sequential stream through the tag cache
 task automatic test_tag_hit_rate();
   logic [15:0] tags;
@@ -726,6 +770,7 @@ initial begin
     "tag_starve":          test_tag_starve();
     "reset_mid_traffic":   test_reset_mid_traffic();
     "random_mix":          test_random_mix();
+    "fill_collect":        test_fill_collect();
     default:               fail($sformatf("unknown test %s", name));
   endcase
   repeat (10) @(posedge clk);

@@ -349,6 +349,7 @@ module wbl_axi_mgr (
 
   // offer selection
   reg  [ SLOTS-1:0] selectable;
+  reg  [ SLOTS-1:0] continuing;
   wire [ SLOTS-1:0] preferred;
   wire [ SLOTS-1:0] offer_req;
   reg  [ SLOTS-1:0] refused_reg;
@@ -366,6 +367,7 @@ module wbl_axi_mgr (
   reg  [DATA_W-1:0] out0_data_reg;
   wire              refuse;
   wire              take;
+  wire              drop_read;
 
   assign take   = out0_valid_reg && m_fill_ready;
   assign refuse = out0_valid_reg && !m_fill_ready;
@@ -378,12 +380,15 @@ module wbl_axi_mgr (
               || (slot_arrived_reg[i][1] && !slot_queued_reg[i][1] && !slot_done_reg[i][1]
                   && (!slot_halves_reg[i][0] || slot_queued_reg[i][0]
                       || slot_done_reg[i][0])));
+      continuing[i] = selectable[i] && slot_done_reg[i][0] && slot_halves_reg[i][1];
     end
   end
 
-  // a slot whose fill was refused is offered again only when no other fill is waiting
+  // the second beat of a half-taken read goes first, because the pipeline may refuse every
+  // other first beat until that line is complete; a slot whose fill was refused is offered
+  // again only when no other fill is waiting
   assign preferred = selectable & ~refused_reg;
-  assign offer_req = (|preferred) ? preferred : selectable;
+  assign offer_req = (|continuing) ? continuing : ((|preferred) ? preferred : selectable);
 
   assign offer_read = (|selectable) && !refuse && !direct
       && ({1'b0, out0_valid_reg} + {1'b0, read_valid_reg} - {1'b0, take} < 2'd2);
@@ -441,32 +446,32 @@ module wbl_axi_mgr (
 
   assign in_order = !r_half || !slot_halves_reg[r_slot][0] || slot_queued_reg[r_slot][0]
       || slot_done_reg[r_slot][0];
-  assign direct = r_fill && in_order && !(|preferred) && !read_valid_reg
+  assign direct = r_fill && in_order && !(|preferred) && !(|continuing) && !read_valid_reg
       && (!out0_valid_reg || take);
-  assign incoming = (read_valid_reg && !refuse) || direct;
+
+  // a refused offer moves out and the read behind it moves up, unless that read is the
+  // second beat of the same line
+  assign drop_read = refuse && read_valid_reg && (read_slot_reg == out0_slot_reg);
+  assign incoming = (read_valid_reg && !drop_read) || direct;
   assign incoming_data = direct ? r_data_reg : bank_rdata[read_slot_reg[0]];
   assign incoming_slot = direct ? r_slot : read_slot_reg;
   assign incoming_half = direct ? r_half : read_half_reg;
 
-  // one offer register; a refusal drops it and the read behind it
+  // one offer register, every offer is taken or refused in its cycle
   always @(posedge clk) begin
     if (!rst_n) begin
       read_valid_reg <= 1'b0;
       out0_valid_reg <= 1'b0;
     end else begin
       read_valid_reg <= offer_read;
-      if (refuse) begin
-        out0_valid_reg <= 1'b0;
-      end else if (take || !out0_valid_reg) begin
-        out0_valid_reg <= incoming;
-      end
+      out0_valid_reg <= incoming;
     end
   end
 
   always @(posedge clk) begin
     read_slot_reg <= offer_slot;
     read_half_reg <= offer_half;
-    if (!refuse && (take || !out0_valid_reg)) begin
+    if (incoming) begin
       out0_slot_reg <= incoming_slot;
       out0_half_reg <= incoming_half;
       out0_data_reg <= incoming_data;
@@ -508,15 +513,13 @@ module wbl_axi_mgr (
       slot_done_next[i]    = slot_done_reg[i];
     end
 
-    // flush returns every queued beat
+    // a refused beat and a second beat of its line behind it go back to the buffer
     if (refuse) begin
       refused_next[out0_slot_reg] = 1'b1;
-      if (out0_valid_reg) begin
-        slot_queued_next[out0_slot_reg][out0_half_reg] = 1'b0;
-      end
-      if (read_valid_reg) begin
-        slot_queued_next[read_slot_reg][read_half_reg] = 1'b0;
-      end
+      slot_queued_next[out0_slot_reg][out0_half_reg] = 1'b0;
+    end
+    if (drop_read) begin
+      slot_queued_next[read_slot_reg][read_half_reg] = 1'b0;
     end
 
     if (offer_read) begin
