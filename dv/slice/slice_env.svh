@@ -262,7 +262,7 @@ class slice_env;
     a.id = {r.src[0], 7'(r.rid)};
     a.warp = 6'(r.warp);
     a.status = status;
-    a.sectors = (r.op == `WBL_OP_LOAD) ? r.sect : 4'b0;
+    a.sectors = (r.op == `WBL_OP_LOAD || r.op == `WBL_OP_ATOMIC) ? r.sect : 4'b0;
     a.data = (r.op == `WBL_OP_LOAD) ? r.rsp_data : '0;
     if (r.op == `WBL_OP_ATOMIC) a.data[63:0] = r.amow ? r.rsp_old : {32'b0, r.rsp_old[31:0]};
     a.atags = (r.op == `WBL_OP_LOAD) ? r.rsp_atags : '0;

@@ -836,7 +836,7 @@ task automatic t_atomics();
     drain();
     atomic(0, a, 36, `WBL_AMO_CAS, 0, 64'h1234, element_of(a, 36, 0), tag_of(a, 1) ^ 4'h5);
     atomic(0, a, 36, `WBL_AMO_CAS, 0, 64'h5678, element_of(a, 36, 0), tag_of(a, 1));
-    atomic(0, a, 100, `WBL_AMO_XOR, 1, 64'hFF, 0, tag_of(a, 3));
+    atomic(0, a, 104, `WBL_AMO_XOR, 1, 64'hFF, 0, tag_of(a, 3));
     load(0, a);
     drain();
   end
