@@ -33,7 +33,11 @@ Each L1 port has a two-entry input buffer. ``s_flit_ready`` is high when the
 buffer has a free entry, so it depends on registered state only and is low in
 reset and in the first cycle after reset. On entry the flit's slice
 (``wbl_slice_of`` of its line), its tenant and its flit count are decoded into
-one-hot fields, so the arbitration stage starts from flops. The head of the
+one-hot fields. The fields of the head (request, slice, tenant and flit count)
+are kept in their own registers, which are loaded with the next head on every
+push and pop, so the arbitration stage starts from flops and not from the
+buffer read multiplexer. The next head is prepared both with and without a pop,
+and the pop, which arrives late from the output arbiters, only selects one. The head of the
 buffer requests an output when it is the first flit of a request. A two-flit
 store requests only when both flits are in the buffer, so the pair can leave
 back to back. An L1 that streams two-flit stores alone therefore reaches two
@@ -72,7 +76,11 @@ arbitration.
 
 The deficit round-robin is charged per flit, so a store costs twice a load.
 Tenants therefore share a congested output by weight, however many L1s each
-tenant uses.
+tenant uses. The charge of a grant is applied to the deficit one cycle after
+the grant, to keep the cost, the subtraction and the saturation out of the
+arbitration path. A pick therefore sees a deficit that lacks the grant of the
+previous cycle, so a tenant can overdraw by one grant. The debt is kept, and
+the long-run share does not change.
 
 Deficit round-robin
 -------------------
@@ -99,6 +107,12 @@ are positive after the refill.
      - plus the weight, at most twice the weight
    * - refill, positive, tenant idle
      - set to the weight
+
+Each arbiter copies ``cfg_weight`` into a register of its own, so a refill
+starts from flops and a new weight takes effect one cycle after it is written.
+In the request crossbar the four possible refill outcomes are computed from the
+registers with the late charge already subtracted, and the grant only selects
+among them.
 
 Costs are eight times the flit count while a refill adds the plain weight, so
 deficits are kept in eighths of a flit. A round therefore gives a tenant one
@@ -278,18 +292,90 @@ destination never holds up a flit to another one.
 Timing
 ------
 
-Three paths are the longest. In the request crossbar the arbitration stage runs
-from the registered request fields through the channel round-robin, the credit
-check, the tenant deficit round-robin and a 16 to 1 selection of 651 bits into
-the output register. The response allocator runs from the egress count
-registers through two round-robin selections and the spare merge to the egress
-queue pointers, the read entry register and ``m_nonempty`` of the next cycle.
-In a generic gate mapping (two-input gates, no timing) it is 43 levels deep,
-against 35 for one iteration alone and 74 for two. The request crossbar output
-is 69 levels in the same mapping, mostly the deficit adders and the carry-based
-priority pick of the round-robin arbiters. The ingress pick runs
-from the channel pointers through eligibility, the deficit round-robin and the
-address multiplexer to the RAM. None of them has been timed yet.
+The units were synthesized for 575 MHz with the ASAP7 WC libraries and timed
+before placement (``make -C syn synth DESIGN=<unit> NUM_CORES=2``). Port paths
+carry an input and an output delay of 30 percent of the period each, which is
+pessimistic for the inputs of these units, because every one of them is driven
+by a flop of the neighbouring unit.
+
+Three cuts were made after the first synthesis. The head fields of every input
+buffer are registered. The deficit charge of the request crossbar is applied
+one cycle after the grant. Both arbiters refill from a registered copy of
+``cfg_weight``.
+
+.. list-table:: Worst slack at WC before placement (ps)
+   :header-rows: 1
+
+   * - unit
+     - group
+     - before
+     - after
+     - worst path after
+   * - ``wbl_slice_ingress``
+     - ``in2reg``
+     - -124.3
+     - -59.9
+     - ``s_flit`` tenant through the staging hold-back, the pick and the
+       address multiplexer to the RAM address, depth 27
+   * - ``wbl_slice_ingress``
+     - ``reg2reg``
+     - +308
+     - +349.2
+     - deficit weight register to the RAM address, depth 26
+   * - ``wbl_xbar_req_output``
+     - ``in2out``
+     - -607.6
+     - -573.5
+     - ``s_request`` to ``m_pop``, depth 25
+   * - ``wbl_xbar_req_output``
+     - ``in2reg``
+     - -219
+     - -193.0
+     - ``s_request`` to the output flit register, depth 27
+   * - ``wbl_xbar_req_output``
+     - ``reg2out``
+     - not reported
+     - -150.7
+     - lock register to ``m_pop``, depth 26
+   * - ``wbl_xbar_req_output``
+     - ``reg2reg``
+     - not reported
+     - +229.8
+     - lock register to the output flit register, depth 28
+   * - ``wbl_xbar_req``
+     - ``reg2reg``
+     - -578
+     - -310.3
+     - head request of an input through the channel round-robin, the credit
+       check, the tenant pick, the buffered pop and the merge of the eight
+       outputs' pops into the input's next head, depth 42
+   * - ``wbl_xbar_req``
+     - ``in2reg``
+     - -345
+     - +739.7
+     - ``s_credit_tenant`` to a credit counter, depth 11
+
+The remaining ingress path starts at the tenant field of the arriving flit. It
+decides whether a pick may hold back the staged flit, which must be known
+before the pick. Leaving the tenant out of that decision, so that a pick holds
+back the staged flit only when no flit arrives, moved the worst path to
+``s_squash_valid`` at -97.6 ps and broke the 48:16 share of ``xbar_drr_3to1``
+(0.500), so it was not kept. The stand-alone ``wbl_xbar_req_output`` paths are the arbitration itself, from the
+head requests through the channel round-robin, the credit check and the tenant
+pick, with 522 ps of input delay in front of them. Inside ``wbl_xbar_req``
+they start from the input head registers instead. There the pick is ready
+after about 1.2 ns, and the rest of the path is the pop, whose buffer tree is
+shared with the select lines of the 651-bit flit selection, and the merge of
+the eight outputs' pops.
+
+The 16 to 1 flit selection was left in the arbitration cycle. A request crosses
+the request crossbar in three cycles, and the credit loop of one channel
+measures exactly ten cycles in ``req_rate``, so one more cycle would limit a
+channel to ten flits in eleven cycles (0.91 flit per cycle).
+
+The response allocator runs from the egress count registers through two
+round-robin selections and the spare merge to the egress queue pointers, the
+read entry register and ``m_nonempty`` of the next cycle. It was not changed.
 
 Verification
 ------------
@@ -386,4 +472,6 @@ The lock of a starved store is not exercised by ``store_starve``. There the
 channel arbiter already stays on the store, because its pointer moves only on
 a grant and no new requester appears ahead of it, so the lock is covered by
 assertion only. The bound on the egress pending queue is shown by assertion
-and test, not proven. No path has been timed against the ASAP7 libraries.
+and test, not proven. The timing figures are taken before placement, and the
+ingress and the stand-alone request output still fail at the port paths given
+under `Timing`_.

@@ -1,9 +1,10 @@
 `include "wbl_defs.vh"
 
 module wbl_drr_arb #(
-    parameter N          = `WBL_NUM_TENANT,
-    parameter DEFICIT_W  = 12,
-    parameter COST_SHIFT = 3
+    parameter N           = `WBL_NUM_TENANT,
+    parameter DEFICIT_W   = 12,
+    parameter COST_SHIFT  = 3,
+    parameter LATE_CHARGE = 0
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -21,23 +22,37 @@ module wbl_drr_arb #(
   localparam WIDE_W = DEFICIT_W + 2;
   localparam signed [WIDE_W-1:0] DEFICIT_MIN = -(1 <<< (DEFICIT_W - 1));
 
-  reg signed [DEFICIT_W-1:0] deficit_reg     [0:N-1];
-  reg signed [DEFICIT_W-1:0] deficit_next    [0:N-1];
+  reg signed [      DEFICIT_W-1:0] deficit_reg     [0:N-1];
+  reg signed [      DEFICIT_W-1:0] deficit_next    [0:N-1];
+  reg        [N*`WBL_WEIGHT_W-1:0] weight_reg;
+  reg signed [         WIDE_W-1:0] debit_reg       [0:N-1];
+  reg signed [         WIDE_W-1:0] debit_next      [0:N-1];
 
-  reg        [        N-1:0] positive;
-  reg        [        N-1:0] refill_positive;
-  reg signed [   WIDE_W-1:0] refilled        [0:N-1];
-  reg signed [   WIDE_W-1:0] current         [0:N-1];
-  reg signed [   WIDE_W-1:0] weight          [0:N-1];
-  reg signed [   WIDE_W-1:0] charged;
-  reg signed [   WIDE_W-1:0] quantum;
+  reg        [              N-1:0] positive;
+  reg        [              N-1:0] refill_positive;
+  reg        [              N-1:0] within_carry;
+  reg signed [         WIDE_W-1:0] refilled        [0:N-1];
+  reg signed [         WIDE_W-1:0] current         [0:N-1];
+  reg signed [         WIDE_W-1:0] weight          [0:N-1];
+  reg signed [         WIDE_W-1:0] keep_value      [0:N-1];
+  reg signed [         WIDE_W-1:0] refill_value    [0:N-1];
+  reg signed [         WIDE_W-1:0] carry_value     [0:N-1];
+  reg signed [         WIDE_W-1:0] reset_value     [0:N-1];
+  reg signed [         WIDE_W-1:0] charged;
+  reg signed [         WIDE_W-1:0] debit;
+  reg signed [         WIDE_W-1:0] late_debit;
 
-  wire       [        N-1:0] rr_req;
-  wire       [        N-1:0] rr_grant;
-  wire                       any_positive;
-  wire                       refill;
+  wire       [              N-1:0] rr_req;
+  wire       [              N-1:0] rr_grant;
+  wire                             any_positive;
+  wire                             refill;
 
-  integer                    i;
+  integer                          i;
+
+  // local copy of the weights, so the refill starts from flops
+  always @(posedge clk) begin
+    weight_reg <= cfg_weight;
+  end
 
   // quantum left now, and after a refill
   always @(*) begin
@@ -45,9 +60,10 @@ module wbl_drr_arb #(
       positive[i] = (deficit_reg[i] > 0);
       current[i] = $signed({{2{deficit_reg[i][DEFICIT_W-1]}}, deficit_reg[i]});
       weight[i] =
-          $signed({{(WIDE_W - `WBL_WEIGHT_W) {1'b0}}, cfg_weight[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]});
+          $signed({{(WIDE_W - `WBL_WEIGHT_W) {1'b0}}, weight_reg[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]});
       refilled[i] = current[i] + weight[i];
       refill_positive[i] = (refilled[i] > 0);
+      within_carry[i] = (refilled[i] <= (weight[i] <<< 1));
     end
   end
 
@@ -67,27 +83,54 @@ module wbl_drr_arb #(
       .grant  (rr_grant)
   );
 
+  // debit of this cycle's grant and charge
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      debit = {WIDE_W{1'b0}};
+      if (advance && rr_grant[i]) begin
+        debit = debit + ($signed({{(WIDE_W - 2) {1'b0}}, cost}) <<< COST_SHIFT);
+      end
+      if (charge_valid && (charge_index == i[$clog2(N)-1:0])) begin
+        debit = debit + (1 <<< COST_SHIFT);
+      end
+      debit_next[i] = debit;
+    end
+  end
+
+  // the four refill outcomes, debited before the late select
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      late_debit = (LATE_CHARGE != 0) ? debit_reg[i] : {WIDE_W{1'b0}};
+      keep_value[i] = current[i] - late_debit;
+      refill_value[i] = refilled[i] - late_debit;
+      if (keep_value[i] < DEFICIT_MIN) begin
+        keep_value[i] = DEFICIT_MIN;
+      end
+      if (refill_value[i] < DEFICIT_MIN) begin
+        refill_value[i] = DEFICIT_MIN;
+      end
+      carry_value[i] = (weight[i] <<< 1) - late_debit;
+      reset_value[i] = weight[i] - late_debit;
+    end
+  end
+
   // refill keeps debt, and carries credit over for a backlogged tenant up to two quanta
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      quantum = weight[i];
-      if (refill && (!positive[i] || (backlog[i] && (refilled[i] <= (quantum <<< 1))))) begin
-        charged = refilled[i];
+      if (refill && (!positive[i] || (backlog[i] && within_carry[i]))) begin
+        charged = refill_value[i];
       end else if (refill && backlog[i]) begin
-        charged = quantum <<< 1;
+        charged = carry_value[i];
       end else if (refill) begin
-        charged = quantum;
+        charged = reset_value[i];
       end else begin
-        charged = current[i];
+        charged = keep_value[i];
       end
-      if (advance && rr_grant[i]) begin
-        charged = charged - ($signed({{(WIDE_W - 2) {1'b0}}, cost}) <<< COST_SHIFT);
-      end
-      if (charge_valid && (charge_index == i[$clog2(N)-1:0])) begin
-        charged = charged - (1 <<< COST_SHIFT);
-      end
-      if (charged < DEFICIT_MIN) begin
-        charged = DEFICIT_MIN;
+      if (LATE_CHARGE == 0) begin
+        charged = charged - debit_next[i];
+        if (charged < DEFICIT_MIN) begin
+          charged = DEFICIT_MIN;
+        end
       end
       deficit_next[i] = $signed(charged[DEFICIT_W-1:0]);
     end
@@ -97,8 +140,10 @@ module wbl_drr_arb #(
     for (i = 0; i < N; i = i + 1) begin
       if (!rst_n) begin
         deficit_reg[i] <= {DEFICIT_W{1'b0}};
+        debit_reg[i]   <= {WIDE_W{1'b0}};
       end else begin
         deficit_reg[i] <= deficit_next[i];
+        debit_reg[i]   <= (LATE_CHARGE != 0) ? debit_next[i] : {WIDE_W{1'b0}};
       end
     end
   end

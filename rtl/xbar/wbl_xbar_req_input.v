@@ -18,24 +18,47 @@ module wbl_xbar_req_input (
 
   localparam ENTRIES = 2;
 
-  reg  [`WBL_REQ_FLIT_W-1:0] flit_reg   [0:ENTRIES-1];
-  reg  [ `WBL_NUM_SLICE-1:0] dest_reg   [0:ENTRIES-1];
-  reg  [`WBL_NUM_TENANT-1:0] tenant_reg [0:ENTRIES-1];
-  reg  [        ENTRIES-1:0] two_reg;
-  reg  [        ENTRIES-1:0] first_reg;
-  reg  [        ENTRIES-1:0] valid_reg;
-  reg  [        ENTRIES-1:0] valid_next;
-  reg                        rd_ptr_reg;
-  reg                        wr_ptr_reg;
-  reg                        active_reg;
+  integer                       p;
 
-  wire                       push;
-  wire                       full;
-  wire [    `WBL_LINE_W-1:0] flit_line;
-  wire [   `WBL_SLICE_W-1:0] flit_slice;
-  wire [  `WBL_TENANT_W-1:0] tenant;
-  wire                       flit_two;
-  wire                       flit_half;
+  reg     [`WBL_REQ_FLIT_W-1:0] flit_reg          [0:ENTRIES-1];
+  reg     [ `WBL_NUM_SLICE-1:0] dest_reg          [0:ENTRIES-1];
+  reg     [`WBL_NUM_TENANT-1:0] tenant_reg        [0:ENTRIES-1];
+  reg     [        ENTRIES-1:0] two_reg;
+  reg     [        ENTRIES-1:0] first_reg;
+  reg     [        ENTRIES-1:0] valid_reg;
+  reg                           rd_ptr_reg;
+  reg                           wr_ptr_reg;
+  reg                           active_reg;
+  reg                           head_request_reg;
+  reg     [ `WBL_NUM_SLICE-1:0] head_dest_reg;
+  reg     [`WBL_NUM_TENANT-1:0] head_tenant_reg;
+  reg                           head_two_reg;
+
+  reg                           head_index;
+  reg                           head_written;
+  reg                           head_first;
+  reg     [        ENTRIES-1:0] case_valid        [        0:1];
+  reg     [ `WBL_NUM_SLICE-1:0] case_dest         [        0:1];
+  reg     [`WBL_NUM_TENANT-1:0] case_tenant       [        0:1];
+  reg     [                1:0] case_two;
+  reg     [                1:0] case_request;
+
+  wire    [        ENTRIES-1:0] valid_next;
+  wire                          rd_ptr_next;
+  wire                          head_request_next;
+  wire    [ `WBL_NUM_SLICE-1:0] head_dest_next;
+  wire    [`WBL_NUM_TENANT-1:0] head_tenant_next;
+  wire                          head_two_next;
+  wire                          push;
+  wire                          full;
+  wire    [    `WBL_LINE_W-1:0] flit_line;
+  wire    [   `WBL_SLICE_W-1:0] flit_slice;
+  wire    [  `WBL_TENANT_W-1:0] tenant;
+  wire                          flit_two;
+  wire                          flit_half;
+  wire    [ `WBL_NUM_SLICE-1:0] flit_dest;
+  wire    [`WBL_NUM_TENANT-1:0] flit_tenant;
+  wire                          flit_first;
 
   assign full = &valid_reg;
   assign s_flit_ready = active_reg && !full;
@@ -47,36 +70,55 @@ module wbl_xbar_req_input (
   assign tenant = s_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB];
   assign flit_two = s_flit[`WBL_RQ_TWO];
   assign flit_half = s_flit[`WBL_RQ_HALF];
+  assign flit_dest = {{(`WBL_NUM_SLICE - 1) {1'b0}}, 1'b1} << flit_slice;
+  assign flit_tenant = {{(`WBL_NUM_TENANT - 1) {1'b0}}, 1'b1} << tenant;
+  assign flit_first = !(flit_two && flit_half);
 
-  // head request, whole when it is a two-flit store
-  assign m_head = flit_reg[rd_ptr_reg];
-  assign m_dest = dest_reg[rd_ptr_reg];
-  assign m_tenant = tenant_reg[rd_ptr_reg];
-  assign m_two = two_reg[rd_ptr_reg];
-  assign m_request = valid_reg[rd_ptr_reg] && first_reg[rd_ptr_reg] && (!two_reg[rd_ptr_reg] || full);
-
+  // head fields after this cycle's push, with and without a pop, so the late pop only selects
   always @(*) begin
-    valid_next = valid_reg;
-    if (s_pop) begin
-      valid_next[rd_ptr_reg] = 1'b0;
-    end
-    if (push) begin
-      valid_next[wr_ptr_reg] = 1'b1;
+    for (p = 0; p < 2; p = p + 1) begin
+      head_index = rd_ptr_reg ^ p[0];
+      case_valid[p] = valid_reg;
+      if (p == 1) begin
+        case_valid[p][rd_ptr_reg] = 1'b0;
+      end
+      if (push) begin
+        case_valid[p][wr_ptr_reg] = 1'b1;
+      end
+      head_written = push && (wr_ptr_reg == head_index);
+      case_dest[p] = head_written ? flit_dest : dest_reg[head_index];
+      case_tenant[p] = head_written ? flit_tenant : tenant_reg[head_index];
+      case_two[p] = head_written ? flit_two : two_reg[head_index];
+      head_first = head_written ? flit_first : first_reg[head_index];
+      case_request[p] = case_valid[p][head_index] && head_first && (!case_two[p] || (&case_valid[p]));
     end
   end
 
+  assign valid_next = case_valid[s_pop];
+  assign rd_ptr_next = rd_ptr_reg ^ s_pop;
+  assign head_dest_next = case_dest[s_pop];
+  assign head_tenant_next = case_tenant[s_pop];
+  assign head_two_next = case_two[s_pop];
+  assign head_request_next = case_request[s_pop];
+
+  assign m_head = flit_reg[rd_ptr_reg];
+  assign m_dest = head_dest_reg;
+  assign m_tenant = head_tenant_reg;
+  assign m_two = head_two_reg;
+  assign m_request = head_request_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg  <= {ENTRIES{1'b0}};
-      rd_ptr_reg <= 1'b0;
-      wr_ptr_reg <= 1'b0;
-      active_reg <= 1'b0;
+      valid_reg        <= {ENTRIES{1'b0}};
+      rd_ptr_reg       <= 1'b0;
+      wr_ptr_reg       <= 1'b0;
+      active_reg       <= 1'b0;
+      head_request_reg <= 1'b0;
     end else begin
-      valid_reg  <= valid_next;
-      active_reg <= 1'b1;
-      if (s_pop) begin
-        rd_ptr_reg <= !rd_ptr_reg;
-      end
+      valid_reg        <= valid_next;
+      active_reg       <= 1'b1;
+      rd_ptr_reg       <= rd_ptr_next;
+      head_request_reg <= head_request_next;
       if (push) begin
         wr_ptr_reg <= !wr_ptr_reg;
       end
@@ -84,12 +126,15 @@ module wbl_xbar_req_input (
   end
 
   always @(posedge clk) begin
+    head_dest_reg   <= head_dest_next;
+    head_tenant_reg <= head_tenant_next;
+    head_two_reg    <= head_two_next;
     if (push) begin
       flit_reg[wr_ptr_reg]   <= s_flit;
-      dest_reg[wr_ptr_reg]   <= {{(`WBL_NUM_SLICE - 1) {1'b0}}, 1'b1} << flit_slice;
-      tenant_reg[wr_ptr_reg] <= {{(`WBL_NUM_TENANT - 1) {1'b0}}, 1'b1} << tenant;
+      dest_reg[wr_ptr_reg]   <= flit_dest;
+      tenant_reg[wr_ptr_reg] <= flit_tenant;
       two_reg[wr_ptr_reg]    <= flit_two;
-      first_reg[wr_ptr_reg]  <= !(flit_two && flit_half);
+      first_reg[wr_ptr_reg]  <= flit_first;
     end
   end
 

@@ -94,8 +94,9 @@ module wbl_xbar_req_output (
 
   // tenant by deficit round-robin, charged per flit
   wbl_drr_arb #(
-      .N        (TENANTS),
-      .DEFICIT_W(11)
+      .N          (TENANTS),
+      .DEFICIT_W  (11),
+      .LATE_CHARGE(1)
   ) u_drr (
       .clk         (clk),
       .rst_n       (rst_n),
