@@ -1193,6 +1193,7 @@
     beats1 = sum8(axi_wr_beats);
     gbps = real'(beats1 - beats0) * 64.0 / real'(cycle - start) / 8.0 * real'(CLOCK_MHZ) / 1000.0;
     $display("FIGURE writeback_bw_per_slice_gbps %0.2f", gbps);
+    if (beats1 == beats0) fail("no write-back beat in the measurement window");
     wait_idle(2_000_000);
   endtask
 
