@@ -70,7 +70,8 @@ def read_table():
 
 def write_table(rows):
     lines = ["# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.",
-             "# status: ci (runs in CI), pending (unit's tests not yet passing), waived:<reason>",
+             "# status: ci (runs in CI), pending (unit tests not yet all passing), waived:<reason>, "
+             "survived:<reason> (unmet, listed in the README)",
              "\t".join(COLUMNS)]
     lines += ["\t".join(row[c] for c in COLUMNS) for row in rows]
     TABLE.parent.mkdir(parents=True, exist_ok=True)
@@ -135,6 +136,8 @@ def run_row(row, jobs):
 
 def run(opts):
     rows = [r for r in read_table() if r["status"] == "ci" or opts.all and r["status"] == "pending"]
+    if opts.ids:
+        rows = [r for r in rows if r["id"] in opts.ids.split(",")]
     if not rows:
         print("mutants: no rows to run")
         return 1
@@ -161,6 +164,7 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=8)
     r.add_argument("--all", action="store_true", help="also run pending rows")
+    r.add_argument("--ids", default=None, help="comma list of row ids")
     opts = parser.parse_args()
     return draw(opts) or 0 if opts.command == "draw" else run(opts)
 
