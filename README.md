@@ -79,7 +79,8 @@ Each figure is printed by `make test` as a `FIGURE` line of the named test.
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.20 GB/s | `slice/perf_miss_bw` |
 | Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 23.77 GB/s (missed) | `top/fig_miss_bw` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
-| Write-back bandwidth, one tenant, 300 ns | reported | 26.99 GB/s | `l2mem/wb_bw` |
+| Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
+| Write-back bandwidth per slice from the SM ports, 300 ns | reported | 0.00 GB/s (fails) | `top/fig_wb_bw` |
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.884 | `xbar/rsp_rate` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
@@ -113,8 +114,9 @@ counted as failures):
 - `top/fig_hit_bw_8tenant`: 49.5% against 85%; the cause has not been found.
 - `top/fig_miss_bw`: 23.77 GB/s against 25.6 from the SM ports, while the slice alone
   reaches 26.20 GB/s.
-- `top/fig_wb_bw`: the dirty-eviction stream at the top level shows no write beat for
-  long stretches and does not finish in its cycle budget.
+- `top/fig_wb_bw`: the dirty-eviction stream at the top level shows no write-back
+  beat in its measurement window, and its 16,384 full-line stores take 407,070
+  cycles; the cause has not been found.
 
 Other weaknesses:
 - Timing at 575 MHz fails in `wbl_xbar_req` (-578 ps, deficit charge after the
