@@ -335,6 +335,51 @@ Every failing path of ``wbl_slice_ingress`` starts at ``cfg_weight``, which is a
 register output of ``wbl_tenant_mgr``. It fails only against the 30 percent
 input budget, and the unit's own register paths have 308 ps to spare.
 
+After the first timing changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The deficit arbiter was then given its own registered copy of ``cfg_weight`` and,
+at the request crossbar outputs, a deficit charge applied one cycle after the
+grant, and the request crossbar inputs now register their head fields. The units
+were synthesized again with the same flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 14 14 34
+
+   * - Unit
+     - Group
+     - Before (ps)
+     - After (ps)
+     - Measured by
+   * - ``wbl_slice_ingress``
+     - in2reg
+     - -124.3
+     - -59.9
+     - ``make -C syn synth DESIGN=wbl_slice_ingress``
+   * - ``wbl_xbar_req_output``
+     - in2out
+     - -607.6
+     - -573.5
+     - ``make -C syn synth DESIGN=wbl_xbar_req_output``
+   * - ``wbl_xbar_req``
+     - reg2reg
+     - -577.7
+     - -310.3
+     - ``make -C syn synth DESIGN=wbl_xbar_req``
+   * - ``wbl_xbar_req``
+     - in2reg
+     - -344.5
+     - +739.7
+     - ``make -C syn synth DESIGN=wbl_xbar_req``
+
+The remaining ingress path runs from the arriving flit's tenant through the
+decision to hold back a staged flit, the pick and the buffer RAM address. The
+remaining request crossbar path is the pop of an input, whose buffer tree is
+shared with the select lines of the 651-bit flit multiplexer. Moving the flit
+multiplexer into its own stage would add a cycle to the ten-cycle credit loop and
+cap a channel below one flit per cycle, so it was not done.
+
 Register arrays
 ~~~~~~~~~~~~~~~
 

@@ -87,7 +87,7 @@ Each figure is printed by `make test` as a `FIGURE` line of the named test.
 
 Synthesis at 575 MHz (ASAP7 slow corner, before placement, `make synth`), as listed in
 `doc/implementation.rst`: `wbl_ctrl` +195 ps, `wbl_xbar_rsp` +10 ps, the L1 sub-modules
-+35 ps or better, `wbl_slice_ingress` -124 ps, `wbl_xbar_req` -578 ps. The whole L1 and
++35 ps or better, `wbl_slice_ingress` -60 ps, `wbl_xbar_req` -310 ps. The whole L1 and
 the slice were not synthesized, and no unit has been placed and routed.
 
 ## Known issues
@@ -119,9 +119,10 @@ counted as failures):
   cycles; the cause has not been found.
 
 Other weaknesses:
-- Timing at 575 MHz fails in `wbl_xbar_req` (-578 ps, deficit charge after the
-  output pick) and `wbl_slice_ingress` (-124 ps, from `cfg_weight` into the buffer
-  RAM address).
+- Timing at 575 MHz fails after two rounds of changes in `wbl_xbar_req` (-310 ps,
+  input pop through the flit multiplexer select tree) and `wbl_slice_ingress`
+  (-60 ps, arriving tenant through the pick into the buffer RAM address). The whole
+  L1 and the slice have no synthesis result.
 - The L1 miss line buffers are flops (32 x 1024 bits, about 304,000 cells per L1 in
   synthesis) and should move into RAM.
 - Mutants: 30 rows are drawn. Rows 11 and 16 survive every test of their unit and
