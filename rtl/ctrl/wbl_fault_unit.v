@@ -84,7 +84,6 @@ module wbl_fault_unit (
   wire [$clog2(RAM_DEPTH)-1:0] ram_addr;
   wire [          ENTRY_W-1:0] ram_rdata;
 
-  integer i, q, t;
   genvar g;
 
   wbl_rr_arb #(
@@ -99,7 +98,9 @@ module wbl_fault_unit (
 
   assign s_fault_ready = grant;
 
-  always @(*) begin
+  always @(*) begin : b_step_1
+    integer i;
+
     pick_rec = {REC_W{1'b0}};
     for (i = 0; i < SMS; i = i + 1) begin
       pick_rec = pick_rec | (s_fault_rec[i*REC_W+:REC_W] & {REC_W{grant[i]}});
@@ -153,7 +154,9 @@ module wbl_fault_unit (
 
   assign refill = |refill_grant;
 
-  always @(*) begin
+  always @(*) begin : b_step_2
+    integer t;
+
     refill_tenant = {TENANT_W{1'b0}};
     for (t = 0; t < TENANTS; t = t + 1) begin
       if (refill_grant[t]) begin
@@ -179,7 +182,9 @@ module wbl_fault_unit (
   );
 
   // queue state
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_3
+    integer q;
+
     if (!rst_n) begin
       for (q = 0; q < TENANTS; q = q + 1) begin
         count_reg[q]     <= {COUNT_W{1'b0}};
@@ -221,7 +226,9 @@ module wbl_fault_unit (
     end
   end
 
-  always @(*) begin
+  always @(*) begin : b_step_4
+    integer t;
+
     for (t = 0; t < TENANTS; t = t + 1) begin
       count_next = count_reg[t] + {{(COUNT_W - 1) {1'b0}}, in_write[t]} -
           {{(COUNT_W - 1) {1'b0}}, pop_fire[t]};

@@ -77,7 +77,6 @@ module wbl_axi_mgr (
   localparam TRD_DEPTH = 2;
   localparam [2:0] TRD_LIMIT = 3'd2;
 
-  integer                 i;
 
   // mshr reads waiting for issue
   reg     [    SLOTS-1:0] slot_issue_reg;
@@ -238,7 +237,9 @@ module wbl_axi_mgr (
   reg                      has_odd;
   wire [       SLOT_W-1:0] free_slot;
 
-  always @(*) begin
+  always @(*) begin : b_step_1
+    integer i;
+
     free_even = {SLOT_W{1'b0}};
     free_odd  = {SLOT_W{1'b0}};
     has_even  = 1'b0;
@@ -268,7 +269,9 @@ module wbl_axi_mgr (
       .grant  (read_grant)
   );
 
-  always @(*) begin
+  always @(*) begin : b_step_2
+    integer i;
+
     read_slot = {SLOT_W{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (read_grant[i]) begin
@@ -372,7 +375,9 @@ module wbl_axi_mgr (
   assign take   = out0_valid_reg && m_fill_ready;
   assign refuse = out0_valid_reg && !m_fill_ready;
 
-  always @(*) begin
+  always @(*) begin : b_step_3
+    integer i;
+
     for (i = 0; i < SLOTS; i = i + 1) begin
       selectable[i] = slot_busy_reg[i]
           && (i[0] != r_slot[0] || !r_fill)
@@ -403,7 +408,9 @@ module wbl_axi_mgr (
       .grant  (offer_grant)
   );
 
-  always @(*) begin
+  always @(*) begin : b_step_4
+    integer i;
+
     offer_slot = {SLOT_W{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (offer_grant[i]) begin
@@ -495,7 +502,9 @@ module wbl_axi_mgr (
                                 == slot_halves_reg[out0_slot_reg]);
   assign free_tenant = slot_tenant_reg[out0_slot_reg];
 
-  always @(*) begin
+  always @(*) begin : b_step_5
+    integer i;
+
     slot_busy_next  = slot_busy_reg;
     slot_issue_next = slot_issue_reg;
     refused_next    = refused_reg;
@@ -553,7 +562,9 @@ module wbl_axi_mgr (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_6
+    integer i;
+
     if (!rst_n) begin
       slot_busy_reg <= {SLOTS{1'b0}};
       slot_issue_reg <= {SLOTS{1'b0}};
@@ -594,7 +605,9 @@ module wbl_axi_mgr (
   end
 
   // space accounting, shared use is every line a tenant holds beyond its reserved one
-  always @(*) begin
+  always @(*) begin : b_step_7
+    integer i;
+
     shared_next = {CNT_W{1'b0}};
     for (i = 0; i < TENANTS; i = i + 1) begin
       fill_count_next[i] = fill_count_reg[i];
@@ -611,7 +624,9 @@ module wbl_axi_mgr (
     tag_count_next = tag_count_reg + {3'b000, trd_take} - {3'b000, m_tfill_valid && m_tfill_ready};
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_8
+    integer i;
+
     if (!rst_n) begin
       for (i = 0; i < TENANTS; i = i + 1) begin
         fill_count_reg[i] <= {CNT_W{1'b0}};

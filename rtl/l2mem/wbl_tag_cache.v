@@ -83,7 +83,6 @@ module wbl_tag_cache (
   // raced allocations joined to a pending line
   localparam JOINS = 4;
 
-  integer i;
 
   // line state
   reg [LINES-1:0] valid_reg;
@@ -174,7 +173,9 @@ module wbl_tag_cache (
   assign l_atag = s_tcl_local[29:9];
   assign l_tln  = s_tcl_local[29:5];
 
-  always @(*) begin
+  always @(*) begin : b_step_1
+    integer i;
+
     l_way = {WAY_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
       l_valid[i] = valid_reg[{l_set, i[WAY_W-1:0]}];
@@ -342,7 +343,9 @@ module wbl_tag_cache (
   assign a_set = s_tca_local[8:5];
   assign a_atag = s_tca_local[29:9];
 
-  always @(*) begin
+  always @(*) begin : b_step_2
+    integer i;
+
     for (i = 0; i < WAYS; i = i + 1) begin
       a_valid[i] = valid_reg[{a_set, i[WAY_W-1:0]}];
       a_pending[i] = pending_reg[{a_set, i[WAY_W-1:0]}];
@@ -368,7 +371,9 @@ module wbl_tag_cache (
   // tag store target
   assign u_set          = s_tcu_local[8:5];
 
-  always @(*) begin
+  always @(*) begin : b_step_3
+    integer i;
+
     u_way = {WAY_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
       u_present[i] = valid_reg[{u_set, i[WAY_W-1:0]}]
@@ -396,7 +401,9 @@ module wbl_tag_cache (
 
   assign a_evict = a_alloc && valid_reg[a_index];
 
-  always @(*) begin
+  always @(*) begin : b_step_4
+    integer i;
+
     history_index = {INDEX_W{1'b0}};
     history_mask  = {LINES{1'b0}};
     for (i = 0; i < HISTORY; i = i + 1) begin
@@ -420,7 +427,9 @@ module wbl_tag_cache (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_5
+    integer i;
+
     history_index_reg[0] <= a_index;
     history_tln_reg[0]   <= {atag_reg[a_index], a_set};
     for (i = 1; i < HISTORY; i = i + 1) begin
@@ -453,7 +462,9 @@ module wbl_tag_cache (
       .grant  (fetch_grant)
   );
 
-  always @(*) begin
+  always @(*) begin : b_step_6
+    integer i;
+
     fetch_index = {INDEX_W{1'b0}};
     for (i = 0; i < LINES; i = i + 1) begin
       if (fetch_grant[i]) begin
@@ -484,7 +495,9 @@ module wbl_tag_cache (
   assign m_trd_addr  = wbl_tag_line_addr(cfg_tag_base, {trd_tln_reg, 5'b0});
 
   // line state updates
-  always @(*) begin
+  always @(*) begin : b_step_7
+    integer i;
+
     valid_next   = valid_reg;
     pending_next = pending_reg;
     dirty_next   = dirty_reg;
@@ -606,7 +619,9 @@ module wbl_tag_cache (
   reg [        1:0] join_pick;
   reg               join_any_ready;
 
-  always @(*) begin
+  always @(*) begin : b_step_8
+    integer i;
+
     a_wait_way = {WAY_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
       if (a_waiting[i]) begin
@@ -629,7 +644,9 @@ module wbl_tag_cache (
 
   assign join_drain = join_any_ready && !tcf_imm;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_9
+    integer i;
+
     if (!rst_n) begin
       join_valid_reg <= {JOINS{1'b0}};
       join_ready_reg <= {JOINS{1'b0}};

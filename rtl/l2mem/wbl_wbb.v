@@ -85,7 +85,6 @@ module wbl_wbb (
   localparam BEAT_W = HALF_BITS + HALF_BYTES + 1 + ENTRY_W;
 
   genvar gi;
-  integer                       i;
 
   // buffer entries
   reg     [        ENTRIES-1:0] wb_valid_reg;
@@ -165,7 +164,9 @@ module wbl_wbb (
   reg [ENTRY_W-1:0] free_entry;
   reg [TRACK_W-1:0] free_track;
 
-  always @(*) begin
+  always @(*) begin : b_step_1
+    integer i;
+
     free_entry = {ENTRY_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
       if (!wb_valid_reg[i]) begin
@@ -174,7 +175,9 @@ module wbl_wbb (
     end
   end
 
-  always @(*) begin
+  always @(*) begin : b_step_2
+    integer i;
+
     free_track = {TRACK_W{1'b0}};
     for (i = TRACK - 1; i >= 0; i = i - 1) begin
       if (!tt_valid_reg[i]) begin
@@ -187,7 +190,9 @@ module wbl_wbb (
   reg [  TRACK-1:0] tail_match;
   reg [TRACK_W-1:0] tail_index;
 
-  always @(*) begin
+  always @(*) begin : b_step_3
+    integer i;
+
     tail_index = {TRACK_W{1'b0}};
     for (i = 0; i < TRACK; i = i + 1) begin
       tail_match[i] = tt_valid_reg[i] && !tt_succ_reg[i] && (tt_line_reg[i] == push_line);
@@ -215,7 +220,9 @@ module wbl_wbb (
   assign b_tenant     = b_id_reg[`WBL_TENANT_W-1:0];
 
   // a system response retires the oldest outstanding system write of its tenant
-  always @(*) begin
+  always @(*) begin : b_step_4
+    integer i;
+
     b_track = b_id_reg[TRACK_W-1:0];
     b_found = !b_is_sys;
     if (b_is_sys) begin
@@ -289,7 +296,9 @@ module wbl_wbb (
       .grant  (issue_grant)
   );
 
-  always @(*) begin
+  always @(*) begin : b_step_5
+    integer i;
+
     issue_entry = {ENTRY_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (issue_grant[i]) begin
@@ -461,7 +470,9 @@ module wbl_wbb (
   assign w_done      = m_axi_wvalid && m_axi_wready && w_last;
 
   // entry and tracking state
-  always @(*) begin
+  always @(*) begin : b_step_6
+    integer i;
+
     wb_valid_next       = wb_valid_reg;
     wb_issued_next      = wb_issued_reg;
     wb_pred_valid_next  = wb_pred_valid_reg;
@@ -571,7 +582,9 @@ module wbl_wbb (
   end
 
   // sequence counters
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_7
+    integer i;
+
     if (!rst_n) begin
       for (i = 0; i < TENANTS; i = i + 1) begin
         sys_accepted_reg[i] <= {SEQ_W{1'b0}};
@@ -603,7 +616,9 @@ module wbl_wbb (
   assign w_done_pool = wb_pool_reg[w_entry];
   assign b_pool      = tt_pool_reg[b_track];
 
-  always @(*) begin
+  always @(*) begin : b_step_8
+    integer i;
+
     for (i = 0; i < POOLS; i = i + 1) begin
       buf_count_next[i] = buf_count_reg[i];
       tt_count_next[i]  = tt_count_reg[i];
@@ -642,7 +657,9 @@ module wbl_wbb (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_9
+    integer i;
+
     if (!rst_n) begin
       for (i = 0; i < POOLS; i = i + 1) begin
         buf_count_reg[i] <= {BUF_CNT_W{1'b0}};
@@ -665,7 +682,9 @@ module wbl_wbb (
   reg gate_match;
   reg check_busy_reg;
 
-  always @(*) begin
+  always @(*) begin : b_step_10
+    integer i;
+
     check_match = push && (push_line == s_check_local);
     gate_match  = push && (push_line == s_gate_local);
     for (i = 0; i < TRACK; i = i + 1) begin

@@ -47,7 +47,6 @@ module wbl_drr_arb #(
   wire                             any_positive;
   wire                             refill;
 
-  integer                          i;
 
   // local copy of the weights, so the refill starts from flops
   always @(posedge clk) begin
@@ -55,7 +54,9 @@ module wbl_drr_arb #(
   end
 
   // quantum left now, and after a refill
-  always @(*) begin
+  always @(*) begin : b_quantum
+    integer i;
+
     for (i = 0; i < N; i = i + 1) begin
       positive[i] = (deficit_reg[i] > 0);
       current[i] = $signed({{2{deficit_reg[i][DEFICIT_W-1]}}, deficit_reg[i]});
@@ -84,7 +85,9 @@ module wbl_drr_arb #(
   );
 
   // debit of this cycle's grant and charge
-  always @(*) begin
+  always @(*) begin : b_debit
+    integer i;
+
     for (i = 0; i < N; i = i + 1) begin
       debit = {WIDE_W{1'b0}};
       if (advance && rr_grant[i]) begin
@@ -98,7 +101,9 @@ module wbl_drr_arb #(
   end
 
   // the four refill outcomes, debited before the late select
-  always @(*) begin
+  always @(*) begin : b_outcome
+    integer i;
+
     for (i = 0; i < N; i = i + 1) begin
       late_debit = (LATE_CHARGE != 0) ? debit_reg[i] : {WIDE_W{1'b0}};
       keep_value[i] = current[i] - late_debit;
@@ -115,7 +120,9 @@ module wbl_drr_arb #(
   end
 
   // refill keeps debt, and carries credit over for a backlogged tenant up to two quanta
-  always @(*) begin
+  always @(*) begin : b_refill
+    integer i;
+
     for (i = 0; i < N; i = i + 1) begin
       if (refill && (!positive[i] || (backlog[i] && within_carry[i]))) begin
         charged = refill_value[i];
@@ -136,7 +143,9 @@ module wbl_drr_arb #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_deficit
+    integer i;
+
     for (i = 0; i < N; i = i + 1) begin
       if (!rst_n) begin
         deficit_reg[i] <= {DEFICIT_W{1'b0}};

@@ -105,8 +105,6 @@ module wbl_slice_egress (
   reg     [           DSTS-1:0] nonempty;
   reg     [      `WBL_SM_W-1:0] dst;
 
-  integer                       i;
-  integer                       k;
   genvar b;
 
   assign read_now = read_valid_reg;
@@ -145,7 +143,9 @@ module wbl_slice_egress (
   end
 
   // lowest free row of each bank
-  always @(*) begin
+  always @(*) begin : b_step_1
+    integer i, k;
+
     for (k = 0; k < 2; k = k + 1) begin
       free_row[k] = {ROW_W{1'b0}};
       for (i = ROWS - 1; i >= 0; i = i - 1) begin
@@ -207,7 +207,9 @@ module wbl_slice_egress (
   endgenerate
 
   // queue links: dequeue on grant, then enqueue the writes in order
-  always @(*) begin
+  always @(*) begin : b_step_2
+    integer i, k;
+
     for (i = 0; i < DSTS; i = i + 1) begin
       head_next[i]   = head_reg[i];
       tail_next[i]   = tail_reg[i];
@@ -237,7 +239,9 @@ module wbl_slice_egress (
   end
 
   // free rows
-  always @(*) begin
+  always @(*) begin : b_step_3
+    integer k;
+
     free_next[0] = free_reg[0];
     free_next[1] = free_reg[1];
     if (read_now) begin
@@ -251,7 +255,9 @@ module wbl_slice_egress (
   end
 
   // tenant space: own minimum first, then the shared pool
-  always @(*) begin
+  always @(*) begin : b_step_4
+    integer k;
+
     shared_next = shared_reg;
     freed_next  = {TENANTS{1'b0}};
     for (k = 0; k < TENANTS; k = k + 1) begin
@@ -274,20 +280,26 @@ module wbl_slice_egress (
   end
 
   // keep reads off a bank that pending writes need
-  always @(*) begin
+  always @(*) begin : b_step_5
+    integer k;
+
     for (k = 0; k < 2; k = k + 1) begin
       mask_next[k] = (|free_next[k]) &&
           ((pending_count_next >= PENDING_HIGH) || ((pending_count_next != 4'd0) && !(|free_next[1-k])));
     end
   end
 
-  always @(*) begin
+  always @(*) begin : b_step_6
+    integer k;
+
     for (k = 0; k < DSTS; k = k + 1) begin
       nonempty[k] = (queued_reg[k] != {COUNT_W{1'b0}}) && !mask_reg[head_reg[k][0]];
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_7
+    integer k;
+
     if (!rst_n) begin
       for (k = 0; k < TENANTS; k = k + 1) begin
         used_reg[k] <= {COUNT_W{1'b0}};
@@ -325,7 +337,9 @@ module wbl_slice_egress (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_8
+    integer k;
+
     for (k = 0; k < DSTS; k = k + 1) begin
       head_reg[k] <= head_next[k];
       tail_reg[k] <= tail_next[k];

@@ -141,11 +141,12 @@ module wbl_slice_ingress (
   wire    [       FLIT_W-1:0] second_flit;
   wire                        first_half;
 
-  integer                     c;
   genvar b;
 
   // channel eligibility
-  always @(*) begin
+  always @(*) begin : b_step_1
+    integer c;
+
     for (c = 0; c < CHANNELS; c = c + 1) begin
       unread[c]   = pos_dist(visible_reg[c], read_reg[c]);
       head_two[c] = two_reg[c][read_reg[c][IDX_W-1:0]];
@@ -184,7 +185,9 @@ module wbl_slice_ingress (
       .grant       (grant)
   );
 
-  always @(*) begin
+  always @(*) begin : b_step_2
+    integer c;
+
     pick_channel = {`WBL_TENANT_W{1'b0}};
     for (c = 0; c < CHANNELS; c = c + 1) begin
       if (grant[c]) begin
@@ -215,8 +218,11 @@ module wbl_slice_ingress (
         bank_read[!pick_pos[0]] = 1'b1;
       end
     end
-    bank_read_addr[pick_pos[0]] = row_addr(pick_channel, pick_pos[IDX_W-1:1]);
-    bank_read_addr[!pick_pos[0]] = row_addr(pick_channel, second_row);
+    // both banks are addressed every cycle, so no entry of the array holds its value
+    bank_read_addr[0] = pick_pos[0] ? row_addr(pick_channel, second_row) :
+        row_addr(pick_channel, pick_pos[IDX_W-1:1]);
+    bank_read_addr[1] = pick_pos[0] ? row_addr(pick_channel, pick_pos[IDX_W-1:1]) :
+        row_addr(pick_channel, second_row);
     bank_stage_write = 2'b00;
     bank_stage_write[stage_bank_reg] = stage_valid_reg && !bank_read[stage_bank_reg];
   end
@@ -250,7 +256,9 @@ module wbl_slice_ingress (
   endgenerate
 
   // channel pointers
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_3
+    integer c;
+
     if (!rst_n) begin
       for (c = 0; c < CHANNELS; c = c + 1) begin
         alloc_reg[c]   <= {POS_W{1'b0}};

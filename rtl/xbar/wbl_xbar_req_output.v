@@ -43,7 +43,6 @@ module wbl_xbar_req_output (
   wire [             SM-1:0] pop;
 
   genvar t, i;
-  integer k;
 
   // per channel: round-robin over its inputs, checked against its credits
   generate
@@ -113,7 +112,9 @@ module wbl_xbar_req_output (
 
   assign granted = |tenant_grant;
 
-  always @(*) begin
+  always @(*) begin : b_step_1
+    integer k;
+
     selected = {SM{1'b0}};
     selected_two = 1'b0;
     for (k = 0; k < TENANTS; k = k + 1) begin
@@ -128,7 +129,9 @@ module wbl_xbar_req_output (
   assign pop   = hold_reg ? hold_input_reg : selected;
   assign m_pop = pop;
 
-  always @(*) begin
+  always @(*) begin : b_step_2
+    integer k;
+
     flit_next = {`WBL_REQ_FLIT_W{1'b0}};
     for (k = 0; k < SM; k = k + 1) begin
       if (pop[k]) begin
@@ -137,7 +140,9 @@ module wbl_xbar_req_output (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_3
+    integer k;
+
     if (!rst_n) begin
       hold_reg       <= 1'b0;
       hold_input_reg <= {SM{1'b0}};
@@ -157,7 +162,9 @@ module wbl_xbar_req_output (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_4
+    integer k;
+
     for (k = 0; k < TENANTS; k = k + 1) begin
       if (starved_store[k] && !lock_reg[k]) begin
         lock_input_reg[k] <= candidate[k];

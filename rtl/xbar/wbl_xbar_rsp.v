@@ -30,7 +30,6 @@ module wbl_xbar_rsp (
   reg  [   FLIT_W-1:0] out_flit_next  [    0:SM-1];
 
   genvar s, d;
-  integer i, j;
 
   // round-robin pick: first request at or above the pointer, else the first request
   function [SLICES-1:0] pick_slice;
@@ -109,7 +108,9 @@ module wbl_xbar_rsp (
   reg [    SM-1:0] row;
 
   // one iSLIP iteration, with a spare match computed beside it
-  always @(*) begin
+  always @(*) begin : b_step_1
+    integer i, j;
+
     for (j = 0; j < SM; j = j + 1) begin
       for (i = 0; i < SLICES; i = i + 1) begin
         column[i] = s_egress_nonempty[i*SM+j];
@@ -148,7 +149,9 @@ module wbl_xbar_rsp (
     end
   endgenerate
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_2
+    integer i, j;
+
     for (j = 0; j < SM; j = j + 1) begin
       if (!rst_n) begin
         grant_mask_reg[j] <= {SLICES{1'b1}};
@@ -165,7 +168,9 @@ module wbl_xbar_rsp (
     end
   end
 
-  always @(*) begin
+  always @(*) begin : b_step_3
+    integer i, j;
+
     for (i = 0; i < SLICES; i = i + 1) begin
       accept_dst[i] = {`WBL_SM_W{1'b0}};
       for (j = 0; j < SM; j = j + 1) begin
@@ -191,7 +196,9 @@ module wbl_xbar_rsp (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_step_4
+    integer i, j;
+
     for (i = 0; i < SLICES; i = i + 1) begin
       grant_dst_reg[0][i] <= accept_dst[i];
       grant_dst_reg[1][i] <= grant_dst_reg[0][i];
@@ -208,7 +215,9 @@ module wbl_xbar_rsp (
   end
 
   // switch: grants never collide, so at most one slice per destination
-  always @(*) begin
+  always @(*) begin : b_step_5
+    integer i, j;
+
     for (j = 0; j < SM; j = j + 1) begin
       out_valid_next[j] = 1'b0;
       out_flit_next[j]  = {FLIT_W{1'b0}};
