@@ -131,6 +131,13 @@ Other weaknesses:
   wait until the slice's own tests all pass.
 - `make model` was run outside CI with both models passing; the message-level model
   takes close to the five-minute limit on a loaded machine.
+- The crossbar's lock that holds credits for a waiting two-flit store is covered by
+  an assertion only; `xbar/store_starve` passes with the lock disabled.
+- Dirty tag lines are written back through a pool of two buffer and four tracking
+  entries shared by all tenants, so a tenant's miss can wait briefly on another
+  tenant's tag-line write-back.
+- The L1's acknowledgment and target slots each carry their own copy of the same
+  free-slot search.
 - Two AXI memory models exist in `dv/` (the shared one and the memory-side unit
   testbench's own).
 - CI takes longer than its ten-minute aim, mostly the top-level Verilator build
