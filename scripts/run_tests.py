@@ -11,8 +11,6 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 UNITS = ["ctrl", "amo", "l1", "xbar", "l2mem", "slice_smoke", "slice", "top"]
-RTL_LISTS = ["rtl/lib/lib.f", "rtl/ctrl/ctrl.f", "rtl/amo/amo.f", "rtl/l1/l1.f", "rtl/xbar/xbar.f",
-             "rtl/l2mem/l2mem.f", "rtl/slice/slice.f"]
 WATCH_SECONDS = 900
 
 
@@ -38,13 +36,10 @@ def read_tests(unit):
 
 
 def build(unit, build_dir, jobs, extra_define=None):
-    rtl = [a for f in RTL_LISTS if (ROOT / f).exists() for a in ("-f", f)]
-    if unit == "top":
-        rtl += ["rtl/top/wbl_top.v"]
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-O2", "-j", str(jobs), "+incdir+rtl/include",
            "--x-assign", "unique", "--x-initial", "unique",
-           *rtl, "-f", f"dv/{unit}/files.f", "--top-module", f"tb_{unit}",
+           "-f", "rtl/wbl.f", "-f", f"dv/{unit}/files.f", "--top-module", f"tb_{unit}",
            "-Mdir", str(build_dir)]
     if extra_define:
         cmd.append(f"+define+{extra_define}")
