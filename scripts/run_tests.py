@@ -54,6 +54,8 @@ def build(unit, build_dir, jobs, extra_define=None):
 
 def prepare(unit, build_root):
     generator = ROOT / "dv" / unit / "gen_vectors.py"
+    if unit == "top":
+        generator = ROOT / "dv" / "amo" / "gen_vectors.py"
     if not generator.exists():
         return True
     result = subprocess.run([sys.executable, str(generator), str(build_root / f"{unit}_vectors")],

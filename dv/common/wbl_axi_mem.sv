@@ -89,6 +89,10 @@ module wbl_axi_mem #(
   logic   [ADDR_W-1:0] write_error_lo;
   logic   [ADDR_W-1:0] write_error_hi;
   int                  write_error_pct;
+  logic   [ADDR_W-1:0] slow_lo;
+  logic   [ADDR_W-1:0] slow_hi;
+  int                  slow_cycles;
+  int                  write_delay;
 
   // statistics
   longint              cycle;
@@ -125,6 +129,10 @@ module wbl_axi_mem #(
     write_error_lo = '1;
     write_error_hi = '0;
     write_error_pct = 0;
+    slow_lo = '1;
+    slow_hi = '0;
+    slow_cycles = 0;
+    write_delay = 0;
     rng_state = 64'h2545_F491_4F6C_DD1D ^ (64'(SEED) << 8) ^ 64'(CHANNEL);
     error_rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(SEED) << 16) ^ 64'(CHANNEL);
     cycle = 0;
@@ -183,6 +191,19 @@ module wbl_axi_mem #(
 
   function automatic void set_stall(input int pct);
     stall_pct = pct;
+  endfunction
+
+  // reads overlapping lo..hi take extra cycles
+  function automatic void set_slow_range(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi,
+                                         input int extra_cycles);
+    slow_lo = lo;
+    slow_hi = hi;
+    slow_cycles = extra_cycles;
+  endfunction
+
+  // extra cycles before every write response
+  function automatic void set_write_delay(input int extra_cycles);
+    write_delay = extra_cycles;
   endfunction
 
   function automatic void set_check_hazards(input bit enable);
@@ -366,6 +387,9 @@ module wbl_axi_mem #(
         ar.addr = s_axi_araddr;
         ar.len = int'(s_axi_arlen);
         ar.due = cycle + longint'(draw_latency());
+        if (slow_lo <= slow_hi && ar.addr <= slow_hi &&
+            ar.addr + ADDR_W'(BEAT_BYTES * (ar.len + 1) - 1) >= slow_lo)
+          ar.due += longint'(slow_cycles);
         ar.error = burst_error({ar.addr[ADDR_W-1:6], 6'b0}, ar.len, 0);
         if (check_hazards && write_outstanding(ar.addr, ar.len))
           $error("wbl_axi_mem%0d: AR 0x%h overlaps an outstanding write", CHANNEL, ar.addr);
@@ -402,7 +426,7 @@ module wbl_axi_mem #(
             );
           if (!aw.error) poke(base + ADDR_W'(BEAT_BYTES * i), beat.data, beat.strb);
         end
-        aw.due = cycle + longint'(draw_latency());
+        aw.due = cycle + longint'(draw_latency()) + longint'(write_delay);
         b_queue.push_back(aw);
         write_bursts++;
         if (aw.error) write_errors++;

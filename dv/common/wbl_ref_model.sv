@@ -4,6 +4,7 @@ package wbl_ref_model_pkg;
   localparam int NUM_WARP = 48;
   localparam int NUM_TENANT = 8;
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
+  localparam int HOST = -2;
 
   localparam logic [2:0] OP_LOAD = 3'd0;
   localparam logic [2:0] OP_STORE = 3'd1;
@@ -230,8 +231,17 @@ package wbl_ref_model_pkg;
     return {d[63], kept[30:0]};
   endfunction
 
+  function automatic bit is_nan32(input logic [31:0] f);
+    return f[30:23] == 8'hff && f[22:0] != 0;
+  endfunction
+
+  // every nan result is the default nan, payloads and signs are not propagated
   function automatic logic [31:0] fadd32(input logic [31:0] a, input logic [31:0] b);
-    return real_to_float(float_to_real(a) + float_to_real(b));
+    logic [31:0] r;
+    if (is_nan32(a) || is_nan32(b)) return 32'h7fc0_0000;
+    r = real_to_float(float_to_real(a) + float_to_real(b));
+    if (is_nan32(r)) return 32'h7fc0_0000;
+    return r;
   endfunction
 
   // result of an atomic on its old element value
@@ -266,16 +276,18 @@ package wbl_ref_model_pkg;
     return wide ? r : {32'b0, r[31:0]};
   endfunction
 
-  // visibility horizon of one sm: every write performed before time g, and every write of
-  // sm x accepted before hb[x]
+  // visibility horizon of one sm: every write performed before time g, every write of
+  // sm x accepted before hb[x], and every host write to a system line before time sys
   typedef struct {
     longint g;
+    longint sys;
     longint hb[NUM_SM];
   } horizon_t;
 
   function automatic horizon_t horizon_merge(input horizon_t a, input horizon_t b);
     horizon_t m;
     m.g = (a.g > b.g) ? a.g : b.g;
+    m.sys = (a.sys > b.sys) ? a.sys : b.sys;
     for (int i = 0; i < NUM_SM; i++) m.hb[i] = (a.hb[i] > b.hb[i]) ? a.hb[i] : b.hb[i];
     return m;
   endfunction
@@ -283,6 +295,7 @@ package wbl_ref_model_pkg;
   function automatic horizon_t horizon_zero();
     horizon_t h;
     h.g = 0;
+    h.sys = 0;
     foreach (h.hb[i]) h.hb[i] = 0;
     return h;
   endfunction
@@ -344,6 +357,8 @@ package wbl_ref_model_pkg;
     logic [36:0] read_error_lo[8];
     logic [36:0] read_error_hi[8];
     bit unknown_read_error[8];
+    logic [32:0] sys_base[NUM_TENANT];
+    logic [32:0] sys_limit[NUM_TENANT];
 
     wbl_line_state lines[logic [32:0]];
     wbl_txn txns[int];
@@ -364,7 +379,11 @@ package wbl_ref_model_pkg;
 
     function new();
       tag_base = '0;
-      foreach (check_mode[t]) check_mode[t] = MODE_OFF;
+      foreach (check_mode[t]) begin
+        check_mode[t] = MODE_OFF;
+        sys_base[t] = '1;
+        sys_limit[t] = '0;
+      end
       for (int c = 0; c < 8; c++) begin
         read_error_lo[c] = '1;
         read_error_hi[c] = '0;
@@ -392,6 +411,42 @@ package wbl_ref_model_pkg;
 
     function void set_check_mode(input int tenant, input logic [1:0] mode);
       check_mode[tenant] = mode;
+    endfunction
+
+    function void set_sys_window(input int tenant, input logic [32:0] base,
+                                 input logic [32:0] limit);
+      sys_base[tenant] = base;
+      sys_limit[tenant] = limit;
+    endfunction
+
+    function bit in_sys_window(input int tenant, input logic [32:0] line);
+      if (tenant < 0) return 0;
+      return sys_base[tenant] <= line && line <= sys_limit[tenant];
+    endfunction
+
+    // a host write to memory behind the block at cycle t, as done by the testbench through the
+    // memory model's backdoor; it is performed at once and never dies
+    function void host_write(input logic [32:0] line, input logic [127:0] be,
+                             input logic [1023:0] data, input longint t);
+      wbl_line_state ls;
+      wbl_write w;
+      ls = line_state(line);
+      w = new();
+      w.kind = KIND_DATA;
+      w.sm = HOST;
+      w.warp = 0;
+      w.accepted = t;
+      w.answered = t;
+      w.done = 1;
+      w.dead = 0;
+      w.resolved = 1;
+      w.value_known = 1;
+      w.be = be;
+      w.data = data;
+      w.tag_sectors = '0;
+      w.tag = '0;
+      w.releases = 0;
+      ls.history.push_back(w);
     endfunction
 
     // reads of channel-local bytes lo..hi fail (BUS_ERROR is then allowed for a request that
@@ -594,8 +649,15 @@ package wbl_ref_model_pkg;
         w.releases = 0;
         lines[l].history.push_back(w);
       end
+      // registers return to their reset values
+      foreach (check_mode[k]) begin
+        check_mode[k] = MODE_OFF;
+        sys_base[k] = '1;
+        sys_limit[k] = '0;
+      end
       h = horizon_zero();
       h.g = t + 1;
+      h.sys = t + 1;
       for (int s = 0; s < NUM_SM; s++) begin
         sm_tenant[s] = -1;
         add_step(s, t, h);
@@ -606,8 +668,9 @@ package wbl_ref_model_pkg;
     // value rules
 
     function bit visible(input wbl_write w, input int s, input horizon_t h, input bit at_slice,
-                         input longint t);
+                         input longint t, input bit sys_line);
       if (w.dead) return 0;
+      if (w.sm == HOST) return sys_line && w.answered < h.sys;
       if (w.sm < 0) return w.answered < t || w.answered < h.g;
       if (w.done && w.answered < h.g) return 1;
       if (w.accepted < h.hb[w.sm]) return 1;
@@ -651,13 +714,15 @@ package wbl_ref_model_pkg;
       wbl_write vis[$];
       bit any_vis;
       bit found;
+      bit sys_line;
+      sys_line = in_sys_window(sm_tenant[s], ls.line);
       source_time = NEVER;
       source = null;
       found = 0;
       foreach (ls.history[i]) begin
         wbl_write w = ls.history[i];
         if (!(tags ? covers_sector(w, b) : covers_byte(w, b))) continue;
-        if (visible(w, s, h, at_slice, t)) vis.push_back(w);
+        if (visible(w, s, h, at_slice, t, sys_line)) vis.push_back(w);
       end
       any_vis = vis.size() > 0;
 
@@ -900,6 +965,10 @@ package wbl_ref_model_pkg;
 
       ls = line_state(x.req.line);
       h = horizon_at(x.req.sm, x.accepted);
+      // a system-scope acquire load of a system line reads memory
+      if (x.req.op == OP_LOAD && x.req.sem == SEM_ACQUIRE && x.req.scope == SCOPE_SYS &&
+          in_sys_window(int'(x.req.tenant), x.req.line) && x.accepted > h.sys)
+        h.sys = x.accepted;
       may_bus_error = line_read_error(x.req.line);
 
       if (st == ST_BUS_ERROR) begin
@@ -950,8 +1019,12 @@ package wbl_ref_model_pkg;
       logic [63:0] old;
       logic [63:0] result;
       longint st;
+      longint observed;
       wbl_write src;
+      horizon_t seen;
       bytes = x.req.amo_wide ? 8 : 4;
+      observed = 0;
+      seen = horizon_zero();
       first = 0;
       for (int i = 0; i < 128; i++)
       if (x.req.be[i]) begin
@@ -962,15 +1035,23 @@ package wbl_ref_model_pkg;
       if (!x.req.amo_wide) old[63:32] = '0;
       for (int i = 0; i < bytes; i++) begin
         if (!value_allowed(ls, 0, first + i, old[8*i+:8], x.req.sm, h, 1, x.accepted,
-                           x.answered, st, src))
+                           x.answered, st, src)) begin
           report($sformatf("%s: atomic old value %h at byte %0d not allowed (expected %h)",
                            who(x), old, first, expected_data(x.req.line)[8*first+:64]));
+          continue;
+        end
+        if (st != NEVER && st > observed) observed = st;
+        if (src != null && src.releases) begin
+          seen = horizon_merge(seen, src.release_horizon);
+          if (src.sm >= 0 && src.accepted > seen.hb[src.sm]) seen.hb[src.sm] = src.accepted + 1;
+        end
       end
+      if (observed > seen.g) seen.g = observed;
       result = amo_result(x.req.amo_op, x.req.amo_wide, old, x.req.data[63:0],
                           x.req.data[127:64]);
       for (int i = 0; i < bytes; i++) x.write.data[8*(first+i)+:8] = result[8*i+:8];
       x.write.value_known = 1;
-      if (x.req.sem == SEM_ACQUIRE || x.req.sem == SEM_ACQ_REL) acquire_done(x, ls, h);
+      if (x.req.sem == SEM_ACQUIRE || x.req.sem == SEM_ACQ_REL) acquire_done(x, seen);
     endfunction
 
     function void check_load(input wbl_txn x, input wbl_line_state ls, input horizon_t h);
@@ -1039,6 +1120,7 @@ package wbl_ref_model_pkg;
         horizon_t step;
         step = seen;
         if (x.accepted > step.g) step.g = x.accepted;
+        if (x.req.scope == SCOPE_SYS && x.accepted > step.sys) step.sys = x.accepted;
         add_step(x.req.sm, x.answered, step);
       end else begin
         warp_observed[x.req.sm][x.req.warp] = horizon_merge(warp_observed[x.req.sm][x.req.warp],
@@ -1046,11 +1128,12 @@ package wbl_ref_model_pkg;
       end
     endfunction
 
-    function void acquire_done(input wbl_txn x, input wbl_line_state ls, input horizon_t h);
+    function void acquire_done(input wbl_txn x, input horizon_t seen);
       horizon_t step;
       if (x.req.scope == SCOPE_CTA) return;
-      step = horizon_zero();
-      step.g = x.accepted;
+      step = seen;
+      if (x.accepted > step.g) step.g = x.accepted;
+      if (x.req.scope == SCOPE_SYS) step.sys = x.accepted;
       add_step(x.req.sm, x.answered, step);
     endfunction
 
@@ -1068,6 +1151,7 @@ package wbl_ref_model_pkg;
         horizon_t step;
         step = warp_observed[s][w];
         if (x.accepted > step.g) step.g = x.accepted;
+        if (x.req.scope == SCOPE_SYS && x.accepted > step.sys) step.sys = x.accepted;
         add_step(s, x.answered, step);
       end
     endfunction
