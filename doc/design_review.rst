@@ -41,8 +41,7 @@ First review
      - A stale MSHR accepts no new target. A request meeting it sleeps on its
        channel until the MSHR completes and then misses afresh. The flip marks
        only the flipping tenant's MSHRs of system-attribute lines.
-     - message-level model ``BUG`` 2, and ``pm_dr2_stale_mshr`` (not yet
-       written)
+     - message-level model ``BUG`` 2, and ``pm_dr2_stale_mshr``
    * - DR3
      - Nothing acknowledged the system-acquire marker, so the L1 could
        invalidate and answer before a slice had flipped its epoch. The epoch
@@ -55,8 +54,8 @@ First review
        step is a DRR pick of that tenant charged to its weight, and the next
        marker of the tenant waits until the walk ends.
      - message-level model ``BUG`` 7 (acknowledgment) and 4 (walk), and
-       ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait`` and the saturated-slice
-       acquire-latency run (not yet written)
+       ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait`` and
+       ``fig_sys_acquire_loaded``
    * - DR4
      - A missing atomic was replayed from its channel. With a persistent read
        error, a fill that allocates nothing or a stale MSHR, every replay
@@ -67,8 +66,8 @@ First review
        fill data, after its tag check, before the line is released. When the
        line is not installed the result is written around. A read error
        answers it with BUS_ERROR.
-     - atomic misses with a read error, an empty way mask and an all-owned
-       set (not yet written)
+     - ``dr4_amo_read_error``, ``dr4_amo_no_way``, and an atomic miss in an
+       all-owned set (not yet written)
    * - DR5
      - A tag store to a present line, or a store to an absent line, could need
        a tag line that was not cached and that no MSHR was fetching. Its

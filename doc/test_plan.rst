@@ -58,15 +58,17 @@ Required corner cases
      - stimulus
      - expected outcome
    * - A tag store races an acquire load to the same granule
-       (``cc_tag_store_vs_acquire``, not yet written)
-     - SM 0 tag-stores granule G to tag 5 and releases at GPU scope. SM 1
-       issues GPU-scope acquire loads of G with pointer tag 5 in a loop, with
-       the tag line present, absent and pending in three runs.
+       (``cc_tag_store_vs_acquire``)
+     - Tenant 1 in SYNC mode. SM 0 tag-stores granule G to tag 5 with a
+       GPU-scope release, 40 cycles after SM 1 starts GPU-scope acquire loads
+       of G with pointer tag 5 in a loop. The tag line is present, absent and
+       pending (its read delayed by 1,500 cycles) in three runs. SM 1 holds
+       another line Y in its L1.
      - The order is free. An acquire ordered before the tag store returns
        TAG_FAULT carrying the old allocation tag and does not invalidate the
-       L1, and one ordered after returns OKAY with tag 5. Once SM 1 has seen
-       tag 5, every later acquire sees it, and every acquire issued after the
-       release completed sees it.
+       L1, so a load of Y after it hits in six cycles. One ordered after
+       returns OKAY with tag 5. Once SM 1 has seen tag 5, every later acquire
+       sees it, and every acquire issued after the release completed sees it.
    * - A data hit meets a tag-cache miss (``dr5_tag_miss``)
      - A line present in the L2 whose tag line has been evicted from the tag
        cache receives a tag store, then loads. An absent line whose tag line
@@ -90,11 +92,15 @@ Required corner cases
      - The parked load is answered with memory data first. The probe then
        invalidates X and responds. The second load misses and reads memory.
    * - A tag-mismatched compare-swap arrives under async mode
-       (``cc_cas_async_mismatch``, not yet written)
-     - Tenant 2 in ASYNC mode issues a compare-swap whose pointer tag differs
-       from the granule's tag, present and absent in the L2.
-     - TAG_FAULT with both tags, no update in the L2 or memory, the tenant's
-       first-fault record is not latched, and the fault queue holds the record.
+       (``cc_cas_async_mismatch``)
+     - Tenant 2 in ASYNC mode issues a compare-swap whose compare value
+       matches but whose pointer tag differs from the granule's tag, 32-bit on
+       a present line and 64-bit on an absent one. A faulting ASYNC store
+       follows.
+     - TAG_FAULT with both tags, no update in the L2 or memory. The fault
+       queue holds one record per compare-swap with operation ATOMIC and
+       ASYNC clear, so neither is taken as the first fault. The store is
+       answered OKAY and its record has ASYNC set. ``FAULT`` counts three.
 
 Rules for the tests
 -------------------
@@ -113,21 +119,19 @@ The table gives the tests that check each rule.
      - tests
    * - M1, M2
      - parking order, atomics on a live MSHR
-     - ``atomics``, and an atomic parked between two loads
-       (``pm_atomic_park_order``, not yet written)
+     - ``atomics``, ``amo_contention`` and ``pm_atomic_park_order``
    * - M3, M8
      - loads and victims at a tag-only MSHR
      - ``dr5_tag_miss``
    * - M4
      - system-scope acquire load reads memory
-     - ``sys_window``, ``pm_dr2_stale_mshr`` (not yet written)
+     - ``sys_window``, ``pm_dr2_stale_mshr``
    * - M5
      - acquire markers and their acknowledgments
-     - ``pm_dr3_marker_ack`` (not yet written)
+     - ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``
    * - M6, M7
      - system scope covers the window only, tags are not written through
-     - ``sys_window``, and a tag store in the window followed by a system
-       release (``pm_sys_tags``, not yet written)
+     - ``sys_window``, ``pm_sys_tags``
    * - M9
      - probe and flush wait for write responses
      - ``pm_probe_write_around``, ``cc_probe_fill_pending`` (not yet written)
@@ -225,10 +229,10 @@ Directed tests from the protocol models
 
 Each counterexample of the protocol models becomes a top-level test, with the
 stimulus and expected outcome given with the model results. The tests are
-``dr1_stale_entry`` (exists), and ``pm_dr2_stale_mshr``,
-``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``,
-``pm_tag_store_shared_tag_line``, ``pm_probe_write_around``,
-``pm_same_set_misses`` and ``pm_fill_meets_parking_load`` (not yet written).
+``dr1_stale_entry``, ``pm_dr2_stale_mshr``, ``pm_dr3_marker_ack``,
+``pm_dr3_walk_wait``, ``pm_tag_store_shared_tag_line``,
+``pm_same_set_misses`` and ``pm_fill_meets_parking_load``, and
+``pm_probe_write_around`` (not yet written).
 ``make model`` runs both models with ``BUG`` 0, and the switches
 (message-level model ``BUG`` 1 to 7, pipeline model ``BUG`` 1 to 3) are run
 by hand and must each fail.
@@ -243,14 +247,16 @@ Further directed tests for the rules
    * - test
      - stimulus
      - expected outcome
-   * - ``pm_atomic_park_order`` (not yet written)
+   * - ``pm_atomic_park_order``
      - Loads of X from SM 1, an atomic add on X from SM 2 and loads of X from
-       SM 3 all reach the slice while X's MSHR is pending.
+       SM 3 all reach the slice while X's MSHR is pending (memory latency
+       400 cycles, 20 cycles between the groups), on four lines.
      - SM 1's loads return the memory value, the atomic returns it as its old
        value, and SM 3's loads return the sum.
-   * - ``pm_sys_tags`` (not yet written)
-     - A tag store to a line in the system window, a system-scope release,
-       then a system-scope acquire and load from another SM.
+   * - ``pm_sys_tags``
+     - A tag store to a line in the system window that another SM holds in
+       its L1, a system-scope release fence, then a system-scope acquire load
+       (or an acquire fence and a relaxed load) from the other SM.
      - The load returns the new tag. No tag-line write appears on AXI because
        of the release.
    * - ``pm_atomic_writearound`` (not yet written)
@@ -258,6 +264,114 @@ Further directed tests for the rules
        write-arounds, then issues an atomic that misses.
      - The atomic is answered with the old value once an entry frees, and
        memory holds its result.
+
+System scope and atomics
+------------------------
+
+These tests drive system scope and atomics through the SM ports. Host writes
+are made through the memory model's backdoor, and the reference model makes a
+host write to a system-attribute line visible to an SM from its next
+system-scope acquire on (and to a system-scope acquire load of that line).
+The memory model can delay the reads of one address range and every write
+response, which the tests use to hold a tag line pending or a system release
+open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``sys_msg_pass``
+     - Four producer and consumer pairs of tenant 2 in its system window. The
+       consumer holds the data lines in its L1. The producer stores them and
+       writes the flag with a SYS release store, or in the second round with a
+       SYS release fence and a relaxed store. The consumer polls with SYS
+       acquire loads, or with a SYS acquire fence and a relaxed load.
+     - The AXI memory holds every data store when the release is answered,
+       the consumer sees the flag and then the new data, and memory holds
+       every line at the end.
+   * - ``pm_dr3_marker_ack``
+     - First, stores to system lines on every slice, with every write
+       response delayed by 1,500 cycles, and a SYS release fence. Then the
+       protocol-model case: a system line held in the L2 is written by the
+       host, and a SYS acquire fence and an atomic add follow while four other
+       tenants keep the slice busy.
+     - The release is answered only when every system write-through of the
+       tenant has its write response, and memory holds the stores. The
+       atomic returns the host data, and memory holds the sum after a SYS
+       release.
+   * - ``pm_dr3_walk_wait``
+     - Four rounds of a SYS acquire fence from SM 1, a host write to a system
+       line held in the L2, and a SYS acquire fence and load from SM 0, while
+       four other tenants keep the line's slice busy.
+     - Every load returns the host data.
+   * - ``fig_sys_acquire_loaded``
+     - Tenants 1 to 7 (two SMs each) keep slice 3 busy with GPU acquire loads
+       of warm lines. Tenant 0 issues six SYS acquire fences back to back.
+     - Every acquire is answered OKAY within the bound below. The worst
+       latency is printed as ``sys_acquire_loaded_latency_cycles``.
+   * - ``sys_reset_marker``
+     - Four SMs of tenant 1 issue system stores, SYS release and acquire
+       fences with write responses delayed by 400 cycles. The block is reset
+       300 cycles later, every SM presents a request in the first cycle after
+       reset, and the same traffic follows.
+     - Every request after reset is answered and checked, and memory holds
+       every store made after reset.
+   * - ``amo_ops``
+     - Every operation at both widths (FP32 add at 32 bits only), a miss and
+       then a hit on one element per case, with every semantics at CTA and GPU
+       scope, and CAS with matching and differing compare values. Then adds to
+       lines that another SM holds in its L1.
+     - Each old value equals the model's exact value, and later loads see the
+       results.
+   * - ``amo_malformed``
+     - Opcodes 11 to 15, a wide FADD, misaligned, oversized, undersized and
+       empty byte enables, a sector mask other than the element's, and scope
+       3, each followed by a well-formed add.
+     - REQ_ERROR and no effect.
+   * - ``amo_fp32_vectors``
+     - 2,048 of the vectors that ``dv/amo/gen_vectors.py`` writes at build
+       time (all special-value pairs, the rest sampled evenly), on 64 words.
+       Each vector is an exchange of operand *a* followed by an FADD of *b*.
+     - The FADD returns *a*, and the next exchange returns the SoftFloat sum.
+   * - ``amo_contention``
+     - Sixteen SMs of one tenant, four warps each, issue four adds each to one
+       32-bit word, and then each SM adds to its own 64-bit word of one line.
+     - The returned old values form one chain from the initial value, each
+       used once, and the chain ends at the value loaded afterwards.
+   * - ``dr4_amo_read_error``
+     - An atomic and a load miss on a line whose memory read fails, three
+       times, then a GPU release of the same warp, then the error is removed.
+     - BUS_ERROR once for each atomic and load, the release completes, and
+       the atomic after the error is performed.
+   * - ``dr4_amo_no_way``
+     - Tenant 3 with an empty way mask issues an add and an xor on each of
+       eight absent lines and loads them.
+     - Both atomics are performed, the loads see the results, and memory holds
+       them.
+   * - ``amo_sys_line``
+     - Integer atomics on system lines, present and absent, one with SYS
+       release semantics, then a SYS release fence, then an ACQ_REL SYS
+       atomic and a release fence.
+     - Memory holds every result when the release is answered.
+   * - ``amo_msg_pass``
+     - Four producer and consumer pairs. The producer stores data and writes
+       a flag with a RELEASE exchange at GPU scope, or an ACQ_REL exchange at
+       SYS scope on system lines. The consumer polls with ACQUIRE add or or
+       atomics and then loads the data.
+     - The consumer sees the token and then the new data.
+
+The bound of ``fig_sys_acquire_loaded`` follows from the walk. A SYS acquire
+of a tenant waits for the walk of its previous one, and the walk takes 256
+steps in each slice, each a pick of the tenant in the slice's deficit
+round-robin. With every tenant backlogged, a tenant of weight *w* gets *w* of
+every *W* pipeline cycles, where *W* is the sum of the weights, so the walk in
+the loaded slice takes at most 256 *W* / *w* cycles, plus one round of *W*
+cycles for the deficit carried in. A further 400 cycles cover the marker round
+trips and the flash invalidate. With the reset weights (16 for every tenant)
+the bound is 256 x 8 + 128 + 400 = 2,576 cycles.
 
 Directed tests from the design review
 -------------------------------------

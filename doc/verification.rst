@@ -47,6 +47,11 @@ Testbench structure
      - Instances, scoreboard and watchdogs
    * - ``dv/top/tb_top_tests.svh``
      - Test tasks, selected with ``+test=<name>``
+   * - ``dv/top/tb_top_scope_tests.svh``
+     - System-scope tests, with the system-window, host-write and AXI
+       monitor helpers
+   * - ``dv/top/tb_top_amo_tests.svh``
+     - Atomic tests
    * - ``dv/top/tb_top.vlt``
      - Verilator configuration that keeps the design apart from the
        testbench, so that a testbench change recompiles only the testbench
@@ -76,7 +81,10 @@ Memory models
 Each slice has its own ``wbl_axi_mem`` holding one channel. Latency is drawn
 per burst from 150 to 400 cycles on a fixed seed per channel, or fixed for the
 figures. Ready backpressure (a percentage of stalled cycles), a 25.6 GB/s rate
-limit, and read and write error ranges are set per test. The memory returns
+limit, read and write error ranges, an address range whose reads take extra
+cycles and an extra delay before every write response are set per test.
+Tests write memory behind the block, as a host would, through the model's
+``poke`` function. The memory returns
 SLVERR on a read or write burst that overlaps an error range and does not apply
 a failing write. It asserts the AXI rules that the interface specification
 gives (INCR bursts of 64 B beats within 4 KB, valid held until ready, stable
@@ -142,6 +150,13 @@ visible every write that the releasing SM had accepted before it and its own
 horizon at that time. A tenant switch on an SM moves the horizon to the
 acceptance of the new tenant's first request.
 
+Host writes are recorded with the cycle at which the test made them. A host
+write to a line in the reading tenant's system window is visible from the
+SM's next SYS-scope acquire (load, atomic or fence) that was accepted after
+it, and to a SYS-scope acquire load of that line accepted after it, which
+reads memory. Before that, a read may return the host's value or an older
+one. A host write to a line outside the window is never required.
+
 A value is allowed for a byte when some write, accepted before the response
 and not a later write of the same SM, holds it and no visible write is ordered
 after it. Two writes are ordered when the first was answered before the second
@@ -169,7 +184,8 @@ STORE                    SYNC: TAG_FAULT when the slice's tags can differ from
                          ASYNC and OFF: OKAY
 TAG_STORE                OKAY, never checked
 ATOMIC                   as a SYNC store unless OFF; the old value is checked and the
-                         written value computed from it
+                         written value computed from it (FP32 add gives the default
+                         NaN ``0x7FC00000`` for every NaN result)
 FENCE                    OKAY
 any                      BUS_ERROR only when the line's data or tag line lies in a
                          read-error range of its channel
@@ -297,6 +313,16 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
        not built).
    * - host_probe
      - One probe, which must be answered within 5,000 cycles (not built).
+   * - sys_msg_pass, pm_dr2_stale_mshr, pm_dr3_marker_ack, pm_dr3_walk_wait,
+       pm_sys_tags, cc_tag_store_vs_acquire, sys_reset_marker
+     - System scope, tag coherence through system release and acquire, and
+       reset during marker rounds, as given in the verification plan.
+   * - amo_ops, amo_malformed, amo_fp32_vectors, amo_contention,
+       cc_cas_async_mismatch, pm_atomic_park_order, dr4_amo_read_error,
+       dr4_amo_no_way, amo_sys_line, amo_msg_pass
+     - Atomics through the SM ports, as given in the verification plan.
+       ``amo_fp32_vectors`` reads the vector file that the test runner writes
+       with ``dv/amo/gen_vectors.py`` before the top-level tests run.
 
 Figures
 -------
@@ -344,6 +370,11 @@ Each figure is printed as ``FIGURE <name> <value>`` by its own test, at a
      - A sequential miss stream; tag-line reads (AXI read ID bit 7) against
        data-line reads.
      - at least 95
+   * - fig_sys_acquire_loaded, sys_acquire_loaded_latency_cycles
+     - Worst latency of six back-to-back SYS acquire fences of tenant 0
+       while tenants 1 to 7 keep slice 3 busy.
+     - at most 2,576 with the reset weights (derived in the verification
+       plan)
 
 Results
 -------

@@ -469,5 +469,7 @@ module tb_top;
   endfunction
 
   `include "tb_top_tests.svh"
+  `include "tb_top_scope_tests.svh"
+  `include "tb_top_amo_tests.svh"
 
 endmodule

@@ -1283,8 +1283,13 @@
       "long_rand_shared": t_rand_shared(ops, 64);
       "long_rand_private": t_rand_private(ops);
       default: begin
-        $display("TEST FAILED: unknown test %s", test_name);
-        $fatal(1, "unknown test");
+        bit found;
+        scope_test(test_name, found);
+        if (!found) amo_test(test_name, found);
+        if (!found) begin
+          $display("TEST FAILED: unknown test %s", test_name);
+          $fatal(1, "unknown test");
+        end
       end
     endcase
     finish_test();
