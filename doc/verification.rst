@@ -410,6 +410,13 @@ stand-in of the block, but it has not been rerun on the design.
        shows no AXI write beat from cycle 1,000 to 3,000 and has not finished
        after 30,000 cycles.
 
+The system-scope and atomic tests (``tb_top_scope_tests.svh`` and
+``tb_top_amo_tests.svh``) and the model's host-write rules were elaborated by
+Verilator without error, but no simulator was built from them and none of
+them has been run. They stay in ``dv/known_failures.txt`` until they have
+run against the design with system scope and atomics built, and
+``sys_acquire_loaded_latency_cycles`` has not been measured.
+
 .. list-table::
    :header-rows: 1
    :widths: 44 18 20 18
