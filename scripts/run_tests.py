@@ -2,16 +2,35 @@
 """Build every unit testbench with Verilator, run its tests and summarize."""
 
 import argparse
-import concurrent.futures
+import json
 import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-UNITS = ["ctrl", "amo", "l1", "xbar", "l2mem", "slice_smoke", "slice", "top"]
+UNITS = ["top", "slice", "slice_smoke", "l2mem", "l1", "xbar", "ctrl", "amo"]
 WATCH_SECONDS = 900
+
+# c++ optimisation of each testbench build
+# Testbenches whose tests are short are compiled at -O0, because their build
+# takes far longer than their tests. The rest use -O1, which compiles faster
+# than Verilator's default -Os and simulates about as fast.
+OPTIMISE = {
+    "top": "-O1",
+    "slice": "-O1",
+    "slice_smoke": "-O0",
+    "l2mem": "-O1",
+    "l1": "-O1",
+    "xbar": "-O0",
+    "ctrl": "-O0",
+    "amo": "-O0",
+}
+BUILD_SLOTS = {"top": 4}
 
 
 def read_known(path):
@@ -35,21 +54,44 @@ def read_tests(unit):
     return tests
 
 
-def build(unit, build_dir, jobs, extra_define=None):
+def timed(cmd, log, timeout=None):
+    """Run cmd with output to log; return exit code, wall seconds and cpu seconds."""
+    start = time.monotonic()
+    with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        expired = threading.Event()
+
+        def kill():
+            expired.set()
+            os.killpg(proc.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, kill) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        if timer:
+            timer.cancel()
+    code = None if expired.is_set() else os.waitstatus_to_exitcode(status)
+    return code, time.monotonic() - start, usage.ru_utime + usage.ru_stime
+
+
+def build(unit, build_dir, jobs, define=None, optimise=None):
+    level = optimise or OPTIMISE.get(unit, "-O1")
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-O2", "-j", str(jobs), "+incdir+rtl/include",
            "--x-assign", "unique", "--x-initial", "unique",
+           "-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW=-O0 OPT_GLOBAL={level}",
            "-f", "rtl/wbl.f", "-f", f"dv/{unit}/files.f", "--top-module", f"tb_{unit}",
            "-Mdir", str(build_dir)]
-    if extra_define:
-        cmd.append(f"+define+{extra_define}")
-        if extra_define == "WBL_ASAP7_MACROS":
+    if define:
+        cmd.append(f"+define+{define}")
+        if define == "WBL_ASAP7_MACROS":
             cmd += ["-f", "rtl/lib/asap7.f"]
     log = build_dir.parent / f"{build_dir.name}_build.log"
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    with open(log, "w") as out:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-    return result.returncode == 0, log
+    code, wall, cpu = timed(cmd, log)
+    return code == 0, log, wall, cpu
 
 
 def prepare(unit, build_root):
@@ -61,23 +103,56 @@ def prepare(unit, build_root):
     return result.returncode == 0
 
 
-def run_one(unit, build_dir, name, args, seed):
+def run_one(unit, build_dir, name, args, seed, seconds):
     exe = build_dir / f"Vtb_{unit}"
     args = [a.replace("{build}", str(build_dir.parent)) for a in args]
     cmd = [str(exe), f"+test={name}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
            *args]
     log = build_dir.parent / f"{unit}_{name}.log"
-    try:
-        with open(log, "w") as out:
-            result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=WATCH_SECONDS)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        code = -1
+    code, wall, cpu = timed(cmd, log, seconds)
     text = log.read_text(errors="replace")
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
     figures = re.findall(r"^FIGURE\s+(\S+)\s+(\S+)", text, re.M)
-    return passed, code, log, figures
+    return passed, code, log, figures, wall, cpu
+
+
+class Pool:
+    """Run jobs of a given slot count on at most `slots` slots, highest priority first."""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.free = slots
+        self.queue = []
+        self.running = 0
+        self.order = 0
+        self.cond = threading.Condition()
+
+    def submit(self, priority, cost, work):
+        with self.cond:
+            self.queue.append((priority, self.order, min(cost, self.slots), work))
+            self.order += 1
+            self.queue.sort(key=lambda job: (job[0], job[1]))
+            self.cond.notify_all()
+
+    def _run(self, cost, work):
+        try:
+            work()
+        finally:
+            with self.cond:
+                self.free += cost
+                self.running -= 1
+                self.cond.notify_all()
+
+    def wait(self):
+        with self.cond:
+            while self.queue or self.running:
+                if self.queue and self.queue[0][2] <= self.free:
+                    _, _, cost, work = self.queue.pop(0)
+                    self.free -= cost
+                    self.running += 1
+                    threading.Thread(target=self._run, args=(cost, work), daemon=True).start()
+                else:
+                    self.cond.wait()
 
 
 def main():
@@ -88,67 +163,103 @@ def main():
     parser.add_argument("--define", default=None)
     parser.add_argument("--only", default=None, help="run one test, unit/name")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=WATCH_SECONDS,
+                        help="wall-clock limit of one test in seconds")
+    parser.add_argument("--optimise", default=None,
+                        help="c++ optimisation of every build, for example -O0")
     opts = parser.parse_args()
+    started = time.monotonic()
 
     known = read_known(ROOT / "dv" / "known_failures.txt")
-    units = [u for u in opts.units.split(",") if (ROOT / "dv" / u / "tests.txt").exists()]
+    requested = opts.units.split(",")
+    units = [u for u in UNITS if u in requested] + [u for u in requested if u not in UNITS]
+    units = [u for u in units if (ROOT / "dv" / u / "tests.txt").exists()]
     if opts.only:
         units = [opts.only.split("/")[0]]
-    missing = [u for u in opts.units.split(",") if u not in units and not opts.only]
+    missing = [u for u in requested if u not in units and not opts.only]
     build_root = ROOT / opts.build
+    durations_path = build_root / "durations.json"
+    durations = json.loads(durations_path.read_text()) if durations_path.exists() else {}
+    jobs = max(1, opts.jobs)
 
-    passed = failed = known_failed = 0
+    lock = threading.Lock()
+    pool = Pool(jobs)
+    tally = {"passed": 0, "failed": 0, "known": 0}
     problems = []
     figures = []
-    for unit in units:
+    test_cpu = [0.0]
+    measured = {}
+
+    def record(key, ok, code, log, figs, wall, cpu):
+        with lock:
+            figures.extend((key, f, v) for f, v in figs)
+            test_cpu[0] += cpu
+            measured[key] = round(wall, 1)
+            stamp = f"[{wall:.0f} s, cpu {cpu:.0f} s]"
+            if code is None:
+                print(f"TIMEOUT {key} after {wall:.0f} s (see {log})", flush=True)
+            if ok:
+                tally["passed"] += 1
+                note = " (listed as known failure: remove it from the list)" if key in known else ""
+                print(f"PASS {key} {stamp}{note}", flush=True)
+            elif key in known:
+                tally["known"] += 1
+                print(f"KNOWN-FAIL {key} (exit {code}, {log}) {stamp}: {known[key]}", flush=True)
+            else:
+                tally["failed"] += 1
+                problems.append(key)
+                print(f"FAIL {key} (exit {code}, see {log}) {stamp}", flush=True)
+
+    def build_unit(rank, unit, slots):
         build_dir = build_root / unit
-        ok, log = build(unit, build_dir, max(1, opts.jobs), opts.define)
+        ok, log, wall, cpu = build(unit, build_dir, slots, opts.define, opts.optimise)
         ok = ok and prepare(unit, build_root)
         tests = read_tests(unit)
         if opts.only:
             tests = [t for t in tests if f"{unit}/{t[0]}" == opts.only]
+        with lock:
+            print(f"build {unit}: {wall:.0f} s, cpu {cpu:.0f} s", flush=True)
         if not ok:
-            print(f"BUILD FAILED {unit} (see {log})")
-            for name, _ in tests:
-                key = f"{unit}/{name}"
-                if key in known:
-                    known_failed += 1
-                    print(f"KNOWN-FAIL {key}: build failed; {known[key]}")
-                else:
-                    failed += 1
-                    problems.append(key)
-            continue
-        with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-            futures = {pool.submit(run_one, unit, build_dir, n, a, opts.seed): n
-                       for n, a in tests}
-            for future in concurrent.futures.as_completed(futures):
-                name = futures[future]
-                key = f"{unit}/{name}"
-                ok, code, log, figs = future.result()
-                figures += [(key, f, v) for f, v in figs]
-                if ok:
-                    passed += 1
-                    note = " (listed as known failure: remove it from the list)" if key in known else ""
-                    print(f"PASS {key}{note}")
-                elif key in known:
-                    known_failed += 1
-                    print(f"KNOWN-FAIL {key} (exit {code}, {log}): {known[key]}")
-                else:
-                    failed += 1
-                    problems.append(key)
-                    print(f"FAIL {key} (exit {code}, see {log})")
+            with lock:
+                print(f"BUILD FAILED {unit} (see {log})", flush=True)
+                for name, _ in tests:
+                    key = f"{unit}/{name}"
+                    if key in known:
+                        tally["known"] += 1
+                        print(f"KNOWN-FAIL {key}: build failed; {known[key]}")
+                    else:
+                        tally["failed"] += 1
+                        problems.append(key)
+            return
+        # longest known test first, so that it does not finish last
+        for order, (name, args) in enumerate(tests):
+            key = f"{unit}/{name}"
+            priority = (1, -durations.get(key, 0.0), rank, order)
 
-    fig_path = build_root / "figures.txt"
-    fig_path.parent.mkdir(parents=True, exist_ok=True)
-    with open(fig_path, "w") as out:
+            def work(name=name, args=args, key=key):
+                record(key, *run_one(unit, build_dir, name, args, opts.seed, opts.timeout))
+
+            pool.submit(priority, 1, work)
+
+    for rank, unit in enumerate(units):
+        slots = min(jobs, BUILD_SLOTS.get(unit, 2))
+        pool.submit((0, rank), slots, lambda r=rank, u=unit, s=slots: build_unit(r, u, s))
+    pool.wait()
+
+    build_root.mkdir(parents=True, exist_ok=True)
+    if not opts.only:
+        durations.update(measured)
+        durations_path.write_text(json.dumps(durations, indent=1, sort_keys=True) + "\n")
+    with open(build_root / "figures.txt", "w") as out:
         for key, name, value in sorted(figures):
             out.write(f"{name} {value} {key}\n")
             print(f"FIGURE {name} {value} ({key})")
     for unit in missing:
         print(f"no testbench: {unit}")
-    print(f"known failures: {known_failed}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed or passed == 0 else 0
+    print(f"tests: {time.monotonic() - started:.0f} s, test cpu {test_cpu[0]:.0f} s")
+    print(f"known failures: {tally['known']}")
+    print(f"{tally['passed']} passed, {tally['failed']} failed")
+    return 1 if tally["failed"] or tally["passed"] == 0 else 0
 
 
 if __name__ == "__main__":
