@@ -16,17 +16,30 @@ DESIGN       ?= wbl_slice_ingress
 
 all: lint elab test
 
-# the second pass lints the build that maps every large RAM to ASAP7 macros
+# every top is linted as the behavioural build and as the build that maps every large RAM to
+# ASAP7 macros, by both tools, all at once
+LINT_VARIANTS := behavioural asap7
+LINT_LOGS    := $(foreach tool,verilator slang,$(foreach top,$(LINT_TOPS),\
+                  $(foreach variant,$(LINT_VARIANTS),$(BUILD)/lint/$(tool).$(top).$(variant).log)))
+lint_defines  = $(if $(filter asap7,$(word 3,$(subst ., ,$(notdir $@)))),+define+WBL_ASAP7_MACROS -f rtl/lib/asap7.f)
+lint_top      = $(word 2,$(subst ., ,$(notdir $@)))
+
 lint:
-	@rm -f $(BUILD)/lint_*.log
-	@for top in $(LINT_TOPS); do for defs in "" "+define+WBL_ASAP7_MACROS -f rtl/lib/asap7.f"; do \
-	  echo "lint $$top $$defs"; \
-	  verilator --lint-only -Wall -Wno-fatal --top-module $$top -f $(RTL_F) $$defs >> $(BUILD)/lint_verilator.log 2>&1 || exit 1; \
-	  slang --top $$top -f $(RTL_F) $$defs --error-limit=0 >> $(BUILD)/lint_slang.log 2>&1 || exit 1; \
-	done; done
-	@! grep -E '^%(Warning|Error)' $(BUILD)/lint_verilator.log || { echo "lint: verilator reported warnings"; exit 1; }
-	@! grep -E 'warning:' $(BUILD)/lint_slang.log || { echo "lint: slang reported warnings"; exit 1; }
+	@rm -rf $(BUILD)/lint
+	@mkdir -p $(BUILD)/lint
+	@start=$$(date +%s); $(MAKE) --no-print-directory -j$(JOBS) $(LINT_LOGS) || exit 1; \
+	  echo "lint: $$(( $$(date +%s) - start )) s"
+	@! grep -E '^%(Warning|Error)' $(BUILD)/lint/verilator.*.log || { echo "lint: verilator reported warnings"; exit 1; }
+	@! grep -E 'warning:' $(BUILD)/lint/slang.*.log || { echo "lint: slang reported warnings"; exit 1; }
 	@echo "lint: clean"
+
+$(BUILD)/lint/verilator.%.log:
+	@echo "lint verilator $(lint_top) $(lint_defines)"
+	@verilator --lint-only -Wall -Wno-fatal --top-module $(lint_top) -f $(RTL_F) $(lint_defines) > $@ 2>&1 || { cat $@; exit 1; }
+
+$(BUILD)/lint/slang.%.log:
+	@echo "lint slang $(lint_top) $(lint_defines)"
+	@slang --top $(lint_top) -f $(RTL_F) $(lint_defines) --error-limit=0 > $@ 2>&1 || { cat $@; exit 1; }
 
 elab:
 	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
