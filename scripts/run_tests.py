@@ -17,9 +17,9 @@ UNITS = ["top", "slice", "slice_smoke", "l2mem", "l1", "xbar", "ctrl", "amo"]
 WATCH_SECONDS = 900
 
 # c++ optimisation of each testbench build
-# Testbenches whose tests are short are compiled at -O0, because their build
-# takes far longer than their tests. The rest use -O1, which compiles faster
-# than Verilator's default -Os and simulates about as fast.
+# Testbenches whose tests are all short are compiled at -O0, the rest at -O1
+# in place of Verilator's default -Os, whose top-level build takes over twenty
+# CPU minutes.
 OPTIMISE = {
     "top": "-O1",
     "slice": "-O1",
