@@ -4,15 +4,18 @@
 import argparse
 import concurrent.futures
 import hashlib
+import json
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "context"]
+CONTEXT_LINES = 2
 
 # fixed operator list: (name, pattern, replacement), first match on the line is used
 OPERATORS = [
@@ -59,12 +62,55 @@ def candidates(area):
     return found
 
 
+def neighbours(lines, index):
+    """Nearest non-blank lines above and below index, stripped, nearest first."""
+    above = [t.strip() for t in reversed(lines[:index]) if t.strip()][:CONTEXT_LINES]
+    below = [t.strip() for t in lines[index + 1:] if t.strip()][:CONTEXT_LINES]
+    return above, below
+
+
+def context_of(lines, index):
+    above, below = neighbours(lines, index)
+    return json.dumps({"above": above, "below": below})
+
+
+def locate(lines, row):
+    """Index of the row's line: its text, then the most matching neighbours, then the nearest."""
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) <= 1:
+        return matches[0] if matches else None
+    stored = json.loads(row.get("context") or "{}")
+    want_above = stored.get("above", [])
+    want_below = stored.get("below", [])
+    if not want_above and not want_below:
+        return None
+
+    def score(index):
+        above, below = neighbours(lines, index)
+        hits = sum(a == b for a, b in zip(above, want_above))
+        hits += sum(a == b for a, b in zip(below, want_below))
+        return hits
+
+    scores = {i: score(i) for i in matches}
+    best = max(scores.values())
+    if best == 0:
+        return None
+    tied = [i for i in matches if scores[i] == best]
+    line = int(row["line"]) - 1
+    tied.sort(key=lambda i: abs(i - line))
+    if len(tied) > 1 and abs(tied[0] - line) == abs(tied[1] - line):
+        return None
+    return tied[0]
+
+
 def read_table():
     rows = []
     if TABLE.exists():
         for line in TABLE.read_text().splitlines():
             if line and not line.startswith("#") and not line.startswith("id\t"):
-                rows.append(dict(zip(COLUMNS, line.split("\t"))))
+                row = dict(zip(COLUMNS, line.split("\t")))
+                row.setdefault("context", "")
+                rows.append(row)
     return rows
 
 
@@ -72,6 +118,7 @@ def write_table(rows):
     lines = ["# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.",
              "# status: ci (runs in CI), pending (unit tests not yet all passing), waived:<reason>, "
              "survived:<reason> (unmet, listed in the README)",
+             "# context: the neighbouring lines that find the line again when its text is not unique",
              "\t".join(COLUMNS)]
     lines += ["\t".join(row[c] for c in COLUMNS) for row in rows]
     TABLE.parent.mkdir(parents=True, exist_ok=True)
@@ -93,17 +140,36 @@ def draw(opts):
                                 check=True).stdout.split()
         for item in picked:
             file, line, op = item.split(":")
-            text = (ROOT / file).read_text().splitlines()[int(line) - 1]
+            lines = (ROOT / file).read_text().splitlines()
+            text = lines[int(line) - 1]
             _, pattern, replacement = next(o for o in OPERATORS if o[0] == op)
             new = re.sub(pattern, replacement, text, count=1)
             rows.append({"id": str(next_id), "unit": opts.unit, "file": file, "line": line,
                          "class": kind, "old": text.strip(), "new": new.strip(),
-                         "test": opts.test, "status": "pending"})
+                         "test": opts.test, "status": "pending",
+                         "context": context_of(lines, int(line) - 1)})
             next_id += 1
     write_table(rows)
 
 
-def run_row(row, jobs):
+def refresh(opts):
+    """Point every row at its line again and store its current neighbours."""
+    rows = read_table()
+    for row in rows:
+        lines = (ROOT / row["file"]).read_text().splitlines()
+        index = locate(lines, row)
+        if index is None:
+            print(f"mutant {row['id']} {row['file']}:{row['line']} line gone")
+            continue
+        if index + 1 != int(row["line"]):
+            print(f"mutant {row['id']} {row['file']}: line {row['line']} is now {index + 1}")
+        row["line"] = str(index + 1)
+        row["context"] = context_of(lines, index)
+    write_table(rows)
+    return 0
+
+
+def run_row(row, optimise, seconds):
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
@@ -112,26 +178,32 @@ def run_row(row, jobs):
         shutil.copytree(ROOT / item, work / item)
     target = work / row["file"]
     lines = target.read_text().splitlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved; it is still the same line if its text is unique
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return row, "line gone"
-        index = matches[0]
+    index = locate(lines, row)
+    if index is None:
+        return row, "line gone", None, 0.0
     lines[index] = lines[index].replace(row["old"], row["new"])
     target.write_text("\n".join(lines) + "\n")
     test, _, define = row["test"].partition("+")
     extra = ["--define", define] if define else []
-    result = subprocess.run([sys.executable, "scripts/run_tests.py", "--jobs", str(jobs),
-                             "--only", test, "--build", "build/test", *extra],
-                            cwd=work, capture_output=True, text=True)
+    command = [sys.executable, "scripts/run_tests.py", "--jobs", "1", "--only", test,
+               "--build", "build/test", f"--optimise={optimise}", f"--timeout={seconds}",
+               *extra]
+    start = time.monotonic()
+    result = subprocess.run(command, cwd=work, capture_output=True, text=True)
+    elapsed = time.monotonic() - start
     out = result.stdout
+    (work / "run.log").write_text(out + result.stderr)
     if "BUILD FAILED" in out:
-        return row, "does not build"
-    if re.search(r"^PASS ", out, re.M):
-        return row, "survived"
-    return row, "killed"
+        verdict = "does not build"
+    elif re.search(r"^TIMEOUT ", out, re.M):
+        verdict = "timed out"
+    elif re.search(r"^PASS ", out, re.M):
+        verdict = "survived"
+    elif re.search(r"^(FAIL|KNOWN-FAIL) ", out, re.M):
+        verdict = "killed"
+    else:
+        verdict = "no result"
+    return row, verdict, index + 1, elapsed
 
 
 def run(opts):
@@ -141,13 +213,18 @@ def run(opts):
     if not rows:
         print("mutants: no rows to run")
         return 1
+    started = time.monotonic()
     bad = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
-        for row, verdict in pool.map(lambda r: run_row(r, 2), rows):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs)) as pool:
+        jobs = [pool.submit(run_row, r, opts.optimise, opts.timeout) for r in rows]
+        for job in concurrent.futures.as_completed(jobs):
+            row, verdict, line, elapsed = job.result()
             waived = row["status"].startswith("waived")
-            print(f"mutant {row['id']} {row['file']}:{row['line']} {verdict}")
+            where = f"{row['file']}:{line or row['line']}"
+            print(f"mutant {row['id']} {where} {verdict} [{elapsed:.0f} s]", flush=True)
             if verdict != "killed" and not waived:
                 bad += 1
+    print(f"mutants: {time.monotonic() - started:.0f} s")
     print(f"{len(rows) - bad} passed, {bad} failed")
     return 1 if bad else 0
 
@@ -161,12 +238,19 @@ def main():
     d.add_argument("--count", type=int, required=True)
     d.add_argument("--test", required=True, help="unit/test that must catch it")
     d.add_argument("--seed", type=int, default=2026)
+    sub.add_parser("refresh", help="store the current line and neighbours of every row")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=8)
     r.add_argument("--all", action="store_true", help="also run pending rows")
     r.add_argument("--ids", default=None, help="comma list of row ids")
+    r.add_argument("--optimise", default="-O0", help="c++ optimisation of the mutant builds")
+    r.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one test")
     opts = parser.parse_args()
-    return draw(opts) or 0 if opts.command == "draw" else run(opts)
+    if opts.command == "draw":
+        return draw(opts) or 0
+    if opts.command == "refresh":
+        return refresh(opts)
+    return run(opts)
 
 
 if __name__ == "__main__":
