@@ -7,8 +7,9 @@ drives ``wbl_top`` through its ports and checks every response against the
 transaction-level reference model. The scope, tag and probe protocol and the
 slice pipeline are model-checked in Murphi. This plan gives the invariants,
 the corner cases, the rules that the tests depend on, the cover points and the
-directed tests. Tests are named as in ``dv/top/tests.txt``, and a test that is
-not yet in that list is marked not yet written.
+directed tests. Tests are named as in the ``tests.txt`` list of their testbench
+(``dv/top`` unless a unit is named), and a test that is in no list is marked
+not yet written.
 
 Invariants
 ----------
@@ -74,8 +75,8 @@ Required corner cases
      - The tag store allocates a tag-only MSHR, is applied when the tag line
        arrives and is acknowledged then. The loads return the new tags.
    * - A way mask shrinks while the removed ways hold dirty lines
-       (slice unit test ``mask_shrink``, and top-level ``cc_way_mask_shrink``,
-       not yet written)
+       (slice unit test ``mask_shrink``; the top-level ``cc_way_mask_shrink``
+       is not yet written)
      - Tenant 1 fills ways 0 to 15 of several sets with dirty lines. Its
        shadow mask is set to ways 0 to 7 and applied. Tenant 2, whose mask
        holds ways 8 to 15, then streams misses to the same sets.
@@ -133,7 +134,7 @@ The table gives the tests that check each rule.
      - ``pm_probe_write_around``, ``cc_probe_fill_pending`` (not yet written)
    * - M10
      - tag-only MSHR for a tag line fetched for another line
-     - ``pm_tag_store_shared_tag_line`` (not yet written)
+     - ``pm_tag_store_shared_tag_line``
    * - M11
      - tag store updates line and tag cache in one commit
      - ``tag_modes``, ``rand_tags``
@@ -143,9 +144,8 @@ The table gives the tests that check each rule.
        not yet written)
    * - P1 to P4
      - pipeline squash, victim choice, sleep and wake, commit order
-     - ``same_line_seq``, ``rand_private`` and ``rand_shared``, and
-       ``pm_same_set_misses`` and ``pm_fill_meets_parking_load`` (not yet
-       written)
+     - ``same_line_seq``, ``rand_private``, ``rand_shared``,
+       ``pm_same_set_misses`` and ``pm_fill_meets_parking_load``
    * - S1
      - fill-buffer ownership
      - ``sr1_noway_fill_tag_wait`` (not yet written)
@@ -224,11 +224,11 @@ Directed tests from the protocol models
 ---------------------------------------
 
 Each counterexample of the protocol models becomes a top-level test, with the
-stimulus and expected outcome given with the model results. The tests are
-``dr1_stale_entry`` (exists), and ``pm_dr2_stale_mshr``,
-``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``,
-``pm_tag_store_shared_tag_line``, ``pm_probe_write_around``,
-``pm_same_set_misses`` and ``pm_fill_meets_parking_load`` (not yet written).
+stimulus and expected outcome given with the model results. The tests
+``dr1_stale_entry``, ``pm_tag_store_shared_tag_line``, ``pm_same_set_misses``
+and ``pm_fill_meets_parking_load`` exist. ``pm_dr2_stale_mshr``,
+``pm_dr3_marker_ack``, ``pm_dr3_walk_wait`` and ``pm_probe_write_around`` are
+not yet written.
 ``make model`` runs both models with ``BUG`` 0, and the switches
 (message-level model ``BUG`` 1 to 7, pipeline model ``BUG`` 1 to 3) are run
 by hand and must each fail.
@@ -280,7 +280,7 @@ Rules S1, S3 and S6 are also checked at unit level by ``dv/l2mem``
      - Every miss is answered with correct data and tags, RREADY never stays
        low for more than the fill-buffer drain time, and the victim keeps its
        hit rate.
-   * - ``pm_tag_store_shared_tag_line`` (not yet written)
+   * - ``pm_tag_store_shared_tag_line``
      - As listed with the model results (SR2).
      - No false TAG_FAULT, and the L1 installs the new tag.
    * - ``sr3_two_flit_store_starve`` (not yet written)
