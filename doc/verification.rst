@@ -434,3 +434,86 @@ top/<name>``, and the simulator directly with ``Vtb_top +test=<name>
 the random tests and ``+seed=<n>`` their data and choice stream.
 ``+trace_line=<hex line>`` prints every request and response of one line, and a
 data mismatch prints the writes of the line that cover the byte.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what it needs (``g++``, ``make``, ``perl`` and
+``python3`` from Debian when they are missing, ``softfloatpy`` from PyPI),
+checks that Verilator, slang and Yosys are on the path, and runs ``make lint``,
+``make elab``, ``make test`` and ``make mutants`` in that order. It sets
+``HOME`` to ``/tmp`` when it is unset, so it runs with an empty or missing home
+directory. Each step prints its elapsed time as ``ci: make <step> took <n> s``,
+and the script ends with the total.
+
+``make lint`` runs Verilator and slang on ``wbl_top`` and ``wbl_atomic_alu``,
+each as the behavioural build and as the build with ASAP7 RAM macros. The eight
+runs go in parallel, each to its own log in ``build/lint``, and any warning
+fails the step.
+
+``make test`` runs ``scripts/run_tests.py``, which schedules every build and
+every test on one pool of ``--jobs`` slots (the number of cores by default).
+Each testbench is built once and all its tests run on that build. The top-level
+build starts first and takes four slots, every other build takes two, and each
+test takes one. A testbench's tests start as soon as its own build is done,
+longest first when ``build/test/durations.json`` holds the times of an earlier
+run, otherwise in list order. A test that runs past 900 s of wall-clock time is
+stopped and fails with a ``TIMEOUT`` line; the cycle watchdog of each testbench
+normally ends a hung test long before that.
+
+The C++ that Verilator generates is compiled with ``OPT_FAST`` and
+``OPT_GLOBAL`` set per testbench and ``OPT_SLOW`` at ``-O0``, in place of
+Verilator's default ``-Os``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Testbench
+     - ``OPT_FAST``
+     - Reason
+   * - ``top``, ``slice``, ``l2mem``, ``l1``
+     - ``-O1``
+     - long random and figure tests
+   * - ``slice_smoke``, ``xbar``, ``ctrl``, ``amo``
+     - ``-O0``
+     - every test is short
+
+Every build and test prints its elapsed and CPU time (``build top: <n> s, cpu
+<n> s``, ``PASS top/merge [<n> s, cpu <n> s]``), the step ends with the total
+of the tests and the closing line ``<n> passed, <n> failed``.
+
+Mutants
+~~~~~~~
+
+``dv/mutants/mutants.tsv`` lists one-line faults, each with the unit test that
+must catch it. ``make mutants`` runs the rows marked ``ci`` in parallel. Each
+row copies ``rtl``, ``dv`` and ``scripts`` to ``build/mutants/m<id>``, applies
+its change, builds only its own testbench at ``-O0`` with one job and runs only
+its named test. The verdicts are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - the test failed, including a stop by the testbench's cycle watchdog
+   * - survived
+     - the test passed
+   * - does not build
+     - Verilator or the compiler failed
+   * - timed out
+     - the test ran past the wall-clock limit (1,800 s)
+   * - line gone
+     - the row's line was not found
+
+Only ``killed`` passes. Rows marked ``waived`` or ``survived`` are not run, and
+``--all`` adds the ``pending`` rows.
+
+A row's line is found by its text. When that text occurs more than once in the
+file, the ``context`` column (the two nearest non-blank lines above and below,
+as JSON) picks the occurrence whose neighbours match best, and the stored line
+number breaks a tie. ``python3 scripts/mutants.py refresh`` stores the current
+line and neighbours of every row, and reports a row whose line is gone.
