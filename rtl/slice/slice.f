@@ -7,4 +7,5 @@ rtl/slice/wbl_l2_pipe_front.v
 rtl/slice/wbl_l2_commit.v
 rtl/slice/wbl_l2_amo.v
 rtl/slice/wbl_l2_resp.v
+rtl/slice/wbl_l2_sys.v
 rtl/slice/wbl_slice.v

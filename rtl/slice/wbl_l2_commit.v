@@ -117,7 +117,9 @@ module wbl_l2_commit (
     input  wire [  `WBL_NUM_TENANT-1:0] wbb_space_ok,
     output wire                         m_wbb_reserve_valid,
     output wire [    `WBL_TENANT_W-1:0] m_wbb_reserve_tenant,
-    input  wire [  `WBL_NUM_TENANT-1:0] writes_busy,
+    input  wire [  `WBL_NUM_TENANT-1:0] release_ready,
+    input  wire [  `WBL_NUM_TENANT-1:0] release_wake,
+    input  wire [  `WBL_NUM_TENANT-1:0] walk_busy,
     output wire                         m_tcu_valid,
     output wire [`WBL_LOCAL_LINE_W-1:0] m_tcu_local,
     output wire [                  3:0] m_tcu_sectors,
@@ -393,7 +395,7 @@ module wbl_l2_commit (
         squash = 1'b1;
         reason[`L2W_EGRESS] = 1'b1;
       end else if ((op == `WBL_OP_MARKER) && (sem == `WBL_SEM_RELEASE) && (scope == `WBL_SCOPE_SYS) &&
-                   writes_busy[tenant]) begin
+                   !release_ready[tenant]) begin
         squash = 1'b1;
         reason[`L2W_WRITES] = 1'b1;
       end else begin
@@ -792,7 +794,8 @@ module wbl_l2_commit (
       wire [WW-1:0] waiting = (squash && (tenant == g)) ? reason : wait_reg[g];
 
       assign cond[g] = {
-        !writes_busy[g],
+        !walk_busy[g],
+        release_wake[g],
         tag_event || tcl_wake[g],
         line_event,
         (free_now && (free_tenant == g)) || (free_soon && (free_soon_tenant == g)),
