@@ -119,7 +119,6 @@ module wbl_l2_commit (
     output wire [    `WBL_TENANT_W-1:0] m_wbb_reserve_tenant,
     input  wire [  `WBL_NUM_TENANT-1:0] release_ready,
     input  wire [  `WBL_NUM_TENANT-1:0] release_wake,
-    input  wire [  `WBL_NUM_TENANT-1:0] walk_busy,
     output wire                         m_tcu_valid,
     output wire [`WBL_LOCAL_LINE_W-1:0] m_tcu_local,
     output wire [                  3:0] m_tcu_sectors,
@@ -794,7 +793,6 @@ module wbl_l2_commit (
       wire [WW-1:0] waiting = (squash && (tenant == g)) ? reason : wait_reg[g];
 
       assign cond[g] = {
-        !walk_busy[g],
         release_wake[g],
         tag_event || tcl_wake[g],
         line_event,

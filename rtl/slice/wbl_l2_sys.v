@@ -6,11 +6,13 @@ module wbl_l2_sys (
     input wire rst_n,
 
     // slot at commit
-    input wire [`L2H_W-1:0] s4_hdr,
-    input wire              s4_stale,
-    input wire [      15:0] s4_old_ways,
-    input wire              s_commit_valid,
-    input wire              s_squash_valid,
+    input wire [       `L2K_W-1:0] s4_kind,
+    input wire [`WBL_TENANT_W-1:0] s4_tenant,
+    input wire [    `WBL_OP_W-1:0] s4_op,
+    input wire [   `WBL_SEM_W-1:0] s4_sem,
+    input wire [ `WBL_SCOPE_W-1:0] s4_scope,
+    input wire                     s_commit_valid,
+    input wire                     s_squash_valid,
 
     // system write order from the write-back buffer
     input wire [`WBL_NUM_TENANT*8-1:0] sys_accepted_seq,
@@ -24,52 +26,17 @@ module wbl_l2_sys (
 
     // release markers
     output wire [`WBL_NUM_TENANT-1:0] release_ready,
-    output wire [`WBL_NUM_TENANT-1:0] release_wake,
-
-    // epoch flip from commit
-    input  wire                       s_flip_valid,
-    input  wire [  `WBL_TENANT_W-1:0] s_flip_tenant,
-    output wire [`WBL_NUM_TENANT-1:0] epoch,
-    output wire [`WBL_NUM_TENANT-1:0] walk_busy,
-
-    // walk steps
-    output wire [  `WBL_NUM_TENANT-1:0] walk_request,
-    output wire [`WBL_NUM_TENANT*8-1:0] walk_set,
-    input  wire                         s_walk_take,
-    input  wire [    `WBL_TENANT_W-1:0] s_walk_take_tenant,
-    output wire                         m_clear_valid,
-    output wire [                  7:0] m_clear_set,
-    output wire [                 15:0] m_clear_ways
+    output wire [`WBL_NUM_TENANT-1:0] release_wake
 );
 
   localparam TN = `WBL_NUM_TENANT;
   localparam SEQ_W = 8;
 
-  wire [`L2K_W-1:0] kind = s4_hdr[`L2H_KIND_LSB+:`L2K_W];
-  wire [2:0] tenant = s4_hdr[`L2H_TENANT_LSB+:3];
-  wire [2:0] op = s4_hdr[`L2H_OP_LSB+:3];
-  wire [1:0] sem = s4_hdr[`L2H_SEM_LSB+:2];
-  wire [1:0] scope = s4_hdr[`L2H_SCOPE_LSB+:2];
-  wire [7:0] set = s4_hdr[`L2H_LINE_LSB+3+:8];
+  wire release_marker = (s4_kind == `L2K_PICK) && (s4_op == `WBL_OP_MARKER) &&
+      (s4_sem == `WBL_SEM_RELEASE) && (s4_scope == `WBL_SCOPE_SYS);
 
-  wire release_marker = (kind == `L2K_PICK) && (op == `WBL_OP_MARKER) &&
-      (sem == `WBL_SEM_RELEASE) && (scope == `WBL_SCOPE_SYS);
-  wire walk_step = (kind == `L2K_WALK);
-
-  reg [TN-1:0] epoch_reg;
-  reg [TN-1:0] walk_busy_reg;
-  reg [TN-1:0] walk_inflight_reg;
-  reg [7:0] walk_set_reg[0:TN-1];
   reg [TN-1:0] release_wait_reg;
   reg [SEQ_W-1:0] release_target_reg[0:TN-1];
-
-  // walk step at commit: a stale step reads its set again
-  wire step_done = walk_step && !s4_stale;
-  wire step_last = step_done && (set == 8'd255);
-
-  assign m_clear_valid = step_done && (s4_old_ways != 16'd0);
-  assign m_clear_set = set;
-  assign m_clear_ways = s4_old_ways;
 
   genvar g;
   generate
@@ -82,11 +49,12 @@ module wbl_l2_sys (
           {7'd0, s6_wbb_valid && s6_wbb_sys && (s6_wbb_tenant == g)};
       wire [SEQ_W-1:0] target = release_wait_reg[g] ? release_target_reg[g] : accepted + in_flight;
       wire [SEQ_W-1:0] behind = target - done;
-      wire mine = (tenant == g);
+      wire mine = (s4_tenant == g);
 
       assign release_ready[g] = (behind == {SEQ_W{1'b0}}) || behind[SEQ_W-1];
       assign release_wake[g] = release_wait_reg[g] && release_ready[g];
 
+      // the target is taken at the marker's first squash
       always @(posedge clk) begin
         if (!rst_n) begin
           release_wait_reg[g] <= 1'b0;
@@ -98,39 +66,7 @@ module wbl_l2_sys (
           release_target_reg[g] <= target;
         end
       end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          epoch_reg[g] <= 1'b0;
-          walk_busy_reg[g] <= 1'b0;
-          walk_inflight_reg[g] <= 1'b0;
-          walk_set_reg[g] <= 8'd0;
-        end else if (s_flip_valid && (s_flip_tenant == g)) begin
-          epoch_reg[g] <= !epoch_reg[g];
-          walk_busy_reg[g] <= 1'b1;
-          walk_inflight_reg[g] <= 1'b0;
-          walk_set_reg[g] <= 8'd0;
-        end else begin
-          if (s_walk_take && (s_walk_take_tenant == g)) begin
-            walk_inflight_reg[g] <= 1'b1;
-          end else if (walk_step && mine) begin
-            walk_inflight_reg[g] <= 1'b0;
-          end
-          if (step_done && mine) begin
-            walk_set_reg[g] <= set + 8'd1;
-            if (step_last) begin
-              walk_busy_reg[g] <= 1'b0;
-            end
-          end
-        end
-      end
-
-      assign walk_set[g*8+:8] = walk_set_reg[g];
     end
   endgenerate
-
-  assign epoch = epoch_reg;
-  assign walk_busy = walk_busy_reg;
-  assign walk_request = walk_busy_reg & ~walk_inflight_reg;
 
 endmodule

@@ -171,18 +171,6 @@ module wbl_slice #(
   // system scope
   wire [                       TN-1:0] release_ready;
   wire [                       TN-1:0] release_wake;
-  wire                                 flip_valid;
-  wire [                          2:0] flip_tenant;
-  wire [                       TN-1:0] epoch;
-  wire [                       TN-1:0] walk_busy;
-  wire [                       TN-1:0] walk_request;
-  wire [                     TN*8-1:0] walk_set;
-  wire                                 walk_take;
-  wire [                          2:0] walk_take_tenant;
-  wire [                         15:0] s4_old_ways;
-  wire                                 clear_valid;
-  wire [                          7:0] clear_set;
-  wire [                         15:0] clear_ways;
 
   // tag ram
   wire                                 tag_ready;
@@ -332,11 +320,6 @@ module wbl_slice #(
   wire [           `WBL_LINE_BITS-1:0] ram_rdata;
 
   assign ready = tag_ready;
-  assign flip_valid = 1'b0;
-  assign flip_tenant = 3'd0;
-  assign walk_take = 1'b0;
-  assign walk_take_tenant = 3'd0;
-  assign s4_old_ways = 16'd0;
 
   wbl_slice_ingress u_ingress (
       .clk            (clk),
@@ -656,7 +639,6 @@ module wbl_slice #(
       .m_wbb_reserve_tenant(wbb_reserve_tenant),
       .release_ready       (release_ready),
       .release_wake        (release_wake),
-      .walk_busy           (walk_busy),
       .m_tcu_valid         (tcu_valid),
       .m_tcu_local         (tcu_local),
       .m_tcu_sectors       (tcu_sectors),
@@ -696,34 +678,25 @@ module wbl_slice #(
   );
 
   wbl_l2_sys u_sys (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .s4_hdr            (s4_hdr),
-      .s4_stale          (s4_stale),
-      .s4_old_ways       (s4_old_ways),
-      .s_commit_valid    (commit_valid),
-      .s_squash_valid    (squash_valid),
-      .sys_accepted_seq  (sys_accepted_seq),
-      .sys_done_seq      (sys_done_seq),
-      .s5_wbb_valid      (s5_wbb_valid),
-      .s5_wbb_sys        (s5_wbb_sys),
-      .s5_wbb_tenant     (s5_wbb_tenant),
-      .s6_wbb_valid      (wbb_push_valid),
-      .s6_wbb_sys        (wbb_push_sys),
-      .s6_wbb_tenant     (wbb_push_tenant),
-      .release_ready     (release_ready),
-      .release_wake      (release_wake),
-      .s_flip_valid      (flip_valid),
-      .s_flip_tenant     (flip_tenant),
-      .epoch             (epoch),
-      .walk_busy         (walk_busy),
-      .walk_request      (walk_request),
-      .walk_set          (walk_set),
-      .s_walk_take       (walk_take),
-      .s_walk_take_tenant(walk_take_tenant),
-      .m_clear_valid     (clear_valid),
-      .m_clear_set       (clear_set),
-      .m_clear_ways      (clear_ways)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s4_kind         (s4_hdr[`L2H_KIND_LSB+:`L2K_W]),
+      .s4_tenant       (s4_hdr[`L2H_TENANT_LSB+:`WBL_TENANT_W]),
+      .s4_op           (s4_hdr[`L2H_OP_LSB+:`WBL_OP_W]),
+      .s4_sem          (s4_hdr[`L2H_SEM_LSB+:`WBL_SEM_W]),
+      .s4_scope        (s4_hdr[`L2H_SCOPE_LSB+:`WBL_SCOPE_W]),
+      .s_commit_valid  (commit_valid),
+      .s_squash_valid  (squash_valid),
+      .sys_accepted_seq(sys_accepted_seq),
+      .sys_done_seq    (sys_done_seq),
+      .s5_wbb_valid    (s5_wbb_valid),
+      .s5_wbb_sys      (s5_wbb_sys),
+      .s5_wbb_tenant   (s5_wbb_tenant),
+      .s6_wbb_valid    (wbb_push_valid),
+      .s6_wbb_sys      (wbb_push_sys),
+      .s6_wbb_tenant   (wbb_push_tenant),
+      .release_ready   (release_ready),
+      .release_wake    (release_wake)
   );
 
   wbl_l2_resp u_resp (
