@@ -917,11 +917,10 @@ Features not built
 
 The following behaviour is specified above but not yet present in the RTL.
 
-* System scope in the scope engine: SYS-scope releases and fences, the system
-  release and system-acquire markers and the epoch flip. Requests that need them
-  are answered REQ_ERROR by the L1. A SYS-scope acquire load is served like a
-  GPU-scope one, without the system-acquire markers. CTA- and GPU-scope
-  releases and fences are built.
+* System-scope acquires in the scope engine: the system-acquire markers and the
+  epoch flip. A SYS-scope ACQUIRE or ACQ_REL fence is answered REQ_ERROR by the
+  L1, and a SYS-scope acquire load is served like a GPU-scope one, without the
+  markers. System-scope releases are built.
 * Atomics. Every ATOMIC request is answered REQ_ERROR by the L1.
 * Host probe. ``s_probe_req_ready`` and ``m_probe_rsp_valid`` stay low.
 * Maintenance commands (flush and invalidate by tenant, by address range or of

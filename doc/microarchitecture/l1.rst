@@ -178,8 +178,8 @@ warps behind it, because the port is in order.
 ==================================  ===============================================================
 Request                             Engine steps before acceptance
 ==================================  ===============================================================
-STORE, TAG_STORE, RELEASE, GPU      Release steps, then the request is issued as a write
-FENCE RELEASE, GPU                  Release steps, then the fence is answered OKAY from P5
+STORE, TAG_STORE, RELEASE, GPU/SYS  Release steps, then the request is issued as a write
+FENCE RELEASE, GPU/SYS              Release steps, then the fence is answered OKAY from P5
 FENCE ACQ_REL, GPU                  Release steps, then the fence flash-invalidates in P3 and is
                                     answered OKAY
 FENCE ACQUIRE, GPU                  Wait for the request count, then flash-invalidate in P3, OKAY
@@ -193,7 +193,7 @@ The release steps are the following:
    pipeline check covers a write of the warp that was accepted but has not yet
    reached P3.
 #. Send one release marker to each slice. A marker is a MARKER flit with
-   ``sem`` RELEASE, scope GPU and line ``{30'b0, s}``, which hashes to slice
+   ``sem`` RELEASE, the release's scope (GPU or SYS) and line ``{30'b0, s}``, which hashes to slice
    *s*, and ``rid`` ``{4'b1000, s}``. Markers are injected into P1 one per
    cycle, for slices 0 to 7 in turn, in the slots that the request port and
    installs leave free, and they join the outgoing queue in P3 behind every
@@ -215,8 +215,8 @@ The flash invalidate of a fence uses the same one-cycle clear as an acquire
 load, in the cycle the fence is in P3. Requests accepted after the fence see
 the cleared valid bits and stale entries in their own P3.
 
-System-scope releases, system-scope fences and the system markers are not
-built, and neither are atomics (see the REQ_ERROR list).
+System-scope acquire fences and the system-acquire markers are not built, and
+neither are atomics (see the REQ_ERROR list).
 
 Tag checks and fault records
 ----------------------------
@@ -347,10 +347,9 @@ Operations not built yet:
 
 * every ATOMIC (so the atomic opcode and element rules are not checked
   separately),
-* FENCE with scope SYS,
-* STORE and TAG_STORE with ``sem`` RELEASE and scope SYS.
+* FENCE with scope SYS and ``sem`` ACQUIRE or ACQ_REL.
 
-System release markers and system-acquire markers are not sent.
+System-acquire markers are not sent.
 
 Reset
 -----

@@ -101,11 +101,10 @@ task automatic clear_alt();
 endtask
 
 // malformed rules of the sm port, and what is not built yet (atomics, system-scope
-// releases and fences)
+// acquire fences)
 function automatic bit malformed(req_t r);
   logic [127:0] in_sectors;
-  bit write_sem_bad = (r.sem == `WBL_SEM_ACQUIRE) || (r.sem == `WBL_SEM_ACQ_REL) ||
-      (r.sem == `WBL_SEM_RELEASE && r.scope == `WBL_SCOPE_SYS);
+  bit write_sem_bad = (r.sem == `WBL_SEM_ACQUIRE) || (r.sem == `WBL_SEM_ACQ_REL);
   for (int s = 0; s < 4; s++) in_sectors[s*32+:32] = {32{r.sectors[s]}};
   if (r.op > 3'd4) return 1;
   if (r.scope == 2'd3) return 1;
@@ -126,7 +125,7 @@ function automatic bit malformed(req_t r);
     end
     `WBL_OP_FENCE: begin
       if (r.sem == `WBL_SEM_RELAXED) return 1;
-      if (r.scope == `WBL_SCOPE_SYS) return 1;
+      if (r.scope == `WBL_SCOPE_SYS && r.sem != `WBL_SEM_RELEASE) return 1;
     end
     default: return 1;
   endcase
@@ -149,6 +148,7 @@ int warp_open[64];
 int warp_writes[64];
 logic [7:0] mark_seen[64];
 logic [7:0] mark_acked[64];
+logic [1:0] mark_scope[64];
 int markers = 0;
 longint last_mark_ack = 0;
 longint release_done = 0;
@@ -183,7 +183,8 @@ task automatic ref_accept(req_t r);
     e.status = `WBL_ST_OKAY;
     e.fence = 1;
     e.acquire = (r.scope == `WBL_SCOPE_GPU) && (r.sem == `WBL_SEM_ACQUIRE || r.sem == `WBL_SEM_ACQ_REL);
-    e.releasing = (r.scope == `WBL_SCOPE_GPU) && (r.sem == `WBL_SEM_RELEASE || r.sem == `WBL_SEM_ACQ_REL);
+    e.releasing = (r.scope != `WBL_SCOPE_CTA) && (r.sem == `WBL_SEM_RELEASE || r.sem == `WBL_SEM_ACQ_REL);
+    e.scope = r.scope;
   end else if (r.op == `WBL_OP_LOAD) begin
     bypass = (r.sem == `WBL_SEM_ACQUIRE) && (r.scope != `WBL_SCOPE_CTA);
     // acquires always behave as in sync mode
@@ -306,6 +307,7 @@ task automatic check_response();
   if (e.fence && !e.releasing && warp_open[e.warp] != 1) fail($sformatf("fence id %0d answered before earlier requests of warp %0d", m_rsp_id, e.warp));
   if (e.releasing) begin
     if (mark_acked[e.warp] !== 8'hff) fail($sformatf("release fence id %0d answered with markers acknowledged %b", m_rsp_id, mark_acked[e.warp]));
+    if (mark_scope[e.warp] !== e.scope) fail($sformatf("release fence id %0d of scope %0d sent markers of scope %0d", m_rsp_id, e.scope, mark_scope[e.warp]));
     mark_seen[e.warp] = 8'd0;
     mark_acked[e.warp] = 8'd0;
     release_done = cycle;
@@ -417,8 +419,9 @@ task automatic xbar_receive(logic [`WBL_REQ_FLIT_W-1:0] f);
   if (p.write && !(two && !half)) begin
     warp_writes[p.warp]++;
     if (sem == `WBL_SEM_RELEASE) begin
-      if (f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] == `WBL_SCOPE_GPU) begin
+      if (f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] != `WBL_SCOPE_CTA) begin
         if (mark_acked[p.warp] !== 8'hff) fail($sformatf("release write of warp %0d issued with markers acknowledged %b", p.warp, mark_acked[p.warp]));
+        if (mark_scope[p.warp] !== f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB]) fail($sformatf("release write of warp %0d after markers of scope %0d", p.warp, mark_scope[p.warp]));
         mark_seen[p.warp] = 8'd0;
         mark_acked[p.warp] = 8'd0;
         release_done = cycle;
@@ -509,8 +512,11 @@ task automatic xbar_receive(logic [`WBL_REQ_FLIT_W-1:0] f);
     end
     `WBL_OP_MARKER: begin
       markers++;
-      if (sem != `WBL_SEM_RELEASE || f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] != `WBL_SCOPE_GPU)
-        fail("marker other than a gpu release marker");
+      if (sem != `WBL_SEM_RELEASE || f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] == `WBL_SCOPE_CTA)
+        fail("marker other than a gpu or system release marker");
+      if (mark_seen[p.warp] != 0 && mark_scope[p.warp] != f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB])
+        fail("markers of one release with two scopes");
+      mark_scope[p.warp] = f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB];
       if (rid[6:5] != 2'b10) fail($sformatf("marker with rid %h", rid));
       if (warp_writes[p.warp] != 0) fail($sformatf("marker of warp %0d before its writes were acknowledged", p.warp));
       if (mark_seen[p.warp][slice_of(line)]) fail($sformatf("second marker to slice %0d", slice_of(line)));

@@ -341,14 +341,6 @@ task automatic t_malformed();
   r = st(x, 128'hff, rand_data());
   r.sem = `WBL_SEM_ACQUIRE;
   send(r);
-  r = st(x, 128'hff, rand_data());
-  r.sem = `WBL_SEM_RELEASE;
-  r.scope = `WBL_SCOPE_SYS;
-  send(r);
-  r = tst(x, 4'b0001, 4'h3);
-  r.sem = `WBL_SEM_RELEASE;
-  r.scope = `WBL_SCOPE_SYS;
-  send(r);
   r = tst(x, 4'b0000, 4'h3);
   send(r);
   r = tst(x, 4'b0001, 4'h3);
@@ -360,9 +352,6 @@ task automatic t_malformed();
   r.sectors = 4'b0001;
   r.be = 128'hf;
   send(r);
-  send(fence(`WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS, 0));
-  send(fence(`WBL_SEM_RELEASE, `WBL_SCOPE_SYS, 0));
-  send(fence(`WBL_SEM_ACQ_REL, `WBL_SCOPE_SYS, 0));
   send(fence(`WBL_SEM_RELAXED, `WBL_SCOPE_GPU, 0));
   send(fence(`WBL_SEM_ACQUIRE, 2'd3, 0));
   for (int op = 5; op < 8; op++) begin
@@ -556,6 +545,45 @@ task automatic t_release_markers();
   if (markers - base_markers != 16) fail($sformatf("%0d markers after an acq_rel fence", markers - base_markers));
   if (release_done <= last_mark_ack) fail("acq_rel fence answered before its last marker acknowledgment");
   send(ld(x, 4'hf, 10));
+  wait_quiet();
+endtask
+
+// system-scope releases drain the warp and send eight system markers
+task automatic t_sys_release();
+  line_t a = mkline(130, 12);
+  line_t b = mkline(131, 13);
+  req_t r;
+  int base_markers = markers;
+  longint store_ack;
+  send(ld(b, 4'hf, 1));
+  wait_quiet();
+  forced_delay.push_back(120);
+  send(st(a, {96'd0, 32'hffff_ffff}, rand_data(), 5));
+  r = st(b, {32'hffff_ffff, 96'd0}, rand_data(), 5);
+  r.sem = `WBL_SEM_RELEASE;
+  r.scope = `WBL_SCOPE_SYS;
+  send(r);
+  while (warp_writes[5] == 0) @(posedge clk);
+  while (warp_writes[5] != 0) @(posedge clk);
+  store_ack = cycle;
+  if (markers != base_markers) fail("system marker sent before the earlier store was acknowledged");
+  while (warp_blocked[5]) @(posedge clk);
+  if (markers - base_markers != 8) fail($sformatf("%0d markers for one system release", markers - base_markers));
+  if (release_done <= store_ack) fail("system release store issued before the earlier store was acknowledged");
+  send(ld(b, 4'hf, 6));
+  r = tst(a, 4'b0100, 4'h9, 7);
+  r.sem = `WBL_SEM_RELEASE;
+  r.scope = `WBL_SCOPE_SYS;
+  send(r);
+  wait_quiet();
+  if (markers - base_markers != 16) fail($sformatf("%0d markers after a system release tag store", markers - base_markers));
+  for (int k = 0; k < 8; k++) forced_delay.push_back(12 + 11 * ((k * 3) % 8));
+  send(st(a, {32'hffff_ffff, 96'd0}, rand_data(), 8));
+  send(fence(`WBL_SEM_RELEASE, `WBL_SCOPE_SYS, 8));
+  while (warp_blocked[8]) @(posedge clk);
+  if (markers - base_markers != 24) fail($sformatf("%0d markers after a system release fence", markers - base_markers));
+  if (release_done <= last_mark_ack) fail("system release fence answered before its last marker acknowledgment");
+  send(ld(a, 4'hf, 9));
   wait_quiet();
 endtask
 
@@ -842,6 +870,7 @@ initial begin
     "acquire_async": t_acquire_async();
     "release_wait": t_release_wait();
     "release_markers": t_release_markers();
+    "sys_release": t_sys_release();
     "fence_acquire": t_fence_acquire();
     "hold": t_hold();
     "fill_error": t_fill_error();

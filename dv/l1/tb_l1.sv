@@ -44,6 +44,7 @@ module tb_l1;
     bit          blocking;
     bit          fence;
     bit          releasing;
+    logic [1:0]  scope;
   } exp_t;
 
   typedef struct {

@@ -206,6 +206,7 @@ module wbl_l1 #(
   wire mark_go;
   wire [`WBL_SLICE_W-1:0] mark_slice;
   wire [`WBL_WARP_W-1:0] mark_warp;
+  wire [`WBL_SCOPE_W-1:0] mark_scope;
   wire front_empty;
   wire fence_flash;
 
@@ -300,6 +301,7 @@ module wbl_l1 #(
       .mark_go        (mark_go),
       .mark_slice     (mark_slice),
       .mark_warp      (mark_warp),
+      .mark_scope     (mark_scope),
       .tenant         (tenant_reg),
       .fault_busy     (fault_busy),
       .stall          (stall),
@@ -592,6 +594,7 @@ module wbl_l1 #(
       .mark_go        (mark_go),
       .mark_slice     (mark_slice),
       .mark_warp      (mark_warp),
+      .mark_scope     (mark_scope),
       .flit_valid     (s_xrsp_valid),
       .flit           (s_xrsp_flit),
       .idle           (scope_idle)

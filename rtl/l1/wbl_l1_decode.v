@@ -32,9 +32,7 @@ module wbl_l1_decode (
   assign be_none = ~|be;
   assign sectors_none = ~|sectors;
 
-  // atomics and system-scope releases and fences are answered with REQ_ERROR
-  wire sem_write_bad = (sem == `WBL_SEM_ACQUIRE) || (sem == `WBL_SEM_ACQ_REL) ||
-      ((sem == `WBL_SEM_RELEASE) && (scope == `WBL_SCOPE_SYS));
+  wire sem_write_bad = (sem == `WBL_SEM_ACQUIRE) || (sem == `WBL_SEM_ACQ_REL);
 
   always @(*) begin
     malformed = 1'b0;
@@ -58,7 +56,7 @@ module wbl_l1_decode (
         end
       end
       `WBL_OP_FENCE: begin
-        if ((sem == `WBL_SEM_RELAXED) || (scope == `WBL_SCOPE_SYS)) begin
+        if ((sem == `WBL_SEM_RELAXED) || ((scope == `WBL_SCOPE_SYS) && (sem != `WBL_SEM_RELEASE))) begin
           malformed = 1'b1;
         end
       end

@@ -33,6 +33,7 @@ module wbl_l1_pipe #(
     input  wire                       mark_go,
     input  wire [   `WBL_SLICE_W-1:0] mark_slice,
     input  wire [    `WBL_WARP_W-1:0] mark_warp,
+    input  wire [   `WBL_SCOPE_W-1:0] mark_scope,
     input  wire [  `WBL_TENANT_W-1:0] tenant,
     input  wire                       fault_busy,
     output wire                       stall,
@@ -307,7 +308,7 @@ module wbl_l1_pipe #(
     end else if (advance && mark_go) begin
       // the line hashes to the marker's slice
       p1_warp_reg    <= mark_warp;
-      p1_scope_reg   <= `WBL_SCOPE_GPU;
+      p1_scope_reg   <= mark_scope;
       p1_line_reg    <= {{(LINE_W - `WBL_SLICE_W) {1'b0}}, mark_slice};
       p1_ptag_reg    <= {`WBL_ATAG_W{1'b0}};
       p1_sectors_reg <= 4'd0;

@@ -29,6 +29,7 @@ module wbl_l1_scope (
     input  wire                    mark_go,
     output wire [`WBL_SLICE_W-1:0] mark_slice,
     output wire [ `WBL_WARP_W-1:0] mark_warp,
+    output wire [`WBL_SCOPE_W-1:0] mark_scope,
 
     // marker acknowledgments
     input wire                       flit_valid,
@@ -54,6 +55,7 @@ module wbl_l1_scope (
   reg [2:0] state_reg;
   reg release_reg;
   reg [`WBL_WARP_W-1:0] warp_reg;
+  reg [`WBL_SCOPE_W-1:0] scope_reg;
   reg [`WBL_SLICE_W:0] sent_reg;
   reg [SLICES-1:0] wait_reg;
   reg [WCOUNT_W-1:0] writes_reg[0:WARPS-1];
@@ -62,11 +64,13 @@ module wbl_l1_scope (
   reg [WARPS-1:0] requests_zero;
 
   // requests held at the port
+  wire wide_scope = (req_scope == `WBL_SCOPE_GPU) || (req_scope == `WBL_SCOPE_SYS);
   wire is_fence = (req_op == `WBL_OP_FENCE) && (req_sem != `WBL_SEM_RELAXED) &&
-      ((req_scope == `WBL_SCOPE_CTA) || (req_scope == `WBL_SCOPE_GPU));
+      (req_scope != 2'd3);
   wire is_write = (req_op == `WBL_OP_STORE) || (req_op == `WBL_OP_TAG_STORE);
-  wire is_release = (req_scope == `WBL_SCOPE_GPU) && (req_sem[1] && (is_write ?
-      (req_sem == `WBL_SEM_RELEASE) : (req_op == `WBL_OP_FENCE)));
+  wire is_release = wide_scope && (req_sem[1] && (is_write ?
+      (req_sem == `WBL_SEM_RELEASE) : (req_op == `WBL_OP_FENCE))) &&
+      !((req_scope == `WBL_SCOPE_SYS) && (req_sem == `WBL_SEM_ACQ_REL));
 
   assign need = req_valid && (is_fence || (is_write && is_release));
 
@@ -155,6 +159,7 @@ module wbl_l1_scope (
     if (state_reg == STATE_IDLE) begin
       release_reg <= is_release;
       warp_reg    <= req_warp;
+      scope_reg   <= req_scope;
     end
   end
 
@@ -179,6 +184,7 @@ module wbl_l1_scope (
   assign mark_want = (state_reg == STATE_SEND);
   assign mark_slice = sent_reg[`WBL_SLICE_W-1:0];
   assign mark_warp = warp_reg;
+  assign mark_scope = scope_reg;
   assign idle = (state_reg == STATE_IDLE);
 
 endmodule
