@@ -54,9 +54,10 @@ First review
        for all eight slices. Each tenant has its own walk pointer, every walk
        step is a DRR pick of that tenant charged to its weight, and the next
        marker of the tenant waits until the walk ends.
-     - message-level model ``BUG`` 7 (acknowledgment) and 4 (walk), and
-       ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait`` and the saturated-slice
-       acquire-latency run (not yet written)
+     - message-level model ``BUG`` 7 (acknowledgment) and 4 (walk), L1 unit
+       tests ``sys_acquire`` and ``sys_refused`` (the L1 holds the answer until
+       eight acknowledgments), and ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``
+       and the saturated-slice acquire-latency run (not yet written)
    * - DR4
      - A missing atomic was replayed from its channel. With a persistent read
        error, a fill that allocates nothing or a stale MSHR, every replay

@@ -464,7 +464,9 @@ Release
   ordered, and a SYS-scope marker once, in addition, every system-attribute
   write of that tenant accepted before the marker has its AXI write response.
   Only then is the release's own store or atomic issued, or the fence answered.
-  At CTA scope a release needs no action.
+  When a slice answers a marker with a status other than OKAY, the release is
+  answered with the highest status among the eight answers and its own store
+  or atomic is not issued. At CTA scope a release needs no action.
 
 Acquire
   A GPU-scope ACQUIRE or ACQ_REL load or atomic is performed at the slice and,
@@ -474,8 +476,11 @@ Acquire
   acknowledgments. Each slice then treats every system-attribute line of that
   tenant as invalid, so later accesses read memory. A SYS-scope acquire load
   of a system-attribute line always reads memory. An ACQUIRE fence performs the
-  invalidation, with the markers at SYS scope, and responds. At CTA scope an
-  acquire needs no action.
+  invalidation, with the markers at SYS scope, and responds. When a slice
+  answers a system-acquire marker with a status other than OKAY, the acquire
+  is answered with the highest status among the eight answers, with zero data,
+  and the L1 is not invalidated. An acquire load or atomic has still been
+  performed. At CTA scope an acquire needs no action.
 
 A write is visible to other SMs only through this mechanism. A write of SM
 ``A`` released at GPU scope is seen by any GPU- or SYS-scope acquire of SM
@@ -917,11 +922,12 @@ Features not built
 
 The following behaviour is specified above but not yet present in the RTL.
 
-* System-scope acquires in the scope engine: the system-acquire markers and the
-  epoch flip. A SYS-scope ACQUIRE or ACQ_REL fence is answered REQ_ERROR by the
-  L1, and a SYS-scope acquire load is served like a GPU-scope one, without the
-  markers. System-scope releases are built.
-* Atomics. Every ATOMIC request is answered REQ_ERROR by the L1.
+* The system epoch flip and its walk in the slices. A slice answers a
+  system-acquire marker REQ_ERROR, so a SYS-scope ACQUIRE or ACQ_REL fence, and
+  a SYS-scope acquire load or acquire atomic that succeeds at the slice, are
+  answered REQ_ERROR. The L1 sends the markers and passes their status on.
+* Atomics on system-attribute lines, and on absent lines for which no way
+  qualifies. The slice answers them REQ_ERROR.
 * Host probe. ``s_probe_req_ready`` and ``m_probe_rsp_valid`` stay low.
 * Maintenance commands (flush and invalidate by tenant, by address range or of
   the whole cache). Their register range is unmapped.

@@ -7,13 +7,14 @@ Each SM owns one ``wbl_l1``. It holds 64 KB of data in 128 B lines of four
 write-allocate. Loads are served by a six-stage pipeline that accepts one
 request per cycle. A load that misses allocates one of 32 miss entries, or
 merges into the live entry of its line, and is answered from that entry's own
-128 B line buffer when its sectors have arrived. Stores and tag stores pass
-through to the slices, invalidate the sectors they touch and make stale any
-miss entry that could return data older than the write. Every flit bound for
+128 B line buffer when its sectors have arrived. Stores, tag stores and
+atomics pass through to the slices, invalidate the sectors they touch and make
+stale any miss entry that could return data older than the write. Every flit bound for
 the slices leaves through one in-order queue, and every response from the
 slices has a reserved landing place, so the L1 never back-pressures the
-response crossbar. A scope engine holds fences and GPU-scope releases at the
-request port until the earlier requests they order are done.
+response crossbar. A scope engine holds fences and releases at the request
+port until the earlier requests they order are done, and sends the release and
+system-acquire markers.
 
 The L1 serves one tenant at a time. Its tag checks use the current tenant's
 check mode, and its faults go to the fault unit through one pending record
@@ -32,8 +33,9 @@ Module             Contents
 ``wbl_l1_data``    Eight data RAMs and the way select
 ``wbl_l1_miss``    32 miss entries with line buffers, fill intake, install candidate
 ``wbl_l1_tgt``     64 target slots (loads waiting on an entry) and their arbiter
-``wbl_l1_ack``     32 acknowledgment slots for writes
-``wbl_l1_scope``   Scope engine: per-warp counts, release markers, fence wait
+``wbl_l1_ack``     32 acknowledgment slots for writes and atomics
+``wbl_l1_scope``   Scope engine: per-warp counts, fence and release wait, acquire hold
+``wbl_l1_marks``   One round of eight markers and their acknowledgments
 ``wbl_l1_out``     Outgoing request queue and flit serializer
 ``wbl_l1_rsp``     Response port arbitration, response register, fault record register
 =================  ==================================================================
@@ -129,25 +131,37 @@ Ordinary loads are tag-checked at that point against the tags that came with
 the fill (or with the copy). A sector that arrived with a non-OKAY status makes
 every load that asked for it answer with that status.
 
-Stores and tag stores
----------------------
+Stores, tag stores and atomics
+------------------------------
 
 A STORE sends one request flit for each 64 B half with an enabled byte, half 0
 first, and the two flits of one store travel back to back. A TAG_STORE sends one
-flit. Both take an acknowledgment slot in P3, and the slot index is the flit's
-``rid``. The slice's acknowledgment becomes the SM response, with its status
-passed through, except for the asynchronous store fault described under tag
-checks.
+flit. An ATOMIC sends one flit for the half that holds its element, with the
+element's byte enables, ``amo_op``, ``amo_wide``, ``sem`` and scope. Its
+operand and compare value are placed in bits 127:0 of the flit data whichever
+half is sent. All three take an acknowledgment slot in P3, and the slot index
+is the flit's ``rid``. The slice's acknowledgment becomes the SM response, with
+its status passed through, except for the asynchronous store fault described
+under tag checks.
 
-In P3, a write clears the valid bits of its sectors in the way where its line
-is present. A live entry of the same line that covers any of those sectors is
+The answer to an atomic carries the old value in data bits 63:0. The slot keeps
+it with the allocation tag of the element's sector, and an OKAY response
+carries the old value in ``m_rsp_data[63:0]``, the element's sector in
+``sectors`` and that tag in ``atags``. Every other response to an atomic has
+zero data, sectors and tags.
+
+In P3, a write (store, tag store or atomic) clears the valid bits of its
+sectors in the way where its line is present. A live entry of the same line that covers any of those sectors is
 made stale. A stale entry still answers the loads already merged into it, but
 it is never installed, and no later load merges into it, so a load that follows
 the write allocates a new entry and is ordered behind the write at the slice.
 
-A STORE or TAG_STORE with ``sem`` RELEASE is issued in the same way once the
-scope engine lets it through the request port, and its flit carries ``sem``
-RELEASE and its scope.
+A STORE or TAG_STORE with ``sem`` RELEASE, or an ATOMIC with ``sem`` RELEASE or
+ACQ_REL, is issued in the same way once the scope engine lets it through the
+request port. An ATOMIC with ``sem`` ACQUIRE or ACQ_REL at GPU or SYS scope
+invalidates the L1 when its OKAY response is placed in the response register,
+as an acquire load does, and at SYS scope it first waits for the system-acquire
+markers described below.
 
 Acquire loads
 -------------
@@ -157,14 +171,29 @@ an entry that is stale from the start, requests every sector it names with
 ``sem`` ACQUIRE in the flit, and is checked by the slice. When its response is
 OKAY, the L1 flash-invalidates in the cycle the response is placed in the
 response register. Every valid bit is cleared and every entry is made stale. A
-TAG_FAULT or BUS_ERROR acquire invalidates nothing. The system-acquire markers
-of a system-scope acquire are not sent yet.
+TAG_FAULT or BUS_ERROR acquire invalidates nothing and sends no marker.
+
+A SYS-scope acquire load or atomic whose slice answer is OKAY is held on offer
+in its target or acknowledgment slot while the scope engine sends one
+system-acquire marker to each slice and waits for the eight acknowledgments.
+It is then answered and flash-invalidates as above. One such acquire is served
+at a time, and another one that becomes ready waits on offer behind it. The
+response arbiter skips a held offer, so other responses of the same kind wait
+behind it while responses of the other kind go on. The held acquire depends
+only on the outgoing queue and the slices, so it cannot wait on the responses it
+holds up.
+
+When any of the eight markers is answered with a status other than OKAY, the
+acquire is answered with the highest of the eight statuses, with zero data, and
+nothing is invalidated. The load or atomic itself has been performed. A slice
+that has not built the epoch flip answers the marker REQ_ERROR, and the acquire
+is then answered REQ_ERROR.
 
 Scope engine
 ------------
 
 The scope engine keeps two counts for each of the 48 warps. The write count is
-incremented when a store or tag store takes its acknowledgment slot in P3 and
+incremented when a store, tag store or atomic takes its acknowledgment slot in P3 and
 decremented when its acknowledgment flit arrives. The request count is
 incremented when a request of the warp is accepted and decremented when its
 response leaves on ``m_rsp``.
@@ -175,17 +204,21 @@ and is accepted in the usual way once the engine is done. The engine handles
 one request at a time, and a held request also holds the requests of other
 warps behind it, because the port is in order.
 
-==================================  ===============================================================
-Request                             Engine steps before acceptance
-==================================  ===============================================================
-STORE, TAG_STORE, RELEASE, GPU/SYS  Release steps, then the request is issued as a write
-FENCE RELEASE, GPU/SYS              Release steps, then the fence is answered OKAY from P5
-FENCE ACQ_REL, GPU                  Release steps, then the fence flash-invalidates in P3 and is
-                                    answered OKAY
-FENCE ACQUIRE, GPU                  Wait for the request count, then flash-invalidate in P3, OKAY
-FENCE any ``sem``, CTA              Wait for the request count, then OKAY
-STORE, TAG_STORE, RELEASE, CTA      None, issued as an ordinary write
-==================================  ===============================================================
+======================================  ===========================================================
+Request                                 Engine steps before acceptance
+======================================  ===========================================================
+STORE, TAG_STORE, RELEASE, GPU/SYS      Release steps, then the request is issued as a write
+ATOMIC, RELEASE or ACQ_REL, GPU/SYS     Release steps, then the atomic is issued
+FENCE RELEASE, GPU/SYS                  Release steps, then the fence is answered OKAY from P5
+FENCE ACQ_REL, GPU                      Release steps, then the fence flash-invalidates in P3 and
+                                        is answered OKAY
+FENCE ACQ_REL, SYS                      Release steps, acquire round, then flash-invalidate in P3
+FENCE ACQUIRE, GPU                      Wait for the request count, then flash-invalidate in P3
+FENCE ACQUIRE, SYS                      Wait for the request count, acquire round, then
+                                        flash-invalidate in P3
+FENCE any ``sem``, CTA                  Wait for the request count, then OKAY
+Any other request                       None
+======================================  ===========================================================
 
 The release steps are the following:
 
@@ -193,8 +226,8 @@ The release steps are the following:
    pipeline check covers a write of the warp that was accepted but has not yet
    reached P3.
 #. Send one release marker to each slice. A marker is a MARKER flit with
-   ``sem`` RELEASE, the release's scope (GPU or SYS) and line ``{30'b0, s}``, which hashes to slice
-   *s*, and ``rid`` ``{4'b1000, s}``. Markers are injected into P1 one per
+   ``sem`` RELEASE, the release's scope (GPU or SYS), line ``{30'b0, s}``,
+   which hashes to slice *s*, and ``rid`` ``{4'b1000, s}``. Markers are injected into P1 one per
    cycle, for slices 0 to 7 in turn, in the slots that the request port and
    installs leave free, and they join the outgoing queue in P3 behind every
    earlier request. Installs have priority, and a marker waits for room in the
@@ -202,6 +235,17 @@ The release steps are the following:
 #. Wait for all eight marker acknowledgments. Each slice has its own
    acknowledgment place in the engine, set when its marker is injected and
    cleared by the acknowledgment flit.
+
+An acquire round sends one marker with ``sem`` ACQUIRE and scope SYS to each
+slice in the same way and waits for the eight acknowledgments. The engine runs
+two rounds independently. The round of the request at the port uses ``rid``
+``{4'b1000, s}``, and the round of an answered SYS-scope acquire load or atomic
+uses ``{4'b1001, s}`` and is injected first when both have a marker ready.
+While any marker waits for injection, the request port is not ready.
+
+A round records the highest status among its eight acknowledgments. A request
+at the port whose rounds did not all answer OKAY is accepted and answered from
+P5 with that status, without being issued and without invalidating.
 
 The write count is sufficient for a release because every earlier load of the
 warp is already ahead of the markers in the outgoing queue, and a slice
@@ -214,9 +258,6 @@ needs no flit, because the L1 is the point of coherence for CTA scope.
 The flash invalidate of a fence uses the same one-cycle clear as an acquire
 load, in the cycle the fence is in P3. Requests accepted after the fence see
 the cleared valid bits and stale entries in their own P3.
-
-System-scope acquire fences and the system-acquire markers are not built, and
-neither are atomics (see the REQ_ERROR list).
 
 Tag checks and fault records
 ----------------------------
@@ -239,8 +280,8 @@ The fault fields give the byte address of the lowest faulting sector
 (``{line, sector, 5'b0}``), the request's scope and pointer tag, and that
 sector's allocation tag.
 
-Acquire loads of GPU and system scope, stores and tag stores are checked by the
-slice, which returns TAG_FAULT with the first faulting sector (``fsect``) and
+Acquire loads of GPU and system scope, stores, tag stores and atomics are
+checked by the slice, which returns TAG_FAULT with the first faulting sector (``fsect``) and
 its allocation tag (``fatag``). The L1 turns such a response into an SM
 response and a fault record as follows.
 
@@ -251,6 +292,7 @@ STORE, ASYNC mode          OKAY (the slice performed the store)    ``async`` = 1
 STORE, other modes         TAG_FAULT with fault fields             ``async`` = 0
 TAG_STORE                  TAG_FAULT with fault fields             ``async`` = 0
 Acquire load               TAG_FAULT with fault fields             ``async`` = 0
+ATOMIC, any mode           TAG_FAULT with fault fields             ``async`` = 0
 =========================  ======================================  ====================
 
 The mode of a store is the current tenant's ``cfg_check_mode`` in the cycle the
@@ -286,7 +328,7 @@ allocation tags. Write acknowledgments carry ``sectors`` = 0.
 Outgoing queue
 --------------
 
-Misses, second flits of pending lines and writes are placed in one 8-entry
+Misses, second flits of pending lines, writes and markers are placed in one 8-entry
 in-order descriptor queue in P3. The serializer turns a descriptor into one or
 two flits and presents one flit per cycle on ``m_xreq``, holding it until it is
 taken. While ``cfg_tenant_hold`` of the current tenant is set, no new request
@@ -306,6 +348,7 @@ Request port
   five free, and the outgoing queue has room for five descriptors,
 * P1 to P3 are not held for a fault record,
 * no install is waiting and the slot is not the one left empty after an install,
+* no marker is waiting for injection,
 * no response was left waiting in the previous cycle,
 * the request does not need the scope engine, or the engine has finished its
   steps for it.
@@ -340,16 +383,15 @@ Malformed requests:
 * STORE with no byte enable set, or with ``sem`` ACQUIRE or ACQ_REL,
 * TAG_STORE with an empty sector mask, or with ``sem`` ACQUIRE or ACQ_REL
   (``be`` of a tag store is ignored),
+* ATOMIC whose byte enables are not exactly one naturally aligned element of
+  4 bytes (8 bytes when ``amo_wide`` is set), or whose sector mask is not the
+  element's sector,
+* ATOMIC with ``amo_op`` 11 to 15, or FADD with ``amo_wide`` set,
 * FENCE with ``sem`` RELAXED,
 * ``op`` 5 to 7, ``scope`` 3.
 
-Operations not built yet:
-
-* every ATOMIC (so the atomic opcode and element rules are not checked
-  separately),
-* FENCE with scope SYS and ``sem`` ACQUIRE or ACQ_REL.
-
-System-acquire markers are not sent.
+A request that the scope engine held is answered from P5 with the status of its
+markers instead when a marker was not answered OKAY (see the scope engine).
 
 Reset
 -----
@@ -383,7 +425,9 @@ Port                     Dir      Width  Meaning
 =======================  =======  =====  =====================================================
 
 The ``rid`` of a request flit is ``{2'b00, entry}`` for a load,
-``{2'b01, slot}`` for a write and ``{4'b1000, slice}`` for a release marker.
+``{2'b01, slot}`` for a write or atomic, ``{4'b1000, slice}`` for a marker of
+the request at the port and ``{4'b1001, slice}`` for a system-acquire marker
+of an answered load or atomic.
 
 Verification
 ------------
@@ -393,11 +437,15 @@ answers request flits from a memory image of data and allocation tags with
 random delays, one response flit per cycle, and interleaves responses of
 different requests. It applies a write when its last flit arrives and reads a
 load's sectors at the same point, as a slice that orders its channel would. It
-checks stores and acquire loads against its own tags in the tenant's mode, and
-acknowledges release markers. For every warp it checks that a marker arrives
+checks stores, atomics and acquire loads against its own tags in the tenant's
+mode, performs atomics with the operation table of the interface, and
+acknowledges release and system-acquire markers (OKAY, or a chosen status). For every warp it checks that a marker arrives
 only after all the warp's earlier writes have been acknowledged, that each
 release sends exactly one marker to each slice, and that a GPU release store or
-fence is issued or answered only after all eight marker acknowledgments. A CTA
+fence is issued or answered only after all eight marker acknowledgments. A
+system-acquire marker of an answered acquire must follow its OKAY answer flit,
+every SYS-scope acquire that succeeds must be answered after eight
+acknowledged acquire markers, and one that fails must send none. A CTA
 or acquire fence must be answered after every earlier request of its warp. A
 reference model written from this specification computes the expected
 response of every request when the L1 accepts it, from a second image updated
@@ -407,7 +455,8 @@ acquire responds or the tenant changes. The bound checker ``wbl_l1_chk``
 asserts the handshakes, one response per request ID, back-to-back store
 flits, the tenant hold, tenant idle, reserved landing places for fills and
 acknowledgments, one live entry per line, a stale state for every entry after a
-flash, the single-port rule of the arrays, the queue bound and a bounded stall.
+flash, the single-port rule of the arrays, the queue bound, a bounded stall and
+that a held system acquire is answered only after its marker round.
 
 ==================  ===================================================================
 Test                Covers
@@ -422,7 +471,8 @@ stale_acquire       Pending entry and valid lines across a GPU and a system acqu
 flash_fill          Fill flits swept across the flash of an acquire
 contention          Hits, fills and acknowledgments competing for the response port
 tenant_switch       Switch waits for the drain, no hit across tenants, tenant idle
-malformed           Every malformed and unbuilt request, nothing issued
+malformed           Every malformed request, atomic element and opcode rules, nothing
+                    issued
 tag_sync            Hit and fill tag faults in sync mode, record register full
 tag_async           The same in async mode
 acquire_fault       Acquire TAG_FAULT leaves lines valid, BUS_ERROR lines
@@ -431,13 +481,25 @@ acquire_async       CTA-scope acquire hit and miss faults in ASYNC mode, GPU acq
 release_wait        GPU release store waits for a slow earlier store, release tag store,
                     CTA release store
 release_markers     Eight markers with spread delays, release and acq_rel fences
+sys_release         System release store, tag store and fence after a slow store, marker
+                    scope
+sys_acquire         System acquire load across a pending entry and valid lines, TAG_FAULT
+                    in SYNC and ASYNC mode with no marker, system acquire and acq_rel
+                    fences
+sys_refused         Acquire markers answered REQ_ERROR: load, fence and atomic answered
+                    REQ_ERROR, nothing invalidated
+atomics             Every opcode, 4 and 8 bytes, both halves, CAS hit and miss, touched
+                    sector invalidated, live entry made stale, TAG_FAULT in both modes,
+                    BUS_ERROR
+atomic_order        Release atomic after a slow store, GPU acquire atomic, SYS acq_rel
+                    atomic, faulting acquire atomic
 fence_acquire       CTA fences wait for a slow load and send nothing, GPU acquire fence
                     invalidates
 hold                Tenant hold keeps every flit out, held requests count as idle
 enable              Port closed while enable is low, open in its first cycle
 reset_mid           Reset under random traffic, request accepted in the first cycle after
-random_*            Random mix on fixed seeds, 60 % ready on ``m_xreq``, fences and
-                    releases of every scope, some with tenant switches
+random_*            Random mix on fixed seeds, 60 % ready on ``m_xreq``, fences,
+                    releases and atomics of every scope, some with tenant switches
 ==================  ===================================================================
 
 The measured hit latency is printed as ``L1_HIT_LATENCY 6``.

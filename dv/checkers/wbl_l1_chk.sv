@@ -40,8 +40,10 @@ module wbl_l1_chk (
     input wire                        queue_ready,
     input wire [                31:0] ack_busy,
     input wire [                31:0] ack_done,
-    input wire [                 7:0] mark_wait,
+    input wire [                15:0] mark_wait,
     input wire                        mark_go,
+    input wire                        acquire_taken,
+    input wire                        acquire_done,
     input wire                        switch_tenant
 );
 
@@ -160,7 +162,7 @@ module wbl_l1_chk (
   else $error("fill flit for entry %0d with nothing pending", rsp_rid[4:0]);
 
   wire mark_lost = s_xrsp_valid && (rsp_rid[6:5] == 2'b10) &&
-      !((rsp_rid[4:3] == 2'b00) && mark_wait[rsp_rid[2:0]]);
+      !(!rsp_rid[4] && mark_wait[rsp_rid[3:0]]);
 
   a_ack_sinks :
   assert property (@(posedge clk) disable iff (!rst_n) !ack_lost && (rsp_rid[6:5] != 2'b11 || !s_xrsp_valid))
@@ -169,6 +171,12 @@ module wbl_l1_chk (
   a_marker_sinks :
   assert property (@(posedge clk) disable iff (!rst_n) !mark_lost)
   else $error("marker acknowledgment from slice %0d with no marker", rsp_rid[2:0]);
+
+  // an answered system acquire is held until its eight markers are acknowledged
+  a_acquire_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acquire_taken |-> acquire_done)
+  else $error("system acquire answered before its markers were acknowledged");
 
   // a marker is injected only into an empty first stage, while its release waits at the port
   a_marker_alone :
@@ -272,7 +280,9 @@ bind wbl_l1 wbl_l1_chk u_wbl_l1_chk (
     .queue_ready    (u_out.queue_ready),
     .ack_busy       (u_ack.busy_reg),
     .ack_done       (u_ack.done_reg),
-    .mark_wait      (u_scope.wait_reg),
+    .mark_wait      ({u_scope.u_acquire_marks.wait_reg, u_scope.u_port_marks.wait_reg}),
     .mark_go        (mark_go),
+    .acquire_taken  (acquire_taken),
+    .acquire_done   (acquire_done),
     .switch_tenant  (switch_tenant)
 );

@@ -100,8 +100,7 @@ task automatic clear_alt();
   ref_alt_valid.delete();
 endtask
 
-// malformed rules of the sm port, and what is not built yet (atomics, system-scope
-// acquire fences)
+// malformed rules of the sm port
 function automatic bit malformed(req_t r);
   logic [127:0] in_sectors;
   bit write_sem_bad = (r.sem == `WBL_SEM_ACQUIRE) || (r.sem == `WBL_SEM_ACQ_REL);
@@ -123,12 +122,52 @@ function automatic bit malformed(req_t r);
       if (r.sectors == 0) return 1;
       if (write_sem_bad) return 1;
     end
+    `WBL_OP_ATOMIC: begin
+      int first = -1;
+      int bytes = r.amow ? 8 : 4;
+      logic [127:0] element = '0;
+      if (r.amo > `WBL_AMO_FADD) return 1;
+      if (r.amo == `WBL_AMO_FADD && r.amow) return 1;
+      for (int b = 127; b >= 0; b--) if (r.be[b]) first = b;
+      if (first < 0 || first % bytes != 0) return 1;
+      for (int b = 0; b < bytes; b++) element[first+b] = 1'b1;
+      if (r.be != element) return 1;
+      if (r.sectors != (4'b1 << (first / 32))) return 1;
+    end
     `WBL_OP_FENCE: begin
       if (r.sem == `WBL_SEM_RELAXED) return 1;
-      if (r.scope == `WBL_SCOPE_SYS && r.sem != `WBL_SEM_RELEASE) return 1;
     end
     default: return 1;
   endcase
+  return 0;
+endfunction
+
+// value written by an atomic, from the encoding table
+function automatic logic [63:0] amo_result(logic [3:0] op, bit wide, logic [63:0] old,
+                                           logic [63:0] operand, logic [63:0] compare);
+  logic [63:0] a = wide ? old : {32'd0, old[31:0]};
+  logic [63:0] b = wide ? operand : {32'd0, operand[31:0]};
+  logic [63:0] c = wide ? compare : {32'd0, compare[31:0]};
+  logic [63:0] r;
+  bit less_signed = wide ? ($signed(a) < $signed(b)) : ($signed(a[31:0]) < $signed(b[31:0]));
+  case (op)
+    `WBL_AMO_ADD: r = a + b;
+    `WBL_AMO_SMIN: r = less_signed ? a : b;
+    `WBL_AMO_SMAX: r = less_signed ? b : a;
+    `WBL_AMO_UMIN: r = (a < b) ? a : b;
+    `WBL_AMO_UMAX: r = (a < b) ? b : a;
+    `WBL_AMO_AND: r = a & b;
+    `WBL_AMO_OR: r = a | b;
+    `WBL_AMO_XOR: r = a ^ b;
+    `WBL_AMO_XCHG: r = b;
+    `WBL_AMO_CAS: r = (a == c) ? b : a;
+    default: r = {32'd0, $shortrealtobits($bitstoshortreal(a[31:0]) + $bitstoshortreal(b[31:0]))};
+  endcase
+  return wide ? r : {32'd0, r[31:0]};
+endfunction
+
+function automatic int element_byte(logic [127:0] be);
+  for (int b = 0; b < 128; b++) if (be[b]) return b;
   return 0;
 endfunction
 
@@ -149,6 +188,12 @@ int warp_writes[64];
 logic [7:0] mark_seen[64];
 logic [7:0] mark_acked[64];
 logic [1:0] mark_scope[64];
+logic [7:0] acq_seen[64];
+logic [7:0] acq_acked[64];
+bit acq_answered[64];
+logic [1:0] acq_mark_status = `WBL_ST_OKAY;
+int acq_markers = 0;
+longint last_acq_ack = 0;
 int markers = 0;
 longint last_mark_ack = 0;
 longint release_done = 0;
@@ -179,10 +224,21 @@ task automatic ref_accept(req_t r);
   end
   if (malformed(r)) begin
     e.status = `WBL_ST_REQ_ERROR;
+    // the scope engine judges a release by its op, sem and scope alone, so a malformed release
+    // still sent its markers before it was answered
+    if (r.scope == `WBL_SCOPE_GPU || r.scope == `WBL_SCOPE_SYS) begin
+      if (((r.op == `WBL_OP_STORE || r.op == `WBL_OP_TAG_STORE) && r.sem == `WBL_SEM_RELEASE) ||
+          (r.op == `WBL_OP_ATOMIC && r.sem[1])) begin
+        mark_seen[r.warp] = 8'd0;
+        mark_acked[r.warp] = 8'd0;
+      end
+    end
   end else if (r.op == `WBL_OP_FENCE) begin
     e.status = `WBL_ST_OKAY;
     e.fence = 1;
-    e.acquire = (r.scope == `WBL_SCOPE_GPU) && (r.sem == `WBL_SEM_ACQUIRE || r.sem == `WBL_SEM_ACQ_REL);
+    e.acquire = (r.scope != `WBL_SCOPE_CTA) && (r.sem == `WBL_SEM_ACQUIRE || r.sem == `WBL_SEM_ACQ_REL);
+    e.sys_acquire = (r.scope == `WBL_SCOPE_SYS) && (r.sem == `WBL_SEM_ACQUIRE || r.sem == `WBL_SEM_ACQ_REL);
+    if (e.sys_acquire) e.status = acq_mark_status;
     e.releasing = (r.scope != `WBL_SCOPE_CTA) && (r.sem == `WBL_SEM_RELEASE || r.sem == `WBL_SEM_ACQ_REL);
     e.scope = r.scope;
   end else if (r.op == `WBL_OP_LOAD) begin
@@ -194,6 +250,7 @@ task automatic ref_accept(req_t r);
     t = ref_tag_get(r.line);
     for (int s = 0; s < 4; s++) mism[s] = r.sectors[s] && (t[s*4+:4] != r.ptag);
     if (bypass && mode != `WBL_MODE_OFF && mism != 0) begin
+      e.no_markers = (r.scope == `WBL_SCOPE_SYS);
       e.status = `WBL_ST_TAG_FAULT;
       e.fault_addr = {r.line, 2'(first_bit(mism)), 5'b0};
       e.fault_scope = r.scope;
@@ -203,6 +260,7 @@ task automatic ref_accept(req_t r);
                           `WBL_OP_LOAD, 1'b0});
     end else if (error_line(r.line) || (fail_lines.exists(r.line) && !expect_hit[r.id])) begin
       e.status = `WBL_ST_BUS_ERROR;
+      e.no_markers = bypass && (r.scope == `WBL_SCOPE_SYS);
     end else if (!bypass && mode == `WBL_MODE_SYNC && mism != 0) begin
       e.status = `WBL_ST_TAG_FAULT;
       e.fault_addr = {r.line, 2'(first_bit(mism)), 5'b0};
@@ -211,8 +269,12 @@ task automatic ref_accept(req_t r);
       e.fault_atag = t[first_bit(mism)*4+:4];
       exp_rec.push_back('{r.tenant, r.warp, e.fault_addr, r.scope, r.ptag, e.fault_atag,
                           `WBL_OP_LOAD, 1'b0});
+    end else if (bypass && r.scope == `WBL_SCOPE_SYS && acq_mark_status != `WBL_ST_OKAY) begin
+      e.status = acq_mark_status;
+      e.sys_acquire = 1;
     end else begin
       e.status = `WBL_ST_OKAY;
+      e.sys_acquire = bypass && (r.scope == `WBL_SCOPE_SYS);
       e.sectors = r.sectors;
       e.data = d & sector_mask(r.sectors);
       e.atags = t & nibble_mask(r.sectors);
@@ -246,6 +308,41 @@ task automatic ref_accept(req_t r);
       d = ref_get(r.line);
       for (int b = 0; b < 128; b++) if (r.be[b]) d[b*8+:8] = r.data[b*8+:8];
       ref_data[r.line] = d;
+    end
+    if (ref_alt_valid.exists(r.line)) ref_alt_valid[r.line] &= ~r.sectors;
+  end else if (r.op == `WBL_OP_ATOMIC) begin
+    // checked by the slice in sync and async mode alike, and never latched as async
+    int first = element_byte(r.be);
+    int s = first / 32;
+    logic [63:0] old;
+    logic [63:0] result;
+    t = ref_tag_get(r.line);
+    d = ref_get(r.line);
+    old = r.amow ? d[first*8+:64] : {32'd0, d[first*8+:32]};
+    e.acquire = r.sem[0] && (r.scope != `WBL_SCOPE_CTA);
+    if (mode != `WBL_MODE_OFF && t[s*4+:4] != r.ptag) begin
+      e.status = `WBL_ST_TAG_FAULT;
+      e.fault_addr = {r.line, 2'(s), 5'b0};
+      e.fault_scope = r.scope;
+      e.fault_ptag = r.ptag;
+      e.fault_atag = t[s*4+:4];
+      e.no_markers = e.acquire && (r.scope == `WBL_SCOPE_SYS);
+      exp_rec.push_back('{r.tenant, r.warp, e.fault_addr, r.scope, r.ptag, e.fault_atag,
+                          `WBL_OP_ATOMIC, 1'b0});
+    end else if (error_line(r.line)) begin
+      e.status = `WBL_ST_BUS_ERROR;
+      e.no_markers = e.acquire && (r.scope == `WBL_SCOPE_SYS);
+    end else begin
+      result = amo_result(r.amo, r.amow, old, r.data[63:0], r.data[127:64]);
+      if (r.amow) d[first*8+:64] = result;
+      else d[first*8+:32] = result[31:0];
+      ref_data[r.line] = d;
+      e.sys_acquire = e.acquire && (r.scope == `WBL_SCOPE_SYS);
+      e.status = e.sys_acquire ? acq_mark_status : `WBL_ST_OKAY;
+      e.sectors = r.sectors;
+      e.data = '0;
+      e.data[63:0] = old;
+      e.atags = t & nibble_mask(r.sectors);
     end
     if (ref_alt_valid.exists(r.line)) ref_alt_valid[r.line] &= ~r.sectors;
   end else begin
@@ -311,6 +408,16 @@ task automatic check_response();
     mark_seen[e.warp] = 8'd0;
     mark_acked[e.warp] = 8'd0;
     release_done = cycle;
+  end
+  // a system acquire is answered after eight acknowledged system-acquire markers, and one that
+  // failed at the slice sends none
+  if (e.sys_acquire) begin
+    if (acq_acked[e.warp] !== 8'hff) fail($sformatf("system acquire id %0d answered with acquire markers acknowledged %b", m_rsp_id, acq_acked[e.warp]));
+    acq_seen[e.warp] = 8'd0;
+    acq_acked[e.warp] = 8'd0;
+    acq_answered[e.warp] = 0;
+  end else if (e.no_markers && acq_seen[e.warp] != 0) begin
+    fail($sformatf("id %0d of warp %0d answered with acquire markers %b sent", m_rsp_id, e.warp, acq_seen[e.warp]));
   end
   warp_open[e.warp]--;
   if (e.acquire && m_rsp_status == `WBL_ST_OKAY) clear_alt();
@@ -414,11 +521,13 @@ task automatic xbar_receive(logic [`WBL_REQ_FLIT_W-1:0] f);
   p.sect = sect;
   p.next = 0;
   p.warp = int'(f[`WBL_RQ_WARP_MSB:`WBL_RQ_WARP_LSB]);
-  p.write = (op == `WBL_OP_STORE || op == `WBL_OP_TAG_STORE);
+  p.write = (op == `WBL_OP_STORE || op == `WBL_OP_TAG_STORE || op == `WBL_OP_ATOMIC);
   p.marker = (op == `WBL_OP_MARKER);
+  p.acquire_marker = p.marker && (sem == `WBL_SEM_ACQUIRE);
+  p.sys_answer = 0;
   if (p.write && !(two && !half)) begin
     warp_writes[p.warp]++;
-    if (sem == `WBL_SEM_RELEASE) begin
+    if ((op == `WBL_OP_ATOMIC) ? sem[1] : (sem == `WBL_SEM_RELEASE)) begin
       if (f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] != `WBL_SCOPE_CTA) begin
         if (mark_acked[p.warp] !== 8'hff) fail($sformatf("release write of warp %0d issued with markers acknowledged %b", p.warp, mark_acked[p.warp]));
         if (mark_scope[p.warp] !== f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB]) fail($sformatf("release write of warp %0d after markers of scope %0d", p.warp, mark_scope[p.warp]));
@@ -438,6 +547,9 @@ task automatic xbar_receive(logic [`WBL_REQ_FLIT_W-1:0] f);
       d = mem_get(line);
       t = mem_tag_get(line);
       for (int s = 0; s < 4; s++) mism[s] = sect[s] && (t[s*4+:4] != ptag);
+      p.sys_answer = (sem == `WBL_SEM_ACQUIRE) &&
+          (f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] == `WBL_SCOPE_SYS) && !read_fails(line) &&
+          !error_line(line) && !(mode_of(tenant) != `WBL_MODE_OFF && mism != 0);
       if (sem == `WBL_SEM_ACQUIRE && mode_of(tenant) != `WBL_MODE_OFF && mism != 0) begin
         p.count = 1;
         p.flit[0] = rsp_flit(rid, `WBL_ST_TAG_FAULT, 0, 1, 4'd0, 16'd0, 2'(first_bit(mism)),
@@ -510,8 +622,57 @@ task automatic xbar_receive(logic [`WBL_REQ_FLIT_W-1:0] f);
       p.flit[0] = rsp_flit(rid, `WBL_ST_OKAY, 0, 1, 4'd0, 16'd0, 2'd0, 4'd0, '0);
       pend.push_back(p);
     end
+    `WBL_OP_ATOMIC: begin
+      int first;
+      int s;
+      logic [63:0] old;
+      logic [127:0] lbe = '0;
+      logic [1:0] status = `WBL_ST_OKAY;
+      if (rid[6:5] != 2'b01) fail("atomic with a load rid");
+      if (two) fail("atomic sent as two flits");
+      lbe[half*64+:64] = be;
+      first = element_byte(lbe);
+      s = first / 32;
+      if (sect != 4'(1 << s)) fail($sformatf("atomic flit sectors %b for byte %0d", sect, first));
+      d = mem_get(line);
+      t = mem_tag_get(line);
+      old = f[`WBL_RQ_AMOW] ? d[first*8+:64] : {32'd0, d[first*8+:32]};
+      if (mode_of(tenant) != `WBL_MODE_OFF && t[s*4+:4] != ptag) begin
+        status = `WBL_ST_TAG_FAULT;
+      end else if (error_line(line)) begin
+        status = `WBL_ST_BUS_ERROR;
+      end else begin
+        logic [63:0] result = amo_result(f[`WBL_RQ_AMO_MSB:`WBL_RQ_AMO_LSB], f[`WBL_RQ_AMOW],
+                                         old, wdata[63:0], wdata[127:64]);
+        if (f[`WBL_RQ_AMOW]) d[first*8+:64] = result;
+        else d[first*8+:32] = result[31:0];
+        mem_data[line] = d;
+      end
+      p.sys_answer = (status == `WBL_ST_OKAY) && sem[0] &&
+          (f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] == `WBL_SCOPE_SYS);
+      p.count = 1;
+      p.flit[0] = rsp_flit(rid, status, half, 1, 4'd0,
+                           (status == `WBL_ST_OKAY) ? (t & nibble_mask(sect)) : 16'd0,
+                           (status == `WBL_ST_TAG_FAULT) ? 2'(s) : 2'd0,
+                           (status == `WBL_ST_TAG_FAULT) ? t[s*4+:4] : 4'd0,
+                           (status == `WBL_ST_OKAY) ? {448'd0, old} : '0);
+      pend.push_back(p);
+    end
     `WBL_OP_MARKER: begin
       markers++;
+      if (sem == `WBL_SEM_ACQUIRE) begin
+        acq_markers++;
+        markers--;
+        if (f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] != `WBL_SCOPE_SYS) fail("acquire marker of a scope other than system");
+        if (rid[6:4] != 3'b100) fail($sformatf("acquire marker with rid %h", rid));
+        if (rid[3] && !acq_answered[p.warp]) fail($sformatf("acquire marker of warp %0d before its acquire was answered OKAY", p.warp));
+        if (acq_seen[p.warp][slice_of(line)]) fail($sformatf("second acquire marker to slice %0d", slice_of(line)));
+        acq_seen[p.warp][slice_of(line)] = 1'b1;
+        p.slice = int'(slice_of(line));
+        p.count = 1;
+        p.flit[0] = rsp_flit(rid, acq_mark_status, 0, 1, 4'd0, 16'd0, 2'd0, 4'd0, '0);
+        pend.push_back(p);
+      end else begin
       if (sem != `WBL_SEM_RELEASE || f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] == `WBL_SCOPE_CTA)
         fail("marker other than a gpu or system release marker");
       if (mark_seen[p.warp] != 0 && mark_scope[p.warp] != f[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB])
@@ -525,6 +686,7 @@ task automatic xbar_receive(logic [`WBL_REQ_FLIT_W-1:0] f);
       p.count = 1;
       p.flit[0] = rsp_flit(rid, `WBL_ST_OKAY, 0, 1, 4'd0, 16'd0, 2'd0, 4'd0, '0);
       pend.push_back(p);
+      end
     end
     default: fail($sformatf("unexpected request op %0d", op));
   endcase
@@ -541,6 +703,9 @@ always @(posedge clk) begin
       warp_writes[w] = 0;
       mark_seen[w] = 8'd0;
       mark_acked[w] = 8'd0;
+      acq_seen[w] = 8'd0;
+      acq_acked[w] = 8'd0;
+      acq_answered[w] = 0;
     end
     s_xrsp_valid <= 1'b0;
     m_xreq_ready <= 1'b0;
@@ -561,10 +726,14 @@ always @(posedge clk) begin
         rid = f[`WBL_RS_RID_MSB:`WBL_RS_RID_LSB];
         rid_sectors[rid] &= ~f[`WBL_RS_SECT_MSB:`WBL_RS_SECT_LSB];
         if (pend[k].write) warp_writes[pend[k].warp]--;
-        if (pend[k].marker) begin
+        if (pend[k].acquire_marker) begin
+          acq_acked[pend[k].warp][pend[k].slice] = 1'b1;
+          last_acq_ack = cycle;
+        end else if (pend[k].marker) begin
           mark_acked[pend[k].warp][pend[k].slice] = 1'b1;
           last_mark_ack = cycle;
         end
+        if (pend[k].sys_answer && pend[k].next == pend[k].count - 1) acq_answered[pend[k].warp] = 1;
         if (f[`WBL_RS_STATUS_MSB:`WBL_RS_STATUS_LSB] == `WBL_ST_TAG_FAULT) rid_sectors[rid] = 4'd0;
         if (f[`WBL_RS_STATUS_MSB:`WBL_RS_STATUS_LSB] == `WBL_ST_BUS_ERROR &&
             f[`WBL_RS_SECT_MSB:`WBL_RS_SECT_LSB] == 4'd0)

@@ -61,6 +61,22 @@ function automatic req_t fence(logic [1:0] sem, logic [1:0] scope, int warp);
   return r;
 endfunction
 
+function automatic req_t amo(line_t line, int byte_at, logic [3:0] op, bit wide,
+                             logic [63:0] operand, logic [63:0] compare, int warp = 0);
+  req_t r = blank();
+  r.op = `WBL_OP_ATOMIC;
+  r.line = line;
+  r.amo = op;
+  r.amow = wide;
+  r.be = (wide ? 128'hff : 128'hf) << byte_at;
+  r.sectors = 4'(1 << (byte_at / 32));
+  r.data[63:0] = operand;
+  r.data[127:64] = compare;
+  r.warp = 6'(warp);
+  r.ptag = ref_tag(line, byte_at / 32);
+  return r;
+endfunction
+
 function automatic data_t rand_data();
   data_t d;
   for (int k = 0; k < 32; k++) d[k*32+:32] = $urandom();
@@ -346,11 +362,36 @@ task automatic t_malformed();
   r = tst(x, 4'b0001, 4'h3);
   r.sem = `WBL_SEM_ACQ_REL;
   send(r);
-  r = blank();
-  r.op = `WBL_OP_ATOMIC;
-  r.line = x;
+  r = amo(x, 8, 4'd11, 0, 64'd1, 64'd0);
+  send(r);
+  r = amo(x, 8, 4'd15, 1, 64'd1, 64'd0);
+  send(r);
+  r = amo(x, 8, `WBL_AMO_FADD, 1, 64'd1, 64'd0);
+  send(r);
+  r = amo(x, 4, `WBL_AMO_ADD, 1, 64'd1, 64'd0);
+  send(r);
+  r = amo(x, 6, `WBL_AMO_ADD, 0, 64'd1, 64'd0);
+  send(r);
+  r = amo(x, 8, `WBL_AMO_ADD, 0, 64'd1, 64'd0);
+  r.be = 128'h7 << 8;
+  send(r);
+  r = amo(x, 8, `WBL_AMO_ADD, 0, 64'd1, 64'd0);
+  r.be = 128'hf0f;
+  send(r);
+  r = amo(x, 8, `WBL_AMO_ADD, 0, 64'd1, 64'd0);
+  r.be = 128'd0;
+  send(r);
+  r = amo(x, 40, `WBL_AMO_ADD, 0, 64'd1, 64'd0);
+  r.sectors = 4'b0011;
+  send(r);
+  r = amo(x, 40, `WBL_AMO_ADD, 0, 64'd1, 64'd0);
   r.sectors = 4'b0001;
-  r.be = 128'hf;
+  send(r);
+  r = amo(x, 96, `WBL_AMO_ADD, 1, 64'd1, 64'd0);
+  r.be = 128'hff << 92;
+  send(r);
+  r = amo(x, 8, `WBL_AMO_ADD, 0, 64'd1, 64'd0);
+  r.scope = 2'd3;
   send(r);
   send(fence(`WBL_SEM_RELAXED, `WBL_SCOPE_GPU, 0));
   send(fence(`WBL_SEM_ACQUIRE, 2'd3, 0));
@@ -587,6 +628,226 @@ task automatic t_sys_release();
   wait_quiet();
 endtask
 
+// a system acquire load sends eight acquire markers after its answer, then invalidates
+task automatic t_sys_acquire();
+  line_t x = mkline(140, 20);
+  line_t y = mkline(141, 21);
+  line_t z = mkline(142, 22);
+  req_t r;
+  int base_acq = acq_markers;
+  int base_flashes;
+  send(ld(x, 4'hf, 1));
+  send(ld(y, 4'hf, 1));
+  wait_quiet();
+  backdoor_write(x, 4'b0011, rand_data());
+  forced_delay.push_back(60);
+  send(ld(z, 4'b0011, 2));
+  base_flashes = flashes;
+  for (int k = 0; k < 9; k++) forced_delay.push_back((k == 0) ? 10 : 10 + 13 * ((k * 5) % 8));
+  send(acq(y, 4'b0110, 3, `WBL_SCOPE_SYS));
+  send(ld(z, 4'b1100, 4));
+  while (warp_blocked[3]) @(posedge clk);
+  if (acq_markers - base_acq != 8) fail($sformatf("%0d acquire markers for one system acquire load", acq_markers - base_acq));
+  if (flashes != base_flashes + 1) fail("system acquire load did not invalidate the l1 once");
+  send(ld(x, 4'hf, 5));
+  wait_quiet();
+
+  // a faulting system acquire sends no marker and leaves the l1 valid
+  for (int mode = 1; mode <= 2; mode++) begin
+    cfg_check_mode[cur_tenant*2+:2] <= 2'(mode);
+    send(ld(y, 4'hf, 6));
+    wait_quiet();
+    base_acq = acq_markers;
+    base_flashes = flashes;
+    r = acq(y, 4'b0100, 7, `WBL_SCOPE_SYS);
+    r.ptag = r.ptag ^ 4'h5;
+    send(r);
+    wait_quiet();
+    if (acq_markers != base_acq) fail("faulting system acquire sent markers");
+    if (flashes != base_flashes) fail("faulting system acquire invalidated the l1");
+    send(ld(y, 4'hf, 8), 1);
+    wait_quiet();
+  end
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_OFF;
+
+  // system acquire fences, and an acq_rel fence that releases first
+  send(ld(x, 4'hf, 9));
+  wait_quiet();
+  backdoor_write(x, 4'b1000, rand_data());
+  base_acq = acq_markers;
+  base_flashes = flashes;
+  send(fence(`WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS, 10));
+  while (warp_blocked[10]) @(posedge clk);
+  if (acq_markers - base_acq != 8) fail($sformatf("%0d acquire markers for a system acquire fence", acq_markers - base_acq));
+  if (flashes != base_flashes + 1) fail("system acquire fence did not invalidate the l1");
+  send(ld(x, 4'hf, 11));
+  wait_quiet();
+  begin
+    int base_markers = markers;
+    send(st(x, 128'hff, rand_data(), 12));
+    send(fence(`WBL_SEM_ACQ_REL, `WBL_SCOPE_SYS, 12));
+    while (warp_blocked[12]) @(posedge clk);
+    if (markers - base_markers != 8) fail($sformatf("%0d release markers for a system acq_rel fence", markers - base_markers));
+    if (acq_markers - base_acq != 16) fail($sformatf("%0d acquire markers after a system acq_rel fence", acq_markers - base_acq));
+  end
+  wait_quiet();
+endtask
+
+// refused system-acquire markers are passed on and invalidate nothing
+task automatic t_sys_refused();
+  line_t x = mkline(143, 23);
+  req_t r;
+  int base_flashes;
+  send(ld(x, 4'hf, 1));
+  wait_quiet();
+  acq_mark_status = `WBL_ST_REQ_ERROR;
+  base_flashes = flashes;
+  send(acq(x, 4'b0001, 2, `WBL_SCOPE_SYS));
+  wait_quiet();
+  send(fence(`WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS, 3));
+  wait_quiet();
+  r = amo(x, 64, `WBL_AMO_ADD, 0, 64'd3, 64'd0, 4);
+  r.sem = `WBL_SEM_ACQUIRE;
+  r.scope = `WBL_SCOPE_SYS;
+  send(r);
+  wait_quiet();
+  if (flashes != base_flashes) fail("refused system acquire invalidated the l1");
+  send(ld(x, 4'b1011, 5), 1);
+  wait_quiet();
+  acq_mark_status = `WBL_ST_OKAY;
+endtask
+
+// atomics pass through to the slice and return the old element
+task automatic t_atomics();
+  line_t x = mkline(150, 30);
+  line_t y = mkline(151, 31);
+  req_t r;
+  int base_flits;
+  for (int op = 0; op <= 10; op++) begin
+    for (int wide = 0; wide < 2; wide++) begin
+      if (op == 10 && wide == 1) continue;
+      for (int at = 0; at < 2; at++) begin
+        int byte_at = at ? 64 + 8 * (op % 8) : 8 * op + 4 * (1 - wide);
+        logic [63:0] old = ref_get(x) >> (8 * byte_at);
+        logic [63:0] operand = {$urandom(), $urandom()};
+        if (op == `WBL_AMO_FADD) operand = 64'h3fc0_0000;
+        send(amo(x, byte_at, 4'(op), wide[0], operand, (op == `WBL_AMO_CAS && at) ? old : 64'd0, op % 8));
+      end
+    end
+    wait_quiet();
+  end
+
+  // the touched sector is invalidated, the others still hit
+  send(ld(y, 4'hf, 1));
+  wait_quiet();
+  base_flits = load_flits;
+  send(amo(y, 72, `WBL_AMO_XOR, 1, 64'h00ff_00ff_00ff_00ff, 64'd0, 2));
+  wait_quiet();
+  send(ld(y, 4'b1011, 3), 1);
+  send(ld(y, 4'b0100, 4));
+  wait_quiet();
+  if (load_flits - base_flits != 1) fail($sformatf("%0d load flits after an atomic, expected 1", load_flits - base_flits));
+
+  // a pending miss on the sector is made stale, so the next load is ordered behind the atomic
+  forced_delay.push_back(80);
+  send(ld(mkline(152, 32), 4'b0010, 5));
+  send(amo(mkline(152, 32), 40, `WBL_AMO_ADD, 0, 64'd7, 64'd0, 6));
+  send(ld(mkline(152, 32), 4'b0011, 7));
+  wait_quiet();
+
+  // tag faults in sync and async mode, with a fault record that is never async
+  for (int mode = 1; mode <= 2; mode++) begin
+    cfg_check_mode[cur_tenant*2+:2] <= 2'(mode);
+    @(posedge clk);
+    r = amo(y, 100, `WBL_AMO_CAS, 0, 64'd5, 64'd0, 8);
+    r.ptag = r.ptag ^ 4'h3;
+    send(r);
+    send(amo(y, 104, `WBL_AMO_ADD, 0, 64'd5, 64'd0, 9));
+    wait_quiet();
+  end
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_OFF;
+
+  // bus errors pass through
+  r = amo(y, 0, `WBL_AMO_OR, 0, 64'd1, 64'd0, 10);
+  r.line[32] = 1'b1;
+  send(r);
+  wait_quiet();
+endtask
+
+// release and acquire semantics on atomics
+task automatic t_atomic_order();
+  line_t a = mkline(160, 40);
+  line_t b = mkline(161, 41);
+  req_t r;
+  int base_markers = markers;
+  int base_acq = acq_markers;
+  int base_flashes;
+  longint store_ack;
+  send(ld(b, 4'hf, 1));
+  wait_quiet();
+  forced_delay.push_back(120);
+  send(st(a, 128'hff, rand_data(), 5));
+  r = amo(b, 16, `WBL_AMO_ADD, 0, 64'd1, 64'd0, 5);
+  r.sem = `WBL_SEM_RELEASE;
+  r.scope = `WBL_SCOPE_GPU;
+  send(r);
+  while (warp_writes[5] == 0) @(posedge clk);
+  while (warp_writes[5] != 0) @(posedge clk);
+  store_ack = cycle;
+  if (markers != base_markers) fail("marker sent before the earlier store was acknowledged");
+  while (warp_blocked[5]) @(posedge clk);
+  if (markers - base_markers != 8) fail($sformatf("%0d markers for a release atomic", markers - base_markers));
+  if (release_done <= store_ack) fail("release atomic issued before the earlier store was acknowledged");
+
+  // gpu acquire atomic invalidates after its answer
+  send(ld(a, 4'hf, 6));
+  wait_quiet();
+  backdoor_write(a, 4'b0010, rand_data());
+  base_flashes = flashes;
+  r = amo(b, 24, `WBL_AMO_XCHG, 1, 64'h1234, 64'd0, 7);
+  r.sem = `WBL_SEM_ACQUIRE;
+  r.scope = `WBL_SCOPE_GPU;
+  send(r);
+  while (warp_blocked[7]) @(posedge clk);
+  if (flashes != base_flashes + 1) fail("gpu acquire atomic did not invalidate the l1");
+  if (acq_markers != base_acq) fail("gpu acquire atomic sent acquire markers");
+  send(ld(a, 4'hf, 8));
+  wait_quiet();
+
+  // system acq_rel atomic: release markers, the atomic, acquire markers, invalidate
+  backdoor_write(a, 4'b0100, rand_data());
+  base_markers = markers;
+  base_flashes = flashes;
+  send(st(a, 128'hff << 96, rand_data(), 9));
+  r = amo(b, 32, `WBL_AMO_UMAX, 0, 64'hffff, 64'd0, 9);
+  r.sem = `WBL_SEM_ACQ_REL;
+  r.scope = `WBL_SCOPE_SYS;
+  send(r);
+  while (warp_blocked[9]) @(posedge clk);
+  if (markers - base_markers != 8) fail($sformatf("%0d release markers for a system acq_rel atomic", markers - base_markers));
+  if (acq_markers - base_acq != 8) fail($sformatf("%0d acquire markers for a system acq_rel atomic", acq_markers - base_acq));
+  if (flashes != base_flashes + 1) fail("system acq_rel atomic did not invalidate the l1");
+  send(ld(a, 4'hf, 10));
+  wait_quiet();
+
+  // a faulting acquire atomic neither sends markers nor invalidates
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_SYNC;
+  send(ld(a, 4'hf, 11));
+  wait_quiet();
+  base_flashes = flashes;
+  base_acq = acq_markers;
+  r = amo(b, 40, `WBL_AMO_ADD, 0, 64'd1, 64'd0, 12);
+  r.sem = `WBL_SEM_ACQUIRE;
+  r.scope = `WBL_SCOPE_SYS;
+  r.ptag = r.ptag ^ 4'h1;
+  send(r);
+  wait_quiet();
+  if (flashes != base_flashes || acq_markers != base_acq) fail("faulting acquire atomic acted as an acquire");
+  send(ld(a, 4'hf, 13), 1);
+  wait_quiet();
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_OFF;
+endtask
+
 // an acquire fence invalidates the l1, a cta fence waits for its warp
 task automatic t_fence_acquire();
   line_t x = mkline(124, 7);
@@ -741,6 +1002,19 @@ function automatic req_t rand_req();
         r.scope = scope;
       end
     endcase
+  end else if (kind < 97) begin
+    bit wide = $urandom_range(0, 1);
+    int byte_at = $urandom_range(0, wide ? 15 : 31) * (wide ? 8 : 4);
+    r = amo(line, byte_at, 4'($urandom_range(0, 10)), wide, {$urandom(), $urandom()},
+            {$urandom(), $urandom()}, warp);
+    if (r.amo == `WBL_AMO_FADD) r.amow = 0;
+    if (r.amo == `WBL_AMO_FADD) r.be = 128'hf << byte_at;
+    if ($urandom_range(0, 19) == 0) r.amo = 4'($urandom_range(11, 15));
+    if ($urandom_range(0, 9) == 0) r.ptag = 4'($urandom());
+    if ($urandom_range(0, 3) == 0) begin
+      r.sem = 2'($urandom_range(1, 3));
+      r.scope = 2'($urandom_range(0, 2));
+    end
   end else begin
     r = ld(line, sectors, warp);
     r.ptag = ref_tag(line, $urandom_range(0, 3));
@@ -871,6 +1145,10 @@ initial begin
     "release_wait": t_release_wait();
     "release_markers": t_release_markers();
     "sys_release": t_sys_release();
+    "sys_acquire": t_sys_acquire();
+    "sys_refused": t_sys_refused();
+    "atomics": t_atomics();
+    "atomic_order": t_atomic_order();
     "fence_acquire": t_fence_acquire();
     "hold": t_hold();
     "fill_error": t_fill_error();

@@ -44,6 +44,8 @@ module tb_l1;
     bit          blocking;
     bit          fence;
     bit          releasing;
+    bit          sys_acquire;
+    bit          no_markers;
     logic [1:0]  scope;
   } exp_t;
 
@@ -67,6 +69,8 @@ module tb_l1;
     int warp;
     bit write;
     bit marker;
+    bit acquire_marker;
+    bit sys_answer;
     int slice;
   } pend_t;
 

@@ -182,6 +182,8 @@ module wbl_l1 #(
   wire [LINE_W-1:0] ack_line;
   wire [`WBL_SCOPE_W-1:0] ack_scope;
   wire [`WBL_ATAG_W-1:0] ack_ptag;
+  wire [3:0] ack_sectors;
+  wire ack_acquire;
   wire ack_offer_valid;
   wire [`WBL_ID_W-1:0] ack_offer_id;
   wire [`WBL_WARP_W-1:0] ack_offer_warp;
@@ -194,6 +196,10 @@ module wbl_l1 #(
   wire ack_offer_async;
   wire [1:0] ack_offer_fault_sector;
   wire [`WBL_ATAG_W-1:0] ack_offer_fault_atag;
+  wire [3:0] ack_offer_sectors;
+  wire [63:0] ack_offer_old;
+  wire [`WBL_ATAG_W-1:0] ack_offer_atag;
+  wire ack_offer_acquire;
   wire ack_take;
   wire acked;
   wire [`WBL_WARP_W-1:0] acked_warp;
@@ -201,12 +207,21 @@ module wbl_l1 #(
   // scope engine
   wire scope_need;
   wire scope_go;
+  wire [`WBL_STATUS_W-1:0] scope_status;
+  wire acquire_start;
+  wire [`WBL_WARP_W-1:0] acquire_warp;
+  wire acquire_taken;
+  wire acquire_busy;
+  wire acquire_done;
+  wire [`WBL_STATUS_W-1:0] acquire_status;
   wire scope_idle;
   wire mark_want;
   wire mark_go;
   wire [`WBL_SLICE_W-1:0] mark_slice;
   wire [`WBL_WARP_W-1:0] mark_warp;
+  wire [`WBL_SEM_W-1:0] mark_sem;
   wire [`WBL_SCOPE_W-1:0] mark_scope;
+  wire [4:0] mark_tag;
   wire front_empty;
   wire fence_flash;
 
@@ -243,12 +258,12 @@ module wbl_l1 #(
   wire inst_go = rst_n && inst_cand && !stall && !block_p1;
   wire accept;
 
-  // markers go out while their release waits at the port
+  // markers go out while their release waits at the port, or ahead of the port for an acquire
   assign mark_go = rst_n && mark_want && !inst_cand && !stall && !block_p1 && queue_room;
 
   // installs go first, and a response left waiting takes the next free slot
   assign s_req_ready = rst_n && enable && tenant_match && room && !stall && !block_p1 &&
-      !inst_cand && !starve_reg && (!scope_need || scope_go);
+      !inst_cand && !mark_want && !starve_reg && (!scope_need || scope_go);
   assign accept = s_req_valid && s_req_ready;
 
   always @(posedge clk) begin
@@ -295,13 +310,16 @@ module wbl_l1 #(
       .in_data        (s_req_data),
       .in_ptag        (s_req_ptag),
       .in_mode        (cfg_check_mode[tenant_reg*2+:2]),
+      .in_status      (scope_go ? scope_status : `WBL_ST_OKAY),
       .inst_go        (inst_go),
       .inst_entry     (inst_cand_entry),
       .inst_line      (inst_cand_line),
       .mark_go        (mark_go),
       .mark_slice     (mark_slice),
       .mark_warp      (mark_warp),
+      .mark_sem       (mark_sem),
       .mark_scope     (mark_scope),
+      .mark_tag       (mark_tag),
       .tenant         (tenant_reg),
       .fault_busy     (fault_busy),
       .stall          (stall),
@@ -374,6 +392,8 @@ module wbl_l1 #(
       .ack_line       (ack_line),
       .ack_scope      (ack_scope),
       .ack_ptag       (ack_ptag),
+      .ack_sectors    (ack_sectors),
+      .ack_acquire    (ack_acquire),
       .push_valid     (push_valid),
       .push_desc      (push_desc),
       .rec_valid      (rec_valid),
@@ -547,6 +567,8 @@ module wbl_l1 #(
       .add_line          (ack_line),
       .add_scope         (ack_scope),
       .add_ptag          (ack_ptag),
+      .add_sectors       (ack_sectors),
+      .add_acquire       (ack_acquire),
       .async_mode        (cfg_check_mode[tenant_reg*2+:2] == `WBL_MODE_ASYNC),
       .flit_valid        (s_xrsp_valid),
       .flit              (s_xrsp_flit),
@@ -563,6 +585,10 @@ module wbl_l1 #(
       .offer_async       (ack_offer_async),
       .offer_fault_sector(ack_offer_fault_sector),
       .offer_fault_atag  (ack_offer_fault_atag),
+      .offer_sectors     (ack_offer_sectors),
+      .offer_old         (ack_offer_old),
+      .offer_atag        (ack_offer_atag),
+      .offer_acquire     (ack_offer_acquire),
       .offer_take        (ack_take),
       .acked             (acked),
       .acked_warp        (acked_warp),
@@ -581,6 +607,7 @@ module wbl_l1 #(
       .req_scope      (s_req_scope),
       .need           (scope_need),
       .go             (scope_go),
+      .go_status      (scope_status),
       .accept         (accept),
       .front_empty    (front_empty),
       .write_add      (ack_valid),
@@ -590,11 +617,19 @@ module wbl_l1 #(
       .accept_warp    (s_req_warp),
       .rsp_valid      (m_rsp_valid),
       .rsp_warp       (m_rsp_warp),
+      .acquire_start  (acquire_start),
+      .acquire_warp   (acquire_warp),
+      .acquire_taken  (acquire_taken),
+      .acquire_busy   (acquire_busy),
+      .acquire_done   (acquire_done),
+      .acquire_status (acquire_status),
       .mark_want      (mark_want),
       .mark_go        (mark_go),
       .mark_slice     (mark_slice),
       .mark_warp      (mark_warp),
+      .mark_sem       (mark_sem),
       .mark_scope     (mark_scope),
+      .mark_tag       (mark_tag),
       .flit_valid     (s_xrsp_valid),
       .flit           (s_xrsp_flit),
       .idle           (scope_idle)
@@ -665,11 +700,21 @@ module wbl_l1 #(
       .ack_async        (ack_offer_async),
       .ack_fault_sector (ack_offer_fault_sector),
       .ack_fault_atag   (ack_offer_fault_atag),
+      .ack_sectors      (ack_offer_sectors),
+      .ack_old          (ack_offer_old),
+      .ack_atag         (ack_offer_atag),
+      .ack_acquire      (ack_offer_acquire),
       .ack_take         (ack_take),
       .pipe_rec_valid   (rec_valid),
       .pipe_rec         (rec),
       .record_blocked   (record_blocked),
       .fault_busy       (fault_busy),
+      .acquire_busy     (acquire_busy),
+      .acquire_done     (acquire_done),
+      .acquire_status   (acquire_status),
+      .acquire_start    (acquire_start),
+      .acquire_warp     (acquire_warp),
+      .acquire_taken    (acquire_taken),
       .flash_acquire    (flash_acquire),
       .waiting          (waiting),
       .m_rsp_valid      (m_rsp_valid),

@@ -16,11 +16,13 @@ module wbl_l1_ack #(
     input wire [ `WBL_LINE_W-1:0] add_line,
     input wire [`WBL_SCOPE_W-1:0] add_scope,
     input wire [ `WBL_ATAG_W-1:0] add_ptag,
+    input wire [             3:0] add_sectors,
+    input wire                    add_acquire,
 
     // acknowledgment flits
     input wire                       async_mode,
     input wire                       flit_valid,
-    // an acknowledgment carries no data
+    // an acknowledgment carries at most an atomic's old value
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`WBL_RSP_FLIT_W-1:0] flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -39,6 +41,10 @@ module wbl_l1_ack #(
     output wire                     offer_async,
     output wire [              1:0] offer_fault_sector,
     output wire [  `WBL_ATAG_W-1:0] offer_fault_atag,
+    output wire [              3:0] offer_sectors,
+    output wire [             63:0] offer_old,
+    output wire [  `WBL_ATAG_W-1:0] offer_atag,
+    output wire                     offer_acquire,
     input  wire                     offer_take,
 
     // write acknowledged this cycle, for the warp counts
@@ -68,6 +74,10 @@ module wbl_l1_ack #(
   reg [ACK_N-1:0] async_reg;
   reg [1:0] fault_sector_reg[0:ACK_N-1];
   reg [`WBL_ATAG_W-1:0] fault_atag_reg[0:ACK_N-1];
+  reg [3:0] sectors_reg[0:ACK_N-1];
+  reg [ACK_N-1:0] acquire_reg;
+  reg [63:0] old_reg[0:ACK_N-1];
+  reg [`WBL_ATAG_W-1:0] atag_reg[0:ACK_N-1];
 
   reg [ACK_N-1:0] faulted;
   reg [5:0] free_count;
@@ -80,6 +90,13 @@ module wbl_l1_ack #(
   // an async store fault was performed by the slice, so the sm sees OKAY and only a record follows
   wire ack_async = async_mode && (ack_status == `WBL_ST_TAG_FAULT) &&
       (op_reg[ack_slot] == `WBL_OP_STORE);
+
+  // the allocation tag of an atomic's sector, when the slice returns it
+  wire [`WBL_LINE_ATAG_W-1:0] ack_atags = flit[`WBL_RS_ATAGS_MSB:`WBL_RS_ATAGS_LSB];
+  wire [3:0] ack_sectors = sectors_reg[ack_slot];
+  wire [`WBL_ATAG_W-1:0] ack_atag = ({4{ack_sectors[0]}} & ack_atags[3:0]) |
+      ({4{ack_sectors[1]}} & ack_atags[7:4]) | ({4{ack_sectors[2]}} & ack_atags[11:8]) |
+      ({4{ack_sectors[3]}} & ack_atags[15:12]);
 
   always @(posedge clk) begin : b_busy
     integer i;
@@ -111,11 +128,14 @@ module wbl_l1_ack #(
       line_reg[add_slot]  <= add_line;
       scope_reg[add_slot] <= add_scope;
       ptag_reg[add_slot]  <= add_ptag;
+      sectors_reg[add_slot] <= add_sectors;
     end
     if (ack_flit) begin
       status_reg[ack_slot]       <= ack_async ? `WBL_ST_OKAY : ack_status;
       fault_sector_reg[ack_slot] <= flit[`WBL_RS_FSECT_MSB:`WBL_RS_FSECT_LSB];
       fault_atag_reg[ack_slot]   <= flit[`WBL_RS_FATAG_MSB:`WBL_RS_FATAG_LSB];
+      old_reg[ack_slot]          <= flit[`WBL_RS_DATA_LSB+:64];
+      atag_reg[ack_slot]         <= ack_atag;
     end
   end
 
@@ -125,6 +145,9 @@ module wbl_l1_ack #(
     for (i = 0; i < ACK_N; i = i + 1) begin
       if (ack_flit && (ack_slot == i[ACK_W-1:0])) begin
         async_reg[i] <= ack_async;
+      end
+      if (add_valid && (add_slot == i[ACK_W-1:0])) begin
+        acquire_reg[i] <= add_acquire;
       end
     end
   end
@@ -190,6 +213,10 @@ module wbl_l1_ack #(
   assign offer_async = async_reg[offer_slot_reg];
   assign offer_fault_sector = fault_sector_reg[offer_slot_reg];
   assign offer_fault_atag = fault_atag_reg[offer_slot_reg];
+  assign offer_sectors = sectors_reg[offer_slot_reg];
+  assign offer_old = old_reg[offer_slot_reg];
+  assign offer_atag = atag_reg[offer_slot_reg];
+  assign offer_acquire = acquire_reg[offer_slot_reg];
   assign any_busy = |busy_reg;
   assign acked = ack_flit;
   assign acked_warp = warp_reg[ack_slot];

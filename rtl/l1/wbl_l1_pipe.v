@@ -27,13 +27,16 @@ module wbl_l1_pipe #(
     input  wire [ `WBL_LINE_BITS-1:0] in_data,
     input  wire [    `WBL_ATAG_W-1:0] in_ptag,
     input  wire [    `WBL_MODE_W-1:0] in_mode,
+    input  wire [  `WBL_STATUS_W-1:0] in_status,
     input  wire                       inst_go,
     input  wire [          ENT_W-1:0] inst_entry,
     input  wire [    `WBL_LINE_W-1:0] inst_line,
     input  wire                       mark_go,
     input  wire [   `WBL_SLICE_W-1:0] mark_slice,
     input  wire [    `WBL_WARP_W-1:0] mark_warp,
+    input  wire [     `WBL_SEM_W-1:0] mark_sem,
     input  wire [   `WBL_SCOPE_W-1:0] mark_scope,
+    input  wire [                4:0] mark_tag,
     input  wire [  `WBL_TENANT_W-1:0] tenant,
     input  wire                       fault_busy,
     output wire                       stall,
@@ -116,6 +119,8 @@ module wbl_l1_pipe #(
     output wire [ `WBL_LINE_W-1:0] ack_line,
     output wire [`WBL_SCOPE_W-1:0] ack_scope,
     output wire [ `WBL_ATAG_W-1:0] ack_ptag,
+    output wire [             3:0] ack_sectors,
+    output wire                    ack_acquire,
 
     // outgoing queue
     output wire              push_valid,
@@ -143,14 +148,15 @@ module wbl_l1_pipe #(
 );
 
   // operation kinds in the pipeline
-  localparam [2:0] KIND_ERROR = 3'd0;
-  localparam [2:0] KIND_LOAD = 3'd1;
-  localparam [2:0] KIND_BYPASS = 3'd2;
-  localparam [2:0] KIND_STORE = 3'd3;
-  localparam [2:0] KIND_TAG_STORE = 3'd4;
-  localparam [2:0] KIND_INSTALL = 3'd5;
-  localparam [2:0] KIND_MARKER = 3'd6;
-  localparam [2:0] KIND_FENCE = 3'd7;
+  localparam [3:0] KIND_ERROR = 4'd0;
+  localparam [3:0] KIND_LOAD = 4'd1;
+  localparam [3:0] KIND_BYPASS = 4'd2;
+  localparam [3:0] KIND_STORE = 4'd3;
+  localparam [3:0] KIND_TAG_STORE = 4'd4;
+  localparam [3:0] KIND_INSTALL = 4'd5;
+  localparam [3:0] KIND_MARKER = 4'd6;
+  localparam [3:0] KIND_FENCE = 4'd7;
+  localparam [3:0] KIND_ATOMIC = 4'd8;
 
   localparam ATAG_W = `WBL_LINE_ATAG_W;
   localparam LINE_W = `WBL_LINE_W;
@@ -174,10 +180,12 @@ module wbl_l1_pipe #(
   reg  [ `WBL_LINE_BITS-1:0] p1_data_reg;
   reg  [    `WBL_ATAG_W-1:0] p1_ptag_reg;
   reg  [    `WBL_MODE_W-1:0] p1_mode_reg;
+  reg  [  `WBL_STATUS_W-1:0] p1_status_reg;
 
   // p2
   reg                        p2_valid_reg;
-  reg  [                2:0] p2_kind_reg;
+  reg  [                3:0] p2_kind_reg;
+  reg  [  `WBL_STATUS_W-1:0] p2_status_reg;
   reg  [     `WBL_SEM_W-1:0] p2_sem_reg;
   reg                        p2_flash_reg;
   reg  [          ENT_W-1:0] p2_entry_reg;
@@ -195,7 +203,8 @@ module wbl_l1_pipe #(
 
   // p3
   reg                        p3_valid_reg;
-  reg  [                2:0] p3_kind_reg;
+  reg  [                3:0] p3_kind_reg;
+  reg  [  `WBL_STATUS_W-1:0] p3_status_reg;
   reg  [     `WBL_SEM_W-1:0] p3_sem_reg;
   reg                        p3_flash_reg;
   reg  [          ENT_W-1:0] p3_entry_reg;
@@ -250,17 +259,20 @@ module wbl_l1_pipe #(
   wire                       p3_go;
 
   // p1 decode
-  wire [                2:0] p1_kind;
+  wire [                3:0] p1_kind;
 
   wbl_l1_decode u_decode (
-      .install(p1_install_reg),
-      .marker (p1_marker_reg),
-      .op     (p1_op_reg),
-      .sem    (p1_sem_reg),
-      .scope  (p1_scope_reg),
-      .sectors(p1_sectors_reg),
-      .be     (p1_be_reg),
-      .kind   (p1_kind)
+      .install (p1_install_reg),
+      .marker  (p1_marker_reg),
+      .failed  (p1_status_reg != `WBL_ST_OKAY),
+      .op      (p1_op_reg),
+      .sem     (p1_sem_reg),
+      .scope   (p1_scope_reg),
+      .amo_op  (p1_amo_reg),
+      .amo_wide(p1_amo_wide_reg),
+      .sectors (p1_sectors_reg),
+      .be      (p1_be_reg),
+      .kind    (p1_kind)
   );
 
   // stall
@@ -302,12 +314,15 @@ module wbl_l1_pipe #(
       p1_data_reg     <= in_data;
       p1_ptag_reg     <= in_ptag;
       p1_mode_reg     <= in_mode;
+      p1_status_reg   <= in_status;
     end else if (advance && inst_go) begin
       p1_entry_reg <= inst_entry;
       p1_line_reg  <= inst_line;
     end else if (advance && mark_go) begin
       // the line hashes to the marker's slice
+      p1_entry_reg   <= mark_tag;
       p1_warp_reg    <= mark_warp;
+      p1_sem_reg     <= mark_sem;
       p1_scope_reg   <= mark_scope;
       p1_line_reg    <= {{(LINE_W - `WBL_SLICE_W) {1'b0}}, mark_slice};
       p1_ptag_reg    <= {`WBL_ATAG_W{1'b0}};
@@ -322,9 +337,14 @@ module wbl_l1_pipe #(
   wire [`WBL_MODE_W-1:0] p1_mode = ((p1_sem_reg == `WBL_SEM_ACQUIRE) &&
       (p1_mode_reg == `WBL_MODE_ASYNC)) ? `WBL_MODE_SYNC : p1_mode_reg;
 
-  // a gpu acquire or acq_rel fence invalidates the l1 in p3
-  wire p1_flash = (p1_op_reg == `WBL_OP_FENCE) && (p1_scope_reg == `WBL_SCOPE_GPU) &&
+  // a gpu or system acquire or acq_rel fence invalidates the l1 in p3
+  wire p1_flash = (p1_op_reg == `WBL_OP_FENCE) &&
+      ((p1_scope_reg == `WBL_SCOPE_GPU) || (p1_scope_reg == `WBL_SCOPE_SYS)) &&
       ((p1_sem_reg == `WBL_SEM_ACQUIRE) || (p1_sem_reg == `WBL_SEM_ACQ_REL));
+
+  // a request whose markers were refused is answered with their status
+  wire [`WBL_STATUS_W-1:0] p1_status = (p1_status_reg != `WBL_ST_OKAY) ? p1_status_reg :
+      `WBL_ST_REQ_ERROR;
 
   // p2 register
   always @(posedge clk) begin
@@ -338,6 +358,7 @@ module wbl_l1_pipe #(
   always @(posedge clk) begin
     if (advance && p1_valid_reg) begin
       p2_kind_reg     <= p1_kind;
+      p2_status_reg   <= p1_status;
       p2_sem_reg      <= p1_sem_reg;
       p2_flash_reg    <= p1_flash;
       p2_entry_reg    <= p1_entry_reg;
@@ -410,6 +431,7 @@ module wbl_l1_pipe #(
   always @(posedge clk) begin
     if (advance && p2_valid_reg) begin
       p3_kind_reg     <= p2_kind_reg;
+      p3_status_reg   <= p2_status_reg;
       p3_sem_reg      <= p2_sem_reg;
       p3_flash_reg    <= p2_flash_reg;
       p3_entry_reg    <= p2_entry_reg;
@@ -437,7 +459,8 @@ module wbl_l1_pipe #(
   wire              is_bypass = (p3_kind_reg == KIND_BYPASS);
   wire              is_store = (p3_kind_reg == KIND_STORE);
   wire              is_tag_store = (p3_kind_reg == KIND_TAG_STORE);
-  wire              is_write = is_store || is_tag_store;
+  wire              is_atomic = (p3_kind_reg == KIND_ATOMIC);
+  wire              is_write = is_store || is_tag_store || is_atomic;
   wire              is_install = (p3_kind_reg == KIND_INSTALL);
   wire              is_marker = (p3_kind_reg == KIND_MARKER);
   wire              is_fence = (p3_kind_reg == KIND_FENCE);
@@ -554,10 +577,12 @@ module wbl_l1_pipe #(
   assign ack_slot = free_ack;
   assign ack_id = p3_id_reg;
   assign ack_warp = p3_warp_reg;
-  assign ack_op = is_store ? `WBL_OP_STORE : `WBL_OP_TAG_STORE;
+  assign ack_op = is_store ? `WBL_OP_STORE : is_atomic ? `WBL_OP_ATOMIC : `WBL_OP_TAG_STORE;
   assign ack_line = p3_line_reg;
   assign ack_scope = p3_scope_reg;
   assign ack_ptag = p3_ptag_reg;
+  assign ack_sectors = is_atomic ? p3_sectors_reg : 4'd0;
+  assign ack_acquire = is_atomic && p3_sem_reg[0] && (p3_scope_reg != `WBL_SCOPE_CTA);
 
   assign inv_valid = p3_go && is_write;
   assign inv_set = p3_line_reg[6:0];
@@ -611,15 +636,21 @@ module wbl_l1_pipe #(
 
   // p3 outgoing request
   wire [`WBL_OP_W-1:0] desc_op = is_store ? `WBL_OP_STORE :
-      is_tag_store ? `WBL_OP_TAG_STORE : is_marker ? `WBL_OP_MARKER : `WBL_OP_LOAD;
+      is_tag_store ? `WBL_OP_TAG_STORE : is_atomic ? `WBL_OP_ATOMIC :
+      is_marker ? `WBL_OP_MARKER : `WBL_OP_LOAD;
   wire [`WBL_SEM_W-1:0] desc_sem = is_bypass ? `WBL_SEM_ACQUIRE :
-      is_marker ? `WBL_SEM_RELEASE : is_write ? p3_sem_reg : `WBL_SEM_RELAXED;
+      (is_marker || is_write) ? p3_sem_reg : `WBL_SEM_RELAXED;
   wire [3:0] desc_sectors = load_merge ? merge_new : load_alloc ? miss_sectors : p3_sectors_reg;
   wire [`WBL_RID_W-1:0] desc_rid = is_write ? {2'b01, free_ack} :
-      is_marker ? {4'b1000, p3_line_reg[`WBL_SLICE_W-1:0]} : {2'b00, target_entry};
-  wire [1:0] desc_halves = is_store ? {|p3_be_reg[127:64], |p3_be_reg[63:0]} : 2'b01;
-  wire [`WBL_LINE_BYTES-1:0] desc_be = is_store ? p3_be_reg : {`WBL_LINE_BYTES{1'b0}};
-  wire [`WBL_LINE_BITS-1:0] desc_data = is_store ? p3_data_reg : {`WBL_LINE_BITS{1'b0}};
+      is_marker ? {2'b10, p3_entry_reg} : {2'b00, target_entry};
+  wire [1:0] desc_halves = (is_store || is_atomic) ? {|p3_be_reg[127:64], |p3_be_reg[63:0]} :
+      2'b01;
+  wire [`WBL_LINE_BYTES-1:0] desc_be = (is_store || is_atomic) ? p3_be_reg :
+      {`WBL_LINE_BYTES{1'b0}};
+
+  // atomic operands sit at the bottom of the flit whichever half holds the element
+  wire [`WBL_LINE_BITS-1:0] desc_data = is_store ? p3_data_reg :
+      is_atomic ? {2{p3_data_reg[`WBL_HALF_BITS-1:0]}} : {`WBL_LINE_BITS{1'b0}};
 
   assign push_valid = p3_go && (need_entry || (load_merge && (|merge_new)) || is_write ||
       is_marker);
@@ -660,7 +691,7 @@ module wbl_l1_pipe #(
 
   // p4, p5
   wire p3_rsp = p3_go && (is_error || load_hit || is_fence);
-  wire [1:0] p3_status = is_error ? `WBL_ST_REQ_ERROR :
+  wire [1:0] p3_status = is_error ? p3_status_reg :
       sync_fault ? `WBL_ST_TAG_FAULT : `WBL_ST_OKAY;
   wire p3_okay = (p3_status == `WBL_ST_OKAY);
   wire p3_hit_okay = p3_okay && load_hit;

@@ -51,6 +51,10 @@ module wbl_l1_rsp #(
     input  wire                     ack_async,
     input  wire [              1:0] ack_fault_sector,
     input  wire [  `WBL_ATAG_W-1:0] ack_fault_atag,
+    input  wire [              3:0] ack_sectors,
+    input  wire [             63:0] ack_old,
+    input  wire [  `WBL_ATAG_W-1:0] ack_atag,
+    input  wire                     ack_acquire,
     output wire                     ack_take,
 
     // fault record of a hit, from the commit stage
@@ -58,6 +62,14 @@ module wbl_l1_rsp #(
     input  wire [`WBL_FAULT_REC_W-1:0] pipe_rec,
     output wire                        record_blocked,
     output wire                        fault_busy,
+
+    // system-acquire markers of an answered load or atomic
+    input  wire                     acquire_busy,
+    input  wire                     acquire_done,
+    input  wire [`WBL_STATUS_W-1:0] acquire_status,
+    output wire                     acquire_start,
+    output wire [  `WBL_WARP_W-1:0] acquire_warp,
+    output wire                     acquire_taken,
 
     output wire flash_acquire,
     output wire waiting,
@@ -159,16 +171,43 @@ module wbl_l1_rsp #(
   assign record_blocked = m_fault_valid;
   assign fault_busy = m_fault_valid;
 
+  // a system acquire that succeeded is held on offer until its markers are acknowledged
+  reg  acquire_ack_reg;
+  wire tgt_system = tgt_valid && tgt_bypass && (tgt_scope == `WBL_SCOPE_SYS) &&
+      (tgt_status == `WBL_ST_OKAY);
+  wire ack_system = ack_valid && ack_acquire && (ack_scope == `WBL_SCOPE_SYS) &&
+      (ack_status == `WBL_ST_OKAY);
+  wire tgt_hold = tgt_system && !(acquire_done && !acquire_ack_reg);
+  wire ack_hold = ack_system && !(acquire_done && acquire_ack_reg);
+
+  assign acquire_start = !acquire_busy && (tgt_system || ack_system);
+  assign acquire_warp = tgt_system ? tgt_warp : ack_warp;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acquire_ack_reg <= 1'b0;
+    end else if (acquire_start) begin
+      acquire_ack_reg <= !tgt_system;
+    end
+  end
+
+  // refused markers turn the answer into their status
+  wire [`WBL_STATUS_W-1:0] tgt_status_out = tgt_system ? acquire_status : tgt_status;
+  wire [`WBL_STATUS_W-1:0] ack_status_out = ack_system ? acquire_status : ack_status;
+
   // pipeline first, then fills and acknowledgments in turn
   reg  prefer_ack_reg;
-  wire tgt_ok = tgt_valid && (!tgt_record || record_free);
-  wire ack_ok = ack_valid && (!ack_record || record_free);
+  wire tgt_ok = tgt_valid && !tgt_hold && (!tgt_record || record_free);
+  wire ack_ok = ack_valid && !ack_hold && (!ack_record || record_free);
   wire slot_free = !pipe_valid;
 
   assign tgt_take = slot_free && tgt_ok && (!ack_ok || !prefer_ack_reg);
   assign ack_take = slot_free && ack_ok && !tgt_take;
-  assign flash_acquire = tgt_take && tgt_bypass && (tgt_status == `WBL_ST_OKAY);
-  assign waiting = (tgt_valid || ack_valid) && !tgt_take && !ack_take;
+  assign acquire_taken = (tgt_take && tgt_system) || (ack_take && ack_system);
+  assign flash_acquire = (tgt_take && tgt_bypass && (tgt_status_out == `WBL_ST_OKAY)) ||
+      (ack_take && ack_acquire && (ack_status_out == `WBL_ST_OKAY));
+  assign waiting = ((tgt_valid && !tgt_hold) || (ack_valid && !ack_hold)) && !tgt_take &&
+      !ack_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -181,8 +220,9 @@ module wbl_l1_rsp #(
   end
 
   // response register
-  wire tgt_okay = (tgt_status == `WBL_ST_OKAY);
+  wire tgt_okay = (tgt_status_out == `WBL_ST_OKAY);
   wire tgt_fault = (tgt_status == `WBL_ST_TAG_FAULT);
+  wire ack_okay = (ack_status_out == `WBL_ST_OKAY);
   wire ack_fault = (ack_status == `WBL_ST_TAG_FAULT);
 
   always @(posedge clk) begin
@@ -208,7 +248,7 @@ module wbl_l1_rsp #(
     end else if (tgt_take) begin
       m_rsp_id          <= tgt_id;
       m_rsp_warp        <= tgt_warp;
-      m_rsp_status      <= tgt_status;
+      m_rsp_status      <= tgt_status_out;
       m_rsp_sectors     <= tgt_okay ? tgt_sectors : 4'd0;
       m_rsp_data        <= buf_data & sector_mask(tgt_okay ? tgt_sectors : 4'd0);
       m_rsp_atags       <= buf_atags & nibble_mask(tgt_okay ? tgt_sectors : 4'd0);
@@ -219,10 +259,10 @@ module wbl_l1_rsp #(
     end else if (ack_take) begin
       m_rsp_id          <= ack_id;
       m_rsp_warp        <= ack_warp;
-      m_rsp_status      <= ack_status;
-      m_rsp_sectors     <= 4'd0;
-      m_rsp_data        <= {`WBL_LINE_BITS{1'b0}};
-      m_rsp_atags       <= {ATAG_W{1'b0}};
+      m_rsp_status      <= ack_status_out;
+      m_rsp_sectors     <= ack_okay ? ack_sectors : 4'd0;
+      m_rsp_data        <= {{(`WBL_LINE_BITS - 64) {1'b0}}, ack_okay ? ack_old : 64'd0};
+      m_rsp_atags       <= {4{ack_okay ? ack_atag : 4'd0}} & nibble_mask(ack_sectors);
       m_rsp_fault_addr  <= ack_fault ? {ack_line, ack_fault_sector, 5'b0} : {`WBL_ADDR_W{1'b0}};
       m_rsp_fault_scope <= ack_fault ? ack_scope : 2'd0;
       m_rsp_fault_ptag  <= ack_fault ? ack_ptag : 4'd0;

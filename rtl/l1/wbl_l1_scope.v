@@ -5,14 +5,15 @@ module wbl_l1_scope (
     input wire rst_n,
 
     // request presented at the sm port
-    input  wire                    req_valid,
-    input  wire [ `WBL_WARP_W-1:0] req_warp,
-    input  wire [   `WBL_OP_W-1:0] req_op,
-    input  wire [  `WBL_SEM_W-1:0] req_sem,
-    input  wire [`WBL_SCOPE_W-1:0] req_scope,
-    output wire                    need,
-    output wire                    go,
-    input  wire                    accept,
+    input  wire                     req_valid,
+    input  wire [  `WBL_WARP_W-1:0] req_warp,
+    input  wire [    `WBL_OP_W-1:0] req_op,
+    input  wire [   `WBL_SEM_W-1:0] req_sem,
+    input  wire [ `WBL_SCOPE_W-1:0] req_scope,
+    output wire                     need,
+    output wire                     go,
+    output wire [`WBL_STATUS_W-1:0] go_status,
+    input  wire                     accept,
 
     // per-warp counts
     input wire                   front_empty,
@@ -24,40 +25,52 @@ module wbl_l1_scope (
     input wire                   rsp_valid,
     input wire [`WBL_WARP_W-1:0] rsp_warp,
 
-    // release markers into the pipeline
+    // system acquire of a load or atomic that the slice has answered
+    input  wire                     acquire_start,
+    input  wire [  `WBL_WARP_W-1:0] acquire_warp,
+    input  wire                     acquire_taken,
+    output wire                     acquire_busy,
+    output wire                     acquire_done,
+    output wire [`WBL_STATUS_W-1:0] acquire_status,
+
+    // markers into the pipeline
     output wire                    mark_want,
     input  wire                    mark_go,
     output wire [`WBL_SLICE_W-1:0] mark_slice,
     output wire [ `WBL_WARP_W-1:0] mark_warp,
+    output wire [  `WBL_SEM_W-1:0] mark_sem,
     output wire [`WBL_SCOPE_W-1:0] mark_scope,
+    output wire [             4:0] mark_tag,
 
     // marker acknowledgments
     input wire                       flit_valid,
-    // an acknowledgment carries only its rid
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`WBL_RSP_FLIT_W-1:0] flit,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire idle
 );
 
   localparam WARPS = `WBL_NUM_WARP;
-  localparam SLICES = `WBL_NUM_SLICE;
   localparam WCOUNT_W = 6;
   localparam RCOUNT_W = 8;
 
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_WAIT = 3'd1;
-  localparam [2:0] STATE_SEND = 3'd2;
-  localparam [2:0] STATE_ACK = 3'd3;
-  localparam [2:0] STATE_GO = 3'd4;
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_WAIT = 2'd1;
+  localparam [1:0] STATE_MARK = 2'd2;
+  localparam [1:0] STATE_GO = 2'd3;
 
-  reg [2:0] state_reg;
+  localparam [1:0] ACQ_IDLE = 2'd0;
+  localparam [1:0] ACQ_MARK = 2'd1;
+  localparam [1:0] ACQ_DONE = 2'd2;
+
+  reg [1:0] state_reg;
   reg release_reg;
+  reg acquire_reg;
+  reg phase_reg;
   reg [`WBL_WARP_W-1:0] warp_reg;
   reg [`WBL_SCOPE_W-1:0] scope_reg;
-  reg [`WBL_SLICE_W:0] sent_reg;
-  reg [SLICES-1:0] wait_reg;
+  reg [`WBL_STATUS_W-1:0] status_reg;
+  reg [1:0] acq_state_reg;
+  reg [`WBL_WARP_W-1:0] acq_warp_reg;
   reg [WCOUNT_W-1:0] writes_reg[0:WARPS-1];
   reg [RCOUNT_W-1:0] requests_reg[0:WARPS-1];
   reg [WARPS-1:0] writes_zero;
@@ -68,11 +81,13 @@ module wbl_l1_scope (
   wire is_fence = (req_op == `WBL_OP_FENCE) && (req_sem != `WBL_SEM_RELAXED) &&
       (req_scope != 2'd3);
   wire is_write = (req_op == `WBL_OP_STORE) || (req_op == `WBL_OP_TAG_STORE);
-  wire is_release = wide_scope && (req_sem[1] && (is_write ?
-      (req_sem == `WBL_SEM_RELEASE) : (req_op == `WBL_OP_FENCE))) &&
-      !((req_scope == `WBL_SCOPE_SYS) && (req_sem == `WBL_SEM_ACQ_REL));
+  wire is_atomic = (req_op == `WBL_OP_ATOMIC);
+  wire write_release = wide_scope && ((is_write && (req_sem == `WBL_SEM_RELEASE)) ||
+      (is_atomic && req_sem[1]));
+  wire is_release = write_release || (wide_scope && is_fence && req_sem[1]);
+  wire is_acquire = is_fence && (req_scope == `WBL_SCOPE_SYS) && req_sem[0];
 
-  assign need = req_valid && (is_fence || (is_write && is_release));
+  assign need = req_valid && (is_fence || write_release);
 
   // per-warp counts
   always @(posedge clk) begin : b_counts
@@ -112,15 +127,32 @@ module wbl_l1_scope (
   // a release waits for the warp's writes, a fence for all its earlier requests
   wire ready_now = release_reg ? (front_empty && writes_clear) : requests_clear;
 
-  wire mark_ack = flit_valid && (flit[`WBL_RS_RID_MSB-:2] == 2'b10);
-  wire [`WBL_SLICE_W-1:0] ack_slice = flit[`WBL_RS_RID_LSB+:`WBL_SLICE_W];
-  wire last_sent = mark_go && (sent_reg == SLICES - 1);
+  // marker rounds of the port engine and of answered acquires
+  wire port_start;
+  wire port_want;
+  wire port_go;
+  wire [`WBL_SLICE_W-1:0] port_slice;
+  wire port_done;
+  wire [`WBL_STATUS_W-1:0] port_status;
+  wire acq_start;
+  wire acq_want;
+  wire acq_go;
+  wire [`WBL_SLICE_W-1:0] acq_slice;
+  wire acq_round_done;
+
+  wire port_round_end = (state_reg == STATE_MARK) && port_done;
+
+  assign port_start = ((state_reg == STATE_WAIT) && ready_now && (release_reg || acquire_reg)) ||
+      (port_round_end && !phase_reg && acquire_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= STATE_IDLE;
-      sent_reg  <= {(`WBL_SLICE_W + 1) {1'b0}};
+      phase_reg <= 1'b0;
     end else begin
+      if (port_start) begin
+        phase_reg <= (state_reg == STATE_MARK) || !release_reg;
+      end
       case (state_reg)
         STATE_IDLE: begin
           if (need && !accept) begin
@@ -129,20 +161,11 @@ module wbl_l1_scope (
         end
         STATE_WAIT: begin
           if (ready_now) begin
-            state_reg <= release_reg ? STATE_SEND : STATE_GO;
-          end
-          sent_reg <= {(`WBL_SLICE_W + 1) {1'b0}};
-        end
-        STATE_SEND: begin
-          if (mark_go) begin
-            sent_reg <= sent_reg + 1'b1;
-          end
-          if (last_sent) begin
-            state_reg <= STATE_ACK;
+            state_reg <= (release_reg || acquire_reg) ? STATE_MARK : STATE_GO;
           end
         end
-        STATE_ACK: begin
-          if (wait_reg == {SLICES{1'b0}}) begin
+        STATE_MARK: begin
+          if (port_round_end && !port_start) begin
             state_reg <= STATE_GO;
           end
         end
@@ -158,33 +181,96 @@ module wbl_l1_scope (
   always @(posedge clk) begin
     if (state_reg == STATE_IDLE) begin
       release_reg <= is_release;
+      acquire_reg <= is_acquire;
       warp_reg    <= req_warp;
       scope_reg   <= req_scope;
-    end
-  end
-
-  // one acknowledgment place per slice
-  always @(posedge clk) begin : b_wait
-    integer s;
-
-    if (!rst_n) begin
-      wait_reg <= {SLICES{1'b0}};
+      status_reg  <= `WBL_ST_OKAY;
     end else begin
-      for (s = 0; s < SLICES; s = s + 1) begin
-        if (mark_go && (sent_reg[`WBL_SLICE_W-1:0] == s[`WBL_SLICE_W-1:0])) begin
-          wait_reg[s] <= 1'b1;
-        end else if (mark_ack && (ack_slice == s[`WBL_SLICE_W-1:0])) begin
-          wait_reg[s] <= 1'b0;
-        end
+      if (port_round_end && (port_status > status_reg)) begin
+        status_reg <= port_status;
       end
     end
   end
 
+  wbl_l1_marks #(
+      .TAG(1'b0)
+  ) u_port_marks (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (port_start),
+      .want      (port_want),
+      .go        (port_go),
+      .slice     (port_slice),
+      .flit_valid(flit_valid),
+      .flit      (flit),
+      .done      (port_done),
+      .status    (port_status)
+  );
+
+  // system acquires of answered loads and atomics
+  assign acq_start = (acq_state_reg == ACQ_IDLE) && acquire_start;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acq_state_reg <= ACQ_IDLE;
+    end else begin
+      case (acq_state_reg)
+        ACQ_IDLE: begin
+          if (acquire_start) begin
+            acq_state_reg <= ACQ_MARK;
+          end
+        end
+        ACQ_MARK: begin
+          if (acq_round_done) begin
+            acq_state_reg <= ACQ_DONE;
+          end
+        end
+        default: begin
+          if (acquire_taken) begin
+            acq_state_reg <= ACQ_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (acq_start) begin
+      acq_warp_reg <= acquire_warp;
+    end
+  end
+
+  wbl_l1_marks #(
+      .TAG(1'b1)
+  ) u_acquire_marks (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (acq_start),
+      .want      (acq_want),
+      .go        (acq_go),
+      .slice     (acq_slice),
+      .flit_valid(flit_valid),
+      .flit      (flit),
+      .done      (acq_round_done),
+      .status    (acquire_status)
+  );
+
+  assign acquire_busy = (acq_state_reg != ACQ_IDLE);
+  assign acquire_done = (acq_state_reg == ACQ_DONE);
+
+  // answered acquires inject first
+  assign acq_go = mark_go && acq_want;
+  assign port_go = mark_go && !acq_want;
+
+  assign mark_want = acq_want || (port_want && (state_reg == STATE_MARK));
+  assign mark_slice = acq_want ? acq_slice : port_slice;
+  assign mark_warp = acq_want ? acq_warp_reg : warp_reg;
+  assign mark_sem = (acq_want || phase_reg) ? `WBL_SEM_ACQUIRE : `WBL_SEM_RELEASE;
+  assign mark_scope = acq_want ? `WBL_SCOPE_SYS : scope_reg;
+  assign mark_tag = {1'b0, acq_want, mark_slice};
+
   assign go = (state_reg == STATE_GO);
-  assign mark_want = (state_reg == STATE_SEND);
-  assign mark_slice = sent_reg[`WBL_SLICE_W-1:0];
-  assign mark_warp = warp_reg;
-  assign mark_scope = scope_reg;
-  assign idle = (state_reg == STATE_IDLE);
+  assign go_status = status_reg;
+  assign idle = (state_reg == STATE_IDLE) && (acq_state_reg == ACQ_IDLE);
 
 endmodule
