@@ -34,6 +34,7 @@ Module             Contents
 ``wbl_l1_miss``    32 miss entries with line buffers, fill intake, install candidate
 ``wbl_l1_tgt``     64 target slots (loads waiting on an entry) and their arbiter
 ``wbl_l1_ack``     32 acknowledgment slots for writes and atomics
+``wbl_l1_free``    Lowest free slot and reserve flag, for the target and acknowledgment slots
 ``wbl_l1_scope``   Scope engine: per-warp counts, fence and release wait, acquire hold
 ``wbl_l1_marks``   One round of eight markers and their acknowledgments
 ``wbl_l1_out``     Outgoing request queue and flit serializer

@@ -4,6 +4,7 @@ rtl/l1/wbl_l1_data.v
 rtl/l1/wbl_l1_decode.v
 rtl/l1/wbl_l1_pipe.v
 rtl/l1/wbl_l1_miss.v
+rtl/l1/wbl_l1_free.v
 rtl/l1/wbl_l1_tgt.v
 rtl/l1/wbl_l1_ack.v
 rtl/l1/wbl_l1_marks.v

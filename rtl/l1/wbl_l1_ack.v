@@ -51,12 +51,10 @@ module wbl_l1_ack #(
     output wire                   acked,
     output wire [`WBL_WARP_W-1:0] acked_warp,
 
-    output reg  [ACK_W-1:0] free_slot,
-    output reg              free_ok,
+    output wire [ACK_W-1:0] free_slot,
+    output wire             free_ok,
     output wire             any_busy
 );
-
-  localparam [5:0] RESERVE = 6'd5;
 
   reg [ACK_N-1:0] busy_reg;
   reg [ACK_N-1:0] done_reg;
@@ -80,7 +78,6 @@ module wbl_l1_ack #(
   reg [`WBL_ATAG_W-1:0] atag_reg[0:ACK_N-1];
 
   reg [ACK_N-1:0] faulted;
-  reg [5:0] free_count;
 
 
   wire ack_flit = flit_valid && (flit[`WBL_RS_RID_MSB-:2] == 2'b01);
@@ -221,9 +218,6 @@ module wbl_l1_ack #(
   assign acked = ack_flit;
   assign acked_warp = warp_reg[ack_slot];
 
-  // free slot, the lowest one with a log-depth prefix or
-  reg [ACK_N-1:0] free_first;
-
   function automatic [ACK_N-1:0] below_of;
     input [ACK_N-1:0] bits;
     integer d;
@@ -242,26 +236,16 @@ module wbl_l1_ack #(
     end
   endfunction
 
-  always @(*) begin : b_free_slot
-    integer i;
-
-    free_slot  = {ACK_W{1'b0}};
-    free_count = 6'd0;
-    free_first = lowest_one(~busy_reg);
-    for (i = 0; i < ACK_N; i = i + 1) begin
-      free_slot = free_slot | ({ACK_W{free_first[i]}} & i[ACK_W-1:0]);
-    end
-    for (i = 0; i < ACK_N; i = i + 1) begin
-      free_count = free_count + {5'd0, !busy_reg[i]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_ok <= 1'b1;
-    end else begin
-      free_ok <= (free_count >= RESERVE);
-    end
-  end
+  wbl_l1_free #(
+      .SLOTS  (ACK_N),
+      .SLOT_W (ACK_W),
+      .RESERVE(5)
+  ) u_free (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .busy     (busy_reg),
+      .free_slot(free_slot),
+      .free_ok  (free_ok)
+  );
 
 endmodule

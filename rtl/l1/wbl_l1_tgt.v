@@ -41,11 +41,9 @@ module wbl_l1_tgt #(
     output wire                    offer_bypass,
     input  wire                    offer_take,
 
-    output reg [TGT_W-1:0] free_slot,
-    output reg             free_ok
+    output wire [TGT_W-1:0] free_slot,
+    output wire             free_ok
 );
-
-  localparam [6:0] RESERVE = 7'd5;
 
   reg  [       TGT_N-1:0] valid_reg;
   reg  [       TGT_N-1:0] ready_reg;
@@ -64,7 +62,6 @@ module wbl_l1_tgt #(
 
   reg  [       TGT_N-1:0] ready_next;
   reg  [       TGT_N-1:0] record_next;
-  reg  [             6:0] free_count;
 
 
   // readiness and fault need, registered because they never change once a target is ready
@@ -179,9 +176,6 @@ module wbl_l1_tgt #(
   assign offer_scope = scope_reg[offer_slot_reg];
   assign offer_bypass = bypass_reg[offer_slot_reg];
 
-  // free slot, the lowest one with a log-depth prefix or
-  reg [TGT_N-1:0] free_first;
-
   function automatic [TGT_N-1:0] below_of;
     input [TGT_N-1:0] bits;
     integer d;
@@ -200,26 +194,16 @@ module wbl_l1_tgt #(
     end
   endfunction
 
-  always @(*) begin : b_free_slot
-    integer i;
-
-    free_slot  = {TGT_W{1'b0}};
-    free_count = 7'd0;
-    free_first = lowest_one(~valid_reg);
-    for (i = 0; i < TGT_N; i = i + 1) begin
-      free_slot = free_slot | ({TGT_W{free_first[i]}} & i[TGT_W-1:0]);
-    end
-    for (i = 0; i < TGT_N; i = i + 1) begin
-      free_count = free_count + {6'd0, !valid_reg[i]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_ok <= 1'b1;
-    end else begin
-      free_ok <= (free_count >= RESERVE);
-    end
-  end
+  wbl_l1_free #(
+      .SLOTS  (TGT_N),
+      .SLOT_W (TGT_W),
+      .RESERVE(5)
+  ) u_free (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .busy     (valid_reg),
+      .free_slot(free_slot),
+      .free_ok  (free_ok)
+  );
 
 endmodule
