@@ -175,6 +175,8 @@ coverage run reports it. A point that stays at zero fails the coverage target.
        * a second flit for new sectors of a live entry
        * all 32 miss entries busy
        * a tenant switch with a pending fault record
+       * a fill and a copy writing one sector in the same cycle
+       * a response held for its line buffer read
    * - crossbar
      - * a channel at zero credits
        * a two-flit store waiting with one credit, and the credit lock

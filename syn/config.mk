@@ -54,7 +54,7 @@ endif
 
 # memory macros behind wbl_ram_sp, per unit; a unit not listed gets all four
 WBL_MACROS_wbl_slice_ingress   = fakeram7_64x256
-WBL_MACROS_wbl_l1              = fakeram7_256x256 fakeram7_256x32
+WBL_MACROS_wbl_l1              = fakeram7_256x256 fakeram7_256x32 fakeram7_64x256
 WBL_MACROS_wbl_l1_tags         = fakeram7_256x32
 WBL_MACROS_wbl_l1_data         = fakeram7_256x256
 WBL_MACROS_wbl_ctrl            = fakeram7_256x32
@@ -64,7 +64,7 @@ WBL_MACROS_wbl_xbar_req_input  =
 WBL_MACROS_wbl_xbar_req_output =
 WBL_MACROS_wbl_xbar_rsp        =
 WBL_MACROS_wbl_l1_pipe         =
-WBL_MACROS_wbl_l1_miss         =
+WBL_MACROS_wbl_l1_miss         = fakeram7_64x256
 WBL_MACROS_wbl_l1_tgt          =
 WBL_MACROS_wbl_l1_ack          =
 WBL_MACROS_wbl_l1_out          =

@@ -30,7 +30,7 @@ Module             Contents
 ``wbl_l1_decode``  Malformed check and operation kind in P1
 ``wbl_l1_tags``    Four address-and-allocation-tag RAMs, sector valid flops, victim pointers
 ``wbl_l1_data``    Eight data RAMs and the way select
-``wbl_l1_miss``    32 miss entries with line buffers, fill intake, install candidate
+``wbl_l1_miss``    32 miss entries, line buffer RAMs, fill intake, install slots
 ``wbl_l1_tgt``     64 target slots (loads waiting on an entry) and their arbiter
 ``wbl_l1_ack``     32 acknowledgment slots for writes
 ``wbl_l1_scope``   Scope engine: per-warp counts, release markers, fence wait
@@ -59,6 +59,44 @@ address tag matches and at least one of its sectors is valid. An install always
 uses the way in which its line is present, so a line is present in at most one
 way. Otherwise the victim is the lowest way with no valid sector, or else the
 way named by the set's round-robin pointer, which then advances.
+
+Line buffers
+~~~~~~~~~~~~
+
+The 32 line buffers (32,768 bits) are eight ``wbl_ram_sp`` instances of 32 x
+256 bits, two banks for each sector. A sector of an entry lives in one bank of
+its pair, and a 32-bit register per sector records which one. A write goes to
+the bank that the first waiting read of that sector does not need, and a fill
+and a copy that write the same sector in one cycle take one bank each. Writes
+therefore never wait, and a read waits only in a cycle with two writes to its
+sector or behind a read of higher priority in the same bank. Fills and copies
+write only the sectors they carry, which the missing write mask of the macros
+requires.
+
+Three readers share the banks, in this order of priority:
+
+==================  ======================================================================
+Reader              Use
+==================  ======================================================================
+Response register   Sectors of the target on offer, read when the offer appears
+Install slot 0, 1   Arrived sectors of an installable entry, read before the install
+==================  ======================================================================
+
+Each reader keeps the sectors it has read in a 1024-bit register. The response
+register keeps its entry's sectors until an offer of another entry or a new
+allocation of that entry, because a sector of an entry is written at most once
+between allocations. A sector read in one cycle is passed straight from the
+bank to the response port in the next, so a target with one sector read
+outstanding is answered in the cycle its data lands.
+
+The allocation tags, status and fault fields of the entries stay in flops
+(512 bits of tags), because the target slots and the response port read them
+in the same cycle as the fills write them.
+
+The target slots do not read entry state every cycle. When a target is added,
+its missing sectors, error flag and tag mismatches are taken from the entry,
+and from then on the slot updates them from the fill and copy of its own entry
+in each cycle.
 
 Hit pipeline
 ------------
@@ -92,7 +130,12 @@ compare against the P3 line.
 An install takes a pipeline slot like a request. It reads the set in P1 and
 writes the tag RAM, the data RAM and the valid bits in P3, so the P1 slot two
 cycles after an install is left empty (the request port is not ready in the
-cycle that would fill it).
+cycle that would fill it). Before an entry is offered for install, one of two
+install slots reads its arrived sectors from the line buffer, which takes at
+least two cycles from the point where the entry becomes installable. The slot
+holds the line until the install leaves P3. An install whose entry receives a
+fill after its line was read is made to fail in P3, and the entry is read and
+offered again.
 
 Loads and miss entries
 ----------------------
@@ -358,8 +401,8 @@ Reset
 ``rst_n`` is synchronous. Every control flop is reset: the valid bits, the
 victim pointers, the pipeline valid bits, the entry, target and
 acknowledgment state, the queue, the current tenant and the output valids.
-RAM contents, line buffers and payload registers are not reset and are never
-used before they are written. During reset and while ``enable`` is low,
+RAM contents, line buffer registers and payload registers are not reset and
+are never used before they are written. During reset and while ``enable`` is low,
 ``s_req_ready`` is low. Flits in the crossbar at reset must be discarded with
 it, because their entries and slots no longer exist.
 
@@ -409,6 +452,10 @@ asserts the handshakes, one response per request ID, back-to-back store
 flits, the tenant hold, tenant idle, reserved landing places for fills and
 acknowledgments, one live entry per line, a stale state for every entry after a
 flash, the single-port rule of the arrays, the queue bound and a bounded stall.
+``wbl_l1_miss_chk`` keeps a register copy of the line buffers and compares
+every response and install line with it, and ``wbl_l1_tgt_chk`` compares the
+readiness and fault need of every valid target slot with the entry state in
+every cycle.
 
 ==================  ===================================================================
 Test                Covers

@@ -1,4 +1,6 @@
 +incdir+dv/l1
 -f dv/checkers/lib_chk.f
 dv/checkers/wbl_l1_chk.sv
+dv/checkers/wbl_l1_miss_chk.sv
+dv/checkers/wbl_l1_tgt_chk.sv
 dv/l1/tb_l1.sv

@@ -134,10 +134,19 @@ module wbl_l1 #(
   wire inst_done;
   wire [ENT_W-1:0] inst_done_entry;
   wire inst_done_ok;
+  wire arrive_valid;
+  wire [ENT_W-1:0] arrive_entry;
+  wire [3:0] arrive_sectors;
+  wire [3:0] arrive_errors;
+  wire [3:0] arrive_tagged;
+  wire [ATAG_W-1:0] arrive_atags;
+  wire arrive_idle;
+  wire [`WBL_STATUS_W-1:0] arrive_status;
   wire copy_valid;
   wire [ENT_W-1:0] copy_entry;
   wire [3:0] copy_sectors;
   wire [ATAG_W-1:0] copy_atags;
+  wire rbuf_ready;
   wire [`WBL_LINE_BITS-1:0] rbuf_data;
   wire [LINE_W-1:0] rbuf_line;
   wire [ATAG_W-1:0] rbuf_atags;
@@ -483,14 +492,25 @@ module wbl_l1 #(
       .ibuf_entry       (buf_entry),
       .ibuf_data        (buf_data),
       .ibuf_atags       (buf_atags),
+      .rbuf_valid       (offer_valid),
       .rbuf_entry       (offer_entry),
+      .rbuf_sectors     (offer_sectors),
+      .rbuf_ready       (rbuf_ready),
       .rbuf_data        (rbuf_data),
       .rbuf_line        (rbuf_line),
       .rbuf_atags       (rbuf_atags),
       .rbuf_errors      (rbuf_errors),
       .rbuf_status      (rbuf_status),
       .rbuf_fault_sector(rbuf_fault_sector),
-      .rbuf_fault_atag  (rbuf_fault_atag)
+      .rbuf_fault_atag  (rbuf_fault_atag),
+      .arrive_valid     (arrive_valid),
+      .arrive_entry     (arrive_entry),
+      .arrive_sectors   (arrive_sectors),
+      .arrive_errors    (arrive_errors),
+      .arrive_tagged    (arrive_tagged),
+      .arrive_atags     (arrive_atags),
+      .arrive_idle      (arrive_idle),
+      .arrive_status    (arrive_status)
   );
 
   wbl_l1_tgt #(
@@ -511,11 +531,24 @@ module wbl_l1 #(
       .add_mode      (tgt_mode),
       .add_scope     (tgt_scope),
       .add_bypass    (tgt_bypass),
+      .ent_valid     (ent_valid),
       .ent_idle      (ent_idle),
       .ent_avail     (ent_avail),
       .ent_errors    (ent_errors),
       .ent_status    (ent_status),
       .ent_atags     (ent_atags),
+      .arrive_valid  (arrive_valid),
+      .arrive_entry  (arrive_entry),
+      .arrive_sectors(arrive_sectors),
+      .arrive_errors (arrive_errors),
+      .arrive_tagged (arrive_tagged),
+      .arrive_atags  (arrive_atags),
+      .arrive_idle   (arrive_idle),
+      .arrive_status (arrive_status),
+      .copy_valid    (copy_valid),
+      .copy_entry    (copy_entry),
+      .copy_sectors  (copy_sectors),
+      .copy_atags    (copy_atags),
       .record_blocked(record_blocked),
       .offer_valid   (offer_valid),
       .offer_entry   (offer_entry),
@@ -642,6 +675,7 @@ module wbl_l1 #(
       .tgt_mode         (offer_mode),
       .tgt_scope        (offer_scope),
       .tgt_bypass       (offer_bypass),
+      .buf_ready        (rbuf_ready),
       .buf_data         (rbuf_data),
       .buf_line         (rbuf_line),
       .buf_atags        (rbuf_atags),

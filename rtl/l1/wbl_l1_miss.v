@@ -61,28 +61,47 @@ module wbl_l1_miss #(
     output reg  [                 ENT_W-1:0] free_entry,
     output reg                               free_ok,
     output wire                              any_valid,
-    output reg                               inst_cand,
-    output reg  [                 ENT_W-1:0] inst_cand_entry,
+    output wire                              inst_cand,
+    output wire [                 ENT_W-1:0] inst_cand_entry,
     output wire [           `WBL_LINE_W-1:0] inst_cand_line,
 
     // line buffer read ports
     input  wire [           ENT_W-1:0] ibuf_entry,
     output wire [  `WBL_LINE_BITS-1:0] ibuf_data,
     output wire [`WBL_LINE_ATAG_W-1:0] ibuf_atags,
+    input  wire                        rbuf_valid,
     input  wire [           ENT_W-1:0] rbuf_entry,
+    input  wire [                 3:0] rbuf_sectors,
+    output wire                        rbuf_ready,
     output wire [  `WBL_LINE_BITS-1:0] rbuf_data,
     output wire [     `WBL_LINE_W-1:0] rbuf_line,
     output wire [`WBL_LINE_ATAG_W-1:0] rbuf_atags,
     output wire [                 3:0] rbuf_errors,
     output wire [   `WBL_STATUS_W-1:0] rbuf_status,
     output wire [                 1:0] rbuf_fault_sector,
-    output wire [     `WBL_ATAG_W-1:0] rbuf_fault_atag
+    output wire [     `WBL_ATAG_W-1:0] rbuf_fault_atag,
+
+    // fill arrival, for the target slots
+    output wire                        arrive_valid,
+    output wire [           ENT_W-1:0] arrive_entry,
+    output wire [                 3:0] arrive_sectors,
+    output wire [                 3:0] arrive_errors,
+    output wire [                 3:0] arrive_tagged,
+    output wire [`WBL_LINE_ATAG_W-1:0] arrive_atags,
+    output wire                        arrive_idle,
+    output wire [   `WBL_STATUS_W-1:0] arrive_status
 );
 
   localparam LINE_W = `WBL_LINE_W;
   localparam ATAG_W = `WBL_LINE_ATAG_W;
   localparam SECTOR_BITS = 256;
   localparam [5:0] RESERVE = 6'd5;
+  localparam INST_N = 2;
+  localparam READERS = 1 + INST_N;
+  localparam [1:0] SLOT_IDLE = 2'd0;
+  localparam [1:0] SLOT_LOAD = 2'd1;
+  localparam [1:0] SLOT_READY = 2'd2;
+  localparam [1:0] SLOT_START = 2'd3;
 
   reg [ENT_N-1:0] valid_reg;
   reg [ENT_N-1:0] stale_reg;
@@ -102,8 +121,6 @@ module wbl_l1_miss #(
   reg [1:0] fault_sector_reg[0:ENT_N-1];
   reg [`WBL_ATAG_W-1:0] fault_atag_reg[0:ENT_N-1];
   reg [ATAG_W-1:0] atags_reg[0:ENT_N-1];
-  reg [`WBL_LINE_BITS-1:0] buffer_reg[0:ENT_N-1];
-
 
   // fill flit fields
   wire fill_entry_flit = fill_valid && (fill_flit[`WBL_RS_RID_MSB-:2] == 2'b00);
@@ -241,25 +258,40 @@ module wbl_l1_miss #(
       end
       for (s = 0; s < 4; s = s + 1) begin
         if (fill_entry_flit && (fill_entry == i[ENT_W-1:0]) && fill_sectors[s] && (fill_half == s[1])) begin
-          buffer_reg[i][s*SECTOR_BITS+:SECTOR_BITS] <= s[0] ? fill_data[2*SECTOR_BITS-1:SECTOR_BITS] :
-              fill_data[SECTOR_BITS-1:0];
           atags_reg[i][s*4+:4] <= fill_atags[s*4+:4];
         end else if (copy_valid && (copy_entry == i[ENT_W-1:0]) && copy_sectors[s]) begin
-          buffer_reg[i][s*SECTOR_BITS+:SECTOR_BITS] <= copy_data[s*SECTOR_BITS+:SECTOR_BITS];
           atags_reg[i][s*4+:4] <= copy_atags[s*4+:4];
         end
       end
     end
   end
 
+  // fill arrival as the target slots see it
+  wire [3:0] fill_due = requested_reg[fill_entry] & ~arrived_reg[fill_entry];
+  wire fill_merge = merge_valid && (merge_entry == fill_entry) && (|merge_sectors);
+  wire [`WBL_STATUS_W-1:0] fill_old_status = status_reg[fill_entry];
+
+  assign arrive_valid = fill_entry_flit;
+  assign arrive_entry = fill_entry;
+  assign arrive_sectors = (fill_bad && (fill_sectors == 4'd0)) ? fill_due : fill_sectors;
+  assign arrive_errors = fill_bad ? arrive_sectors : 4'd0;
+  assign arrive_tagged = fill_sectors & (fill_half ? 4'b1100 : 4'b0011);
+  assign arrive_atags = fill_atags;
+  assign arrive_idle = fill_last && (pending_reg[fill_entry] == 3'd1) && !fill_merge;
+  assign arrive_status = (fill_bad && (fill_old_status == `WBL_ST_OKAY)) ? fill_status :
+      fill_old_status;
+
   // state vectors
+  wire [ENT_N-1:0] installable;
+  wire [ENT_N-1:0] install_stale;
+
   genvar e;
   generate
     for (e = 0; e < ENT_N; e = e + 1) begin : g_state
       assign ent_line[e*LINE_W+:LINE_W] = line_reg[e];
       assign ent_idle[e] = (pending_reg[e] == 3'd0);
       assign ent_open[e] = valid_reg[e] && !stale_reg[e] && !installed_reg[e] && !error_reg[e];
-      assign ent_installable[e] = valid_reg[e] && !stale_reg[e] && !bypass_reg[e] &&
+      assign installable[e] = valid_reg[e] && !stale_reg[e] && !bypass_reg[e] &&
           !installed_reg[e] && !error_reg[e] && ent_idle[e];
       // hit sectors count as covered from the commit stage on, before their copy lands, so a
       // write right behind the load still makes the entry stale
@@ -272,15 +304,15 @@ module wbl_l1_miss #(
     end
   endgenerate
 
+  // an install whose line was refilled after it was read must not write the old copy
+  assign ent_installable = installable & ~install_stale;
   assign ent_valid = valid_reg;
   assign ent_stale = stale_reg;
   assign any_valid = |valid_reg;
 
-  // free entry and install candidate
-  reg  [      5:0] free_count;
-  reg  [ENT_N-1:0] free_first;
-  reg  [ENT_N-1:0] inst_first;
-  wire [ENT_N-1:0] install_ready = ent_installable & ~busy_reg;
+  // free entry
+  reg [5:0] free_count;
+  reg [ENT_N-1:0] free_first;
 
   // lowest set bit, with a log-depth prefix or
   function automatic [ENT_N-1:0] below_of;
@@ -301,19 +333,25 @@ module wbl_l1_miss #(
     end
   endfunction
 
+  function automatic [ENT_W-1:0] index_of;
+    input [ENT_N-1:0] one_hot;
+    integer i;
+    begin
+      index_of = {ENT_W{1'b0}};
+      for (i = 0; i < ENT_N; i = i + 1) begin
+        index_of = index_of | ({ENT_W{one_hot[i]}} & i[ENT_W-1:0]);
+      end
+    end
+  endfunction
+
   always @(*) begin : b_free_entry
     integer i;
 
-    free_entry      = {ENT_W{1'b0}};
-    free_count      = 6'd0;
-    inst_cand_entry = {ENT_W{1'b0}};
-    free_first      = lowest_one(~valid_reg);
-    inst_first      = lowest_one(install_ready);
-    inst_cand       = |install_ready;
+    free_first = lowest_one(~valid_reg);
+    free_entry = index_of(free_first);
+    free_count = 6'd0;
     for (i = 0; i < ENT_N; i = i + 1) begin
-      free_entry      = free_entry | ({ENT_W{free_first[i]}} & i[ENT_W-1:0]);
-      inst_cand_entry = inst_cand_entry | ({ENT_W{inst_first[i]}} & i[ENT_W-1:0]);
-      free_count      = free_count + {5'd0, !valid_reg[i]};
+      free_count = free_count + {5'd0, !valid_reg[i]};
     end
   end
 
@@ -326,11 +364,312 @@ module wbl_l1_miss #(
     end
   end
 
+  // line buffer readers: the response register first, then the install slots
+  wire [READERS*ENT_W-1:0] read_entry;
+  wire [      READERS*4-1:0] read_want;
+  wire [      READERS*4-1:0] read_grant;
+  wire [      READERS*4-1:0] read_bank;
+  wire [   4*2*SECTOR_BITS-1:0] bank_rdata;
+  reg  [      READERS*4-1:0] inflight_reg;
+  reg  [      READERS*4-1:0] from_reg;
+  reg  [`WBL_LINE_BITS-1:0] held_reg [0:READERS-1];
+
+  // line buffer, two banks per sector
+  // Each sector has a pair of single-port banks, and a write goes to the bank that the first
+  // waiting read does not need. A fill and a copy in the same cycle take one bank each, so
+  // writes never wait and reads wait only for a cycle with two writes to their sector.
+  genvar s, b;
+  generate
+    for (s = 0; s < 4; s = s + 1) begin : g_sector
+      wire fill_write = fill_entry_flit && fill_sectors[s] && (fill_half == s[1]);
+      // the fill wins when both write the same sector of one entry
+      wire copy_write = copy_valid && copy_sectors[s] && !(fill_write && (copy_entry == fill_entry));
+      wire both_write = fill_write && copy_write;
+      wire [SECTOR_BITS-1:0] fill_word = s[0] ? fill_data[2*SECTOR_BITS-1:SECTOR_BITS] :
+          fill_data[SECTOR_BITS-1:0];
+      wire [SECTOR_BITS-1:0] copy_word = copy_data[s*SECTOR_BITS+:SECTOR_BITS];
+      reg [ENT_N-1:0] bank_of_reg;
+      reg [READERS-1:0] want_bank;
+      reg [READERS-1:0] grant;
+      reg first_want;
+      reg first_bank;
+      reg [1:0] bank_write;
+      reg [1:0] bank_fill;
+      reg [1:0] bank_read;
+      reg [ENT_W-1:0] bank_read_entry[0:1];
+
+      always @(*) begin : b_arbitrate
+        integer r;
+
+        first_want = 1'b0;
+        first_bank = 1'b0;
+        for (r = READERS - 1; r >= 0; r = r - 1) begin
+          want_bank[r] = bank_of_reg[read_entry[r*ENT_W+:ENT_W]];
+          if (read_want[r*4+s]) begin
+            first_want = 1'b1;
+            first_bank = want_bank[r];
+          end
+        end
+
+        if (both_write) begin
+          bank_write = 2'b11;
+          bank_fill  = 2'b01;
+        end else if (fill_write || copy_write) begin
+          bank_write = (first_want && !first_bank) ? 2'b10 : 2'b01;
+          bank_fill  = fill_write ? bank_write : 2'b00;
+        end else begin
+          bank_write = 2'b00;
+          bank_fill  = 2'b00;
+        end
+
+        grant = {READERS{1'b0}};
+        bank_read = 2'b00;
+        bank_read_entry[0] = {ENT_W{1'b0}};
+        bank_read_entry[1] = {ENT_W{1'b0}};
+        for (r = 0; r < READERS; r = r + 1) begin
+          if (read_want[r*4+s] && !bank_write[want_bank[r]] && !bank_read[want_bank[r]]) begin
+            grant[r] = 1'b1;
+            bank_read[want_bank[r]] = 1'b1;
+            bank_read_entry[want_bank[r]] = read_entry[r*ENT_W+:ENT_W];
+          end
+        end
+      end
+
+      for (b = 0; b < READERS; b = b + 1) begin : g_reader
+        assign read_grant[b*4+s] = grant[b];
+        assign read_bank[b*4+s]  = want_bank[b];
+      end
+
+      for (b = 0; b < 2; b = b + 1) begin : g_bank
+        wire [ENT_W-1:0] write_entry = bank_fill[b] ? fill_entry : copy_entry;
+
+        wbl_ram_sp #(
+            .DEPTH(ENT_N),
+            .WIDTH(SECTOR_BITS)
+        ) u_ram (
+            .clk  (clk),
+            .en   (bank_write[b] || bank_read[b]),
+            .we   (bank_write[b]),
+            .addr (bank_write[b] ? write_entry : bank_read_entry[b]),
+            .wdata(bank_fill[b] ? fill_word : copy_word),
+            .rdata(bank_rdata[(s*2+b)*SECTOR_BITS+:SECTOR_BITS])
+        );
+      end
+
+      always @(posedge clk) begin : b_bank_of
+        integer i;
+
+        if (!rst_n) begin
+          bank_of_reg <= {ENT_N{1'b0}};
+        end else begin
+          for (i = 0; i < ENT_N; i = i + 1) begin
+            if (bank_write[0] && ((bank_fill[0] ? fill_entry : copy_entry) == i[ENT_W-1:0])) begin
+              bank_of_reg[i] <= 1'b0;
+            end
+            if (bank_write[1] && ((bank_fill[1] ? fill_entry : copy_entry) == i[ENT_W-1:0])) begin
+              bank_of_reg[i] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // read data lands one cycle after the grant and is held per reader
+  function automatic [SECTOR_BITS-1:0] landing;
+    input [4*2*SECTOR_BITS-1:0] rdata;
+    input integer sector;
+    input bank;
+    begin
+      landing = rdata[(sector*2+{31'd0, bank})*SECTOR_BITS+:SECTOR_BITS];
+    end
+  endfunction
+
+  always @(posedge clk) begin : b_held
+    integer r, k;
+
+    if (!rst_n) begin
+      inflight_reg <= {READERS * 4{1'b0}};
+    end else begin
+      inflight_reg <= read_grant;
+    end
+    from_reg <= read_bank;
+    for (r = 0; r < READERS; r = r + 1) begin
+      for (k = 0; k < 4; k = k + 1) begin
+        if (inflight_reg[r*4+k]) begin
+          held_reg[r][k*SECTOR_BITS+:SECTOR_BITS] <= landing(bank_rdata, k, from_reg[r*4+k]);
+        end
+      end
+    end
+  end
+
+  // response register, kept for its entry until the next offer of another entry
+  reg             resp_valid_reg;
+  reg [ENT_W-1:0] resp_entry_reg;
+  reg [      3:0] resp_loaded_reg;
+  wire resp_same = resp_valid_reg && (resp_entry_reg == rbuf_entry);
+  wire [3:0] resp_have = resp_same ? (resp_loaded_reg | inflight_reg[3:0]) : 4'd0;
+  wire [3:0] resp_want = rbuf_valid ? (rbuf_sectors & ~resp_have) : 4'd0;
+
+  assign read_entry[ENT_W-1:0] = rbuf_entry;
+  assign read_want[3:0] = resp_want;
+  assign rbuf_ready = rbuf_valid && (resp_want == 4'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resp_valid_reg  <= 1'b0;
+      resp_entry_reg  <= {ENT_W{1'b0}};
+      resp_loaded_reg <= 4'd0;
+    end else if (rbuf_valid && !resp_same) begin
+      resp_valid_reg  <= 1'b1;
+      resp_entry_reg  <= rbuf_entry;
+      resp_loaded_reg <= 4'd0;
+    end else if (alloc_valid && (alloc_entry == resp_entry_reg)) begin
+      resp_valid_reg <= 1'b0;
+    end else begin
+      resp_loaded_reg <= resp_loaded_reg | inflight_reg[3:0];
+    end
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < 4; k = k + 1) begin : g_rbuf
+      assign rbuf_data[k*SECTOR_BITS+:SECTOR_BITS] = (resp_same && inflight_reg[k]) ?
+          landing(bank_rdata, k, from_reg[k]) : held_reg[0][k*SECTOR_BITS+:SECTOR_BITS];
+    end
+  endgenerate
+
+  // install slots
+  // An installable entry is read into a slot before it is offered to the pipeline, which
+  // takes the line in its third stage. The slot is held until that stage is done.
+  reg  [        1:0] slot_state_reg [0:INST_N-1];
+  reg  [  ENT_W-1:0] slot_entry_reg [0:INST_N-1];
+  reg  [        3:0] slot_need_reg  [0:INST_N-1];
+  reg  [        3:0] slot_issued_reg[0:INST_N-1];
+  reg  [INST_N-1:0] slot_stale_reg;
+  reg  [  ENT_N-1:0] slot_held;
+  reg  [  ENT_N-1:0] slot_stale;
+  reg  [INST_N-1:0] slot_choose;
+  reg  [ENT_W-1:0] cand_entry;
+  reg               cand_valid;
+  reg  [INST_N-1:0] ibuf_slot;
+  wire [  ENT_N-1:0] choose_ready = installable & ~busy_reg & ~slot_held;
+  wire [  ENT_W-1:0] choose_entry = index_of(lowest_one(choose_ready));
+
+  always @(*) begin : b_slots
+    integer j;
+    reg chosen;
+    reg offered;
+
+    slot_held = {ENT_N{1'b0}};
+    slot_stale = {ENT_N{1'b0}};
+    slot_choose = {INST_N{1'b0}};
+    cand_entry = {ENT_W{1'b0}};
+    cand_valid = 1'b0;
+    ibuf_slot = {INST_N{1'b0}};
+    chosen = 1'b0;
+    offered = 1'b0;
+    for (j = 0; j < INST_N; j = j + 1) begin
+      if (slot_state_reg[j] != SLOT_IDLE) begin
+        slot_held[slot_entry_reg[j]] = 1'b1;
+      end
+      if ((slot_state_reg[j] == SLOT_START) && slot_stale_reg[j]) begin
+        slot_stale[slot_entry_reg[j]] = 1'b1;
+      end
+      if ((slot_state_reg[j] == SLOT_IDLE) && !chosen && (|choose_ready)) begin
+        slot_choose[j] = 1'b1;
+        chosen = 1'b1;
+      end
+      if ((slot_state_reg[j] == SLOT_READY) && installable[slot_entry_reg[j]] && !offered) begin
+        cand_entry = slot_entry_reg[j];
+        cand_valid = 1'b1;
+        offered = 1'b1;
+      end
+      if ((slot_state_reg[j] == SLOT_START) && (slot_entry_reg[j] == ibuf_entry)) begin
+        ibuf_slot = {INST_N{1'b0}};
+        ibuf_slot[j] = 1'b1;
+      end
+    end
+  end
+
+  assign install_stale = slot_stale;
+  assign inst_cand = cand_valid;
+  assign inst_cand_entry = cand_entry;
+
+  generate
+    for (k = 0; k < INST_N; k = k + 1) begin : g_slot
+      wire [3:0] want = (slot_state_reg[k] == SLOT_LOAD) ? (slot_need_reg[k] & ~slot_issued_reg[k]) :
+          4'd0;
+      wire [3:0] granted = slot_issued_reg[k] | read_grant[(k+1)*4+:4];
+      wire gone = !installable[slot_entry_reg[k]];
+
+      assign read_entry[(k+1)*ENT_W+:ENT_W] = slot_entry_reg[k];
+      assign read_want[(k+1)*4+:4] = want;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          slot_state_reg[k]  <= SLOT_IDLE;
+          slot_entry_reg[k]  <= {ENT_W{1'b0}};
+          slot_need_reg[k]   <= 4'd0;
+          slot_issued_reg[k] <= 4'd0;
+          slot_stale_reg[k]  <= 1'b0;
+        end else begin
+          case (slot_state_reg[k])
+            SLOT_IDLE: begin
+              if (slot_choose[k]) begin
+                slot_state_reg[k]  <= SLOT_LOAD;
+                slot_entry_reg[k]  <= choose_entry;
+                slot_need_reg[k]   <= arrived_reg[choose_entry];
+                slot_issued_reg[k] <= 4'd0;
+                slot_stale_reg[k]  <= 1'b0;
+              end
+            end
+            SLOT_LOAD: begin
+              slot_issued_reg[k] <= granted;
+              if (gone) begin
+                slot_state_reg[k] <= SLOT_IDLE;
+              end else if ((slot_need_reg[k] & ~granted) == 4'd0) begin
+                slot_state_reg[k] <= SLOT_READY;
+              end
+            end
+            SLOT_READY: begin
+              if (inst_start && (inst_start_entry == slot_entry_reg[k])) begin
+                slot_state_reg[k] <= SLOT_START;
+              end else if (gone) begin
+                slot_state_reg[k] <= SLOT_IDLE;
+              end
+            end
+            default: begin
+              if (fill_entry_flit && (fill_entry == slot_entry_reg[k])) begin
+                slot_stale_reg[k] <= 1'b1;
+              end
+              if (inst_done && (inst_done_entry == slot_entry_reg[k])) begin
+                slot_state_reg[k] <= SLOT_IDLE;
+              end
+            end
+          endcase
+        end
+      end
+    end
+  endgenerate
+
   // read ports
-  assign ibuf_data = buffer_reg[ibuf_entry];
+  reg [`WBL_LINE_BITS-1:0] ibuf_line_data;
+
+  always @(*) begin : b_ibuf
+    integer j;
+
+    ibuf_line_data = held_reg[1];
+    for (j = 1; j < INST_N; j = j + 1) begin
+      if (ibuf_slot[j]) begin
+        ibuf_line_data = held_reg[j+1];
+      end
+    end
+  end
+
+  assign ibuf_data = ibuf_line_data;
   assign ibuf_atags = atags_reg[ibuf_entry];
   assign inst_cand_line = line_reg[inst_cand_entry];
-  assign rbuf_data = buffer_reg[rbuf_entry];
   assign rbuf_line = line_reg[rbuf_entry];
   assign rbuf_atags = atags_reg[rbuf_entry];
   assign rbuf_errors = errors_reg[rbuf_entry];

@@ -29,6 +29,7 @@ module wbl_l1_rsp #(
     input  wire [     `WBL_MODE_W-1:0] tgt_mode,
     input  wire [    `WBL_SCOPE_W-1:0] tgt_scope,
     input  wire                        tgt_bypass,
+    input  wire                        buf_ready,
     input  wire [  `WBL_LINE_BITS-1:0] buf_data,
     input  wire [     `WBL_LINE_W-1:0] buf_line,
     input  wire [`WBL_LINE_ATAG_W-1:0] buf_atags,
@@ -161,14 +162,16 @@ module wbl_l1_rsp #(
 
   // pipeline first, then fills and acknowledgments in turn
   reg  prefer_ack_reg;
-  wire tgt_ok = tgt_valid && (!tgt_record || record_free);
+  // a target waits for its line buffer read before it competes for the port
+  wire tgt_here = tgt_valid && buf_ready;
+  wire tgt_ok = tgt_here && (!tgt_record || record_free);
   wire ack_ok = ack_valid && (!ack_record || record_free);
   wire slot_free = !pipe_valid;
 
   assign tgt_take = slot_free && tgt_ok && (!ack_ok || !prefer_ack_reg);
   assign ack_take = slot_free && ack_ok && !tgt_take;
   assign flash_acquire = tgt_take && tgt_bypass && (tgt_status == `WBL_ST_OKAY);
-  assign waiting = (tgt_valid || ack_valid) && !tgt_take && !ack_take;
+  assign waiting = (tgt_here || ack_valid) && !tgt_take && !ack_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin

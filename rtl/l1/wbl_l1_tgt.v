@@ -21,12 +21,27 @@ module wbl_l1_tgt #(
     input wire [`WBL_SCOPE_W-1:0] add_scope,
     input wire                    add_bypass,
 
-    // entry state
+    // entry state when a target is added
+    input wire [                 ENT_N-1:0] ent_valid,
     input wire [                 ENT_N-1:0] ent_idle,
     input wire [               ENT_N*4-1:0] ent_avail,
     input wire [               ENT_N*4-1:0] ent_errors,
     input wire [   ENT_N*`WBL_STATUS_W-1:0] ent_status,
     input wire [ENT_N*`WBL_LINE_ATAG_W-1:0] ent_atags,
+
+    // entry updates
+    input wire                        arrive_valid,
+    input wire [           ENT_W-1:0] arrive_entry,
+    input wire [                 3:0] arrive_sectors,
+    input wire [                 3:0] arrive_errors,
+    input wire [                 3:0] arrive_tagged,
+    input wire [`WBL_LINE_ATAG_W-1:0] arrive_atags,
+    input wire                        arrive_idle,
+    input wire [   `WBL_STATUS_W-1:0] arrive_status,
+    input wire                        copy_valid,
+    input wire [           ENT_W-1:0] copy_entry,
+    input wire [                 3:0] copy_sectors,
+    input wire [`WBL_LINE_ATAG_W-1:0] copy_atags,
 
     // offer to the response port
     input  wire                    record_blocked,
@@ -48,8 +63,8 @@ module wbl_l1_tgt #(
   localparam [6:0] RESERVE = 7'd5;
 
   reg  [       TGT_N-1:0] valid_reg;
-  reg  [       TGT_N-1:0] ready_reg;
-  reg  [       TGT_N-1:0] record_reg;
+  wire [       TGT_N-1:0] ready;
+  wire [       TGT_N-1:0] record;
   reg  [       ENT_W-1:0] entry_reg       [0:TGT_N-1];
   reg  [   `WBL_ID_W-1:0] id_reg          [0:TGT_N-1];
   reg  [ `WBL_WARP_W-1:0] warp_reg        [0:TGT_N-1];
@@ -67,29 +82,108 @@ module wbl_l1_tgt #(
   reg  [             6:0] free_count;
 
 
-  // readiness and fault need, registered because they never change once a target is ready
-  always @(*) begin : b_ready
-    integer i, s;
+  // readiness and fault need
+  // Each slot follows the fills and copies of its own entry instead of reading the entry state
+  // every cycle. The entry state is read once, when the target is added.
+  reg [3:0] missing_reg [0:TGT_N-1];
+  reg [3:0] mismatch_reg[0:TGT_N-1];
+  reg [TGT_N-1:0] errored_reg;
+  reg [TGT_N-1:0] done_reg;
+  reg [TGT_N-1:0] fault_reg;
 
-    s = 0;
+  wire add_fresh = !ent_valid[add_entry];
+  wire [3:0] add_avail = add_fresh ? 4'd0 : ent_avail[add_entry*4+:4];
+  wire [3:0] add_errors = add_fresh ? 4'd0 : ent_errors[add_entry*4+:4];
+  wire [`WBL_LINE_ATAG_W-1:0] add_atags = ent_atags[add_entry*`WBL_LINE_ATAG_W+:`WBL_LINE_ATAG_W];
+  wire add_idle = !add_fresh && ent_idle[add_entry];
+  wire [`WBL_STATUS_W-1:0] add_status = add_fresh ? `WBL_ST_OKAY :
+      ent_status[add_entry*`WBL_STATUS_W+:`WBL_STATUS_W];
+
+  always @(*) begin : b_ready
+    integer i;
+
     for (i = 0; i < TGT_N; i = i + 1) begin
-      ready_next[i]  = 1'b0;
-      record_next[i] = 1'b0;
       if (bypass_reg[i]) begin
-        ready_next[i] = ent_idle[entry_reg[i]];
-        record_next[i] = (ent_status[entry_reg[i]*`WBL_STATUS_W+:`WBL_STATUS_W] ==
-                          `WBL_ST_TAG_FAULT);
+        ready_next[i]  = done_reg[i];
+        record_next[i] = fault_reg[i];
       end else begin
-        ready_next[i] = ((sectors_reg[i] & ~ent_avail[entry_reg[i]*4+:4]) == 4'd0);
-        if ((mode_reg[i] != `WBL_MODE_OFF) &&
-            ((sectors_reg[i] & ent_errors[entry_reg[i]*4+:4]) == 4'd0)) begin
-          for (s = 0; s < 4; s = s + 1) begin
-            if (sectors_reg[i][s] &&
-                (ent_atags[{entry_reg[i], s[1:0], 2'b00}+:4] != ptag_reg[i])) begin
-              record_next[i] = 1'b1;
-            end
-          end
+        ready_next[i] = (missing_reg[i] == 4'd0);
+        record_next[i] = (mode_reg[i] != `WBL_MODE_OFF) && !errored_reg[i] &&
+            (|(mismatch_reg[i] & sectors_reg[i]));
+      end
+    end
+  end
+
+  assign ready  = ready_next & valid_reg;
+  assign record = record_next;
+
+  always @(posedge clk) begin : b_follow
+    integer i, s;
+    reg [ENT_W-1:0] entry;
+    reg [3:0] sectors;
+    reg [`WBL_ATAG_W-1:0] ptag;
+    reg [3:0] missing;
+    reg [3:0] mismatch;
+    reg errored;
+    reg done;
+    reg fault;
+    reg fill_hit;
+    reg copy_hit;
+
+    for (i = 0; i < TGT_N; i = i + 1) begin
+      if (add_valid && (add_slot == i[TGT_W-1:0])) begin
+        entry = add_entry;
+        sectors = add_sectors;
+        ptag = add_ptag;
+        missing = add_sectors & ~add_avail;
+        errored = |(add_sectors & add_errors);
+        done = add_idle;
+        fault = (add_status == `WBL_ST_TAG_FAULT);
+        for (s = 0; s < 4; s = s + 1) begin
+          mismatch[s] = (add_atags[s*4+:4] != add_ptag);
         end
+      end else begin
+        entry = entry_reg[i];
+        sectors = sectors_reg[i];
+        ptag = ptag_reg[i];
+        missing = missing_reg[i];
+        errored = errored_reg[i];
+        done = done_reg[i];
+        fault = fault_reg[i];
+        mismatch = mismatch_reg[i];
+      end
+
+      fill_hit = arrive_valid && (arrive_entry == entry);
+      copy_hit = copy_valid && (copy_entry == entry);
+      if (fill_hit) begin
+        missing = missing & ~arrive_sectors;
+        errored = errored || (|(sectors & arrive_errors));
+        done = done || arrive_idle;
+        fault = (arrive_status == `WBL_ST_TAG_FAULT);
+      end
+      if (copy_hit) begin
+        missing = missing & ~copy_sectors;
+      end
+      for (s = 0; s < 4; s = s + 1) begin
+        if (fill_hit && arrive_tagged[s]) begin
+          mismatch[s] = (arrive_atags[s*4+:4] != ptag);
+        end else if (copy_hit && copy_sectors[s]) begin
+          mismatch[s] = (copy_atags[s*4+:4] != ptag);
+        end
+      end
+
+      if (!rst_n) begin
+        missing_reg[i]  <= 4'd0;
+        mismatch_reg[i] <= 4'd0;
+        errored_reg[i]  <= 1'b0;
+        done_reg[i]     <= 1'b0;
+        fault_reg[i]    <= 1'b0;
+      end else begin
+        missing_reg[i]  <= missing;
+        mismatch_reg[i] <= mismatch;
+        errored_reg[i]  <= errored;
+        done_reg[i]     <= done;
+        fault_reg[i]    <= fault;
       end
     end
   end
@@ -98,12 +192,8 @@ module wbl_l1_tgt #(
     integer i;
 
     if (!rst_n) begin
-      valid_reg  <= {TGT_N{1'b0}};
-      ready_reg  <= {TGT_N{1'b0}};
-      record_reg <= {TGT_N{1'b0}};
+      valid_reg <= {TGT_N{1'b0}};
     end else begin
-      ready_reg  <= ready_next & valid_reg;
-      record_reg <= record_next;
       for (i = 0; i < TGT_N; i = i + 1) begin
         if (offer_take && offered[i]) begin
           valid_reg[i] <= 1'b0;
@@ -132,15 +222,14 @@ module wbl_l1_tgt #(
   assign offered = {{(TGT_N - 1) {1'b0}}, offer_valid_reg} << offer_slot_reg;
 
   reg [TGT_N-1:0] above_reg;
-  wire [TGT_N-1:0] candidates = ready_reg & valid_reg & ~offered &
-      ~(record_reg & {TGT_N{record_blocked}});
+  wire [TGT_N-1:0] candidates = ready & ~offered & ~(record & {TGT_N{record_blocked}});
   wire [TGT_N-1:0] candidates_above = candidates & above_reg;
   wire [TGT_N-1:0] pick = (|candidates_above) ? lowest_one(
       candidates_above
   ) : lowest_one(
       candidates
   );
-  wire offer_stuck = offer_valid_reg && record_reg[offer_slot_reg] && record_blocked;
+  wire offer_stuck = offer_valid_reg && record[offer_slot_reg] && record_blocked;
   wire reload = !offer_valid_reg || offer_take || offer_stuck;
   reg [TGT_W-1:0] pick_slot;
   reg [TGT_N-1:0] pick_above;
