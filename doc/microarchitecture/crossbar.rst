@@ -5,7 +5,7 @@ The crossbar connects the sixteen L1s to the eight L2 slices in both
 directions. It is built from four units. The request crossbar
 (``wbl_xbar_req``, 16 x 8) holds the credits of every slice channel and
 arbitrates each slice input among tenants by deficit round-robin. The slice
-ingress (``wbl_slice_ingress``, one per slice) keeps ten flits per tenant
+ingress (``wbl_slice_ingress``, one per slice) keeps twelve flits per tenant
 channel and picks the channel that feeds the slice pipeline. The slice egress
 (``wbl_slice_egress``, one per slice) keeps outgoing response flits in
 per-destination queues. The response crossbar (``wbl_xbar_rsp``, 8 x 16)
@@ -19,9 +19,13 @@ matches slices to L1 ports every cycle.
    L1 x16 <-- wbl_xbar_rsp <-- wbl_slice_egress <----- reserve, push
                   |  grant ----------> ^
 
-Both crossbars register their inputs and outputs. A flit presented in cycle
-*n* is in the input register in cycle *n+1*, where it is arbitrated, and in the
-output register in cycle *n+2*, where the slice or the L1 sees it.
+Both crossbars register their inputs and outputs. In the response crossbar a
+flit presented in cycle *n* is in the input register in cycle *n+1*, where it
+is arbitrated, and in the output register in cycle *n+2*, where the L1 sees it.
+The request crossbar takes one cycle more, because its flit multiplexer has a
+stage of its own: a request presented in cycle *n* is arbitrated in *n+1*,
+selected in *n+2* and in the output register in *n+3*. The slice ingress
+registers it once more before it is written to the channel buffer.
 
 Request crossbar
 ----------------
@@ -30,15 +34,19 @@ Inputs
 ~~~~~~
 
 Each L1 port has a two-entry input buffer. ``s_flit_ready`` is high when the
-buffer has a free entry, so it depends on registered state only and is low in
-reset and in the first cycle after reset. On entry the flit's slice
+buffer has a free entry or its head is being popped. Both depend on registered
+state only, and ``s_flit_ready`` is low in reset and in the first cycle after
+reset. On entry the flit's slice
 (``wbl_slice_of`` of its line), its tenant and its flit count are decoded into
 one-hot fields. The fields of the head (request, slice, tenant and flit count)
 are kept in their own registers, which are loaded with the next head on every
 push and pop, so the arbitration stage starts from flops and not from the
-buffer read multiplexer. The next head is prepared both with and without a pop,
-and the pop, which arrives late from the output arbiters, only selects one. The head of the
-buffer requests an output when it is the first flit of a request. A two-flit
+buffer read multiplexer. A grant reaches its input as a pop from the output's
+registers in the next cycle, while the output takes the flit from the head.
+In that cycle the input shows the outputs the fields of the entry behind the
+head, so that entry can be granted at once and one input still sends one flit
+per cycle. The head of the buffer requests an output when it is the first flit
+of a request. A two-flit
 store requests only when both flits are in the buffer, so the pair can leave
 back to back. An L1 that streams two-flit stores alone therefore reaches two
 thirds of a flit per cycle on its own port.
@@ -46,7 +54,7 @@ thirds of a flit per cycle on its own port.
 Credits
 ~~~~~~~
 
-Each output keeps one credit counter (``wbl_credit_counter``, 10 after reset)
+Each output keeps one credit counter (``wbl_credit_counter``, 12 after reset)
 for each of its eight tenant channels. A grant takes one credit for a one-flit
 request and two for a store. The slice returns credits on ``s_credit_*`` when
 it commits a request (count 1 or 2), and the counter is updated in that cycle,
@@ -64,7 +72,8 @@ register.
 2. The channel is eligible when its candidate has a credit, or two credits
    for a store.
 3. A deficit round-robin over the eligible channels picks the tenant. Its
-   candidate is granted and its flit is loaded into the output register.
+   candidate is granted. The grant is registered, and in the next cycle the
+   granted input is popped and its flit is loaded into the output register.
 
 When the candidate of a channel is a store that lacks its second credit, the
 channel locks on that input. While locked, the channel's arbiter sees only
@@ -134,12 +143,15 @@ Slice ingress
 Buffer
 ~~~~~~
 
-Each tenant channel has ten flit positions. A position is kept as an index 0
-to 9 with a lap bit above it, which is the 5-bit slot carried on
-``m_pick_slot`` and ``s_squash_slot``. Even positions are in bank 0 and odd
-positions in bank 1, so the two flits of a store are always in different banks
-and are read together. Each bank is a ``wbl_ram_sp`` of 40 words by 651 bits
-(five rows per channel), 52,080 bits per slice in all. A 10-bit flag set per
+Each tenant channel has twelve flit positions (``WBL_CHANNEL_FLITS``). A
+position is kept as an index 0 to 11 with a lap bit above it, which is the 5-bit
+slot carried on ``m_pick_slot`` and ``s_squash_slot``. Even positions are in
+bank 0 and odd positions in bank 1, so the two flits of a store are always in
+different banks and are read together. Each bank is a ``wbl_ram_sp`` of 48
+words by 651 bits (six rows per channel), 62,496 bits per slice in all.
+
+A flit that arrives on ``s_flit`` is first held for one cycle in an input
+register, and everything below refers to the flit in that register. A 10-bit flag set per
 channel records which positions start a two-flit request, so the pick knows
 the request length without reading the RAM.
 
@@ -368,10 +380,13 @@ after about 1.2 ns, and the rest of the path is the pop, whose buffer tree is
 shared with the select lines of the 651-bit flit selection, and the merge of
 the eight outputs' pops.
 
-The 16 to 1 flit selection was left in the arbitration cycle. A request crosses
-the request crossbar in three cycles, and the credit loop of one channel
-measures exactly ten cycles in ``req_rate``, so one more cycle would limit a
-channel to ten flits in eleven cycles (0.91 flit per cycle).
+Two more stages were then added. The request crossbar registers its grant and
+selects the 651-bit flit in the next cycle, and its inputs take the registered
+pop, so no output port depends combinationally on an input port. The slice
+ingress registers the arriving flit. Each stage adds one cycle to the credit
+loop of a channel, which ``req_rate`` now measures at twelve cycles, so the
+channel buffers and the credits were raised from ten to twelve flits
+(``WBL_CHANNEL_FLITS``) to keep one flit per cycle per channel.
 
 The response allocator runs from the egress count registers through two
 round-robin selections and the spare merge to the egress queue pointers, the
@@ -391,7 +406,7 @@ including replays after a squash, every commit against the send order of its
 source, slice and tenant, and every response flit against the send order of
 its slice and destination. At the end it checks that every request was
 committed once, every response delivered, and every credit counter is back at
-ten. Bound checkers assert credit bounds, flit conservation through the request
+twelve. Bound checkers assert credit bounds, flit conservation through the request
 crossbar, store pairs, bank port use, staging and pending queue limits, pick
 handshakes, reserve and push accounting and the two-cycle egress timing.
 
@@ -407,7 +422,7 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
      - scoreboard clean
    * - ``req_rate``
      - one tenant on all sixteen L1s, loads to one slice, commit five cycles
-       after the pick (ten-cycle credit loop)
+       after the pick (twelve-cycle credit loop)
      - at least 0.99 flit per cycle
    * - ``req_blocked``
      - two tenants to one slice, tenant 0 never commits
@@ -445,7 +460,7 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
 
    * - figure
      - value
-   * - one channel through crossbar and ingress, ten-cycle credit loop
+   * - one channel through crossbar and ingress, twelve-cycle credit loop
      - 1.000 flit per cycle
    * - tenant beside a blocked tenant
      - 1.000 flit per cycle
@@ -456,7 +471,7 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
    * - ingress share with charges, weights 8:16:24:16
      - 0.125, 0.250, 0.375, 0.250 (tenant 2 down to -56, seven picks of debt)
    * - two-flit store among fifteen loaders
-     - 125 stores in 4000 cycles, longest wait 31 cycles
+     - 125 stores in 4000 cycles, longest wait 32 cycles
    * - response side, a line every other cycle per slice, all sixteen
        destinations busy
      - 0.884 flit per cycle per slice

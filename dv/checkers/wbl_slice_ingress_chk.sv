@@ -24,7 +24,7 @@ module wbl_slice_ingress_chk (
 );
 
   localparam int CHANNELS = `WBL_NUM_TENANT;
-  localparam int DEPTH = 10;
+  localparam int DEPTH = `WBL_CHANNEL_FLITS;
 
   int occupancy[CHANNELS];
   wire [`WBL_TENANT_W-1:0] arrival_tenant = s_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB];
@@ -40,7 +40,7 @@ module wbl_slice_ingress_chk (
     end
   end
 
-  // the crossbar credits keep every channel within its ten flits
+  // the crossbar credits keep every channel within its flit positions
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
     a_occupancy :
     assert property (@(posedge clk) disable iff (!rst_n) occupancy[c] >= 0 && occupancy[c] <= DEPTH)

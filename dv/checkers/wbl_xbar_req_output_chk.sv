@@ -46,7 +46,7 @@ bind wbl_xbar_req_output wbl_xbar_req_output_chk u_wbl_xbar_req_output_chk (
     .clk(clk),
     .rst_n(rst_n),
     .s_request(s_request),
-    .m_pop(m_pop),
+    .m_pop(pop),
     .hold_reg(hold_reg),
     .hold_input_reg(hold_input_reg),
     .tenant_grant(tenant_grant),

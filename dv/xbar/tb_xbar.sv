@@ -7,7 +7,7 @@ module tb_xbar;
   localparam int TN = `WBL_NUM_TENANT;
   localparam int RQW = `WBL_REQ_FLIT_W;
   localparam int RSW = `WBL_RSP_FLIT_W;
-  localparam int CREDITS = 10;
+  localparam int CREDITS = `WBL_CHANNEL_FLITS;
   localparam int EGRESS_MIN = 2;
   localparam int EGRESS_SHARED = 16;
 
@@ -480,7 +480,8 @@ module tb_xbar;
     end
   end
 
-  // credit loop from the grant cycle to the cycle the credit can be spent again
+  // credit loop from the grant cycle (two cycles before the output register) to the cycle the
+  // credit can be spent again
   int loop_out[SL][TN][$];
   always @(posedge clk) begin
     if (rst_n) begin
@@ -495,7 +496,7 @@ module tb_xbar;
           t = credit_tenant[s*3+:3];
           for (int n = 0; n < credit_count[s*2+:2]; n++) begin
             if (loop_out[s][t].size() > 0) begin
-              loop_sum += (cycle - loop_out[s][t].pop_front()) + 2;
+              loop_sum += (cycle - loop_out[s][t].pop_front()) + 3;
               loop_count++;
             end
           end

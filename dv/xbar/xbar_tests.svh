@@ -90,7 +90,8 @@ task automatic test_req_rate();
   $display("FIGURE req_channel_flits_per_cycle %0.3f", rate);
   $display("FIGURE req_credit_loop_cycles %0.2f", loop);
   $display("FIGURE req_channel_picks_per_cycle %0.3f", real'(win_picks[0][0]) / real'(len));
-  if (loop > 10.01) fail($sformatf("credit loop %0.2f cycles is longer than ten", loop));
+  if (loop > real'(CREDITS) + 0.01)
+    fail($sformatf("credit loop %0.2f cycles is longer than the %0d credits", loop, CREDITS));
   if (rate < 0.99) fail($sformatf("one channel carried %0.3f flits per cycle, below 0.99", rate));
 endtask
 

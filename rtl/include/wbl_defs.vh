@@ -11,6 +11,9 @@
 `define WBL_TENANT_W          3
 `define WBL_WARP_W            6
 
+// request channel: flit positions per tenant at a slice ingress, and credits per channel
+`define WBL_CHANNEL_FLITS     12
+
 // addresses
 `define WBL_ADDR_W            40
 `define WBL_LINE_W            33

@@ -30,7 +30,7 @@ module wbl_slice_ingress (
 
   localparam CHANNELS = `WBL_NUM_TENANT;
   localparam FLIT_W = `WBL_REQ_FLIT_W;
-  localparam DEPTH = 10;
+  localparam DEPTH = `WBL_CHANNEL_FLITS;
   localparam ROWS = DEPTH / 2;
   localparam BANK_DEPTH = CHANNELS * ROWS;
   localparam ADDR_W = $clog2(BANK_DEPTH);
@@ -38,10 +38,13 @@ module wbl_slice_ingress (
   localparam IDX_W = 4;
   localparam LAP = POS_W - 1;
   localparam [IDX_W-1:0] LAST_IDX = DEPTH - 1;
-  localparam [IDX_W-2:0] LAST_ROW = 3'd4;
+  localparam [IDX_W-1:0] DEPTH_IDX = DEPTH;
+  localparam [IDX_W-1:0] LAST_ROW_IDX = ROWS - 1;
+  localparam [IDX_W-2:0] LAST_ROW = LAST_ROW_IDX[IDX_W-2:0];
+  localparam [ADDR_W-1:0] ROWS_ADDR = ROWS;
   localparam HDR_LSB = `WBL_RQ_PTAG_LSB;
 
-  // channel positions: lap bit above an index 0..9
+  // channel positions: lap bit above an index
   function [POS_W-1:0] pos_add;
     input [POS_W-1:0] pos;
     input [1:0] step;
@@ -49,7 +52,7 @@ module wbl_slice_ingress (
     begin
       sum = {1'b0, pos[IDX_W-1:0]} + {3'b0, step};
       if (sum > {1'b0, LAST_IDX}) begin
-        pos_add = {!pos[LAP], sum[IDX_W-1:0] - 4'd10};
+        pos_add = {!pos[LAP], sum[IDX_W-1:0] - DEPTH_IDX};
       end else begin
         pos_add = {pos[LAP], sum[IDX_W-1:0]};
       end
@@ -63,7 +66,7 @@ module wbl_slice_ingress (
       if (ahead[LAP] == behind[LAP]) begin
         pos_dist = {1'b0, ahead[IDX_W-1:0]} - {1'b0, behind[IDX_W-1:0]};
       end else begin
-        pos_dist = {1'b0, ahead[IDX_W-1:0]} + 5'd10 - {1'b0, behind[IDX_W-1:0]};
+        pos_dist = {1'b0, ahead[IDX_W-1:0]} + {1'b0, DEPTH_IDX} - {1'b0, behind[IDX_W-1:0]};
       end
     end
   endfunction
@@ -72,7 +75,8 @@ module wbl_slice_ingress (
     input [`WBL_TENANT_W-1:0] channel;
     input [IDX_W-2:0] row;
     begin
-      row_addr = {1'b0, channel, 2'b00} + {3'b000, channel} + {3'b000, row};
+      row_addr = ROWS_ADDR * {{(ADDR_W - `WBL_TENANT_W) {1'b0}}, channel} +
+          {{(ADDR_W - IDX_W + 1) {1'b0}}, row};
     end
   endfunction
 
@@ -101,6 +105,9 @@ module wbl_slice_ingress (
   reg                         held_reg;
   reg     [       FLIT_W-1:0] held_first_reg;
   reg     [       FLIT_W-1:0] held_second_reg;
+
+  reg                         arrive_valid_reg;
+  reg     [       FLIT_W-1:0] arrive_flit_reg;
 
   reg                         credit_valid_reg;
   reg     [`WBL_TENANT_W-1:0] credit_tenant_reg;
@@ -143,6 +150,22 @@ module wbl_slice_ingress (
 
   genvar b;
 
+  // The arriving flit is registered first. Its tenant decides whether a pick may hold back the
+  // staged flit, and from the port that decision and the pick did not fit in one cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrive_valid_reg <= 1'b0;
+    end else begin
+      arrive_valid_reg <= s_flit_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_flit_valid) begin
+      arrive_flit_reg <= s_flit;
+    end
+  end
+
   // channel eligibility
   always @(*) begin : b_step_1
     integer c;
@@ -155,7 +178,7 @@ module wbl_slice_ingress (
 
       // a read may hold back the staged flit for one cycle when the arriving flit still finds a bank
       if (stage_valid_reg && (head_two[c] || (read_reg[c][0] == stage_bank_reg)) &&
-          !(stage_may_wait && !(head_two[c] && s_flit_valid))) begin
+          !(stage_may_wait && !(head_two[c] && arrive_valid_reg))) begin
         eligible[c] = 1'b0;
       end
       if (s_squash_valid && (s_squash_tenant == c[`WBL_TENANT_W-1:0])) begin
@@ -203,12 +226,12 @@ module wbl_slice_ingress (
       (pick_pos[IDX_W-1:1] == LAST_ROW) ? {(IDX_W - 1) {1'b0}} : pick_pos[IDX_W-1:1] + 1'b1;
 
   // bank use: the read first, then the staged flit, then the arriving flit
-  assign arrival_channel = s_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB];
+  assign arrival_channel = arrive_flit_reg[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB];
   assign arrival_index = alloc_reg[arrival_channel][IDX_W-1:0];
   assign arrival_bank = arrival_index[0];
   assign arrival_addr = row_addr(arrival_channel, arrival_index[IDX_W-1:1]);
   assign stage_may_wait = !stage_waited_reg &&
-      (!s_flit_valid || ((arrival_channel != stage_channel_reg) && (arrival_bank != stage_bank_reg)));
+      (!arrive_valid_reg || ((arrival_channel != stage_channel_reg) && (arrival_bank != stage_bank_reg)));
 
   always @(*) begin
     bank_read = 2'b00;
@@ -229,8 +252,8 @@ module wbl_slice_ingress (
 
   assign stage_written = |bank_stage_write;
 
-  assign arrival_write = s_flit_valid && !bank_read[arrival_bank] && !bank_stage_write[arrival_bank];
-  assign arrival_to_stage = s_flit_valid && !arrival_write;
+  assign arrival_write = arrive_valid_reg && !bank_read[arrival_bank] && !bank_stage_write[arrival_bank];
+  assign arrival_to_stage = arrive_valid_reg && !arrival_write;
 
   always @(*) begin
     bank_arrival_write = 2'b00;
@@ -249,7 +272,7 @@ module wbl_slice_ingress (
           .en(bank_read[b] || write),
           .we(write),
           .addr (bank_read[b] ? bank_read_addr[b] : bank_stage_write[b] ? stage_addr_reg : arrival_addr),
-          .wdata(bank_stage_write[b] ? stage_flit_reg : s_flit),
+          .wdata(bank_stage_write[b] ? stage_flit_reg : arrive_flit_reg),
           .rdata(rdata[b])
       );
     end
@@ -269,7 +292,7 @@ module wbl_slice_ingress (
       asleep_reg <= {CHANNELS{1'b0}};
     end else begin
       for (c = 0; c < CHANNELS; c = c + 1) begin
-        if (s_flit_valid && (arrival_channel == c[`WBL_TENANT_W-1:0])) begin
+        if (arrive_valid_reg && (arrival_channel == c[`WBL_TENANT_W-1:0])) begin
           alloc_reg[c] <= pos_add(alloc_reg[c], 2'd1);
         end
         if (s_commit_valid && (s_commit_tenant == c[`WBL_TENANT_W-1:0])) begin
@@ -296,8 +319,8 @@ module wbl_slice_ingress (
   end
 
   always @(posedge clk) begin
-    if (s_flit_valid) begin
-      two_reg[arrival_channel][arrival_index] <= s_flit[`WBL_RQ_TWO] && !s_flit[`WBL_RQ_HALF];
+    if (arrive_valid_reg) begin
+      two_reg[arrival_channel][arrival_index] <= arrive_flit_reg[`WBL_RQ_TWO] && !arrive_flit_reg[`WBL_RQ_HALF];
     end
   end
 
@@ -317,7 +340,7 @@ module wbl_slice_ingress (
       stage_channel_reg <= arrival_channel;
       stage_bank_reg    <= arrival_bank;
       stage_addr_reg    <= arrival_addr;
-      stage_flit_reg    <= s_flit;
+      stage_flit_reg    <= arrive_flit_reg;
     end
   end
 

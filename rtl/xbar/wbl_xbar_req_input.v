@@ -50,6 +50,8 @@ module wbl_xbar_req_input (
   wire    [`WBL_NUM_TENANT-1:0] head_tenant_next;
   wire                          head_two_next;
   wire                          push;
+  wire                          next_index;
+  wire                          next_request;
   wire                          full;
   wire    [    `WBL_LINE_W-1:0] flit_line;
   wire    [   `WBL_SLICE_W-1:0] flit_slice;
@@ -60,8 +62,9 @@ module wbl_xbar_req_input (
   wire    [`WBL_NUM_TENANT-1:0] flit_tenant;
   wire                          flit_first;
 
+  // the pop arrives from the output registers, so it may free the entry for this cycle's push
   assign full = &valid_reg;
-  assign s_flit_ready = active_reg && !full;
+  assign s_flit_ready = active_reg && (!full || s_pop);
   assign push = s_flit_valid && s_flit_ready;
 
   // decode on entry
@@ -74,7 +77,7 @@ module wbl_xbar_req_input (
   assign flit_tenant = {{(`WBL_NUM_TENANT - 1) {1'b0}}, 1'b1} << tenant;
   assign flit_first = !(flit_two && flit_half);
 
-  // head fields after this cycle's push, with and without a pop, so the late pop only selects
+  // head fields after this cycle's push, with and without a pop
   always @(*) begin
     for (p = 0; p < 2; p = p + 1) begin
       head_index = rd_ptr_reg ^ p[0];
@@ -101,11 +104,16 @@ module wbl_xbar_req_input (
   assign head_two_next = case_two[s_pop];
   assign head_request_next = case_request[s_pop];
 
+  // the head being popped was granted last cycle, so the outputs see the entry behind it
+  // (a store's first flit there cannot have its second one in the buffer yet)
+  assign next_index = !rd_ptr_reg;
+  assign next_request = valid_reg[next_index] && first_reg[next_index] && !two_reg[next_index];
+
   assign m_head = flit_reg[rd_ptr_reg];
-  assign m_dest = head_dest_reg;
-  assign m_tenant = head_tenant_reg;
-  assign m_two = head_two_reg;
-  assign m_request = head_request_reg;
+  assign m_dest = s_pop ? dest_reg[next_index] : head_dest_reg;
+  assign m_tenant = s_pop ? tenant_reg[next_index] : head_tenant_reg;
+  assign m_two = s_pop ? two_reg[next_index] : head_two_reg;
+  assign m_request = s_pop ? next_request : head_request_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -19,12 +19,13 @@ module wbl_xbar_req_output (
   localparam SM = `WBL_NUM_SM;
   localparam TENANTS = `WBL_NUM_TENANT;
   localparam CREDIT_W = 4;
-  localparam CREDITS = 10;
+  localparam CREDITS = `WBL_CHANNEL_FLITS;
 
   reg                        hold_reg;
   reg  [             SM-1:0] hold_input_reg;
   reg  [        TENANTS-1:0] lock_reg;
   reg  [             SM-1:0] lock_input_reg [0:TENANTS-1];
+  reg  [             SM-1:0] pop_reg;
   reg                        flit_valid_reg;
   reg  [`WBL_REQ_FLIT_W-1:0] flit_reg;
   reg  [`WBL_REQ_FLIT_W-1:0] flit_next;
@@ -127,14 +128,16 @@ module wbl_xbar_req_output (
 
   // second flit of a store follows on the next cycle
   assign pop   = hold_reg ? hold_input_reg : selected;
-  assign m_pop = pop;
+  assign m_pop = pop_reg;
 
+  // The grant is registered and the flit is selected in the next cycle, while its input pops,
+  // which keeps the select lines of the 651-bit multiplexer off the arbitration path.
   always @(*) begin : b_step_2
     integer k;
 
     flit_next = {`WBL_REQ_FLIT_W{1'b0}};
     for (k = 0; k < SM; k = k + 1) begin
-      if (pop[k]) begin
+      if (pop_reg[k]) begin
         flit_next = flit_next | s_head[k*`WBL_REQ_FLIT_W+:`WBL_REQ_FLIT_W];
       end
     end
@@ -147,11 +150,13 @@ module wbl_xbar_req_output (
       hold_reg       <= 1'b0;
       hold_input_reg <= {SM{1'b0}};
       lock_reg       <= {TENANTS{1'b0}};
+      pop_reg        <= {SM{1'b0}};
       flit_valid_reg <= 1'b0;
     end else begin
       hold_reg       <= granted && selected_two;
       hold_input_reg <= selected;
-      flit_valid_reg <= |pop;
+      pop_reg        <= pop;
+      flit_valid_reg <= |pop_reg;
       for (k = 0; k < TENANTS; k = k + 1) begin
         if (tenant_grant[k]) begin
           lock_reg[k] <= 1'b0;
@@ -170,7 +175,7 @@ module wbl_xbar_req_output (
         lock_input_reg[k] <= candidate[k];
       end
     end
-    if (|pop) begin
+    if (|pop_reg) begin
       flit_reg <= flit_next;
     end
   end
