@@ -236,7 +236,7 @@ shared machine.
      - ``make -C syn synth DESIGN=wbl_l1_miss``
    * - ``wbl_l1``
      - not run
-     - 16
+     - 24
      - not run
      - ``make -C syn synth DESIGN=wbl_l1``
 
@@ -244,15 +244,27 @@ The synthesis of ``wbl_xbar_req`` took 24 minutes. Its run was stopped by the
 25-minute limit after the netlist and database had been written, and the timing
 report was then taken on them with ``synth-timing``.
 
-``wbl_l1`` has no result. Flat synthesis was stopped in ABC after 25 minutes,
+The rows of ``wbl_l1_miss`` and ``wbl_l1_tgt`` were measured before their line
+buffers and slot logic were changed (see `L1 line buffers`_) and have not been
+run again. ``wbl_l1`` has no result. Flat synthesis was stopped in ABC after 25 minutes,
 and the hierarchical run was stopped after 25 minutes while mapping its last
 modules. Most of that time went into ``wbl_l1_miss``, whose miss buffer is 32
 entries of 1024 bits in registers. Every module of the L1 was therefore
 synthesized on its own, and each meets timing. Their port paths are timed
 against the 30 percent budget, which is pessimistic for ports that stay inside
 the L1, and the glue logic in ``wbl_l1`` itself is not covered. The modules add
-up to about 534,000 cells, of which ``wbl_l1_miss`` has 304,000 and
-``wbl_l1_tgt`` 112,000.
+up to about 534,000 cells, of which ``wbl_l1_miss`` had 304,000 and
+``wbl_l1_tgt`` 112,000. After the line buffers were moved into RAM the
+hierarchical run of ``wbl_l1`` was started again with ``NUM_CORES=2``. The
+machine was shared with several other builds, and the run was stopped by hand
+after 76 minutes, still in the generic optimization passes before mapping, so
+that a crossbar unit could be synthesized instead. Its array list was written
+and is given under `Register arrays`_.
+
+The synthesis of ``wbl_slice`` on a copy of the main branch was stopped during
+ABC mapping of its 127th module (``wbl_wbb``), before it wrote a netlist, so the
+slice has no cell count or timing either. Its array list is also given under
+`Register arrays`_.
 
 The ``pnr`` target was run on ``wbl_slice_ingress`` with ``NUM_CORES=3``.
 Floorplan, macro placement, pin placement and placement finished in 14 minutes.
@@ -380,21 +392,115 @@ shared with the select lines of the 651-bit flit multiplexer. Moving the flit
 multiplexer into its own stage would add a cycle to the ten-cycle credit loop and
 cap a channel below one flit per cycle, so it was not done.
 
+L1 line buffers
+~~~~~~~~~~~~~~~
+
+The 32 miss line buffers of ``wbl_l1_miss`` were 32,768 bits of flops, about
+304,000 cells per L1. They are now eight ``wbl_ram_sp`` instances of 32 x 256
+bits, two for each sector, so the unit has eight ``fakeram7_64x256`` macros
+(half of each is used). Because writes pick the free bank of a pair, fills and
+partial-hit copies never wait, and the readers (the response register and two
+install slots) keep what they read in 1024-bit registers (see the line buffer
+section of ``doc/microarchitecture/l1.rst``). The target table of
+``wbl_l1_tgt`` lost its per-slot multiplexers of entry state: each slot now
+follows the fills and copies of its own entry. Its 2,048 bits of slot fields
+stay in registers, because they are below the RAM limit and the table is
+written by the pipeline and read by the response arbiter in the same cycle.
+
+Crossbar stages
+~~~~~~~~~~~~~~~
+
+Three paths still failed after the first timing changes: the pop of a request
+crossbar input through the select tree of the 651-bit flit multiplexer (-310.3
+ps in ``wbl_xbar_req``), the port-to-port path of ``wbl_xbar_req_output``
+(-573.5 ps) and the arriving tenant of ``wbl_slice_ingress`` through the pick
+to the buffer RAM address (-59.9 ps). They were cut as follows:
+
+* The output registers its grant (``pop_reg``) and drives ``m_pop`` and the
+  select lines of the flit multiplexer from it in the next cycle. The input
+  takes that pop from flops and, in the cycle it is popped, shows the outputs
+  the entry behind its head, so one input still sends one flit per cycle.
+  ``wbl_xbar_req_output`` then has no path from an input port to an output
+  port.
+* The ingress registers the arriving flit before any decision is made on it.
+
+Each stage lengthens the credit loop of a channel by one cycle, from ten to
+twelve. The channel buffers of the ingress and the credits of the request
+crossbar were raised from ten to twelve flits (``WBL_CHANNEL_FLITS``), which
+keeps ``xbar/req_rate`` at 1.000 flit per cycle with a measured loop of 12.00
+cycles. A request now reaches the slice pipeline two cycles later than before.
+
+None of the changed units has been synthesized yet. The run of
+``wbl_xbar_req_output`` (``make -C syn synth DESIGN=wbl_xbar_req_output
+NUM_CORES=2``) was stopped during ABC mapping, so the figures in `Results`_ for
+``wbl_xbar_req``, ``wbl_xbar_req_output`` and ``wbl_slice_ingress`` are still
+those before these stages.
+
 Register arrays
 ~~~~~~~~~~~~~~~
 
 ``make synth`` first lists the unpacked arrays of the unit over 4,096 bits in
 ``wbl_arrays.txt``, because ``--no-implicit-memories`` maps them to registers
-without the flow's memory check. The arrays found are:
+without the flow's memory check. The L1 line buffers (32 x 1024 bits) were such
+an array and are now RAM (see `L1 line buffers`_). The arrays that remain, from
+``make synth-arrays`` on ``wbl_l1``, ``wbl_xbar_rsp`` and ``wbl_slice``, are
+kept in registers for the reasons given:
 
-=====================  ============================  =====  =====  ======
-Unit                   Array                         Rows   Width  Bits
-=====================  ============================  =====  =====  ======
-``wbl_l1``             ``u_miss.buffer_reg``         32     1024   32,768
-``wbl_l1``             ``u_out.u_queue.mem``         8      1220   9,760
-``wbl_xbar_rsp``       ``out_flit_reg``              16     553    8,848
-``wbl_xbar_rsp``       ``in_flit_reg``               8      553    4,424
-=====================  ============================  =====  =====  ======
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 8 8 8 32
 
-The two arrays of ``wbl_xbar_rsp`` are pipeline registers. The L1 miss buffer is
-a RAM-sized array in registers.
+   * - Unit
+     - Array
+     - Rows
+     - Width
+     - Bits
+     - Reason
+   * - ``wbl_l1``
+     - ``u_out.u_queue.mem``
+     - 8
+     - 1220
+     - 9,760
+     - Descriptor queue pushed in P3 and popped by the serializer in the same
+       cycle, which one single-port macro cannot do.
+   * - ``wbl_xbar_rsp``
+     - ``out_flit_reg``
+     - 16
+     - 553
+     - 8,848
+     - Output registers, every row is loaded and driven every cycle.
+   * - ``wbl_xbar_rsp``
+     - ``in_flit_reg``
+     - 8
+     - 553
+     - 4,424
+     - Input registers, every row is loaded and read every cycle.
+   * - ``wbl_slice``
+     - ``u_mshr.tgt_reg``
+     - 384
+     - 23
+     - 8,832
+     - The heads of all MSHR target lists are read in parallel every cycle.
+   * - ``wbl_slice``
+     - ``u_mshr.fb_data_reg``
+     - 8
+     - 1024
+     - 8,192
+     - Fill buffers, written by half lines while another buffer is read in the
+       same cycle. Not converted yet.
+   * - ``wbl_slice``
+     - ``u_egress.pending_flit_reg``
+     - 8
+     - 553
+     - 4,424
+     - Pending write queue of the egress, two flits pushed and two read in one
+       cycle.
+   * - ``wbl_slice``
+     - ``u_mem.u_axi_mgr.u_tag_fifo.mem``
+     - 8
+     - 520
+     - 4,160
+     - FIFO pushed and popped in the same cycle.
+
+The slice list was taken from the synthesis of ``wbl_slice`` started on a copy
+of the main branch, before the changes described here.
