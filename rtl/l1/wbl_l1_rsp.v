@@ -29,6 +29,7 @@ module wbl_l1_rsp #(
     input  wire [     `WBL_MODE_W-1:0] tgt_mode,
     input  wire [    `WBL_SCOPE_W-1:0] tgt_scope,
     input  wire                        tgt_bypass,
+    input  wire                        buf_ready,
     input  wire [  `WBL_LINE_BITS-1:0] buf_data,
     input  wire [     `WBL_LINE_W-1:0] buf_line,
     input  wire [`WBL_LINE_ATAG_W-1:0] buf_atags,
@@ -197,7 +198,9 @@ module wbl_l1_rsp #(
 
   // pipeline first, then fills and acknowledgments in turn
   reg  prefer_ack_reg;
-  wire tgt_ok = tgt_valid && !tgt_hold && (!tgt_record || record_free);
+  // a target waits for its line buffer read before it competes for the port
+  wire tgt_here = tgt_valid && buf_ready;
+  wire tgt_ok = tgt_here && !tgt_hold && (!tgt_record || record_free);
   wire ack_ok = ack_valid && !ack_hold && (!ack_record || record_free);
   wire slot_free = !pipe_valid;
 
@@ -206,7 +209,7 @@ module wbl_l1_rsp #(
   assign acquire_taken = (tgt_take && tgt_system) || (ack_take && ack_system);
   assign flash_acquire = (tgt_take && tgt_bypass && (tgt_status_out == `WBL_ST_OKAY)) ||
       (ack_take && ack_acquire && (ack_status_out == `WBL_ST_OKAY));
-  assign waiting = ((tgt_valid && !tgt_hold) || (ack_valid && !ack_hold)) && !tgt_take &&
+  assign waiting = ((tgt_here && !tgt_hold) || (ack_valid && !ack_hold)) && !tgt_take &&
       !ack_take;
 
   always @(posedge clk) begin
