@@ -67,8 +67,8 @@ First review
        fill data, after its tag check, before the line is released. When the
        line is not installed the result is written around. A read error
        answers it with BUS_ERROR.
-     - atomic misses with a read error, an empty way mask and an all-owned
-       set (not yet written)
+     - slice unit tests ``dr4_atomic_read_error``, ``dr4_atomic_no_way`` and
+       ``dr4_atomic_all_owned`` (the top-level tests are not yet written)
    * - DR5
      - A tag store to a present line, or a store to an absent line, could need
        a tag line that was not cached and that no MSHR was fetching. Its

@@ -302,6 +302,12 @@ Value  amo_op    Result written
 11-15  reserved  malformed
 =====  ========  ==================================================
 
+FADD computes subnormal inputs and results exactly and never flushes them to
+zero. Any NaN input, and the sum of two infinities of opposite sign, give the
+default NaN ``0x7FC00000``, whatever the sign and payload of an input NaN. An
+exact zero sum is +0, except that (-0) + (-0) is -0. No exception flags are
+kept.
+
 Requests
 --------
 

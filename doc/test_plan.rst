@@ -113,8 +113,9 @@ The table gives the tests that check each rule.
      - tests
    * - M1, M2
      - parking order, atomics on a live MSHR
-     - ``atomics``, and an atomic parked between two loads
-       (``pm_atomic_park_order``, not yet written)
+     - ``atomics``, and slice unit tests ``pm_atomic_park_order`` and
+       ``atomic_miss_ops`` (the top-level ``pm_atomic_park_order`` is not yet
+       written)
    * - M3, M8
      - loads and victims at a tag-only MSHR
      - ``dr5_tag_miss``
@@ -139,8 +140,9 @@ The table gives the tests that check each rule.
      - ``tag_modes``, ``rand_tags``
    * - M12
      - MSHR completion waits for write-back space
-     - atomic on a no-way miss with the buffer full (``pm_atomic_writearound``,
-       not yet written)
+     - slice unit test ``dr4_atomic_no_way``, which fills the write-back space
+       with write-arounds before an atomic miss (the top-level
+       ``pm_atomic_writearound`` is not yet written)
    * - P1 to P4
      - pipeline squash, victim choice, sleep and wake, commit order
      - ``same_line_seq``, ``rand_private`` and ``rand_shared``, and

@@ -23,7 +23,9 @@ its sector state.
      - S5 to S7: data RAM access, store merge, write-back push, response flits
    * - ``wbl_l2_amo``
      - atomic operand registers, the far-atomics ALU (``wbl_atomic_alu``), element
-       write-back
+       write-back to the data RAMs or the write-back buffer
+   * - ``wbl_l2_amo_slots``
+     - eight operand slots of parked atomics, written and read by the commit
    * - ``wbl_l2_tags``
      - tag RAM (per way two single-port RAMs of 128 x 52 bits, for even and odd
        sets), tree pseudo-LRU flops, reset walk
@@ -287,10 +289,11 @@ Atomics
 ~~~~~~~
 
 An atomic is performed on its line in the slice. It hits when the line is present, not
-pending, and the element's sector is valid. It is tag-checked first, against the
-line's tags or, for an absent line, the tag cache's, whenever the tenant's check mode
-is not OFF. A mismatch is answered TAG_FAULT with ``fsect`` and ``fatag`` in SYNC and
-ASYNC mode alike, and the element is not changed.
+pending, and the element's sector is valid. It is tag-checked first whenever the
+tenant's check mode is not OFF, against the line's tags, the tag cache's for an
+absent line, or the fill's tags when it has parked. A mismatch is answered TAG_FAULT
+with ``fsect`` and ``fatag`` in SYNC and ASYNC mode alike, and the element is not
+changed.
 
 .. list-table:: Atomic at commit
    :header-rows: 1
@@ -298,22 +301,59 @@ ASYNC mode alike, and the element is not changed.
 
    * - case
      - action
-   * - tag mismatch
+   * - tag mismatch, tags known
      - TAG_FAULT, no update
    * - hit
      - sector read in S5, sector made dirty, answer reserved
-   * - line with a live MSHR
-     - squash, wait for a freed MSHR
-   * - miss, a way qualifies or the line is present
-     - MSHR allocated without a target (a fetch), squash, replay when an MSHR is freed
-   * - absent line and no way qualifies
-     - REQ_ERROR
-   * - system-attribute line
-     - REQ_ERROR
+   * - hit on a system-attribute line
+     - as a hit, but the sector stays clean and the result is written through
+       (``s_wbb_push_sys``), so a write-back entry is reserved at commit
+   * - line with a live MSHR that accepts it
+     - operands parked in a target slot, no answer yet
+   * - line with a live MSHR that does not accept it
+     - squash, wait for a freed MSHR or operand slot
+   * - miss
+     - MSHR allocated with the atomic as its first target, as for a load miss. The
+       MSHR takes a way when the line is present or a way qualifies, and none
+       otherwise
+   * - no operand slot free
+     - squash, wait for a freed MSHR or operand slot
 
-A fetch MSHR reads the line's missing sectors and its tag line like a load miss, and
-is freed by its install. The replayed atomic then hits. A miss therefore makes a
-squash with side effects, which is the only case besides the tag-only MSHR.
+The operands of a parked atomic (opcode, width, element, operand, compare value and
+the line's system attribute) are held in one of eight operand slots
+(``wbl_l2_amo_slots``), and its target slot holds the slot number, the routing fields,
+the element's sector, the pointer tag and the tag-check flag. The target also records
+whether the result goes to memory, which is the case on a system-attribute line and
+on an MSHR without a way.
+
+A live MSHR accepts an atomic when it is not tag-only and has a free target slot, and
+in addition:
+
+* with a way, when it has not installed its line yet, or it already holds an atomic,
+* without a way, when it holds no atomic yet.
+
+A load is not parked behind an atomic on an MSHR without a way, because the answers of
+such an MSHR come from the fill buffer, which the atomic does not update. The load
+waits and misses again once the MSHR is freed, and its read is ordered behind the
+atomic's write-around by the write tracking of the memory side.
+
+A parked atomic is performed in its own answer slot, in target order, so loads parked
+before it see the fill data and loads parked after it see its result, and several
+atomics on one MSHR each see the result of the one before. The install slot never
+answers an atomic. When the head target is an atomic, the answer slot reads the
+element's sector from the installed way in S5, or takes the fill data that the slot
+carries down from the fill buffer when the MSHR has no way, and runs the ALU as a hit
+does. A parked atomic whose result goes to memory is offered only while its tenant has
+write-back space, and the entry is reserved at the commit of the answer slot. A read
+error on data or tags answers it BUS_ERROR once, and the atomic is not performed.
+
+An MSHR with a way that holds an atomic keeps its way pending after the install. The
+install does not rewrite the tag entry. It keeps the fetched sectors and tags in the
+MSHR's copy of the entry, and each performed atomic adds its sector's dirty bit there.
+The commit that answers the last target writes the entry with the pending bit clear.
+The pending bit keeps the way out of every victim choice while atomics still write
+it.
+
 
 The hit path runs past S7. S6 selects the element from the RAM output and loads the
 ALU operand registers, so every ALU input comes from a flop. The ALU returns the new
@@ -336,13 +376,20 @@ into the S7 push registers and pushed in S11.
    * - t + 7 to t + 10
      - ALU
    * - t + 10
-     - sector write when ``m_write`` is set, answer registered
+     - sector write when ``m_write`` is set, write-back push when the result goes to
+       memory, answer registered
    * - t + 11
      - answer pushed
 
-The five slots after an atomic pick carry neither a pick nor a drain slot. The slot
+A parked atomic follows the same timing from its answer slot. The write-back push
+carries the sector's data with the strobes of the element. A CAS whose compare fails
+still pushes its reserved entry, with no strobe set.
+
+The five slots after an atomic pick or an atomic answer slot carry neither a pick nor a
+drain slot. The slot
 at t + 4 would otherwise write the data RAMs in S6, the slot at t + 5 would use
-them in S5, and the slots at t + 3 and t + 4 would push in the cycles of the answer.
+them in S5, and the slots at t + 3 and t + 4 would push to the egress and the
+write-back buffer in the cycles of the atomic.
 The next data slot reads the RAMs at t + 11 or later, after the write-back, so the
 ALU needs no forwarding path. Only one atomic is in the ALU at a time, and a slice
 performs at most one atomic every six cycles.
@@ -363,7 +410,8 @@ Markers and other operations
      - OKAY at commit
    * - MARKER, RELEASE, SYS
      - OKAY at commit once the tenant has no buffered or outstanding write
-       (``m_tenant_busy``), else the channel sleeps
+       (``m_tenant_busy``) and no parked atomic with a result for memory, else
+       the channel sleeps
    * - MARKER, ACQUIRE, SYS
      - REQ_ERROR (the epoch flip and walk are not built)
 
@@ -540,7 +588,9 @@ S0 in the same cycle. The store merge in S6 goes from the RAM read data through 
 multiplexer to the RAM write data. The line read offer masks the 96 pending reads with
 their tenants' ``m_rd_space_ok`` ahead of a 96-entry priority encoder, all from
 registers. The S0 pick decision depends on the previous slot only, never on the header
-of the offered pick.
+of the offered pick. The operand slot of a parked atomic is read at commit through
+the head target of the 96-way multiplexer and an 8:1 multiplexer of 138 bits. This
+path has not been timed.
 
 Status outputs
 --------------
@@ -583,9 +633,6 @@ Measured
 Not built
 ---------
 
-The following are not yet in the slice: atomic operands parked on an MSHR (a miss
-fetches the line and replays instead), atomics on system-attribute lines and on
-absent lines without a qualifying way (both answer REQ_ERROR), system-acquire markers
-with the epoch flip, stale MSHRs
-and the per-tenant walk, maintenance walks and host probes (the probe port is tied
-off), and the epoch compare on hits.
+The following are not yet in the slice: system-acquire markers with the epoch flip,
+stale MSHRs and the per-tenant walk, maintenance walks and host probes (the probe port
+is tied off), and the epoch compare on hits.

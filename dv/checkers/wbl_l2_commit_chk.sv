@@ -38,7 +38,7 @@ module wbl_l2_commit_chk (
   assert property (@(posedge clk) disable iff (!rst_n) squash |-> $onehot(reason))
   else $error("squash without exactly one wait reason");
 
-  // an atomic miss squashes with the allocation of its fetch, which may write the way and a victim
+  // a store that needs its tag line squashes with the allocation of a tag-only mshr
   a_squash_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       squash && !c_alloc_valid |-> !m_reserve_valid && !m_wbb_reserve_valid && !c_park_valid && !tw_valid && !m_tcu_valid)
@@ -59,7 +59,8 @@ module wbl_l2_commit_chk (
   else $error("egress reservation of %0d flits", m_reserve_flits);
 
   a_wbb_space :
-  assert property (@(posedge clk) disable iff (!rst_n) m_wbb_reserve_valid |-> (commit || c_alloc_valid) && wbb_space_ok[tenant])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_wbb_reserve_valid |-> (commit || c_alloc_valid || c_pop_valid) && wbb_space_ok[tenant])
   else $error("write-back entry reserved without space");
 
   a_tcu_present :

@@ -7,6 +7,9 @@ module wbl_l2_resp_chk (
     input wire       m_push_valid,
     input wire       m_push_two,
     input wire       s5_amo_valid,
+    input wire       s5_amo_fill,
+    input wire       s6_wbb_valid,
+    input wire       amo_wbb_valid,
     input wire       s6_rsp_valid,
     input wire       s6_amo_valid,
     input wire       amo_write,
@@ -32,9 +35,15 @@ module wbl_l2_resp_chk (
   assert property (@(posedge clk) disable iff (!rst_n) amo_rsp_valid |-> !s6_rsp_valid)
   else $error("atomic answer and a pipeline answer in one slot");
 
+  // an atomic reads its sector, unless it runs on fill data carried down the pipeline
   a_amo_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s5_amo_valid |-> (s5_rd_mask != 4'd0))
-  else $error("atomic without a data read");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s5_amo_valid |-> (s5_amo_fill ? (s5_rd_mask == 4'd0) : (s5_rd_mask != 4'd0)))
+  else $error("atomic read does not match its data source");
+
+  a_amo_wbb_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) amo_wbb_valid |-> !s6_wbb_valid)
+  else $error("atomic write-back push beside a pipeline push");
 
   a_push_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_push_valid) && (!m_push_valid || !$isunknown(m_push_two)))
@@ -51,6 +60,9 @@ bind wbl_l2_resp wbl_l2_resp_chk u_wbl_l2_resp_chk (
     .m_push_valid(m_push_valid),
     .m_push_two  (m_push_two),
     .s5_amo_valid (s5_amo_valid),
+    .s5_amo_fill  (s5_amo_fill),
+    .s6_wbb_valid (s6_wbb_valid),
+    .amo_wbb_valid(amo_wbb_valid),
     .s6_rsp_valid (s6_rsp_valid),
     .s6_amo_valid (s6_amo_valid),
     .amo_write    (amo_write),

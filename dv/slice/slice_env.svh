@@ -32,6 +32,9 @@ class slice_env;
   logic [`WBL_REQ_FLIT_W-1:0] early_flit;
   bit trace;
   int max_errors;
+  // atomics whose order between channels the model cannot know keep their old values here
+  bit amo_unordered;
+  logic [63:0] amo_olds[$];
 
   function new(input slice_model m, input wbl_ref_model rm, input int s, input string name);
     model = m;
@@ -54,6 +57,8 @@ class slice_env;
       tenant_hold[t] = 0;
     end
     outstanding.delete();
+    amo_unordered = 0;
+    amo_olds.delete();
     for (int s = 0; s < 16; s++) for (int r = 0; r < 128; r++) rid_busy[s][r] = 0;
   endfunction
 
@@ -175,7 +180,7 @@ class slice_env;
     r.ptag = ptag;
     r.amo = amo;
     r.amow = amow;
-    r.check_data = 1;
+    r.check_data = !(amo_unordered && op == `WBL_OP_ATOMIC);
     model.apply(r);
     r.t_issue = cycle;
     r.t_first = -1;
@@ -433,7 +438,8 @@ class slice_env;
       if (r.op == `WBL_OP_ATOMIC && status == `WBL_ST_OKAY) begin
         logic [63:0] want = r.amow ? r.exp_data[63:0] : {32'b0, r.exp_data[31:0]};
         logic [63:0] seen = r.amow ? data[63:0] : {32'b0, data[31:0]};
-        if (seen != want)
+        if (!r.check_data) amo_olds.push_back(seen);
+        else if (seen != want)
           fail($sformatf(
                "%s amo %0d wide %0b: old value %h, expected %h", who, r.amo, r.amow, seen, want));
         if (half != int'(|r.be[127:64])) fail($sformatf("%s: atomic response half %0d", who, half));

@@ -843,6 +843,246 @@ task automatic t_atomics();
   set_mode(0, MODE_OFF);
 endtask
 
+// line reads issued on AXI for one watched line
+logic [29:0] watch_line = '1;
+int watch_reads = 0;
+always @(posedge clk) begin
+  if (rst_n && m_axi_arvalid && m_axi_arready && m_axi_araddr < TAG_BASE &&
+      m_axi_araddr[36:7] == watch_line)
+    watch_reads++;
+end
+
+// loads and atomics parked on one mshr are answered in park order, each atomic on the value left
+// by the one before it
+task automatic t_pm_atomic_park_order();
+  logic [29:0] x = ll(120, 33);
+  logic [29:0] y = ll(121, 33);
+  u_mem.set_latency(0, 0, 300);
+  watch_line  = x;
+  watch_reads = 0;
+  load(0, x, 4'b0010);
+  atomic(0, x, 40, `WBL_AMO_ADD, 1, 64'h1_0000_0001);
+  load(0, x, 4'b0010);
+  atomic(0, x, 40, `WBL_AMO_XOR, 1, 64'hF0F0);
+  drain();
+  if (watch_reads != 1) fail($sformatf("%0d line reads for one mshr", watch_reads));
+  load(0, x, 4'b0011);
+  drain();
+  // loads from one channel, an atomic from a second and loads from a third, all while pending
+  watch_line  = y;
+  watch_reads = 0;
+  load(1, y);
+  load(1, y, 4'b0001);
+  wait_cycles(30);
+  atomic(2, y, 8, `WBL_AMO_ADD, 0, 64'h77);
+  wait_cycles(30);
+  load(3, y, 4'b0001);
+  load(3, y);
+  drain();
+  if (watch_reads != 1) fail($sformatf("%0d line reads for one mshr", watch_reads));
+  watch_line = '1;
+endtask
+
+// every operation at both widths on a miss, first alone, then parked behind a load and ahead of
+// another atomic on the same element
+task automatic t_atomic_miss_ops();
+  u_mem.set_latency(150, 400, 0);
+  for (int round = 0; round < 2; round++) begin
+    for (int op = 0; op <= 10; op++) begin
+      for (int wide = 0; wide < 2; wide++) begin
+        logic [29:0] a = ll(140 + op, 200 + 4 * round + 2 * wide);
+        logic [29:0] b = ll(140 + op, 201 + 4 * round + 2 * wide);
+        int offset = (wide ? 8 : 4) * $urandom_range(wide ? 15 : 31);
+        logic [63:0] operand = {$urandom(), $urandom()};
+        logic [63:0] compare;
+        if (op == 10 && wide) continue;
+        if (op == 10) operand = {32'b0, random_float()};
+        compare = $urandom_range(1) ? element_of(a, offset, wide) : operand;
+        atomic(0, a, offset, 4'(op), wide[0], operand, compare);
+        load(1, b, 4'(1 << (offset / 32)));
+        compare = $urandom_range(1) ? element_of(b, offset, wide) : operand;
+        atomic(1, b, offset, 4'(op), wide[0], operand, compare);
+        if (op == 10) operand = {32'b0, random_float()};
+        compare = $urandom_range(1) ? element_of(b, offset, wide) : operand;
+        atomic(1, b, offset, 4'(op), wide[0], operand ^ 64'h3, compare);
+        load(1, b);
+      end
+    end
+    drain();
+  end
+endtask
+
+// a parked atomic whose fill fails is answered BUS_ERROR once and makes no update
+task automatic t_dr4_atomic_read_error();
+  logic [29:0] a = ll(160, 40);
+  logic [29:0] b = {22'h3_0000, 8'd161};
+  u_mem.set_latency(0, 0, 200);
+  set_read_error({a, 7'b0}, {a, 7'b0} + 37'd127, 0);
+  model.force_status = `WBL_ST_BUS_ERROR;
+  atomic(0, a, 16, `WBL_AMO_ADD, 0, 64'h5);
+  drain();
+  load(0, a, 4'b0001);
+  atomic(0, a, 20, `WBL_AMO_XCHG, 0, 64'h6);
+  load(0, a, 4'b0001);
+  drain();
+  model.force_status = -1;
+  set_read_error('1, '0, 0);
+  load(0, a);
+  drain();
+  // an error on the tag line fails the parked atomic the same way
+  set_read_error(wbl_tag_line_addr(TAG_BASE, b), wbl_tag_line_addr(TAG_BASE, b) + 37'd63, 0);
+  model.force_status = `WBL_ST_BUS_ERROR;
+  atomic(0, b, 64, `WBL_AMO_OR, 1, 64'hFF00);
+  drain();
+  model.force_status = -1;
+  set_read_error('1, '0, 0);
+  load(0, b);
+  drain();
+endtask
+
+// without a way the atomic is performed on the fill data and written around, also when the tenant's
+// write-back space is full of its own write-arounds
+task automatic t_dr4_atomic_no_way();
+  logic [29:0] a = ll(170, 50);
+  u_mem.set_latency(0, 0, 250);
+  set_way_mask(1, 16'h0000);
+  wait_cycles(2);
+  for (int op = 0; op <= 10; op++) begin
+    logic [29:0] c = ll(171 + op, 50);
+    if (op == 10) begin
+      logic [1023:0] d = '0;
+      d[8*12+:32] = random_float();
+      issue(0, `WBL_OP_STORE, c, 4'b0001, 128'(32'hF) << 12, d);
+    end
+    drain();
+    atomic(1, c, 12, 4'(op), 0, op == 10 ? {32'b0, random_float()} : {$urandom(), $urandom()},
+           element_of(c, 12, 0));
+  end
+  drain();
+  for (int op = 0; op <= 10; op++) check_memory_line(ll(171 + op, 50));
+  // loads parked ahead of the atomic see the fill, later requests wait and read memory again
+  load(1, a, 4'b0100);
+  atomic(1, a, 72, `WBL_AMO_ADD, 1, 64'h1234_5678_9ABC);
+  load(1, a, 4'b0100);
+  atomic(1, a, 72, `WBL_AMO_ADD, 1, 64'h1);
+  drain();
+  check_memory_line(a);
+  // write-back space taken by write-arounds, then an atomic miss
+  for (int i = 0; i < 24; i++) store(1, ll(190, 60 + i), random_partial_be(4'b0011));
+  atomic(1, ll(191, 60), 0, `WBL_AMO_UMAX, 1, 64'hFFFF_0000_0000_0000);
+  drain();
+  check_memory_line(ll(191, 60));
+  set_way_mask(1, 16'hFFFF);
+endtask
+
+// every way of the set is owned by a tenant whose mask holds it, so the atomic takes no way
+task automatic t_dr4_atomic_all_owned();
+  int set = 180;
+  logic [29:0] a = ll(set, 70);
+  set_way_mask(0, 16'hFFFF);
+  set_way_mask(1, 16'hFFFF);
+  wait_cycles(2);
+  for (int i = 0; i < 16; i++) load(0, ll(set, 80 + i));
+  drain();
+  u_mem.set_latency(0, 0, 200);
+  for (int k = 0; k < 3; k++) begin
+    atomic(1, a, 8 * k, `WBL_AMO_ADD, 1, 64'(k + 1));
+    load(1, a, 4'b0001);
+  end
+  drain();
+  check_memory_line(a);
+  for (int i = 0; i < 16; i++) load(0, ll(set, 80 + i), 4'b0001);
+  drain();
+  load(1, a);
+  drain();
+endtask
+
+// atomics on system lines are performed in the slice and written through, hit, miss or no way
+task automatic t_atomic_sys_lines();
+  logic [29:0] sys_lines[6];
+  longint t_done;
+  cfg_sys_base[0+:33] <= wbl_line_of(3'(SLICE), ll(0, 43)) & ~33'h7;
+  cfg_sys_limit[0+:33] <= wbl_line_of(3'(SLICE), ll(255, 43)) | 33'h7;
+  wait_cycles(2);
+  u_mem.set_latency(0, 0, 200);
+  for (int i = 0; i < 6; i++) sys_lines[i] = ll(100 + i, 43);
+  load(0, sys_lines[0]);
+  load(0, sys_lines[1]);
+  drain();
+  atomic(0, sys_lines[0], 4, `WBL_AMO_ADD, 0, 64'h11);
+  load(0, sys_lines[0], 4'b0001);
+  store(0, sys_lines[0], 128'hF0);
+  atomic(0, sys_lines[0], 4, `WBL_AMO_SMAX, 0, 64'h7FFF_0000);
+  atomic(0, sys_lines[1], 96, `WBL_AMO_CAS, 1, 64'h1, 64'h2);
+  atomic(0, sys_lines[2], 32, `WBL_AMO_XCHG, 1, 64'hDEAD_BEEF_0000_0001);
+  load(0, sys_lines[2], 4'b0010);
+  atomic(0, sys_lines[2], 40, `WBL_AMO_AND, 0, 64'h0F0F_0F0F);
+  set_way_mask(0, 16'h0000);
+  wait_cycles(2);
+  atomic(0, sys_lines[3], 100, `WBL_AMO_OR, 0, 64'h8000_0001);
+  atomic(0, sys_lines[4], 0, `WBL_AMO_FADD, 0, {32'b0, random_float()});
+  marker(0, `WBL_SEM_RELEASE, `WBL_SCOPE_SYS);
+  wait_answer(0, `WBL_OP_MARKER, t_done);
+  if (t_done < 0) fail("system release marker not answered");
+  else for (int i = 0; i < 5; i++) check_memory_line(sys_lines[i]);
+  drain();
+  set_way_mask(0, 16'hFFFF);
+  wait_cycles(2);
+  for (int i = 0; i < 5; i++) load(0, sys_lines[i]);
+  drain();
+  cfg_sys_base[0+:33] <= 33'h1_FFFF_FFFF;
+  cfg_sys_limit[0+:33] <= 33'h0;
+endtask
+
+// a compare-swap whose tag check fails in async mode changes nothing, checked at commit against
+// the line or tag cache, and at the answer against the fill's tags when the tags were not known
+task automatic t_atomic_cas_tag_async();
+  logic [29:0] a = ll(200, 90);
+  logic [29:0] b = {22'h2_0000, 8'd201};
+  set_mode(0, MODE_ASYNC);
+  u_mem.set_latency(0, 0, 200);
+  load(0, a);
+  drain();
+  atomic(0, a, 4, `WBL_AMO_CAS, 0, 64'h1234, element_of(a, 4, 0), tag_of(a, 0) ^ 4'h3);
+  load(0, a, 4'b0001);
+  drain();
+  atomic(0, b, 40, `WBL_AMO_CAS, 1, 64'h5678, element_of(b, 40, 1), tag_of(b, 1) ^ 4'h9);
+  load(0, b, 4'b0010);
+  atomic(0, b, 40, `WBL_AMO_CAS, 1, 64'h9ABC, element_of(b, 40, 1), tag_of(b, 1));
+  load(0, b, 4'b0010);
+  drain();
+  set_mode(0, MODE_OFF);
+  atomic(0, b, 40, `WBL_AMO_CAS, 1, 64'h1, element_of(b, 40, 1), tag_of(b, 1) ^ 4'h9);
+  drain();
+endtask
+
+// two channels hammer one element, first parked on its mshr, then as hits: every add is applied
+// once, and the old values form one chain
+task automatic t_atomic_exclusion();
+  logic [29:0] a = ll(210, 95);
+  logic [63:0] start;
+  logic [63:0] olds[$];
+  int n = 0;
+  u_mem.set_latency(0, 0, 200);
+  start = element_of(a, 24, 1);
+  env.amo_unordered = 1;
+  for (int i = 0; i < 40; i++) begin
+    atomic(i % 2, a, 24, `WBL_AMO_ADD, 1, 64'h1);
+    n++;
+    if (i == 3) wait_cycles(400);
+  end
+  drain();
+  olds = env.amo_olds;
+  olds.sort();
+  foreach (olds[i])
+    if (olds[i] != start + 64'(i))
+      fail($sformatf("old value %0d of %0d is %h, expected %h", i, n, olds[i], start + 64'(i)));
+  if (olds.size() != n) fail($sformatf("%0d old values for %0d atomics", olds.size(), n));
+  env.amo_unordered = 0;
+  load(0, a);
+  drain();
+endtask
+
 // measurements
 
 task automatic t_perf_hit_latency();
@@ -938,6 +1178,14 @@ task automatic run_test(input string name);
     "mshr_reserved": t_mshr_reserved();
     "mask_shrink": t_mask_shrink();
     "atomics": t_atomics();
+    "pm_atomic_park_order": t_pm_atomic_park_order();
+    "atomic_miss_ops": t_atomic_miss_ops();
+    "dr4_atomic_read_error": t_dr4_atomic_read_error();
+    "dr4_atomic_no_way": t_dr4_atomic_no_way();
+    "dr4_atomic_all_owned": t_dr4_atomic_all_owned();
+    "atomic_sys_lines": t_atomic_sys_lines();
+    "atomic_cas_tag_async": t_atomic_cas_tag_async();
+    "atomic_exclusion": t_atomic_exclusion();
     "markers": t_markers();
     "sys_acquire": t_sys_acquire();
     "reset_mid": t_reset_mid();

@@ -4,19 +4,25 @@ module wbl_l2_amo (
     input wire clk,
     input wire rst_n,
 
-    // atomic in s6, with its line as read in s5
-    input wire                      s_valid,
-    input wire [    `WBL_AMO_W-1:0] s_op,
-    input wire                      s_wide,
-    input wire [               4:0] s_word,
-    input wire [               7:0] s_set,
-    input wire [               3:0] s_way,
-    input wire [ `WBL_TENANT_W-1:0] s_tenant,
-    input wire [     `WBL_SM_W-1:0] s_dst,
-    input wire [    `WBL_RID_W-1:0] s_rid,
-    input wire [              63:0] s_operand,
-    input wire [              63:0] s_compare,
-    input wire [`WBL_LINE_BITS-1:0] s_line,
+    // atomic in s6, with its line as read in s5 or as carried from the fill buffer
+    input wire                         s_valid,
+    input wire [       `WBL_AMO_W-1:0] s_op,
+    input wire                         s_wide,
+    input wire [                  4:0] s_word,
+    input wire [                  7:0] s_set,
+    input wire [                  3:0] s_way,
+    input wire [    `WBL_TENANT_W-1:0] s_tenant,
+    input wire [        `WBL_SM_W-1:0] s_dst,
+    input wire [       `WBL_RID_W-1:0] s_rid,
+    input wire [                 63:0] s_operand,
+    input wire [                 63:0] s_compare,
+    input wire [   `WBL_LINE_BITS-1:0] s_line,
+    input wire                         s_fill,
+    input wire [   `WBL_LINE_BITS-1:0] s_fill_line,
+    input wire                         s_ram,
+    input wire                         s_wbb,
+    input wire                         s_sys,
+    input wire [`WBL_LOCAL_LINE_W-1:0] s_local,
 
     // element write-back
     output wire         m_write_valid,
@@ -24,6 +30,14 @@ module wbl_l2_amo (
     output wire [  3:0] m_write_way,
     output wire [  1:0] m_write_sector,
     output reg  [255:0] m_write_data,
+
+    // write-around or write-through
+    output wire                         m_wbb_valid,
+    output wire [    `WBL_TENANT_W-1:0] m_wbb_tenant,
+    output wire [`WBL_LOCAL_LINE_W-1:0] m_wbb_local,
+    output wire [   `WBL_LINE_BITS-1:0] m_wbb_data,
+    output reg  [  `WBL_LINE_BYTES-1:0] m_wbb_strb,
+    output wire                         m_wbb_sys,
 
     // answer
     output wire                     m_rsp_valid,
@@ -39,6 +53,7 @@ module wbl_l2_amo (
   localparam TAG_W = `WBL_TENANT_W + `WBL_SM_W + `WBL_RID_W;
 
   // element select from the line read
+  wire [`WBL_LINE_BITS-1:0] line = s_fill ? s_fill_line : s_line;
   reg [31:0] old_low;
   reg [31:0] old_high;
   integer w;
@@ -47,28 +62,32 @@ module wbl_l2_amo (
     old_high = 32'd0;
     for (w = 0; w < WORDS; w = w + 1) begin
       if (s_word == w[4:0]) begin
-        old_low = s_line[32*w+:32];
+        old_low = line[32*w+:32];
       end
       if (s_word + 5'd1 == w[4:0]) begin
-        old_high = s_line[32*w+:32];
+        old_high = line[32*w+:32];
       end
     end
   end
 
   // alu inputs
-  reg                   alu_valid_reg;
-  reg [ `WBL_AMO_W-1:0] alu_op_reg;
-  reg                   alu_wide_reg;
-  reg [           63:0] alu_old_reg;
-  reg [           63:0] alu_operand_reg;
-  reg [           63:0] alu_compare_reg;
-  reg [      TAG_W-1:0] alu_tag_reg;
+  reg                         alu_valid_reg;
+  reg [       `WBL_AMO_W-1:0] alu_op_reg;
+  reg                         alu_wide_reg;
+  reg [                 63:0] alu_old_reg;
+  reg [                 63:0] alu_operand_reg;
+  reg [                 63:0] alu_compare_reg;
+  reg [            TAG_W-1:0] alu_tag_reg;
 
   // element position and sector, held until the result returns
-  reg [            4:0] word_reg;
-  reg [            7:0] set_reg;
-  reg [            3:0] way_reg;
-  reg [SECTOR_BITS-1:0] sector_reg;
+  reg [                  4:0] word_reg;
+  reg [                  7:0] set_reg;
+  reg [                  3:0] way_reg;
+  reg [      SECTOR_BITS-1:0] sector_reg;
+  reg                         ram_reg;
+  reg                         wbb_reg;
+  reg                         sys_reg;
+  reg [`WBL_LOCAL_LINE_W-1:0] local_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -89,7 +108,11 @@ module wbl_l2_amo (
       word_reg <= s_word;
       set_reg <= s_set;
       way_reg <= s_way;
-      sector_reg <= s_line[SECTOR_BITS*s_word[4:3]+:SECTOR_BITS];
+      sector_reg <= line[SECTOR_BITS*s_word[4:3]+:SECTOR_BITS];
+      ram_reg <= s_ram;
+      wbb_reg <= s_wbb;
+      sys_reg <= s_sys;
+      local_reg <= s_local;
     end
   end
 
@@ -132,7 +155,24 @@ module wbl_l2_amo (
     end
   end
 
-  assign m_write_valid = result_valid && result_write;
+  // a failed compare-swap still pushes its reserved entry, with no strobe set
+  integer b;
+  always @(*) begin
+    m_wbb_strb = {`WBL_LINE_BYTES{1'b0}};
+    for (b = 0; b < `WBL_LINE_BYTES; b = b + 1) begin
+      if ((b[6:2] == word_reg) || (alu_wide_reg && (b[6:2] == word_reg + 5'd1))) begin
+        m_wbb_strb[b] = result_write;
+      end
+    end
+  end
+
+  assign m_wbb_valid = result_valid && wbb_reg;
+  assign m_wbb_tenant = result_tag[TAG_W-1-:`WBL_TENANT_W];
+  assign m_wbb_local = local_reg;
+  assign m_wbb_data = {(`WBL_LINE_BITS / SECTOR_BITS) {m_write_data}};
+  assign m_wbb_sys = sys_reg;
+
+  assign m_write_valid = result_valid && result_write && ram_reg;
   assign m_write_set = set_reg;
   assign m_write_way = way_reg;
   assign m_write_sector = word_reg[4:3];

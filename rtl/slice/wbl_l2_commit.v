@@ -41,6 +41,8 @@ module wbl_l2_commit (
     input  wire                        q_done,
     input  wire                        q_error,
     input  wire                        q_park_ok,
+    input  wire                        q_installed,
+    input  wire                        q_has_amo,
     input  wire [                 2:0] q_count,
     input  wire                        q_alloc,
     input  wire [                 3:0] q_way,
@@ -80,6 +82,8 @@ module wbl_l2_commit (
     output reg  [`WBL_LINE_ATAG_W-1:0] c_inst_atags,
     output reg                         c_pop_valid,
     output wire                        c_end_valid,
+    output reg                         c_entry_valid,
+    output reg  [                28:0] c_entry,
 
     // broadcast to younger slots
     output wire                         b_valid,
@@ -157,7 +161,13 @@ module wbl_l2_commit (
     output reg [      `WBL_ATAG_W-1:0] s5_rsp_fatag,
     output reg                         s5_amo_valid,
     output reg [       `WBL_AMO_W-1:0] s5_amo_op,
-    output reg                         s5_amo_wide
+    output reg                         s5_amo_wide,
+    output reg [                  4:0] s5_amo_word,
+    output reg [                 63:0] s5_amo_operand,
+    output reg [                 63:0] s5_amo_compare,
+    output reg                         s5_amo_ram,
+    output reg                         s5_amo_wbb,
+    output reg                         s5_amo_fill
 );
 
   localparam TN = `WBL_NUM_TENANT;
@@ -243,15 +253,42 @@ module wbl_l2_commit (
   wire [2:0] h_tenant = q_head[`L2T_TENANT_LSB+:3];
   wire [3:0] h_ptag = q_head[`L2T_PTAG_LSB+:4];
   wire h_chk = q_head[`L2T_CHK];
+  wire h_amo = q_head[`L2T_AMO];
+  wire h_wbb = q_head[`L2T_WBB];
+  wire [`L2A_W-1:0] h_slot = q_head[`L2T_SLOT_LSB+:`L2A_W];
+
+  // element of an atomic pick, from its byte enables
+  reg [4:0] pick_word;
+  integer e;
+  always @(*) begin
+    pick_word = 5'd0;
+    for (e = `WBL_LINE_BYTES / 4 - 1; e >= 0; e = e - 1) begin
+      if (|s4_be[4*e+:4]) begin
+        pick_word = e[4:0];
+      end
+    end
+  end
+
+  // operands of parked atomics
+  wire slot_ok;
+  wire [`L2A_W-1:0] slot_free;
+  wire slot_write;
+  wire slot_release;
+  wire [`WBL_AMO_W-1:0] slot_op;
+  wire slot_wide;
+  wire [4:0] slot_word;
+  wire slot_sys;
+  wire [63:0] slot_operand;
+  wire [63:0] slot_compare;
+  wire [TN-1:0] through_busy;
 
   // target built from the committing load
   wire acq_chk = (sem == `WBL_SEM_ACQUIRE) && (scope != `WBL_SCOPE_CTA) && chk_on;
-  assign c_tgt = {ptag, acq_chk, sect, tenant, s4_hdr[`L2H_RID_LSB+:7], s4_hdr[`L2H_SRC_LSB+:4]};
-
   assign q_id = s4_mid;
   assign a_tenant = tenant;
 
   // events of the last few cycles, newer than the lookups of the slot at commit
+  wire line_now;
   reg [RECENT-1:0] line_recent_reg;
   reg [RECENT-1:0] tag_recent_reg;
   wire line_event = free_now || (|line_recent_reg);
@@ -287,9 +324,58 @@ module wbl_l2_commit (
   reg [3:0] pipe_mask;
   reg [3:0] data_way;
   reg amo;
+  reg amo_ram;
+  reg amo_wbb;
+  reg amo_fill;
 
   wire own_tonly = s4_mhit && q_valid && q_tag_only && (q_tenant == tenant);
   wire line_busy = s4_mhit && q_valid && !own_tonly;
+  // nothing parks behind an atomic on a line without a way, because its answers come from the
+  // fill buffer, which the atomic does not update
+  wire load_park_ok = q_park_ok && !(q_has_amo && !q_alloc);
+  // an allocated line stays pending until the last target of an mshr with atomics is answered, so
+  // its way cannot be taken as a victim while the atomics still write it
+  wire amo_park_ok = q_park_ok && slot_ok && (q_alloc ? (!q_installed || q_has_amo) : !q_has_amo);
+  // a parked atomic on a system line or without a way writes its result to memory
+  wire amo_through = s4_sys || (line_busy ? !q_alloc : !(s4_present || s4_vok));
+  assign c_tgt = {
+    is_atomic ? slot_free : {`L2A_W{1'b0}},
+    is_atomic && amo_through,
+    is_atomic,
+    ptag,
+    is_atomic ? chk_on : acq_chk,
+    sect,
+    tenant,
+    s4_hdr[`L2H_RID_LSB+:7],
+    s4_hdr[`L2H_SRC_LSB+:4]
+  };
+
+  wbl_l2_amo_slots u_slots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .m_free_ok      (slot_ok),
+      .m_free_slot    (slot_free),
+      .s_write_valid  (slot_write),
+      .s_write_op     (s4_hdr[`L2H_AMO_LSB+:`WBL_AMO_W]),
+      .s_write_wide   (s4_hdr[`L2H_AMOW]),
+      .s_write_word   (pick_word),
+      .s_write_sys    (s4_sys),
+      .s_write_through(amo_through),
+      .s_write_tenant (tenant),
+      .s_write_operand(s4_data[63:0]),
+      .s_write_compare(s4_data[127:64]),
+      .s_read_slot    (h_slot),
+      .m_read_op      (slot_op),
+      .m_read_wide    (slot_wide),
+      .m_read_word    (slot_word),
+      .m_read_sys     (slot_sys),
+      .m_read_operand (slot_operand),
+      .m_read_compare (slot_compare),
+      .s_release_valid(slot_release),
+      .s_release_slot (h_slot),
+      .m_through_busy (through_busy)
+  );
+
   wire sys_acq = (sem == `WBL_SEM_ACQUIRE) && (scope == `WBL_SCOPE_SYS) && s4_sys;
   wire [3:0] eff_valid = (s4_present && !sys_acq) ? e_valid : 4'd0;
   wire load_hit = s4_present && !e_pend && ((sect & ~eff_valid) == 4'd0);
@@ -317,7 +403,20 @@ module wbl_l2_commit (
   wire amo_hit = s4_present && !e_pend && ((sect & ~e_valid) == 4'd0);
   wire [3:0] amo_mm = mismatch(st_atags, ptag) & sect;
   wire amo_fault = chk_on && st_tags_known && (|amo_mm);
-  wire amo_reject = s4_sys || (!s4_present && !s4_vok);
+  localparam QD = `L2E_DIRTY_LSB - `L2E_OWNER_LSB;
+  localparam QV = `L2E_VALID_LSB - `L2E_OWNER_LSB;
+  localparam QA = `L2E_ATAGS_LSB - `L2E_OWNER_LSB;
+  wire [28:0] amo_entry = {
+    q_entry[28:QD+4], q_entry[QD+:4] | (slot_sys ? 4'd0 : h_sect), q_entry[QD-1:0]
+  };
+  wire [28:0] inst_entry = {
+    q_entry[28:QA+16],
+    s4_tc_tags,
+    q_entry[QV+4+:QA-QV-4],
+    q_entry[QV+:4] | q_fetched,
+    q_entry[QV-1:0]
+  };
+  wire amo_last = q_has_amo && q_alloc && !q_error && (q_count == 3'd1);
 
   wire [3:0] h_mm = mismatch(q_atags, h_ptag) & h_sect;
   wire [3:0] i_mm = mismatch(s4_tc_tags, h_ptag) & h_sect;
@@ -349,6 +448,9 @@ module wbl_l2_commit (
     rsp_fsect = 2'd0;
     rsp_fatag = 4'd0;
     amo = 1'b0;
+    amo_ram = 1'b0;
+    amo_wbb = 1'b0;
+    amo_fill = 1'b0;
     wbb = 1'b0;
     wbb_victim = 1'b0;
     wbb_local = local_line;
@@ -386,6 +488,8 @@ module wbl_l2_commit (
     c_inst_written = 1'b0;
     c_inst_atags = s4_tc_tags;
     c_pop_valid = 1'b0;
+    c_entry_valid = 1'b0;
+    c_entry = q_entry;
 
     if (is_pick && !is_lined) begin
       // markers and anything else answer at once
@@ -393,7 +497,7 @@ module wbl_l2_commit (
         squash = 1'b1;
         reason[`L2W_EGRESS] = 1'b1;
       end else if ((op == `WBL_OP_MARKER) && (sem == `WBL_SEM_RELEASE) && (scope == `WBL_SCOPE_SYS) &&
-                   writes_busy[tenant]) begin
+                   (writes_busy[tenant] || through_busy[tenant])) begin
         squash = 1'b1;
         reason[`L2W_WRITES] = 1'b1;
       end else begin
@@ -409,10 +513,13 @@ module wbl_l2_commit (
       reason[`L2W_NOW] = 1'b1;
     end else if (is_lined && line_busy) begin
       // ordered behind the line's mshr
-      if (is_load && q_park_ok) begin
+      if (is_load && load_park_ok) begin
         commit = 1'b1;
         c_park_valid = 1'b1;
         miss = 1'b1;
+      end else if (is_atomic && amo_park_ok) begin
+        commit = 1'b1;
+        c_park_valid = 1'b1;
       end else begin
         squash = 1'b1;
         reason[`L2W_LINE] = 1'b1;
@@ -587,7 +694,7 @@ module wbl_l2_commit (
         end
       end
     end else if (is_atomic) begin
-      if ((amo_reject || amo_fault || amo_hit) && !space) begin
+      if ((amo_fault || amo_hit) && !space) begin
         squash = 1'b1;
         reason[`L2W_EGRESS] = 1'b1;
       end else if (amo_fault) begin
@@ -596,21 +703,26 @@ module wbl_l2_commit (
         rsp_status = `WBL_ST_TAG_FAULT;
         rsp_fsect = amo_fs;
         rsp_fatag = st_atags[4*amo_fs+:4];
-      end else if (amo_reject) begin
-        commit = 1'b1;
-        rsp = 1'b1;
-        rsp_status = `WBL_ST_REQ_ERROR;
+      end else if (amo_hit && s4_sys && !wbb_space_ok[tenant]) begin
+        squash = 1'b1;
+        reason[`L2W_WBB] = 1'b1;
       end else if (amo_hit) begin
         // the answer is pushed by the atomic unit, which takes this reservation
         commit = 1'b1;
         amo = 1'b1;
+        amo_ram = 1'b1;
+        amo_wbb = s4_sys;
+        wbb_sys = s4_sys;
         rd_mask = sect;
         touch_valid = 1'b1;
-        tw_entry[`L2E_DIRTY_LSB+:4] = e_dirty | sect;
-        tw_valid = ((e_dirty & sect) != sect);
+        tw_entry[`L2E_DIRTY_LSB+:4] = e_dirty | (s4_sys ? 4'd0 : sect);
+        tw_valid = ((tw_entry[`L2E_DIRTY_LSB+:4] & sect) != (e_dirty & sect));
       end else if (!a_ok) begin
         squash = 1'b1;
         reason[`L2W_MSHR] = 1'b1;
+      end else if (!slot_ok) begin
+        squash = 1'b1;
+        reason[`L2W_LINE] = 1'b1;
       end else if (tc_refused) begin
         squash = 1'b1;
         reason[`L2W_TAG] = 1'b1;
@@ -618,25 +730,25 @@ module wbl_l2_commit (
         squash = 1'b1;
         reason[`L2W_WBB] = 1'b1;
       end else begin
-        // a miss fetches the line with an mshr that takes no target, and the atomic replays
-        // when that mshr is freed at install
-        squash = 1'b1;
-        reason[`L2W_LINE] = 1'b1;
+        // a miss parks its operands on a new mshr and is performed when the fill arrives
+        commit = 1'b1;
         c_alloc_valid = 1'b1;
+        c_alloc_tgt_valid = 1'b1;
         c_alloc_fetched = fetch;
         c_alloc_halves = {|fetch[3:2], |fetch[1:0]};
         c_alloc_tstate = s4_tc_hit ? `L2TS_OK : tag_path;
         tca = !s4_tc_hit && (tag_path == `L2TS_OWN);
-        c_alloc_way_valid = 1'b1;
         if (s4_present) begin
+          c_alloc_way_valid = 1'b1;
           tw_valid = 1'b1;
           tw_entry[`L2E_PEND] = 1'b1;
           touch_valid = 1'b1;
-        end else begin
+        end else if (s4_vok) begin
+          c_alloc_way_valid = 1'b1;
           c_alloc_way = s4_vway;
           tw_valid = 1'b1;
           tw_way = s4_vway;
-          tw_entry = {1'b1, 1'b0, 1'b0, 16'd0, 4'd0, 4'd0, tenant, ltag};
+          tw_entry = {1'b1, 1'b0, s4_sys, 16'd0, 4'd0, 4'd0, tenant, ltag};
           touch_valid = 1'b1;
           touch_way = s4_vway;
           if (vdirty) begin
@@ -671,11 +783,13 @@ module wbl_l2_commit (
         wr_mask = (q_alloc && with_data) ? q_fetched : 4'd0;
         if (s4_tc_hit) begin
           c_inst_ok = 1'b1;
-          tw_valid = q_alloc;
+          tw_valid = q_alloc && !q_has_amo;
           tw_entry[`L2E_PEND] = 1'b0;
           tw_entry[`L2E_VALID_LSB+:4] = q_entry[`L2E_VALID_LSB-22+:4] | q_fetched;
           tw_entry[`L2E_ATAGS_LSB+:16] = s4_tc_tags;
-          if ((q_count != 3'd0) && h_space) begin
+          c_entry_valid = q_has_amo;
+          c_entry = inst_entry;
+          if ((q_count != 3'd0) && h_space && !h_amo) begin
             c_pop_valid = 1'b1;
             rsp = 1'b1;
             rsp_atags = s4_tc_tags;
@@ -702,22 +816,40 @@ module wbl_l2_commit (
       rsp_dst = q_head[`L2T_SRC_LSB+:4];
       rsp_rid = q_head[`L2T_RID_LSB+:7];
       data_way = q_way;
-      if ((q_count != 3'd0) && h_space) begin
+      tw_way = q_way;
+      tw_entry = {1'b0, amo_entry, ltag};
+      if ((q_count != 3'd0) && h_space && !(h_amo && h_wbb && !q_error && !wbb_space_ok[tenant])) begin
         c_pop_valid = 1'b1;
-        rsp = 1'b1;
-        rsp_atags = q_atags;
+        rsp_atags   = q_atags;
         if (q_error) begin
+          rsp = 1'b1;
           rsp_status = `WBL_ST_BUS_ERROR;
         end else if (h_chk && (|h_mm)) begin
+          rsp = 1'b1;
           rsp_status = `WBL_ST_TAG_FAULT;
-          rsp_fsect  = h_fs;
-          rsp_fatag  = q_atags[4*h_fs+:4];
+          rsp_fsect = h_fs;
+          rsp_fatag = q_atags[4*h_fs+:4];
+        end else if (h_amo) begin
+          // performed on the line as installed, or on the fill data when no way was taken
+          amo = 1'b1;
+          amo_ram = q_alloc;
+          amo_wbb = h_wbb;
+          amo_fill = !q_alloc;
+          wbb_sys = slot_sys;
+          rd_mask = q_alloc ? h_sect : 4'd0;
+          c_entry_valid = q_alloc;
+          c_entry = amo_entry;
         end else begin
+          rsp = 1'b1;
           rsv_flits = h_flits;
-          rsp_sect  = h_sect;
+          rsp_sect = h_sect;
           pipe_mask = q_alloc ? 4'd0 : 4'hf;
-          rd_mask   = q_alloc ? h_sect : 4'd0;
+          rd_mask = q_alloc ? h_sect : 4'd0;
         end
+        if (!(h_amo && !q_error && !(h_chk && (|h_mm)))) begin
+          tw_entry = {1'b0, q_entry, ltag};
+        end
+        tw_valid = amo_last;
       end
     end
     if (rsp && (rsp_status == `WBL_ST_OKAY) && (rsp_sect == 4'd0)) begin
@@ -730,6 +862,9 @@ module wbl_l2_commit (
 
   // mshr and tag side effects
   assign c_end_valid = (kind == `L2K_INSTALL) || (kind == `L2K_ANSWER);
+  assign slot_write = is_atomic && (c_alloc_tgt_valid || c_park_valid);
+  assign slot_release = c_pop_valid && h_amo;
+  assign line_now = free_now || slot_release;
   assign c_alloc_entry = tw_entry[`L2E_EPOCH:`L2E_OWNER_LSB];
 
   assign b_valid = tw_valid || c_alloc_valid;
@@ -753,7 +888,7 @@ module wbl_l2_commit (
   assign m_reserve_valid = rsp || amo;
   assign m_reserve_tenant = rsp_tenant;
   assign m_reserve_flits = rsv_flits;
-  assign m_wbb_reserve_valid = wbb;
+  assign m_wbb_reserve_valid = wbb || amo_wbb;
   assign m_wbb_reserve_tenant = tenant;
   assign m_tcu_valid = tcu;
   assign m_tcu_local = local_line;
@@ -780,7 +915,7 @@ module wbl_l2_commit (
       line_recent_reg <= {RECENT{1'b0}};
       tag_recent_reg  <= {RECENT{1'b0}};
     end else begin
-      line_recent_reg <= {line_recent_reg[RECENT-2:0], free_now};
+      line_recent_reg <= {line_recent_reg[RECENT-2:0], line_now};
       tag_recent_reg  <= {tag_recent_reg[RECENT-2:0], tag_done_event};
     end
   end
@@ -792,7 +927,7 @@ module wbl_l2_commit (
       wire [WW-1:0] waiting = (squash && (tenant == g)) ? reason : wait_reg[g];
 
       assign cond[g] = {
-        !writes_busy[g],
+        !writes_busy[g] && !through_busy[g],
         tag_event || tcl_wake[g],
         line_event,
         (free_now && (free_tenant == g)) || (free_soon && (free_soon_tenant == g)),
@@ -825,6 +960,8 @@ module wbl_l2_commit (
       s5_wbb_valid <= 1'b0;
       s5_rsp_valid <= 1'b0;
       s5_amo_valid <= 1'b0;
+      s5_amo_ram   <= 1'b0;
+      s5_amo_wbb   <= 1'b0;
     end else begin
       s5_rd_mask   <= rd_mask;
       s5_wr_mask   <= wr_mask;
@@ -832,6 +969,8 @@ module wbl_l2_commit (
       s5_wbb_valid <= wbb;
       s5_rsp_valid <= rsp;
       s5_amo_valid <= amo;
+      s5_amo_ram   <= amo && amo_ram;
+      s5_amo_wbb   <= amo && amo_wbb;
     end
   end
 
@@ -854,8 +993,20 @@ module wbl_l2_commit (
     s5_rsp_atags <= rsp_atags;
     s5_rsp_fsect <= rsp_fsect;
     s5_rsp_fatag <= rsp_fatag;
-    s5_amo_op <= s4_hdr[`L2H_AMO_LSB+:`WBL_AMO_W];
-    s5_amo_wide <= s4_hdr[`L2H_AMOW];
+    if (is_pick) begin
+      s5_amo_op <= s4_hdr[`L2H_AMO_LSB+:`WBL_AMO_W];
+      s5_amo_wide <= s4_hdr[`L2H_AMOW];
+      s5_amo_word <= pick_word;
+      s5_amo_operand <= s4_data[63:0];
+      s5_amo_compare <= s4_data[127:64];
+    end else begin
+      s5_amo_op <= slot_op;
+      s5_amo_wide <= slot_wide;
+      s5_amo_word <= slot_word;
+      s5_amo_operand <= slot_operand;
+      s5_amo_compare <= slot_compare;
+    end
+    s5_amo_fill <= amo_fill;
   end
 
 endmodule

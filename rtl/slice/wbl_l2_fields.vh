@@ -48,7 +48,10 @@
 `define L2T_SECT_LSB      14
 `define L2T_CHK           18
 `define L2T_PTAG_LSB      19
-`define L2T_W             23
+`define L2T_AMO           23
+`define L2T_WBB           24
+`define L2T_SLOT_LSB      25
+`define L2T_W             28
 
 // channel wait reasons
 `define L2W_W             7
@@ -69,5 +72,9 @@
 `define L2M_ID_W          7
 `define L2M_RSV           32
 `define L2M_TGT_N         4
+
+// parked atomic operands
+`define L2A_N             8
+`define L2A_W             3
 
 `endif

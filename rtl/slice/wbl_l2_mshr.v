@@ -20,6 +20,8 @@ module wbl_l2_mshr (
     output wire                        q_done,
     output wire                        q_error,
     output wire                        q_park_ok,
+    output wire                        q_installed,
+    output wire                        q_has_amo,
     output wire [                 2:0] q_count,
     output wire                        q_alloc,
     output wire [                 3:0] q_way,
@@ -63,6 +65,9 @@ module wbl_l2_mshr (
     input  wire [        `L2M_ID_W-1:0] c_pop_id,
     input  wire                         c_end_valid,
     input  wire [        `L2M_ID_W-1:0] c_end_id,
+    input  wire                         c_entry_valid,
+    input  wire [        `L2M_ID_W-1:0] c_entry_id,
+    input  wire [                 28:0] c_entry,
     output wire                         free_now,
     output wire [`WBL_LOCAL_LINE_W-1:0] free_local,
     output wire [    `WBL_TENANT_W-1:0] free_tenant,
@@ -71,8 +76,10 @@ module wbl_l2_mshr (
 
     // drain slot offered to select
     input  wire [  `WBL_NUM_TENANT-1:0] egress_space_ok,
+    input  wire [  `WBL_NUM_TENANT-1:0] wbb_space_ok,
     output wire                         d_valid,
     output wire [           `L2K_W-1:0] d_kind,
+    output wire                         d_amo,
     output wire [        `L2M_ID_W-1:0] d_id,
     output wire [    `WBL_TENANT_W-1:0] d_tenant,
     output wire [`WBL_LOCAL_LINE_W-1:0] d_local,
@@ -132,6 +139,7 @@ module wbl_l2_mshr (
   reg [  N-1:0] installed_reg;
   reg [  N-1:0] done_reg;
   reg [  N-1:0] inflight_reg;
+  reg [  N-1:0] has_amo_reg;
   reg [   15:0] atags_reg       [  0:N-1];
   // owner to epoch fields of the pending way, rewritten by the install
   reg [   28:0] entry_reg       [  0:N-1];
@@ -191,6 +199,8 @@ module wbl_l2_mshr (
   assign q_error = tag_err_reg[q_id] || data_err_reg[q_id];
   assign q_count = count_reg[q_id];
   assign q_park_ok = valid_reg[q_id] && !tag_only_reg[q_id] && (count_reg[q_id] < 3'd4);
+  assign q_installed = installed_reg[q_id];
+  assign q_has_amo = has_amo_reg[q_id];
   assign q_alloc = alloc_reg[q_id];
   assign q_way = way_reg[q_id];
   assign q_fetched = fetched_reg[q_id];
@@ -279,7 +289,9 @@ module wbl_l2_mshr (
         ) && (alloc_reg[i3] || tag_ok_reg[i3] || tag_err_reg[i3] || data_err_reg[i3])) ||
             (written_reg[i3] && (tag_ok_reg[i3] || tag_err_reg[i3])));
         ans_cand_reg[i3] <= valid_reg[i3] && installed_reg[i3] && (count_reg[i3] != 3'd0) &&
-            egress_space_ok[tgt_reg[{i3[IDW-1:0], head_reg[i3]}][`L2T_TENANT_LSB+:3]];
+            egress_space_ok[tgt_reg[{i3[IDW-1:0], head_reg[i3]}][`L2T_TENANT_LSB+:3]] &&
+            (!tgt_reg[{i3[IDW-1:0], head_reg[i3]}][`L2T_WBB] ||
+             wbb_space_ok[tgt_reg[{i3[IDW-1:0], head_reg[i3]}][`L2T_TENANT_LSB+:3]]);
       end
     end
   end
@@ -319,6 +331,7 @@ module wbl_l2_mshr (
   end
   assign d_valid = d_is_inst || (|ans_live);
   assign d_kind = d_is_inst ? `L2K_INSTALL : `L2K_ANSWER;
+  assign d_amo = !d_is_inst && tgt_reg[{d_sel, head_reg[d_sel]}][`L2T_AMO];
   assign d_id = d_sel;
   assign d_tenant = (d_is_inst || (count_reg[d_sel] == 3'd0)) ? tenant_reg[d_sel] : d_head_tenant;
   assign d_local = local_reg[d_sel];
@@ -459,6 +472,7 @@ module wbl_l2_mshr (
       installed_reg <= {N{1'b0}};
       done_reg <= {N{1'b0}};
       inflight_reg <= {N{1'b0}};
+      has_amo_reg <= {N{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
         head_reg[i]   <= 2'd0;
         count_reg[i]  <= 3'd0;
@@ -521,6 +535,11 @@ module wbl_l2_mshr (
         end
       end
 
+      // entry fields rewritten by an install or an atomic answer
+      if (c_entry_valid) begin
+        entry_reg[c_entry_id] <= c_entry;
+      end
+
       // answered target
       if (c_pop_valid) begin
         head_reg[c_pop_id] <= head_reg[c_pop_id] + 2'd1;
@@ -534,6 +553,9 @@ module wbl_l2_mshr (
       // park
       if (c_park_valid) begin
         tgt_reg[{c_park_id, park_ptr}] <= c_park_tgt;
+        if (c_park_tgt[`L2T_AMO]) begin
+          has_amo_reg[c_park_id] <= 1'b1;
+        end
         count_reg[c_park_id] <= count_reg[c_park_id] + 3'd1;
         parked_reg[c_park_tgt[`L2T_TENANT_LSB+:3]] <= parked_reg[c_park_tgt[`L2T_TENANT_LSB+:3]] + 7'd1;
       end
@@ -577,6 +599,7 @@ module wbl_l2_mshr (
         head_reg[a_id] <= 2'd0;
         count_reg[a_id] <= {2'b00, c_alloc_tgt_valid};
         tgt_reg[{a_id, 2'd0}] <= c_alloc_tgt;
+        has_amo_reg[a_id] <= c_alloc_tgt_valid && c_alloc_tgt[`L2T_AMO];
         if (c_alloc_tgt_valid) begin
           parked_reg[c_alloc_tgt[`L2T_TENANT_LSB+:3]] <=
               parked_reg[c_alloc_tgt[`L2T_TENANT_LSB+:3]] + 7'd1;

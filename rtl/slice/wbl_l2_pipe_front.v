@@ -27,6 +27,7 @@ module wbl_l2_pipe_front (
     // drain slots from the mshrs
     input  wire                         d_valid,
     input  wire [           `L2K_W-1:0] d_kind,
+    input  wire                         d_amo,
     input  wire [        `L2M_ID_W-1:0] d_id,
     input  wire [    `WBL_TENANT_W-1:0] d_tenant,
     input  wire [`WBL_LOCAL_LINE_W-1:0] d_local,
@@ -281,7 +282,7 @@ module wbl_l2_pipe_front (
     end else begin
       after_store_reg <= pick_fire && (pick_op == `WBL_OP_STORE);
       after_line_reg  <= pick_fire && (pick_op == `WBL_OP_LOAD) && (|pick_sect[1:0]) && (|pick_sect[3:2]);
-      if (pick_fire && (pick_op == `WBL_OP_ATOMIC)) begin
+      if ((pick_fire && (pick_op == `WBL_OP_ATOMIC)) || (sel_drain && d_amo)) begin
         amo_gap_reg <= AMO_GAP;
       end else if (amo_gap_reg != 3'd0) begin
         amo_gap_reg <= amo_gap_reg - 3'd1;

@@ -31,6 +31,12 @@ module wbl_l2_resp (
     input wire                         s5_amo_valid,
     input wire [       `WBL_AMO_W-1:0] s5_amo_op,
     input wire                         s5_amo_wide,
+    input wire [                  4:0] s5_amo_word,
+    input wire [                 63:0] s5_amo_operand,
+    input wire [                 63:0] s5_amo_compare,
+    input wire                         s5_amo_ram,
+    input wire                         s5_amo_wbb,
+    input wire                         s5_amo_fill,
 
     // data rams
     output wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_en,
@@ -86,6 +92,11 @@ module wbl_l2_resp (
   reg [       `WBL_AMO_W-1:0] s6_amo_op;
   reg                         s6_amo_wide;
   reg [                  4:0] s6_amo_word;
+  reg [                 63:0] s6_amo_operand;
+  reg [                 63:0] s6_amo_compare;
+  reg                         s6_amo_ram;
+  reg                         s6_amo_wbb;
+  reg                         s6_amo_fill;
 
   // s7 registers
   reg                         s7_valid;
@@ -116,30 +127,24 @@ module wbl_l2_resp (
     end
   end
 
-  // element of an atomic, from its byte enables
-  reg [4:0] s5_amo_word;
-  integer e;
-  always @(*) begin
-    s5_amo_word = 5'd0;
-    for (e = `WBL_LINE_BYTES / 4 - 1; e >= 0; e = e - 1) begin
-      if (|s5_be[4*e+:4]) begin
-        s5_amo_word = e[4:0];
-      end
-    end
-  end
-
   // atomic unit
-  wire                     amo_write;
-  wire [              7:0] amo_write_set;
-  wire [              3:0] amo_write_way;
-  wire [              1:0] amo_write_sector;
-  wire [            255:0] amo_write_data;
-  wire                     amo_rsp_valid;
-  wire [`WBL_TENANT_W-1:0] amo_rsp_tenant;
-  wire [    `WBL_SM_W-1:0] amo_rsp_dst;
-  wire [   `WBL_RID_W-1:0] amo_rsp_rid;
-  wire                     amo_rsp_half;
-  wire [             63:0] amo_rsp_old;
+  wire                         amo_write;
+  wire [                  7:0] amo_write_set;
+  wire [                  3:0] amo_write_way;
+  wire [                  1:0] amo_write_sector;
+  wire [                255:0] amo_write_data;
+  wire                         amo_wbb_valid;
+  wire [    `WBL_TENANT_W-1:0] amo_wbb_tenant;
+  wire [`WBL_LOCAL_LINE_W-1:0] amo_wbb_local;
+  wire [   `WBL_LINE_BITS-1:0] amo_wbb_data;
+  wire [  `WBL_LINE_BYTES-1:0] amo_wbb_strb;
+  wire                         amo_wbb_sys;
+  wire                         amo_rsp_valid;
+  wire [    `WBL_TENANT_W-1:0] amo_rsp_tenant;
+  wire [        `WBL_SM_W-1:0] amo_rsp_dst;
+  wire [       `WBL_RID_W-1:0] amo_rsp_rid;
+  wire                         amo_rsp_half;
+  wire [                 63:0] amo_rsp_old;
 
   wbl_l2_amo u_amo (
       .clk           (clk),
@@ -153,14 +158,26 @@ module wbl_l2_resp (
       .s_tenant      (s6_rsp_tenant),
       .s_dst         (s6_rsp_dst),
       .s_rid         (s6_rsp_rid),
-      .s_operand     (s6_data[63:0]),
-      .s_compare     (s6_data[127:64]),
+      .s_operand     (s6_amo_operand),
+      .s_compare     (s6_amo_compare),
       .s_line        (ram_rdata),
+      .s_fill        (s6_amo_fill),
+      .s_fill_line   (s6_data),
+      .s_ram         (s6_amo_ram),
+      .s_wbb         (s6_amo_wbb),
+      .s_sys         (s6_wbb_sys),
+      .s_local       (s6_wbb_local),
       .m_write_valid (amo_write),
       .m_write_set   (amo_write_set),
       .m_write_way   (amo_write_way),
       .m_write_sector(amo_write_sector),
       .m_write_data  (amo_write_data),
+      .m_wbb_valid   (amo_wbb_valid),
+      .m_wbb_tenant  (amo_wbb_tenant),
+      .m_wbb_local   (amo_wbb_local),
+      .m_wbb_data    (amo_wbb_data),
+      .m_wbb_strb    (amo_wbb_strb),
+      .m_wbb_sys     (amo_wbb_sys),
       .m_rsp_valid   (amo_rsp_valid),
       .m_rsp_tenant  (amo_rsp_tenant),
       .m_rsp_dst     (amo_rsp_dst),
@@ -188,17 +205,17 @@ module wbl_l2_resp (
   assign ram_wdata = amo_write ? {`WBL_SECTORS{amo_write_data}} : s6_write ? merged : s5_data;
   assign ram_rd_way = s6_way;
 
-  // write-back push in s6
-  assign m_wbb_push_valid = s6_wbb_valid;
-  assign m_wbb_push_tenant = s6_wbb_tenant;
-  assign m_wbb_push_local = s6_wbb_local;
-  assign m_wbb_push_data = s6_wbb_victim ? ram_rdata : s6_data;
-  assign m_wbb_push_strb = s6_wbb_victim ? sector_bytes(
+  // write-back push in s6, or an atomic's result in a slot its gap left free
+  assign m_wbb_push_valid = s6_wbb_valid || amo_wbb_valid;
+  assign m_wbb_push_tenant = amo_wbb_valid ? amo_wbb_tenant : s6_wbb_tenant;
+  assign m_wbb_push_local = amo_wbb_valid ? amo_wbb_local : s6_wbb_local;
+  assign m_wbb_push_data = amo_wbb_valid ? amo_wbb_data : s6_wbb_victim ? ram_rdata : s6_data;
+  assign m_wbb_push_strb = amo_wbb_valid ? amo_wbb_strb : s6_wbb_victim ? sector_bytes(
       s6_wbb_mask
   ) : (s6_be & sector_bytes(
       s6_wbb_mask
   ));
-  assign m_wbb_push_sys = s6_wbb_sys;
+  assign m_wbb_push_sys = amo_wbb_valid ? amo_wbb_sys : s6_wbb_sys;
 
   // response flits
   wire h0 = |s6_rsp_sect[1:0];
@@ -260,6 +277,11 @@ module wbl_l2_resp (
     s6_amo_op <= s5_amo_op;
     s6_amo_wide <= s5_amo_wide;
     s6_amo_word <= s5_amo_word;
+    s6_amo_operand <= s5_amo_operand;
+    s6_amo_compare <= s5_amo_compare;
+    s6_amo_ram <= s5_amo_ram;
+    s6_amo_wbb <= s5_amo_wbb;
+    s6_amo_fill <= s5_amo_fill;
   end
 
   // an atomic answer comes back from the alu in a slot that the atomic's gap left free

@@ -193,6 +193,8 @@ module wbl_slice #(
   wire                                 q_done;
   wire                                 q_error;
   wire                                 q_park_ok;
+  wire                                 q_installed;
+  wire                                 q_has_amo;
   wire [                          2:0] q_count;
   wire                                 q_alloc;
   wire [                          3:0] q_way;
@@ -224,6 +226,8 @@ module wbl_slice #(
   wire [                         15:0] c_inst_atags;
   wire                                 c_pop_valid;
   wire                                 c_end_valid;
+  wire                                 c_entry_valid;
+  wire [                         28:0] c_entry;
   wire                                 free_now;
   wire [                      LLW-1:0] free_local;
   wire [                          2:0] free_tenant;
@@ -232,6 +236,7 @@ module wbl_slice #(
   wire [                       TN-1:0] rd_space_ok;
   wire                                 d_valid;
   wire [                   `L2K_W-1:0] d_kind;
+  wire                                 d_amo;
   wire [                      IDW-1:0] d_id;
   wire [                          2:0] d_tenant;
   wire [                      LLW-1:0] d_local;
@@ -304,6 +309,12 @@ module wbl_slice #(
   wire                                 s5_amo_valid;
   wire [               `WBL_AMO_W-1:0] s5_amo_op;
   wire                                 s5_amo_wide;
+  wire [                          4:0] s5_amo_word;
+  wire [                         63:0] s5_amo_operand;
+  wire [                         63:0] s5_amo_compare;
+  wire                                 s5_amo_ram;
+  wire                                 s5_amo_wbb;
+  wire                                 s5_amo_fill;
 
   // data rams
   wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_en;
@@ -380,6 +391,7 @@ module wbl_slice #(
       .m_charge_tenant(charge_tenant),
       .d_valid        (d_valid),
       .d_kind         (d_kind),
+      .d_amo          (d_amo),
       .d_id           (d_id),
       .d_tenant       (d_tenant),
       .d_local        (d_local),
@@ -459,6 +471,8 @@ module wbl_slice #(
       .q_done           (q_done),
       .q_error          (q_error),
       .q_park_ok        (q_park_ok),
+      .q_installed      (q_installed),
+      .q_has_amo        (q_has_amo),
       .q_count          (q_count),
       .q_alloc          (q_alloc),
       .q_way            (q_way),
@@ -498,14 +512,19 @@ module wbl_slice #(
       .c_pop_id         (q_id),
       .c_end_valid      (c_end_valid),
       .c_end_id         (q_id),
+      .c_entry_valid    (c_entry_valid),
+      .c_entry_id       (q_id),
+      .c_entry          (c_entry),
       .free_now         (free_now),
       .free_local       (free_local),
       .free_tenant      (free_tenant),
       .free_soon        (free_soon),
       .free_soon_tenant (free_soon_tenant),
       .egress_space_ok  (egress_space_ok),
+      .wbb_space_ok     (wbb_space_ok),
       .d_valid          (d_valid),
       .d_kind           (d_kind),
+      .d_amo            (d_amo),
       .d_id             (d_id),
       .d_tenant         (d_tenant),
       .d_local          (d_local),
@@ -565,6 +584,8 @@ module wbl_slice #(
       .q_done              (q_done),
       .q_error             (q_error),
       .q_park_ok           (q_park_ok),
+      .q_installed         (q_installed),
+      .q_has_amo           (q_has_amo),
       .q_count             (q_count),
       .q_alloc             (q_alloc),
       .q_way               (q_way),
@@ -602,6 +623,8 @@ module wbl_slice #(
       .c_inst_atags        (c_inst_atags),
       .c_pop_valid         (c_pop_valid),
       .c_end_valid         (c_end_valid),
+      .c_entry_valid       (c_entry_valid),
+      .c_entry             (c_entry),
       .b_valid             (b_valid),
       .b_local             (b_local),
       .b_tag               (b_tag),
@@ -667,7 +690,13 @@ module wbl_slice #(
       .s5_rsp_fatag        (s5_rsp_fatag),
       .s5_amo_valid        (s5_amo_valid),
       .s5_amo_op           (s5_amo_op),
-      .s5_amo_wide         (s5_amo_wide)
+      .s5_amo_wide         (s5_amo_wide),
+      .s5_amo_word         (s5_amo_word),
+      .s5_amo_operand      (s5_amo_operand),
+      .s5_amo_compare      (s5_amo_compare),
+      .s5_amo_ram          (s5_amo_ram),
+      .s5_amo_wbb          (s5_amo_wbb),
+      .s5_amo_fill         (s5_amo_fill)
   );
 
   wbl_l2_resp u_resp (
@@ -699,6 +728,12 @@ module wbl_slice #(
       .s5_amo_valid     (s5_amo_valid),
       .s5_amo_op        (s5_amo_op),
       .s5_amo_wide      (s5_amo_wide),
+      .s5_amo_word      (s5_amo_word),
+      .s5_amo_operand   (s5_amo_operand),
+      .s5_amo_compare   (s5_amo_compare),
+      .s5_amo_ram       (s5_amo_ram),
+      .s5_amo_wbb       (s5_amo_wbb),
+      .s5_amo_fill      (s5_amo_fill),
       .ram_en           (ram_en),
       .ram_we           (ram_we),
       .ram_addr         (ram_addr),
