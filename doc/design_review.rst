@@ -67,8 +67,9 @@ First review
        fill data, after its tag check, before the line is released. When the
        line is not installed the result is written around. A read error
        answers it with BUS_ERROR.
-     - ``dr4_amo_read_error``, ``dr4_amo_no_way``, and an atomic miss in an
-       all-owned set (not yet written)
+     - top-level ``dr4_amo_read_error`` and ``dr4_amo_no_way``, and slice unit
+       tests ``dr4_atomic_read_error``, ``dr4_atomic_no_way`` and
+       ``dr4_atomic_all_owned``
    * - DR5
      - A tag store to a present line, or a store to an absent line, could need
        a tag line that was not cached and that no MSHR was fetching. Its
