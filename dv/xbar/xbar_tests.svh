@@ -295,6 +295,36 @@ task automatic test_reset_mid();
   repeat (run_cycles / 2) @(posedge clk);
 endtask
 
+// deficits start at zero, so the first refill after reset makes a tenant of weight 1 eligible
+// and the round robin, which starts at tenant 0, serves it before tenant 1
+task automatic test_drr_first_round();
+  int first_tenant;
+  cfg_weight[0+:8] = 8'd1;
+  cfg_weight[8+:8] = 8'd16;
+  #0.1 rst_n = 1'b0;
+  gen_on = 0;
+  clear_models();
+  repeat (5) @(posedge clk);
+  for (int i = 0; i < 2; i++) begin
+    gen_slice[i]  = 0;
+    gen_kind[i]   = 1;
+    gen_tenant[i] = i;
+    for (int k = 0; k < 3; k++) generate_request(i);
+  end
+  @(posedge clk);
+  #0.1 rst_n = 1'b1;
+  first_tenant = -1;
+  for (int c = 0; c < 60 && first_tenant < 0; c++) begin
+    @(posedge clk);
+    if (xq_valid[0]) first_tenant = xq_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB];
+  end
+  $display("FIGURE drr_first_round_first_tenant %0d", first_tenant);
+  if (first_tenant != 0)
+    fail($sformatf("first flit after reset from tenant %0d, expected tenant 0", first_tenant));
+  repeat (200) @(posedge clk);
+  cfg_weight = {TN{8'd16}};
+endtask
+
 // checks after every request and response has drained
 task automatic post_checks();
   if (test == "req_blocked" && credit_mon[0][0] != 0)
@@ -315,6 +345,7 @@ task automatic run_test();
     "xbar_drr": test_xbar_drr();
     "ingress_drr": test_ingress_drr();
     "store_starve": test_store_starve();
+    "drr_first_round": test_drr_first_round();
     "rsp_rate": test_rsp_rate();
     "egress_share": test_egress_share();
     "reset_mid": test_reset_mid();
