@@ -454,6 +454,8 @@ tag_read_error         Failed tag-line read, line left invalid, retry
 tag_stress             Back-to-back lookups of eight tenants on four sets with
                        allocations, tag stores, evictions, joins and refusals
 tag_starve             Hits in every cycle give the data RAM to a waiting tag store
+tag_starve_count       With hits in every cycle, the first refused lookup is in S1
+                       nine cycles after the tag store's S4
 wt_quota               Quota limit of one tenant, shared tracking use, reserved
                        entries of the others
 fill_hang              90 refused fills returned long before their tag line, ``RREADY``

@@ -714,6 +714,52 @@ task automatic test_tag_hit_rate();
   if (rate < 0.95) fail($sformatf("tag hit rate %0.4f below 0.95", rate));
 endtask
 
+// Background work that waits for the data ram from cycle w is served by refusing the lookup in
+// s1 in cycle w+8. A tag store committed in cycle t waits from t+1, so that lookup is in t+9.
+task automatic test_tag_starve_count();
+  logic [15:0] tags;
+  logic [15:0] value;
+  bit          was_hit;
+  logic [29:0] target;
+  int          first_refused;
+  int          store_cycle;
+  target = 30'(321 * 32 + 4);
+  tc_get(3'd4, target, 7'd12, tags, was_hit);
+  repeat (10) @(posedge clk);
+  first_refused = -1;
+  store_cycle = 5;
+  for (int c = 0; c < 30; c++) begin
+    @(negedge clk);
+    if (c > 0 && first_refused < 0 && !m_tcl_hit && !m_tcl_pending && !m_tcl_alloc_ok) begin
+      first_refused = c - 1;
+    end
+    s_tcl_valid  = 1'b1;
+    s_tcl_local  = target + 30'(c % 3);
+    s_tcl_tenant = 3'd4;
+    s_tcu_valid  = (c == store_cycle);
+    if (c == store_cycle) begin
+      value = ref_tags(target + 30'd2);
+      value[7:4] = 4'h9;
+      value[11:8] = 4'h9;
+      ref_tag_store[target+30'd2] = value;
+      s_tcu_local   = target + 30'd2;
+      s_tcu_sectors = 4'b0110;
+      s_tcu_tag     = 4'h9;
+    end
+  end
+  @(negedge clk);
+  s_tcl_valid = 1'b0;
+  s_tcu_valid = 1'b0;
+  repeat (10) @(posedge clk);
+  $display("FIGURE tag_starve_first_refusal_after_store %0d", first_refused - store_cycle);
+  if (first_refused != store_cycle + 9) begin
+    fail($sformatf("first refused lookup %0d cycles after the tag store, expected 9",
+                   first_refused - store_cycle));
+  end
+  tc_get(3'd4, target + 30'd2, 7'd12, tags, was_hit);
+  if (tags !== ref_tags(target + 30'd2)) fail($sformatf("tags %h expected %h", tags, ref_tags(target + 30'd2)));
+endtask
+
 // random reads and writes of all tenants on a small set of lines
 task automatic test_random_mix();
   int next_id;
@@ -768,6 +814,7 @@ initial begin
     "tag_stress":          test_tag_stress();
     "tag_starve":          test_tag_starve();
     "reset_mid_traffic":   test_reset_mid_traffic();
+    "tag_starve_count":    test_tag_starve_count();
     "random_mix":          test_random_mix();
     "fill_collect":        test_fill_collect();
     default:               fail($sformatf("unknown test %s", name));
