@@ -47,6 +47,11 @@ Testbench structure
      - Instances, scoreboard and watchdogs
    * - ``dv/top/tb_top_tests.svh``
      - Test tasks, selected with ``+test=<name>``
+   * - ``dv/top/tb_top_scope_tests.svh``
+     - System-scope tests, with the system-window, host-write and AXI
+       monitor helpers
+   * - ``dv/top/tb_top_amo_tests.svh``
+     - Atomic tests
    * - ``dv/top/tb_top.vlt``
      - Verilator configuration that keeps the design apart from the
        testbench, so that a testbench change recompiles only the testbench
@@ -76,7 +81,10 @@ Memory models
 Each slice has its own ``wbl_axi_mem`` holding one channel. Latency is drawn
 per burst from 150 to 400 cycles on a fixed seed per channel, or fixed for the
 figures. Ready backpressure (a percentage of stalled cycles), a 25.6 GB/s rate
-limit, and read and write error ranges are set per test. The memory returns
+limit, read and write error ranges, an address range whose reads take extra
+cycles and an extra delay before every write response are set per test.
+Tests write memory behind the block, as a host would, through the model's
+``poke`` function. The memory returns
 SLVERR on a read or write burst that overlaps an error range and does not apply
 a failing write. It asserts the AXI rules that the interface specification
 gives (INCR bursts of 64 B beats within 4 KB, valid held until ready, stable
@@ -142,6 +150,13 @@ visible every write that the releasing SM had accepted before it and its own
 horizon at that time. A tenant switch on an SM moves the horizon to the
 acceptance of the new tenant's first request.
 
+Host writes are recorded with the cycle at which the test made them. A host
+write to a line in the reading tenant's system window is visible from the
+SM's next SYS-scope acquire (load, atomic or fence) that was accepted after
+it, and to a SYS-scope acquire load of that line accepted after it, which
+reads memory. Before that, a read may return the host's value or an older
+one. A host write to a line outside the window is never required.
+
 A value is allowed for a byte when some write, accepted before the response
 and not a later write of the same SM, holds it and no visible write is ordered
 after it. Two writes are ordered when the first was answered before the second
@@ -169,7 +184,8 @@ STORE                    SYNC: TAG_FAULT when the slice's tags can differ from
                          ASYNC and OFF: OKAY
 TAG_STORE                OKAY, never checked
 ATOMIC                   as a SYNC store unless OFF; the old value is checked and the
-                         written value computed from it
+                         written value computed from it (FP32 add gives the default
+                         NaN ``0x7FC00000`` for every NaN result)
 FENCE                    OKAY
 any                      BUS_ERROR only when the line's data or tag line lies in a
                          read-error range of its channel
@@ -297,6 +313,16 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
        not built).
    * - host_probe
      - One probe, which must be answered within 5,000 cycles (not built).
+   * - sys_msg_pass, pm_dr2_stale_mshr, pm_dr3_marker_ack, pm_dr3_walk_wait,
+       pm_sys_tags, cc_tag_store_vs_acquire, sys_reset_marker
+     - System scope, tag coherence through system release and acquire, and
+       reset during marker rounds, as given in the verification plan.
+   * - amo_ops, amo_malformed, amo_fp32_vectors, amo_contention,
+       cc_cas_async_mismatch, pm_atomic_park_order, dr4_amo_read_error,
+       dr4_amo_no_way, amo_sys_line, amo_msg_pass
+     - Atomics through the SM ports, as given in the verification plan.
+       ``amo_fp32_vectors`` reads the vector file that the test runner writes
+       with ``dv/amo/gen_vectors.py`` before the top-level tests run.
 
 Figures
 -------
@@ -344,6 +370,11 @@ Each figure is printed as ``FIGURE <name> <value>`` by its own test, at a
      - A sequential miss stream; tag-line reads (AXI read ID bit 7) against
        data-line reads.
      - at least 95
+   * - fig_sys_acquire_loaded, sys_acquire_loaded_latency_cycles
+     - Worst latency of six back-to-back SYS acquire fences of tenant 0
+       while tenants 1 to 7 keep slice 3 busy.
+     - at most 2,576 with the reset weights (derived in the verification
+       plan)
 
 Results
 -------
@@ -378,6 +409,13 @@ stand-in of the block, but it has not been rerun on the design.
      - fig_wb_bw: a stream of 16,384 full-line stores to 128 lines per set
        shows no AXI write beat from cycle 1,000 to 3,000 and has not finished
        after 30,000 cycles.
+
+The system-scope and atomic tests (``tb_top_scope_tests.svh`` and
+``tb_top_amo_tests.svh``) and the model's host-write rules were elaborated by
+Verilator without error, but no simulator was built from them and none of
+them has been run. They stay in ``dv/known_failures.txt`` until they have
+run against the design with system scope and atomics built, and
+``sys_acquire_loaded_latency_cycles`` has not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -434,3 +472,86 @@ top/<name>``, and the simulator directly with ``Vtb_top +test=<name>
 the random tests and ``+seed=<n>`` their data and choice stream.
 ``+trace_line=<hex line>`` prints every request and response of one line, and a
 data mismatch prints the writes of the line that cover the byte.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what it needs (``g++``, ``make``, ``perl`` and
+``python3`` from Debian when they are missing, ``softfloatpy`` from PyPI),
+checks that Verilator, slang and Yosys are on the path, and runs ``make lint``,
+``make elab``, ``make test`` and ``make mutants`` in that order. It sets
+``HOME`` to ``/tmp`` when it is unset, so it runs with an empty or missing home
+directory. Each step prints its elapsed time as ``ci: make <step> took <n> s``,
+and the script ends with the total.
+
+``make lint`` runs Verilator and slang on ``wbl_top`` and ``wbl_atomic_alu``,
+each as the behavioural build and as the build with ASAP7 RAM macros. The eight
+runs go in parallel, each to its own log in ``build/lint``, and any warning
+fails the step.
+
+``make test`` runs ``scripts/run_tests.py``, which schedules every build and
+every test on one pool of ``--jobs`` slots (the number of cores by default).
+Each testbench is built once and all its tests run on that build. The top-level
+build starts first and takes four slots, every other build takes two, and each
+test takes one. A testbench's tests start as soon as its own build is done,
+longest first when ``build/test/durations.json`` holds the times of an earlier
+run, otherwise in list order. A test that runs past 900 s of wall-clock time is
+stopped and fails with a ``TIMEOUT`` line; the cycle watchdog of each testbench
+normally ends a hung test long before that.
+
+The C++ that Verilator generates is compiled with ``OPT_FAST`` and
+``OPT_GLOBAL`` set per testbench and ``OPT_SLOW`` at ``-O0``, in place of
+Verilator's default ``-Os``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Testbench
+     - ``OPT_FAST``
+     - Reason
+   * - ``top``, ``slice``, ``l2mem``, ``l1``
+     - ``-O1``
+     - long random and figure tests
+   * - ``slice_smoke``, ``xbar``, ``ctrl``, ``amo``
+     - ``-O0``
+     - every test is short
+
+Every build and test prints its elapsed and CPU time (``build top: <n> s, cpu
+<n> s``, ``PASS top/merge [<n> s, cpu <n> s]``), the step ends with the total
+of the tests and the closing line ``<n> passed, <n> failed``.
+
+Mutants
+~~~~~~~
+
+``dv/mutants/mutants.tsv`` lists one-line faults, each with the unit test that
+must catch it. ``make mutants`` runs the rows marked ``ci`` in parallel. Each
+row copies ``rtl``, ``dv`` and ``scripts`` to ``build/mutants/m<id>``, applies
+its change, builds only its own testbench at ``-O0`` with one job and runs only
+its named test. The verdicts are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - the test failed, including a stop by the testbench's cycle watchdog
+   * - survived
+     - the test passed
+   * - does not build
+     - Verilator or the compiler failed
+   * - timed out
+     - the test ran past the wall-clock limit (1,800 s)
+   * - line gone
+     - the row's line was not found
+
+Only ``killed`` passes. Rows marked ``waived`` or ``survived`` are not run, and
+``--all`` adds the ``pending`` rows.
+
+A row's line is found by its text. When that text occurs more than once in the
+file, the ``context`` column (the two nearest non-blank lines above and below,
+as JSON) picks the occurrence whose neighbours match best, and the stored line
+number breaks a tie. ``python3 scripts/mutants.py refresh`` stores the current
+line and neighbours of every row, and reports a row whose line is gone.
