@@ -517,9 +517,11 @@ Ordering
      - The probe is ordered after every request already waiting for that line's
        fill, and before every request that reaches the slice after it.
    * - Register write and requests
-     - A changed ``CHECK_MODE``, system window, way mask, weight or quota
-       applies to requests that reach the slice after the write completes.
-       Requests already in flight may see either value.
+     - A changed ``CHECK_MODE`` or system window applies to requests that
+       reach the slice after the write completes. Requests already in flight
+       may see either value. A way mask, weight or quota applied with
+       ``APPLY`` applies to every request of the tenant that reaches an L1's
+       crossbar port after the apply starts, and to none before.
 
 A way mask that shrinks does not evict anything. Lines of the tenant already
 held in removed ways stay valid, and dirty lines there are written back when
@@ -669,10 +671,18 @@ Register map
      - FAULT_PENDING
      - RO
      - Fault queues that are not empty
-   * - 0x040 to 0x0FC
+   * - 0x040
+     - APPLY
+     - RW
+     - Start a shadow apply, bit ``t`` for tenant ``t``
+   * - 0x044
+     - APPLY_DONE
+     - RW1C
+     - Shadow apply completed, bit ``t`` for tenant ``t``
+   * - 0x048 to 0x0FC
      - reserved
      -
-     - Shadow apply control (not built)
+     -
    * - 0x100 to 0x3FC
      - reserved
      -
@@ -696,9 +706,9 @@ Offset  Name             Access  Description
 0x0C    SYS_BASE_HI      RW      System window base, byte address bits 39:32
 0x10    SYS_LIMIT_LO     RW      System window limit, byte address bits 31:7
 0x14    SYS_LIMIT_HI     RW      System window limit, byte address bits 39:32
-0x20    WAY_MASK         RW      L2 ways the tenant may fill
-0x24    WEIGHT           RW      Deficit round-robin weight
-0x28    QUOTA            RW      Maximum MSHRs
+0x20    WAY_MASK         RO      L2 ways the tenant may fill (active value)
+0x24    WEIGHT           RO      Deficit round-robin weight (active value)
+0x28    QUOTA            RO      Maximum MSHRs (active value)
 0x30    HIT_LO           RO      L2 load hits, bits 31:0
 0x34    HIT_HI           RO      L2 load hits, bits 63:32
 0x38    MISS_LO          RO      L2 load misses, bits 31:0
@@ -711,12 +721,13 @@ Offset  Name             Access  Description
 0x5C    FQ_HEAD_ADDR_HI  RO      Head record, fault address bits 39:32
 0x60    FQ_HEAD_INFO     RO      Head record, other fields
 0x64    FQ_POP           WO      Any write removes the head record
-0x70    reserved         \-      Shadow way mask, weight, quota and apply (not
-                                 built)
+0x70    SHADOW_WAY_MASK  RW      Way mask taken by the next apply
+0x74    SHADOW_WEIGHT    RW      Weight taken by the next apply
+0x78    SHADOW_QUOTA     RW      Quota taken by the next apply
 ======  ===============  ======  ==============================================
 
 Offsets of the tenant block not listed (0x04, 0x18, 0x1C, 0x2C, 0x48, 0x4C,
-0x68 to 0x7C) are unmapped. ``FQ_POP`` reads as zero.
+0x68, 0x6C, 0x7C) are unmapped. ``FQ_POP`` reads as zero.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -801,6 +812,25 @@ after the clear.
 ``FAULT_PENDING`` bit ``t`` (bits 7:0) is set while the fault queue of tenant
 ``t`` is not empty. It equals ``irq_fault``.
 
+.. list-table:: APPLY and APPLY_DONE
+   :header-rows: 1
+   :widths: 18 12 10 60
+
+   * - Register
+     - Bits
+     - Reset
+     - Description
+   * - APPLY
+     - 7:0
+     - 0
+     - A write of 1 to bit ``t`` starts an apply of tenant ``t``. Bit ``t``
+       reads as 1 while that apply is in progress. Writes of 0 have no effect.
+   * - APPLY_DONE
+     - 7:0
+     - 0
+     - Bit ``t`` is set when an apply of tenant ``t`` completes. It is cleared
+       by a write of 1 and by the start of the next apply of that tenant.
+
 Per-tenant registers
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -833,23 +863,54 @@ Per-tenant registers
      - 7:0
      - 0
      - Byte address bits 39:32 of the limit.
-   * - WAY_MASK
+   * - WAY_MASK, SHADOW_WAY_MASK
      - 15:0
      - 0xFFFF
      - Bit ``w`` allows fills of this tenant into L2 way ``w``. A tenant with
        an empty mask allocates no L2 line, and its misses are served from
        memory without installing the line.
-   * - WEIGHT
+   * - WEIGHT, SHADOW_WEIGHT
      - 7:0
      - 16
      - Quantum of the tenant in the deficit round-robin at every slice input.
        A write of 0 is stored as 1.
-   * - QUOTA
+   * - QUOTA, SHADOW_QUOTA
      - 6:0
      - 68
      - Maximum number of MSHRs, and of write-tracking entries, that the tenant
        holds in one slice, including its four reserved ones. A write below 4
        is stored as 4 and a write above 68 as 68.
+
+The write rules apply to the shadow registers. ``WAY_MASK``, ``WEIGHT`` and
+``QUOTA`` show the active values, which only an apply changes.
+
+Shadow apply
+~~~~~~~~~~~~
+
+An apply of tenant ``t`` moves the tenant's shadow way mask, weight and quota
+to the active set without a request of the tenant seeing a mix of old and new
+values. It runs as follows:
+
+#. A write of 1 to ``APPLY`` bit ``t`` sets that bit and clears
+   ``APPLY_DONE`` bit ``t``. From the last cycle of the write, no L1 whose
+   current tenant is ``t`` sends a new request of ``t`` into the crossbar.
+   Requests of ``t`` already accepted at an SM port wait in their L1, and the
+   second flit of a store already started is still sent.
+#. The block waits until tenant ``t`` is idle: no request of ``t`` is in the
+   crossbar or a slice or without its response, and no slice holds an MSHR,
+   parked request, buffered write or outstanding write of ``t``.
+#. In one cycle the shadow values are copied to the active set, which every
+   slice and the crossbar use from the next cycle. ``APPLY`` bit ``t`` clears,
+   ``APPLY_DONE`` bit ``t`` sets, and the L1s resume.
+
+The apply of an idle tenant completes within eight cycles of the write. Applies
+of different tenants run independently and may overlap. A write of 1 to the
+bit of a tenant whose apply is in progress has no effect. The copy takes the
+shadow values of its own cycle, so a shadow write that completes while the
+apply is in progress is part of it. Software that needs a known set of values
+writes the shadows first and waits for ``APPLY_DONE``. An apply does not
+finish while the tenant's memory writes cannot complete, for example while
+the AXI port withholds their write responses.
 
 A line address ``L`` is in the system window of tenant ``t`` when
 ``SYS_BASE <= L <= SYS_LIMIT``, comparing 33-bit line addresses. The window is
@@ -926,6 +987,3 @@ The following behaviour is specified above but not yet present in the RTL.
 * Host probe. ``s_probe_req_ready`` and ``m_probe_rsp_valid`` stay low.
 * Maintenance commands (flush and invalidate by tenant, by address range or of
   the whole cache). Their register range is unmapped.
-* Shadow copies of way masks, weights and quotas with apply after quiesce. The
-  way mask, weight and quota registers are written directly, and their shadow
-  range is unmapped.

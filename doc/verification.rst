@@ -275,9 +275,10 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
      - Dirty evictions into a failing range: ``irq_error``, ``ERR_STATUS``
        with the slice, ``ERR_ADDR`` inside the range, and the clear.
    * - apb_regs
-     - Reset value of every register, write and read back, clamps, read-only
-       registers, PSLVERR and zero data on unmapped offsets, at least one wait
-       state per transfer.
+     - Reset value of every register, write and read back, clamps on the
+       shadow registers, read-only registers (including the active way mask,
+       weight and quota), PSLVERR and zero data on unmapped offsets, at least
+       one wait state per transfer.
    * - counters_faults
      - L2 hit and miss counters of one tenant, a SYNC load fault with its
        queue record, ``FAULT_PENDING``, ``irq_fault`` and ``FQ_POP``, then a
@@ -297,6 +298,18 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
        not built).
    * - host_probe
      - One probe, which must be answered within 5,000 cycles (not built).
+   * - shadow_apply_traffic
+     - Tenant 1 on SMs 0 to 7 and tenant 2 on SMs 8 to 15 run random traffic.
+       New shadow values of tenant 1 stay inactive until its apply, the apply
+       holds only tenant 1, completes, and moves the shadows to the active
+       registers. A second apply of both tenants follows under traffic. A
+       monitor fails the test when an active value of a tenant changes while
+       any L1 or slice reports that tenant busy.
+   * - reset_mid_apply
+     - Reset while an apply waits for a tenant with memory reads in flight,
+       with an SM request and an APB read of ``APPLY`` in the first cycle
+       after reset. The hold, the shadows and ``APPLY_DONE`` return to their
+       reset values, and a later apply completes.
 
 Figures
 -------

@@ -62,8 +62,32 @@ Configuration registers
 Every configuration field is a flop that drives its ``cfg_*`` bus directly, so
 a write reaches the slices and L1s in the cycle after the ACCESS cycle. The
 system window is stored as 33-bit line addresses and ``TAG_BASE`` without its
-six low bits. ``cfg_tenant_hold`` is tied low, because the shadow registers and
-the apply sequence are not built. Their register ranges are left unmapped.
+six low bits. The way mask, weight and quota have a shadow flop beside the
+active one. APB writes reach only the shadows, with the field rules applied
+there, and an apply copies a tenant's three shadows into its active flops.
+
+Shadow apply
+~~~~~~~~~~~~
+
+The apply sequencer (``wbl_tenant_apply``) keeps a busy flop and a two-bit
+settle count per tenant. A write of 1 to an ``APPLY`` bit sets the busy flop
+of an idle sequencer, and the busy flop drives ``cfg_tenant_hold`` directly.
+Each L1 gates the start of a new request flit with the hold of its current
+tenant (``wbl_l1_out``), never the second flit of a store.
+
+The idle reports (``l1_tenant_idle`` from the sixteen L1s, ``slice_tenant_idle``
+from the eight slices) are registered, reduced to one flag per tenant and
+registered again. An L1 reports a tenant busy from the cycle a request flit is
+loaded into its output register until the last response flit returns. A slice
+reports it busy while a flit of the tenant is between its input and commit, or
+the tenant owns an MSHR, a buffered write or a write waiting for its response.
+
+Because the reduced flag describes the cycle two cycles earlier, it is used
+only once the settle count reaches three, when it describes a cycle in which
+every L1 already saw the hold. A held tenant cannot become busy again, so one
+idle sample is enough. In the cycle the flag is seen the copy pulse loads the
+active flops, clears the busy flop and sets the ``APPLY_DONE`` bit. An apply of
+an idle tenant takes five cycles from the ACCESS cycle of the write.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -195,6 +219,9 @@ The bound checkers ``wbl_tenant_mgr_chk`` and ``wbl_fault_unit_chk`` check:
   requests held until taken.
 * Mode never 3, weight never 0, quota within 4..68, ``irq_error`` equal to the
   status flop.
+* Active way mask, weight and quota changing only in the cycle after the
+  tenant's copy pulse, a hold falling only there, and a copy only under a
+  hold.
 * On every fault port: record held stable until taken, and taken within
   sixteen cycles. At most one record taken and one fault event per cycle, and
   ready only with valid.
@@ -223,4 +250,11 @@ faults      Bursts of records into two tenants that overflow their queues,
             then traffic to all tenants with head reads under load, pops
             while records arrive, and full drains comparing every record,
             count, overflow count, fault counter and ``irq_fault``.
+apply       Active registers read-only, shadow field rules, applies held by a
+            single busy L1 or slice report of the tenant (and not by another
+            tenant's), shadows written during the hold, a repeated apply,
+            overlapping applies of several tenants, ``APPLY`` strobes and
+            reserved bits, ``APPLY_DONE`` write-one-to-clear, and ``PSLVERR``
+            on the unmapped words around the new registers. A monitor checks
+            that no active value changes except when its hold drops.
 ==========  ==================================================================

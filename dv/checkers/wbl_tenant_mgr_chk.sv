@@ -9,6 +9,9 @@ module wbl_tenant_mgr_chk (
     input wire        s_apb_pready,
     input wire        s_apb_pslverr,
     input wire [15:0] cfg_check_mode,
+    input wire [127:0] cfg_way_mask,
+    input wire [ 7:0] cfg_tenant_hold,
+    input wire [ 7:0] apply_copy,
     input wire [63:0] cfg_weight,
     input wire [55:0] cfg_quota,
     input wire        m_fq_read_valid,
@@ -86,6 +89,22 @@ module wbl_tenant_mgr_chk (
       assert property (@(posedge clk) disable iff (!rst_n) cfg_weight[8*t+:8] != 8'd0)
       else $error("tenant %0d weight 0", t);
 
+      // active values move only with the apply copy, and a hold ends only there
+      a_active_at_copy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !$stable({cfg_way_mask[16*t+:16], cfg_weight[8*t+:8], cfg_quota[7*t+:7]}) |->
+          $past(apply_copy[t]))
+      else $error("tenant %0d active values changed without an apply", t);
+
+      a_hold_ends_at_copy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $fell(cfg_tenant_hold[t]) |-> $past(apply_copy[t]))
+      else $error("tenant %0d hold dropped without a copy", t);
+
+      a_copy_under_hold :
+      assert property (@(posedge clk) disable iff (!rst_n) apply_copy[t] |-> cfg_tenant_hold[t])
+      else $error("tenant %0d copied without a hold", t);
+
       a_quota_range :
       assert property (@(posedge clk) disable iff (!rst_n)
           cfg_quota[7*t+:7] >= 7'd4 && cfg_quota[7*t+:7] <= 7'd68)
@@ -125,6 +144,9 @@ bind wbl_tenant_mgr wbl_tenant_mgr_chk u_wbl_tenant_mgr_chk (
     .s_apb_pready   (s_apb_pready),
     .s_apb_pslverr  (s_apb_pslverr),
     .cfg_check_mode (cfg_check_mode),
+    .cfg_way_mask   (cfg_way_mask),
+    .cfg_tenant_hold(cfg_tenant_hold),
+    .apply_copy     (apply_copy),
     .cfg_weight     (cfg_weight),
     .cfg_quota      (cfg_quota),
     .m_fq_read_valid(m_fq_read_valid),

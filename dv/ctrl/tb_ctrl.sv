@@ -15,6 +15,8 @@ module tb_ctrl;
   localparam bit [11:0] A_ERR_ADDR_LO = 12'h024;
   localparam bit [11:0] A_ERR_ADDR_HI = 12'h028;
   localparam bit [11:0] A_FAULT_PENDING = 12'h030;
+  localparam bit [11:0] A_APPLY = 12'h040;
+  localparam bit [11:0] A_APPLY_DONE = 12'h044;
   localparam bit [11:0] A_TENANT = 12'h400;
   localparam int TENANT_STRIDE = 'h80;
   localparam bit [6:0] T_CHECK_MODE = 7'h00;
@@ -37,6 +39,9 @@ module tb_ctrl;
   localparam bit [6:0] T_FQ_HEAD_ADDR_HI = 7'h5c;
   localparam bit [6:0] T_FQ_HEAD_INFO = 7'h60;
   localparam bit [6:0] T_FQ_POP = 7'h64;
+  localparam bit [6:0] T_SHADOW_WAY_MASK = 7'h70;
+  localparam bit [6:0] T_SHADOW_WEIGHT = 7'h74;
+  localparam bit [6:0] T_SHADOW_QUOTA = 7'h78;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -64,6 +69,8 @@ module tb_ctrl;
   wire  [         63:0] cfg_weight;
   wire  [         55:0] cfg_quota;
   wire  [          7:0] cfg_tenant_hold;
+  logic [        127:0] l1_idle;
+  logic [         63:0] slice_idle;
   logic [         63:0] hit_event;
   logic [         63:0] miss_event;
   logic [          7:0] error_valid;
@@ -95,6 +102,8 @@ module tb_ctrl;
       .cfg_weight     (cfg_weight),
       .cfg_quota      (cfg_quota),
       .cfg_tenant_hold(cfg_tenant_hold),
+      .l1_tenant_idle (l1_idle),
+      .slice_tenant_idle(slice_idle),
       .hit_event      (hit_event),
       .miss_event     (miss_event),
       .error_valid    (error_valid),
@@ -133,6 +142,11 @@ module tb_ctrl;
   bit [15:0] m_way_mask  [TENANTS];
   bit [ 7:0] m_weight    [TENANTS];
   bit [ 6:0] m_quota     [TENANTS];
+  bit [15:0] m_sh_way    [TENANTS];
+  bit [ 7:0] m_sh_weight [TENANTS];
+  bit [ 6:0] m_sh_quota  [TENANTS];
+  bit [ 7:0] m_apply_busy;
+  bit [ 7:0] m_apply_done;
   bit [63:0] m_hit       [TENANTS];
   bit [63:0] m_miss      [TENANTS];
   bit [63:0] m_fault     [TENANTS];
@@ -151,6 +165,8 @@ module tb_ctrl;
     m_err_multi = 0;
     m_err_slice = '0;
     m_err_addr  = '0;
+    m_apply_busy = '0;
+    m_apply_done = '0;
     for (int t = 0; t < TENANTS; t++) begin
       m_mode[t]      = 2'd0;
       m_sys_base[t]  = '1;
@@ -158,6 +174,9 @@ module tb_ctrl;
       m_way_mask[t]  = 16'hffff;
       m_weight[t]    = 8'd16;
       m_quota[t]     = 7'd68;
+      m_sh_way[t]    = 16'hffff;
+      m_sh_weight[t] = 8'd16;
+      m_sh_quota[t]  = 7'd68;
       m_hit[t]       = '0;
       m_miss[t]      = '0;
       m_fault[t]     = '0;
@@ -183,6 +202,8 @@ module tb_ctrl;
         A_ERR_ADDR_LO: value = m_err_addr[31:0];
         A_ERR_ADDR_HI: value = {27'd0, m_err_addr[36:32]};
         A_FAULT_PENDING: for (int i = 0; i < TENANTS; i++) value[i] = (m_queue[i].size() != 0);
+        A_APPLY: value = {24'd0, m_apply_busy};
+        A_APPLY_DONE: value = {24'd0, m_apply_done};
         default: return 0;
       endcase
       return 1;
@@ -228,6 +249,9 @@ module tb_ctrl;
         value[3:0]   = m_queue[t][0][63:60];
       end
       T_FQ_POP: value = '0;
+      T_SHADOW_WAY_MASK: value = {16'd0, m_sh_way[t]};
+      T_SHADOW_WEIGHT: value = {24'd0, m_sh_weight[t]};
+      T_SHADOW_QUOTA: value = {25'd0, m_sh_quota[t]};
       default: return 0;
     endcase
     return 1;
@@ -254,6 +278,15 @@ module tb_ctrl;
           if (data[0] && strb[0]) m_err_valid = 0;
           if (data[1] && strb[0]) m_err_multi = 0;
         end
+        A_APPLY: begin
+          for (int i = 0; i < TENANTS; i++) begin
+            if (data[i] && strb[0] && !m_apply_busy[i]) begin
+              m_apply_busy[i] = 1;
+              m_apply_done[i] = 0;
+            end
+          end
+        end
+        A_APPLY_DONE: m_apply_done &= ~(data[7:0] & {8{strb[0]}});
         default: ;
       endcase
       return 1;
@@ -266,9 +299,9 @@ module tb_ctrl;
       T_SYS_BASE_HI: m_sys_base[t][32:25] = v[7:0];
       T_SYS_LIMIT_LO: m_sys_limit[t][24:0] = v[31:7];
       T_SYS_LIMIT_HI: m_sys_limit[t][32:25] = v[7:0];
-      T_WAY_MASK: m_way_mask[t] = v[15:0];
-      T_WEIGHT: m_weight[t] = (v[7:0] == 0) ? 8'd1 : v[7:0];
-      T_QUOTA: m_quota[t] = (v[6:0] < 4) ? 7'd4 : (v[6:0] > 68) ? 7'd68 : v[6:0];
+      T_SHADOW_WAY_MASK: m_sh_way[t] = v[15:0];
+      T_SHADOW_WEIGHT: m_sh_weight[t] = (v[7:0] == 0) ? 8'd1 : v[7:0];
+      T_SHADOW_QUOTA: m_sh_quota[t] = (v[6:0] < 4) ? 7'd4 : (v[6:0] > 68) ? 7'd68 : v[6:0];
       T_FQ_OVERFLOW: m_overflow[t] = '0;
       T_FQ_POP: if (m_queue[t].size() != 0) void'(m_queue[t].pop_front());
       default: ;
@@ -342,7 +375,8 @@ module tb_ctrl;
     checks++;
     if (cfg_tag_base !== m_tag_base)
       fail($sformatf("cfg_tag_base %h want %h", cfg_tag_base, m_tag_base));
-    if (cfg_tenant_hold !== 8'd0) fail("cfg_tenant_hold not zero");
+    if (cfg_tenant_hold !== m_apply_busy)
+      fail($sformatf("cfg_tenant_hold %h want %h", cfg_tenant_hold, m_apply_busy));
     for (int t = 0; t < TENANTS; t++) begin
       if (cfg_check_mode[2*t+:2] !== m_mode[t]) fail($sformatf("cfg_check_mode[%0d]", t));
       if (cfg_sys_base[33*t+:33] !== m_sys_base[t]) fail($sformatf("cfg_sys_base[%0d]", t));
@@ -454,7 +488,10 @@ module tb_ctrl;
           T_WAY_MASK,
           T_WEIGHT,
           T_QUOTA,
-          T_FQ_STATUS
+          T_FQ_STATUS,
+          T_SHADOW_WAY_MASK,
+          T_SHADOW_WEIGHT,
+          T_SHADOW_QUOTA
       };
       bit [31:0] data = $urandom;
       bit [3:0] strb = ($urandom_range(0, 2) == 0) ? 4'($urandom) : 4'hf;
@@ -470,6 +507,8 @@ module tb_ctrl;
       if ($urandom_range(0, 5) == 0) data = $urandom_range(60, 80);
       // pop, overflow clear and error clear are covered by their own tests
       if (a[6:0] == T_FQ_POP && a >= 12'h400) continue;
+      // applies have their own test
+      if (a == A_APPLY) continue;
       reg_write(a, data, strb);
       reg_check(a);
       check_cfg();
@@ -866,6 +905,140 @@ module tb_ctrl;
     check_all_registers();
   endtask
 
+  // every active value changes only in the cycle its tenant's hold drops
+  logic [7:0] hold_q = '0;
+  logic [127:0] way_q;
+  logic [63:0] weight_q;
+  logic [55:0] quota_q;
+  always @(posedge clk) begin
+    hold_q   <= cfg_tenant_hold;
+    way_q    <= cfg_way_mask;
+    weight_q <= cfg_weight;
+    quota_q  <= cfg_quota;
+    if (rst_n && hold_q === cfg_tenant_hold) begin
+      for (int t = 0; t < TENANTS; t++) begin
+        if (way_q[16*t+:16] !== cfg_way_mask[16*t+:16] || weight_q[8*t+:8] !== cfg_weight[8*t+:8] ||
+            quota_q[7*t+:7] !== cfg_quota[7*t+:7])
+          fail($sformatf("tenant %0d active values changed outside an apply", t));
+      end
+    end
+  end
+
+  // waits for the holds in mask to drop and moves the model's shadows to the active set
+  task automatic finish_apply(input bit [7:0] mask, input int limit, output int cycles);
+    cycles = 0;
+    while ((cfg_tenant_hold & mask) != 8'd0) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > limit) begin
+        fail($sformatf("apply of %h not done after %0d cycles", mask, limit));
+        return;
+      end
+    end
+    for (int t = 0; t < TENANTS; t++) begin
+      if (mask[t]) begin
+        m_way_mask[t]   = m_sh_way[t];
+        m_weight[t]     = m_sh_weight[t];
+        m_quota[t]      = m_sh_quota[t];
+        m_apply_busy[t] = 0;
+        m_apply_done[t] = 1;
+      end
+    end
+  endtask
+
+  task automatic random_shadows(input int t);
+    reg_write(taddr(t, T_SHADOW_WAY_MASK), $urandom);
+    reg_write(taddr(t, T_SHADOW_WEIGHT), ($urandom_range(0, 3) == 0) ? 0 : $urandom);
+    reg_write(taddr(t, T_SHADOW_QUOTA), $urandom_range(0, 127));
+  endtask
+
+  task automatic test_apply();
+    int cycles;
+    check_all_registers();
+    check_cfg();
+
+    // active values are read-only views
+    for (int t = 0; t < TENANTS; t++) begin
+      reg_write(taddr(t, T_WAY_MASK), $urandom);
+      reg_write(taddr(t, T_WEIGHT), $urandom);
+      reg_write(taddr(t, T_QUOTA), $urandom);
+      random_shadows(t);
+      check_cfg();
+    end
+    check_all_registers();
+
+    // an apply waits for every l1 and slice report of its tenant
+    for (int round = 0; round < 24; round++) begin
+      int t = $urandom_range(0, TENANTS - 1);
+      int l1 = $urandom_range(0, SMS - 1);
+      int sl = $urandom_range(0, 7);
+      random_shadows(t);
+      @(negedge clk);
+      l1_idle[l1*8+t] = 1'b0;
+      slice_idle[sl*8+t] = 1'b0;
+      // another tenant's report never matters
+      l1_idle[((l1 + 1) % SMS)*8+((t + 1) % TENANTS)] = 1'b0;
+      reg_write(A_APPLY, 32'h1 << t);
+      check_cfg();
+      reg_check(A_APPLY);
+      reg_check(A_APPLY_DONE);
+
+      // a shadow written during the hold is part of the apply, a second apply is ignored
+      random_shadows(t);
+      reg_write(A_APPLY, 32'h1 << t);
+      idle($urandom_range(5, 40));
+      check_cfg();
+      @(negedge clk);
+      if (round % 2) l1_idle[l1*8+t] = 1'b1;
+      else slice_idle[sl*8+t] = 1'b1;
+      idle(20);
+      check_cfg();
+      @(negedge clk);
+      l1_idle = '1;
+      slice_idle = '1;
+      finish_apply(8'h1 << t, 8, cycles);
+      if (round == 0) $display("INFO apply done %0d cycles after the last idle report", cycles);
+      check_cfg();
+      reg_check(A_APPLY);
+      reg_check(A_APPLY_DONE);
+      reg_check(taddr(t, T_WAY_MASK));
+      reg_check(taddr(t, T_WEIGHT));
+      reg_check(taddr(t, T_QUOTA));
+    end
+
+    // overlapping applies, reserved bits and strobes
+    for (int round = 0; round < 16; round++) begin
+      bit [7:0] first = 8'($urandom) | 8'h1;
+      bit [7:0] second = 8'($urandom);
+      for (int t = 0; t < TENANTS; t++) if (first[t] || second[t]) random_shadows(t);
+      @(negedge clk);
+      for (int t = 0; t < TENANTS; t++) if (first[t]) slice_idle[t] = 1'b0;
+      reg_write(A_APPLY, {24'($urandom), first}, 4'hf);
+      reg_write(A_APPLY, {24'($urandom), second}, 4'he);
+      reg_write(A_APPLY, {24'($urandom), second}, 4'h1);
+      finish_apply(second & ~first, 8, cycles);
+      check_cfg();
+      reg_check(A_APPLY);
+      reg_check(A_APPLY_DONE);
+      @(negedge clk);
+      slice_idle = '1;
+      finish_apply(first, 8, cycles);
+      check_cfg();
+      reg_check(A_APPLY);
+      reg_check(A_APPLY_DONE);
+      reg_write(A_APPLY_DONE, $urandom, 4'($urandom));
+      reg_check(A_APPLY_DONE);
+      reg_write(A_APPLY_DONE, 32'hffff_ffff);
+      reg_check(A_APPLY_DONE);
+    end
+
+    // unmapped words of the apply block and the tenant blocks
+    for (int a = 'h48; a < 'h100; a += 4) reg_check(12'(a));
+    for (int t = 0; t < TENANTS; t++) reg_check(taddr(t, 7'h7c));
+    check_all_registers();
+    check_cfg();
+  endtask
+
   initial begin
     string test;
     int seed;
@@ -879,6 +1052,8 @@ module tb_ctrl;
     fault_rec   = '0;
     error_valid = '0;
     error_addr  = '0;
+    l1_idle     = '1;
+    slice_idle  = '1;
     model_reset();
     if (!$value$plusargs("test=%s", test)) test = "regs";
     verbose = $test$plusargs("verbose");
@@ -890,11 +1065,13 @@ module tb_ctrl;
       "counters": test_counters();
       "errors": test_errors();
       "faults": test_faults();
+      "apply": test_apply();
       "all": begin
         test_regs();
         test_counters();
         test_errors();
         test_faults();
+        test_apply();
       end
       default: fail($sformatf("unknown test %s", test));
     endcase

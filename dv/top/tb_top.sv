@@ -469,5 +469,6 @@ module tb_top;
   endfunction
 
   `include "tb_top_tests.svh"
+  `include "tb_top_probe_tests.svh"
 
 endmodule

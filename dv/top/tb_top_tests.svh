@@ -856,27 +856,29 @@
       apb_write(treg(t, TREG_CHECK_MODE), 32'd3);
       expect_reg(treg(t, TREG_CHECK_MODE), 32'd2, "CHECK_MODE after a write of 3");
       apb_write(treg(t, TREG_CHECK_MODE), 32'd0);
-      apb_write(treg(t, TREG_WEIGHT), 32'd0);
-      expect_reg(treg(t, TREG_WEIGHT), 32'd1, "WEIGHT after a write of 0");
-      apb_write(treg(t, TREG_WEIGHT), 32'd16);
-      apb_write(treg(t, TREG_QUOTA), 32'd2);
-      expect_reg(treg(t, TREG_QUOTA), 32'd4, "QUOTA after a write of 2");
-      apb_write(treg(t, TREG_QUOTA), 32'd100);
-      expect_reg(treg(t, TREG_QUOTA), 32'd68, "QUOTA after a write of 100");
+      apb_write(treg(t, TREG_WEIGHT + 12'h50), 32'd0);
+      expect_reg(treg(t, TREG_WEIGHT + 12'h50), 32'd1, "SHADOW_WEIGHT after a write of 0");
+      apb_write(treg(t, TREG_WEIGHT + 12'h50), 32'd16);
+      apb_write(treg(t, TREG_QUOTA + 12'h50), 32'd2);
+      expect_reg(treg(t, TREG_QUOTA + 12'h50), 32'd4, "SHADOW_QUOTA after a write of 2");
+      apb_write(treg(t, TREG_QUOTA + 12'h50), 32'd100);
+      expect_reg(treg(t, TREG_QUOTA + 12'h50), 32'd68, "SHADOW_QUOTA after a write of 100");
+      apb_write(treg(t, TREG_QUOTA), 32'd5);
+      expect_reg(treg(t, TREG_QUOTA), 32'd68, "QUOTA is read-only");
       apb_write(treg(t, TREG_SYS_BASE_LO), 32'h1234_56FF);
       expect_reg(treg(t, TREG_SYS_BASE_LO), 32'h1234_5680, "SYS_BASE_LO written");
       apb_write(treg(t, TREG_SYS_BASE_LO), 32'hFFFF_FFFF);
-      apb_write(treg(t, TREG_WAY_MASK), 32'hFFFF_00F0);
-      expect_reg(treg(t, TREG_WAY_MASK), 32'h0000_00F0, "WAY_MASK written");
-      apb_write(treg(t, TREG_WAY_MASK), 32'h0000_FFFF);
+      apb_write(treg(t, TREG_WAY_MASK + 12'h50), 32'hFFFF_00F0);
+      expect_reg(treg(t, TREG_WAY_MASK + 12'h50), 32'h0000_00F0, "SHADOW_WAY_MASK written");
+      apb_write(treg(t, TREG_WAY_MASK + 12'h50), 32'h0000_FFFF);
       apb_write(treg(t, TREG_HIT_LO), 32'h55);
       expect_reg(treg(t, TREG_HIT_LO), 32'h0, "HIT_LO after a write");
     end
 
     // unmapped offsets
-    unmapped = '{12'h00C, 12'h018, 12'h01C, 12'h02C, 12'h034, 12'h040, 12'h0FC, 12'h100, 12'h3FC,
+    unmapped = '{12'h00C, 12'h018, 12'h01C, 12'h02C, 12'h034, 12'h048, 12'h0FC, 12'h100, 12'h3FC,
                  12'h800, 12'hFFC};
-    tenant_unmapped = '{12'h04, 12'h18, 12'h1C, 12'h2C, 12'h48, 12'h4C, 12'h68, 12'h70, 12'h7C};
+    tenant_unmapped = '{12'h04, 12'h18, 12'h1C, 12'h2C, 12'h48, 12'h4C, 12'h68, 12'h6C, 12'h7C};
     foreach (unmapped[i]) expect_unmapped(unmapped[i]);
     for (int t = 0; t < 8; t++) foreach (tenant_unmapped[i]) expect_unmapped(treg(t, tenant_unmapped[i]));
     expect_reg(REG_ID, 32'h5742_4C32, "ID after unmapped writes");
@@ -1283,8 +1285,11 @@
       "long_rand_shared": t_rand_shared(ops, 64);
       "long_rand_private": t_rand_private(ops);
       default: begin
-        $display("TEST FAILED: unknown test %s", test_name);
-        $fatal(1, "unknown test");
+        if (!probe_test_known(test_name)) begin
+          $display("TEST FAILED: unknown test %s", test_name);
+          $fatal(1, "unknown test");
+        end
+        run_probe_test(test_name);
       end
     endcase
     finish_test();

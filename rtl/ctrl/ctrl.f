@@ -1,4 +1,5 @@
 +incdir+rtl/include
 rtl/ctrl/wbl_fault_unit.v
+rtl/ctrl/wbl_tenant_apply.v
 rtl/ctrl/wbl_tenant_mgr.v
 rtl/ctrl/wbl_ctrl.v

@@ -29,6 +29,8 @@ module wbl_tenant_mgr (
     output wire [ `WBL_NUM_TENANT*`WBL_WEIGHT_W-1:0] cfg_weight,
     output wire [  `WBL_NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota,
     output wire [               `WBL_NUM_TENANT-1:0] cfg_tenant_hold,
+    input  wire [   `WBL_NUM_SM*`WBL_NUM_TENANT-1:0] l1_tenant_idle,
+    input  wire [`WBL_NUM_SLICE*`WBL_NUM_TENANT-1:0] slice_tenant_idle,
     // events
     input  wire [`WBL_NUM_SLICE*`WBL_NUM_TENANT-1:0] hit_event,
     input  wire [`WBL_NUM_SLICE*`WBL_NUM_TENANT-1:0] miss_event,
@@ -78,6 +80,8 @@ module wbl_tenant_mgr (
   localparam [9:0] REG_ERR_ADDR_LO = 10'h009;
   localparam [9:0] REG_ERR_ADDR_HI = 10'h00a;
   localparam [9:0] REG_FAULT_PENDING = 10'h00c;
+  localparam [9:0] REG_APPLY = 10'h010;
+  localparam [9:0] REG_APPLY_DONE = 10'h011;
 
   // per-tenant word offsets
   localparam [4:0] TR_CHECK_MODE = 5'd0;
@@ -100,6 +104,9 @@ module wbl_tenant_mgr (
   localparam [4:0] TR_FQ_HEAD_ADDR_HI = 5'd23;
   localparam [4:0] TR_FQ_HEAD_INFO = 5'd24;
   localparam [4:0] TR_FQ_POP = 5'd25;
+  localparam [4:0] TR_SHADOW_WAY_MASK = 5'd28;
+  localparam [4:0] TR_SHADOW_WEIGHT = 5'd29;
+  localparam [4:0] TR_SHADOW_QUOTA = 5'd30;
 
   // counter kinds
   localparam [1:0] KIND_HIT = 2'd0;
@@ -136,12 +143,21 @@ module wbl_tenant_mgr (
 
   // configuration registers
   reg  [         AXI_W-1:6] tag_base_reg;
-  reg  [        MODE_W-1:0] mode_reg       [ 0:TENANTS-1];
-  reg  [        LINE_W-1:0] sys_base_reg   [ 0:TENANTS-1];
-  reg  [        LINE_W-1:0] sys_limit_reg  [ 0:TENANTS-1];
-  reg  [          WAYS-1:0] way_mask_reg   [ 0:TENANTS-1];
-  reg  [      WEIGHT_W-1:0] weight_reg     [ 0:TENANTS-1];
-  reg  [       QUOTA_W-1:0] quota_reg      [ 0:TENANTS-1];
+  reg  [        MODE_W-1:0] mode_reg         [ 0:TENANTS-1];
+  reg  [        LINE_W-1:0] sys_base_reg     [ 0:TENANTS-1];
+  reg  [        LINE_W-1:0] sys_limit_reg    [ 0:TENANTS-1];
+  reg  [          WAYS-1:0] way_mask_reg     [ 0:TENANTS-1];
+  reg  [      WEIGHT_W-1:0] weight_reg       [ 0:TENANTS-1];
+  reg  [       QUOTA_W-1:0] quota_reg        [ 0:TENANTS-1];
+  reg  [          WAYS-1:0] shadow_way_reg   [ 0:TENANTS-1];
+  reg  [      WEIGHT_W-1:0] shadow_weight_reg[ 0:TENANTS-1];
+  reg  [       QUOTA_W-1:0] shadow_quota_reg [ 0:TENANTS-1];
+
+  // shadow apply
+  wire [       TENANTS-1:0] apply_start;
+  wire [       TENANTS-1:0] apply_busy;
+  wire [       TENANTS-1:0] apply_copy;
+  reg  [       TENANTS-1:0] apply_done_reg;
 
   // write error status
   reg                       pick_valid_reg;
@@ -163,13 +179,13 @@ module wbl_tenant_mgr (
   reg  [SLICES*TENANTS-1:0] hit_in_reg;
   reg  [SLICES*TENANTS-1:0] miss_in_reg;
   reg  [       TENANTS-1:0] fault_in_reg;
-  reg  [         INC_W-1:0] inc_reg        [0:COUNTERS-1];
-  reg  [         INC_W-1:0] inc_next       [0:COUNTERS-1];
+  reg  [         INC_W-1:0] inc_reg          [0:COUNTERS-1];
+  reg  [         INC_W-1:0] inc_next         [0:COUNTERS-1];
   reg  [         INC_W-1:0] hit_sum;
   reg  [         INC_W-1:0] miss_sum;
-  reg  [              31:0] count_lo_reg   [0:COUNTERS-1];
-  reg  [              31:0] count_hi_reg   [0:COUNTERS-1];
-  reg                       carry_reg      [0:COUNTERS-1];
+  reg  [              31:0] count_lo_reg     [0:COUNTERS-1];
+  reg  [              31:0] count_hi_reg     [0:COUNTERS-1];
+  reg                       carry_reg        [0:COUNTERS-1];
   reg                       snap_load_reg;
   reg  [               4:0] snap_index_reg;
   reg  [              31:0] snap_reg;
@@ -242,6 +258,8 @@ module wbl_tenant_mgr (
         REG_ERR_ADDR_LO:   read_value = err_addr_reg[31:0];
         REG_ERR_ADDR_HI:   read_value = {27'd0, err_addr_reg[AXI_W-1:32]};
         REG_FAULT_PENDING: read_value = {24'd0, fq_pending};
+        REG_APPLY:         read_value = {24'd0, apply_busy};
+        REG_APPLY_DONE:    read_value = {24'd0, apply_done_reg};
         default:           mapped = 1'b0;
       endcase
     end else if (tenant_area) begin
@@ -275,6 +293,9 @@ module wbl_tenant_mgr (
         TR_FQ_OVERFLOW: read_value = {16'd0, fq_overflow[{tenant, 4'b0000}+:16]};
         TR_FQ_HEAD_ADDR_LO, TR_FQ_HEAD_ADDR_HI, TR_FQ_HEAD_INFO: fq_head = 1'b1;
         TR_FQ_POP: read_value = 32'd0;
+        TR_SHADOW_WAY_MASK: read_value = {16'd0, shadow_way_reg[tenant]};
+        TR_SHADOW_WEIGHT: read_value = {24'd0, shadow_weight_reg[tenant]};
+        TR_SHADOW_QUOTA: read_value = {25'd0, shadow_quota_reg[tenant]};
         default: mapped = 1'b0;
       endcase
     end
@@ -379,9 +400,6 @@ module wbl_tenant_mgr (
         mode_reg[t]      <= `WBL_MODE_OFF;
         sys_base_reg[t]  <= {LINE_W{1'b1}};
         sys_limit_reg[t] <= {LINE_W{1'b0}};
-        way_mask_reg[t]  <= {WAYS{1'b1}};
-        weight_reg[t]    <= WEIGHT_RESET;
-        quota_reg[t]     <= QUOTA_MAX;
       end
     end else if (do_write) begin
       if (global_area) begin
@@ -401,22 +419,87 @@ module wbl_tenant_mgr (
           TR_SYS_BASE_HI:  sys_base_reg[tenant][LINE_W-1:25] <= merged[7:0];
           TR_SYS_LIMIT_LO: sys_limit_reg[tenant][24:0] <= merged[31:7];
           TR_SYS_LIMIT_HI: sys_limit_reg[tenant][LINE_W-1:25] <= merged[7:0];
-          TR_WAY_MASK:     way_mask_reg[tenant] <= merged[WAYS-1:0];
-          TR_WEIGHT: begin
-            weight_reg[tenant] <= (merged[WEIGHT_W-1:0] == {WEIGHT_W{1'b0}}) ?
-                {{(WEIGHT_W - 1) {1'b0}}, 1'b1} : merged[WEIGHT_W-1:0];
-          end
-          TR_QUOTA: begin
-            if (merged[QUOTA_W-1:0] < QUOTA_MIN) begin
-              quota_reg[tenant] <= QUOTA_MIN;
-            end else if (merged[QUOTA_W-1:0] > QUOTA_MAX) begin
-              quota_reg[tenant] <= QUOTA_MAX;
-            end else begin
-              quota_reg[tenant] <= merged[QUOTA_W-1:0];
-            end
-          end
           default:         ;
         endcase
+      end
+    end
+  end
+
+  // shadow way mask, weight and quota
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (t = 0; t < TENANTS; t = t + 1) begin
+        shadow_way_reg[t]    <= {WAYS{1'b1}};
+        shadow_weight_reg[t] <= WEIGHT_RESET;
+        shadow_quota_reg[t]  <= QUOTA_MAX;
+      end
+    end else if (do_write && tenant_area) begin
+      case (offset)
+        TR_SHADOW_WAY_MASK: shadow_way_reg[tenant] <= merged[WAYS-1:0];
+        TR_SHADOW_WEIGHT: begin
+          shadow_weight_reg[tenant] <= (merged[WEIGHT_W-1:0] == {WEIGHT_W{1'b0}}) ?
+              {{(WEIGHT_W - 1) {1'b0}}, 1'b1} : merged[WEIGHT_W-1:0];
+        end
+        TR_SHADOW_QUOTA: begin
+          if (merged[QUOTA_W-1:0] < QUOTA_MIN) begin
+            shadow_quota_reg[tenant] <= QUOTA_MIN;
+          end else if (merged[QUOTA_W-1:0] > QUOTA_MAX) begin
+            shadow_quota_reg[tenant] <= QUOTA_MAX;
+          end else begin
+            shadow_quota_reg[tenant] <= merged[QUOTA_W-1:0];
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // active set, loaded from the shadows when the tenant's apply completes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (t = 0; t < TENANTS; t = t + 1) begin
+        way_mask_reg[t] <= {WAYS{1'b1}};
+        weight_reg[t]   <= WEIGHT_RESET;
+        quota_reg[t]    <= QUOTA_MAX;
+      end
+    end else begin
+      for (t = 0; t < TENANTS; t = t + 1) begin
+        if (apply_copy[t]) begin
+          way_mask_reg[t] <= shadow_way_reg[t];
+          weight_reg[t]   <= shadow_weight_reg[t];
+          quota_reg[t]    <= shadow_quota_reg[t];
+        end
+      end
+    end
+  end
+
+  assign apply_start = (do_write && global_area && (addr_reg == REG_APPLY)) ?
+      (wdata_reg[TENANTS-1:0] & strb_mask[TENANTS-1:0]) : {TENANTS{1'b0}};
+
+  wbl_tenant_apply u_apply (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (apply_start),
+      .l1_tenant_idle   (l1_tenant_idle),
+      .slice_tenant_idle(slice_tenant_idle),
+      .busy             (apply_busy),
+      .copy             (apply_copy)
+  );
+
+  // done is set by the copy, cleared by a write of one or by a new apply
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apply_done_reg <= {TENANTS{1'b0}};
+    end else begin
+      for (t = 0; t < TENANTS; t = t + 1) begin
+        if (apply_copy[t]) begin
+          apply_done_reg[t] <= 1'b1;
+        end else if (apply_start[t] && !apply_busy[t]) begin
+          apply_done_reg[t] <= 1'b0;
+        end else if (do_write && global_area && (addr_reg == REG_APPLY_DONE) &&
+                     wdata_reg[t] && strb_reg[0]) begin
+          apply_done_reg[t] <= 1'b0;
+        end
       end
     end
   end
@@ -559,6 +642,6 @@ module wbl_tenant_mgr (
   endgenerate
 
   assign cfg_tag_base    = {tag_base_reg, 6'd0};
-  assign cfg_tenant_hold = {TENANTS{1'b0}};
+  assign cfg_tenant_hold = apply_busy;
 
 endmodule

@@ -150,15 +150,14 @@ module wbl_top (
   wire [NUM_SLICE-1:0] slice_error_valid;
   wire [NUM_SLICE*`WBL_AXI_ADDR_W-1:0] slice_error_addr;
 
-  // host probe and shadow apply are not built yet, so their inputs and the idle
-  // reports are left unread
+  // host probe is not built yet, so its inputs are left unread
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_SLICE-1:0] slice_probe_ready;
   wire [NUM_SLICE-1:0] slice_probe_done_valid;
   wire [NUM_SLICE*`WBL_PROBE_ID_W-1:0] slice_probe_done_id;
   wire [NUM_SLICE*`WBL_STATUS_W-1:0] slice_probe_done_status;
   wire probe_unused = &{1'b0, s_probe_req_valid, s_probe_req_id, s_probe_req_line,
-                        m_probe_rsp_ready, l1_tenant_idle, slice_tenant_idle};
+                        m_probe_rsp_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire all_slices_ready = &slice_ready;
@@ -320,35 +319,37 @@ module wbl_top (
 
   // tenant manager and fault unit
   wbl_ctrl u_ctrl (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_apb_psel     (s_apb_psel),
-      .s_apb_penable  (s_apb_penable),
-      .s_apb_pwrite   (s_apb_pwrite),
-      .s_apb_paddr    (s_apb_paddr),
-      .s_apb_pwdata   (s_apb_pwdata),
-      .s_apb_pstrb    (s_apb_pstrb),
-      .s_apb_pprot    (s_apb_pprot),
-      .s_apb_pready   (s_apb_pready),
-      .s_apb_prdata   (s_apb_prdata),
-      .s_apb_pslverr  (s_apb_pslverr),
-      .s_fault_valid  (l1_fault_valid),
-      .s_fault_ready  (l1_fault_ready),
-      .s_fault_rec    (l1_fault_rec),
-      .cfg_tag_base   (cfg_tag_base),
-      .cfg_check_mode (cfg_check_mode),
-      .cfg_sys_base   (cfg_sys_base),
-      .cfg_sys_limit  (cfg_sys_limit),
-      .cfg_way_mask   (cfg_way_mask),
-      .cfg_weight     (cfg_weight),
-      .cfg_quota      (cfg_quota),
-      .cfg_tenant_hold(cfg_tenant_hold),
-      .hit_event      (slice_hit_event),
-      .miss_event     (slice_miss_event),
-      .error_valid    (slice_error_valid),
-      .error_addr     (slice_error_addr),
-      .irq_fault      (irq_fault),
-      .irq_error      (irq_error)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_pstrb      (s_apb_pstrb),
+      .s_apb_pprot      (s_apb_pprot),
+      .s_apb_pready     (s_apb_pready),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pslverr    (s_apb_pslverr),
+      .s_fault_valid    (l1_fault_valid),
+      .s_fault_ready    (l1_fault_ready),
+      .s_fault_rec      (l1_fault_rec),
+      .cfg_tag_base     (cfg_tag_base),
+      .cfg_check_mode   (cfg_check_mode),
+      .cfg_sys_base     (cfg_sys_base),
+      .cfg_sys_limit    (cfg_sys_limit),
+      .cfg_way_mask     (cfg_way_mask),
+      .cfg_weight       (cfg_weight),
+      .cfg_quota        (cfg_quota),
+      .cfg_tenant_hold  (cfg_tenant_hold),
+      .l1_tenant_idle   (l1_tenant_idle),
+      .slice_tenant_idle(slice_tenant_idle),
+      .hit_event        (slice_hit_event),
+      .miss_event       (slice_miss_event),
+      .error_valid      (slice_error_valid),
+      .error_addr       (slice_error_addr),
+      .irq_fault        (irq_fault),
+      .irq_error        (irq_error)
   );
 
   // host probe, not built: never ready, never responds

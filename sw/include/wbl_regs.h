@@ -20,6 +20,8 @@
 #define WBL_ERR_ADDR_LO               0x024u
 #define WBL_ERR_ADDR_HI               0x028u
 #define WBL_FAULT_PENDING             0x030u
+#define WBL_APPLY                     0x040u
+#define WBL_APPLY_DONE                0x044u
 
 /* PARAMS */
 #define WBL_PARAMS_SMS_SHIFT          0u
@@ -44,6 +46,12 @@
 
 /* FAULT_PENDING: bit t set while the fault queue of tenant t is not empty */
 #define WBL_FAULT_PENDING_MASK        0x000000FFu
+
+/* APPLY: write 1 to bit t to apply tenant t's shadows, reads 1 while that apply runs */
+#define WBL_APPLY_MASK                0x000000FFu
+#define WBL_APPLY_BIT(t)              (1u << (t))
+/* APPLY_DONE: bit t set when tenant t's apply has completed, write 1 to clear */
+#define WBL_APPLY_DONE_MASK           0x000000FFu
 
 /* per-tenant block */
 #define WBL_TENANT_BASE               0x400u
@@ -70,6 +78,9 @@
 #define WBL_T_FQ_HEAD_ADDR_HI         0x5Cu
 #define WBL_T_FQ_HEAD_INFO            0x60u
 #define WBL_T_FQ_POP                  0x64u
+#define WBL_T_SHADOW_WAY_MASK         0x70u
+#define WBL_T_SHADOW_WEIGHT           0x74u
+#define WBL_T_SHADOW_QUOTA            0x78u
 
 /* CHECK_MODE (value 3 is reserved; writing it leaves the mode unchanged) */
 #define WBL_CHECK_MODE_MASK           0x00000003u
@@ -81,7 +92,7 @@
 #define WBL_SYS_LO_MASK               0xFFFFFF80u
 #define WBL_SYS_HI_MASK               0x000000FFu
 
-/* WAY_MASK, WEIGHT, QUOTA */
+/* WAY_MASK, WEIGHT, QUOTA (read-only active values) and their shadows */
 #define WBL_WAY_MASK_MASK             0x0000FFFFu
 #define WBL_WEIGHT_MASK               0x000000FFu /* 0 is stored as 1 */
 #define WBL_QUOTA_MASK                0x0000007Fu /* clamped to 4..68 */
