@@ -471,5 +471,6 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_scope_tests.svh"
   `include "tb_top_amo_tests.svh"
+  `include "tb_top_probe_tests.svh"
 
 endmodule
