@@ -279,20 +279,10 @@ Tag cache
 Organisation
 ~~~~~~~~~~~~
 
-The tag cache holds 128 tag lines of 64 B in 16 sets of 8 ways. Local line *LL* has
-tag-line number ``TL = LL[29:5]``, and its tag line is at ``cfg_tag_base + TL * 64``. The
-address tag is ``TL[24:4]``. The set is the low four bits of the tag-line number folded
-with the address tag:
-
-.. code-block:: text
-
-   set = TL[3:0] ^ TL[7:4] ^ TL[11:8] ^ TL[15:12] ^ TL[19:16] ^ TL[23:20] ^ {3'b0, TL[24]}
-
-A sequential stream still visits all 16 sets in every 16 tag lines. A stream with a
-stride of 256 local lines, which steps the tag-line number by 8, is spread over every set
-instead of two. Because the fold uses only address-tag bits, ``TL[3:0]`` is recovered from
-the set and the stored address tag for fetches and write-backs. The 16 tag bits of *LL*
-are at ``[LL[4:0]*16 +: 16]`` of the line, four bits per sector with sector 0 lowest. Address tags, valid, pending, dirty,
+The tag cache holds 128 tag lines of 64 B in 16 sets of 8 ways. The tag line of local
+line *LL* is at ``cfg_tag_base + (LL >> 5) * 64``, its set is ``LL[8:5]`` and its
+address tag ``LL[29:9]``. The 16 tag bits of *LL* are at ``[LL[4:0]*16 +: 16]`` of the
+line, four bits per sector with sector 0 lowest. Address tags, valid, pending, dirty,
 fetch-needed, recently-used and owner bits are flops. The data is one ``wbl_ram_sp``
 of 128 words of 512 bits.
 
@@ -321,10 +311,7 @@ Refusal                                Reason
 Op queue holds five or more entries    Room for the tag stores and victims of the
                                        three older requests in flight
 Background work waited 8 cycles        Tag fills, tag stores and victim reads get the
-                                       data RAM. Work that requests the RAM from cycle
-                                       *w* and is not served refuses the lookup in S1 in
-                                       cycle *w* + 8 and gets the RAM in *w* + 9. A tag
-                                       store in S4 in cycle *t* requests it from *t* + 1
+                                       data RAM
 Same tenant, same set, other tag line  An older request in S2, S3 or S4 may allocate
 allocatable in S2, S3 or S4            that set, and the one-pending rule must hold
 =====================================  =================================================

@@ -411,16 +411,6 @@ function automatic logic [36:0] tag_addr(logic [29:0] local_line);
   return cfg_tag_base + {local_line[29:5], 6'b0};
 endfunction
 
-// first local line of tag line number index of a tag-cache set; the set is the low four bits of
-// the tag-line number xor the 4-bit groups of its address tag
-function automatic logic [29:0] tc_line(int set, int index);
-  logic [20:0] atag;
-  logic [ 3:0] fold;
-  atag = 21'(index);
-  fold = atag[3:0] ^ atag[7:4] ^ atag[11:8] ^ atag[15:12] ^ atag[19:16] ^ {3'b0, atag[20]};
-  return {atag, 4'(set) ^ fold, 5'b0};
-endfunction
-
 // expected 16 tag bits of a local line: the latest tag store, else memory
 function automatic logic [15:0] ref_tags(logic [29:0] local_line);
   logic [511:0] beat;
