@@ -81,7 +81,9 @@ def build(unit, build_dir, jobs, define=None, optimise=None):
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-O2", "-j", str(jobs), "+incdir+rtl/include",
            "--x-assign", "unique", "--x-initial", "unique",
+           "--output-groups", "0",
            "-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW=-O0 OPT_GLOBAL={level}",
+           "-MAKEFLAGS", f"-f {ROOT / 'dv/common/testbench.mk'}",
            "-f", "rtl/wbl.f", "-f", f"dv/{unit}/files.f", "--top-module", f"tb_{unit}",
            "-Mdir", str(build_dir)]
     if define:
