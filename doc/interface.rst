@@ -993,8 +993,6 @@ The following behaviour is specified above but not yet present in the RTL.
   system-acquire marker REQ_ERROR, so a SYS-scope ACQUIRE or ACQ_REL fence, and
   a SYS-scope acquire load or acquire atomic that succeeds at the slice, are
   answered REQ_ERROR. The L1 sends the markers and passes their status on.
-* Atomics on system-attribute lines, and on absent lines for which no way
-  qualifies. The slice answers them REQ_ERROR.
 * Host probe. ``s_probe_req_ready`` and ``m_probe_rsp_valid`` stay low.
 * Maintenance commands (flush and invalidate by tenant, by address range or of
   the whole cache). Their register range is unmapped.

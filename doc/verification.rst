@@ -514,7 +514,11 @@ normally ends a hung test long before that.
 
 The C++ that Verilator generates is compiled with ``OPT_FAST`` and
 ``OPT_GLOBAL`` set per testbench and ``OPT_SLOW`` at ``-O0``, in place of
-Verilator's default ``-Os``.
+Verilator's default ``-Os``. Every generated file is compiled on its own
+(``--output-groups 0``), and ``dv/common/testbench.mk`` compiles the testbench
+module's own files at ``-O0``. Verilator turns the top-level testbench's initial
+block, with every test task inlined, into one coroutine of about 200,000 lines,
+which took over twelve minutes at ``-O1`` and 52 s at ``-O0`` on this machine.
 
 .. list-table::
    :header-rows: 1

@@ -17,27 +17,39 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
 ## Features that work
 
 - L1 per SM: 128 B lines in four sectors, 4 ways, 32 miss entries with sector
-  merging and one line buffer each, write-through without allocation, stale marking
-  of miss entries on writes and acquires, 6-cycle hits, tag checks against the L1's
-  tag copy in OFF, SYNC and ASYNC modes, one tenant per SM with drain and flash
-  invalidate on a switch.
-- Scope engine in the L1 for CTA and GPU scope: per-warp write counters, release
-  stores and tag stores, release, acquire and acq_rel fences with one release marker
-  per slice, GPU-scope acquire loads checked at the slice with a flash invalidate.
-- Request crossbar with credits per (slice, tenant) channel, per-tenant deficit
-  round-robin at every output and a lock that keeps a two-flit store from starving.
-  Response crossbar with a separable allocator.
+  merging and line buffers in single-port RAM (two banks per sector), write-through
+  without allocation, stale marking of miss entries on writes and acquires, 6-cycle
+  hits, tag checks against the L1's tag copy in OFF, SYNC and ASYNC modes, one tenant
+  per SM with drain and flash invalidate on a switch.
+- Scope engine in the L1: per-warp write counters, release stores, tag stores,
+  atomics and fences at CTA, GPU and SYS scope with one release marker per slice,
+  GPU-scope acquire loads checked at the slice with a flash invalidate, and the
+  system-acquire marker round that a SYS-scope acquire sends before its invalidate.
+- Atomics at the SM port: forwarded to the slice on the tenant's channel, with
+  invalidation of the touched sector, stale marking, the warp's write count, release
+  and acquire semantics, and REQ_ERROR for a malformed atomic.
+- Request crossbar with credits per (slice, tenant) channel, 12-flit channel buffers,
+  per-tenant deficit round-robin at every output, the flit selected one cycle after
+  the grant, and a lock that keeps a two-flit store from starving. Response crossbar
+  with a separable allocator.
 - L2 slice: ingress buffers in RAM with deficit round-robin over tenants and a charge
   for every pipeline cycle, an eight-stage pipeline with commit as the single point of
   state change, squash and replay, 96 MSHRs (four reserved per tenant, 64 shared under
   quota), way masks and ownership on every fill, write-around of partial stores,
-  store tag checks before commit, tag-only MSHRs, atomic hits through the far-atomics
-  ALU (integer and FP32 add), system-attribute lines written through.
+  store tag checks before commit, tag-only MSHRs, system-attribute lines written
+  through, and system release markers acknowledged from per-tenant sequence counters
+  of the system write-throughs.
+- Far atomics in the slice (integer and FP32 add): hits through the ALU, misses parked
+  on the line's MSHR with their operands (eight operand slots per slice) and performed
+  in park order on the fill, a fill without a way performed on the fill data and
+  written around, atomics on system lines written through, no update on a tag
+  mismatch.
 - Memory side per slice: tag cache with per-tenant pending limit, write-back buffer
   with write tracking, AXI4 manager whose RREADY never waits on the pipeline.
-- APB4 registers for the configuration, 64-bit hit, miss and fault counters, fault
-  queues of 32 records per tenant with overflow counts and interrupts, write-error
-  status. C header in `sw/include/wbl_regs.h`.
+- APB4 registers for the configuration, shadow way masks, weights and quotas applied
+  per tenant once every L1 and slice reports the tenant idle, 64-bit hit, miss and
+  fault counters, fault queues of 32 records per tenant with overflow counts and
+  interrupts, write-error status. C header in `sw/include/wbl_regs.h`.
 
 ## Layout
 
@@ -93,42 +105,45 @@ the slice were not synthesized, and no unit has been placed and routed.
 ## Known issues
 
 Features not built:
-- System scope: SYS-scope releases and fences, the system release and
-  system-acquire markers, the epoch flip with its walk (answered REQ_ERROR at the L1;
-  a SYS-scope acquire load is served like a GPU-scope one).
-- Atomics at the SM port: the L1 answers every ATOMIC REQ_ERROR. The slice performs
-  atomic hits, fetches the line for a miss and replays, and answers REQ_ERROR for an
-  atomic to a system line or to an absent line with no qualifying way. Release and
-  acquire semantics on atomics are not built.
-- Host probe and probe router, maintenance (flush and invalidate), shadow copies of
-  way masks, weights and quotas with apply after quiesce.
-- The isolation measurement (seven aggressors against a victim) is not written.
+- System epoch flip in the slices: the slices answer a system-acquire marker
+  REQ_ERROR, so a SYS-scope acquire fence, and a SYS-scope acquire load or acquire
+  atomic that succeeds at the slice, is answered REQ_ERROR. Stale MSHRs, the
+  per-tenant walk and the stale fill kept in its way are not built either.
+- Host probe and probe router, and maintenance (flush and invalidate). The probe port
+  is never ready and the maintenance register range is unmapped.
+- The isolation measurement (seven aggressors against a victim), the tag-check cost
+  figure, a per-tenant share of the dirty tag-line write-back pool, and bound
+  checkers for the three invariants of the requirements are not in the suite.
 - The coverage and formal targets are not built.
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make test` and reported, not
 counted as failures):
-- `top/atomics`: atomics are answered REQ_ERROR (not built).
-- `top/fences`: the SYS-scope fence is answered REQ_ERROR (not built).
-- `top/host_probe`: the probe port is never ready (not built).
-- `slice/sys_acquire`: the system-acquire marker is not built.
-- `top/fig_hit_bw_8tenant`: 49.5% against 85%; the cause has not been found.
-- `top/fig_miss_bw`: 23.77 GB/s against 25.6 from the SM ports, while the slice alone
-  reaches 26.20 GB/s.
-- `top/fig_wb_bw`: the dirty-eviction stream at the top level shows no write-back
-  beat in its measurement window, and its 16,384 full-line stores take 407,070
-  cycles; the cause has not been found.
+FAILING_TESTS
 
 Other weaknesses:
-- Timing at 575 MHz fails after two rounds of changes in `wbl_xbar_req` (-310 ps,
-  input pop through the flit multiplexer select tree) and `wbl_slice_ingress`
-  (-60 ps, arriving tenant through the pick into the buffer RAM address). The whole
-  L1 and the slice have no synthesis result.
-- The L1 miss line buffers are flops (32 x 1024 bits, about 304,000 cells per L1 in
-  synthesis) and should move into RAM.
-- Mutants: 30 rows are drawn. Rows 11 and 16 survive every test of their unit and
-  have neither a new test nor an equivalence argument, so they do not run in CI. Rows
-  18 and 23 are waived as equivalent, with the reason in the table. The six slice rows
-  wait until the slice's own tests all pass.
+- Timing: `wbl_xbar_req` now selects the flit a cycle after the grant and
+  `wbl_slice_ingress` registers the arriving flit, with channel buffers and credits
+  raised from ten to twelve flits for the longer credit loop, but neither has been
+  synthesized since, so the last figures (-310 ps and -60 ps at 575 MHz) stand. A
+  synthesis of the whole `wbl_l1` and one of the whole `wbl_slice` were each stopped
+  without a result, the slice's after 90 minutes in ABC on a machine short of memory.
+- The eight operand slots of the slice's parked atomics are read at commit through
+  the 96-way target multiplexer and an 8:1 multiplexer of 138 bits; this path has not
+  been timed. When all eight slots are busy, an atomic miss squashes and waits.
+- On a line without a way nothing parks behind an atomic, because the fill buffer is
+  not updated with its result; later requests miss again and read memory behind the
+  write-around.
+- A malformed request with release semantics sends its release markers before it is
+  answered REQ_ERROR. While a SYS-scope acquire waits for its markers, other answers of
+  the same kind (fills, or acknowledgments) wait behind it.
+- A folded tag-cache set index that spreads strided streams over every set was tried
+  and withdrawn, because with it `slice/random_sync_1` returned wrong load data; the
+  cause was not found.
+- Mutants: 30 rows are drawn. Row 16 survives every test of its unit, including
+  `xbar/drr_first_round`, and has neither a killing test nor an equivalence argument,
+  so it does not run in CI. Rows 18 and 23 are waived as equivalent, with the reason
+  in the table. The six slice rows (25 to 30) were not run against the current slice
+  and stay pending.
 - `make model` was run outside CI with both models passing; the message-level model
   takes close to the five-minute limit on a loaded machine.
 - The crossbar's lock that holds credits for a waiting two-flit store is covered by
@@ -136,9 +151,9 @@ Other weaknesses:
 - Dirty tag lines are written back through a pool of two buffer and four tracking
   entries shared by all tenants, so a tenant's miss can wait briefly on another
   tenant's tag-line write-back.
-- The L1's acknowledgment and target slots each carry their own copy of the same
-  free-slot search.
+- Files past the house limit of about 600 lines: `wbl_l2_commit` (1,013),
+  `wbl_slice` (934), `wbl_l1` (770), `wbl_l1_pipe` (760), `wbl_tag_cache`, `wbl_wbb`,
+  `wbl_l1_miss`, `wbl_tenant_mgr`, `wbl_axi_mgr` and `wbl_l2_mshr` (617 to 716).
 - Two AXI memory models exist in `dv/` (the shared one and the memory-side unit
   testbench's own).
-- CI takes longer than its ten-minute aim, mostly the top-level Verilator build
-  and the Yosys elaboration.
+- CI takes longer than its ten-minute aim. CI_TIME
