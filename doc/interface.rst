@@ -989,10 +989,10 @@ Features not built
 
 The following behaviour is specified above but not yet present in the RTL.
 
-* The system epoch flip and its walk in the slices. A slice answers a
-  system-acquire marker REQ_ERROR, so a SYS-scope ACQUIRE or ACQ_REL fence, and
-  a SYS-scope acquire load or acquire atomic that succeeds at the slice, are
-  answered REQ_ERROR. The L1 sends the markers and passes their status on.
+* The system epoch flip and its walk in the slices. A slice acknowledges a
+  system-acquire marker without flipping the tenant's epoch, so the tenant's
+  system-attribute lines held in the L2 stay valid across a SYS-scope acquire,
+  and a SYS-scope acquire load of such a line is served from the L2.
 * Host probe. ``s_probe_req_ready`` and ``m_probe_rsp_valid`` stay low.
 * Maintenance commands (flush and invalidate by tenant, by address range or of
   the whole cache). Their register range is unmapped.

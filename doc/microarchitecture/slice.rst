@@ -409,11 +409,12 @@ Markers and other operations
    * - MARKER, RELEASE, GPU
      - OKAY at commit
    * - MARKER, RELEASE, SYS
-     - OKAY at commit once the tenant has no buffered or outstanding write
-       (``m_tenant_busy``) and no parked atomic with a result for memory, else
-       the channel sleeps
+     - OKAY at commit once every system write-through of the tenant accepted
+       before the marker has its write response (per-tenant sequence counters,
+       ``wbl_l2_sys``) and no parked atomic holds a result for memory, else the
+       channel sleeps
    * - MARKER, ACQUIRE, SYS
-     - REQ_ERROR (the epoch flip and walk are not built)
+     - OKAY at commit, without the epoch flip and walk, which are not built
 
 A write or marker answer is one flit with ``sect`` = 0 and ``last`` = 1. A
 TAG_FAULT or BUS_ERROR answer to a load is also a single flit.

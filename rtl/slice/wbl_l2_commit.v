@@ -504,8 +504,11 @@ module wbl_l2_commit (
       end else begin
         commit = 1'b1;
         rsp = 1'b1;
+        // The system-acquire marker is acknowledged without the epoch flip, which is not
+        // built, so the tenant's system lines held here stay valid across the acquire.
         if (!((op == `WBL_OP_MARKER) && (sem == `WBL_SEM_RELEASE) &&
-              ((scope == `WBL_SCOPE_GPU) || (scope == `WBL_SCOPE_SYS)))) begin
+              ((scope == `WBL_SCOPE_GPU) || (scope == `WBL_SCOPE_SYS))) &&
+            !((op == `WBL_OP_MARKER) && (sem == `WBL_SEM_ACQUIRE) && (scope == `WBL_SCOPE_SYS))) begin
           rsp_status = `WBL_ST_REQ_ERROR;
         end
       end

@@ -84,12 +84,12 @@ Each figure is printed by `make test` as a `FIGURE` line of the named test.
 | figure | target | measured | test |
 |---|---|---|---|
 | L1 hit latency | 6 cycles | 6 cycles | `top/fig_l1_hit`, `l1/hit_latency` |
-| Unloaded L2 hit at the SM port | at most 36 cycles | 26 cycles | `top/fig_l2_hit` |
-| Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 94.7% | `top/fig_hit_bw_1tenant` |
-| Hit throughput, eight tenants of two SMs | at least 85% | 49.5% (missed) | `top/fig_hit_bw_8tenant` |
+| Unloaded L2 hit at the SM port | at most 36 cycles | 28 cycles | `top/fig_l2_hit` |
+| Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 96.3% | `top/fig_hit_bw_1tenant` |
+| Hit throughput, eight tenants of two SMs | at least 85% | 48.9% (missed; the stimulus measures misses) | `top/fig_hit_bw_8tenant` |
 | Hit throughput of one slice, eight tenants | at least 0.85 flit/cycle | 0.998 | `slice/perf_hit_tput` |
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.20 GB/s | `slice/perf_miss_bw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 23.77 GB/s (missed) | `top/fig_miss_bw` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 23.76 GB/s (missed) | `top/fig_miss_bw` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
 | Write-back bandwidth per slice from the SM ports, 300 ns | reported | 0.00 GB/s (fails) | `top/fig_wb_bw` |
@@ -105,9 +105,10 @@ the slice were not synthesized, and no unit has been placed and routed.
 ## Known issues
 
 Features not built:
-- System epoch flip in the slices: the slices answer a system-acquire marker
-  REQ_ERROR, so a SYS-scope acquire fence, and a SYS-scope acquire load or acquire
-  atomic that succeeds at the slice, is answered REQ_ERROR. Stale MSHRs, the
+- System epoch flip in the slices: a slice acknowledges the system-acquire marker
+  without flipping the tenant's epoch, so the tenant's system-attribute lines held in
+  the L2 stay valid across a SYS-scope acquire, and a host write or another SM's system
+  write behind such a line is not seen until the line is evicted. Stale MSHRs, the
   per-tenant walk and the stale fill kept in its way are not built either.
 - Host probe and probe router, and maintenance (flush and invalidate). The probe port
   is never ready and the maintenance register range is unmapped.
@@ -118,7 +119,25 @@ Features not built:
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make test` and reported, not
 counted as failures):
-FAILING_TESTS
+- `slice/sys_acquire` and the top-level system-scope tests `sys_msg_pass`,
+  `pm_dr2_stale_mshr`, `pm_dr3_marker_ack`, `pm_dr3_walk_wait`, `pm_sys_tags`,
+  `fig_sys_acquire_loaded` and `sys_reset_marker`: the epoch flip and walk are not
+  built, so a SYS-scope acquire does not make host writes or other SMs' system writes
+  held in the L2 visible.
+- `top/dr4_amo_no_way`: the memory result of an atomic performed without a way
+  differs from the reference model; the cause has not been found.
+- `top/amo_sys_line` and `top/amo_msg_pass`: atomics with acquire and release
+  semantics on system lines, and message passing through them, differ from the model.
+- `top/reset_mid_apply`: after a reset in the middle of a shadow apply, one request
+  gets no response within 40,000 cycles; the cause has not been found.
+- `top/host_probe`: the probe port is never ready (not built).
+- `top/fig_hit_bw_8tenant`: 48.9% against 85%. The stimulus puts 32 lines of eight
+  tenants on each set of 16 ways, so the window measures misses; a corrected stimulus
+  was written but not run.
+- `top/fig_miss_bw`: 23.76 GB/s against 25.6 from the SM ports, while the slice alone
+  reaches 26.20 GB/s.
+- `top/fig_wb_bw`: the dirty-eviction stream at the top level shows no write-back
+  beat in its measurement window; the cause has not been found.
 
 Other weaknesses:
 - Timing: `wbl_xbar_req` now selects the flit a cycle after the grant and
