@@ -98,7 +98,8 @@ Each figure is printed by `make test` as a `FIGURE` line of the named test.
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
 
 Synthesis at 575 MHz (ASAP7 slow corner, before placement, `make synth`), as listed in
-`doc/implementation.rst`: `wbl_ctrl` +195 ps, `wbl_xbar_rsp` +10 ps, the L1 sub-modules
+`doc/implementation.rst`, measured before the crossbar's added select stage and the L1
+line buffers in RAM, neither of which has been synthesized since: `wbl_ctrl` +195 ps, `wbl_xbar_rsp` +10 ps, the L1 sub-modules
 +35 ps or better, `wbl_slice_ingress` -60 ps, `wbl_xbar_req` -310 ps. The whole L1 and
 the slice were not synthesized, and no unit has been placed and routed.
 
@@ -175,4 +176,7 @@ Other weaknesses:
   `wbl_l1_miss`, `wbl_tenant_mgr`, `wbl_axi_mgr` and `wbl_l2_mshr` (617 to 716).
 - Two AXI memory models exist in `dv/` (the shared one and the memory-side unit
   testbench's own).
-- CI takes longer than its ten-minute aim. CI_TIME
+- CI takes longer than its ten-minute aim. On eight cores here `make lint` took 84 s,
+  `make elab` 402 s and the top-level build 483 to 519 s; the failing
+  `top/fig_wb_bw` runs until the test runner's 900 s limit. No run on two cores
+  was made.
