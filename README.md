@@ -120,21 +120,17 @@ Features not built:
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make test` and reported, not
 counted as failures):
-- `slice/sys_acquire` and the top-level system-scope tests `sys_msg_pass`,
-  `pm_dr2_stale_mshr`, `pm_dr3_marker_ack`, `pm_dr3_walk_wait`, `pm_sys_tags`,
-  `fig_sys_acquire_loaded` and `sys_reset_marker`: the epoch flip and walk are not
-  built, so a SYS-scope acquire does not make host writes or other SMs' system writes
-  held in the L2 visible.
+- `slice/sys_acquire`, `top/pm_dr2_stale_mshr`, `top/pm_dr3_marker_ack` and
+  `top/pm_dr3_walk_wait`: the epoch flip and walk are not built, so a SYS-scope
+  acquire does not make a host write behind a system line held in the L2 visible.
 - `top/dr4_amo_no_way`: the memory result of an atomic performed without a way
   differs from the reference model; the cause has not been found.
-- `top/amo_sys_line` and `top/amo_msg_pass`: atomics with acquire and release
-  semantics on system lines, and message passing through them, differ from the model.
 - `top/reset_mid_apply`: after a reset in the middle of a shadow apply, one request
   gets no response within 40,000 cycles; the cause has not been found.
 - `top/host_probe`: the probe port is never ready (not built).
 - `top/fig_hit_bw_8tenant`: 48.9% against 85%. The stimulus puts 32 lines of eight
   tenants on each set of 16 ways, so the window measures misses; a corrected stimulus
-  was written but not run.
+  has not landed.
 - `top/fig_miss_bw`: 23.76 GB/s against 25.6 from the SM ports, while the slice alone
   reaches 26.20 GB/s.
 - `top/fig_wb_bw`: the dirty-eviction stream at the top level shows no write-back
@@ -156,6 +152,9 @@ Other weaknesses:
 - A malformed request with release semantics sends its release markers before it is
   answered REQ_ERROR. While a SYS-scope acquire waits for its markers, other answers of
   the same kind (fills, or acknowledgments) wait behind it.
+- `top/fig_sys_acquire_loaded` passes but reports 6 cycles for a system acquire
+  under load, shorter than one marker round trip through the crossbars, so its
+  window does not measure what it names; this was not investigated.
 - A folded tag-cache set index that spreads strided streams over every set was tried
   and withdrawn, because with it `slice/random_sync_1` returned wrong load data; the
   cause was not found.
