@@ -6,4 +6,5 @@
 -f rtl/xbar/xbar.f
 -f rtl/l2mem/l2mem.f
 -f rtl/slice/slice.f
+rtl/top/wbl_probe_router.v
 rtl/top/wbl_top.v

@@ -34,6 +34,8 @@ its sector state.
    * - ``wbl_l2_mshr``
      - 96 miss status holding registers, target slots, fill buffer, line read issue,
        drain slot selection
+   * - ``wbl_slice_probe``
+     - four host probe entries, probe slot offer, line block, write tracking check
 
 The local line ``LL`` is the line address without its three hashed bits. The set is
 ``LL[7:0]`` and the address tag is ``LL[29:8]``.
@@ -55,7 +57,7 @@ instead of waiting in place.
    * - S0
      - select
      - Chooses the slot source in priority order: tag write slot, store gap, MSHR
-       drain slot (install or answer), ingress pick. No pick is taken in the slot
+       drain slot (install or answer), host probe, ingress pick. No pick is taken in the slot
        right after a load of both halves, and neither a pick nor a drain slot in the
        five slots after an atomic pick. Charges every slot that is not a pick to its
        tenant on ``s_charge``.
@@ -124,6 +126,10 @@ Slot kinds
      - the slot right after every store pick, the five slots after every atomic pick
      - write if the queue holds one
      - none
+   * - probe
+     - host probe entry in the issue state
+     - read
+     - read of the dirty sectors that are written back
 
 Tag writes wait in two four-entry queues, one for even and one for odd sets. Each
 tag RAM bank has its own write port, so both heads can be written in one cycle, and
@@ -557,8 +563,8 @@ raises the wake when it holds. A wake in the squash cycle leaves the channel awa
        placed in S0
    * - line
      - line has a live MSHR (non-load, full target slots, tag-only MSHR of another
-       tenant)
-     - an MSHR was freed in the last four cycles
+       tenant), or a host probe of the line is unfinished
+     - an MSHR was freed or a probe finished in the last four cycles
    * - tag
      - tag line missing, pending or refused
      - a tag line completed in the last four cycles, or ``m_tcl_wake[t]``
@@ -590,8 +596,76 @@ multiplexer to the RAM write data. The line read offer masks the 96 pending read
 their tenants' ``m_rd_space_ok`` ahead of a 96-entry priority encoder, all from
 registers. The S0 pick decision depends on the previous slot only, never on the header
 of the offered pick. The operand slot of a parked atomic is read at commit through
-the head target of the 96-way multiplexer and an 8:1 multiplexer of 138 bits. This
-path has not been timed.
+the head target of the 96-way multiplexer and an 8:1 multiplexer of 138 bits. The
+commit decision also compares the slot's line with the four probe entries. These
+paths have not been timed.
+
+Host probes
+-----------
+
+The probe engine (``wbl_slice_probe``) holds four probe entries. A probe from the
+router is accepted while an entry is free and the reset walk has ended. Each entry
+holds the probe's ID, its local line and an error flag, and moves through the
+states below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - state
+     - meaning
+   * - issue
+     - offered to S0, which places it after drain slots and ahead of picks
+   * - flight
+     - in S0 to S4
+   * - wait
+     - commit did not act, and the slot is offered again after four cycles, or
+       after 64 cycles or when an MSHR of the line is freed if the line had one
+   * - drain
+     - acted, waiting ten cycles and then until the write tracking check of the
+       line is clear
+   * - done, sent
+     - answer queued and in the answer register
+
+From acceptance until the drain ends, the line is blocked. A pick of the line
+squashes at commit with the line reason and its channel sleeps until the probe
+finishes, so every request that reaches commit after the probe was accepted is
+ordered after it. Loads that parked on the line's MSHR earlier are answered by that
+MSHR first. Drain slots are never blocked.
+
+At commit a probe slot acts as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - action
+   * - stale tag or MSHR view, pending way
+     - no action, retried after four cycles
+   * - live data MSHR for the line
+     - no action, retried when the MSHR is freed
+   * - present line with dirty sectors, no write-back space for its owner
+     - no action, retried after four cycles
+   * - present line with dirty sectors
+     - entry written invalid and clean, write-back entry reserved for the owner
+       tenant, dirty sectors read in S5 and pushed with sector strobes in S6
+   * - present clean line
+     - entry written invalid
+   * - absent line, or a tag-only MSHR
+     - nothing to change
+
+After acting, the entry checks the write tracking table of the memory side
+(``s_wt_check_local``, one entry per cycle in turn) until no write of the line is
+buffered or outstanding. The ten-cycle delay covers writes committed just before
+the probe, which reach the write tracking table up to six cycles after their commit
+(a write-around of an atomic). Because the line stays blocked, no later write of
+the line can keep the check busy. A write error reported by the memory side
+(``m_error_valid``) for the line while the entry is between acceptance and the end
+of the drain sets the error flag, and the answer is then BUS_ERROR. Dirty tag lines
+are not written back by a probe.
+
+A probe slot is not charged to any tenant. Each retry costs one pipeline slot.
 
 Status outputs
 --------------
@@ -635,5 +709,4 @@ Not built
 ---------
 
 The following are not yet in the slice: system-acquire markers with the epoch flip,
-stale MSHRs and the per-tenant walk, maintenance walks and host probes (the probe port
-is tied off), and the epoch compare on hits.
+stale MSHRs and the per-tenant walk, maintenance walks, and the epoch compare on hits.

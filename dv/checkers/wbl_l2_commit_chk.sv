@@ -11,7 +11,10 @@ module wbl_l2_commit_chk (
     input wire [1:0] m_reserve_flits,
     input wire [7:0] egress_space_ok,
     input wire       m_wbb_reserve_valid,
+    input wire [2:0] m_wbb_reserve_tenant,
     input wire [7:0] wbb_space_ok,
+    input wire       m_probe_acted,
+    input wire       m_probe_line_wait,
     input wire       c_alloc_valid,
     input wire       c_park_valid,
     input wire       c_pop_valid,
@@ -60,8 +63,19 @@ module wbl_l2_commit_chk (
 
   a_wbb_space :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_wbb_reserve_valid |-> (commit || c_alloc_valid || c_pop_valid) && wbb_space_ok[tenant])
+      m_wbb_reserve_valid |-> (commit || c_alloc_valid || c_pop_valid || m_probe_acted) &&
+          wbb_space_ok[m_wbb_reserve_tenant])
   else $error("write-back entry reserved without space");
+
+  // a probe changes state only when it acts, and never while its line has a data mshr
+  a_probe_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kind == 3'd7 && !m_probe_acted |-> !tw_valid && !m_wbb_reserve_valid)
+  else $error("probe changed state without acting");
+
+  a_probe_after_mshr :
+  assert property (@(posedge clk) disable iff (!rst_n) m_probe_line_wait |-> !m_probe_acted)
+  else $error("probe acted on a line with a data mshr");
 
   a_tcu_present :
   assert property (@(posedge clk) disable iff (!rst_n) m_tcu_valid |-> s4_tc_hit)
@@ -100,7 +114,10 @@ bind wbl_l2_commit wbl_l2_commit_chk u_wbl_l2_commit_chk (
     .m_reserve_flits    (m_reserve_flits),
     .egress_space_ok    (egress_space_ok),
     .m_wbb_reserve_valid(m_wbb_reserve_valid),
+    .m_wbb_reserve_tenant(m_wbb_reserve_tenant),
     .wbb_space_ok       (wbb_space_ok),
+    .m_probe_acted      (m_probe_acted),
+    .m_probe_line_wait  (m_probe_line_wait),
     .c_alloc_valid      (c_alloc_valid),
     .c_park_valid       (c_park_valid),
     .c_pop_valid        (c_pop_valid),

@@ -6,6 +6,7 @@ module wbl_l2_pipe_front_chk (
     input wire       sel_twrite,
     input wire       sel_bubble,
     input wire       sel_drain,
+    input wire       sel_probe,
     input wire       pick_fire,
     input wire       after_store_reg,
     input wire [2:0] amo_gap_reg,
@@ -21,7 +22,7 @@ module wbl_l2_pipe_front_chk (
   // one source per slot
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({sel_twrite, sel_bubble, sel_drain, pick_fire}))
+      $onehot0({sel_twrite, sel_bubble, sel_drain, sel_probe, pick_fire}))
   else $error("two sources selected in one slot");
 
   a_no_pick_before_ready :
@@ -30,11 +31,11 @@ module wbl_l2_pipe_front_chk (
 
   // the slot after a store stays off the data rams
   a_store_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) after_store_reg |-> !sel_drain && !pick_fire)
+  assert property (@(posedge clk) disable iff (!rst_n) after_store_reg |-> !sel_drain && !sel_probe && !pick_fire)
   else $error("data slot right after a store");
 
   a_atomic_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) (amo_gap_reg != 3'd0) |-> !sel_drain && !pick_fire)
+  assert property (@(posedge clk) disable iff (!rst_n) (amo_gap_reg != 3'd0) |-> !sel_drain && !sel_probe && !pick_fire)
   else $error("data slot within five slots of an atomic");
 
   // tag write queues, one per bank
@@ -70,6 +71,7 @@ bind wbl_l2_pipe_front wbl_l2_pipe_front_chk u_wbl_l2_pipe_front_chk (
     .sel_twrite     (sel_twrite),
     .sel_bubble     (sel_bubble),
     .sel_drain      (sel_drain),
+    .sel_probe      (sel_probe),
     .pick_fire      (pick_fire),
     .after_store_reg(after_store_reg),
     .amo_gap_reg    (amo_gap_reg),

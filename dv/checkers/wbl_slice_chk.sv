@@ -55,9 +55,9 @@ module wbl_slice_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !ready |-> !pick_ready && !m_egress_flit_valid)
   else $error("slice active during its reset walk");
 
-  a_probe_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !s_probe_ready && !m_probe_done_valid)
-  else $error("probe port active");
+  a_probe_quiet_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) !ready |-> !s_probe_ready && !m_probe_done_valid)
+  else $error("probe port active during the reset walk");
 
   a_pick_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pick_valid, pick_ready}))

@@ -495,6 +495,45 @@ task automatic t_dirty_tag_evict();
   drain();
 endtask
 
+// probes of dirty, clean, absent and written-around lines, and of a line with a fill pending
+task automatic t_probe();
+  logic [29:0] lines[6];
+  longint misses_before;
+  longint start;
+  for (int i = 0; i < 6; i++) lines[i] = ll(30 + i, 4);
+  store(0, lines[0], sector_be(4'hF));
+  store(0, lines[1], sector_be(4'b0011));
+  load(0, lines[2]);
+  drain();
+  for (int i = 0; i < 4; i++) probe_start(8'(i), lines[i]);
+  for (int i = 0; i < 4; i++) probe_finish(8'(i));
+  for (int i = 0; i < 4; i++) check_memory_line(lines[i]);
+  misses_before = miss_count[0];
+  for (int i = 0; i < 3; i++) load(0, lines[i]);
+  drain();
+  if (miss_count[0] - misses_before != 3) fail($sformatf("%0d misses after the probes, expected 3", miss_count[0] - misses_before));
+
+  u_mem.set_write_delay(800);
+  store(0, lines[4], random_partial_be(4'b0010));
+  drain();
+  start = cycle;
+  probe_start(8'd4, lines[4]);
+  probe_finish(8'd4);
+  check_memory_line(lines[4]);
+  u_mem.set_write_delay(0);
+
+  u_mem.set_latency(0, 0, 400);
+  load(0, lines[5]);
+  wait_cycles(30);
+  start = cycle;
+  probe_start(8'd5, lines[5]);
+  wait_cycles(10);
+  load(0, lines[5]);
+  probe_finish(8'd5);
+  drain();
+  if (probe_done_at[5] - start < 300) fail("probe answered before the pending fill");
+endtask
+
 task automatic t_errors();
   logic [29:0] a = ll(200, 15);
   logic [29:0] b = ll(201, 15);
@@ -1175,6 +1214,7 @@ task automatic run_test(input string name);
     "tagcache_miss": t_tagcache_miss();
     "dirty_tag_evict": t_dirty_tag_evict();
     "errors": t_errors();
+    "probe": t_probe();
     "mshr_reserved": t_mshr_reserved();
     "mask_shrink": t_mask_shrink();
     "atomics": t_atomics();

@@ -90,6 +90,9 @@ module tb_slice;
   logic [7:0] miss_event;
   logic m_error_valid;
   logic [36:0] m_error_addr;
+  logic s_probe_valid;
+  logic [7:0] s_probe_id;
+  logic [29:0] s_probe_local;
   logic s_probe_ready;
   logic m_probe_done_valid;
   logic [7:0] m_probe_done_id;
@@ -156,11 +159,12 @@ module tb_slice;
       .miss_event          (miss_event),
       .m_error_valid       (m_error_valid),
       .m_error_addr        (m_error_addr),
-      .s_probe_valid       (1'b0),
+      .s_probe_valid       (s_probe_valid),
       .s_probe_ready       (s_probe_ready),
-      .s_probe_id          (8'd0),
-      .s_probe_local       (30'd0),
+      .s_probe_id          (s_probe_id),
+      .s_probe_local       (s_probe_local),
       .m_probe_done_valid  (m_probe_done_valid),
+      .m_probe_done_ready  (1'b1),
       .m_probe_done_id     (m_probe_done_id),
       .m_probe_done_status (m_probe_done_status)
   );
@@ -502,6 +506,57 @@ slice_model model;
     longint start = cycle;
     while (ready !== 1'b1 && cycle - start < 5000) @(posedge clk);
     if (ready !== 1'b1) $fatal(1, "TEST FAILED: ready never rose");
+  endtask
+
+  // host probes: the answer cycle and status of every id
+  longint probe_done_at[256];
+  logic [1:0] probe_status[256];
+  bit probe_clean_at_done[256];
+  logic [29:0] s_probe_local_of[256];
+
+  always @(posedge clk) begin
+    if (rst_n && m_probe_done_valid) begin
+      probe_done_at[m_probe_done_id] = cycle;
+      probe_status[m_probe_done_id] = m_probe_done_status;
+      probe_clean_at_done[m_probe_done_id] = !u_mem.write_outstanding({s_probe_local_of[m_probe_done_id], 7'b0}, 1);
+    end
+  end
+
+  // probes are presented from a queue by a clocked block, so the handshake is seen as the slice sees it
+  int probes_queued = 0;
+  int probes_taken = 0;
+  logic [37:0] probe_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_probe_valid <= 0;
+    end else begin
+      if (s_probe_valid && s_probe_ready) begin
+        probes_taken <= probes_taken + 1;
+        s_probe_valid <= 0;
+      end
+      if ((!s_probe_valid || s_probe_ready) && probe_queue.size() > 0) begin
+        {s_probe_id, s_probe_local} <= probe_queue.pop_front();
+        s_probe_valid <= 1;
+      end
+    end
+  end
+
+  task automatic probe_start(input logic [7:0] id, input logic [29:0] local_line);
+    int ticket;
+    probe_done_at[id] = -1;
+    s_probe_local_of[id] = local_line;
+    probes_queued++;
+    ticket = probes_queued;
+    probe_queue.push_back({id, local_line});
+    while (probes_taken < ticket) @(posedge clk);
+  endtask
+
+  task automatic probe_finish(input logic [7:0] id, input int limit = 20000);
+    longint start = cycle;
+    while (probe_done_at[id] < 0 && cycle - start < limit) @(posedge clk);
+    if (probe_done_at[id] < 0) fail($sformatf("probe %0d not answered", id));
+    else if (!probe_clean_at_done[id]) fail($sformatf("probe %0d answered with a write of its line outstanding", id));
   endtask
 
   `include "slice_tests.svh"

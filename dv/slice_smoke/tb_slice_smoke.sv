@@ -135,6 +135,7 @@ module tb_slice_smoke;
       .s_probe_id          (8'd0),
       .s_probe_local       (30'd0),
       .m_probe_done_valid  (),
+      .m_probe_done_ready  (1'b1),
       .m_probe_done_id     (),
       .m_probe_done_status ()
   );

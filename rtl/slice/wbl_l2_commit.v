@@ -61,6 +61,12 @@ module wbl_l2_commit (
     input  wire                        tag_done_event,
     input  wire [ `WBL_NUM_TENANT-1:0] tcl_wake,
 
+    // host probe
+    input  wire probe_block,
+    input  wire probe_release,
+    output reg  m_probe_acted,
+    output reg  m_probe_line_wait,
+
     // mshr actions
     output reg                         c_alloc_valid,
     output reg                         c_alloc_way_valid,
@@ -196,11 +202,13 @@ module wbl_l2_commit (
   wire is_tstore = is_pick && (op == `WBL_OP_TAG_STORE);
   wire is_atomic = is_pick && (op == `WBL_OP_ATOMIC);
   wire is_lined = is_load || is_store || is_tstore || is_atomic;
+  wire is_probe = (kind == `L2K_PROBE);
 
   // line state
   wire [3:0] e_valid = s4_entry[`L2E_VALID_LSB+:4];
   wire [3:0] e_dirty = s4_entry[`L2E_DIRTY_LSB+:4];
   wire [15:0] e_atags = s4_entry[`L2E_ATAGS_LSB+:16];
+  wire [2:0] e_owner = s4_entry[`L2E_OWNER_LSB+:3];
   wire e_pend = s4_entry[`L2E_PEND];
   wire [3:0] v_valid = s4_ventry[`L2E_VALID_LSB+:4];
   wire [3:0] v_dirty = s4_ventry[`L2E_DIRTY_LSB+:4];
@@ -292,7 +300,7 @@ module wbl_l2_commit (
   wire line_now;
   reg [RECENT-1:0] line_recent_reg;
   reg [RECENT-1:0] tag_recent_reg;
-  wire line_event = free_now || (|line_recent_reg);
+  wire line_event = free_now || probe_release || (|line_recent_reg);
   wire tag_event = tag_done_event || (|tag_recent_reg);
 
   // decision
@@ -314,6 +322,7 @@ module wbl_l2_commit (
   reg [`WBL_LOCAL_LINE_W-1:0] wbb_local;
   reg [3:0] wbb_mask;
   reg wbb_sys;
+  reg [2:0] wbb_tenant;
   reg tca;
   reg [`L2M_ID_W-1:0] tca_id;
   reg tcu;
@@ -457,6 +466,9 @@ module wbl_l2_commit (
     wbb_local = local_line;
     wbb_mask = 4'd0;
     wbb_sys = 1'b0;
+    wbb_tenant = tenant;
+    m_probe_acted = 1'b0;
+    m_probe_line_wait = 1'b0;
     tca = 1'b0;
     tca_id = a_id;
     tcu = 1'b0;
@@ -512,6 +524,10 @@ module wbl_l2_commit (
           rsp_status = `WBL_ST_REQ_ERROR;
         end
       end
+    end else if (is_lined && probe_block) begin
+      // a host probe of the line was accepted earlier and has not finished
+      squash = 1'b1;
+      reason[`L2W_LINE] = 1'b1;
     end else if (is_lined && (s4_mstale || (s4_mhit && !q_valid))) begin
       squash = 1'b1;
       reason[`L2W_NOW] = 1'b1;
@@ -765,6 +781,26 @@ module wbl_l2_commit (
           end
         end
       end
+    end else if (is_probe) begin
+      // a probe waits for the line's data mshr, then invalidates and writes back dirty sectors
+      if (s4_mhit && q_valid && !q_tag_only && !s4_mstale) begin
+        m_probe_line_wait = 1'b1;
+      end else if (!s4_stale && !s4_mstale && !(s4_mhit && !q_valid) && !(s4_present && e_pend) &&
+                   !(s4_present && (|(e_dirty & e_valid)) && !wbb_space_ok[e_owner])) begin
+        m_probe_acted = 1'b1;
+        if (s4_present) begin
+          tw_valid = 1'b1;
+          tw_entry[`L2E_VALID_LSB+:4] = 4'd0;
+          tw_entry[`L2E_DIRTY_LSB+:4] = 4'd0;
+          if (|(e_dirty & e_valid)) begin
+            wbb = 1'b1;
+            wbb_victim = 1'b1;
+            wbb_tenant = e_owner;
+            wbb_mask = e_dirty & e_valid;
+            rd_mask = e_dirty & e_valid;
+          end
+        end
+      end
     end else if (kind == `L2K_INSTALL) begin
       c_inst_valid = 1'b1;
       rsp_tenant = h_tenant;
@@ -868,7 +904,7 @@ module wbl_l2_commit (
   assign c_end_valid = (kind == `L2K_INSTALL) || (kind == `L2K_ANSWER);
   assign slot_write = is_atomic && (c_alloc_tgt_valid || c_park_valid);
   assign slot_release = c_pop_valid && h_amo;
-  assign line_now = free_now || slot_release;
+  assign line_now = free_now || slot_release || probe_release;
   assign c_alloc_entry = tw_entry[`L2E_EPOCH:`L2E_OWNER_LSB];
 
   assign b_valid = tw_valid || c_alloc_valid;
@@ -879,7 +915,7 @@ module wbl_l2_commit (
   assign sq_valid = squash;
   assign sq_tenant = tenant;
   assign tw_set = set;
-  assign tw_tenant = (kind == `L2K_PICK) ? tenant : q_tenant;
+  assign tw_tenant = (kind == `L2K_PICK) ? tenant : (is_probe ? e_owner : q_tenant);
   assign touch_set = set;
 
   assign m_commit_valid = commit;
@@ -893,7 +929,7 @@ module wbl_l2_commit (
   assign m_reserve_tenant = rsp_tenant;
   assign m_reserve_flits = rsv_flits;
   assign m_wbb_reserve_valid = wbb || amo_wbb;
-  assign m_wbb_reserve_tenant = tenant;
+  assign m_wbb_reserve_tenant = wbb_tenant;
   assign m_tcu_valid = tcu;
   assign m_tcu_local = local_line;
   assign m_tcu_sectors = sect;
@@ -988,7 +1024,7 @@ module wbl_l2_commit (
     s5_wbb_local <= wbb_local;
     s5_wbb_mask <= wbb_mask;
     s5_wbb_sys <= wbb_sys;
-    s5_wbb_tenant <= tenant;
+    s5_wbb_tenant <= wbb_tenant;
     s5_rsp_tenant <= rsp_tenant;
     s5_rsp_dst <= rsp_dst;
     s5_rsp_rid <= rsp_rid;

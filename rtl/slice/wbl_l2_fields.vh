@@ -21,6 +21,7 @@
 `define L2K_ANSWER        3'd3
 `define L2K_TWRITE        3'd4
 `define L2K_BUBBLE        3'd5
+`define L2K_PROBE         3'd7
 
 // slot header from select to commit
 `define L2H_KIND_LSB      0
@@ -72,6 +73,10 @@
 `define L2M_ID_W          7
 `define L2M_RSV           32
 `define L2M_TGT_N         4
+
+// host probe entries
+`define L2P_N             4
+`define L2P_W             2
 
 // parked atomic operands
 `define L2A_N             8

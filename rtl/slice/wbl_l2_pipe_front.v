@@ -35,6 +35,12 @@ module wbl_l2_pipe_front (
     input  wire [   `WBL_LINE_BITS-1:0] d_data,
     output wire                         d_take,
 
+    // host probe slots
+    input  wire                         p_valid,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] p_local,
+    input  wire [           `L2P_W-1:0] p_index,
+    output wire                         p_take,
+
     // commit broadcast
     input wire                         b_valid,
     input wire [`WBL_LOCAL_LINE_W-1:0] b_local,
@@ -162,7 +168,7 @@ module wbl_l2_pipe_front (
   reg [2:0] tq_count_reg[0:1];
   reg [1:0] tq_age_reg[0:1];
 
-  wire s1_reader = (s1_kind == `L2K_PICK);
+  wire s1_reader = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_PROBE);
   wire [1:0] tq_push = {tw_valid && tw_set[0], tw_valid && !tw_set[0]};
   wire [1:0] tq_pop;
   wire [1:0] tq_need;
@@ -227,10 +233,11 @@ module wbl_l2_pipe_front (
   wire sel_twrite = ready && (|tq_need);
   wire sel_bubble = ready && !sel_twrite && hold;
   wire sel_drain = ready && !sel_twrite && !hold && d_valid;
+  wire sel_probe = ready && !sel_twrite && !hold && !d_valid && p_valid;
   // the egress writes one flit per cycle beside its read, so a load of both halves is not followed
   // by another pick and the hit stream matches the egress rate without squashes
-  wire pick_ok = ready && !sel_twrite && !hold && !after_line_reg && !d_valid;
-  wire line_gap = ready && !sel_twrite && !hold && after_line_reg && !d_valid;
+  wire pick_ok = ready && !sel_twrite && !hold && !after_line_reg && !d_valid && !p_valid;
+  wire line_gap = ready && !sel_twrite && !hold && after_line_reg && !d_valid && !p_valid;
   wire pick_fire = pick_ok && s_pick_valid;
   wire pick_killed = sq_valid && (sq_tenant == s_pick_tenant);
   wire [2:0] pick_op = s_pick_hdr[`WBL_RQ_OP_LSB-HDR_SHIFT+:3];
@@ -238,6 +245,7 @@ module wbl_l2_pipe_front (
 
   assign s_pick_ready = pick_ok;
   assign d_take = sel_drain;
+  assign p_take = sel_probe;
   assign m_charge_valid = sel_twrite || sel_bubble || sel_drain || line_gap;
   assign m_charge_tenant = sel_twrite ? tq_next_tenant[tq_need[0] ? 0 : 1] :
                            (sel_bubble || line_gap) ? last_tenant_reg : d_tenant;
@@ -256,6 +264,10 @@ module wbl_l2_pipe_front (
       s0_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W] = d_local;
       s0_hdr[`L2H_MID_LSB+:`L2M_ID_W] = d_id;
       s0_hdr[`L2H_FILLDATA] = d_with_data;
+    end else if (sel_probe) begin
+      s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_PROBE;
+      s0_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W] = p_local;
+      s0_hdr[`L2H_RID_LSB+:`L2P_W] = p_index;
     end else if (pick_fire && !pick_killed) begin
       s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_PICK;
       s0_hdr[`L2H_TENANT_LSB+:3] = s_pick_tenant;
@@ -299,7 +311,7 @@ module wbl_l2_pipe_front (
   // s1: tag read, mshr match, tag cache lookup, window compare
   assign tag_rd_en = s1_reader;
   assign tag_rd_set = s1_local[7:0];
-  assign lookup_valid = (s1_kind == `L2K_PICK);
+  assign lookup_valid = s1_reader;
   assign lookup_local = s1_local;
   assign m_tcl_valid = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_INSTALL);
   assign m_tcl_local = s1_local;
@@ -455,7 +467,7 @@ module wbl_l2_pipe_front (
     s3_tc_alloc_ok <= s_tcl_alloc_ok;
     s4_be <= s3_be;
     s4_data <= s3_data;
-    if (s3_kind == `L2K_PICK) begin
+    if ((s3_kind == `L2K_PICK) || (s3_kind == `L2K_PROBE)) begin
       s4_mid <= s3_balloc ? b_alloc_id : s3_mid;
     end else begin
       s4_mid <= s3_hdr[`L2H_MID_LSB+:`L2M_ID_W];

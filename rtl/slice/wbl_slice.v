@@ -1,8 +1,7 @@
 `include "wbl_defs.vh"
 `include "wbl_l2_fields.vh"
 
-// SLICE_ID and the probe inputs are kept for the top-level port map; probes are not served yet
-/* verilator lint_off UNUSEDSIGNAL */
+// SLICE_ID is kept for the top-level port map
 /* verilator lint_off UNUSEDPARAM */
 module wbl_slice #(
     parameter SLICE_ID = 0
@@ -76,17 +75,17 @@ module wbl_slice #(
     output wire                       m_error_valid,
     output wire [`WBL_AXI_ADDR_W-1:0] m_error_addr,
 
-    // host probe, not built
+    // host probe
     input  wire                         s_probe_valid,
     output wire                         s_probe_ready,
     input  wire [  `WBL_PROBE_ID_W-1:0] s_probe_id,
     input  wire [`WBL_LOCAL_LINE_W-1:0] s_probe_local,
     output wire                         m_probe_done_valid,
+    input  wire                         m_probe_done_ready,
     output wire [  `WBL_PROBE_ID_W-1:0] m_probe_done_id,
     output wire [                  1:0] m_probe_done_status
 );
   /* verilator lint_on UNUSEDPARAM */
-  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam TN = `WBL_NUM_TENANT;
   localparam LLW = `WBL_LOCAL_LINE_W;
@@ -252,6 +251,18 @@ module wbl_slice #(
   wire [                       TN-1:0] mshr_busy;
   wire                                 tag_done_event;
 
+  // host probe
+  wire                                 probe_slot_valid;
+  wire [                      LLW-1:0] probe_slot_local;
+  wire [                 `L2P_W-1:0] probe_slot_index;
+  wire                                 probe_slot_take;
+  wire                                 probe_acted;
+  wire                                 probe_line_wait;
+  wire                                 probe_block;
+  wire                                 probe_release;
+  wire [                      LLW-1:0] probe_check_local;
+  wire                                 probe_check_busy;
+
   // commit broadcast and tag writes
   wire                                 b_valid;
   wire [                      LLW-1:0] b_local;
@@ -404,6 +415,10 @@ module wbl_slice #(
       .d_with_data    (d_with_data),
       .d_data         (d_data),
       .d_take         (d_take),
+      .p_valid        (probe_slot_valid),
+      .p_local        (probe_slot_local),
+      .p_index        (probe_slot_index),
+      .p_take         (probe_slot_take),
       .b_valid        (b_valid),
       .b_local        (b_local),
       .b_tag          (b_tag),
@@ -609,6 +624,10 @@ module wbl_slice #(
       .free_soon_tenant    (free_soon_tenant),
       .tag_done_event      (tag_done_event),
       .tcl_wake            (tcl_wake),
+      .probe_block         (probe_block),
+      .probe_release       (probe_release),
+      .m_probe_acted       (probe_acted),
+      .m_probe_line_wait   (probe_line_wait),
       .c_alloc_valid       (c_alloc_valid),
       .c_alloc_way_valid   (c_alloc_way_valid),
       .c_alloc_way         (c_alloc_way),
@@ -838,8 +857,8 @@ module wbl_slice #(
       .m_tcf_valid         (tcf_valid),
       .m_tcf_id            (tcf_id),
       .m_tcf_error         (tcf_error),
-      .s_wt_check_local    (lookup_local),
-      .m_wt_busy           (),
+      .s_wt_check_local    (probe_check_local),
+      .m_wt_busy           (probe_check_busy),
       .m_wbb_space_ok      (wbb_space_ok),
       .s_wbb_reserve_valid (wbb_reserve_valid),
       .s_wbb_reserve_tenant(wbb_reserve_tenant),
@@ -925,10 +944,35 @@ module wbl_slice #(
     end
   endgenerate
 
-  // host probes are not served yet
-  assign s_probe_ready = 1'b0;
-  assign m_probe_done_valid = 1'b0;
-  assign m_probe_done_id = {`WBL_PROBE_ID_W{1'b0}};
-  assign m_probe_done_status = 2'd0;
+  wbl_slice_probe u_probe (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ready              (tag_ready),
+      .s_probe_valid      (s_probe_valid),
+      .s_probe_ready      (s_probe_ready),
+      .s_probe_id         (s_probe_id),
+      .s_probe_local      (s_probe_local),
+      .m_probe_done_valid (m_probe_done_valid),
+      .m_probe_done_ready (m_probe_done_ready),
+      .m_probe_done_id    (m_probe_done_id),
+      .m_probe_done_status(m_probe_done_status),
+      .m_slot_valid       (probe_slot_valid),
+      .m_slot_local       (probe_slot_local),
+      .m_slot_index       (probe_slot_index),
+      .s_slot_take        (probe_slot_take),
+      .s4_kind            (s4_hdr[`L2H_KIND_LSB+:`L2K_W]),
+      .s4_index           (s4_hdr[`L2H_RID_LSB+:`L2P_W]),
+      .s4_local           (s4_hdr[`L2H_LINE_LSB+3+:LLW]),
+      .s_acted            (probe_acted),
+      .s_line_wait        (probe_line_wait),
+      .m_block            (probe_block),
+      .m_release          (probe_release),
+      .s_free_valid       (free_now),
+      .s_free_local       (free_local),
+      .m_check_local      (probe_check_local),
+      .s_check_busy       (probe_check_busy),
+      .s_error_valid      (m_error_valid),
+      .s_error_local      (m_error_addr[`WBL_AXI_ADDR_W-1:7])
+  );
 
 endmodule

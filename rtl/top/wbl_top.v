@@ -150,15 +150,15 @@ module wbl_top (
   wire [NUM_SLICE-1:0] slice_error_valid;
   wire [NUM_SLICE*`WBL_AXI_ADDR_W-1:0] slice_error_addr;
 
-  // host probe is not built yet, so its inputs are left unread
-  /* verilator lint_off UNUSEDSIGNAL */
+  // host probe
+  wire [NUM_SLICE-1:0] slice_probe_valid;
   wire [NUM_SLICE-1:0] slice_probe_ready;
+  wire [`WBL_PROBE_ID_W-1:0] slice_probe_id;
+  wire [`WBL_LOCAL_LINE_W-1:0] slice_probe_local;
   wire [NUM_SLICE-1:0] slice_probe_done_valid;
+  wire [NUM_SLICE-1:0] slice_probe_done_ready;
   wire [NUM_SLICE*`WBL_PROBE_ID_W-1:0] slice_probe_done_id;
   wire [NUM_SLICE*`WBL_STATUS_W-1:0] slice_probe_done_status;
-  wire probe_unused = &{1'b0, s_probe_req_valid, s_probe_req_id, s_probe_req_line,
-                        m_probe_rsp_ready};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire all_slices_ready = &slice_ready;
 
@@ -306,11 +306,12 @@ module wbl_top (
           .miss_event          (slice_miss_event[sl*NUM_TENANT+:NUM_TENANT]),
           .m_error_valid       (slice_error_valid[sl]),
           .m_error_addr        (slice_error_addr[sl*`WBL_AXI_ADDR_W+:`WBL_AXI_ADDR_W]),
-          .s_probe_valid       (1'b0),
+          .s_probe_valid       (slice_probe_valid[sl]),
           .s_probe_ready       (slice_probe_ready[sl]),
-          .s_probe_id          ({`WBL_PROBE_ID_W{1'b0}}),
-          .s_probe_local       ({`WBL_LOCAL_LINE_W{1'b0}}),
+          .s_probe_id          (slice_probe_id),
+          .s_probe_local       (slice_probe_local),
           .m_probe_done_valid  (slice_probe_done_valid[sl]),
+          .m_probe_done_ready  (slice_probe_done_ready[sl]),
           .m_probe_done_id     (slice_probe_done_id[sl*`WBL_PROBE_ID_W+:`WBL_PROBE_ID_W]),
           .m_probe_done_status (slice_probe_done_status[sl*`WBL_STATUS_W+:`WBL_STATUS_W])
       );
@@ -352,10 +353,26 @@ module wbl_top (
       .irq_error        (irq_error)
   );
 
-  // host probe, not built: never ready, never responds
-  assign s_probe_req_ready = 1'b0;
-  assign m_probe_rsp_valid = 1'b0;
-  assign m_probe_rsp_id = {`WBL_PROBE_ID_W{1'b0}};
-  assign m_probe_rsp_status = `WBL_ST_OKAY;
+  wbl_probe_router u_probe_router (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .enable            (all_slices_ready),
+      .s_probe_req_valid (s_probe_req_valid),
+      .s_probe_req_ready (s_probe_req_ready),
+      .s_probe_req_id    (s_probe_req_id),
+      .s_probe_req_line  (s_probe_req_line),
+      .m_probe_rsp_valid (m_probe_rsp_valid),
+      .m_probe_rsp_ready (m_probe_rsp_ready),
+      .m_probe_rsp_id    (m_probe_rsp_id),
+      .m_probe_rsp_status(m_probe_rsp_status),
+      .m_slice_valid     (slice_probe_valid),
+      .s_slice_ready     (slice_probe_ready),
+      .m_slice_id        (slice_probe_id),
+      .m_slice_local     (slice_probe_local),
+      .s_done_valid      (slice_probe_done_valid),
+      .m_done_ready      (slice_probe_done_ready),
+      .s_done_id         (slice_probe_done_id),
+      .s_done_status     (slice_probe_done_status)
+  );
 
 endmodule
