@@ -9,7 +9,7 @@ BUILD        := build
 JOBS         ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model mutants synth pnr clean
+.PHONY: all check lint test elab model mutants synth pnr clean
 
 # one unit at a time through the OpenROAD flow (outside CI)
 DESIGN       ?= wbl_slice_ingress
@@ -41,12 +41,35 @@ $(BUILD)/lint/slang.%.log:
 	@echo "lint slang $(lint_top) $(lint_defines)"
 	@slang --top $(lint_top) -f $(RTL_F) $(lint_defines) --error-limit=0 > $@ 2>&1 || { cat $@; exit 1; }
 
+# wbl_top is read with its sixteen L1s and eight slices as black boxes, and each of those two
+# modules is checked once on its own, in parallel, in place of once per instance
+ELAB_TOPS    := wbl_top wbl_l1 wbl_slice
+ELAB_BOXES   := wbl_l1 wbl_slice
+elab_boxes    = $(if $(filter wbl_top,$*),$(addprefix --blackboxed-module ,$(ELAB_BOXES)))
+
 elab:
-	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
+	@rm -rf $(BUILD)/elab
+	@mkdir -p $(BUILD)/elab
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -j$(JOBS) $(ELAB_TOPS:%=$(BUILD)/elab/%.log) || exit 1; \
+	  echo "elab: $$(( $$(date +%s) - start )) s"
 	@echo "elab: clean"
+
+$(BUILD)/elab/%.log:
+	@echo "elab $* $(elab_boxes)"
+	@yosys -q -l $@ -p "read_slang -f $(RTL_F) --top $* --best-effort-hierarchy $(elab_boxes); \
+	  script syn/elab.ys" > /dev/null 2>&1 || { tail -30 $@; exit 1; }
 
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS)
+
+# lint, elaboration and the tests on one pool of slots, as CI runs them
+LINT_SLOTS   ?= 2
+
+check:
+	python3 scripts/run_tests.py --jobs $(JOBS) \
+	  --step "lint:$(LINT_SLOTS)=$(MAKE) --no-print-directory lint JOBS=$(LINT_SLOTS)" \
+	  --step "elab:1=$(MAKE) --no-print-directory elab"
 
 MODELS := scope_protocol slice_pipeline
 

@@ -78,17 +78,24 @@ latency.
 Memory models
 ~~~~~~~~~~~~~
 
-Each slice has its own ``wbl_axi_mem`` holding one channel. Latency is drawn
-per burst from 150 to 400 cycles on a fixed seed per channel, or fixed for the
-figures. Ready backpressure (a percentage of stalled cycles), a 25.6 GB/s rate
-limit, read and write error ranges, an address range whose reads take extra
-cycles and an extra delay before every write response are set per test.
+Each slice has its own ``wbl_axi_mem`` holding one channel. The slice, slice
+smoke and memory-side testbenches use the same model. Latency is drawn per burst
+from 150 to 400 cycles on a fixed seed per channel, or fixed for the figures.
+Ready backpressure (a percentage of stalled cycles), a 25.6 GB/s rate limit, read
+and write error ranges, an address range whose reads take extra cycles, extra
+cycles for reads whose ID has its top bit set (the tag-line reads), an extra
+delay before every write response and interleaved read data are set per test.
 Tests write memory behind the block, as a host would, through the model's
-``poke`` function. The memory returns
-SLVERR on a read or write burst that overlaps an error range and does not apply
-a failing write. It asserts the AXI rules that the interface specification
-gives (INCR bursts of 64 B beats within 4 KB, valid held until ready, stable
-payload, WLAST on the last beat, no overlapping outstanding accesses).
+``poke`` function. The memory returns SLVERR on a read or write burst that
+overlaps an error range and does not apply a failing write. It asserts the AXI
+rules that the interface specification gives (INCR bursts of 64 B beats within
+4 KB, valid held until ready, stable payload, WLAST on the last beat, no
+overlapping outstanding accesses). The ``MAX_LEN`` parameter limits the burst
+length, and the memory-side testbench sets it to one (two beats).
+
+With interleaving on, the model sends each beat from a burst picked at random
+among the oldest due burst of every ID, so the beats of different IDs mix while
+each burst's own beats stay in order.
 
 Never-written memory holds a hash of the channel and address: the 64-bit word
 at 8-byte-aligned channel-local address ``a`` of channel ``c`` is
@@ -491,26 +498,49 @@ Continuous integration
 
 ``.ci/run`` installs what it needs (``g++``, ``make``, ``perl`` and
 ``python3`` from Debian when they are missing, ``softfloatpy`` from PyPI),
-checks that Verilator, slang and Yosys are on the path, and runs ``make lint``,
-``make elab``, ``make test`` and ``make mutants`` in that order. It sets
-``HOME`` to ``/tmp`` when it is unset, so it runs with an empty or missing home
-directory. Each step prints its elapsed time as ``ci: make <step> took <n> s``,
-and the script ends with the total.
+checks that Verilator, slang and Yosys are on the path, and runs ``make check``
+and then ``make mutants``. It sets ``HOME`` to ``/tmp`` when it is unset, so it
+runs with an empty or missing home directory. Each step prints its elapsed time
+as ``ci: make <step> took <n> s``, and the script ends with the total.
+
+``make check`` runs ``scripts/run_tests.py`` with lint and elaboration as two
+more jobs on the pool that builds and runs the tests, so they run while the
+testbenches build and never take more cores than the pool has. ``make lint``,
+``make elab`` and ``make test`` run the same checks on their own.
 
 ``make lint`` runs Verilator and slang on ``wbl_top`` and ``wbl_atomic_alu``,
 each as the behavioural build and as the build with ASAP7 RAM macros. The eight
-runs go in parallel, each to its own log in ``build/lint``, and any warning
-fails the step.
+runs go in parallel (two at a time under ``make check``), each to its own log in
+``build/lint``, and any warning fails the step.
 
-``make test`` runs ``scripts/run_tests.py``, which schedules every build and
-every test on one pool of ``--jobs`` slots (the number of cores by default).
-Each testbench is built once and all its tests run on that build. The top-level
-build starts first and takes four slots, every other build takes two, and each
-test takes one. A testbench's tests start as soon as its own build is done,
-longest first when ``build/test/durations.json`` holds the times of an earlier
-run, otherwise in list order. A test that runs past 900 s of wall-clock time is
-stopped and fails with a ``TIMEOUT`` line; the cycle watchdog of each testbench
-normally ends a hung test long before that.
+``make elab`` runs Yosys with ``read_slang``, ``proc`` and ``check`` three
+times in parallel, on ``wbl_top`` with ``wbl_l1`` and ``wbl_slice`` read as
+black boxes, on ``wbl_l1`` and on ``wbl_slice``, with a log each in
+``build/elab``. A latch, a combinational loop inside a module, or an undriven or
+multiply driven net fails the step. ``read_slang`` gives every instance its own
+module, so one run on the whole design checked each of the sixteen L1s and
+eight slices separately and took 402 s. ``wbl_slice`` does not use its
+``SLICE_ID`` parameter, and ``wbl_l1`` is checked with ``SM_ID`` 0.
+
+``scripts/run_tests.py`` schedules every build, every test and these steps on
+one pool of ``--jobs`` slots (the number of cores by default). Each testbench is
+built once and all its tests run on that build. The top-level build starts
+first and takes four slots, lint takes two and elaboration one, every other
+build takes two, and each test takes one. A testbench's tests start as soon as
+its own build is done, longest first when ``build/test/durations.json`` holds
+the times of an earlier run, otherwise in list order. A test that runs past
+900 s of wall-clock time is stopped and fails with a ``TIMEOUT`` line; the cycle
+watchdog of each testbench normally ends a hung test long before that.
+
+Verilator writes every output file again on each run, so make would compile
+everything again. The runner therefore verilates into a fresh folder and gives
+each generated file that is byte for byte the same as in the previous build of
+that testbench the time stamp it had there, and it copies the previous objects,
+dependency files and precompiled headers next to them. Make then compiles only
+the files that changed. A previous build is used only when it was made with the
+same Verilator and compiler versions and the same options, which the runner
+stores in ``wbl_build.json`` in each build folder. A run on a clean clone
+builds everything.
 
 The C++ that Verilator generates is compiled with ``OPT_FAST`` and
 ``OPT_GLOBAL`` set per testbench and ``OPT_SLOW`` at ``-O0``, in place of
@@ -534,9 +564,11 @@ which took over twelve minutes at ``-O1`` and 52 s at ``-O0`` on this machine.
      - ``-O0``
      - every test is short
 
-Every build and test prints its elapsed and CPU time (``build top: <n> s, cpu
-<n> s``, ``PASS top/merge [<n> s, cpu <n> s]``), the step ends with the total
-of the tests and the closing line ``<n> passed, <n> failed``.
+Every build, test and step prints its elapsed and CPU time (``build top: <n> s,
+cpu <n> s``, ``PASS top/merge [<n> s, cpu <n> s]``, ``step elab: <n> s, cpu <n>
+s``). The run ends with the wall time and CPU time of the tests, the CPU time of
+the builds, tests and other steps with half their sum as the best case on two
+cores, and the closing line ``<n> passed, <n> failed``.
 
 Mutants
 ~~~~~~~
@@ -544,8 +576,11 @@ Mutants
 ``dv/mutants/mutants.tsv`` lists one-line faults, each with the unit test that
 must catch it. ``make mutants`` runs the rows marked ``ci`` in parallel. Each
 row copies ``rtl``, ``dv`` and ``scripts`` to ``build/mutants/m<id>``, applies
-its change, builds only its own testbench at ``-O0`` with one job and runs only
-its named test. The verdicts are:
+its change, builds only its own testbench with one job and runs only its named
+test. When the test step's build of that testbench is in ``build/test`` and the
+row needs no define, the mutant's build starts from its objects as described
+above, so only the generated files that the fault changes are compiled, at the
+test step's optimisation. Otherwise the testbench is built in full at ``-O0``. The verdicts are:
 
 .. list-table::
    :header-rows: 1
@@ -571,4 +606,8 @@ A row's line is found by its text. When that text occurs more than once in the
 file, the ``context`` column (the two nearest non-blank lines above and below,
 as JSON) picks the occurrence whose neighbours match best, and the stored line
 number breaks a tie. ``python3 scripts/mutants.py refresh`` stores the current
-line and neighbours of every row, and reports a row whose line is gone.
+line and neighbours of every row. When a row's line is no longer in its file,
+refresh looks for it in the other files of the same folder, as after a module
+split, and moves the row to the one file where it is found. A row whose line is
+found nowhere is reported and kept, and ``make mutants`` fails it as ``line
+gone``. Rows are never removed by the scripts.

@@ -156,8 +156,23 @@ def refresh(opts):
     """Point every row at its line again and store its current neighbours."""
     rows = read_table()
     for row in rows:
-        lines = (ROOT / row["file"]).read_text().splitlines()
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
         index = locate(lines, row)
+
+        # a module split moves lines to a new file of the same folder
+        if index is None:
+            found = []
+            for other in sorted(path.parent.glob("*.v")):
+                if other != path:
+                    other_lines = other.read_text().splitlines()
+                    other_index = locate(other_lines, row)
+                    if other_index is not None:
+                        found.append((other, other_lines, other_index))
+            if len(found) == 1:
+                other, lines, index = found[0]
+                print(f"mutant {row['id']} {row['file']}: moved to {other.relative_to(ROOT)}")
+                row["file"] = str(other.relative_to(ROOT))
         if index is None:
             print(f"mutant {row['id']} {row['file']}:{row['line']} line gone")
             continue
@@ -185,9 +200,15 @@ def run_row(row, optimise, seconds):
     target.write_text("\n".join(lines) + "\n")
     test, _, define = row["test"].partition("+")
     extra = ["--define", define] if define else []
+
+    # the objects of the test step's build are kept wherever the mutant leaves the c++ alone
+    base = ROOT / "build" / "test"
+    if optimise == "auto" and not define and (base / test.split("/")[0] / "wbl_build.json").exists():
+        extra += ["--reuse", str(base)]
+    else:
+        extra.append(f"--optimise={'-O0' if optimise == 'auto' else optimise}")
     command = [sys.executable, "scripts/run_tests.py", "--jobs", "1", "--only", test,
-               "--build", "build/test", f"--optimise={optimise}", f"--timeout={seconds}",
-               *extra]
+               "--build", "build/test", f"--timeout={seconds}", *extra]
     start = time.monotonic()
     result = subprocess.run(command, cwd=work, capture_output=True, text=True)
     elapsed = time.monotonic() - start
@@ -243,7 +264,9 @@ def main():
     r.add_argument("--jobs", type=int, default=8)
     r.add_argument("--all", action="store_true", help="also run pending rows")
     r.add_argument("--ids", default=None, help="comma list of row ids")
-    r.add_argument("--optimise", default="-O0", help="c++ optimisation of the mutant builds")
+    r.add_argument("--optimise", default="auto",
+                   help="c++ optimisation of the mutant builds; auto keeps the test step's "
+                        "objects where they exist and builds at -O0 otherwise")
     r.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one test")
     opts = parser.parse_args()
     if opts.command == "draw":

@@ -2,10 +2,12 @@
 """Build every unit testbench with Verilator, run its tests and summarize."""
 
 import argparse
+import filecmp
 import json
 import os
 import pathlib
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -54,10 +56,10 @@ def read_tests(unit):
     return tests
 
 
-def timed(cmd, log, timeout=None):
+def timed(cmd, log, timeout=None, append=False):
     """Run cmd with output to log; return exit code, wall seconds and cpu seconds."""
     start = time.monotonic()
-    with open(log, "w") as out:
+    with open(log, "a" if append else "w") as out:
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
                                 start_new_session=True)
         expired = threading.Event()
@@ -76,23 +78,75 @@ def timed(cmd, log, timeout=None):
     return code, time.monotonic() - start, usage.ru_utime + usage.ru_stime
 
 
-def build(unit, build_dir, jobs, define=None, optimise=None):
+def signature(cmd, make_flags):
+    """Everything that decides the object files of a build, apart from the sources."""
+    tools = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
+    tools += subprocess.run(["c++", "--version"], capture_output=True, text=True).stdout
+    words = cmd[:cmd.index("-Mdir")] + cmd[cmd.index("-Mdir") + 2:]
+    return json.dumps({"tools": tools, "command": words, "make": make_flags}, indent=1) + "\n"
+
+
+def reuse_objects(base, build_dir):
+    """Keep the objects of base whose sources came out of Verilator byte for byte the same.
+
+    Verilator rewrites every output file, so make would recompile them all. An unchanged
+    file gets back the time stamp of its twin in base, and the objects, dependency files
+    and precompiled headers of base are copied next to it, so make compiles only what
+    differs.
+    """
+    kept = 0
+    for path in build_dir.iterdir():
+        twin = base / path.name
+        if path.suffix in (".cpp", ".h", ".mk", ".dat") and twin.is_file():
+            if filecmp.cmp(path, twin, shallow=False):
+                stamp = twin.stat()
+                os.utime(path, ns=(stamp.st_atime_ns, stamp.st_mtime_ns))
+                kept += path.suffix == ".cpp"
+    for twin in base.iterdir():
+        if twin.suffix in (".o", ".d", ".gch") and not (build_dir / twin.name).exists():
+            shutil.copy2(twin, build_dir / twin.name)
+    return kept
+
+
+def build(unit, build_dir, jobs, define=None, optimise=None, reuse=None):
     level = optimise or OPTIMISE.get(unit, "-O1")
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+    cmd = ["verilator", "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-O2", "-j", str(jobs), "+incdir+rtl/include",
            "--x-assign", "unique", "--x-initial", "unique",
            "--output-groups", "0",
-           "-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW=-O0 OPT_GLOBAL={level}",
-           "-MAKEFLAGS", f"-f {ROOT / 'dv/common/testbench.mk'}",
            "-f", "rtl/wbl.f", "-f", f"dv/{unit}/files.f", "--top-module", f"tb_{unit}",
            "-Mdir", str(build_dir)]
+    make_flags = [f"OPT_FAST={level}", "OPT_SLOW=-O0", f"OPT_GLOBAL={level}"]
     if define:
         cmd.append(f"+define+{define}")
         if define == "WBL_ASAP7_MACROS":
             cmd += ["-f", "rtl/lib/asap7.f"]
     log = build_dir.parent / f"{build_dir.name}_build.log"
     build_dir.parent.mkdir(parents=True, exist_ok=True)
+    stamp = signature(cmd, make_flags)
+
+    # an earlier build of the same signature lends its objects
+    previous = build_dir.parent / f"{build_dir.name}.previous"
+    shutil.rmtree(previous, ignore_errors=True)
+    if build_dir.exists():
+        build_dir.rename(previous)
+    candidates = [d for d in (reuse, previous) if d]
+    base = next((d for d in candidates if (d / "wbl_build.json").is_file()
+                 and (d / "wbl_build.json").read_text() == stamp), None)
+
     code, wall, cpu = timed(cmd, log)
+    if code == 0:
+        kept = reuse_objects(base, build_dir) if base else 0
+        make = ["make", "-C", str(build_dir), "-f", f"Vtb_{unit}.mk", "-j", str(jobs),
+                *make_flags, "-f", str(ROOT / "dv/common/testbench.mk"), f"Vtb_{unit}"]
+        with open(log, "a") as out:
+            out.write(f"reused {kept} compiled files of {base}\n" if base else "")
+        code, make_wall, make_cpu = timed(make, log, append=True)
+        wall += make_wall
+        cpu += make_cpu
+    if code == 0:
+        (build_dir / "wbl_build.json").write_text(stamp)
+    shutil.rmtree(previous, ignore_errors=True)
     return code == 0, log, wall, cpu
 
 
@@ -171,6 +225,10 @@ def main():
                         help="wall-clock limit of one test in seconds")
     parser.add_argument("--optimise", default=None,
                         help="c++ optimisation of every build, for example -O0")
+    parser.add_argument("--reuse", default=None,
+                        help="folder of earlier builds whose unchanged objects are kept")
+    parser.add_argument("--step", action="append", default=[],
+                        help="another check run on the same slots, name:slots=command")
     opts = parser.parse_args()
     started = time.monotonic()
 
@@ -192,12 +250,14 @@ def main():
     problems = []
     figures = []
     test_cpu = [0.0]
+    cpu_total = {"build": 0.0, "test": 0.0, "step": 0.0}
     measured = {}
 
     def record(key, ok, code, log, figs, wall, cpu):
         with lock:
             figures.extend((key, f, v) for f, v in figs)
             test_cpu[0] += cpu
+            cpu_total["test"] += cpu
             measured[key] = round(wall, 1)
             stamp = f"[{wall:.0f} s, cpu {cpu:.0f} s]"
             if code is None:
@@ -216,12 +276,14 @@ def main():
 
     def build_unit(rank, unit, slots):
         build_dir = build_root / unit
-        ok, log, wall, cpu = build(unit, build_dir, slots, opts.define, opts.optimise)
+        reuse = pathlib.Path(opts.reuse).resolve() / unit if opts.reuse else None
+        ok, log, wall, cpu = build(unit, build_dir, slots, opts.define, opts.optimise, reuse)
         ok = ok and prepare(unit, build_root)
         tests = read_tests(unit)
         if opts.only:
             tests = [t for t in tests if f"{unit}/{t[0]}" == opts.only]
         with lock:
+            cpu_total["build"] += cpu
             print(f"build {unit}: {wall:.0f} s, cpu {cpu:.0f} s", flush=True)
         if not ok:
             with lock:
@@ -245,9 +307,31 @@ def main():
 
             pool.submit(priority, 1, work)
 
+    def run_step(name, command):
+        log = build_root / f"step_{name}.log"
+        build_root.mkdir(parents=True, exist_ok=True)
+        code, wall, cpu = timed(["bash", "-c", command], log)
+        with lock:
+            cpu_total["step"] += cpu
+            if code == 0:
+                print(f"step {name}: {wall:.0f} s, cpu {cpu:.0f} s", flush=True)
+            else:
+                tally["failed"] += 1
+                problems.append(name)
+                tail = log.read_text(errors="replace").splitlines()[-20:]
+                print("\n".join(tail))
+                print(f"STEP FAILED {name} (exit {code}, see {log}) [{wall:.0f} s, cpu {cpu:.0f} s]",
+                      flush=True)
+
+    # the top-level build first, because its tests end the run, then the other checks
     for rank, unit in enumerate(units):
         slots = min(jobs, BUILD_SLOTS.get(unit, 2))
         pool.submit((0, rank), slots, lambda r=rank, u=unit, s=slots: build_unit(r, u, s))
+    for order, spec in enumerate(opts.step):
+        name, _, command = spec.partition("=")
+        name, _, slots = name.partition(":")
+        priority = (0, 0.5 + order / len(opts.step))
+        pool.submit(priority, int(slots or 1), lambda n=name, c=command: run_step(n, c))
     pool.wait()
 
     build_root.mkdir(parents=True, exist_ok=True)
@@ -260,7 +344,11 @@ def main():
             print(f"FIGURE {name} {value} ({key})")
     for unit in missing:
         print(f"no testbench: {unit}")
+    total = sum(cpu_total.values())
     print(f"tests: {time.monotonic() - started:.0f} s, test cpu {test_cpu[0]:.0f} s")
+    print(f"cpu: builds {cpu_total['build']:.0f} s, tests {cpu_total['test']:.0f} s, "
+          f"other steps {cpu_total['step']:.0f} s, total {total:.0f} s "
+          f"({total / 2:.0f} s on two cores at best)")
     print(f"known failures: {tally['known']}")
     print(f"{tally['passed']} passed, {tally['failed']} failed")
     return 1 if tally["failed"] or tally["passed"] == 0 else 0

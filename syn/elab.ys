@@ -1,6 +1,5 @@
-# whole-design elaboration check: no latch, loop, undriven or multiply driven net
-read_slang -f rtl/wbl.f --top wbl_top --best-effort-hierarchy
-hierarchy -check -top wbl_top
+# elaboration check of the design read before: no latch, loop, undriven or multiply driven net
+hierarchy -check -auto-top
 proc
 opt_clean
 select -list t:$dlatch t:$adlatch t:$dlatchsr
