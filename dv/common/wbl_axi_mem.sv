@@ -8,7 +8,8 @@ module wbl_axi_mem #(
     parameter int FIXED_LATENCY   = 0,
     parameter int RATE_MILLIBYTES = 0,
     parameter int STALL_PCT       = 0,
-    parameter int CHECK_HAZARDS   = 1
+    parameter int CHECK_HAZARDS   = 1,
+    parameter int MAX_LEN         = 255
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,6 +59,7 @@ module wbl_axi_mem #(
     logic [ID_W-1:0]   id;
     logic [ADDR_W-1:0] addr;
     int                len;
+    int                sent;
     longint            due;
     bit                error;
   } burst_t;
@@ -93,6 +95,8 @@ module wbl_axi_mem #(
   logic   [ADDR_W-1:0] slow_hi;
   int                  slow_cycles;
   int                  write_delay;
+  int                  tag_read_delay;
+  bit                  interleave;
 
   // statistics
   longint              cycle;
@@ -102,6 +106,7 @@ module wbl_axi_mem #(
   longint              write_beats;
   longint              read_errors;
   longint              write_errors;
+  longint              rready_low_cycles;
 
   logic   [      63:0] rng_state;
   logic   [      63:0] error_rng_state;
@@ -133,6 +138,8 @@ module wbl_axi_mem #(
     slow_hi = '0;
     slow_cycles = 0;
     write_delay = 0;
+    tag_read_delay = 0;
+    interleave = 0;
     rng_state = 64'h2545_F491_4F6C_DD1D ^ (64'(SEED) << 8) ^ 64'(CHANNEL);
     error_rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(SEED) << 16) ^ 64'(CHANNEL);
     cycle = 0;
@@ -142,6 +149,7 @@ module wbl_axi_mem #(
     write_beats = 0;
     read_errors = 0;
     write_errors = 0;
+    rready_low_cycles = 0;
     r_active = 0;
     b_head_valid = 0;
     tokens = 0;
@@ -204,6 +212,16 @@ module wbl_axi_mem #(
   // extra cycles before every write response
   function automatic void set_write_delay(input int extra_cycles);
     write_delay = extra_cycles;
+  endfunction
+
+  // extra cycles for reads with the top ID bit set, which the memory side uses for tag lines
+  function automatic void set_tag_read_delay(input int extra_cycles);
+    tag_read_delay = extra_cycles;
+  endfunction
+
+  // read data beats of different bursts interleaved, each burst's beats still in order
+  function automatic void set_interleave(input bit enable);
+    interleave = enable;
   endfunction
 
   function automatic void set_check_hazards(input bit enable);
@@ -349,6 +367,7 @@ module wbl_axi_mem #(
       automatic longint token_now = tokens;
       automatic bit r_busy;
       cycle <= cycle + 1;
+      if (s_axi_rvalid && !s_axi_rready) rready_low_cycles++;
       if (rate_millibytes > 0) begin
         token_now = token_now + longint'(rate_millibytes);
         if (token_now > 2 * BEAT_MILLIBYTES) token_now = 2 * BEAT_MILLIBYTES;
@@ -360,6 +379,7 @@ module wbl_axi_mem #(
         aw.id = s_axi_awid;
         aw.addr = s_axi_awaddr;
         aw.len = int'(s_axi_awlen);
+        aw.sent = 0;
         aw.due = 0;
         aw.error = 0;
         if (check_hazards && write_outstanding(aw.addr, aw.len))
@@ -386,7 +406,9 @@ module wbl_axi_mem #(
         ar.id = s_axi_arid;
         ar.addr = s_axi_araddr;
         ar.len = int'(s_axi_arlen);
+        ar.sent = 0;
         ar.due = cycle + longint'(draw_latency());
+        if (s_axi_arid[ID_W-1]) ar.due += longint'(tag_read_delay);
         if (slow_lo <= slow_hi && ar.addr <= slow_hi &&
             ar.addr + ADDR_W'(BEAT_BYTES * (ar.len + 1) - 1) >= slow_lo)
           ar.due += longint'(slow_cycles);
@@ -470,17 +492,20 @@ module wbl_axi_mem #(
         automatic bit have_beat = 0;
         automatic burst_t burst = r_burst;
         automatic int beat_index = r_beat;
-        if (r_busy) begin
+        if (r_busy && !interleave) begin
           have_beat  = 1;
           beat_index = r_fire ? r_beat + 1 : r_beat;
         end else begin
           automatic int pick = pick_due(read_queue);
           if (pick >= 0 && (rate_millibytes <= 0 || token_now >= BEAT_MILLIBYTES)) begin
             burst = read_queue[pick];
-            read_queue.delete(pick);
-            beat_index = 0;
-            have_beat  = 1;
-            if (burst.error) read_errors++;
+            beat_index = burst.sent;
+            have_beat = 1;
+            if (burst.error && beat_index == 0) read_errors++;
+
+            // an interleaved burst stays queued until its last beat, so it stays oldest of its id
+            if (interleave && beat_index < burst.len) read_queue[pick].sent = beat_index + 1;
+            else read_queue.delete(pick);
           end
         end
         if (have_beat && rate_millibytes > 0 && token_now < BEAT_MILLIBYTES) begin
@@ -596,15 +621,19 @@ module wbl_axi_mem #(
       s_axi_awvalid |-> s_axi_awburst == 2'b01 && s_axi_awsize == 3'd6 &&
       !$isunknown(
       {s_axi_awid, s_axi_awaddr, s_axi_awlen}
-  ) && (13'(s_axi_awaddr[11:0]) + 13'(BEAT_BYTES) * (13'(s_axi_awlen) + 13'd1)) <= 13'd4096)
-  else $error("wbl_axi_mem%0d: AW not a 64 B INCR burst inside 4 KB", CHANNEL);
+  ) && (13'(s_axi_awaddr[11:0]) + 13'(BEAT_BYTES) * (13'(s_axi_awlen) + 13'd1)) <= 13'd4096 &&
+      int'(s_axi_awlen) <= MAX_LEN)
+  else $error("wbl_axi_mem%0d: AW not a 64 B INCR burst inside 4 KB of at most %0d beats", CHANNEL,
+               MAX_LEN + 1);
   a_ar_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axi_arvalid |-> s_axi_arburst == 2'b01 && s_axi_arsize == 3'd6 &&
       !$isunknown(
       {s_axi_arid, s_axi_araddr, s_axi_arlen}
-  ) && (13'(s_axi_araddr[11:0]) + 13'(BEAT_BYTES) * (13'(s_axi_arlen) + 13'd1)) <= 13'd4096)
-  else $error("wbl_axi_mem%0d: AR not a 64 B INCR burst inside 4 KB", CHANNEL);
+  ) && (13'(s_axi_araddr[11:0]) + 13'(BEAT_BYTES) * (13'(s_axi_arlen) + 13'd1)) <= 13'd4096 &&
+      int'(s_axi_arlen) <= MAX_LEN)
+  else $error("wbl_axi_mem%0d: AR not a 64 B INCR burst inside 4 KB of at most %0d beats", CHANNEL,
+               MAX_LEN + 1);
   a_w_known :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid |-> !$isunknown(
       {s_axi_wstrb, s_axi_wlast}

@@ -1,5 +1,5 @@
 +incdir+dv/l2mem
 -f dv/checkers/lib_chk.f
 -f dv/checkers/l2mem_chk.f
-dv/l2mem/l2mem_axi_model.sv
+dv/common/wbl_axi_mem.sv
 dv/l2mem/tb_l2mem.sv

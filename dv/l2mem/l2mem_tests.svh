@@ -26,8 +26,8 @@ endtask
 // fills under pipeline refusals, random ready on axi, interleaved and reordered r beats
 task automatic test_read_pressure();
   fill_ready_pct   = 30;
-  u_mem.ready_pct  = 60;
-  u_mem.interleave = 1'b1;
+  set_ready_pct(60);
+  u_mem.set_interleave(1'b1);
   for (int k = 0; k < 400; k++) begin
     read_line(7'($urandom_range(95)), 30'($urandom_range(1 << 20)), 2'($urandom_range(1, 3)),
               3'($urandom_range(7)));
@@ -38,7 +38,7 @@ endtask
 
 // a read waits behind a buffered or outstanding write of its line
 task automatic test_read_after_write();
-  u_mem.fixed_latency = 300;
+  set_fixed_latency(300);
   for (int k = 0; k < 16; k++) begin
     logic [29:0] local_line;
     local_line = 30'(5000 + 3 * k);
@@ -68,13 +68,13 @@ endtask
 // reads held behind writes of their lines do not hold up reads of other lines
 task automatic test_read_hold_isolation();
   longint start;
-  u_mem.fixed_latency = 400;
+  set_fixed_latency(400);
   for (int k = 0; k < 20; k++) write_line(3'd0, 30'(90000 + k), random_line(), full_strb(), 1'b0);
   while (wr_q.size() > 0 || push_q.size() > 0) @(posedge clk);
   @(posedge clk);
   for (int k = 0; k < 20; k++) read_line(7'(k), 30'(90000 + k), 2'b11, 3'd0);
   start = cycle;
-  u_mem.fixed_latency = 150;
+  set_fixed_latency(150);
   for (int k = 0; k < 20; k++) read_line(7'(40 + k), 30'(95000 + k), 2'b11, 3'd1);
   while (reads_done < 20 && cycle < start + 2000) @(posedge clk);
   for (int k = 0; k < 20; k++) begin
@@ -92,7 +92,7 @@ endtask
 
 // evictions and write-arounds with byte strobes, one or two beats each
 task automatic test_write_strobes();
-  u_mem.ready_pct = 70;
+  set_ready_pct(70);
   for (int k = 0; k < 200; k++) begin
     logic [127:0] strb;
     case (k % 4)
@@ -111,7 +111,7 @@ endtask
 // system write-throughs keep acceptance order on one id per tenant
 task automatic test_sys_order();
   int seen[TENANTS];
-  u_mem.interleave = 1'b1;
+  u_mem.set_interleave(1'b1);
   for (int k = 0; k < 160; k++) begin
     logic [2:0] tenant;
     tenant = 3'($urandom_range(3));
@@ -135,14 +135,14 @@ task automatic test_sys_order();
     if (sys_done_seq[t*8+:8] != 8'(sys_pushed[t])) fail("done count wrong");
   end
   // aw order of every system id equals push order
-  foreach (u_mem.aw_log_id[k]) begin
-    if (u_mem.aw_log_id[k][7]) begin
+  foreach (aw_log_id[k]) begin
+    if (aw_log_id[k][7]) begin
       int t;
-      t = int'(u_mem.aw_log_id[k][2:0]);
-      if (u_mem.aw_log_id[k][6:3] != 4'd0) fail("system write with a bad id");
+      t = int'(aw_log_id[k][2:0]);
+      if (aw_log_id[k][6:3] != 4'd0) fail("system write with a bad id");
       if (seen[t] >= sys_order[t].size()) begin
         fail("more system writes than pushes");
-      end else if (u_mem.aw_log_addr[k] != sys_order[t][seen[t]]) begin
+      end else if (aw_log_addr[k] != sys_order[t][seen[t]]) begin
         fail($sformatf("tenant %0d system write %0d out of order", t, seen[t]));
       end
       seen[t]++;
@@ -156,8 +156,7 @@ endtask
 
 // write responses with slverr raise m_error_valid with the write address
 task automatic test_write_error();
-  u_mem.wr_err_lo = line_addr(30'(40000));
-  u_mem.wr_err_hi = line_addr(30'(40009)) + 37'd127;
+  u_mem.set_write_error(line_addr(30'(40000)), line_addr(30'(40009)) + 37'd127, 0);
   for (int k = 0; k < 30; k++) begin
     write_line(3'(k % 8), 30'(39990 + k), random_line(),
                (k % 2) ? full_strb() : {random_strb() [63:0], 64'd0}, 1'b0);
@@ -208,7 +207,7 @@ task automatic test_tag_pending_rule();
   bit pending;
   bit alloc_ok;
   int wakes;
-  u_mem.fixed_latency = 400;
+  set_fixed_latency(400);
   // set 2: tag lines 2, 18, 34 ...
   tc_lookup(3'd1, 30'(2 * 32), hit, pending, alloc_ok, tags);
   if (!alloc_ok) fail("first allocation refused");
@@ -241,7 +240,7 @@ endtask
 task automatic test_tag_dirty_refetch();
   logic [15:0] tags;
   bit was_hit;
-  u_mem.fixed_latency = 300;
+  set_fixed_latency(300);
   for (int round = 0; round < 4; round++) begin
     logic [29:0] target;
     target = 30'((5 + 16 * round) * 32 + 7);
@@ -271,23 +270,21 @@ task automatic test_tag_read_error();
   bit was_hit;
   logic [29:0] local_line;
   local_line = 30'(77 * 32);
-  u_mem.rd_err_lo = tag_addr(local_line);
-  u_mem.rd_err_hi = tag_addr(local_line) + 37'd63;
+  u_mem.set_read_error(tag_addr(local_line), tag_addr(local_line) + 37'd63, 0);
   tc_lookup(3'd3, local_line, hit, pending, alloc_ok, tags);
   tc_alloc(3'd3, local_line, 7'd50);
   wait_tcf(7'd50);
   if (!tcf_err[50]) fail("tag read error not reported");
   tc_lookup(3'd3, local_line, hit, pending, alloc_ok, tags);
   if (hit || pending) fail("failed tag line left present");
-  u_mem.rd_err_lo = '1;
-  u_mem.rd_err_hi = '0;
+  u_mem.set_read_error('1, '0, 0);
   tc_get(3'd3, local_line, 7'd51, tags, was_hit);
   if (tags !== ref_tags(local_line)) fail("tags after retry wrong");
 endtask
 
 // tracking quotas: one tenant at its maximum, every other tenant keeps its reserved entries
 task automatic test_wt_quota();
-  u_mem.fixed_latency = 400;
+  set_fixed_latency(400);
   set_quota_all(68);
   cfg_quota[0+:7] = 7'd20;
   for (int k = 0; k < 40; k++) write_line(3'd0, 30'(50000 + k), random_line(), full_strb(), 1'b0);
@@ -329,8 +326,8 @@ task automatic test_fill_hang();
   bit pending;
   bit alloc_ok;
   logic [29:0] tag_line;
-  u_mem.fixed_latency = 160;
-  u_mem.tag_extra_latency = 1400;
+  set_fixed_latency(160);
+  u_mem.set_tag_read_delay(1400);
   watchdog_limit = 20000;
   tag_line = 30'(900 * 32);
   tc_lookup(3'd0, tag_line, hit, pending, alloc_ok, tags);
@@ -355,8 +352,7 @@ endtask
 
 // read error of a data line reaches every beat of the fill
 task automatic test_read_error();
-  u_mem.rd_err_lo = line_addr(30'(12000));
-  u_mem.rd_err_hi = line_addr(30'(12010));
+  u_mem.set_read_error(line_addr(30'(12000)), line_addr(30'(12010)), 0);
   for (int k = 0; k < 30; k++) read_line(7'(k), 30'(11995 + k), 2'($urandom_range(1, 3)), 3'd2);
   wait_reads_idle();
 endtask
@@ -367,7 +363,7 @@ task automatic test_miss_bw();
   longint start_bytes;
   real    gbps;
   int     next_line;
-  u_mem.fixed_latency = 173;
+  set_fixed_latency(173);
   next_line = 0;
   for (int k = 0; k < 68; k++) begin
     read_line(7'(k), 30'(next_line), 2'b11, 3'd4);
@@ -402,14 +398,14 @@ task automatic test_wb_bw();
   longint start_cycle;
   longint start_beats;
   real    gbps;
-  u_mem.fixed_latency = 173;
+  set_fixed_latency(173);
   for (int k = 0; k < 3000; k++)
     write_line(3'd3, 30'(100000 + k), random_line(), full_strb(), 1'b0);
   repeat (1000) @(posedge clk);
   start_cycle = cycle;
-  start_beats = u_mem.w_beats;
+  start_beats = u_mem.write_beats;
   repeat (3000) @(posedge clk);
-  gbps = real'(u_mem.w_beats - start_beats) * 64.0 / real'(cycle - start_cycle) * CLOCK_GHZ;
+  gbps = real'(u_mem.write_beats - start_beats) * 64.0 / real'(cycle - start_cycle) * CLOCK_GHZ;
   $display("FIGURE wb_bw_gbps %0.2f", gbps);
   wait_writes_idle(40000);
   check_memory();
@@ -420,14 +416,14 @@ task automatic test_wb_bw_all();
   longint start_cycle;
   longint start_beats;
   real    gbps;
-  u_mem.fixed_latency = 173;
+  set_fixed_latency(173);
   for (int k = 0; k < 4000; k++)
     write_line(3'(k % 4), 30'(200000 + k), random_line(), full_strb(), 1'b0);
   repeat (1000) @(posedge clk);
   start_cycle = cycle;
-  start_beats = u_mem.w_beats;
+  start_beats = u_mem.write_beats;
   repeat (3000) @(posedge clk);
-  gbps = real'(u_mem.w_beats - start_beats) * 64.0 / real'(cycle - start_cycle) * CLOCK_GHZ;
+  gbps = real'(u_mem.write_beats - start_beats) * 64.0 / real'(cycle - start_cycle) * CLOCK_GHZ;
   $display("FIGURE wb_bw_all_gbps %0.2f", gbps);
   wait_writes_idle(40000);
   check_memory();
@@ -440,7 +436,7 @@ task automatic test_reset_mid_traffic();
   bit hit;
   bit pending;
   bit alloc_ok;
-  u_mem.ready_pct = 80;
+  set_ready_pct(80);
   for (int k = 0; k < 60; k++) begin
     read_line(7'(k), 30'(400000 + k), 2'($urandom_range(1, 3)), 3'(k % 8));
     write_line(3'(k % 8), 30'(410000 + k), random_line(), random_strb(), k % 3 == 0);
@@ -514,8 +510,7 @@ task automatic test_tag_stress();
   int          refused;
   logic [15:0] tags;
   bit          was_hit;
-  u_mem.min_latency = 40;
-  u_mem.max_latency = 120;
+  u_mem.set_latency(40, 120, 0);
   next_id = 0;
   allocs = 0;
   stores = 0;
@@ -689,7 +684,7 @@ task automatic test_tag_hit_rate();
   real rate;
   int primary;
   primary = 0;
-  u_mem.fixed_latency = 173;
+  set_fixed_latency(173);
   for (int k = 0; k < 2048; k++) begin
     logic [29:0] local_line;
     bit hit;
@@ -764,8 +759,8 @@ endtask
 // random reads and writes of all tenants on a small set of lines
 task automatic test_random_mix();
   int next_id;
-  u_mem.ready_pct = 70;
-  u_mem.interleave = 1'b1;
+  set_ready_pct(70);
+  u_mem.set_interleave(1'b1);
   fill_ready_pct = 60;
   next_id = 0;
   for (int k = 0; k < 600; k++) begin
