@@ -82,7 +82,8 @@ def signature(cmd, make_flags):
     """Everything that decides the object files of a build, apart from the sources."""
     tools = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
     tools += subprocess.run(["c++", "--version"], capture_output=True, text=True).stdout
-    words = cmd[:cmd.index("-Mdir")] + cmd[cmd.index("-Mdir") + 2:]
+    words = [w for i, w in enumerate(cmd) if "-Mdir" not in cmd[max(i - 1, 0):i + 1]
+             and "-j" not in cmd[max(i - 1, 0):i + 1]]
     return json.dumps({"tools": tools, "command": words, "make": make_flags}, indent=1) + "\n"
 
 
