@@ -121,6 +121,10 @@ the tail of the tag-read queue), so a held read never blocks reads of other line
 other tenants. The issue stage holds its request while ``ARREADY`` is low, and the
 gate stalls behind it.
 
+The gate, the tag-read queue, the check and issue stages and the count of places in
+the tag fill queue are placed in their own module (``wbl_axi_issue``) inside the AXI
+manager. The manager keeps the fill buffer, the slot state and the fill offer.
+
 The gate compares against writes that have been pushed. A write committed before a
 read of the same line must therefore be pushed no later than the cycle of ``s_rd``.
 The read is compared against the push of the same cycle as well as the tracking
@@ -393,10 +397,12 @@ Checker                   Properties
 ``wbl_wbb_chk``           A push always finds a free buffer and tracking entry. A line
                           has one chain tail. Every response matches a tracked write.
                           No queue overflows and no staged half is lost.
-``wbl_axi_mgr_chk``       Every R beat lands in a line its read owns. The read and tag
-                          queues never overflow. No beat is read in a refused cycle. A
+``wbl_axi_mgr_chk``       Every R beat lands in a line its read owns. The tag fill
+                          queue never overflows. No beat is read in a refused cycle. A
                           refusal moves the beat behind it up unless it belongs to the
                           same read.
+``wbl_axi_issue_chk``     The tag-read queue never overflows. AR stays valid with a
+                          stable payload until ready.
 ``wbl_tag_ops_chk``       The op queue never overflows and its victim count stays
                           within it. The RAM is granted only on request, and a
                           write-back offer is held until taken.

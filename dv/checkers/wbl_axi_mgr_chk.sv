@@ -8,8 +8,6 @@ module wbl_axi_mgr_chk (
     input wire [ 6:0] free_slot,
     input wire        tag_fifo_push,
     input wire        unused_tag_ready,
-    input wire        trd_push,
-    input wire        unused_trd_ready,
     input wire        out0_valid_reg,
     input wire        direct,
     input wire        read_valid_reg,
@@ -34,11 +32,6 @@ module wbl_axi_mgr_chk (
   a_tag_room :
   assert property (@(posedge clk) disable iff (!rst_n) tag_fifo_push |-> unused_tag_ready)
   else $error("tag fill queue overflow");
-
-
-  a_trd_room :
-  assert property (@(posedge clk) disable iff (!rst_n) trd_push |-> unused_trd_ready)
-  else $error("tag read queue overflow");
 
   a_direct_alone :
   assert property (@(posedge clk) disable iff (!rst_n) direct |-> !read_valid_reg && !offer_read)
@@ -81,8 +74,6 @@ bind wbl_axi_mgr wbl_axi_mgr_chk u_wbl_axi_mgr_chk (
     .free_slot       (free_slot),
     .tag_fifo_push   (tag_fifo_push),
     .unused_tag_ready(unused_tag_ready),
-    .trd_push        (trd_push),
-    .unused_trd_ready(unused_trd_ready),
     .out0_valid_reg  (out0_valid_reg),
     .direct          (direct),
     .read_valid_reg  (read_valid_reg),

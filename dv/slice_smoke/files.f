@@ -4,6 +4,7 @@ dv/checkers/wbl_slice_ingress_chk.sv
 dv/checkers/wbl_slice_egress_chk.sv
 dv/checkers/wbl_l2_mem_chk.sv
 dv/checkers/wbl_axi_mgr_chk.sv
+dv/checkers/wbl_axi_issue_chk.sv
 dv/checkers/wbl_tag_cache_chk.sv
 dv/checkers/wbl_wbb_chk.sv
 dv/common/wbl_axi_mem.sv

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/l2mem/wbl_wbb.v
+rtl/l2mem/wbl_axi_issue.v
 rtl/l2mem/wbl_axi_mgr.v
 rtl/l2mem/wbl_tag_ops.v
 rtl/l2mem/wbl_tag_cache.v

@@ -65,66 +65,31 @@ module wbl_axi_mgr (
   localparam DATA_W = `WBL_AXI_DATA_W;
   localparam ADDR_W = `WBL_AXI_ADDR_W;
   localparam ID_W = `WBL_RID_W;
-
-  // tag-line fill queue, a place taken when the read enters the gate
+  localparam LINE_W = `WBL_LOCAL_LINE_W;
   localparam TAG_DEPTH = 8;
-  localparam TAG_CNT_W = 4;
-  localparam [TAG_CNT_W-1:0] TAG_LIMIT = 4'd8;
 
   // read request: tag flag, id, address, two beats, fill-buffer line
   localparam REQ_W = 1 + ID_W + ADDR_W + 1 + SLOT_W;
-  localparam LINE_W = `WBL_LOCAL_LINE_W;
-  localparam TRD_DEPTH = 2;
-  localparam [2:0] TRD_LIMIT = 3'd2;
-
 
   // mshr reads waiting for issue
-  reg     [    SLOTS-1:0] slot_issue_reg;
-  reg     [    SLOTS-1:0] slot_issue_next;
+  reg  [ SLOTS-1:0] slot_issue_reg;
+  reg  [ SLOTS-1:0] slot_issue_next;
 
   // space counters
-  reg     [    CNT_W-1:0] fill_count_reg   [0:TENANTS-1];
-  reg     [    CNT_W-1:0] fill_count_next  [0:TENANTS-1];
-  reg     [    CNT_W-1:0] shared_reg;
-  reg     [    CNT_W-1:0] shared_next;
-  reg     [TAG_CNT_W-1:0] tag_count_reg;
-  reg     [TAG_CNT_W-1:0] tag_count_next;
+  reg  [ CNT_W-1:0] fill_count_reg   [0:TENANTS-1];
+  reg  [ CNT_W-1:0] fill_count_next  [0:TENANTS-1];
+  reg  [ CNT_W-1:0] shared_reg;
+  reg  [ CNT_W-1:0] shared_next;
 
-  // request sources: mshr reads wait in their fill-buffer lines, tag-line reads in a queue
-  // with room for their own recirculated requests
-  wire    [    REQ_W-1:0] mshr_head;
-  wire    [    REQ_W-1:0] trd_new;
-  wire                    trd_push;
-  wire                    trd_fifo_valid;
-  wire    [    REQ_W-1:0] trd_head;
-  wire    [          1:0] trd_count;
-  wire                    mshr_pop;
-  wire                    trd_pop;
-  wire                    recirc;
-  wire                    stall;
-  wire                    direct;
-  wire                    rd_take;
-  wire                    trd_take;
-  reg                     c_valid_reg;
-  reg     [    REQ_W-1:0] c_req_reg;
-  reg                     d_valid_reg;
-  reg     [    REQ_W-1:0] d_req_reg;
-  reg                     d_busy_reg;
-  wire                    c_tag;
-  wire                    d_tag;
-  wire                    unused_trd_ready;
-  wire                    unused_tag_ready;
-  wire    [          3:0] unused_tag_count;
-  wire                    unused_rresp;
-  wire    [          2:0] trd_held;
-
-  assign trd_new = {1'b1, s_trd_line, s_trd_addr, 1'b0, {SLOT_W{1'b0}}};
-
-  assign c_tag = c_req_reg[REQ_W-1];
-  assign d_tag = d_req_reg[REQ_W-1];
-
-  assign trd_held = {1'b0, trd_count} + {2'b00, c_valid_reg && c_tag}
-      + {2'b00, d_valid_reg && d_tag};
+  wire [ REQ_W-1:0] mshr_head;
+  wire              mshr_pop;
+  wire              recirc_valid;
+  wire [SLOT_W-1:0] recirc_slot;
+  wire              direct;
+  wire              rd_take;
+  wire              unused_tag_ready;
+  wire [       3:0] unused_tag_count;
+  wire              unused_rresp;
 
   // a read takes its fill-buffer line when it is accepted
   genvar gt;
@@ -136,80 +101,33 @@ module wbl_axi_mgr (
   endgenerate
 
   assign s_rd_ready = m_rd_space_ok[s_rd_tenant];
-  assign s_trd_ready = rst_n && (trd_held < TRD_LIMIT) && !(recirc && d_tag)
-      && (tag_count_reg < TAG_LIMIT);
   assign rd_take = s_rd_valid && s_rd_ready;
-  assign trd_take = s_trd_valid && s_trd_ready;
-  assign trd_push = (recirc && d_tag) || trd_take;
 
-  wbl_fifo #(
-      .DEPTH(TRD_DEPTH),
-      .WIDTH(REQ_W)
-  ) u_trd_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(trd_push),
-      .s_ready(unused_trd_ready),
-      .s_data ((recirc && d_tag) ? d_req_reg : trd_new),
-      .m_valid(trd_fifo_valid),
-      .m_ready(trd_pop),
-      .m_data (trd_head),
-      .count  (trd_count)
+  // read issue: mshr reads and tag-line reads through the write tracking gate to ar
+  wbl_axi_issue #(
+      .SLOT_W(SLOT_W),
+      .REQ_W (REQ_W)
+  ) u_issue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_slot_valid  (|slot_issue_reg),
+      .s_slot_ready  (mshr_pop),
+      .s_slot_req    (mshr_head),
+      .m_recirc_valid(recirc_valid),
+      .m_recirc_slot (recirc_slot),
+      .s_trd_valid   (s_trd_valid),
+      .s_trd_ready   (s_trd_ready),
+      .s_trd_line    (s_trd_line),
+      .s_trd_addr    (s_trd_addr),
+      .tfill_take    (m_tfill_valid && m_tfill_ready),
+      .m_gate_local  (m_gate_local),
+      .s_gate_busy   (s_gate_busy),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen)
   );
-
-  // source pick into the check stage
-  wire [1:0] pick;
-
-  wbl_rr_arb #(
-      .N(2)
-  ) u_pick_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    ({trd_fifo_valid, |slot_issue_reg}),
-      .advance(!stall),
-      .grant  (pick)
-  );
-
-  assign mshr_pop = pick[0] && !stall;
-  assign trd_pop = pick[1] && !stall;
-
-  // check stage: write tracking lookup of the line
-  assign m_gate_local = c_req_reg[SLOT_W+ADDR_W:SLOT_W+8];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      c_valid_reg <= 1'b0;
-      d_valid_reg <= 1'b0;
-      d_busy_reg  <= 1'b0;
-    end else if (!stall) begin
-      c_valid_reg <= |pick;
-      d_valid_reg <= c_valid_reg;
-      d_busy_reg  <= s_gate_busy;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!stall) begin
-      c_req_reg <= pick[1] ? trd_head : mshr_head;
-      d_req_reg <= c_req_reg;
-    end
-  end
-
-  // issue stage
-  wire [  ID_W-1:0] d_id;
-  wire [ADDR_W-1:0] d_addr;
-  wire              d_two;
-  wire [SLOT_W-1:0] d_slot;
-
-  assign {d_id, d_addr, d_two, d_slot} = d_req_reg[REQ_W-2:0];
-
-  // the issue stage drives ar, and a read of a busy line goes round its queue again
-  assign m_axi_arvalid = d_valid_reg && !d_busy_reg;
-  assign m_axi_arid    = {d_tag, d_id};
-  assign m_axi_araddr  = d_addr;
-  assign m_axi_arlen   = {7'd0, d_two};
-  assign stall  = m_axi_arvalid && !m_axi_arready;
-  assign recirc = d_valid_reg && d_busy_reg;
 
   // fill slots
   reg  [        SLOTS-1:0] slot_busy_reg;
@@ -513,8 +431,8 @@ module wbl_axi_mgr (
       slot_issue_next[read_slot] = 1'b0;
     end
 
-    if (recirc && !d_tag) begin
-      slot_issue_next[d_slot] = 1'b1;
+    if (recirc_valid) begin
+      slot_issue_next[recirc_slot] = 1'b1;
     end
     for (i = 0; i < SLOTS; i = i + 1) begin
       slot_arrived_next[i] = slot_arrived_reg[i];
@@ -621,7 +539,6 @@ module wbl_axi_mgr (
         shared_next = shared_next + fill_count_next[i] - 7'd1;
       end
     end
-    tag_count_next = tag_count_reg + {3'b000, trd_take} - {3'b000, m_tfill_valid && m_tfill_ready};
   end
 
   always @(posedge clk) begin : b_step_8
@@ -631,14 +548,12 @@ module wbl_axi_mgr (
       for (i = 0; i < TENANTS; i = i + 1) begin
         fill_count_reg[i] <= {CNT_W{1'b0}};
       end
-      shared_reg    <= {CNT_W{1'b0}};
-      tag_count_reg <= {TAG_CNT_W{1'b0}};
+      shared_reg <= {CNT_W{1'b0}};
     end else begin
       for (i = 0; i < TENANTS; i = i + 1) begin
         fill_count_reg[i] <= fill_count_next[i];
       end
-      shared_reg    <= shared_next;
-      tag_count_reg <= tag_count_next;
+      shared_reg <= shared_next;
     end
   end
 
