@@ -41,7 +41,8 @@ First review
      - A stale MSHR accepts no new target. A request meeting it sleeps on its
        channel until the MSHR completes and then misses afresh. The flip marks
        only the flipping tenant's MSHRs of system-attribute lines.
-     - message-level model ``BUG`` 2, and ``pm_dr2_stale_mshr``
+     - message-level model ``BUG`` 2, and ``pm_dr2_stale_mshr`` (top level
+       and slice unit)
    * - DR3
      - Nothing acknowledged the system-acquire marker, so the L1 could
        invalidate and answer before a slice had flipped its epoch. The epoch
@@ -55,8 +56,9 @@ First review
        marker of the tenant waits until the walk ends.
      - message-level model ``BUG`` 7 (acknowledgment) and 4 (walk), L1 unit
        tests ``sys_acquire`` and ``sys_refused`` (the L1 holds the answer until
-       eight acknowledgments), and ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``
-       and ``fig_sys_acquire_loaded``
+       eight acknowledgments), ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``
+       and ``fig_sys_acquire_loaded``, and slice unit tests
+       ``pm_dr3_walk_wait`` and ``reset_mid_walk``
    * - DR4
      - A missing atomic was replayed from its channel. With a persistent read
        error, a fill that allocates nothing or a stale MSHR, every replay

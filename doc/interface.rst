@@ -480,8 +480,10 @@ Acquire
   of the SM read the slice. At SYS scope the L1 also sends a system-acquire
   marker to every slice before the invalidation and waits for all eight
   acknowledgments. Each slice then treats every system-attribute line of that
-  tenant as invalid, so later accesses read memory. A SYS-scope acquire load
-  of a system-attribute line always reads memory. An ACQUIRE fence performs the
+  tenant as invalid, so later accesses read memory. A slice then clears those
+  lines one set per slot of the tenant's own weight share (256 slots), and a
+  further system-acquire marker of the tenant is acknowledged only after that.
+  A SYS-scope acquire load of a system-attribute line always reads memory. An ACQUIRE fence performs the
   invalidation, with the markers at SYS scope, and responds. When a slice
   answers a system-acquire marker with a status other than OKAY, the acquire
   is answered with the highest status among the eight answers, with zero data,
@@ -989,10 +991,6 @@ Features not built
 
 The following behaviour is specified above but not yet present in the RTL.
 
-* The system epoch flip and its walk in the slices. A slice acknowledges a
-  system-acquire marker without flipping the tenant's epoch, so the tenant's
-  system-attribute lines held in the L2 stay valid across a SYS-scope acquire,
-  and a SYS-scope acquire load of such a line is served from the L2.
 * Host probe. ``s_probe_req_ready`` and ``m_probe_rsp_valid`` stay low.
 * Maintenance commands (flush and invalidate by tenant, by address range or of
   the whole cache). Their register range is unmapped.

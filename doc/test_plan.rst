@@ -377,6 +377,51 @@ cycles for the deficit carried in. A further 400 cycles cover the marker round
 trips and the flash invalidate. With the reset weights (16 for every tenant)
 the bound is 256 x 8 + 128 + 400 = 2,576 cycles.
 
+The slice testbench has its own system-scope tests, which drive slice flits
+directly and write memory behind the slice. Requests sent after such a host
+write are checked against the slice testbench model only, because the SM-level
+reference model has no host writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - slice test
+     - stimulus
+     - expected outcome
+   * - ``sys_acquire``
+     - A system line is loaded, a system-acquire marker follows, and the line is
+       loaded again.
+     - The second load misses.
+   * - ``pm_dr2_stale_mshr``
+     - A system line misses with a read latency of 400 cycles, a second load
+       parks on its MSHR, and a line outside the window misses too. The host
+       writes the line, then a system-acquire marker and two more loads
+       follow. Memory changes after the first fill has been read.
+     - The parked load gets the old data, the load after the marker the new
+       data, the line outside the window keeps its MSHR, five loads miss, and
+       the line read after the marker is installed and hits.
+   * - ``pm_dr3_marker_ack``
+     - A system write-through with write responses delayed by 400 cycles, four
+       written-around stores of the same tenant 150 cycles later, then a
+       system release marker.
+     - The marker is answered between 150 and 350 cycles after it is sent, and
+       memory holds the write-through.
+   * - ``pm_dr3_walk_wait``
+     - Three tenants stream hits. Tenant 0 sends two system-acquire markers
+       back to back, the host writes a system line, and tenant 0 loads it.
+     - The second marker is answered at least 256 cycles after the first,
+       every walk step is a pick of tenant 0, at least 256 steps are taken,
+       each other tenant gets at least a fifth of the picks, and the load
+       misses and returns the host data. The walk time and tenant 0's pick
+       share are printed as ``slice_walk_cycles`` and
+       ``slice_walk_pick_share_pct``.
+   * - ``reset_mid_walk``
+     - Reset while a walk runs and a system release marker waits for its write
+       responses, with a load queued for the first ready cycle, twice.
+     - The load is sent in that cycle, and later markers and loads are
+       answered.
+
 Directed tests from the design review
 -------------------------------------
 

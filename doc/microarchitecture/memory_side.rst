@@ -147,6 +147,9 @@ so every R beat has a place to land whatever the pipeline does. Tag-line reads t
 place in an 8-beat tag fill queue when they enter the gate, for the same reason. A
 fill that the pipeline refuses therefore never stops ``RREADY``, and a tag-line beat
 that such a fill waits for always arrives.
+The fill of an MSHR made stale by a system epoch flip is taken like any other,
+because the slice writes it into its pending way, so it holds a line here no longer
+than a current fill.
 
 The fill buffer has 76 lines. Each tenant has one line of its own and may use the
 68 shared lines beyond it, so one tenant can hold 69 lines, one more than its largest

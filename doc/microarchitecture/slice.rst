@@ -34,6 +34,9 @@ its sector state.
    * - ``wbl_l2_mshr``
      - 96 miss status holding registers, target slots, fill buffer, line read issue,
        drain slot selection
+   * - ``wbl_l2_sys``
+     - per-tenant system scope state: release marker targets, system epoch, walk
+       pointer
 
 The local line ``LL`` is the line address without its three hashed bits. The set is
 ``LL[7:0]`` and the address tag is ``LL[29:8]``.
@@ -55,7 +58,7 @@ instead of waiting in place.
    * - S0
      - select
      - Chooses the slot source in priority order: tag write slot, store gap, MSHR
-       drain slot (install or answer), ingress pick. No pick is taken in the slot
+       drain slot (install or answer), ingress pick (a request or a walk step). No pick is taken in the slot
        right after a load of both halves, and neither a pick nor a drain slot in the
        five slots after an atomic pick. Charges every slot that is not a pick to its
        tenant on ``s_charge``.
@@ -124,6 +127,10 @@ Slot kinds
      - the slot right after every store pick, the five slots after every atomic pick
      - write if the queue holds one
      - none
+   * - walk step
+     - ingress, a pick of a tenant whose system walk runs
+     - read
+     - none
 
 Tag writes wait in two four-entry queues, one for even and one for odd sets. Each
 tag RAM bank has its own write port, so both heads can be written in one cycle, and
@@ -160,12 +167,15 @@ Tag RAM entry
    * - 49
      - system-attribute line
    * - 50
-     - system epoch (written 0, not yet compared)
+     - system epoch of the owner at allocation
    * - 51
      - pending (an MSHR is filling this way)
 
 A way matches when its tag equals the request's and it has a valid sector or is
-pending. After reset the tags module writes zero entries into all 256 sets, one set
+pending. A valid way that is not pending, has the system bit set and whose epoch bit
+differs from its owner's current system epoch is an old line. It never matches and
+counts as an invalid way for the victim choice. A tag write carries a 16-bit way
+mask, so a walk step can clear several ways of a set at once. After reset the tags module writes zero entries into all 256 sets, one set
 per cycle, and holds ``ready`` low until the walk ends. The pipeline takes no slot
 before ``ready``.
 
@@ -184,11 +194,13 @@ Loads
 
 A load hits when the line is present, not pending, and every requested sector is
 valid. It reads those sectors and is answered with the line's allocation tags. A
-system-scope acquire load of a system-attribute line never hits, so it always reads
-memory.
+system-scope acquire load of a system-attribute line never hits and never parks, so
+it always reads memory through an MSHR of its own. Like every GPU- or system-scope
+acquire load it is tag-checked at the slice.
 
 A load to a line with a live MSHR parks in one of the MSHR's four target slots. It
-squashes instead when the slots are full or the MSHR is a tag-only MSHR.
+squashes instead when the slots are full, the MSHR is a tag-only or stale MSHR, or
+the load is a system-scope acquire load of a system-attribute line.
 
 Otherwise the load misses and allocates an MSHR, provided the tenant is below its
 ``cfg_quota`` and an entry is free (its four reserved entries first, then the 64
@@ -414,10 +426,42 @@ Markers and other operations
        ``wbl_l2_sys``) and no parked atomic holds a result for memory, else the
        channel sleeps
    * - MARKER, ACQUIRE, SYS
-     - OKAY at commit, without the epoch flip and walk, which are not built
+     - OKAY at commit, which flips the tenant's system epoch and starts its walk.
+       While the tenant's walk runs, the marker squashes and the channel sleeps.
 
 A write or marker answer is one flit with ``sect`` = 0 and ``last`` = 1. A
 TAG_FAULT or BUS_ERROR answer to a load is also a single flit.
+
+System epoch and walk
+~~~~~~~~~~~~~~~~~~~~~
+
+A system-acquire marker flips the one-bit system epoch of its tenant at commit.
+Lines are written with their owner's epoch when they are allocated, so every
+system-attribute line of the tenant becomes an old line and misses. The same commit
+marks every slot in S1 to S3 stale, because their tag compares used the old epoch,
+and marks stale every MSHR of the tenant that fetches a system-attribute line.
+
+A stale MSHR answers the targets already parked on it and takes no new one. A
+request that meets it squashes with the line reason and misses again once the MSHR
+is freed. Its fill is written into the pending way as usual, so the fill buffer line
+is released at the install slot and never holds up the read data channel. The way
+stays pending while parked targets read it. The commit that answers the last
+target, or the install when none is left, writes the way invalid instead of
+installing it. With a read error the way is written invalid at the install. An
+atomic answered from a stale MSHR also writes its result to memory, because the way
+it updates is dropped.
+
+The flip also starts the tenant's walk, which clears the tenant's old lines one set
+per step from set 0 to set 255. While the walk runs and no step of the tenant is
+between pick and commit, the ingress offers a walk step as a request of that tenant
+to its deficit round-robin. A granted step is charged to the tenant like a request,
+reads no channel buffer, and takes turns with the tenant's own requests when both
+are ready. It reads its set in S1. At commit ``wbl_l2_sys`` writes a zero entry into
+every old way of the walking tenant with one masked tag write, which is charged to
+the same tenant. A step that is stale at commit writes nothing and the next step
+reads the same set again. A further system-acquire marker of the tenant squashes
+with the walk reason until the step of set 255 has committed, because a second flip
+would make the lines left from two epochs ago match again.
 
 Miss handling
 -------------
@@ -496,6 +540,8 @@ can change. Commit broadcasts what it changes and the younger slots react.
      - effect on younger slots
    * - tag RAM write of set X
      - every pick of set X in S1 to S3 is marked stale
+   * - system epoch flip
+     - every pick and walk step in S1 to S3 is marked stale
    * - MSHR allocated for line L
      - every pick of line L in S1 to S3 is given the new MSHR (bypass)
    * - MSHR freed for line L
@@ -565,6 +611,9 @@ raises the wake when it holds. A wake in the squash cycle leaves the channel awa
    * - writes
      - system release marker with writes outstanding
      - ``m_tenant_busy[t]`` low
+   * - walk
+     - system-acquire marker while the tenant's walk runs
+     - the walk has ended
 
 A channel that squashed for want of an MSHR owns at least four live entries (its
 quota is at least four, and its reserved entries are taken before shared ones), so
@@ -609,7 +658,7 @@ Status outputs
      - pulse at the commit of a load miss, allocating or parking
    * - ``tenant_idle[t]``
      - no flit of t between slice input and commit, no MSHR or parked target of t,
-       no buffered or outstanding write of t
+       no buffered or outstanding write of t (a running walk is not counted)
    * - ``m_error_valid``, ``m_error_addr``
      - AXI write error, from the memory side
 
@@ -634,6 +683,7 @@ Measured
 Not built
 ---------
 
-The following are not yet in the slice: system-acquire markers with the epoch flip,
-stale MSHRs and the per-tenant walk, maintenance walks and host probes (the probe port
-is tied off), and the epoch compare on hits.
+The following are not yet in the slice: maintenance walks and host probes (the probe
+port is tied off). A stale MSHR is marked only for the flipping tenant's own
+system-attribute MSHRs, as the design review requires, so a load of another tenant
+parked on it before the flip is still answered from its fill.

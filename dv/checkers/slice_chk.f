@@ -5,4 +5,5 @@ dv/checkers/wbl_l2_pipe_front_chk.sv
 dv/checkers/wbl_l2_commit_chk.sv
 dv/checkers/wbl_l2_amo_slots_chk.sv
 dv/checkers/wbl_l2_resp_chk.sv
+dv/checkers/wbl_l2_sys_chk.sv
 dv/checkers/wbl_slice_chk.sv

@@ -5,7 +5,7 @@ module wbl_l2_commit_chk (
     input wire [2:0] tenant,
     input wire       commit,
     input wire       squash,
-    input wire [6:0] reason,
+    input wire [7:0] reason,
     input wire       m_reserve_valid,
     input wire [2:0] m_reserve_tenant,
     input wire [1:0] m_reserve_flits,

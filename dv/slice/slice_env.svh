@@ -35,6 +35,9 @@ class slice_env;
   // atomics whose order between channels the model cannot know keep their old values here
   bit amo_unordered;
   logic [63:0] amo_olds[$];
+  // memory changed behind the slice: the SM-level reference model cannot follow, so requests
+  // issued from then on are checked against the slice model only
+  bit host_writes;
 
   function new(input slice_model m, input wbl_ref_model rm, input int s, input string name);
     model = m;
@@ -253,7 +256,7 @@ class slice_env;
       r.t_in = cycle;
       if (trace) $display("[%0d] in src %0d rid %0d", cycle, src, rid);
       // markers exist only between the L1 and the slices, so the SM-level model never sees them
-      if (r.op != `WBL_OP_MARKER) r.ref_handle = ref_model.accept(q, cycle);
+      if (r.op != `WBL_OP_MARKER) r.ref_handle = host_writes ? -2 : ref_model.accept(q, cycle);
       outstanding[k] = r;
     end
   endfunction
@@ -311,7 +314,7 @@ class slice_env;
       a.fault_ptag  = '0;
       a.fault_atag  = '0;
     end
-    if (r.op == `WBL_OP_MARKER) return;
+    if (r.op == `WBL_OP_MARKER || r.ref_handle == -2) return;
     if (r.ref_handle >= 0) ref_model.answer(r.ref_handle, a, cycle);
     else fail($sformatf("%s rid %0d answered before it reached the slice", op_name(r.op), r.rid));
   endfunction

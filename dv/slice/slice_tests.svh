@@ -787,6 +787,228 @@ task automatic t_sys_acquire();
   cfg_sys_limit[0+:33] <= 33'h0;
 endtask
 
+// system window of a tenant over tag 41 of every set
+task automatic open_sys_window(input int tenant);
+  cfg_sys_base[33*tenant+:33] <= wbl_line_of(3'(SLICE), ll(0, 41)) & ~33'h7;
+  cfg_sys_limit[33*tenant+:33] <= wbl_line_of(3'(SLICE), ll(255, 41)) | 33'h7;
+  wait_cycles(2);
+endtask
+
+task automatic close_sys_window(input int tenant);
+  cfg_sys_base[33*tenant+:33] <= 33'h1_FFFF_FFFF;
+  cfg_sys_limit[33*tenant+:33] <= 33'h0;
+endtask
+
+// a host write to memory that the slice does not see
+task automatic host_write(input logic [29:0] local_line, input logic [1023:0] data);
+  model.data[local_line] = data;
+  env.host_writes = 1;
+endtask
+
+task automatic host_poke(input logic [29:0] local_line, input logic [1023:0] data);
+  u_mem.poke({local_line, 7'b0}, data[511:0], '1);
+  u_mem.poke({local_line, 7'b0} + 37'd64, data[1023:512], '1);
+endtask
+
+// wait until the answers of a tenant's requests of one op reach a count
+task automatic wait_done(input int tenant, input logic [2:0] op, input int count,
+                         output longint t_done);
+  longint start = cycle;
+  int seen;
+  t_done = -1;
+  while (t_done < 0 && cycle - start < 20000) begin
+    @(posedge clk);
+    seen = 0;
+    foreach (env.done_log[i]) begin
+      if (env.done_log[i].tenant == tenant && env.done_log[i].op == op) begin
+        seen++;
+        if (seen == count) t_done = env.done_log[i].t_done;
+      end
+    end
+  end
+endtask
+
+// a fill in flight across the flip answers only the loads parked before it, and a load after
+// the flip waits for it and reads memory again
+task automatic t_pm_dr2_stale_mshr();
+  logic [29:0] x = ll(120, 41);
+  logic [29:0] plain = ll(121, 40);
+  logic [1023:0] host = slice_env::random_line();
+  longint t_first;
+  longint m;
+  open_sys_window(0);
+  u_mem.set_latency(0, 0, 400);
+  m = miss_count[0];
+  load(0, x);
+  load(0, x, 4'b0011);
+  load(0, plain);
+  wait_cycles(30);
+  host_write(x, host);
+  marker(0, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS);
+  // a line outside the window keeps its mshr, which still takes targets
+  load(0, plain, 4'b1100);
+  load(0, x);
+  // memory changes after the first fill has been read and before the second read
+  wait_done(0, `WBL_OP_LOAD, 1, t_first);
+  if (t_first < 0) fail("first load of the line not answered");
+  host_poke(x, host);
+  drain();
+  if (miss_count[0] - m != 5) fail($sformatf("%0d miss events for 5 missing loads", miss_count[0] - m));
+  m = miss_count[0];
+  // the line read after the flip is installed and hits
+  load(0, x);
+  drain();
+  if (miss_count[0] != m) fail("line read after the flip was not installed");
+  close_sys_window(0);
+endtask
+
+// a system release marker waits for the write responses of the system write-throughs
+// accepted before it, and not for the tenant's other writes
+task automatic t_pm_dr3_marker_ack();
+  logic [29:0] sys_line = ll(130, 41);
+  logic [29:0] around[4];
+  longint t_marker;
+  longint t_done;
+  open_sys_window(0);
+  for (int i = 0; i < 4; i++) around[i] = ll(131 + i, 40);
+  load(0, sys_line);
+  drain();
+  u_mem.set_latency(0, 0, 400);
+  store(0, sys_line, sector_be(4'b0011));
+  wait_cycles(150);
+  // partial stores to absent lines are written around and stay outstanding longer
+  for (int i = 0; i < 4; i++) store(0, around[i], 128'h0F);
+  wait_cycles(20);
+  t_marker = cycle;
+  marker(0, `WBL_SEM_RELEASE, `WBL_SCOPE_SYS);
+  wait_answer(0, `WBL_OP_MARKER, t_done);
+  if (t_done < 0) fail("system release marker not answered");
+  else begin
+    check_memory_line(sys_line);
+    if (t_done - t_marker > 350)
+      fail($sformatf("system release marker answered %0d cycles after issue, behind later writes",
+                     t_done - t_marker));
+    if (t_done - t_marker < 150)
+      fail($sformatf("system release marker answered %0d cycles after issue, before the write response",
+                     t_done - t_marker));
+  end
+  drain();
+  for (int i = 0; i < 4; i++) check_memory_line(around[i]);
+  close_sys_window(0);
+endtask
+
+// the flag that stops the hit stream is static, because a forked process gets its own copy of
+// the task's automatic variables in this simulator
+bit hit_stream;
+
+// a second system-acquire marker waits for the walk of the first, whose steps are picks of
+// its tenant, so busy tenants keep their share
+task automatic t_pm_dr3_walk_wait();
+  logic [29:0] x = ll(140, 41);
+  logic [1023:0] host = slice_env::random_line();
+  longint t_first;
+  longint t_second;
+  longint picks[4];
+  longint walk_steps;
+  longint m;
+  longint total;
+  int markers;
+  open_sys_window(0);
+  for (int i = 0; i < 8; i++) load(0, ll(140 + i, 41));
+  for (int t = 1; t < 4; t++) load(t, ll(150 + t, 30));
+  drain();
+  // other tenants keep the slice busy with hits until the second marker is answered
+  hit_stream = 1;
+  fork
+    while (hit_stream) for (int t = 1; t < 4; t++) load(t, ll(150 + t, 30), 4'b0001);
+  join_none
+  wait_cycles(50);
+  marker(0, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS);
+  host_write(x, host);
+  host_poke(x, host);
+  marker(0, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS);
+  m = miss_count[0];
+  load(0, x);
+  wait_done(0, `WBL_OP_MARKER, 1, t_first);
+  foreach (picks[t]) picks[t] = 0;
+  walk_steps = 0;
+  t_second = -1;
+  while (t_first >= 0 && t_second < 0 && cycle - t_first < 40000) begin
+    @(posedge clk);
+    if (u_slice.pick_valid && u_slice.pick_ready) begin
+      if (u_slice.pick_tenant < 4) picks[u_slice.pick_tenant]++;
+      if (u_slice.pick_walk) begin
+        walk_steps++;
+        if (u_slice.pick_tenant != 0) fail("walk step picked for another tenant");
+      end
+    end
+    markers = 0;
+    foreach (env.done_log[i]) begin
+      if (env.done_log[i].tenant == 0 && env.done_log[i].op == `WBL_OP_MARKER) begin
+        markers++;
+        if (markers == 2) t_second = env.done_log[i].t_done;
+      end
+    end
+  end
+  hit_stream = 0;
+  drain();
+  if (t_first < 0 || t_second < 0) fail("system acquire marker not answered");
+  else if (t_second - t_first < 256)
+    fail($sformatf("second acquire answered %0d cycles after the first, before its walk",
+                   t_second - t_first));
+  if (walk_steps < 256) fail($sformatf("%0d walk steps between the markers", walk_steps));
+  total = 0;
+  foreach (picks[t]) total += picks[t];
+  if (total == 0) total = 1;
+  $display("FIGURE slice_walk_cycles %0d", t_second - t_first);
+  $display("FIGURE slice_walk_pick_share_pct %0d", 100 * picks[0] / total);
+  for (int t = 1; t < 4; t++)
+    if (picks[t] * 5 < total)
+      fail($sformatf("tenant %0d had %0d of %0d picks during the walk", t, picks[t], total));
+  if (miss_count[0] - m != 1) fail("system line hit after the second acquire");
+  close_sys_window(0);
+endtask
+
+// reset in the middle of a walk and of a release marker round, then an access in the first
+// ready cycle
+task automatic t_reset_mid_walk();
+  logic [29:0] a = ll(7, 7777);
+  open_sys_window(0);
+  open_sys_window(1);
+  for (int round = 0; round < 2; round++) begin
+    u_mem.set_latency(0, 0, 600);
+    for (int i = 0; i < 8; i++) load(0, ll(160 + i, 41));
+    for (int i = 0; i < 4; i++) store(1, ll(170 + i, 41), sector_be(4'b0001));
+    marker(1, `WBL_SEM_RELEASE, `WBL_SCOPE_SYS);
+    marker(0, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS);
+    marker(0, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS);
+    random_ops(100, 4, 0);
+    wait_cycles(350 + 40 * round);
+    if (!u_slice.walk_busy[0]) fail("walk already over at reset");
+    rst_n <= 0;
+    wait_cycles(2);
+    clear_state();
+    ref_model.reset(cycle);
+    wait_cycles(8);
+    resync_model();
+    issue_early(0, a);
+    early_armed = 1;
+    rst_n <= 1;
+    wait_cycles(2);
+    wait_ready();
+    wait_cycles(2);
+    if (early_armed) fail("request at the first ready cycle was not sent");
+    drain();
+    u_mem.set_latency(0, 0, 40);
+    marker(1, `WBL_SEM_RELEASE, `WBL_SCOPE_SYS);
+    marker(0, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS);
+    for (int i = 0; i < 8; i++) load(0, ll(160 + i, 41));
+    drain();
+  end
+  close_sys_window(0);
+  close_sys_window(1);
+endtask
+
 function automatic logic [63:0] element_of(input logic [29:0] local_line, input int offset,
                                            input bit wide);
   logic [1023:0] d = model.get_data(local_line);
@@ -1188,6 +1410,10 @@ task automatic run_test(input string name);
     "atomic_exclusion": t_atomic_exclusion();
     "markers": t_markers();
     "sys_acquire": t_sys_acquire();
+    "pm_dr2_stale_mshr": t_pm_dr2_stale_mshr();
+    "pm_dr3_marker_ack": t_pm_dr3_marker_ack();
+    "pm_dr3_walk_wait": t_pm_dr3_walk_wait();
+    "reset_mid_walk": t_reset_mid_walk();
     "reset_mid": t_reset_mid();
     "random": t_random();
     "perf_hit_latency": t_perf_hit_latency();
@@ -1195,5 +1421,5 @@ task automatic run_test(input string name);
     "perf_miss_bw": t_perf_miss_bw();
     default: $fatal(1, "TEST FAILED: unknown test %s", name);
   endcase
-  if (name != "reset_mid") check_event_counts();
+  if (name != "reset_mid" && name != "reset_mid_walk") check_event_counts();
 endtask

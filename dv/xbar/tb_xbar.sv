@@ -106,6 +106,7 @@ module tb_xbar;
         .cfg_weight     (cfg_weight),
         .m_pick_valid   (pick_valid[s]),
         .m_pick_ready   (pick_ready[s]),
+        .m_pick_walk    (),
         .m_pick_tenant  (pick_tenant[s]),
         .m_pick_slot    (pick_slot[s]),
         .m_pick_flits   (pick_flits[s]),
@@ -120,7 +121,8 @@ module tb_xbar;
         .s_squash_slot  (squash_slot[s]),
         .s_wake         (wake[s]),
         .s_charge_valid (charge_valid[s]),
-        .s_charge_tenant(charge_tenant[s])
+        .s_charge_tenant(charge_tenant[s]),
+        .s_walk_request ('0)
     );
 
     wbl_slice_egress u_egress (

@@ -38,6 +38,7 @@ module wbl_l2_commit (
     input  wire                        q_valid,
     input  wire [   `WBL_TENANT_W-1:0] q_tenant,
     input  wire                        q_tag_only,
+    input  wire                        q_stale,
     input  wire                        q_done,
     input  wire                        q_error,
     input  wire                        q_park_ok,
@@ -70,6 +71,7 @@ module wbl_l2_commit (
     output reg  [                 1:0] c_alloc_halves,
     output reg  [                 3:0] c_alloc_fetched,
     output wire [                28:0] c_alloc_entry,
+    output wire                        c_alloc_sys,
     output reg                         c_alloc_tgt_valid,
     output wire [          `L2T_W-1:0] c_tgt,
     output reg                         c_park_valid,
@@ -95,9 +97,9 @@ module wbl_l2_commit (
     output wire [    `WBL_TENANT_W-1:0] sq_tenant,
 
     // tag ram write and replacement
-    output reg                      tw_valid,
+    output wire                     tw_valid,
     output wire [              7:0] tw_set,
-    output reg  [              3:0] tw_way,
+    output wire [             15:0] tw_ways,
     output reg  [       `L2E_W-1:0] tw_entry,
     output wire [`WBL_TENANT_W-1:0] tw_tenant,
     output reg                      touch_valid,
@@ -123,6 +125,11 @@ module wbl_l2_commit (
     output wire [    `WBL_TENANT_W-1:0] m_wbb_reserve_tenant,
     input  wire [  `WBL_NUM_TENANT-1:0] release_ready,
     input  wire [  `WBL_NUM_TENANT-1:0] release_wake,
+    input  wire [  `WBL_NUM_TENANT-1:0] epoch,
+    input  wire [  `WBL_NUM_TENANT-1:0] walk_busy,
+    input  wire                         walk_clear_valid,
+    input  wire [                 15:0] walk_clear_ways,
+    output wire                         m_flip_valid,
     output wire                         m_tcu_valid,
     output wire [`WBL_LOCAL_LINE_W-1:0] m_tcu_local,
     output wire [                  3:0] m_tcu_sectors,
@@ -328,9 +335,15 @@ module wbl_l2_commit (
   reg amo_ram;
   reg amo_wbb;
   reg amo_fill;
+  reg flip;
+  reg tag_write;
+  reg [3:0] tw_way;
 
   wire own_tonly = s4_mhit && q_valid && q_tag_only && (q_tenant == tenant);
   wire line_busy = s4_mhit && q_valid && !own_tonly;
+  wire release_marker = (op == `WBL_OP_MARKER) && (sem == `WBL_SEM_RELEASE) &&
+      ((scope == `WBL_SCOPE_GPU) || (scope == `WBL_SCOPE_SYS));
+  wire acquire_marker = (op == `WBL_OP_MARKER) && (sem == `WBL_SEM_ACQUIRE) && (scope == `WBL_SCOPE_SYS);
   // nothing parks behind an atomic on a line without a way, because its answers come from the
   // fill buffer, which the atomic does not update
   wire load_park_ok = q_park_ok && !(q_has_amo && !q_alloc);
@@ -418,6 +431,8 @@ module wbl_l2_commit (
     q_entry[QV-1:0]
   };
   wire amo_last = q_has_amo && q_alloc && !q_error && (q_count == 3'd1);
+  // the way of a stale line is dropped after its last answer, so an atomic on it goes to memory too
+  wire amo_out = h_wbb || q_stale;
 
   wire [3:0] h_mm = mismatch(q_atags, h_ptag) & h_sect;
   wire [3:0] i_mm = mismatch(s4_tc_tags, h_ptag) & h_sect;
@@ -452,6 +467,7 @@ module wbl_l2_commit (
     amo_ram = 1'b0;
     amo_wbb = 1'b0;
     amo_fill = 1'b0;
+    flip = 1'b0;
     wbb = 1'b0;
     wbb_victim = 1'b0;
     wbb_local = local_line;
@@ -467,7 +483,7 @@ module wbl_l2_commit (
     w6_mask = 4'd0;
     pipe_mask = 4'd0;
     data_way = s4_way;
-    tw_valid = 1'b0;
+    tag_write = 1'b0;
     tw_way = s4_way;
     tw_entry = s4_entry;
     touch_valid = 1'b0;
@@ -501,14 +517,15 @@ module wbl_l2_commit (
                    (!release_ready[tenant] || through_busy[tenant])) begin
         squash = 1'b1;
         reason[`L2W_WRITES] = 1'b1;
+      end else if (acquire_marker && walk_busy[tenant]) begin
+        // one epoch bit tells lines apart only once the walk of the last flip has cleared them
+        squash = 1'b1;
+        reason[`L2W_WALK] = 1'b1;
       end else begin
         commit = 1'b1;
         rsp = 1'b1;
-        // The system-acquire marker is acknowledged without the epoch flip, which is not
-        // built, so the tenant's system lines held here stay valid across the acquire.
-        if (!((op == `WBL_OP_MARKER) && (sem == `WBL_SEM_RELEASE) &&
-              ((scope == `WBL_SCOPE_GPU) || (scope == `WBL_SCOPE_SYS))) &&
-            !((op == `WBL_OP_MARKER) && (sem == `WBL_SEM_ACQUIRE) && (scope == `WBL_SCOPE_SYS))) begin
+        flip = acquire_marker;
+        if (!release_marker && !acquire_marker) begin
           rsp_status = `WBL_ST_REQ_ERROR;
         end
       end
@@ -516,8 +533,8 @@ module wbl_l2_commit (
       squash = 1'b1;
       reason[`L2W_NOW] = 1'b1;
     end else if (is_lined && line_busy) begin
-      // ordered behind the line's mshr
-      if (is_load && load_park_ok) begin
+      // ordered behind the line's mshr; a system acquire never parks, so it reads memory itself
+      if (is_load && load_park_ok && !sys_acq) begin
         commit = 1'b1;
         c_park_valid = 1'b1;
         miss = 1'b1;
@@ -590,15 +607,15 @@ module wbl_l2_commit (
         if (s4_present) begin
           c_alloc_way_valid = 1'b1;
           c_alloc_way = s4_way;
-          tw_valid = 1'b1;
+          tag_write = 1'b1;
           tw_entry[`L2E_PEND] = 1'b1;
           touch_valid = 1'b1;
         end else if (s4_vok) begin
           c_alloc_way_valid = 1'b1;
           c_alloc_way = s4_vway;
-          tw_valid = 1'b1;
+          tag_write = 1'b1;
           tw_way = s4_vway;
-          tw_entry = {1'b1, 1'b0, s4_sys, 16'd0, 4'd0, 4'd0, tenant, ltag};
+          tw_entry = {1'b1, s4_sys && epoch[tenant], s4_sys, 16'd0, 4'd0, 4'd0, tenant, ltag};
           touch_valid = 1'b1;
           touch_way = s4_vway;
           if (vdirty) begin
@@ -642,7 +659,7 @@ module wbl_l2_commit (
         rsp = 1'b1;
         tcu = 1'b1;
         if (s4_present) begin
-          tw_valid = 1'b1;
+          tag_write = 1'b1;
           for (j = 0; j < 4; j = j + 1) begin
             if (sect[j]) begin
               tw_entry[`L2E_ATAGS_LSB+4*j+:4] = ptag;
@@ -673,9 +690,9 @@ module wbl_l2_commit (
           touch_valid = 1'b1;
           tw_entry[`L2E_VALID_LSB+:4] = e_valid | (sbe & full);
           tw_entry[`L2E_DIRTY_LSB+:4] = s4_sys ? e_dirty : (e_dirty | st_upd);
-          tw_valid = (tw_entry[`L2E_VALID_LSB+:4] != e_valid) || (tw_entry[`L2E_DIRTY_LSB+:4] != e_dirty);
+          tag_write = (tw_entry[`L2E_VALID_LSB+:4] != e_valid) || (tw_entry[`L2E_DIRTY_LSB+:4] != e_dirty);
         end else if (st_alloc) begin
-          tw_valid = 1'b1;
+          tag_write = 1'b1;
           tw_way = s4_vway;
           tw_entry = {1'b0, 1'b0, 1'b0, st_atags, sbe, sbe, tenant, ltag};
           touch_valid = 1'b1;
@@ -720,7 +737,7 @@ module wbl_l2_commit (
         rd_mask = sect;
         touch_valid = 1'b1;
         tw_entry[`L2E_DIRTY_LSB+:4] = e_dirty | (s4_sys ? 4'd0 : sect);
-        tw_valid = ((tw_entry[`L2E_DIRTY_LSB+:4] & sect) != (e_dirty & sect));
+        tag_write = ((tw_entry[`L2E_DIRTY_LSB+:4] & sect) != (e_dirty & sect));
       end else if (!a_ok) begin
         squash = 1'b1;
         reason[`L2W_MSHR] = 1'b1;
@@ -744,15 +761,15 @@ module wbl_l2_commit (
         tca = !s4_tc_hit && (tag_path == `L2TS_OWN);
         if (s4_present) begin
           c_alloc_way_valid = 1'b1;
-          tw_valid = 1'b1;
+          tag_write = 1'b1;
           tw_entry[`L2E_PEND] = 1'b1;
           touch_valid = 1'b1;
         end else if (s4_vok) begin
           c_alloc_way_valid = 1'b1;
           c_alloc_way = s4_vway;
-          tw_valid = 1'b1;
+          tag_write = 1'b1;
           tw_way = s4_vway;
-          tw_entry = {1'b1, 1'b0, s4_sys, 16'd0, 4'd0, 4'd0, tenant, ltag};
+          tw_entry = {1'b1, s4_sys && epoch[tenant], s4_sys, 16'd0, 4'd0, 4'd0, tenant, ltag};
           touch_valid = 1'b1;
           touch_way = s4_vway;
           if (vdirty) begin
@@ -775,7 +792,7 @@ module wbl_l2_commit (
       tw_entry = {1'b1, q_entry, ltag};
       if (q_error) begin
         c_inst_ok = 1'b1;
-        tw_valid = q_alloc;
+        tag_write = q_alloc;
         tw_entry[`L2E_PEND] = 1'b0;
         if ((q_count != 3'd0) && h_space) begin
           c_pop_valid = 1'b1;
@@ -787,7 +804,7 @@ module wbl_l2_commit (
         wr_mask = (q_alloc && with_data) ? q_fetched : 4'd0;
         if (s4_tc_hit) begin
           c_inst_ok = 1'b1;
-          tw_valid = q_alloc && !q_has_amo;
+          tag_write = q_alloc && !q_has_amo;
           tw_entry[`L2E_PEND] = 1'b0;
           tw_entry[`L2E_VALID_LSB+:4] = q_entry[`L2E_VALID_LSB-22+:4] | q_fetched;
           tw_entry[`L2E_ATAGS_LSB+:16] = s4_tc_tags;
@@ -815,6 +832,11 @@ module wbl_l2_commit (
           tca_id = s4_mid;
         end
       end
+      // a stale line keeps its pending way while its parked targets read it, then frees it
+      if (q_stale && c_inst_ok) begin
+        tag_write = q_alloc && (q_error || (q_count == 3'd0) || ((q_count == 3'd1) && c_pop_valid));
+        tw_entry = {`L2E_W{1'b0}};
+      end
     end else if (kind == `L2K_ANSWER) begin
       rsp_tenant = h_tenant;
       rsp_dst = q_head[`L2T_SRC_LSB+:4];
@@ -822,7 +844,7 @@ module wbl_l2_commit (
       data_way = q_way;
       tw_way = q_way;
       tw_entry = {1'b0, amo_entry, ltag};
-      if ((q_count != 3'd0) && h_space && !(h_amo && h_wbb && !q_error && !wbb_space_ok[tenant])) begin
+      if ((q_count != 3'd0) && h_space && !(h_amo && amo_out && !q_error && !wbb_space_ok[tenant])) begin
         c_pop_valid = 1'b1;
         rsp_atags   = q_atags;
         if (q_error) begin
@@ -837,7 +859,7 @@ module wbl_l2_commit (
           // performed on the line as installed, or on the fill data when no way was taken
           amo = 1'b1;
           amo_ram = q_alloc;
-          amo_wbb = h_wbb;
+          amo_wbb = amo_out;
           amo_fill = !q_alloc;
           wbb_sys = slot_sys;
           rd_mask = q_alloc ? h_sect : 4'd0;
@@ -853,8 +875,13 @@ module wbl_l2_commit (
         if (!(h_amo && !q_error && !(h_chk && (|h_mm)))) begin
           tw_entry = {1'b0, q_entry, ltag};
         end
-        tw_valid = amo_last;
+        tag_write = amo_last || (q_stale && q_alloc && !q_error && (q_count == 3'd1));
+        if (q_stale) begin
+          tw_entry = {`L2E_W{1'b0}};
+        end
       end
+    end else if (kind == `L2K_WALK) begin
+      tw_entry = {`L2E_W{1'b0}};
     end
     if (rsp && (rsp_status == `WBL_ST_OKAY) && (rsp_sect == 4'd0)) begin
       rsv_flits = 2'd1;
@@ -870,6 +897,12 @@ module wbl_l2_commit (
   assign slot_release = c_pop_valid && h_amo;
   assign line_now = free_now || slot_release;
   assign c_alloc_entry = tw_entry[`L2E_EPOCH:`L2E_OWNER_LSB];
+  assign c_alloc_sys = s4_sys;
+  assign m_flip_valid = flip;
+
+  // a walk step clears every old way of its set in one write
+  assign tw_valid = tag_write || walk_clear_valid;
+  assign tw_ways = walk_clear_valid ? walk_clear_ways : (16'd1 << tw_way);
 
   assign b_valid = tw_valid || c_alloc_valid;
   assign b_local = local_line;
@@ -879,7 +912,7 @@ module wbl_l2_commit (
   assign sq_valid = squash;
   assign sq_tenant = tenant;
   assign tw_set = set;
-  assign tw_tenant = (kind == `L2K_PICK) ? tenant : q_tenant;
+  assign tw_tenant = ((kind == `L2K_PICK) || (kind == `L2K_WALK)) ? tenant : q_tenant;
   assign touch_set = set;
 
   assign m_commit_valid = commit;
@@ -931,6 +964,7 @@ module wbl_l2_commit (
       wire [WW-1:0] waiting = (squash && (tenant == g)) ? reason : wait_reg[g];
 
       assign cond[g] = {
+        !walk_busy[g],
         release_wake[g] && !through_busy[g],
         tag_event || tcl_wake[g],
         line_event,

@@ -21,6 +21,7 @@
 `define L2K_ANSWER        3'd3
 `define L2K_TWRITE        3'd4
 `define L2K_BUBBLE        3'd5
+`define L2K_WALK          3'd6
 
 // slot header from select to commit
 `define L2H_KIND_LSB      0
@@ -54,7 +55,7 @@
 `define L2T_W             28
 
 // channel wait reasons
-`define L2W_W             7
+`define L2W_W             8
 `define L2W_NOW           0
 `define L2W_EGRESS        1
 `define L2W_WBB           2
@@ -62,6 +63,7 @@
 `define L2W_LINE          4
 `define L2W_TAG           5
 `define L2W_WRITES        6
+`define L2W_WALK          7
 
 // mshr tag state at allocation or retry
 `define L2TS_OK           2'd0

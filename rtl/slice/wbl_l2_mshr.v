@@ -17,6 +17,7 @@ module wbl_l2_mshr (
     output wire                        q_valid,
     output wire [   `WBL_TENANT_W-1:0] q_tenant,
     output wire                        q_tag_only,
+    output wire                        q_stale,
     output wire                        q_done,
     output wire                        q_error,
     output wire                        q_park_ok,
@@ -46,6 +47,7 @@ module wbl_l2_mshr (
     input  wire [                  1:0] c_alloc_halves,
     input  wire [                  3:0] c_alloc_fetched,
     input  wire [                 28:0] c_alloc_entry,
+    input  wire                         c_alloc_sys,
     input  wire                         c_alloc_tgt_valid,
     input  wire [           `L2T_W-1:0] c_alloc_tgt,
     input  wire                         c_park_valid,
@@ -68,6 +70,8 @@ module wbl_l2_mshr (
     input  wire                         c_entry_valid,
     input  wire [        `L2M_ID_W-1:0] c_entry_id,
     input  wire [                 28:0] c_entry,
+    input  wire                         s_flip_valid,
+    input  wire [    `WBL_TENANT_W-1:0] s_flip_tenant,
     output wire                         free_now,
     output wire [`WBL_LOCAL_LINE_W-1:0] free_local,
     output wire [    `WBL_TENANT_W-1:0] free_tenant,
@@ -127,6 +131,8 @@ module wbl_l2_mshr (
   reg [  N-1:0] alloc_reg;
   reg [    3:0] way_reg         [  0:N-1];
   reg [  N-1:0] tag_only_reg;
+  reg [  N-1:0] sys_reg;
+  reg [  N-1:0] stale_reg;
   reg [  N-1:0] tag_ok_reg;
   reg [  N-1:0] tag_own_reg;
   reg [  N-1:0] tag_foreign_reg;
@@ -198,7 +204,8 @@ module wbl_l2_mshr (
   assign q_done = done_reg[q_id];
   assign q_error = tag_err_reg[q_id] || data_err_reg[q_id];
   assign q_count = count_reg[q_id];
-  assign q_park_ok = valid_reg[q_id] && !tag_only_reg[q_id] && (count_reg[q_id] < 3'd4);
+  assign q_stale = stale_reg[q_id];
+  assign q_park_ok = valid_reg[q_id] && !tag_only_reg[q_id] && !stale_reg[q_id] && (count_reg[q_id] < 3'd4);
   assign q_installed = installed_reg[q_id];
   assign q_has_amo = has_amo_reg[q_id];
   assign q_alloc = alloc_reg[q_id];
@@ -462,6 +469,8 @@ module wbl_l2_mshr (
       valid_reg <= {N{1'b0}};
       alloc_reg <= {N{1'b0}};
       tag_only_reg <= {N{1'b0}};
+      sys_reg <= {N{1'b0}};
+      stale_reg <= {N{1'b0}};
       tag_ok_reg <= {N{1'b0}};
       tag_own_reg <= {N{1'b0}};
       tag_foreign_reg <= {N{1'b0}};
@@ -483,6 +492,15 @@ module wbl_l2_mshr (
         parked_reg[t] <= 7'd0;
       end
     end else begin
+      // system lines in flight for a tenant whose epoch flips are not installed
+      if (s_flip_valid) begin
+        for (i = 0; i < N; i = i + 1) begin
+          if (valid_reg[i] && sys_reg[i] && !tag_only_reg[i] && (tenant_reg[i] == s_flip_tenant)) begin
+            stale_reg[i] <= 1'b1;
+          end
+        end
+      end
+
       // tag lines
       if (s_tcf_valid || s_tcl_wake_any) begin
         for (i = 0; i < N; i = i + 1) begin
@@ -583,6 +601,8 @@ module wbl_l2_mshr (
         alloc_reg[a_id] <= c_alloc_way_valid;
         way_reg[a_id] <= c_alloc_way;
         tag_only_reg[a_id] <= c_alloc_tag_only;
+        sys_reg[a_id] <= c_alloc_sys;
+        stale_reg[a_id] <= 1'b0;
         tag_ok_reg[a_id] <= (c_alloc_tstate == `L2TS_OK);
         tag_own_reg[a_id] <= (c_alloc_tstate == `L2TS_OWN);
         tag_foreign_reg[a_id] <= (c_alloc_tstate == `L2TS_FOREIGN);

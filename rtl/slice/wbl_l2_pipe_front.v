@@ -15,6 +15,7 @@ module wbl_l2_pipe_front (
     input  wire                       s_pick_valid,
     output wire                       s_pick_ready,
     input  wire [  `WBL_TENANT_W-1:0] s_pick_tenant,
+    input  wire                       s_pick_walk,
     input  wire [                4:0] s_pick_slot,
     input  wire [                1:0] s_pick_flits,
     input  wire [               74:0] s_pick_hdr,
@@ -23,6 +24,12 @@ module wbl_l2_pipe_front (
     input  wire [ `WBL_LINE_BITS-1:0] s_pick_data,
     output wire                       m_charge_valid,
     output wire [  `WBL_TENANT_W-1:0] m_charge_tenant,
+
+    // system epochs and walk steps
+    input  wire [  `WBL_NUM_TENANT-1:0] epoch,
+    input  wire [`WBL_NUM_TENANT*8-1:0] walk_set,
+    output wire                         m_walk_take,
+    input  wire                         b_flip,
 
     // drain slots from the mshrs
     input  wire                         d_valid,
@@ -51,7 +58,7 @@ module wbl_l2_pipe_front (
     // tag writes from commit
     input wire                     tw_valid,
     input wire [              7:0] tw_set,
-    input wire [              3:0] tw_way,
+    input wire [             15:0] tw_ways,
     input wire [       `L2E_W-1:0] tw_entry,
     input wire [`WBL_TENANT_W-1:0] tw_tenant,
 
@@ -61,7 +68,7 @@ module wbl_l2_pipe_front (
     input  wire [`WBL_WAYS_L2*`L2E_W-1:0] tag_rd_entries,
     output wire [                    1:0] tag_wr_en,
     output wire [                   13:0] tag_wr_index,
-    output wire [                    7:0] tag_wr_way,
+    output wire [                   31:0] tag_wr_way,
     output wire [           2*`L2E_W-1:0] tag_wr_entry,
     output wire [                    7:0] plru_set,
     input  wire [                   14:0] plru_bits,
@@ -101,7 +108,8 @@ module wbl_l2_pipe_front (
     output reg [`WBL_LINE_ATAG_W-1:0] s4_tc_tags,
     output reg                        s4_sys,
     output reg                        s4_tc_stale,
-    output reg                        s4_tc_same
+    output reg                        s4_tc_same,
+    output reg [                15:0] s4_old_ways
 );
 
   localparam WAYS = `WBL_WAYS_L2;
@@ -140,6 +148,7 @@ module wbl_l2_pipe_front (
   reg s3_tc_same;
   reg s3_tc_pend;
   reg s3_tc_alloc_ok;
+  reg [WAYS-1:0] s3_old_ways;
 
   // header fields by stage
   wire [`L2K_W-1:0] s1_kind = s1_hdr[`L2H_KIND_LSB+:`L2K_W];
@@ -155,14 +164,14 @@ module wbl_l2_pipe_front (
 
   // tag write queues, one per bank, so a write waits only for reads of its own bank
   reg [6:0] tq_index_reg[0:2*TQ-1];
-  reg [3:0] tq_way_reg[0:2*TQ-1];
+  reg [WAYS-1:0] tq_ways_reg[0:2*TQ-1];
   reg [EW-1:0] tq_entry_reg[0:2*TQ-1];
   reg [2:0] tq_tenant_reg[0:2*TQ-1];
   reg [1:0] tq_head_reg[0:1];
   reg [2:0] tq_count_reg[0:1];
   reg [1:0] tq_age_reg[0:1];
 
-  wire s1_reader = (s1_kind == `L2K_PICK);
+  wire s1_reader = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_WALK);
   wire [1:0] tq_push = {tw_valid && tw_set[0], tw_valid && !tw_set[0]};
   wire [1:0] tq_pop;
   wire [1:0] tq_need;
@@ -203,7 +212,7 @@ module wbl_l2_pipe_front (
       always @(posedge clk) begin
         if (tq_push[bk]) begin
           tq_index_reg[{BANK, tail}] <= tw_set[7:1];
-          tq_way_reg[{BANK, tail}] <= tw_way;
+          tq_ways_reg[{BANK, tail}] <= tw_ways;
           tq_entry_reg[{BANK, tail}] <= tw_entry;
           tq_tenant_reg[{BANK, tail}] <= tw_tenant;
         end
@@ -211,7 +220,7 @@ module wbl_l2_pipe_front (
 
       assign tag_wr_en[bk] = tq_pop[bk];
       assign tag_wr_index[7*bk+:7] = tq_index_reg[{BANK, head}];
-      assign tag_wr_way[4*bk+:4] = tq_way_reg[{BANK, head}];
+      assign tag_wr_way[WAYS*bk+:WAYS] = tq_ways_reg[{BANK, head}];
       assign tag_wr_entry[EW*bk+:EW] = tq_entry_reg[{BANK, head}];
     end
   endgenerate
@@ -232,11 +241,13 @@ module wbl_l2_pipe_front (
   wire pick_ok = ready && !sel_twrite && !hold && !after_line_reg && !d_valid;
   wire line_gap = ready && !sel_twrite && !hold && after_line_reg && !d_valid;
   wire pick_fire = pick_ok && s_pick_valid;
+  wire pick_request = pick_fire && !s_pick_walk;
   wire pick_killed = sq_valid && (sq_tenant == s_pick_tenant);
   wire [2:0] pick_op = s_pick_hdr[`WBL_RQ_OP_LSB-HDR_SHIFT+:3];
   wire [3:0] pick_sect = s_pick_hdr[`WBL_RQ_SECT_LSB-HDR_SHIFT+:4];
 
   assign s_pick_ready = pick_ok;
+  assign m_walk_take = pick_fire && !pick_killed && s_pick_walk;
   assign d_take = sel_drain;
   assign m_charge_valid = sel_twrite || sel_bubble || sel_drain || line_gap;
   assign m_charge_tenant = sel_twrite ? tq_next_tenant[tq_need[0] ? 0 : 1] :
@@ -256,6 +267,10 @@ module wbl_l2_pipe_front (
       s0_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W] = d_local;
       s0_hdr[`L2H_MID_LSB+:`L2M_ID_W] = d_id;
       s0_hdr[`L2H_FILLDATA] = d_with_data;
+    end else if (m_walk_take) begin
+      s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_WALK;
+      s0_hdr[`L2H_TENANT_LSB+:3] = s_pick_tenant;
+      s0_hdr[`L2H_LINE_LSB+3+:8] = walk_set[s_pick_tenant*8+:8];
     end else if (pick_fire && !pick_killed) begin
       s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_PICK;
       s0_hdr[`L2H_TENANT_LSB+:3] = s_pick_tenant;
@@ -280,9 +295,9 @@ module wbl_l2_pipe_front (
       after_line_reg  <= 1'b0;
       amo_gap_reg     <= 3'd0;
     end else begin
-      after_store_reg <= pick_fire && (pick_op == `WBL_OP_STORE);
-      after_line_reg  <= pick_fire && (pick_op == `WBL_OP_LOAD) && (|pick_sect[1:0]) && (|pick_sect[3:2]);
-      if ((pick_fire && (pick_op == `WBL_OP_ATOMIC)) || (sel_drain && d_amo)) begin
+      after_store_reg <= pick_request && (pick_op == `WBL_OP_STORE);
+      after_line_reg  <= pick_request && (pick_op == `WBL_OP_LOAD) && (|pick_sect[1:0]) && (|pick_sect[3:2]);
+      if ((pick_request && (pick_op == `WBL_OP_ATOMIC)) || (sel_drain && d_amo)) begin
         amo_gap_reg <= AMO_GAP;
       end else if (amo_gap_reg != 3'd0) begin
         amo_gap_reg <= amo_gap_reg - 3'd1;
@@ -346,13 +361,21 @@ module wbl_l2_pipe_front (
   reg [WAYS-1:0] s2_match;
   reg [WAYS-1:0] s2_cand;
   reg [WAYS-1:0] s2_inval;
+  reg [WAYS-1:0] s2_old;
+  reg [WAYS-1:0] s2_old_ways;
   integer w;
   integer v;
   always @(*) begin
     for (w = 0; w < WAYS; w = w + 1) begin
+      // a system line installed before its owner's last epoch flip is invalid
+      s2_old[w] = (|tag_rd_entries[w*EW+`L2E_VALID_LSB+:4]) && !tag_rd_entries[w*EW+`L2E_PEND] &&
+                  tag_rd_entries[w*EW+`L2E_SYS] &&
+                  (tag_rd_entries[w*EW+`L2E_EPOCH] != epoch[tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3]]);
+      s2_old_ways[w] = s2_old[w] && (tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3] == s2_tenant);
       s2_match[w] = (|tag_rd_entries[w*EW+`L2E_VALID_LSB+:4] || tag_rd_entries[w*EW+`L2E_PEND]) &&
-                    (tag_rd_entries[w*EW+`L2E_TAG_LSB+:`L2E_TAG_W] == s2_ltag);
-      s2_inval[w] = !(|tag_rd_entries[w*EW+`L2E_VALID_LSB+:4]) && !tag_rd_entries[w*EW+`L2E_PEND];
+                    !s2_old[w] && (tag_rd_entries[w*EW+`L2E_TAG_LSB+:`L2E_TAG_W] == s2_ltag);
+      s2_inval[w] = (!(|tag_rd_entries[w*EW+`L2E_VALID_LSB+:4]) && !tag_rd_entries[w*EW+`L2E_PEND]) ||
+                    s2_old[w];
       s2_cand[w] = cfg_way_mask[s2_tenant*WAYS+w] && !tag_rd_entries[w*EW+`L2E_PEND] &&
                    (s2_inval[w] ||
                     (tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3] == s2_tenant) ||
@@ -413,7 +436,7 @@ module wbl_l2_pipe_front (
       if (s1_kill) begin
         s2_hdr[`L2H_KIND_LSB+:`L2K_W] <= `L2K_NONE;
       end
-      s2_stale <= s1_queue_hit || s1_bset;
+      s2_stale <= s1_queue_hit || s1_bset || b_flip;
       s2_mstale <= s1_bfree;
       s2_byp <= s1_balloc;
 
@@ -421,7 +444,7 @@ module wbl_l2_pipe_front (
       if (s2_kill) begin
         s3_hdr[`L2H_KIND_LSB+:`L2K_W] <= `L2K_NONE;
       end
-      s3_stale <= s2_stale || s2_bset;
+      s3_stale <= s2_stale || s2_bset || b_flip;
       s3_mstale <= s2_mstale || s2_bfree;
       s3_mhit <= match_hit || s2_byp || s2_balloc;
 
@@ -429,7 +452,7 @@ module wbl_l2_pipe_front (
       if (s3_kill) begin
         s4_hdr[`L2H_KIND_LSB+:`L2K_W] <= `L2K_NONE;
       end
-      s4_stale  <= s3_stale || s3_bset;
+      s4_stale  <= s3_stale || s3_bset || b_flip;
       s4_mstale <= s3_mstale || s3_bfree;
       s4_mhit   <= s3_mhit || s3_balloc;
     end
@@ -449,6 +472,7 @@ module wbl_l2_pipe_front (
     s3_match <= s2_match;
     s3_cand <= s2_cand;
     s3_inval <= s2_inval;
+    s3_old_ways <= s2_old_ways;
     s3_entries <= tag_rd_entries;
     s3_tc_hit <= s_tcl_hit;
     s3_tc_pend <= s_tcl_pending;
@@ -475,6 +499,7 @@ module wbl_l2_pipe_front (
     s4_tc_pend <= s3_tc_pend;
     s4_tc_alloc_ok <= s3_tc_alloc_ok;
     s4_tc_tags <= s_tcl_tags;
+    s4_old_ways <= s3_old_ways;
   end
 
 endmodule

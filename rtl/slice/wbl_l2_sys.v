@@ -11,6 +11,9 @@ module wbl_l2_sys (
     input wire [    `WBL_OP_W-1:0] s4_op,
     input wire [   `WBL_SEM_W-1:0] s4_sem,
     input wire [ `WBL_SCOPE_W-1:0] s4_scope,
+    input wire [              7:0] s4_set,
+    input wire                     s4_stale,
+    input wire [             15:0] s4_old_ways,
     input wire                     s_commit_valid,
     input wire                     s_squash_valid,
 
@@ -26,7 +29,20 @@ module wbl_l2_sys (
 
     // release markers
     output wire [`WBL_NUM_TENANT-1:0] release_ready,
-    output wire [`WBL_NUM_TENANT-1:0] release_wake
+    output wire [`WBL_NUM_TENANT-1:0] release_wake,
+
+    // epoch flip from commit
+    input  wire                       s_flip_valid,
+    output wire [`WBL_NUM_TENANT-1:0] epoch,
+    output wire [`WBL_NUM_TENANT-1:0] walk_busy,
+
+    // walk steps
+    output wire [  `WBL_NUM_TENANT-1:0] walk_request,
+    output wire [`WBL_NUM_TENANT*8-1:0] walk_set,
+    input  wire                         s_walk_take,
+    input  wire [    `WBL_TENANT_W-1:0] s_walk_take_tenant,
+    output wire                         m_clear_valid,
+    output wire [                 15:0] m_clear_ways
 );
 
   localparam TN = `WBL_NUM_TENANT;
@@ -34,9 +50,21 @@ module wbl_l2_sys (
 
   wire release_marker = (s4_kind == `L2K_PICK) && (s4_op == `WBL_OP_MARKER) &&
       (s4_sem == `WBL_SEM_RELEASE) && (s4_scope == `WBL_SCOPE_SYS);
+  wire walk_step = (s4_kind == `L2K_WALK);
 
   reg [TN-1:0] release_wait_reg;
   reg [SEQ_W-1:0] release_target_reg[0:TN-1];
+  reg [TN-1:0] epoch_reg;
+  reg [TN-1:0] walk_busy_reg;
+  reg [TN-1:0] walk_inflight_reg;
+  reg [7:0] walk_set_reg[0:TN-1];
+
+  // a step that met a newer tag write of its set reads the set again
+  wire step_done = walk_step && !s4_stale;
+  wire step_last = step_done && (s4_set == 8'd255);
+
+  assign m_clear_valid = step_done && (s4_old_ways != 16'd0);
+  assign m_clear_ways = s4_old_ways;
 
   genvar g;
   generate
@@ -66,7 +94,40 @@ module wbl_l2_sys (
           release_target_reg[g] <= target;
         end
       end
+
+      // epoch and walk
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          epoch_reg[g] <= 1'b0;
+          walk_busy_reg[g] <= 1'b0;
+          walk_inflight_reg[g] <= 1'b0;
+          walk_set_reg[g] <= 8'd0;
+        end else if (s_flip_valid && mine) begin
+          epoch_reg[g] <= !epoch_reg[g];
+          walk_busy_reg[g] <= 1'b1;
+          walk_inflight_reg[g] <= 1'b0;
+          walk_set_reg[g] <= 8'd0;
+        end else begin
+          if (s_walk_take && (s_walk_take_tenant == g)) begin
+            walk_inflight_reg[g] <= 1'b1;
+          end else if (walk_step && mine) begin
+            walk_inflight_reg[g] <= 1'b0;
+          end
+          if (step_done && mine) begin
+            walk_set_reg[g] <= s4_set + 8'd1;
+            if (step_last) begin
+              walk_busy_reg[g] <= 1'b0;
+            end
+          end
+        end
+      end
+
+      assign walk_set[g*8+:8] = walk_set_reg[g];
     end
   endgenerate
+
+  assign epoch = epoch_reg;
+  assign walk_busy = walk_busy_reg;
+  assign walk_request = walk_busy_reg & ~walk_inflight_reg;
 
 endmodule

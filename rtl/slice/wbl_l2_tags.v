@@ -10,7 +10,7 @@ module wbl_l2_tags (
     output wire [`WBL_WAYS_L2*`L2E_W-1:0] rd_entries,
     input  wire [                    1:0] wr_en,
     input  wire [                   13:0] wr_index,
-    input  wire [                    7:0] wr_way,
+    input  wire [                   31:0] wr_way,
     input  wire [           2*`L2E_W-1:0] wr_entry,
     input  wire [                    7:0] plru_set,
     output wire [                   14:0] plru_bits,
@@ -54,7 +54,7 @@ module wbl_l2_tags (
       wire [`L2E_W-1:0] bank_rdata[0:1];
 
       for (b = 0; b < 2; b = b + 1) begin : g_bank
-        wire bank_we = walking || (wr_en[b] && (wr_way[4*b+:4] == w));
+        wire bank_we = walking || (wr_en[b] && wr_way[WAYS*b+w]);
         wire bank_rd = rd_en && (rd_set[0] == b);
         wire [6:0] bank_addr = walking ? walk_reg[7:1] : (bank_we ? wr_index[7*b+:7] : rd_set[7:1]);
 

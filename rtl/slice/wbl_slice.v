@@ -95,6 +95,7 @@ module wbl_slice #(
   // ingress pick
   wire                                 pick_valid;
   wire                                 pick_ready;
+  wire                                 pick_walk;
   wire [                          2:0] pick_tenant;
   wire [                          4:0] pick_slot;
   wire [                          1:0] pick_flits;
@@ -171,6 +172,15 @@ module wbl_slice #(
   // system scope
   wire [                       TN-1:0] release_ready;
   wire [                       TN-1:0] release_wake;
+  wire                                 flip_valid;
+  wire [                       TN-1:0] epoch;
+  wire [                       TN-1:0] walk_busy;
+  wire [                       TN-1:0] walk_request;
+  wire [                     TN*8-1:0] walk_set;
+  wire                                 walk_take;
+  wire [                         15:0] s4_old_ways;
+  wire                                 clear_valid;
+  wire [                         15:0] clear_ways;
 
   // tag ram
   wire                                 tag_ready;
@@ -179,7 +189,7 @@ module wbl_slice #(
   wire [      `WBL_WAYS_L2*`L2E_W-1:0] tag_rd_entries;
   wire [                          1:0] tag_wr_en;
   wire [                         13:0] tag_wr_index;
-  wire [                          7:0] tag_wr_way;
+  wire [                         31:0] tag_wr_way;
   wire [                 2*`L2E_W-1:0] tag_wr_entry;
   wire [                          7:0] plru_set;
   wire [                         14:0] plru_bits;
@@ -196,6 +206,7 @@ module wbl_slice #(
   wire                                 q_valid;
   wire [                          2:0] q_tenant;
   wire                                 q_tag_only;
+  wire                                 q_stale;
   wire                                 q_done;
   wire                                 q_error;
   wire                                 q_park_ok;
@@ -219,6 +230,7 @@ module wbl_slice #(
   wire [                          1:0] c_alloc_halves;
   wire [                          3:0] c_alloc_fetched;
   wire [                         28:0] c_alloc_entry;
+  wire                                 c_alloc_sys;
   wire [                         28:0] q_entry;
   wire                                 c_alloc_tgt_valid;
   wire [                   `L2T_W-1:0] c_tgt;
@@ -262,7 +274,7 @@ module wbl_slice #(
   wire [                          2:0] sq_tenant;
   wire                                 tw_valid;
   wire [                          7:0] tw_set;
-  wire [                          3:0] tw_way;
+  wire [                         15:0] tw_ways;
   wire [                   `L2E_W-1:0] tw_entry;
   wire [                          2:0] tw_tenant;
 
@@ -343,6 +355,7 @@ module wbl_slice #(
       .cfg_weight     (cfg_weight),
       .m_pick_valid   (pick_valid),
       .m_pick_ready   (pick_ready),
+      .m_pick_walk    (pick_walk),
       .m_pick_tenant  (pick_tenant),
       .m_pick_slot    (pick_slot),
       .m_pick_flits   (pick_flits),
@@ -357,7 +370,8 @@ module wbl_slice #(
       .s_squash_slot  (squash_slot),
       .s_wake         (wake),
       .s_charge_valid (charge_valid),
-      .s_charge_tenant(charge_tenant)
+      .s_charge_tenant(charge_tenant),
+      .s_walk_request (walk_request)
   );
 
   wbl_l2_tags u_tags (
@@ -388,6 +402,7 @@ module wbl_slice #(
       .s_pick_valid   (pick_valid),
       .s_pick_ready   (pick_ready),
       .s_pick_tenant  (pick_tenant),
+      .s_pick_walk    (pick_walk),
       .s_pick_slot    (pick_slot),
       .s_pick_flits   (pick_flits),
       .s_pick_hdr     (pick_hdr),
@@ -395,6 +410,10 @@ module wbl_slice #(
       .s_pick_data    (pick_data),
       .m_charge_valid (charge_valid),
       .m_charge_tenant(charge_tenant),
+      .epoch          (epoch),
+      .walk_set       (walk_set),
+      .m_walk_take    (walk_take),
+      .b_flip         (flip_valid),
       .d_valid        (d_valid),
       .d_kind         (d_kind),
       .d_amo          (d_amo),
@@ -417,7 +436,7 @@ module wbl_slice #(
       .sq_tenant      (sq_tenant),
       .tw_valid       (tw_valid),
       .tw_set         (tw_set),
-      .tw_way         (tw_way),
+      .tw_ways        (tw_ways),
       .tw_entry       (tw_entry),
       .tw_tenant      (tw_tenant),
       .tag_rd_en      (tag_rd_en),
@@ -459,7 +478,8 @@ module wbl_slice #(
       .s4_tc_tags     (s4_tc_tags),
       .s4_sys         (s4_sys),
       .s4_tc_stale    (s4_tc_stale),
-      .s4_tc_same     (s4_tc_same)
+      .s4_tc_same     (s4_tc_same),
+      .s4_old_ways    (s4_old_ways)
   );
 
   wbl_l2_mshr u_mshr (
@@ -474,6 +494,7 @@ module wbl_slice #(
       .q_valid          (q_valid),
       .q_tenant         (q_tenant),
       .q_tag_only       (q_tag_only),
+      .q_stale          (q_stale),
       .q_done           (q_done),
       .q_error          (q_error),
       .q_park_ok        (q_park_ok),
@@ -499,6 +520,7 @@ module wbl_slice #(
       .c_alloc_halves   (c_alloc_halves),
       .c_alloc_fetched  (c_alloc_fetched),
       .c_alloc_entry    (c_alloc_entry),
+      .c_alloc_sys      (c_alloc_sys),
       .c_alloc_tgt_valid(c_alloc_tgt_valid),
       .c_alloc_tgt      (c_tgt),
       .c_park_valid     (c_park_valid),
@@ -521,6 +543,8 @@ module wbl_slice #(
       .c_entry_valid    (c_entry_valid),
       .c_entry_id       (q_id),
       .c_entry          (c_entry),
+      .s_flip_valid     (flip_valid),
+      .s_flip_tenant    (s4_hdr[`L2H_TENANT_LSB+:`WBL_TENANT_W]),
       .free_now         (free_now),
       .free_local       (free_local),
       .free_tenant      (free_tenant),
@@ -587,6 +611,7 @@ module wbl_slice #(
       .q_valid             (q_valid),
       .q_tenant            (q_tenant),
       .q_tag_only          (q_tag_only),
+      .q_stale             (q_stale),
       .q_done              (q_done),
       .q_error             (q_error),
       .q_park_ok           (q_park_ok),
@@ -617,6 +642,7 @@ module wbl_slice #(
       .c_alloc_halves      (c_alloc_halves),
       .c_alloc_fetched     (c_alloc_fetched),
       .c_alloc_entry       (c_alloc_entry),
+      .c_alloc_sys         (c_alloc_sys),
       .c_alloc_tgt_valid   (c_alloc_tgt_valid),
       .c_tgt               (c_tgt),
       .c_park_valid        (c_park_valid),
@@ -640,7 +666,7 @@ module wbl_slice #(
       .sq_tenant           (sq_tenant),
       .tw_valid            (tw_valid),
       .tw_set              (tw_set),
-      .tw_way              (tw_way),
+      .tw_ways             (tw_ways),
       .tw_entry            (tw_entry),
       .tw_tenant           (tw_tenant),
       .touch_valid         (touch_valid),
@@ -662,6 +688,11 @@ module wbl_slice #(
       .m_wbb_reserve_tenant(wbb_reserve_tenant),
       .release_ready       (release_ready),
       .release_wake        (release_wake),
+      .epoch               (epoch),
+      .walk_busy           (walk_busy),
+      .walk_clear_valid    (clear_valid),
+      .walk_clear_ways     (clear_ways),
+      .m_flip_valid        (flip_valid),
       .m_tcu_valid         (tcu_valid),
       .m_tcu_local         (tcu_local),
       .m_tcu_sectors       (tcu_sectors),
@@ -707,25 +738,37 @@ module wbl_slice #(
   );
 
   wbl_l2_sys u_sys (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s4_kind         (s4_hdr[`L2H_KIND_LSB+:`L2K_W]),
-      .s4_tenant       (s4_hdr[`L2H_TENANT_LSB+:`WBL_TENANT_W]),
-      .s4_op           (s4_hdr[`L2H_OP_LSB+:`WBL_OP_W]),
-      .s4_sem          (s4_hdr[`L2H_SEM_LSB+:`WBL_SEM_W]),
-      .s4_scope        (s4_hdr[`L2H_SCOPE_LSB+:`WBL_SCOPE_W]),
-      .s_commit_valid  (commit_valid),
-      .s_squash_valid  (squash_valid),
-      .sys_accepted_seq(sys_accepted_seq),
-      .sys_done_seq    (sys_done_seq),
-      .s5_wbb_valid    (s5_wbb_valid),
-      .s5_wbb_sys      (s5_wbb_sys),
-      .s5_wbb_tenant   (s5_wbb_tenant),
-      .s6_wbb_valid    (wbb_push_valid),
-      .s6_wbb_sys      (wbb_push_sys),
-      .s6_wbb_tenant   (wbb_push_tenant),
-      .release_ready   (release_ready),
-      .release_wake    (release_wake)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s4_kind           (s4_hdr[`L2H_KIND_LSB+:`L2K_W]),
+      .s4_tenant         (s4_hdr[`L2H_TENANT_LSB+:`WBL_TENANT_W]),
+      .s4_op             (s4_hdr[`L2H_OP_LSB+:`WBL_OP_W]),
+      .s4_sem            (s4_hdr[`L2H_SEM_LSB+:`WBL_SEM_W]),
+      .s4_scope          (s4_hdr[`L2H_SCOPE_LSB+:`WBL_SCOPE_W]),
+      .s4_set            (s4_hdr[`L2H_LINE_LSB+3+:8]),
+      .s4_stale          (s4_stale),
+      .s4_old_ways       (s4_old_ways),
+      .s_commit_valid    (commit_valid),
+      .s_squash_valid    (squash_valid),
+      .sys_accepted_seq  (sys_accepted_seq),
+      .sys_done_seq      (sys_done_seq),
+      .s5_wbb_valid      (s5_wbb_valid),
+      .s5_wbb_sys        (s5_wbb_sys),
+      .s5_wbb_tenant     (s5_wbb_tenant),
+      .s6_wbb_valid      (wbb_push_valid),
+      .s6_wbb_sys        (wbb_push_sys),
+      .s6_wbb_tenant     (wbb_push_tenant),
+      .release_ready     (release_ready),
+      .release_wake      (release_wake),
+      .s_flip_valid      (flip_valid),
+      .epoch             (epoch),
+      .walk_busy         (walk_busy),
+      .walk_request      (walk_request),
+      .walk_set          (walk_set),
+      .s_walk_take       (walk_take),
+      .s_walk_take_tenant(pick_tenant),
+      .m_clear_valid     (clear_valid),
+      .m_clear_ways      (clear_ways)
   );
 
   wbl_l2_resp u_resp (

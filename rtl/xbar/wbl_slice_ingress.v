@@ -11,6 +11,7 @@ module wbl_slice_ingress (
     input  wire [`WBL_NUM_TENANT*`WBL_WEIGHT_W-1:0] cfg_weight,
     output wire                                     m_pick_valid,
     input  wire                                     m_pick_ready,
+    output wire                                     m_pick_walk,
     output wire [                `WBL_TENANT_W-1:0] m_pick_tenant,
     output wire [                              4:0] m_pick_slot,
     output wire [                              1:0] m_pick_flits,
@@ -25,7 +26,8 @@ module wbl_slice_ingress (
     input  wire [                              4:0] s_squash_slot,
     input  wire [              `WBL_NUM_TENANT-1:0] s_wake,
     input  wire                                     s_charge_valid,
-    input  wire [                `WBL_TENANT_W-1:0] s_charge_tenant
+    input  wire [                `WBL_TENANT_W-1:0] s_charge_tenant,
+    input  wire [              `WBL_NUM_TENANT-1:0] s_walk_request
 );
 
   localparam CHANNELS = `WBL_NUM_TENANT;
@@ -87,6 +89,7 @@ module wbl_slice_ingress (
   reg     [        POS_W-1:0] commit_reg         [0:CHANNELS-1];
   reg     [        DEPTH-1:0] two_reg            [0:CHANNELS-1];
   reg     [     CHANNELS-1:0] asleep_reg;
+  reg     [     CHANNELS-1:0] walk_turn_reg;
 
   // write staging
   reg                         stage_valid_reg;
@@ -98,6 +101,7 @@ module wbl_slice_ingress (
 
   // pick output stage
   reg                         pick_valid_reg;
+  reg                         pick_walk_reg;
   reg     [`WBL_TENANT_W-1:0] pick_tenant_reg;
   reg     [        POS_W-1:0] pick_slot_reg;
   reg                         pick_two_reg;
@@ -119,6 +123,9 @@ module wbl_slice_ingress (
   reg     [     CHANNELS-1:0] eligible;
   reg     [     CHANNELS-1:0] occupied;
   wire    [     CHANNELS-1:0] grant;
+  reg     [     CHANNELS-1:0] walk_ok;
+  reg     [     CHANNELS-1:0] walk_sel;
+  wire                        pick_walk;
   reg     [`WBL_TENANT_W-1:0] pick_channel;
   wire                        pick;
   wire                        pick_two;
@@ -184,6 +191,11 @@ module wbl_slice_ingress (
       if (s_squash_valid && (s_squash_tenant == c[`WBL_TENANT_W-1:0])) begin
         eligible[c] = 1'b0;
       end
+
+      // a walk step is a pick of its tenant that reads no bank, taking turns with the channel
+      walk_ok[c] = s_walk_request[c] &&
+          !(pick_valid_reg && pick_walk_reg && (pick_tenant_reg == c[`WBL_TENANT_W-1:0]));
+      walk_sel[c] = walk_ok[c] && (!eligible[c] || walk_turn_reg[c]);
     end
   end
 
@@ -197,8 +209,8 @@ module wbl_slice_ingress (
   ) u_drr (
       .clk         (clk),
       .rst_n       (rst_n),
-      .req         (eligible),
-      .backlog     (occupied),
+      .req         (eligible | walk_ok),
+      .backlog     (occupied | s_walk_request),
       .enable      (pick_space),
       .advance     (pick),
       .cost        (2'd1),
@@ -220,6 +232,7 @@ module wbl_slice_ingress (
   end
 
   assign pick = |grant;
+  assign pick_walk = |(grant & walk_sel);
   assign pick_two = head_two[pick_channel];
   assign pick_pos = read_reg[pick_channel];
   assign second_row = !pick_pos[0] ? pick_pos[IDX_W-1:1] :
@@ -235,7 +248,7 @@ module wbl_slice_ingress (
 
   always @(*) begin
     bank_read = 2'b00;
-    if (pick) begin
+    if (pick && !pick_walk) begin
       bank_read[pick_pos[0]] = 1'b1;
       if (pick_two) begin
         bank_read[!pick_pos[0]] = 1'b1;
@@ -290,6 +303,7 @@ module wbl_slice_ingress (
         commit_reg[c]  <= {POS_W{1'b0}};
       end
       asleep_reg <= {CHANNELS{1'b0}};
+      walk_turn_reg <= {CHANNELS{1'b0}};
     end else begin
       for (c = 0; c < CHANNELS; c = c + 1) begin
         if (arrive_valid_reg && (arrival_channel == c[`WBL_TENANT_W-1:0])) begin
@@ -297,6 +311,9 @@ module wbl_slice_ingress (
         end
         if (s_commit_valid && (s_commit_tenant == c[`WBL_TENANT_W-1:0])) begin
           commit_reg[c] <= pos_add(commit_reg[c], s_commit_flits);
+        end
+        if (pick && grant[c]) begin
+          walk_turn_reg[c] <= !walk_sel[c];
         end
         visible_reg[c] <= pos_add(
             visible_reg[c],
@@ -307,7 +324,7 @@ module wbl_slice_ingress (
           read_reg[c]   <= s_squash_slot;
           asleep_reg[c] <= !s_wake[c];
         end else begin
-          if (pick && grant[c]) begin
+          if (pick && grant[c] && !walk_sel[c]) begin
             read_reg[c] <= pos_add(read_reg[c], pick_two ? 2'd2 : 2'd1);
           end
           if (s_wake[c]) begin
@@ -364,6 +381,7 @@ module wbl_slice_ingress (
 
   always @(posedge clk) begin
     if (pick) begin
+      pick_walk_reg   <= pick_walk;
       pick_tenant_reg <= pick_channel;
       pick_slot_reg   <= pick_pos;
       pick_two_reg    <= pick_two;
@@ -381,6 +399,7 @@ module wbl_slice_ingress (
 
   // a pick of the tenant being squashed is withdrawn
   assign m_pick_valid = pick_valid_reg && !pick_drop;
+  assign m_pick_walk = pick_walk_reg;
   assign m_pick_tenant = pick_tenant_reg;
   assign m_pick_slot = pick_slot_reg;
   assign m_pick_flits = pick_two_reg ? 2'd2 : 2'd1;
