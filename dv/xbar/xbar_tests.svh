@@ -199,6 +199,42 @@ task automatic test_store_starve();
   if (store_wait_max > 150) fail($sformatf("a two-flit store waited %0d cycles", store_wait_max));
 endtask
 
+// A store of SM 15 reaches the head of its channel without the two credits it needs, then SMs
+// 1 to 14 offer one load each, in order, while the slice frees one credit every 12 cycles. The
+// round-robin pointer stands below every one of those loads, so without the lock each of them
+// would take the next credit ahead of the store.
+task automatic test_store_lock();
+  int period;
+  int waited;
+  period = 12;
+  setup_one_slice(1);
+  ready_period = period;
+  commit_delay = 5;
+
+  // spend the channel's credits from sm 0
+  for (int k = 0; k < CREDITS; k++) generate_request(0);
+  waited = 0;
+  while ((l1_queue[0].size() != 0 || credit_mon[0][0] > 1) && waited < 500) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (credit_mon[0][0] > 1) fail("the channel kept its credits");
+
+  // the store, then one load from each sm above the pointer
+  gen_kind[SM-1] = 2;
+  generate_request(SM - 1);
+  repeat (4) @(posedge clk);
+  for (int i = 1; i < SM - 1; i++) begin
+    generate_request(i);
+    repeat (period / 2) @(posedge clk);
+  end
+  drain(5000);
+  $display("FIGURE store_lock_wait_cycles %0d", store_wait_max);
+  if (stores_done != 1) fail($sformatf("%0d stores arrived, expected 1", stores_done));
+  if (store_wait_max > 4 * period)
+    fail($sformatf("the store waited %0d cycles, more than four credit returns", store_wait_max));
+endtask
+
 task automatic test_rsp_rate();
   int len, sum;
   real   rate;
@@ -346,6 +382,7 @@ task automatic run_test();
     "xbar_drr": test_xbar_drr();
     "ingress_drr": test_ingress_drr();
     "store_starve": test_store_starve();
+    "store_lock": test_store_lock();
     "drr_first_round": test_drr_first_round();
     "rsp_rate": test_rsp_rate();
     "egress_share": test_egress_share();
