@@ -455,6 +455,7 @@ Ports
 Port                     Dir      Width  Meaning
 =======================  =======  =====  =====================================================
 ``enable``               in       1      Slices have finished their reset walk
+``cfg_sm_index``         in       4      Number of the SM, tied to a constant at the top
 ``s_req_*``              in              SM request (``ready`` out), widths as the top
 ``m_rsp_*``              out             SM response, no ready
 ``m_xreq_valid/ready``   out/in   1      Request flit handshake

@@ -613,6 +613,11 @@ Status outputs
    * - ``m_error_valid``, ``m_error_addr``
      - AXI write error, from the memory side
 
+The slice index arrives on the input ``cfg_slice_index``, which the top ties to a
+constant, and is not used inside the slice yet. The SM number of an L1 arrives on
+``cfg_sm_index`` in the same way. Neither is a parameter, so the sixteen L1s and the
+eight slices are each one module for Verilator and Yosys.
+
 Measured
 --------
 

@@ -110,12 +110,11 @@ module tb_l1;
   logic [NT-1:0] cfg_tenant_hold = '0;
   wire [NT-1:0] tenant_idle;
 
-  wbl_l1 #(
-      .SM_ID(SM)
-  ) dut (
+  wbl_l1 dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .enable           (enable),
+      .cfg_sm_index     (4'(SM)),
       .s_req_valid      (s_req_valid),
       .s_req_ready      (s_req_ready),
       .s_req_id         (drive.id),

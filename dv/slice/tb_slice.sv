@@ -95,11 +95,10 @@ module tb_slice;
   logic [7:0] m_probe_done_id;
   logic [1:0] m_probe_done_status;
 
-  wbl_slice #(
-      .SLICE_ID(SLICE)
-  ) u_slice (
+  wbl_slice u_slice (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .cfg_slice_index     (3'(SLICE)),
       .ready               (ready),
       .s_req_flit_valid    (s_req_flit_valid),
       .s_req_flit          (s_req_flit),

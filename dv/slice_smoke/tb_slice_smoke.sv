@@ -71,9 +71,10 @@ module tb_slice_smoke;
     end
   end
 
-  wbl_slice #(.SLICE_ID(0)) u_dut (
+  wbl_slice u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .cfg_slice_index     (3'd0),
       .ready               (ready),
       .s_req_flit_valid    (req_valid),
       .s_req_flit          (req_flit),

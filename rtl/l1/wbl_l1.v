@@ -1,11 +1,10 @@
 `include "wbl_defs.vh"
 
-module wbl_l1 #(
-    parameter SM_ID = 0
-) (
-    input wire clk,
-    input wire rst_n,
-    input wire enable,
+module wbl_l1 (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 enable,
+    input wire [`WBL_SM_W-1:0] cfg_sm_index,
 
     // sm request
     input  wire                       s_req_valid,
@@ -295,7 +294,6 @@ module wbl_l1 #(
   endgenerate
 
   wbl_l1_pipe #(
-      .SM_ID (SM_ID),
       .ENT_N (ENT_N),
       .ENT_W (ENT_W),
       .TGT_W (TGT_W),
@@ -305,6 +303,7 @@ module wbl_l1 #(
   ) u_pipe (
       .clk            (clk),
       .rst_n          (rst_n),
+      .cfg_sm_index   (cfg_sm_index),
       .in_valid       (accept),
       .in_id          (s_req_id),
       .in_warp        (s_req_warp),
@@ -669,12 +668,12 @@ module wbl_l1 #(
   );
 
   wbl_l1_out #(
-      .SM_ID (SM_ID),
       .DESC_W(DESC_W),
       .DEPTH (8)
   ) u_out (
       .clk         (clk),
       .rst_n       (rst_n),
+      .cfg_sm_index(cfg_sm_index),
       .tenant      (tenant_reg),
       .hold        (cfg_tenant_hold[tenant_reg]),
       .push_valid  (push_valid),
@@ -688,11 +687,10 @@ module wbl_l1 #(
       .outstanding (outstanding)
   );
 
-  wbl_l1_rsp #(
-      .SM_ID(SM_ID)
-  ) u_rsp (
+  wbl_l1_rsp u_rsp (
       .clk              (clk),
       .rst_n            (rst_n),
+      .cfg_sm_index     (cfg_sm_index),
       .tenant           (tenant_reg),
       .pipe_valid       (p5_rsp_valid),
       .pipe_id          (p5_id),

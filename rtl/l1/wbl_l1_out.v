@@ -1,12 +1,12 @@
 `include "wbl_defs.vh"
 
 module wbl_l1_out #(
-    parameter SM_ID  = 0,
     parameter DESC_W = 1220,
     parameter DEPTH  = 8
 ) (
     input wire                     clk,
     input wire                     rst_n,
+    input wire [    `WBL_SM_W-1:0] cfg_sm_index,
     input wire [`WBL_TENANT_W-1:0] tenant,
     input wire                     hold,
 
@@ -78,7 +78,7 @@ module wbl_l1_out #(
   wire                       flit_half = second_reg || (head_halves == 2'b10);
   wire [`WBL_REQ_FLIT_W-1:0] flit;
 
-  assign flit[`WBL_RQ_SRC_MSB:`WBL_RQ_SRC_LSB] = SM_ID[`WBL_SM_W-1:0];
+  assign flit[`WBL_RQ_SRC_MSB:`WBL_RQ_SRC_LSB] = cfg_sm_index;
   assign flit[`WBL_RQ_RID_MSB:`WBL_RQ_RID_LSB] = head[RID_LSB+:`WBL_RID_W];
   assign flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB] = tenant;
   assign flit[`WBL_RQ_WARP_MSB:`WBL_RQ_WARP_LSB] = head[WARP_LSB+:`WBL_WARP_W];

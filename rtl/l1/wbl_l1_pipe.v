@@ -1,7 +1,6 @@
 `include "wbl_defs.vh"
 
 module wbl_l1_pipe #(
-    parameter SM_ID  = 0,
     parameter ENT_N  = 32,
     parameter ENT_W  = 5,
     parameter TGT_W  = 6,
@@ -9,8 +8,9 @@ module wbl_l1_pipe #(
     parameter WORD_W = 42,
     parameter DESC_W = 1220
 ) (
-    input wire clk,
-    input wire rst_n,
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [`WBL_SM_W-1:0] cfg_sm_index,
 
     // request intake
     input  wire                       in_valid,
@@ -679,7 +679,7 @@ module wbl_l1_pipe #(
   assign rec_valid = p3_go && hit_fault;
   assign rec = {
     tenant,
-    SM_ID[`WBL_SM_W-1:0],
+    cfg_sm_index,
     p3_warp_reg,
     fault_addr,
     p3_scope_reg,

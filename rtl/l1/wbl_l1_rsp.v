@@ -1,10 +1,9 @@
 `include "wbl_defs.vh"
 
-module wbl_l1_rsp #(
-    parameter SM_ID = 0
-) (
+module wbl_l1_rsp (
     input wire                     clk,
     input wire                     rst_n,
+    input wire [    `WBL_SM_W-1:0] cfg_sm_index,
     input wire [`WBL_TENANT_W-1:0] tenant,
 
     // hit pipeline response, highest priority
@@ -276,7 +275,7 @@ module wbl_l1_rsp #(
   // fault record
   wire [`WBL_FAULT_REC_W-1:0] tgt_rec = {
     tenant,
-    SM_ID[`WBL_SM_W-1:0],
+    cfg_sm_index,
     tgt_warp,
     buf_line,
     tgt_fault_sector,
@@ -289,7 +288,7 @@ module wbl_l1_rsp #(
   };
   wire [`WBL_FAULT_REC_W-1:0] ack_rec = {
     tenant,
-    SM_ID[`WBL_SM_W-1:0],
+    cfg_sm_index,
     ack_warp,
     ack_line,
     ack_fault_sector,

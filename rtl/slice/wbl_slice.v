@@ -1,15 +1,13 @@
 `include "wbl_defs.vh"
 `include "wbl_l2_fields.vh"
 
-// SLICE_ID and the probe inputs are kept for the top-level port map; probes are not served yet
+// the slice index and the probe inputs are kept for the top-level port map; probes are not served yet
 /* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNUSEDPARAM */
-module wbl_slice #(
-    parameter SLICE_ID = 0
-) (
-    input  wire clk,
-    input  wire rst_n,
-    output wire ready,
+module wbl_slice (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire [`WBL_SLICE_W-1:0] cfg_slice_index,
+    output wire                    ready,
 
     // request crossbar
     input  wire                       s_req_flit_valid,
@@ -85,7 +83,6 @@ module wbl_slice #(
     output wire [  `WBL_PROBE_ID_W-1:0] m_probe_done_id,
     output wire [                  1:0] m_probe_done_status
 );
-  /* verilator lint_on UNUSEDPARAM */
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam TN = `WBL_NUM_TENANT;

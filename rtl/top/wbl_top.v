@@ -166,12 +166,13 @@ module wbl_top (
   genvar sm;
   generate
     for (sm = 0; sm < NUM_SM; sm = sm + 1) begin : g_l1
-      wbl_l1 #(
-          .SM_ID(sm)
-      ) u_l1 (
+      localparam [`WBL_SM_W-1:0] SM_INDEX = sm;
+
+      wbl_l1 u_l1 (
           .clk               (clk),
           .rst_n             (rst_n),
           .enable            (all_slices_ready),
+          .cfg_sm_index      (SM_INDEX),
           .s_req_valid       (s_sm_req_valid[sm]),
           .s_req_ready       (s_sm_req_ready[sm]),
           .s_req_id          (s_sm_req_id[sm*`WBL_ID_W+:`WBL_ID_W]),
@@ -245,11 +246,12 @@ module wbl_top (
   genvar sl;
   generate
     for (sl = 0; sl < NUM_SLICE; sl = sl + 1) begin : g_slice
-      wbl_slice #(
-          .SLICE_ID(sl)
-      ) u_slice (
+      localparam [`WBL_SLICE_W-1:0] SLICE_INDEX = sl;
+
+      wbl_slice u_slice (
           .clk                 (clk),
           .rst_n               (rst_n),
+          .cfg_slice_index     (SLICE_INDEX),
           .ready               (slice_ready[sl]),
           .s_req_flit_valid    (slice_req_valid[sl]),
           .s_req_flit          (slice_req_flit[sl*REQ_FLIT_W+:REQ_FLIT_W]),
