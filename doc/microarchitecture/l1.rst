@@ -23,23 +23,25 @@ register.
 Organization
 ------------
 
-=================  ==================================================================
-Module             Contents
-=================  ==================================================================
-``wbl_l1``         Request intake, current tenant, flash control, wiring
-``wbl_l1_pipe``    Stages P1 to P5: tag compare, commit decisions, hit response
-``wbl_l1_decode``  Malformed check and operation kind in P1
-``wbl_l1_tags``    Four address-and-allocation-tag RAMs, sector valid flops, victim pointers
-``wbl_l1_data``    Eight data RAMs and the way select
-``wbl_l1_miss``    32 miss entries, line buffer RAMs, fill intake, install slots
-``wbl_l1_tgt``     64 target slots (loads waiting on an entry) and their arbiter
-``wbl_l1_ack``     32 acknowledgment slots for writes and atomics
-``wbl_l1_free``    Lowest free slot and reserve flag, for the target and acknowledgment slots
-``wbl_l1_scope``   Scope engine: per-warp counts, fence and release wait, acquire hold
-``wbl_l1_marks``   One round of eight markers and their acknowledgments
-``wbl_l1_out``     Outgoing request queue and flit serializer
-``wbl_l1_rsp``     Response port arbitration, response register, fault record register
-=================  ==================================================================
+====================  ==========================================================================
+Module                Contents
+====================  ==========================================================================
+``wbl_l1``            Request intake, current tenant, flash control, wiring
+``wbl_l1_pipe``       Stages P1 to P3: tag compare, commit decisions, hit response
+``wbl_l1_hit_delay``  Stages P4 and P5, which carry the hit response and the partial-hit copy
+``wbl_l1_decode``     Malformed check and operation kind in P1
+``wbl_l1_tags``       Four address-and-allocation-tag RAMs, sector valid flops, victim pointers
+``wbl_l1_data``       Eight data RAMs and the way select
+``wbl_l1_miss``       32 miss entries, fill intake, response register, install slots
+``wbl_l1_lbuf``       Line buffer RAMs, their bank choice and the readers' held data
+``wbl_l1_tgt``        64 target slots (loads waiting on an entry) and their arbiter
+``wbl_l1_ack``        32 acknowledgment slots for writes and atomics
+``wbl_l1_free``       Lowest free slot and reserve flag, for the target and acknowledgment slots
+``wbl_l1_scope``      Scope engine: per-warp counts, fence and release wait, acquire hold
+``wbl_l1_marks``      One round of eight markers and their acknowledgments
+``wbl_l1_out``        Outgoing request queue and flit serializer
+``wbl_l1_rsp``        Response port arbitration, response register, fault record register
+====================  ==========================================================================
 
 Arrays
 ------
@@ -66,9 +68,10 @@ way named by the set's round-robin pointer, which then advances.
 Line buffers
 ~~~~~~~~~~~~
 
-The 32 line buffers (32,768 bits) are eight ``wbl_ram_sp`` instances of 32 x
-256 bits, two banks for each sector. A sector of an entry lives in one bank of
-its pair, and a 32-bit register per sector records which one. A write goes to
+The 32 line buffers (32,768 bits) are placed in ``wbl_l1_lbuf`` inside the
+miss unit, as eight ``wbl_ram_sp`` instances of 32 x 256 bits, two banks for
+each sector. A sector of an entry lives in one bank of its pair, and a 32-bit
+register per sector records which one. A write goes to
 the bank that the first waiting read of that sector does not need, and a fill
 and a copy that write the same sector in one cycle take one bank each. Writes
 therefore never wait, and a read waits only in a cycle with two writes to its

@@ -119,5 +119,5 @@ bind wbl_l1_miss wbl_l1_miss_chk u_wbl_l1_miss_chk (
     .inst_done_entry (inst_done_entry),
     .ibuf_entry      (ibuf_entry),
     .ibuf_data       (ibuf_data),
-    .both_write      (g_sector[0].both_write)
+    .both_write      (u_lbuf.g_sector[0].both_write)
 );

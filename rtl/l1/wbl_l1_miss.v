@@ -365,155 +365,51 @@ module wbl_l1_miss #(
   end
 
   // line buffer readers: the response register first, then the install slots
-  wire [READERS*ENT_W-1:0] read_entry;
-  wire [      READERS*4-1:0] read_want;
-  wire [      READERS*4-1:0] read_grant;
-  wire [      READERS*4-1:0] read_bank;
-  wire [   4*2*SECTOR_BITS-1:0] bank_rdata;
-  reg  [      READERS*4-1:0] inflight_reg;
-  reg  [      READERS*4-1:0] from_reg;
-  reg  [`WBL_LINE_BITS-1:0] held_reg [0:READERS-1];
+  wire [         READERS*ENT_W-1:0] read_entry;
+  wire [             READERS*4-1:0] read_want;
+  wire [             READERS*4-1:0] read_grant;
+  wire [                       3:0] inflight;
+  wire [        `WBL_LINE_BITS-1:0] landed;
+  wire [                       3:0] unused_resp_grant;
+  wire [READERS*`WBL_LINE_BITS-1:0] held;
 
   // line buffer, two banks per sector
-  // Each sector has a pair of single-port banks, and a write goes to the bank that the first
-  // waiting read does not need. A fill and a copy in the same cycle take one bank each, so
-  // writes never wait and reads wait only for a cycle with two writes to their sector.
-  genvar s, b;
-  generate
-    for (s = 0; s < 4; s = s + 1) begin : g_sector
-      wire fill_write = fill_entry_flit && fill_sectors[s] && (fill_half == s[1]);
-      // the fill wins when both write the same sector of one entry
-      wire copy_write = copy_valid && copy_sectors[s] && !(fill_write && (copy_entry == fill_entry));
-      wire both_write = fill_write && copy_write;
-      wire [SECTOR_BITS-1:0] fill_word = s[0] ? fill_data[2*SECTOR_BITS-1:SECTOR_BITS] :
-          fill_data[SECTOR_BITS-1:0];
-      wire [SECTOR_BITS-1:0] copy_word = copy_data[s*SECTOR_BITS+:SECTOR_BITS];
-      reg [ENT_N-1:0] bank_of_reg;
-      reg [READERS-1:0] want_bank;
-      reg [READERS-1:0] grant;
-      reg first_want;
-      reg first_bank;
-      reg [1:0] bank_write;
-      reg [1:0] bank_fill;
-      reg [1:0] bank_read;
-      reg [ENT_W-1:0] bank_read_entry[0:1];
-
-      always @(*) begin : b_arbitrate
-        integer r;
-
-        first_want = 1'b0;
-        first_bank = 1'b0;
-        for (r = READERS - 1; r >= 0; r = r - 1) begin
-          want_bank[r] = bank_of_reg[read_entry[r*ENT_W+:ENT_W]];
-          if (read_want[r*4+s]) begin
-            first_want = 1'b1;
-            first_bank = want_bank[r];
-          end
-        end
-
-        if (both_write) begin
-          bank_write = 2'b11;
-          bank_fill  = 2'b01;
-        end else if (fill_write || copy_write) begin
-          bank_write = (first_want && !first_bank) ? 2'b10 : 2'b01;
-          bank_fill  = fill_write ? bank_write : 2'b00;
-        end else begin
-          bank_write = 2'b00;
-          bank_fill  = 2'b00;
-        end
-
-        grant = {READERS{1'b0}};
-        bank_read = 2'b00;
-        bank_read_entry[0] = {ENT_W{1'b0}};
-        bank_read_entry[1] = {ENT_W{1'b0}};
-        for (r = 0; r < READERS; r = r + 1) begin
-          if (read_want[r*4+s] && !bank_write[want_bank[r]] && !bank_read[want_bank[r]]) begin
-            grant[r] = 1'b1;
-            bank_read[want_bank[r]] = 1'b1;
-            bank_read_entry[want_bank[r]] = read_entry[r*ENT_W+:ENT_W];
-          end
-        end
-      end
-
-      for (b = 0; b < READERS; b = b + 1) begin : g_reader
-        assign read_grant[b*4+s] = grant[b];
-        assign read_bank[b*4+s]  = want_bank[b];
-      end
-
-      for (b = 0; b < 2; b = b + 1) begin : g_bank
-        wire [ENT_W-1:0] write_entry = bank_fill[b] ? fill_entry : copy_entry;
-
-        wbl_ram_sp #(
-            .DEPTH(ENT_N),
-            .WIDTH(SECTOR_BITS)
-        ) u_ram (
-            .clk  (clk),
-            .en   (bank_write[b] || bank_read[b]),
-            .we   (bank_write[b]),
-            .addr (bank_write[b] ? write_entry : bank_read_entry[b]),
-            .wdata(bank_fill[b] ? fill_word : copy_word),
-            .rdata(bank_rdata[(s*2+b)*SECTOR_BITS+:SECTOR_BITS])
-        );
-      end
-
-      always @(posedge clk) begin : b_bank_of
-        integer i;
-
-        if (!rst_n) begin
-          bank_of_reg <= {ENT_N{1'b0}};
-        end else begin
-          for (i = 0; i < ENT_N; i = i + 1) begin
-            if (bank_write[0] && ((bank_fill[0] ? fill_entry : copy_entry) == i[ENT_W-1:0])) begin
-              bank_of_reg[i] <= 1'b0;
-            end
-            if (bank_write[1] && ((bank_fill[1] ? fill_entry : copy_entry) == i[ENT_W-1:0])) begin
-              bank_of_reg[i] <= 1'b1;
-            end
-          end
-        end
-      end
-    end
-  endgenerate
-
-  // read data lands one cycle after the grant and is held per reader
-  function automatic [SECTOR_BITS-1:0] landing;
-    input [4*2*SECTOR_BITS-1:0] rdata;
-    input integer sector;
-    input bank;
-    begin
-      landing = rdata[(sector*2+{31'd0, bank})*SECTOR_BITS+:SECTOR_BITS];
-    end
-  endfunction
-
-  always @(posedge clk) begin : b_held
-    integer r, k;
-
-    if (!rst_n) begin
-      inflight_reg <= {READERS * 4{1'b0}};
-    end else begin
-      inflight_reg <= read_grant;
-    end
-    from_reg <= read_bank;
-    for (r = 0; r < READERS; r = r + 1) begin
-      for (k = 0; k < 4; k = k + 1) begin
-        if (inflight_reg[r*4+k]) begin
-          held_reg[r][k*SECTOR_BITS+:SECTOR_BITS] <= landing(bank_rdata, k, from_reg[r*4+k]);
-        end
-      end
-    end
-  end
+  wbl_l1_lbuf #(
+      .ENT_N  (ENT_N),
+      .ENT_W  (ENT_W),
+      .READERS(READERS)
+  ) u_lbuf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fill_valid    (fill_entry_flit),
+      .fill_entry    (fill_entry),
+      .fill_sectors  (fill_sectors),
+      .fill_half     (fill_half),
+      .fill_data     (fill_data),
+      .copy_valid    (copy_valid),
+      .copy_entry    (copy_entry),
+      .copy_sectors  (copy_sectors),
+      .copy_data     (copy_data),
+      .read_entry    (read_entry),
+      .read_want     (read_want),
+      .read_grant    (read_grant),
+      .first_inflight(inflight),
+      .first_landed  (landed),
+      .read_held     (held)
+  );
 
   // response register, kept for its entry until the next offer of another entry
-  reg             resp_valid_reg;
-  reg [ENT_W-1:0] resp_entry_reg;
-  reg [      3:0] resp_loaded_reg;
-  wire resp_same = resp_valid_reg && (resp_entry_reg == rbuf_entry);
-  wire [3:0] resp_have = resp_same ? (resp_loaded_reg | inflight_reg[3:0]) : 4'd0;
-  wire [3:0] resp_want = rbuf_valid ? (rbuf_sectors & ~resp_have) : 4'd0;
+  reg              resp_valid_reg;
+  reg  [ENT_W-1:0] resp_entry_reg;
+  reg  [      3:0] resp_loaded_reg;
+  wire             resp_same = resp_valid_reg && (resp_entry_reg == rbuf_entry);
+  wire [      3:0] resp_have = resp_same ? (resp_loaded_reg | inflight[3:0]) : 4'd0;
+  wire [      3:0] resp_want = rbuf_valid ? (rbuf_sectors & ~resp_have) : 4'd0;
 
   assign read_entry[ENT_W-1:0] = rbuf_entry;
   assign read_want[3:0] = resp_want;
   assign rbuf_ready = rbuf_valid && (resp_want == 4'd0);
+  assign unused_resp_grant = read_grant[3:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -527,34 +423,34 @@ module wbl_l1_miss #(
     end else if (alloc_valid && (alloc_entry == resp_entry_reg)) begin
       resp_valid_reg <= 1'b0;
     end else begin
-      resp_loaded_reg <= resp_loaded_reg | inflight_reg[3:0];
+      resp_loaded_reg <= resp_loaded_reg | inflight[3:0];
     end
   end
 
   genvar k;
   generate
     for (k = 0; k < 4; k = k + 1) begin : g_rbuf
-      assign rbuf_data[k*SECTOR_BITS+:SECTOR_BITS] = (resp_same && inflight_reg[k]) ?
-          landing(bank_rdata, k, from_reg[k]) : held_reg[0][k*SECTOR_BITS+:SECTOR_BITS];
+      assign rbuf_data[k*SECTOR_BITS+:SECTOR_BITS] = (resp_same && inflight[k]) ?
+          landed[k*SECTOR_BITS+:SECTOR_BITS] : held[k*SECTOR_BITS+:SECTOR_BITS];
     end
   endgenerate
 
   // install slots
   // An installable entry is read into a slot before it is offered to the pipeline, which
   // takes the line in its third stage. The slot is held until that stage is done.
-  reg  [        1:0] slot_state_reg [0:INST_N-1];
-  reg  [  ENT_W-1:0] slot_entry_reg [0:INST_N-1];
-  reg  [        3:0] slot_need_reg  [0:INST_N-1];
-  reg  [        3:0] slot_issued_reg[0:INST_N-1];
+  reg  [       1:0] slot_state_reg                                      [0:INST_N-1];
+  reg  [ ENT_W-1:0] slot_entry_reg                                      [0:INST_N-1];
+  reg  [       3:0] slot_need_reg                                       [0:INST_N-1];
+  reg  [       3:0] slot_issued_reg                                     [0:INST_N-1];
   reg  [INST_N-1:0] slot_stale_reg;
-  reg  [  ENT_N-1:0] slot_held;
-  reg  [  ENT_N-1:0] slot_stale;
+  reg  [ ENT_N-1:0] slot_held;
+  reg  [ ENT_N-1:0] slot_stale;
   reg  [INST_N-1:0] slot_choose;
-  reg  [ENT_W-1:0] cand_entry;
+  reg  [ ENT_W-1:0] cand_entry;
   reg               cand_valid;
   reg  [INST_N-1:0] ibuf_slot;
-  wire [  ENT_N-1:0] choose_ready = installable & ~busy_reg & ~slot_held;
-  wire [  ENT_W-1:0] choose_entry = index_of(lowest_one(choose_ready));
+  wire [ ENT_N-1:0] choose_ready = installable & ~busy_reg & ~slot_held;
+  wire [ ENT_W-1:0] choose_entry = index_of(lowest_one(choose_ready));
 
   always @(*) begin : b_slots
     integer j;
@@ -659,10 +555,10 @@ module wbl_l1_miss #(
   always @(*) begin : b_ibuf
     integer j;
 
-    ibuf_line_data = held_reg[1];
+    ibuf_line_data = held[`WBL_LINE_BITS+:`WBL_LINE_BITS];
     for (j = 1; j < INST_N; j = j + 1) begin
       if (ibuf_slot[j]) begin
-        ibuf_line_data = held_reg[j+1];
+        ibuf_line_data = held[(j+1)*`WBL_LINE_BITS+:`WBL_LINE_BITS];
       end
     end
   end

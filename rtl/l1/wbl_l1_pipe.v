@@ -224,37 +224,6 @@ module wbl_l1_pipe #(
   reg  [       4*ATAG_W-1:0] p3_atags_reg;
   reg  [          ENT_N-1:0] p3_cam_reg;
 
-  // p4, p5
-  reg                        p4_rsp_reg;
-  reg  [      `WBL_ID_W-1:0] p4_id_reg;
-  reg  [    `WBL_WARP_W-1:0] p4_warp_reg;
-  reg  [  `WBL_STATUS_W-1:0] p4_status_reg;
-  reg  [                3:0] p4_sectors_reg;
-  reg  [         ATAG_W-1:0] p4_atags_reg;
-  reg  [    `WBL_ADDR_W-1:0] p4_fault_addr_reg;
-  reg  [   `WBL_SCOPE_W-1:0] p4_fault_scope_reg;
-  reg  [    `WBL_ATAG_W-1:0] p4_fault_ptag_reg;
-  reg  [    `WBL_ATAG_W-1:0] p4_fault_atag_reg;
-  reg                        p4_copy_reg;
-  reg  [          ENT_W-1:0] p4_copy_entry_reg;
-  reg  [                3:0] p4_copy_sectors_reg;
-  reg  [         ATAG_W-1:0] p4_copy_atags_reg;
-
-  reg                        p5_rsp_reg;
-  reg  [      `WBL_ID_W-1:0] p5_id_reg;
-  reg  [    `WBL_WARP_W-1:0] p5_warp_reg;
-  reg  [  `WBL_STATUS_W-1:0] p5_status_reg;
-  reg  [                3:0] p5_sectors_reg;
-  reg  [         ATAG_W-1:0] p5_atags_reg;
-  reg  [    `WBL_ADDR_W-1:0] p5_fault_addr_reg;
-  reg  [   `WBL_SCOPE_W-1:0] p5_fault_scope_reg;
-  reg  [    `WBL_ATAG_W-1:0] p5_fault_ptag_reg;
-  reg  [    `WBL_ATAG_W-1:0] p5_fault_atag_reg;
-  reg                        p5_copy_reg;
-  reg  [          ENT_W-1:0] p5_copy_entry_reg;
-  reg  [                3:0] p5_copy_sectors_reg;
-  reg  [         ATAG_W-1:0] p5_copy_atags_reg;
-
   wire                       advance;
   wire                       p3_go;
 
@@ -277,14 +246,14 @@ module wbl_l1_pipe #(
 
   // stall
   wire p3_rec_need;
+  wire hit_busy;
 
   assign stall = p3_valid_reg && p3_rec_need && fault_busy;
   assign advance = !stall;
   assign p3_go = p3_valid_reg && advance;
   assign block_p1 = p2_valid_reg && (p2_kind_reg == KIND_INSTALL);
   assign front_empty = !p1_valid_reg && !p2_valid_reg && !p3_valid_reg;
-  assign busy = p1_valid_reg || p2_valid_reg || p3_valid_reg || p4_rsp_reg || p4_copy_reg ||
-      p5_rsp_reg || p5_copy_reg;
+  assign busy = p1_valid_reg || p2_valid_reg || p3_valid_reg || hit_busy;
 
   // p1 register
   always @(posedge clk) begin
@@ -643,8 +612,7 @@ module wbl_l1_pipe #(
   wire [3:0] desc_sectors = load_merge ? merge_new : load_alloc ? miss_sectors : p3_sectors_reg;
   wire [`WBL_RID_W-1:0] desc_rid = is_write ? {2'b01, free_ack} :
       is_marker ? {2'b10, p3_entry_reg} : {2'b00, target_entry};
-  wire [1:0] desc_halves = (is_store || is_atomic) ? {|p3_be_reg[127:64], |p3_be_reg[63:0]} :
-      2'b01;
+  wire [1:0] desc_halves = (is_store || is_atomic) ? {|p3_be_reg[127:64], |p3_be_reg[63:0]} : 2'b01;
   wire [`WBL_LINE_BYTES-1:0] desc_be = (is_store || is_atomic) ? p3_be_reg :
       {`WBL_LINE_BYTES{1'b0}};
 
@@ -691,70 +659,48 @@ module wbl_l1_pipe #(
 
   // p4, p5
   wire p3_rsp = p3_go && (is_error || load_hit || is_fence);
-  wire [1:0] p3_status = is_error ? p3_status_reg :
-      sync_fault ? `WBL_ST_TAG_FAULT : `WBL_ST_OKAY;
+  wire [1:0] p3_status = is_error ? p3_status_reg : sync_fault ? `WBL_ST_TAG_FAULT : `WBL_ST_OKAY;
   wire p3_okay = (p3_status == `WBL_ST_OKAY);
   wire p3_hit_okay = p3_okay && load_hit;
   wire [ATAG_W-1:0] sector_nibbles = {
     {4{p3_sectors_reg[3]}}, {4{p3_sectors_reg[2]}}, {4{p3_sectors_reg[1]}}, {4{p3_sectors_reg[0]}}
   };
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      p4_rsp_reg  <= 1'b0;
-      p4_copy_reg <= 1'b0;
-      p5_rsp_reg  <= 1'b0;
-      p5_copy_reg <= 1'b0;
-    end else begin
-      p4_rsp_reg  <= p3_rsp;
-      p4_copy_reg <= p3_go && load_miss && (|hit_sectors);
-      p5_rsp_reg  <= p4_rsp_reg;
-      p5_copy_reg <= p4_copy_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (p3_go) begin
-      p4_id_reg           <= p3_id_reg;
-      p4_warp_reg         <= p3_warp_reg;
-      p4_status_reg       <= p3_status;
-      p4_sectors_reg      <= p3_hit_okay ? p3_sectors_reg : 4'd0;
-      p4_atags_reg        <= p3_hit_okay ? (present_atags & sector_nibbles) : {ATAG_W{1'b0}};
-      p4_fault_addr_reg   <= sync_fault ? fault_addr : {`WBL_ADDR_W{1'b0}};
-      p4_fault_scope_reg  <= sync_fault ? p3_scope_reg : 2'd0;
-      p4_fault_ptag_reg   <= sync_fault ? p3_ptag_reg : 4'd0;
-      p4_fault_atag_reg   <= sync_fault ? fault_atag : 4'd0;
-      p4_copy_entry_reg   <= target_entry;
-      p4_copy_sectors_reg <= hit_sectors;
-      p4_copy_atags_reg   <= present_atags;
-    end
-    p5_id_reg           <= p4_id_reg;
-    p5_warp_reg         <= p4_warp_reg;
-    p5_status_reg       <= p4_status_reg;
-    p5_sectors_reg      <= p4_sectors_reg;
-    p5_atags_reg        <= p4_atags_reg;
-    p5_fault_addr_reg   <= p4_fault_addr_reg;
-    p5_fault_scope_reg  <= p4_fault_scope_reg;
-    p5_fault_ptag_reg   <= p4_fault_ptag_reg;
-    p5_fault_atag_reg   <= p4_fault_atag_reg;
-    p5_copy_entry_reg   <= p4_copy_entry_reg;
-    p5_copy_sectors_reg <= p4_copy_sectors_reg;
-    p5_copy_atags_reg   <= p4_copy_atags_reg;
-  end
-
-  assign p5_rsp_valid = p5_rsp_reg;
-  assign p5_id = p5_id_reg;
-  assign p5_warp = p5_warp_reg;
-  assign p5_status = p5_status_reg;
-  assign p5_sectors = p5_sectors_reg;
-  assign p5_atags = p5_atags_reg;
-  assign p5_fault_addr = p5_fault_addr_reg;
-  assign p5_fault_scope = p5_fault_scope_reg;
-  assign p5_fault_ptag = p5_fault_ptag_reg;
-  assign p5_fault_atag = p5_fault_atag_reg;
-  assign p5_copy_valid = p5_copy_reg;
-  assign p5_copy_entry = p5_copy_entry_reg;
-  assign p5_copy_sectors = p5_copy_sectors_reg;
-  assign p5_copy_atags = p5_copy_atags_reg;
+  wbl_l1_hit_delay #(
+      .ENT_W(ENT_W)
+  ) u_hit_delay (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .go             (p3_go),
+      .rsp            (p3_rsp),
+      .copy           (p3_go && load_miss && (|hit_sectors)),
+      .id             (p3_id_reg),
+      .warp           (p3_warp_reg),
+      .status         (p3_status),
+      .sectors        (p3_hit_okay ? p3_sectors_reg : 4'd0),
+      .atags          (p3_hit_okay ? (present_atags & sector_nibbles) : {ATAG_W{1'b0}}),
+      .fault_addr     (sync_fault ? fault_addr : {`WBL_ADDR_W{1'b0}}),
+      .fault_scope    (sync_fault ? p3_scope_reg : 2'd0),
+      .fault_ptag     (sync_fault ? p3_ptag_reg : 4'd0),
+      .fault_atag     (sync_fault ? fault_atag : 4'd0),
+      .copy_entry     (target_entry),
+      .copy_sectors   (hit_sectors),
+      .copy_atags     (present_atags),
+      .busy           (hit_busy),
+      .p5_rsp_valid   (p5_rsp_valid),
+      .p5_id          (p5_id),
+      .p5_warp        (p5_warp),
+      .p5_status      (p5_status),
+      .p5_sectors     (p5_sectors),
+      .p5_atags       (p5_atags),
+      .p5_fault_addr  (p5_fault_addr),
+      .p5_fault_scope (p5_fault_scope),
+      .p5_fault_ptag  (p5_fault_ptag),
+      .p5_fault_atag  (p5_fault_atag),
+      .p5_copy_valid  (p5_copy_valid),
+      .p5_copy_entry  (p5_copy_entry),
+      .p5_copy_sectors(p5_copy_sectors),
+      .p5_copy_atags  (p5_copy_atags)
+  );
 
 endmodule
