@@ -157,7 +157,9 @@ The table gives the tests that check each rule.
      - ``sr1_noway_fill_tag_wait`` (not yet written)
    * - S3, S6
      - credit lock for two-flit stores, tenant DRR at crossbar outputs
-     - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights`` (not yet written)
+     - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights`` (not yet written),
+       and crossbar unit tests ``store_lock``, ``store_starve``,
+       ``xbar_drr_equal`` and ``xbar_drr_3to1``
    * - S5
      - tag-line write-back pool
      - ``sr5_two_writeback_entries`` (not yet written)
@@ -426,8 +428,8 @@ Directed tests from the design review
 -------------------------------------
 
 Rules S1, S3 and S6 are also checked at unit level by ``dv/l2mem``
-``fill_hang`` and ``dv/xbar`` ``store_starve``, ``xbar_drr_equal`` and
-``xbar_drr_3to1``.
+``fill_hang`` and ``dv/xbar`` ``store_lock``, ``store_starve``,
+``xbar_drr_equal`` and ``xbar_drr_3to1``.
 
 .. list-table::
    :header-rows: 1
