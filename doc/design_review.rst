@@ -213,9 +213,11 @@ named with their folder.
        A flush can report done in the same state.
      - critical
      - Rule M9. A probe responds, and a flush reports done, only after every
-       earlier write of the selected lines has its write response.
-     - message-level model ``BUG`` 6, and ``pm_probe_write_around`` (not yet
-       written)
+       earlier write of the selected lines has its write response. A slice
+       reports a command done only when every write outstanding at the end of
+       its walk has its response.
+     - message-level model ``BUG`` 6, the ``maint_flush_*`` tests (memory
+       checked after done), and ``pm_probe_write_around`` (not yet written)
    * - SR5
      - One miss can need two write-back entries (a dirty data victim and a
        dirty tag-line victim), but each tenant has one reserved entry. While

@@ -527,6 +527,11 @@ Ordering
    * - Host probe and requests to the same line
      - The probe is ordered after every request already waiting for that line's
        fill, and before every request that reaches the slice after it.
+   * - Maintenance command and requests to a selected line
+     - The requests are served in their usual order. A request that fills or
+       writes the line before the walk reaches its set is flushed or
+       invalidated with it, and one that follows the walk is not. See
+       `Maintenance commands`_.
    * - Register write and requests
      - A changed ``CHECK_MODE`` or system window applies to requests that
        reach the slice after the write completes. Requests already in flight
@@ -694,10 +699,39 @@ Register map
      - reserved
      -
      -
-   * - 0x100 to 0x3FC
+   * - 0x100
+     - MAINT_CMD
+     - RW
+     - Operation, selection, tenant and weight of the next maintenance
+       command
+   * - 0x104
+     - MAINT_BASE_LO
+     - RW
+     - First line of the selected range, byte address bits 31:7
+   * - 0x108
+     - MAINT_BASE_HI
+     - RW
+     - First line of the selected range, byte address bits 39:32
+   * - 0x10C
+     - MAINT_LIMIT_LO
+     - RW
+     - Last line of the selected range, byte address bits 31:7
+   * - 0x110
+     - MAINT_LIMIT_HI
+     - RW
+     - Last line of the selected range, byte address bits 39:32
+   * - 0x114
+     - MAINT_START
+     - RW
+     - Start a maintenance command
+   * - 0x118
+     - MAINT_DONE
+     - RW1C
+     - Maintenance command completed
+   * - 0x11C to 0x3FC
      - reserved
      -
-     - Maintenance commands (not built)
+     -
    * - 0x400 + 0x80 * t
      - tenant block
      -
@@ -842,6 +876,62 @@ after the clear.
      - Bit ``t`` is set when an apply of tenant ``t`` completes. It is cleared
        by a write of 1 and by the start of the next apply of that tenant.
 
+Maintenance registers
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 12 58
+
+   * - Register
+     - Bits
+     - Reset
+     - Description
+   * - MAINT_CMD
+     - 0
+     - 0
+     - OP. 0 flush, 1 invalidate.
+   * - MAINT_CMD
+     - 5:4
+     - 0
+     - SELECT. 0 every line, 1 the lines of one tenant, 2 an address range.
+       A write of 3 leaves the field unchanged.
+   * - MAINT_CMD
+     - 10:8
+     - 0
+     - TENANT, the tenant selected when SELECT is 1.
+   * - MAINT_CMD
+     - 23:16
+     - 16
+     - WEIGHT, the quantum of the walk in the deficit round-robin at every
+       slice input. A write of 0 is stored as 1.
+   * - MAINT_BASE_LO, MAINT_BASE_HI
+     - LO 31:7, HI 7:0
+     - all ones
+     - First line of the range (byte address bits 39:7). LO bits 6:0 read as
+       zero.
+   * - MAINT_LIMIT_LO, MAINT_LIMIT_HI
+     - LO 31:7, HI 7:0
+     - 0
+     - Last line of the range (inclusive). The range is empty when the limit
+       is below the base, which is the reset state.
+   * - MAINT_START
+     - 0
+     - 0
+     - A write of 1 starts a command with the values of ``MAINT_CMD``,
+       ``MAINT_BASE`` and ``MAINT_LIMIT`` at that moment. The bit reads as 1
+       while the command is in progress. A write while a command is in
+       progress, and a write of 0, have no effect.
+   * - MAINT_DONE
+     - 0
+     - 0
+     - Set when a command completes. Cleared by a write of 1 and by the start
+       of the next command.
+
+The command fields may be rewritten while a command is in progress. The new
+values are used by the next command only, except ``WEIGHT``, which takes
+effect at once.
+
 Per-tenant registers
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -927,6 +1017,45 @@ A line address ``L`` is in the system window of tenant ``t`` when
 ``SYS_BASE <= L <= SYS_LIMIT``, comparing 33-bit line addresses. The window is
 empty when the limit is below the base, which is the reset state.
 
+Maintenance commands
+~~~~~~~~~~~~~~~~~~~~
+
+A maintenance command acts on the L2 slices. A flush writes every dirty
+selected line back to memory and invalidates it. An invalidate discards every
+selected line, dirty or clean, so data written to it and not yet in memory is
+lost. A line is selected when it is valid or has a fill in progress and:
+
+* SELECT is 0 (every line of every tenant), or
+* SELECT is 1 and the line was filled by tenant ``TENANT``, or
+* SELECT is 2 and its line address ``L`` satisfies
+  ``MAINT_BASE <= L <= MAINT_LIMIT`` (33-bit line addresses).
+
+A line with a fill in progress is handled after the fill has completed and
+every request waiting for it has been answered. The command completes, and
+``MAINT_START`` clears and ``MAINT_DONE`` sets, when every slice has handled
+every selected line it held at the start and every memory write outstanding
+at that point has its AXI write response. This includes the write-backs of the
+command and every earlier write to a selected line, such as a write-around
+that was already acknowledged to its SM. A write answered SLVERR or DECERR is
+recorded in ``ERR_STATUS`` and the command still completes.
+
+Requests are served normally while a command runs, including requests of the
+selected tenant or range, in the order given in `Ordering`_. Each slice walks
+its 256 sets in order, one set per pick of the walk in its deficit
+round-robin, so the walk takes the share of slice cycles given by ``WEIGHT``
+against the tenants' weights. A line that a request fills or writes while the
+command runs may or may not be flushed or invalidated, depending on whether
+the walk has passed its set. Software that needs a line to be written back, or
+its contents dropped, stops writing it before the start. Loads of a flushed
+line continue to return its data, read again from memory. L1 copies are not
+affected by a command and follow the acquire rules.
+
+An idle block completes a command on an empty cache in about 2,000 cycles. A
+command does not finish while the memory writes it waits for cannot complete,
+for example while the AXI port withholds their write responses. A reset ends a
+command in progress. The lines it had not reached keep their dirty data until
+the reset discards them.
+
 Counters
 ~~~~~~~~
 
@@ -994,5 +1123,6 @@ The following behaviour is specified above but not yet present in the RTL.
   system-attribute lines held in the L2 stay valid across a SYS-scope acquire,
   and a SYS-scope acquire load of such a line is served from the L2.
 * Host probe. ``s_probe_req_ready`` and ``m_probe_rsp_valid`` stay low.
-* Maintenance commands (flush and invalidate by tenant, by address range or of
-  the whole cache). Their register range is unmapped.
+* Flush of dirty tag lines. A flush writes back data lines only. Dirty lines of
+  the tag cache in a selected range are written back when they are evicted,
+  not by the command.

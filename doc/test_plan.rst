@@ -77,15 +77,19 @@ Required corner cases
      - The tag store allocates a tag-only MSHR, is applied when the tag line
        arrives and is acknowledged then. The loads return the new tags.
    * - A way mask shrinks while the removed ways hold dirty lines
-       (slice unit test ``mask_shrink``; the top-level ``cc_way_mask_shrink``
-       is not yet written)
-     - Tenant 1 fills ways 0 to 15 of several sets with dirty lines. Its
-       shadow mask is set to ways 0 to 7 and applied. Tenant 2, whose mask
-       holds ways 8 to 15, then streams misses to the same sets.
+       (slice unit test ``mask_shrink`` and top-level ``cc_way_mask_shrink``)
+     - Unit test: tenant 1 fills ways 0 to 15 of several sets with dirty
+       lines. Its shadow mask is set to ways 0 to 7 and applied. Tenant 2,
+       whose mask holds ways 8 to 15, then streams misses to the same sets.
+       Top level: tenant 5 stores sixteen whole lines to one set of slice 0,
+       its mask shrinks to ways 0 to 7 through ``APPLY``, it loads the lines,
+       then tenant 6 (all ways) loads sixteen other lines of the set.
      - The apply completes after tenant 1 quiesces. Tenant 1's lines in ways 8
        to 15 still hit until tenant 2's fills evict them with a write-back.
        Tenant 1's later loads return its stored data from the L2 or memory and
-       its new fills use only ways 0 to 7.
+       its new fills use only ways 0 to 7. At the top level no line of tenant
+       5 reaches memory before tenant 6's fills, at least one does after
+       them, and every load of both tenants returns the model's data.
    * - A host probe hits a line with a fill pending
        (``cc_probe_fill_pending``, not yet written)
      - A load of X misses with a long memory latency. The host probes X while
@@ -136,7 +140,8 @@ The table gives the tests that check each rule.
      - ``sys_window``, ``pm_sys_tags``
    * - M9
      - probe and flush wait for write responses
-     - ``pm_probe_write_around``, ``cc_probe_fill_pending`` (not yet written)
+     - ``maint_flush_tenant``, ``maint_flush_range``, ``maint_flush_all``;
+       ``pm_probe_write_around``, ``cc_probe_fill_pending`` (not yet written)
    * - M10
      - tag-only MSHR for a tag line fetched for another line
      - ``pm_tag_store_shared_tag_line``
@@ -268,6 +273,52 @@ Further directed tests for the rules
        write-arounds, then issues an atomic that misses.
      - The atomic is answered with the old value once an entry frees, and
        memory holds its result.
+
+Maintenance commands
+--------------------
+
+Each test programs the command through APB and polls ``MAINT_START``. Lines are
+made dirty by whole-line stores, a third of them followed by a partial store.
+Memory contents are read behind the AXI ports once the block is idle. A flushed
+line must hold the reference model's data there. An invalidated line becomes a
+host write of the memory contents in the model, so later loads must return what
+memory holds. Every line written is then loaded again and checked by the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``maint_flush_tenant``, ``maint_flush_range``, ``maint_flush_all``
+     - Tenants 1 to 4 on four SMs each write 24 lines per SM. The command
+       selects tenant 2, the lines of SMs 8 and 9 by range, or everything.
+       Three tenants that are not selected stream loads and partial stores to
+       lines of their own from before the start until the end.
+     - Every selected line is in memory and still reads correctly. The
+       streaming tenants' response rate during the command is at least 75% of
+       their rate before it (walk weight 16 against three tenants of weight
+       16). ``FIGURE maint_<name>_cycles`` and ``_stream_ratio`` are printed.
+   * - ``maint_inval_tenant``, ``maint_inval_range``, ``maint_inval_all``
+     - As for the flushes with an invalidate. ``maint_inval_all`` has no
+       streaming tenants, because their lines would be selected.
+     - Selected lines read as memory, which still holds the data from before
+       the stores, and at least one dirty line was discarded. Lines not
+       selected keep their data.
+   * - ``maint_reset_mid_flush``
+     - A flush of everything is reset 600 cycles after its start, with an SM
+       load and an APB read of ``MAINT_START`` in the first cycle after reset.
+       A second flush follows new stores.
+     - ``MAINT_START``, ``MAINT_DONE`` and ``MAINT_CMD`` read their reset
+       values. Every request is answered, and the second flush completes with
+       every line in memory.
+   * - ``apb_regs``
+     - Reset values, every field of the maintenance registers, the reserved
+       ``SELECT`` value, the weight clamp, a write of 0 to ``MAINT_START``,
+       ``MAINT_DONE`` write-one-to-clear, and ``PSLVERR`` from 0x11C to 0x3FC.
+       An empty range is flushed.
+     - As in the interface specification.
 
 System scope and atomics
 ------------------------

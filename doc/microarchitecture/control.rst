@@ -89,6 +89,19 @@ idle sample is enough. In the cycle the flag is seen the copy pulse loads the
 active flops, clears the busy flop and sets the ``APPLY_DONE`` bit. An apply of
 an idle tenant takes five cycles from the ACCESS cycle of the write.
 
+Maintenance registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The maintenance block (``wbl_maint_regs``) decodes the words from 0x100 and holds
+the command fields, a busy flop and the done flag. A write of 1 to ``MAINT_START``
+while idle sets busy and sends a one-cycle start pulse, registered, to the eight
+walkers together with the command fields. Each walker answers with a one-cycle done
+pulse. The pulses are registered and collected in a per-slice finished mask, and
+busy clears and done sets when all eight are in. The fields go to the slices
+straight from their registers, and a walker copies them at the start pulse, so a
+field write during a command changes nothing in it. The walk weight goes to every
+ingress arbiter directly.
+
 Event counters
 ~~~~~~~~~~~~~~
 
@@ -257,4 +270,9 @@ apply       Active registers read-only, shadow field rules, applies held by a
             reserved bits, ``APPLY_DONE`` write-one-to-clear, and ``PSLVERR``
             on the unmapped words around the new registers. A monitor checks
             that no active value changes except when its hold drops.
+maint       Maintenance register fields, reserved ``SELECT`` value, weight
+            clamp and strobes, then commands against eight slice models with
+            random completion delays. The start pulse carries the fields of
+            the start, a second start while busy reaches no slice, and
+            ``MAINT_START`` stays set until the last slice reports.
 ==========  ==================================================================

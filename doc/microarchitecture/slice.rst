@@ -124,6 +124,10 @@ Slot kinds
      - the slot right after every store pick, the five slots after every atomic pick
      - write if the queue holds one
      - none
+   * - maintenance
+     - ingress, when the deficit round-robin grants the walk
+     - read
+     - read of the dirty sectors of a line being flushed
 
 Tag writes wait in two four-entry queues, one for even and one for odd sets. Each
 tag RAM bank has its own write port, so both heads can be written in one cycle, and
@@ -631,9 +635,61 @@ Measured
        896th line, 66.9 MSHRs in use on average. 3074 cycles for the whole run
        (42.6 B per cycle), which includes filling and draining the MSHRs
 
+Maintenance walk
+----------------
+
+The walker (``wbl_slice_maint``) takes the command fields when the tenant manager's
+start pulse arrives and walks the 256 sets in order. It is a ninth input of the
+ingress deficit round-robin, above the eight tenant channels, with the quantum
+``MAINT_CMD.WEIGHT``. A grant of the walk leaves the ingress as a pick marked
+``walk``, which S0 turns into a maintenance slot carrying only the set number.
+
+The walker keeps one slot in flight. The slot reads the set in S1. S2 marks every way
+that is valid or pending and matches the selection: all ways, the owner tenant, or a
+line address inside the range, rebuilt from the way's tag, the set and the slice
+number. S3 picks the lowest marked way that is not pending, or the lowest marked way
+when all are pending, and places its owner and line address in the slot header, so
+commit handles it as a line of that tenant. Commit returns one of three results to
+the walker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - result
+     - condition at commit
+     - walker
+   * - clean
+     - no way marked
+     - moves to the next set, or ends the walk after set 255
+   * - done
+     - the way is written back (flush of a dirty line) and invalidated
+     - reads the same set again
+   * - retry
+     - the set went stale, the way is pending, or a flush lacks write-back space for
+       the owner
+     - reads the same set again
+
+A flushed line leaves like a dirty victim. Its entry is written invalid, a
+write-back entry is reserved for its owner, and its dirty sectors are read in S5 and
+pushed in S6. The tag write marks younger slots of the set stale through the usual
+broadcast, so a request behind the slot replays against the new entry. An
+invalidate writes the entry invalid and reads nothing.
+
+After set 255 the walker waits three cycles for the last push, then marks every
+valid entry of the write tracking table. Each mark clears when that entry's write
+response arrives, and the slice reports done to the tenant manager once no mark is
+left. The mark covers the command's own write-backs and every write accepted before
+it, including write-arounds already acknowledged to their SMs, without waiting for
+writes that arrive later.
+
+Each slot is charged to the walk in the ingress arbiter. The tag write it causes is
+charged to the line's owner, as every tag write slot is charged to the tenant named in
+its queue entry.
+
 Not built
 ---------
 
 The following are not yet in the slice: system-acquire markers with the epoch flip,
-stale MSHRs and the per-tenant walk, maintenance walks and host probes (the probe port
-is tied off), and the epoch compare on hits.
+stale MSHRs and the per-tenant walk, host probes (the probe port is tied off), the
+epoch compare on hits, and the flush of dirty tag lines in the tag cache.

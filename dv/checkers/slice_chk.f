@@ -6,3 +6,4 @@ dv/checkers/wbl_l2_commit_chk.sv
 dv/checkers/wbl_l2_amo_slots_chk.sv
 dv/checkers/wbl_l2_resp_chk.sv
 dv/checkers/wbl_slice_chk.sv
+dv/checkers/wbl_slice_maint_chk.sv

@@ -786,6 +786,19 @@ package wbl_ref_model_pkg;
       return d;
     endfunction
 
+    // maintenance: an invalidate discards the cached copy of a line, so its value becomes the
+    // memory contents; the testbench passes them in, read behind the AXI port once the command
+    // is done and the line is quiet
+    function void maint_discard(input logic [32:0] line, input logic [1023:0] mem_data,
+                                input longint t);
+      host_write(line, '1, mem_data, t);
+    endfunction
+
+    // maintenance: a flushed line is in memory with the value a read would return
+    function bit maint_flushed(input logic [32:0] line, input logic [1023:0] mem_data);
+      return mem_data === expected_data(line);
+    endfunction
+
     function logic [15:0] expected_tags(input logic [32:0] line);
       wbl_line_state ls;
       logic [15:0] tg;

@@ -17,6 +17,13 @@ module tb_ctrl;
   localparam bit [11:0] A_FAULT_PENDING = 12'h030;
   localparam bit [11:0] A_APPLY = 12'h040;
   localparam bit [11:0] A_APPLY_DONE = 12'h044;
+  localparam bit [11:0] A_MAINT_CMD = 12'h100;
+  localparam bit [11:0] A_MAINT_BASE_LO = 12'h104;
+  localparam bit [11:0] A_MAINT_BASE_HI = 12'h108;
+  localparam bit [11:0] A_MAINT_LIMIT_LO = 12'h10c;
+  localparam bit [11:0] A_MAINT_LIMIT_HI = 12'h110;
+  localparam bit [11:0] A_MAINT_START = 12'h114;
+  localparam bit [11:0] A_MAINT_DONE = 12'h118;
   localparam bit [11:0] A_TENANT = 12'h400;
   localparam int TENANT_STRIDE = 'h80;
   localparam bit [6:0] T_CHECK_MODE = 7'h00;
@@ -77,6 +84,14 @@ module tb_ctrl;
   logic [     8*37-1:0] error_addr;
   wire  [          7:0] irq_fault;
   wire                  irq_error;
+  wire                  maint_start;
+  wire                  maint_op;
+  wire  [          1:0] maint_select;
+  wire  [          2:0] maint_tenant;
+  wire  [         32:0] maint_base;
+  wire  [         32:0] maint_limit;
+  wire  [          7:0] walk_weight;
+  logic [          7:0] maint_done;
 
   wbl_ctrl u_dut (
       .clk            (clk),
@@ -104,6 +119,14 @@ module tb_ctrl;
       .cfg_tenant_hold(cfg_tenant_hold),
       .l1_tenant_idle (l1_idle),
       .slice_tenant_idle(slice_idle),
+      .m_maint_start  (maint_start),
+      .m_maint_op     (maint_op),
+      .m_maint_select (maint_select),
+      .m_maint_tenant (maint_tenant),
+      .m_maint_base   (maint_base),
+      .m_maint_limit  (maint_limit),
+      .cfg_walk_weight(walk_weight),
+      .s_maint_done   (maint_done),
       .hit_event      (hit_event),
       .miss_event     (miss_event),
       .error_valid    (error_valid),
@@ -111,6 +134,37 @@ module tb_ctrl;
       .irq_fault      (irq_fault),
       .irq_error      (irq_error)
   );
+
+  // slice models for maintenance: slice s reports done maint_delay[s] cycles after the start, or
+  // never while maint_stall[s] is set
+  int maint_delay[8];
+  bit maint_stall[8];
+  int maint_count[8];
+  int maint_starts;
+  bit maint_running[8];
+  initial begin
+    foreach (maint_delay[s]) maint_delay[s] = 5 + 3 * s;
+    maint_starts = 0;
+  end
+  always @(posedge clk) begin
+    for (int s = 0; s < 8; s++) begin
+      maint_done[s] <= 1'b0;
+      if (!rst_n) begin
+        maint_running[s] <= 0;
+      end else if (maint_start) begin
+        if (maint_running[s]) fail($sformatf("maintenance start while slice %0d still walks", s));
+        maint_running[s] <= 1;
+        maint_count[s] <= 0;
+      end else if (maint_running[s] && !maint_stall[s]) begin
+        maint_count[s] <= maint_count[s] + 1;
+        if (maint_count[s] + 1 >= maint_delay[s]) begin
+          maint_done[s] <= 1'b1;
+          maint_running[s] <= 0;
+        end
+      end
+    end
+    if (rst_n && maint_start) maint_starts++;
+  end
 
   int errors = 0;
   bit verbose = 0;
@@ -157,6 +211,14 @@ module tb_ctrl;
   bit [36:0] m_err_addr;
   bit [63:0] m_queue     [TENANTS] [$];
   bit [15:0] m_overflow  [TENANTS];
+  bit        m_mnt_op;
+  bit [ 1:0] m_mnt_select;
+  bit [ 2:0] m_mnt_tenant;
+  bit [ 7:0] m_mnt_weight;
+  bit [32:0] m_mnt_base;
+  bit [32:0] m_mnt_limit;
+  bit        m_mnt_busy;
+  bit        m_mnt_done;
 
   function automatic void model_reset();
     m_tag_base  = '0;
@@ -167,6 +229,14 @@ module tb_ctrl;
     m_err_addr  = '0;
     m_apply_busy = '0;
     m_apply_done = '0;
+    m_mnt_op     = 0;
+    m_mnt_select = 2'd0;
+    m_mnt_tenant = 3'd0;
+    m_mnt_weight = 8'd16;
+    m_mnt_base   = '1;
+    m_mnt_limit  = '0;
+    m_mnt_busy   = 0;
+    m_mnt_done   = 0;
     for (int t = 0; t < TENANTS; t++) begin
       m_mode[t]      = 2'd0;
       m_sys_base[t]  = '1;
@@ -208,7 +278,20 @@ module tb_ctrl;
       endcase
       return 1;
     end
-    if (a < 12'h400 || a >= 12'h800) return 0;
+    if (a < 12'h400) begin
+      case (a)
+        A_MAINT_CMD: value = {8'd0, m_mnt_weight, 5'd0, m_mnt_tenant, 2'd0, m_mnt_select, 3'd0, m_mnt_op};
+        A_MAINT_BASE_LO: value = {m_mnt_base[24:0], 7'd0};
+        A_MAINT_BASE_HI: value = {24'd0, m_mnt_base[32:25]};
+        A_MAINT_LIMIT_LO: value = {m_mnt_limit[24:0], 7'd0};
+        A_MAINT_LIMIT_HI: value = {24'd0, m_mnt_limit[32:25]};
+        A_MAINT_START: value = {31'd0, m_mnt_busy};
+        A_MAINT_DONE: value = {31'd0, m_mnt_done};
+        default: return 0;
+      endcase
+      return 1;
+    end
+    if (a >= 12'h800) return 0;
     t   = (a - 12'h400) / TENANT_STRIDE;
     off = a[6:0];
     case (off)
@@ -287,6 +370,28 @@ module tb_ctrl;
           end
         end
         A_APPLY_DONE: m_apply_done &= ~(data[7:0] & {8{strb[0]}});
+        default: ;
+      endcase
+      return 1;
+    end
+    if (a < 12'h400) begin
+      case (a)
+        A_MAINT_CMD: begin
+          m_mnt_op = v[0];
+          if (v[5:4] != 2'd3) m_mnt_select = v[5:4];
+          m_mnt_tenant = v[10:8];
+          m_mnt_weight = (v[23:16] == 0) ? 8'd1 : v[23:16];
+        end
+        A_MAINT_BASE_LO: m_mnt_base[24:0] = v[31:7];
+        A_MAINT_BASE_HI: m_mnt_base[32:25] = v[7:0];
+        A_MAINT_LIMIT_LO: m_mnt_limit[24:0] = v[31:7];
+        A_MAINT_LIMIT_HI: m_mnt_limit[32:25] = v[7:0];
+        A_MAINT_START:
+        if (v[0] && !m_mnt_busy) begin
+          m_mnt_busy = 1;
+          m_mnt_done = 0;
+        end
+        A_MAINT_DONE: if (data[0] && strb[0]) m_mnt_done = 0;
         default: ;
       endcase
       return 1;
@@ -507,8 +612,8 @@ module tb_ctrl;
       if ($urandom_range(0, 5) == 0) data = $urandom_range(60, 80);
       // pop, overflow clear and error clear are covered by their own tests
       if (a[6:0] == T_FQ_POP && a >= 12'h400) continue;
-      // applies have their own test
-      if (a == A_APPLY) continue;
+      // applies and maintenance commands have their own tests
+      if (a == A_APPLY || a == A_MAINT_START) continue;
       reg_write(a, data, strb);
       reg_check(a);
       check_cfg();
@@ -524,100 +629,100 @@ module tb_ctrl;
     preload[i] = v;
     case (i)
       0: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[0] = preload[0][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[0] = preload[0][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[0] = preload[0][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[0] = preload[0][63:32];
       end
       1: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[1] = preload[1][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[1] = preload[1][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[1] = preload[1][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[1] = preload[1][63:32];
       end
       2: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[2] = preload[2][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[2] = preload[2][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[2] = preload[2][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[2] = preload[2][63:32];
       end
       3: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[3] = preload[3][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[3] = preload[3][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[3] = preload[3][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[3] = preload[3][63:32];
       end
       4: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[4] = preload[4][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[4] = preload[4][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[4] = preload[4][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[4] = preload[4][63:32];
       end
       5: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[5] = preload[5][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[5] = preload[5][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[5] = preload[5][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[5] = preload[5][63:32];
       end
       6: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[6] = preload[6][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[6] = preload[6][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[6] = preload[6][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[6] = preload[6][63:32];
       end
       7: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[7] = preload[7][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[7] = preload[7][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[7] = preload[7][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[7] = preload[7][63:32];
       end
       8: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[8] = preload[8][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[8] = preload[8][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[8] = preload[8][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[8] = preload[8][63:32];
       end
       9: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[9] = preload[9][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[9] = preload[9][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[9] = preload[9][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[9] = preload[9][63:32];
       end
       10: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[10] = preload[10][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[10] = preload[10][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[10] = preload[10][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[10] = preload[10][63:32];
       end
       11: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[11] = preload[11][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[11] = preload[11][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[11] = preload[11][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[11] = preload[11][63:32];
       end
       12: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[12] = preload[12][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[12] = preload[12][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[12] = preload[12][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[12] = preload[12][63:32];
       end
       13: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[13] = preload[13][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[13] = preload[13][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[13] = preload[13][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[13] = preload[13][63:32];
       end
       14: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[14] = preload[14][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[14] = preload[14][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[14] = preload[14][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[14] = preload[14][63:32];
       end
       15: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[15] = preload[15][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[15] = preload[15][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[15] = preload[15][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[15] = preload[15][63:32];
       end
       16: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[16] = preload[16][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[16] = preload[16][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[16] = preload[16][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[16] = preload[16][63:32];
       end
       17: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[17] = preload[17][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[17] = preload[17][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[17] = preload[17][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[17] = preload[17][63:32];
       end
       18: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[18] = preload[18][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[18] = preload[18][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[18] = preload[18][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[18] = preload[18][63:32];
       end
       19: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[19] = preload[19][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[19] = preload[19][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[19] = preload[19][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[19] = preload[19][63:32];
       end
       20: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[20] = preload[20][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[20] = preload[20][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[20] = preload[20][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[20] = preload[20][63:32];
       end
       21: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[21] = preload[21][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[21] = preload[21][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[21] = preload[21][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[21] = preload[21][63:32];
       end
       22: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[22] = preload[22][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[22] = preload[22][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[22] = preload[22][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[22] = preload[22][63:32];
       end
       23: begin
-        force u_dut.u_tenant_mgr.count_lo_reg[23] = preload[23][31:0];
-        force u_dut.u_tenant_mgr.count_hi_reg[23] = preload[23][63:32];
+        force u_dut.u_tenant_mgr.u_counters.count_lo_reg[23] = preload[23][31:0];
+        force u_dut.u_tenant_mgr.u_counters.count_hi_reg[23] = preload[23][63:32];
       end
       default: ;
     endcase
@@ -626,100 +731,100 @@ module tb_ctrl;
   task automatic release_counter(input int i);
     case (i)
       0: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[0];
-        release u_dut.u_tenant_mgr.count_hi_reg[0];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[0];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[0];
       end
       1: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[1];
-        release u_dut.u_tenant_mgr.count_hi_reg[1];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[1];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[1];
       end
       2: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[2];
-        release u_dut.u_tenant_mgr.count_hi_reg[2];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[2];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[2];
       end
       3: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[3];
-        release u_dut.u_tenant_mgr.count_hi_reg[3];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[3];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[3];
       end
       4: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[4];
-        release u_dut.u_tenant_mgr.count_hi_reg[4];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[4];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[4];
       end
       5: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[5];
-        release u_dut.u_tenant_mgr.count_hi_reg[5];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[5];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[5];
       end
       6: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[6];
-        release u_dut.u_tenant_mgr.count_hi_reg[6];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[6];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[6];
       end
       7: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[7];
-        release u_dut.u_tenant_mgr.count_hi_reg[7];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[7];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[7];
       end
       8: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[8];
-        release u_dut.u_tenant_mgr.count_hi_reg[8];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[8];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[8];
       end
       9: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[9];
-        release u_dut.u_tenant_mgr.count_hi_reg[9];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[9];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[9];
       end
       10: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[10];
-        release u_dut.u_tenant_mgr.count_hi_reg[10];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[10];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[10];
       end
       11: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[11];
-        release u_dut.u_tenant_mgr.count_hi_reg[11];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[11];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[11];
       end
       12: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[12];
-        release u_dut.u_tenant_mgr.count_hi_reg[12];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[12];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[12];
       end
       13: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[13];
-        release u_dut.u_tenant_mgr.count_hi_reg[13];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[13];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[13];
       end
       14: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[14];
-        release u_dut.u_tenant_mgr.count_hi_reg[14];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[14];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[14];
       end
       15: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[15];
-        release u_dut.u_tenant_mgr.count_hi_reg[15];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[15];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[15];
       end
       16: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[16];
-        release u_dut.u_tenant_mgr.count_hi_reg[16];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[16];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[16];
       end
       17: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[17];
-        release u_dut.u_tenant_mgr.count_hi_reg[17];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[17];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[17];
       end
       18: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[18];
-        release u_dut.u_tenant_mgr.count_hi_reg[18];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[18];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[18];
       end
       19: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[19];
-        release u_dut.u_tenant_mgr.count_hi_reg[19];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[19];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[19];
       end
       20: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[20];
-        release u_dut.u_tenant_mgr.count_hi_reg[20];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[20];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[20];
       end
       21: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[21];
-        release u_dut.u_tenant_mgr.count_hi_reg[21];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[21];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[21];
       end
       22: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[22];
-        release u_dut.u_tenant_mgr.count_hi_reg[22];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[22];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[22];
       end
       23: begin
-        release u_dut.u_tenant_mgr.count_lo_reg[23];
-        release u_dut.u_tenant_mgr.count_hi_reg[23];
+        release u_dut.u_tenant_mgr.u_counters.count_lo_reg[23];
+        release u_dut.u_tenant_mgr.u_counters.count_hi_reg[23];
       end
       default: ;
     endcase
@@ -1039,6 +1144,111 @@ module tb_ctrl;
     check_cfg();
   endtask
 
+  // maintenance command registers, start, completion over eight slices
+  bit [32:0] seen_base;
+  bit [32:0] seen_limit;
+  bit [ 1:0] seen_select;
+  bit [ 2:0] seen_tenant;
+  bit        seen_op;
+  always @(posedge clk) begin
+    if (maint_start) begin
+      seen_base   <= maint_base;
+      seen_limit  <= maint_limit;
+      seen_select <= maint_select;
+      seen_tenant <= maint_tenant;
+      seen_op     <= maint_op;
+    end
+  end
+
+  task automatic check_maint_cfg();
+    checks++;
+    if (walk_weight !== m_mnt_weight) fail($sformatf("cfg_walk_weight %0d want %0d", walk_weight, m_mnt_weight));
+    if (!maint_start && (maint_op !== m_mnt_op || maint_select !== m_mnt_select ||
+                         maint_tenant !== m_mnt_tenant || maint_base !== m_mnt_base ||
+                         maint_limit !== m_mnt_limit))
+      fail("maintenance command outputs differ from the registers");
+  endtask
+
+  task automatic wait_maint(input int limit);
+    int cycles = 0;
+    while (u_dut.u_tenant_mgr.u_maint_regs.busy_reg) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > limit) begin
+        fail($sformatf("maintenance command not done after %0d cycles", limit));
+        return;
+      end
+    end
+    m_mnt_busy = 0;
+    m_mnt_done = 1;
+  endtask
+
+  task automatic test_maint();
+    bit [11:0] regs[$] = '{A_MAINT_CMD, A_MAINT_BASE_LO, A_MAINT_BASE_HI, A_MAINT_LIMIT_LO,
+                           A_MAINT_LIMIT_HI, A_MAINT_DONE};
+    int starts;
+    for (int a = 'h100; a < 'h400; a += 4) reg_check(12'(a));
+    check_maint_cfg();
+
+    // fields, reserved bits and strobes
+    for (int i = 0; i < 200; i++) begin
+      bit [11:0] a = regs[$urandom_range(0, regs.size() - 1)];
+      bit [31:0] data = $urandom;
+      bit [3:0] strb = ($urandom_range(0, 2) == 0) ? 4'($urandom) : 4'hf;
+      if ($urandom_range(0, 4) == 0) data[23:16] = 8'd0;
+      if ($urandom_range(0, 3) == 0) data[5:4] = 2'd3;
+      reg_write(a, data, strb);
+      reg_check(a);
+      check_maint_cfg();
+    end
+
+    // commands: the slices take the fields of the start, a second start is ignored, and done
+    // waits for the last slice
+    for (int round = 0; round < 12; round++) begin
+      bit [7:0] stall = 8'($urandom) | 8'(1 << (round % 8));
+      for (int i = 0; i < 3; i++) reg_write(regs[$urandom_range(0, 4)], $urandom);
+      for (int s = 0; s < 8; s++) begin
+        maint_stall[s] = stall[s];
+        maint_delay[s] = $urandom_range(1, 40);
+      end
+      starts = maint_starts;
+      reg_write(A_MAINT_START, 32'h1, ($urandom_range(0, 3) == 0) ? 4'h1 : 4'hf);
+      idle(2);
+      if (maint_starts != starts + 1) fail("no start pulse for a command");
+      if (seen_op !== m_mnt_op || seen_select !== m_mnt_select || seen_tenant !== m_mnt_tenant ||
+          seen_base !== m_mnt_base || seen_limit !== m_mnt_limit)
+        fail("slices did not take the command fields of the start");
+      reg_check(A_MAINT_START);
+      reg_check(A_MAINT_DONE);
+      reg_write(A_MAINT_START, 32'hffff_ffff);
+      reg_write(A_MAINT_CMD, $urandom);
+      idle(60);
+      if (maint_starts != starts + 1) fail("a start while busy reached the slices");
+      reg_check(A_MAINT_START);
+      reg_check(A_MAINT_DONE);
+      for (int s = 0; s < 8; s++) begin
+        if (!stall[s]) continue;
+        @(negedge clk);
+        maint_stall[s] = 0;
+        if (s != 7 && (stall >> (s + 1)) != 0) begin
+          idle(45);
+          reg_check(A_MAINT_START);
+        end
+      end
+      wait_maint(60);
+      reg_check(A_MAINT_START);
+      reg_check(A_MAINT_DONE);
+      check_maint_cfg();
+      if (round % 3 == 0) begin
+        reg_write(A_MAINT_DONE, 32'h1);
+        reg_check(A_MAINT_DONE);
+      end
+    end
+    reg_write(A_MAINT_DONE, 32'h0);
+    reg_check(A_MAINT_DONE);
+    for (int a = 'h100; a < 'h400; a += 4) reg_check(12'(a));
+  endtask
+
   initial begin
     string test;
     int seed;
@@ -1066,12 +1276,14 @@ module tb_ctrl;
       "errors": test_errors();
       "faults": test_faults();
       "apply": test_apply();
+      "maint": test_maint();
       "all": begin
         test_regs();
         test_counters();
         test_errors();
         test_faults();
         test_apply();
+        test_maint();
       end
       default: fail($sformatf("unknown test %s", test));
     endcase

@@ -149,6 +149,8 @@ module tb_l2mem;
       .m_fill_error        (m_fill_error),
       .m_fill_data         (m_fill_data),
       .m_tenant_busy       (m_tenant_busy),
+      .s_mark_writes       (1'b0),
+      .m_marked_busy       (),
       .m_error_valid       (m_error_valid),
       .m_error_addr        (m_error_addr),
       .sys_accepted_seq    (sys_accepted_seq),

@@ -102,6 +102,7 @@
     int tenant_of[NSM];
     logic [31:0] v;
     bit err;
+    int copies_before;
     foreach (tenant_of[s]) tenant_of[s] = 3;
     mem_set_latency(200, 300, 0);
     apb_write(treg(3, TREG_SHADOW_QUOTA), 32'd6);
@@ -128,12 +129,21 @@
     mem_set_latency(40, 120, 0);
     wait_idle();
 
-    // an apply after reset completes normally
+    // an apply after reset completes normally; a shadow write during it is taken, and a second
+    // write of the apply bit while it is in progress has no effect
+    mem_set_latency(200, 300, 0);
     traffic_private(40, 16, tenant_of, REGION + 30'h4C_0000, 0);
+    repeat (200) @(posedge clk);
+    copies_before = apply_copies[3];
     apb_write(treg(3, TREG_SHADOW_QUOTA), 32'd6);
     apb_write(REG_APPLY, 32'h0000_0008);
+    expect_reg(REG_APPLY, 32'h0000_0008, "APPLY while the tenant is busy");
+    apb_write(treg(3, TREG_SHADOW_QUOTA), 32'd7);
+    apb_write(REG_APPLY, 32'h0000_0008);
     wait_apply(3, 20000);
-    expect_reg(treg(3, TREG_QUOTA), 32'd6, "QUOTA after the apply");
+    if (apply_copies[3] != copies_before + 1)
+      fail($sformatf("%0d copies for an apply written twice", apply_copies[3] - copies_before));
+    expect_reg(treg(3, TREG_QUOTA), 32'd7, "QUOTA after the apply");
     wait_idle();
   endtask
 

@@ -876,12 +876,13 @@
     end
 
     // unmapped offsets
-    unmapped = '{12'h00C, 12'h018, 12'h01C, 12'h02C, 12'h034, 12'h048, 12'h0FC, 12'h100, 12'h3FC,
+    unmapped = '{12'h00C, 12'h018, 12'h01C, 12'h02C, 12'h034, 12'h048, 12'h0FC, 12'h11C, 12'h3FC,
                  12'h800, 12'hFFC};
     tenant_unmapped = '{12'h04, 12'h18, 12'h1C, 12'h2C, 12'h48, 12'h4C, 12'h68, 12'h6C, 12'h7C};
     foreach (unmapped[i]) expect_unmapped(unmapped[i]);
     for (int t = 0; t < 8; t++) foreach (tenant_unmapped[i]) expect_unmapped(treg(t, tenant_unmapped[i]));
     expect_reg(REG_ID, 32'h5742_4C32, "ID after unmapped writes");
+    maint_apb_regs();
     if (u_apb.wait_states - waits0 < u_apb.transfers - transfers0)
       fail($sformatf("%0d wait states in %0d transfers, expected at least one each",
                      u_apb.wait_states - waits0, u_apb.transfers - transfers0));
@@ -1290,6 +1291,10 @@
         if (!found) amo_test(test_name, found);
         if (!found && probe_test_known(test_name)) begin
           run_probe_test(test_name);
+          found = 1;
+        end
+        if (!found && maint_test_known(test_name)) begin
+          run_maint_test(test_name);
           found = 1;
         end
         if (!found) begin

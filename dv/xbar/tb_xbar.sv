@@ -120,7 +120,11 @@ module tb_xbar;
         .s_squash_slot  (squash_slot[s]),
         .s_wake         (wake[s]),
         .s_charge_valid (charge_valid[s]),
-        .s_charge_tenant(charge_tenant[s])
+        .s_charge_tenant(charge_tenant[s]),
+        .cfg_walk_weight(8'd16),
+        .s_walk_req     (1'b0),
+        .m_walk_grant   (),
+        .m_pick_walk    ()
     );
 
     wbl_slice_egress u_egress (

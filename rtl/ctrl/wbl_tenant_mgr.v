@@ -31,6 +31,15 @@ module wbl_tenant_mgr (
     output wire [               `WBL_NUM_TENANT-1:0] cfg_tenant_hold,
     input  wire [   `WBL_NUM_SM*`WBL_NUM_TENANT-1:0] l1_tenant_idle,
     input  wire [`WBL_NUM_SLICE*`WBL_NUM_TENANT-1:0] slice_tenant_idle,
+    // maintenance
+    output wire                                      m_maint_start,
+    output wire                                      m_maint_op,
+    output wire [                `WBL_MAINT_SEL_W-1:0] m_maint_select,
+    output wire [                 `WBL_TENANT_W-1:0] m_maint_tenant,
+    output wire [                   `WBL_LINE_W-1:0] m_maint_base,
+    output wire [                   `WBL_LINE_W-1:0] m_maint_limit,
+    output wire [                 `WBL_WEIGHT_W-1:0] cfg_walk_weight,
+    input  wire [                `WBL_NUM_SLICE-1:0] s_maint_done,
     // events
     input  wire [`WBL_NUM_SLICE*`WBL_NUM_TENANT-1:0] hit_event,
     input  wire [`WBL_NUM_SLICE*`WBL_NUM_TENANT-1:0] miss_event,
@@ -62,8 +71,6 @@ module wbl_tenant_mgr (
   localparam QUOTA_W = `WBL_QUOTA_W;
   localparam AXI_W = `WBL_AXI_ADDR_W;
   localparam TENANT_W = `WBL_TENANT_W;
-  localparam COUNTERS = 3 * TENANTS;
-  localparam INC_W = 4;
 
   // identification
   localparam [31:0] BLOCK_ID = 32'h5742_4c32;
@@ -127,7 +134,7 @@ module wbl_tenant_mgr (
   localparam [QUOTA_W-1:0] QUOTA_MAX = `WBL_QUOTA_MAX;
   localparam [MODE_W-1:0] MODE_RESERVED = 2'd3;
 
-  integer i, j, k, s, t;
+  integer s, t;
 
   // apb transfer
   reg  [               2:0] state_reg;
@@ -176,22 +183,14 @@ module wbl_tenant_mgr (
   reg                       err_multi_kept;
 
   // event counters
-  reg  [SLICES*TENANTS-1:0] hit_in_reg;
-  reg  [SLICES*TENANTS-1:0] miss_in_reg;
-  reg  [       TENANTS-1:0] fault_in_reg;
-  reg  [         INC_W-1:0] inc_reg          [0:COUNTERS-1];
-  reg  [         INC_W-1:0] inc_next         [0:COUNTERS-1];
-  reg  [         INC_W-1:0] hit_sum;
-  reg  [         INC_W-1:0] miss_sum;
-  reg  [              31:0] count_lo_reg     [0:COUNTERS-1];
-  reg  [              31:0] count_hi_reg     [0:COUNTERS-1];
-  reg                       carry_reg        [0:COUNTERS-1];
-  reg                       snap_load_reg;
-  reg  [               4:0] snap_index_reg;
-  reg  [              31:0] snap_reg;
+  wire [              31:0] counter_word;
+  wire [              31:0] snap_word;
 
   // access decode
   wire                      global_area;
+  wire                      maint_area;
+  wire [              31:0] maint_value;
+  wire                      maint_mapped;
   wire                      tenant_area;
   wire [      TENANT_W-1:0] tenant;
   wire [               4:0] offset;
@@ -199,7 +198,7 @@ module wbl_tenant_mgr (
   reg                       mapped;
   reg                       fq_head;
   reg                       counter_lo;
-  reg  [               1:0] counter_kind;
+  wire [               1:0] counter_kind;
   reg  [              31:0] read_value;
   wire [              31:0] merged;
   wire [               1:0] clear_bits;
@@ -221,6 +220,7 @@ module wbl_tenant_mgr (
   end
 
   assign global_area   = (addr_reg[11:8] == 4'h0);
+  assign maint_area    = (addr_reg[11:8] == 4'h1);
   assign tenant_area   = (addr_reg[11:10] == 2'b01);
   assign tenant        = addr_reg[9:7];
   assign offset        = addr_reg[6:2];
@@ -230,7 +230,8 @@ module wbl_tenant_mgr (
   assign do_write      = (state_reg == ST_ACCESS) && write_reg && mapped;
   assign do_read       = (state_reg == ST_ACCESS) && !write_reg && mapped;
   assign fq_pop        = do_write && tenant_area && (offset == TR_FQ_POP);
-  assign counter_index = {counter_kind, 3'b000} + {2'b00, tenant};
+  assign counter_kind  = (offset == TR_MISS_LO) ? KIND_MISS : (offset == TR_FAULT_LO) ? KIND_FAULT : KIND_HIT;
+  assign counter_index = {counter_kind, tenant};
 
   generate
     genvar g;
@@ -244,7 +245,6 @@ module wbl_tenant_mgr (
     mapped       = 1'b0;
     fq_head      = 1'b0;
     counter_lo   = 1'b0;
-    counter_kind = KIND_HIT;
     read_value   = 32'd0;
     if (global_area) begin
       mapped = 1'b1;
@@ -262,6 +262,9 @@ module wbl_tenant_mgr (
         REG_APPLY_DONE:    read_value = {24'd0, apply_done_reg};
         default:           mapped = 1'b0;
       endcase
+    end else if (maint_area) begin
+      mapped     = maint_mapped;
+      read_value = maint_value;
     end else if (tenant_area) begin
       mapped = 1'b1;
       case (offset)
@@ -273,22 +276,11 @@ module wbl_tenant_mgr (
         TR_WAY_MASK: read_value = {16'd0, way_mask_reg[tenant]};
         TR_WEIGHT: read_value = {24'd0, weight_reg[tenant]};
         TR_QUOTA: read_value = {25'd0, quota_reg[tenant]};
-        TR_HIT_LO: begin
-          counter_lo   = 1'b1;
-          counter_kind = KIND_HIT;
-          read_value   = count_lo_reg[{KIND_HIT, tenant}];
+        TR_HIT_LO, TR_MISS_LO, TR_FAULT_LO: begin
+          counter_lo = 1'b1;
+          read_value = counter_word;
         end
-        TR_MISS_LO: begin
-          counter_lo   = 1'b1;
-          counter_kind = KIND_MISS;
-          read_value   = count_lo_reg[{KIND_MISS, tenant}];
-        end
-        TR_FAULT_LO: begin
-          counter_lo   = 1'b1;
-          counter_kind = KIND_FAULT;
-          read_value   = count_lo_reg[{KIND_FAULT, tenant}];
-        end
-        TR_HIT_HI, TR_MISS_HI, TR_FAULT_HI: read_value = snap_reg;
+        TR_HIT_HI, TR_MISS_HI, TR_FAULT_HI: read_value = snap_word;
         TR_FQ_STATUS: read_value = {26'd0, fq_count[tenant*6+:6]};
         TR_FQ_OVERFLOW: read_value = {16'd0, fq_overflow[{tenant, 4'b0000}+:16]};
         TR_FQ_HEAD_ADDR_LO, TR_FQ_HEAD_ADDR_HI, TR_FQ_HEAD_INFO: fq_head = 1'b1;
@@ -408,7 +400,7 @@ module wbl_tenant_mgr (
           REG_TAG_BASE_HI: tag_base_reg[AXI_W-1:32] <= merged[AXI_W-33:0];
           default: ;
         endcase
-      end else begin
+      end else if (tenant_area) begin
         case (offset)
           TR_CHECK_MODE: begin
             if (merged[MODE_W-1:0] != MODE_RESERVED) begin
@@ -484,6 +476,24 @@ module wbl_tenant_mgr (
       .slice_tenant_idle(slice_tenant_idle),
       .busy             (apply_busy),
       .copy             (apply_copy)
+  );
+
+  wbl_maint_regs u_maint_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_index      (addr_reg[7:2]),
+      .reg_write      (do_write && maint_area),
+      .reg_wdata      (merged),
+      .reg_rdata      (maint_value),
+      .reg_mapped     (maint_mapped),
+      .m_start        (m_maint_start),
+      .m_op           (m_maint_op),
+      .m_select       (m_maint_select),
+      .m_tenant       (m_maint_tenant),
+      .m_base         (m_maint_base),
+      .m_limit        (m_maint_limit),
+      .cfg_walk_weight(cfg_walk_weight),
+      .s_slice_done   (s_maint_done)
   );
 
   // done is set by the copy, cleared by a write of one or by a new apply
@@ -565,69 +575,17 @@ module wbl_tenant_mgr (
 
   assign irq_error = err_valid_reg;
 
-  // counters: register the pulses, sum per tenant, add low word, carry into high word
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hit_in_reg   <= {(SLICES * TENANTS) {1'b0}};
-      miss_in_reg  <= {(SLICES * TENANTS) {1'b0}};
-      fault_in_reg <= {TENANTS{1'b0}};
-    end else begin
-      hit_in_reg   <= hit_event;
-      miss_in_reg  <= miss_event;
-      fault_in_reg <= fault_event;
-    end
-  end
-
-  always @(*) begin
-    for (j = 0; j < TENANTS; j = j + 1) begin
-      hit_sum  = {INC_W{1'b0}};
-      miss_sum = {INC_W{1'b0}};
-      for (k = 0; k < SLICES; k = k + 1) begin
-        hit_sum  = hit_sum + {{(INC_W - 1) {1'b0}}, hit_in_reg[k*TENANTS+j]};
-        miss_sum = miss_sum + {{(INC_W - 1) {1'b0}}, miss_in_reg[k*TENANTS+j]};
-      end
-      inc_next[{KIND_HIT, j[TENANT_W-1:0]}]   = hit_sum;
-      inc_next[{KIND_MISS, j[TENANT_W-1:0]}]  = miss_sum;
-      inc_next[{KIND_FAULT, j[TENANT_W-1:0]}] = {{(INC_W - 1) {1'b0}}, fault_in_reg[j]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (i = 0; i < COUNTERS; i = i + 1) begin
-        inc_reg[i]      <= {INC_W{1'b0}};
-        count_lo_reg[i] <= 32'd0;
-        count_hi_reg[i] <= 32'd0;
-        carry_reg[i]    <= 1'b0;
-      end
-    end else begin
-      for (i = 0; i < COUNTERS; i = i + 1) begin
-        inc_reg[i] <= inc_next[i];
-        {carry_reg[i], count_lo_reg[i]} <= {1'b0, count_lo_reg[i]} + {29'd0, inc_reg[i]};
-        count_hi_reg[i] <= count_hi_reg[i] + {31'd0, carry_reg[i]};
-      end
-    end
-  end
-
-  // the high word is sampled one cycle after the low word, when a carry
-  // out of the sampled low word has reached it
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      snap_load_reg <= 1'b0;
-      snap_reg      <= 32'd0;
-    end else begin
-      snap_load_reg <= do_read && counter_lo;
-      if (snap_load_reg) begin
-        snap_reg <= count_hi_reg[snap_index_reg];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (do_read && counter_lo) begin
-      snap_index_reg <= counter_index;
-    end
-  end
+  wbl_tenant_counters u_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hit_event  (hit_event),
+      .miss_event (miss_event),
+      .fault_event(fault_event),
+      .read_index (counter_index),
+      .read_lo    (do_read && counter_lo),
+      .count_lo   (counter_word),
+      .snap       (snap_word)
+  );
 
   // configuration buses
   generate

@@ -159,6 +159,13 @@
 `define WBL_QUOTA_MAX         68
 `define WBL_WAYS_L2           16
 
+// maintenance command
+`define WBL_MAINT_OP_FLUSH    1'b0
+`define WBL_MAINT_OP_INVAL    1'b1
+`define WBL_MAINT_SEL_W       2
+`define WBL_MAINT_SEL_ALL     2'd0
+`define WBL_MAINT_SEL_TENANT  2'd1
+`define WBL_MAINT_SEL_RANGE   2'd2
 // axi
 `define WBL_AXI_ID_W          8
 `define WBL_AXI_DATA_W        512

@@ -63,6 +63,8 @@ module wbl_l2_mem (
 
     // status and counters
     output wire [  `WBL_NUM_TENANT-1:0] m_tenant_busy,
+    input  wire                         s_mark_writes,
+    output wire                         m_marked_busy,
     output wire                         m_error_valid,
     output wire [  `WBL_AXI_ADDR_W-1:0] m_error_addr,
     output wire [`WBL_NUM_TENANT*8-1:0] sys_accepted_seq,
@@ -203,6 +205,8 @@ module wbl_l2_mem (
       .s_gate_local    (gate_local),
       .m_gate_busy     (gate_busy),
       .m_tenant_busy   (m_tenant_busy),
+      .s_mark          (s_mark_writes),
+      .m_marked_busy   (m_marked_busy),
       .sys_accepted_seq(sys_accepted_seq),
       .sys_done_seq    (sys_done_seq),
       .m_error_valid   (m_error_valid),

@@ -32,6 +32,8 @@ module wbl_wbb (
 
     // status
     output wire [  `WBL_NUM_TENANT-1:0] m_tenant_busy,
+    input  wire                         s_mark,
+    output wire                         m_marked_busy,
     output wire [`WBL_NUM_TENANT*8-1:0] sys_accepted_seq,
     output wire [`WBL_NUM_TENANT*8-1:0] sys_done_seq,
     output wire                         m_error_valid,
@@ -580,6 +582,21 @@ module wbl_wbb (
       end
     end
   end
+
+  // writes outstanding at a mark, each cleared by its own response
+  reg [TRACK-1:0] marked_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      marked_reg <= {TRACK{1'b0}};
+    end else if (s_mark) begin
+      marked_reg <= tt_valid_next;
+    end else begin
+      marked_reg <= marked_reg & tt_valid_next;
+    end
+  end
+
+  assign m_marked_busy = |marked_reg;
 
   // sequence counters
   always @(posedge clk) begin : b_step_7

@@ -5,6 +5,9 @@ module wbl_l2_commit (
     input wire                                   clk,
     input wire                                   rst_n,
     input wire [`WBL_NUM_TENANT*`WBL_MODE_W-1:0] cfg_check_mode,
+    input wire                                   walk_op,
+    output wire                                  m_walk_result_valid,
+    output wire [                    `L2R_W-1:0] m_walk_result,
 
     // slot at commit; the header's mshr id copy and hashed line bits are not read here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -196,12 +199,15 @@ module wbl_l2_commit (
   wire is_tstore = is_pick && (op == `WBL_OP_TAG_STORE);
   wire is_atomic = is_pick && (op == `WBL_OP_ATOMIC);
   wire is_lined = is_load || is_store || is_tstore || is_atomic;
+  wire is_maint = (kind == `L2K_MAINT);
 
   // line state
   wire [3:0] e_valid = s4_entry[`L2E_VALID_LSB+:4];
   wire [3:0] e_dirty = s4_entry[`L2E_DIRTY_LSB+:4];
   wire [15:0] e_atags = s4_entry[`L2E_ATAGS_LSB+:16];
   wire e_pend = s4_entry[`L2E_PEND];
+  wire [3:0] e_written = e_dirty & e_valid;
+  wire maint_wb = (walk_op == `WBL_MAINT_OP_FLUSH) && (|e_written);
   wire [3:0] v_valid = s4_ventry[`L2E_VALID_LSB+:4];
   wire [3:0] v_dirty = s4_ventry[`L2E_DIRTY_LSB+:4];
   wire [`WBL_LOCAL_LINE_W-1:0] v_local = {s4_ventry[`L2E_TAG_LSB+:`L2E_TAG_W], set};
@@ -328,6 +334,7 @@ module wbl_l2_commit (
   reg amo_ram;
   reg amo_wbb;
   reg amo_fill;
+  reg [`L2R_W-1:0] walk_result;
 
   wire own_tonly = s4_mhit && q_valid && q_tag_only && (q_tenant == tenant);
   wire line_busy = s4_mhit && q_valid && !own_tonly;
@@ -491,8 +498,27 @@ module wbl_l2_commit (
     c_pop_valid = 1'b0;
     c_entry_valid = 1'b0;
     c_entry = q_entry;
+    walk_result = `L2R_CLEAN;
 
-    if (is_pick && !is_lined) begin
+    if (is_maint) begin
+      // one chosen way per slot; the walker reads the set again until nothing is left
+      if (!s4_present) begin
+        walk_result = `L2R_CLEAN;
+      end else if (s4_stale || e_pend || (maint_wb && !wbb_space_ok[tenant])) begin
+        walk_result = `L2R_RETRY;
+      end else begin
+        walk_result = `L2R_DONE;
+        tw_valid = 1'b1;
+        tw_entry[`L2E_VALID_LSB+:4] = 4'd0;
+        tw_entry[`L2E_DIRTY_LSB+:4] = 4'd0;
+        if (maint_wb) begin
+          wbb = 1'b1;
+          wbb_victim = 1'b1;
+          wbb_mask = e_written;
+          rd_mask = e_written;
+        end
+      end
+    end else if (is_pick && !is_lined) begin
       // markers and anything else answer at once
       if (!space) begin
         squash = 1'b1;
@@ -879,7 +905,9 @@ module wbl_l2_commit (
   assign sq_valid = squash;
   assign sq_tenant = tenant;
   assign tw_set = set;
-  assign tw_tenant = (kind == `L2K_PICK) ? tenant : q_tenant;
+  assign tw_tenant = (is_pick || is_maint) ? tenant : q_tenant;
+  assign m_walk_result_valid = is_maint;
+  assign m_walk_result = walk_result;
   assign touch_set = set;
 
   assign m_commit_valid = commit;

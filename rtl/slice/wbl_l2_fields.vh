@@ -21,6 +21,7 @@
 `define L2K_ANSWER        3'd3
 `define L2K_TWRITE        3'd4
 `define L2K_BUBBLE        3'd5
+`define L2K_MAINT         3'd6
 
 // slot header from select to commit
 `define L2H_KIND_LSB      0
@@ -76,5 +77,11 @@
 // parked atomic operands
 `define L2A_N             8
 `define L2A_W             3
+
+// maintenance slot result
+`define L2R_W             2
+`define L2R_CLEAN         2'd0
+`define L2R_DONE          2'd1
+`define L2R_RETRY         2'd2
 
 `endif

@@ -21,8 +21,17 @@ module wbl_l2_pipe_front (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`WBL_LINE_BYTES-1:0] s_pick_be,
     input  wire [ `WBL_LINE_BITS-1:0] s_pick_data,
+    input  wire                       s_pick_walk,
     output wire                       m_charge_valid,
     output wire [  `WBL_TENANT_W-1:0] m_charge_tenant,
+
+    // maintenance walk
+    input wire [     `WBL_SLICE_W-1:0] slice_id,
+    input wire [                  7:0] walk_set,
+    input wire [`WBL_MAINT_SEL_W-1:0] walk_select,
+    input wire [   `WBL_TENANT_W-1:0] walk_tenant,
+    input wire [     `WBL_LINE_W-1:0] walk_base,
+    input wire [     `WBL_LINE_W-1:0] walk_limit,
 
     // drain slots from the mshrs
     input  wire                         d_valid,
@@ -140,6 +149,8 @@ module wbl_l2_pipe_front (
   reg s3_tc_same;
   reg s3_tc_pend;
   reg s3_tc_alloc_ok;
+  reg [WAYS-1:0] s3_msel;
+  reg [WAYS-1:0] s3_mpend;
 
   // header fields by stage
   wire [`L2K_W-1:0] s1_kind = s1_hdr[`L2H_KIND_LSB+:`L2K_W];
@@ -162,7 +173,7 @@ module wbl_l2_pipe_front (
   reg [2:0] tq_count_reg[0:1];
   reg [1:0] tq_age_reg[0:1];
 
-  wire s1_reader = (s1_kind == `L2K_PICK);
+  wire s1_reader = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_MAINT);
   wire [1:0] tq_push = {tw_valid && tw_set[0], tw_valid && !tw_set[0]};
   wire [1:0] tq_pop;
   wire [1:0] tq_need;
@@ -232,6 +243,8 @@ module wbl_l2_pipe_front (
   wire pick_ok = ready && !sel_twrite && !hold && !after_line_reg && !d_valid;
   wire line_gap = ready && !sel_twrite && !hold && after_line_reg && !d_valid;
   wire pick_fire = pick_ok && s_pick_valid;
+  wire req_fire = pick_fire && !s_pick_walk;
+  wire walk_fire = pick_fire && s_pick_walk;
   wire pick_killed = sq_valid && (sq_tenant == s_pick_tenant);
   wire [2:0] pick_op = s_pick_hdr[`WBL_RQ_OP_LSB-HDR_SHIFT+:3];
   wire [3:0] pick_sect = s_pick_hdr[`WBL_RQ_SECT_LSB-HDR_SHIFT+:4];
@@ -256,7 +269,10 @@ module wbl_l2_pipe_front (
       s0_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W] = d_local;
       s0_hdr[`L2H_MID_LSB+:`L2M_ID_W] = d_id;
       s0_hdr[`L2H_FILLDATA] = d_with_data;
-    end else if (pick_fire && !pick_killed) begin
+    end else if (walk_fire) begin
+      s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_MAINT;
+      s0_hdr[`L2H_LINE_LSB+3+:8] = walk_set;
+    end else if (req_fire && !pick_killed) begin
       s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_PICK;
       s0_hdr[`L2H_TENANT_LSB+:3] = s_pick_tenant;
       s0_hdr[`L2H_PSLOT_LSB+:5] = s_pick_slot;
@@ -280,9 +296,9 @@ module wbl_l2_pipe_front (
       after_line_reg  <= 1'b0;
       amo_gap_reg     <= 3'd0;
     end else begin
-      after_store_reg <= pick_fire && (pick_op == `WBL_OP_STORE);
-      after_line_reg  <= pick_fire && (pick_op == `WBL_OP_LOAD) && (|pick_sect[1:0]) && (|pick_sect[3:2]);
-      if ((pick_fire && (pick_op == `WBL_OP_ATOMIC)) || (sel_drain && d_amo)) begin
+      after_store_reg <= req_fire && (pick_op == `WBL_OP_STORE);
+      after_line_reg  <= req_fire && (pick_op == `WBL_OP_LOAD) && (|pick_sect[1:0]) && (|pick_sect[3:2]);
+      if ((req_fire && (pick_op == `WBL_OP_ATOMIC)) || (sel_drain && d_amo)) begin
         amo_gap_reg <= AMO_GAP;
       end else if (amo_gap_reg != 3'd0) begin
         amo_gap_reg <= amo_gap_reg - 3'd1;
@@ -291,7 +307,7 @@ module wbl_l2_pipe_front (
   end
 
   always @(posedge clk) begin
-    if (pick_fire) begin
+    if (req_fire) begin
       last_tenant_reg <= s_pick_tenant;
     end
   end
@@ -360,13 +376,44 @@ module wbl_l2_pipe_front (
     end
   end
 
+  // s2: lines chosen by the maintenance command
+  reg [WAYS-1:0] s2_msel;
+  reg [WAYS-1:0] s2_mpend;
+  reg [`WBL_LINE_W-1:0] s2_mline;
+  integer m;
+  always @(*) begin
+    s2_mline = {`WBL_LINE_W{1'b0}};
+    for (m = 0; m < WAYS; m = m + 1) begin
+      s2_mline[`WBL_LINE_W-1:3] = {tag_rd_entries[m*EW+`L2E_TAG_LSB+:`L2E_TAG_W], s2_local[7:0]};
+      s2_mline[2:0] = slice_id ^ s2_mline[5:3] ^ s2_mline[8:6] ^ s2_mline[11:9] ^ s2_mline[14:12];
+      s2_mpend[m] = tag_rd_entries[m*EW+`L2E_PEND];
+      s2_msel[m] = (|tag_rd_entries[m*EW+`L2E_VALID_LSB+:4]) || s2_mpend[m];
+      case (walk_select)
+        `WBL_MAINT_SEL_TENANT:
+        s2_msel[m] = s2_msel[m] && (tag_rd_entries[m*EW+`L2E_OWNER_LSB+:3] == walk_tenant);
+        `WBL_MAINT_SEL_RANGE: s2_msel[m] = s2_msel[m] && (s2_mline >= walk_base) && (s2_mline <= walk_limit);
+        default: ;
+      endcase
+    end
+  end
+
   // s3: hit way, victim choice
   reg [3:0] s3_hway;
   reg [3:0] s3_iway;
+  reg [3:0] s3_mway;
+  reg [3:0] s3_mfree;
   always @(*) begin
     s3_hway = 4'd0;
     s3_iway = 4'd0;
+    s3_mway = 4'd0;
+    s3_mfree = 4'd0;
     for (v = WAYS - 1; v >= 0; v = v - 1) begin
+      if (s3_msel[v]) begin
+        s3_mway = v[3:0];
+      end
+      if (s3_msel[v] && !s3_mpend[v]) begin
+        s3_mfree = v[3:0];
+      end
       if (s3_match[v]) begin
         s3_hway = v[3:0];
       end
@@ -390,6 +437,10 @@ module wbl_l2_pipe_front (
   wire dir3 = plru_bits[n3] ? c2[1] : !c2[0];
   wire [3:0] s3_lru_way = {dir0, dir1, dir2, dir3};
   wire [3:0] s3_vway = (|(s3_cand & s3_inval)) ? s3_iway : s3_lru_way;
+  wire s3_maint = (s3_kind == `L2K_MAINT);
+  // a pending line is left until its mshr completes, so the walk works on the others first
+  wire [3:0] s3_mpick = (|(s3_msel & ~s3_mpend)) ? s3_mfree : s3_mway;
+  wire [3:0] s3_way = s3_maint ? s3_mpick : s3_hway;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -429,6 +480,13 @@ module wbl_l2_pipe_front (
       if (s3_kill) begin
         s4_hdr[`L2H_KIND_LSB+:`L2K_W] <= `L2K_NONE;
       end
+      // a maintenance slot takes the owner and address of the way it works on
+      if (s3_kind == `L2K_MAINT) begin
+        s4_hdr[`L2H_TENANT_LSB+:3] <= s3_entries[s3_mpick*EW+`L2E_OWNER_LSB+:3];
+        s4_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W] <= {
+          s3_entries[s3_mpick*EW+`L2E_TAG_LSB+:`L2E_TAG_W], s3_local[7:0]
+        };
+      end
       s4_stale  <= s3_stale || s3_bset;
       s4_mstale <= s3_mstale || s3_bfree;
       s4_mhit   <= s3_mhit || s3_balloc;
@@ -449,6 +507,8 @@ module wbl_l2_pipe_front (
     s3_match <= s2_match;
     s3_cand <= s2_cand;
     s3_inval <= s2_inval;
+    s3_msel <= s2_msel;
+    s3_mpend <= s2_mpend;
     s3_entries <= tag_rd_entries;
     s3_tc_hit <= s_tcl_hit;
     s3_tc_pend <= s_tcl_pending;
@@ -465,9 +525,9 @@ module wbl_l2_pipe_front (
     s3_tc_stale <= s2_tcmark;
     s3_tc_same <= s2_tcsame;
     s4_tc_same <= s3_tc_same || s3_tcsame;
-    s4_present <= |s3_match;
-    s4_way <= s3_hway;
-    s4_entry <= s3_entries[s3_hway*EW+:EW];
+    s4_present <= s3_maint ? (|s3_msel) : (|s3_match);
+    s4_way <= s3_way;
+    s4_entry <= s3_entries[s3_way*EW+:EW];
     s4_vok <= |s3_cand;
     s4_vway <= s3_vway;
     s4_ventry <= s3_entries[s3_vway*EW+:EW];

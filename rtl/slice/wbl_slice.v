@@ -1,7 +1,7 @@
 `include "wbl_defs.vh"
 `include "wbl_l2_fields.vh"
 
-// SLICE_ID and the probe inputs are kept for the top-level port map; probes are not served yet
+// the probe inputs are kept for the top-level port map; probes are not served yet
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNUSEDPARAM */
 module wbl_slice #(
@@ -68,6 +68,16 @@ module wbl_slice #(
     input wire [ `WBL_NUM_TENANT*`WBL_WAYS_L2-1:0] cfg_way_mask,
     input wire [`WBL_NUM_TENANT*`WBL_WEIGHT_W-1:0] cfg_weight,
     input wire [ `WBL_NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota,
+    input wire [                `WBL_WEIGHT_W-1:0] cfg_walk_weight,
+
+    // maintenance command
+    input  wire                        s_maint_start,
+    input  wire                        s_maint_op,
+    input  wire [`WBL_MAINT_SEL_W-1:0] s_maint_select,
+    input  wire [   `WBL_TENANT_W-1:0] s_maint_tenant,
+    input  wire [     `WBL_LINE_W-1:0] s_maint_base,
+    input  wire [     `WBL_LINE_W-1:0] s_maint_limit,
+    output wire                        m_maint_done,
 
     // status
     output wire [`WBL_NUM_TENANT-1:0] tenant_idle,
@@ -110,6 +120,21 @@ module wbl_slice #(
   wire [                       TN-1:0] wake;
   wire                                 charge_valid;
   wire [                          2:0] charge_tenant;
+  wire                                 pick_walk;
+
+  // maintenance walk
+  wire                                 walk_req;
+  wire                                 walk_grant;
+  wire [                          7:0] walk_set;
+  wire                                 walk_op;
+  wire [         `WBL_MAINT_SEL_W-1:0] walk_select;
+  wire [                          2:0] walk_tenant;
+  wire [              `WBL_LINE_W-1:0] walk_base;
+  wire [              `WBL_LINE_W-1:0] walk_limit;
+  wire                                 walk_result_valid;
+  wire [                   `L2R_W-1:0] walk_result;
+  wire                                 mark_writes;
+  wire                                 marked_busy;
 
   // egress
   wire [                       TN-1:0] egress_space_ok;
@@ -357,7 +382,35 @@ module wbl_slice #(
       .s_squash_slot  (squash_slot),
       .s_wake         (wake),
       .s_charge_valid (charge_valid),
-      .s_charge_tenant(charge_tenant)
+      .s_charge_tenant(charge_tenant),
+      .cfg_walk_weight(cfg_walk_weight),
+      .s_walk_req     (walk_req),
+      .m_walk_grant   (walk_grant),
+      .m_pick_walk    (pick_walk)
+  );
+
+  wbl_slice_maint u_maint (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_cmd_start   (s_maint_start),
+      .s_cmd_op      (s_maint_op),
+      .s_cmd_select  (s_maint_select),
+      .s_cmd_tenant  (s_maint_tenant),
+      .s_cmd_base    (s_maint_base),
+      .s_cmd_limit   (s_maint_limit),
+      .m_done        (m_maint_done),
+      .op            (walk_op),
+      .select        (walk_select),
+      .tenant        (walk_tenant),
+      .base          (walk_base),
+      .limit         (walk_limit),
+      .m_walk_req    (walk_req),
+      .s_walk_grant  (walk_grant),
+      .m_walk_set    (walk_set),
+      .s_result_valid(walk_result_valid),
+      .s_result      (walk_result),
+      .m_mark_writes (mark_writes),
+      .s_marked_busy (marked_busy)
   );
 
   wbl_l2_tags u_tags (
@@ -393,8 +446,15 @@ module wbl_slice #(
       .s_pick_hdr     (pick_hdr),
       .s_pick_be      (pick_be),
       .s_pick_data    (pick_data),
+      .s_pick_walk    (pick_walk),
       .m_charge_valid (charge_valid),
       .m_charge_tenant(charge_tenant),
+      .slice_id       (SLICE_ID[`WBL_SLICE_W-1:0]),
+      .walk_set       (walk_set),
+      .walk_select    (walk_select),
+      .walk_tenant    (walk_tenant),
+      .walk_base      (walk_base),
+      .walk_limit     (walk_limit),
       .d_valid        (d_valid),
       .d_kind         (d_kind),
       .d_amo          (d_amo),
@@ -563,6 +623,9 @@ module wbl_slice #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_check_mode      (cfg_check_mode),
+      .walk_op             (walk_op),
+      .m_walk_result_valid (walk_result_valid),
+      .m_walk_result       (walk_result),
       .s4_hdr              (s4_hdr),
       .s4_be               (s4_be),
       .s4_data             (s4_data),
@@ -864,6 +927,8 @@ module wbl_slice #(
       .m_fill_error        (fill_error),
       .m_fill_data         (fill_data),
       .m_tenant_busy       (writes_busy),
+      .s_mark_writes       (mark_writes),
+      .m_marked_busy       (marked_busy),
       .m_error_valid       (m_error_valid),
       .m_error_addr        (m_error_addr),
       .sys_accepted_seq    (sys_accepted_seq),

@@ -112,6 +112,16 @@ module wbl_top (
   wire [NUM_TENANT*`WBL_WEIGHT_W-1:0] cfg_weight;
   wire [NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota;
   wire [NUM_TENANT-1:0] cfg_tenant_hold;
+  wire [`WBL_WEIGHT_W-1:0] cfg_walk_weight;
+
+  // maintenance command
+  wire maint_start;
+  wire maint_op;
+  wire [`WBL_MAINT_SEL_W-1:0] maint_select;
+  wire [`WBL_TENANT_W-1:0] maint_tenant;
+  wire [`WBL_LINE_W-1:0] maint_base;
+  wire [`WBL_LINE_W-1:0] maint_limit;
+  wire [NUM_SLICE-1:0] maint_done;
 
   // l1 to request crossbar
   wire [NUM_SM-1:0] l1_xreq_valid;
@@ -301,6 +311,14 @@ module wbl_top (
           .cfg_way_mask        (cfg_way_mask),
           .cfg_weight          (cfg_weight),
           .cfg_quota           (cfg_quota),
+          .cfg_walk_weight     (cfg_walk_weight),
+          .s_maint_start       (maint_start),
+          .s_maint_op          (maint_op),
+          .s_maint_select      (maint_select),
+          .s_maint_tenant      (maint_tenant),
+          .s_maint_base        (maint_base),
+          .s_maint_limit       (maint_limit),
+          .m_maint_done        (maint_done[sl]),
           .tenant_idle         (slice_tenant_idle[sl*NUM_TENANT+:NUM_TENANT]),
           .hit_event           (slice_hit_event[sl*NUM_TENANT+:NUM_TENANT]),
           .miss_event          (slice_miss_event[sl*NUM_TENANT+:NUM_TENANT]),
@@ -344,6 +362,14 @@ module wbl_top (
       .cfg_tenant_hold  (cfg_tenant_hold),
       .l1_tenant_idle   (l1_tenant_idle),
       .slice_tenant_idle(slice_tenant_idle),
+      .m_maint_start    (maint_start),
+      .m_maint_op       (maint_op),
+      .m_maint_select   (maint_select),
+      .m_maint_tenant   (maint_tenant),
+      .m_maint_base     (maint_base),
+      .m_maint_limit    (maint_limit),
+      .cfg_walk_weight  (cfg_walk_weight),
+      .s_maint_done     (maint_done),
       .hit_event        (slice_hit_event),
       .miss_event       (slice_miss_event),
       .error_valid      (slice_error_valid),

@@ -25,7 +25,11 @@ module wbl_slice_ingress (
     input  wire [                              4:0] s_squash_slot,
     input  wire [              `WBL_NUM_TENANT-1:0] s_wake,
     input  wire                                     s_charge_valid,
-    input  wire [                `WBL_TENANT_W-1:0] s_charge_tenant
+    input  wire [                `WBL_TENANT_W-1:0] s_charge_tenant,
+    input  wire [                 `WBL_WEIGHT_W-1:0] cfg_walk_weight,
+    input  wire                                     s_walk_req,
+    output wire                                     m_walk_grant,
+    output wire                                     m_pick_walk
 );
 
   localparam CHANNELS = `WBL_NUM_TENANT;
@@ -102,6 +106,7 @@ module wbl_slice_ingress (
   reg     [        POS_W-1:0] pick_slot_reg;
   reg                         pick_two_reg;
   reg                         pick_bank_reg;
+  reg                         pick_walk_reg;
   reg                         held_reg;
   reg     [       FLIT_W-1:0] held_first_reg;
   reg     [       FLIT_W-1:0] held_second_reg;
@@ -118,7 +123,9 @@ module wbl_slice_ingress (
   reg     [     CHANNELS-1:0] head_two;
   reg     [     CHANNELS-1:0] eligible;
   reg     [     CHANNELS-1:0] occupied;
+  wire    [       CHANNELS:0] drr_grant;
   wire    [     CHANNELS-1:0] grant;
+  wire                        walk_grant;
   reg     [`WBL_TENANT_W-1:0] pick_channel;
   wire                        pick;
   wire                        pick_two;
@@ -187,26 +194,32 @@ module wbl_slice_ingress (
     end
   end
 
-  assign pick_drop   = pick_valid_reg && s_squash_valid && (s_squash_tenant == pick_tenant_reg);
+  assign pick_drop   = pick_valid_reg && !pick_walk_reg && s_squash_valid &&
+      (s_squash_tenant == pick_tenant_reg);
   assign pick_accept = m_pick_valid && m_pick_ready;
   assign pick_space  = !pick_valid_reg || pick_accept || pick_drop;
 
+  // the maintenance walker is one more input of the arbiter, above the tenant channels
   wbl_drr_arb #(
-      .N        (CHANNELS),
+      .N        (CHANNELS + 1),
       .DEFICIT_W(12)
   ) u_drr (
       .clk         (clk),
       .rst_n       (rst_n),
-      .req         (eligible),
-      .backlog     (occupied),
+      .req         ({s_walk_req, eligible}),
+      .backlog     ({s_walk_req, occupied}),
       .enable      (pick_space),
       .advance     (pick),
       .cost        (2'd1),
       .charge_valid(s_charge_valid),
-      .charge_index(s_charge_tenant),
-      .cfg_weight  (cfg_weight),
-      .grant       (grant)
+      .charge_index({1'b0, s_charge_tenant}),
+      .cfg_weight  ({cfg_walk_weight, cfg_weight}),
+      .grant       (drr_grant)
   );
+
+  assign grant = drr_grant[CHANNELS-1:0];
+  assign walk_grant = drr_grant[CHANNELS];
+  assign m_walk_grant = walk_grant;
 
   always @(*) begin : b_step_2
     integer c;
@@ -219,7 +232,7 @@ module wbl_slice_ingress (
     end
   end
 
-  assign pick = |grant;
+  assign pick = (|grant) || walk_grant;
   assign pick_two = head_two[pick_channel];
   assign pick_pos = read_reg[pick_channel];
   assign second_row = !pick_pos[0] ? pick_pos[IDX_W-1:1] :
@@ -235,7 +248,7 @@ module wbl_slice_ingress (
 
   always @(*) begin
     bank_read = 2'b00;
-    if (pick) begin
+    if (|grant) begin
       bank_read[pick_pos[0]] = 1'b1;
       if (pick_two) begin
         bank_read[!pick_pos[0]] = 1'b1;
@@ -364,6 +377,7 @@ module wbl_slice_ingress (
 
   always @(posedge clk) begin
     if (pick) begin
+      pick_walk_reg   <= walk_grant;
       pick_tenant_reg <= pick_channel;
       pick_slot_reg   <= pick_pos;
       pick_two_reg    <= pick_two;
@@ -382,6 +396,7 @@ module wbl_slice_ingress (
   // a pick of the tenant being squashed is withdrawn
   assign m_pick_valid = pick_valid_reg && !pick_drop;
   assign m_pick_tenant = pick_tenant_reg;
+  assign m_pick_walk = pick_walk_reg;
   assign m_pick_slot = pick_slot_reg;
   assign m_pick_flits = pick_two_reg ? 2'd2 : 2'd1;
   assign m_pick_hdr = first_flit[FLIT_W-1:HDR_LSB];

@@ -22,6 +22,13 @@
 #define WBL_FAULT_PENDING             0x030u
 #define WBL_APPLY                     0x040u
 #define WBL_APPLY_DONE                0x044u
+#define WBL_MAINT_CMD                 0x100u
+#define WBL_MAINT_BASE_LO             0x104u
+#define WBL_MAINT_BASE_HI             0x108u
+#define WBL_MAINT_LIMIT_LO            0x10Cu
+#define WBL_MAINT_LIMIT_HI            0x110u
+#define WBL_MAINT_START               0x114u
+#define WBL_MAINT_DONE                0x118u
 
 /* PARAMS */
 #define WBL_PARAMS_SMS_SHIFT          0u
@@ -52,6 +59,29 @@
 #define WBL_APPLY_BIT(t)              (1u << (t))
 /* APPLY_DONE: bit t set when tenant t's apply has completed, write 1 to clear */
 #define WBL_APPLY_DONE_MASK           0x000000FFu
+
+/* MAINT_CMD */
+#define WBL_MAINT_CMD_OP_SHIFT        0u
+#define WBL_MAINT_CMD_OP_MASK         0x00000001u
+#define WBL_MAINT_OP_FLUSH            0u
+#define WBL_MAINT_OP_INVALIDATE       1u
+#define WBL_MAINT_CMD_SELECT_SHIFT    4u
+#define WBL_MAINT_CMD_SELECT_MASK     0x00000030u
+#define WBL_MAINT_SELECT_ALL          0u
+#define WBL_MAINT_SELECT_TENANT       1u
+#define WBL_MAINT_SELECT_RANGE        2u
+#define WBL_MAINT_CMD_TENANT_SHIFT    8u
+#define WBL_MAINT_CMD_TENANT_MASK     0x00000700u
+#define WBL_MAINT_CMD_WEIGHT_SHIFT    16u
+#define WBL_MAINT_CMD_WEIGHT_MASK     0x00FF0000u
+#define WBL_MAINT_CMD_RESET           0x00100000u
+/* MAINT_BASE and MAINT_LIMIT: line addresses, byte address bits 39:7 */
+#define WBL_MAINT_LINE_LO_MASK        0xFFFFFF80u
+#define WBL_MAINT_LINE_HI_MASK        0x000000FFu
+/* MAINT_START: write 1 to start, reads 1 while the command runs */
+#define WBL_MAINT_START_BUSY          0x00000001u
+/* MAINT_DONE: set when the command has completed, write 1 to clear */
+#define WBL_MAINT_DONE_BIT            0x00000001u
 
 /* per-tenant block */
 #define WBL_TENANT_BASE               0x400u

@@ -1,0 +1,70 @@
+module wbl_slice_maint_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       s_cmd_start,
+    input wire       m_done,
+    input wire       m_walk_req,
+    input wire       s_walk_grant,
+    input wire       s_result_valid,
+    input wire       m_mark_writes,
+    input wire       s_marked_busy,
+    input wire [2:0] state_reg,
+    input wire       outstanding_reg
+);
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_WALK = 3'd1;
+  localparam [2:0] ST_WAIT = 3'd4;
+
+  // one walk slot at a time
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) s_walk_grant |-> m_walk_req)
+  else $error("maint: walk granted without a request");
+
+  a_result_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) s_result_valid |-> outstanding_reg)
+  else $error("maint: slot result with no slot in flight");
+
+  a_no_request_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg |-> !m_walk_req)
+  else $error("maint: second walk slot requested");
+
+  a_walk_only :
+  assert property (@(posedge clk) disable iff (!rst_n) m_walk_req |-> state_reg == ST_WALK)
+  else $error("maint: walk request outside the walk");
+
+  // done follows the mark, and only once the marked writes have their responses
+  a_done_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) m_done |-> $past(
+      state_reg == ST_WAIT && !s_marked_busy
+  ))
+  else $error("maint: done before the marked writes completed");
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_done |=> !m_done)
+  else $error("maint: done held for two cycles");
+
+  a_mark_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mark_writes |=> !m_mark_writes)
+  else $error("maint: mark held for two cycles");
+
+  // a start is only sent to an idle walker
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) s_cmd_start |-> state_reg == ST_IDLE)
+  else $error("maint: start while a command runs");
+
+endmodule
+
+bind wbl_slice_maint wbl_slice_maint_chk u_wbl_slice_maint_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_cmd_start    (s_cmd_start),
+    .m_done         (m_done),
+    .m_walk_req     (m_walk_req),
+    .s_walk_grant   (s_walk_grant),
+    .s_result_valid (s_result_valid),
+    .m_mark_writes  (m_mark_writes),
+    .s_marked_busy  (s_marked_busy),
+    .state_reg      (state_reg),
+    .outstanding_reg(outstanding_reg)
+);
