@@ -90,7 +90,7 @@ module tb_ctrl;
   wire  [          2:0] maint_tenant;
   wire  [         32:0] maint_base;
   wire  [         32:0] maint_limit;
-  wire  [          7:0] walk_weight;
+  wire  [          7:0] maint_weight;
   logic [          7:0] maint_done;
 
   wbl_ctrl u_dut (
@@ -125,7 +125,7 @@ module tb_ctrl;
       .m_maint_tenant (maint_tenant),
       .m_maint_base   (maint_base),
       .m_maint_limit  (maint_limit),
-      .cfg_walk_weight(walk_weight),
+      .cfg_maint_weight(maint_weight),
       .s_maint_done   (maint_done),
       .hit_event      (hit_event),
       .miss_event     (miss_event),
@@ -1162,7 +1162,7 @@ module tb_ctrl;
 
   task automatic check_maint_cfg();
     checks++;
-    if (walk_weight !== m_mnt_weight) fail($sformatf("cfg_walk_weight %0d want %0d", walk_weight, m_mnt_weight));
+    if (maint_weight !== m_mnt_weight) fail($sformatf("cfg_maint_weight %0d want %0d", maint_weight, m_mnt_weight));
     if (!maint_start && (maint_op !== m_mnt_op || maint_select !== m_mnt_select ||
                          maint_tenant !== m_mnt_tenant || maint_base !== m_mnt_base ||
                          maint_limit !== m_mnt_limit))

@@ -151,7 +151,7 @@ module tb_slice;
       .cfg_way_mask        (cfg_way_mask),
       .cfg_weight          (cfg_weight),
       .cfg_quota           (cfg_quota),
-      .cfg_walk_weight     (8'd16),
+      .cfg_maint_weight     (8'd16),
       .s_maint_start       (1'b0),
       .s_maint_op          (1'b0),
       .s_maint_select      (2'd0),

@@ -125,7 +125,7 @@ module tb_slice_smoke;
       .cfg_way_mask        (way_mask),
       .cfg_weight          ({8{8'd16}}),
       .cfg_quota           (quota),
-      .cfg_walk_weight     (8'd16),
+      .cfg_maint_weight     (8'd16),
       .s_maint_start       (1'b0),
       .s_maint_op          (1'b0),
       .s_maint_select      (2'd0),

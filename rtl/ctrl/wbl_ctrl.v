@@ -36,7 +36,7 @@ module wbl_ctrl (
     output wire [                 `WBL_TENANT_W-1:0] m_maint_tenant,
     output wire [                   `WBL_LINE_W-1:0] m_maint_base,
     output wire [                   `WBL_LINE_W-1:0] m_maint_limit,
-    output wire [                 `WBL_WEIGHT_W-1:0] cfg_walk_weight,
+    output wire [                 `WBL_WEIGHT_W-1:0] cfg_maint_weight,
     input  wire [                `WBL_NUM_SLICE-1:0] s_maint_done,
     // slice events
     input  wire [`WBL_NUM_SLICE*`WBL_NUM_TENANT-1:0] hit_event,
@@ -91,7 +91,7 @@ module wbl_ctrl (
       .m_maint_tenant   (m_maint_tenant),
       .m_maint_base     (m_maint_base),
       .m_maint_limit    (m_maint_limit),
-      .cfg_walk_weight  (cfg_walk_weight),
+      .cfg_maint_weight  (cfg_maint_weight),
       .s_maint_done     (s_maint_done),
       .hit_event        (hit_event),
       .miss_event       (miss_event),

@@ -18,7 +18,7 @@ module wbl_maint_regs (
     output wire [   `WBL_TENANT_W-1:0] m_tenant,
     output wire [     `WBL_LINE_W-1:0] m_base,
     output wire [     `WBL_LINE_W-1:0] m_limit,
-    output wire [   `WBL_WEIGHT_W-1:0] cfg_walk_weight,
+    output wire [   `WBL_WEIGHT_W-1:0] cfg_maint_weight,
     input  wire [  `WBL_NUM_SLICE-1:0] s_slice_done
 );
 
@@ -131,6 +131,6 @@ module wbl_maint_regs (
   assign m_tenant        = tenant_reg;
   assign m_base          = base_reg;
   assign m_limit         = limit_reg;
-  assign cfg_walk_weight = weight_reg;
+  assign cfg_maint_weight = weight_reg;
 
 endmodule

@@ -38,7 +38,7 @@ module wbl_tenant_mgr (
     output wire [                 `WBL_TENANT_W-1:0] m_maint_tenant,
     output wire [                   `WBL_LINE_W-1:0] m_maint_base,
     output wire [                   `WBL_LINE_W-1:0] m_maint_limit,
-    output wire [                 `WBL_WEIGHT_W-1:0] cfg_walk_weight,
+    output wire [                 `WBL_WEIGHT_W-1:0] cfg_maint_weight,
     input  wire [                `WBL_NUM_SLICE-1:0] s_maint_done,
     // events
     input  wire [`WBL_NUM_SLICE*`WBL_NUM_TENANT-1:0] hit_event,
@@ -492,7 +492,7 @@ module wbl_tenant_mgr (
       .m_tenant       (m_maint_tenant),
       .m_base         (m_maint_base),
       .m_limit        (m_maint_limit),
-      .cfg_walk_weight(cfg_walk_weight),
+      .cfg_maint_weight(cfg_maint_weight),
       .s_slice_done   (s_maint_done)
   );
 

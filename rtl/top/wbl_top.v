@@ -112,7 +112,7 @@ module wbl_top (
   wire [NUM_TENANT*`WBL_WEIGHT_W-1:0] cfg_weight;
   wire [NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota;
   wire [NUM_TENANT-1:0] cfg_tenant_hold;
-  wire [`WBL_WEIGHT_W-1:0] cfg_walk_weight;
+  wire [`WBL_WEIGHT_W-1:0] cfg_maint_weight;
 
   // maintenance command
   wire maint_start;
@@ -311,7 +311,7 @@ module wbl_top (
           .cfg_way_mask        (cfg_way_mask),
           .cfg_weight          (cfg_weight),
           .cfg_quota           (cfg_quota),
-          .cfg_walk_weight     (cfg_walk_weight),
+          .cfg_maint_weight     (cfg_maint_weight),
           .s_maint_start       (maint_start),
           .s_maint_op          (maint_op),
           .s_maint_select      (maint_select),
@@ -368,7 +368,7 @@ module wbl_top (
       .m_maint_tenant   (maint_tenant),
       .m_maint_base     (maint_base),
       .m_maint_limit    (maint_limit),
-      .cfg_walk_weight  (cfg_walk_weight),
+      .cfg_maint_weight  (cfg_maint_weight),
       .s_maint_done     (maint_done),
       .hit_event        (slice_hit_event),
       .miss_event       (slice_miss_event),
