@@ -26,6 +26,26 @@
     return n;
   endfunction
 
+  // the first cycle in which every streaming sm has run out of requests, and their response count
+  bit [NSM-1:0] maint_watch_sms;
+  longint maint_watch_end;
+  longint maint_watch_count;
+  always @(posedge clk) begin
+    if (maint_watch_sms != '0 && maint_watch_end < 0) begin
+      automatic bit quiet = 1;
+      automatic longint n = 0;
+      for (int s = 0; s < NSM; s++) begin
+        if (!maint_watch_sms[s]) continue;
+        if (!sm_idle(s)) quiet = 0;
+        n += maint_rsp[s];
+      end
+      if (quiet) begin
+        maint_watch_end = cycle;
+        maint_watch_count = n;
+      end
+    end
+  end
+
   task automatic maint_program(input int op, input int sel, input int tenant, input logic [32:0] base,
                                input logic [32:0] limit, input int weight);
     apb_write(REG_MAINT_CMD, {8'd0, 8'(weight), 5'd0, 3'(tenant), 2'd0, 2'(sel), 3'd0, 1'(op)});
@@ -139,7 +159,7 @@
     end
     maint_program(op, sel, tenant, base, limit, 16);
     if (streaming != 0) begin
-      maint_stream(tenant_of, streaming, 1500);
+      maint_stream(tenant_of, streaming, 2000);
       repeat (2000) @(posedge clk);
       earlier = 0;
       for (int t = 0; t < 8; t++) if (streaming[t]) earlier -= maint_rsp_sum(tenant_of, t);
@@ -151,11 +171,23 @@
       during = 0;
       for (int t = 0; t < 8; t++) if (streaming[t]) during -= maint_rsp_sum(tenant_of, t);
     end
+    maint_watch_end = -1;
+    for (int s = 0; s < NSM; s++) maint_watch_sms[s] = streaming[tenant_of[s]];
     maint_run(200000, cycles);
+    maint_watch_sms = '0;
     $display("FIGURE maint_%s_cycles %0d", name, cycles);
     if (streaming != 0) begin
-      for (int t = 0; t < 8; t++) if (streaming[t]) during += maint_rsp_sum(tenant_of, t);
-      rate_during = real'(during) / real'(cycles);
+      // only the part of the command during which the streams still had requests counts
+      window = cycles;
+      if (maint_watch_end >= 0) begin
+        window = cycles - (cycle - maint_watch_end);
+        during += maint_watch_count;
+        $display("INFO maint_%s: streams ran out %0d cycles into the command", name, window);
+        if (window < cycles / 2) fail("the streams ended before half of the command");
+      end else begin
+        for (int t = 0; t < 8; t++) if (streaming[t]) during += maint_rsp_sum(tenant_of, t);
+      end
+      rate_during = real'(during) / real'(window);
       $display("INFO maint_%s: streaming tenants %0.3f responses per cycle before, %0.3f during", name,
                rate_before, rate_during);
       // the walker has the weight of one tenant against the three streaming ones
