@@ -22,8 +22,17 @@ module wbl_l2_pipe_front (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`WBL_LINE_BYTES-1:0] s_pick_be,
     input  wire [ `WBL_LINE_BITS-1:0] s_pick_data,
+    input  wire                       s_pick_maint,
     output wire                       m_charge_valid,
     output wire [  `WBL_TENANT_W-1:0] m_charge_tenant,
+
+    // maintenance walk
+    input wire [     `WBL_SLICE_W-1:0] slice_id,
+    input wire [                  7:0] maint_set,
+    input wire [`WBL_MAINT_SEL_W-1:0] maint_select,
+    input wire [   `WBL_TENANT_W-1:0] maint_tenant,
+    input wire [     `WBL_LINE_W-1:0] maint_base,
+    input wire [     `WBL_LINE_W-1:0] maint_limit,
 
     // system epochs and walk steps
     input  wire [  `WBL_NUM_TENANT-1:0] epoch,
@@ -148,6 +157,8 @@ module wbl_l2_pipe_front (
   reg s3_tc_same;
   reg s3_tc_pend;
   reg s3_tc_alloc_ok;
+  reg [WAYS-1:0] s3_msel;
+  reg [WAYS-1:0] s3_mpend;
   reg [WAYS-1:0] s3_old_ways;
 
   // header fields by stage
@@ -171,7 +182,7 @@ module wbl_l2_pipe_front (
   reg [2:0] tq_count_reg[0:1];
   reg [1:0] tq_age_reg[0:1];
 
-  wire s1_reader = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_WALK);
+  wire s1_reader = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_WALK) || (s1_kind == `L2K_MAINT);
   wire [1:0] tq_push = {tw_valid && tw_set[0], tw_valid && !tw_set[0]};
   wire [1:0] tq_pop;
   wire [1:0] tq_need;
@@ -241,7 +252,8 @@ module wbl_l2_pipe_front (
   wire pick_ok = ready && !sel_twrite && !hold && !after_line_reg && !d_valid;
   wire line_gap = ready && !sel_twrite && !hold && after_line_reg && !d_valid;
   wire pick_fire = pick_ok && s_pick_valid;
-  wire pick_request = pick_fire && !s_pick_walk;
+  wire pick_request = pick_fire && !s_pick_walk && !s_pick_maint;
+  wire maint_fire = pick_fire && s_pick_maint;
   wire pick_killed = sq_valid && (sq_tenant == s_pick_tenant);
   wire [2:0] pick_op = s_pick_hdr[`WBL_RQ_OP_LSB-HDR_SHIFT+:3];
   wire [3:0] pick_sect = s_pick_hdr[`WBL_RQ_SECT_LSB-HDR_SHIFT+:4];
@@ -267,6 +279,9 @@ module wbl_l2_pipe_front (
       s0_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W] = d_local;
       s0_hdr[`L2H_MID_LSB+:`L2M_ID_W] = d_id;
       s0_hdr[`L2H_FILLDATA] = d_with_data;
+    end else if (maint_fire) begin
+      s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_MAINT;
+      s0_hdr[`L2H_LINE_LSB+3+:8] = maint_set;
     end else if (m_walk_take) begin
       s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_WALK;
       s0_hdr[`L2H_TENANT_LSB+:3] = s_pick_tenant;
@@ -306,7 +321,7 @@ module wbl_l2_pipe_front (
   end
 
   always @(posedge clk) begin
-    if (pick_fire) begin
+    if (pick_fire && !s_pick_maint) begin
       last_tenant_reg <= s_pick_tenant;
     end
   end
@@ -383,13 +398,44 @@ module wbl_l2_pipe_front (
     end
   end
 
+  // s2: lines chosen by the maintenance command
+  reg [WAYS-1:0] s2_msel;
+  reg [WAYS-1:0] s2_mpend;
+  reg [`WBL_LINE_W-1:0] s2_mline;
+  integer m;
+  always @(*) begin
+    s2_mline = {`WBL_LINE_W{1'b0}};
+    for (m = 0; m < WAYS; m = m + 1) begin
+      s2_mline[`WBL_LINE_W-1:3] = {tag_rd_entries[m*EW+`L2E_TAG_LSB+:`L2E_TAG_W], s2_local[7:0]};
+      s2_mline[2:0] = slice_id ^ s2_mline[5:3] ^ s2_mline[8:6] ^ s2_mline[11:9] ^ s2_mline[14:12];
+      s2_mpend[m] = tag_rd_entries[m*EW+`L2E_PEND];
+      s2_msel[m] = !s2_inval[m];
+      case (maint_select)
+        `WBL_MAINT_SEL_TENANT:
+        s2_msel[m] = s2_msel[m] && (tag_rd_entries[m*EW+`L2E_OWNER_LSB+:3] == maint_tenant);
+        `WBL_MAINT_SEL_RANGE: s2_msel[m] = s2_msel[m] && (s2_mline >= maint_base) && (s2_mline <= maint_limit);
+        default: ;
+      endcase
+    end
+  end
+
   // s3: hit way, victim choice
   reg [3:0] s3_hway;
   reg [3:0] s3_iway;
+  reg [3:0] s3_mway;
+  reg [3:0] s3_mfree;
   always @(*) begin
     s3_hway = 4'd0;
     s3_iway = 4'd0;
+    s3_mway = 4'd0;
+    s3_mfree = 4'd0;
     for (v = WAYS - 1; v >= 0; v = v - 1) begin
+      if (s3_msel[v]) begin
+        s3_mway = v[3:0];
+      end
+      if (s3_msel[v] && !s3_mpend[v]) begin
+        s3_mfree = v[3:0];
+      end
       if (s3_match[v]) begin
         s3_hway = v[3:0];
       end
@@ -413,6 +459,10 @@ module wbl_l2_pipe_front (
   wire dir3 = plru_bits[n3] ? c2[1] : !c2[0];
   wire [3:0] s3_lru_way = {dir0, dir1, dir2, dir3};
   wire [3:0] s3_vway = (|(s3_cand & s3_inval)) ? s3_iway : s3_lru_way;
+  wire s3_maint = (s3_kind == `L2K_MAINT);
+  // a pending line is left until its mshr completes, so the walk works on the others first
+  wire [3:0] s3_mpick = (|(s3_msel & ~s3_mpend)) ? s3_mfree : s3_mway;
+  wire [3:0] s3_way = s3_maint ? s3_mpick : s3_hway;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -452,6 +502,13 @@ module wbl_l2_pipe_front (
       if (s3_kill) begin
         s4_hdr[`L2H_KIND_LSB+:`L2K_W] <= `L2K_NONE;
       end
+      // a maintenance slot takes the owner and address of the way it works on
+      if (s3_maint) begin
+        s4_hdr[`L2H_TENANT_LSB+:3] <= s3_entries[s3_mpick*EW+`L2E_OWNER_LSB+:3];
+        s4_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W] <= {
+          s3_entries[s3_mpick*EW+`L2E_TAG_LSB+:`L2E_TAG_W], s3_local[7:0]
+        };
+      end
       s4_stale  <= s3_stale || s3_bset || b_flip;
       s4_mstale <= s3_mstale || s3_bfree;
       s4_mhit   <= s3_mhit || s3_balloc;
@@ -472,6 +529,8 @@ module wbl_l2_pipe_front (
     s3_match <= s2_match;
     s3_cand <= s2_cand;
     s3_inval <= s2_inval;
+    s3_msel <= s2_msel;
+    s3_mpend <= s2_mpend;
     s3_old_ways <= s2_old_ways;
     s3_entries <= tag_rd_entries;
     s3_tc_hit <= s_tcl_hit;
@@ -489,9 +548,9 @@ module wbl_l2_pipe_front (
     s3_tc_stale <= s2_tcmark;
     s3_tc_same <= s2_tcsame;
     s4_tc_same <= s3_tc_same || s3_tcsame;
-    s4_present <= |s3_match;
-    s4_way <= s3_hway;
-    s4_entry <= s3_entries[s3_hway*EW+:EW];
+    s4_present <= s3_maint ? (|s3_msel) : (|s3_match);
+    s4_way <= s3_way;
+    s4_entry <= s3_entries[s3_way*EW+:EW];
     s4_vok <= |s3_cand;
     s4_vway <= s3_vway;
     s4_ventry <= s3_entries[s3_vway*EW+:EW];
