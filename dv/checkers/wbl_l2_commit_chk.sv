@@ -1,11 +1,11 @@
 module wbl_l2_commit_chk (
     input wire       clk,
     input wire       rst_n,
-    input wire [2:0] kind,
+    input wire [3:0] kind,
     input wire [2:0] tenant,
     input wire       commit,
     input wire       squash,
-    input wire [6:0] reason,
+    input wire [7:0] reason,
     input wire       m_reserve_valid,
     input wire [2:0] m_reserve_tenant,
     input wire [1:0] m_reserve_flits,
@@ -70,7 +70,7 @@ module wbl_l2_commit_chk (
   // a probe changes state only when it acts, and never while its line has a data mshr
   a_probe_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kind == 3'd7 && !m_probe_acted |-> !tw_valid && !m_wbb_reserve_valid)
+      kind == 4'd8 && !m_probe_acted |-> !tw_valid && !m_wbb_reserve_valid)
   else $error("probe changed state without acting");
 
   a_probe_after_mshr :

@@ -16,7 +16,7 @@ module wbl_l2_pipe_front_chk (
     input wire       tag_rd_en,
     input wire       tag_rd_bank,
     input wire [1:0] tag_wr_en,
-    input wire [2:0] s1_kind
+    input wire [3:0] s1_kind
 );
 
   // one source per slot
@@ -58,7 +58,7 @@ module wbl_l2_pipe_front_chk (
 
   a_write_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s1_kind == 3'd4) |-> (tq_pop == {tq_count[5:3] != 3'd0, tq_count[2:0] != 3'd0}))
+      (s1_kind == 4'd4) |-> (tq_pop == {tq_count[5:3] != 3'd0, tq_count[2:0] != 3'd0}))
   else $error("tag write slot left unused");
 
 endmodule

@@ -10,7 +10,7 @@ module wbl_slice_probe_chk (
     input wire [1:0] m_probe_done_status,
     input wire       m_slot_valid,
     input wire       s_slot_take,
-    input wire [2:0] s4_kind,
+    input wire [3:0] s4_kind,
     input wire       s_acted,
     input wire       s_line_wait,
     input wire       m_release,
@@ -20,7 +20,7 @@ module wbl_slice_probe_chk (
     input wire [2:0] state_3
 );
 
-  localparam [2:0] PROBE = 3'd7;
+  localparam [3:0] PROBE = 4'd8;
   localparam [2:0] ST_FLIGHT = 3'd2;
   localparam [2:0] ST_DRAIN = 3'd4;
 

@@ -71,9 +71,10 @@ module tb_slice_smoke;
     end
   end
 
-  wbl_slice #(.SLICE_ID(0)) u_dut (
+  wbl_slice u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .cfg_slice_index     (3'd0),
       .ready               (ready),
       .s_req_flit_valid    (req_valid),
       .s_req_flit          (req_flit),
@@ -125,6 +126,14 @@ module tb_slice_smoke;
       .cfg_way_mask        (way_mask),
       .cfg_weight          ({8{8'd16}}),
       .cfg_quota           (quota),
+      .cfg_maint_weight     (8'd16),
+      .s_maint_start       (1'b0),
+      .s_maint_op          (1'b0),
+      .s_maint_select      (2'd0),
+      .s_maint_tenant      (3'd0),
+      .s_maint_base        ('0),
+      .s_maint_limit       ('0),
+      .m_maint_done        (),
       .tenant_idle         (tenant_idle),
       .hit_event           (hit_event),
       .miss_event          (miss_event),
@@ -614,7 +623,7 @@ module tb_slice_smoke;
                u_dut.reserve_valid, u_dut.reserve_flits, u_dut.push_valid, u_dut.push_two, u_dut.egress_space_ok[2],
                u_dut.u_egress.pending_count_reg, u_dut.u_egress.mask_reg, egress_nonempty, grant_valid, eg_valid);
   end
-  int kind_count[8];
+  int kind_count[16];
   always @(posedge clk) if (probe && rst_n) kind_count[u_dut.u_front.s1_kind]++;
   final if (probe)
     $display("s1 slots: none %0d pick %0d install %0d answer %0d twrite %0d gap %0d", kind_count[0], kind_count[1],
