@@ -219,7 +219,7 @@ named with their folder.
        reports a command done only when every write outstanding at the end of
        its walk has its response.
      - message-level model ``BUG`` 6, the ``maint_flush_*`` tests (memory
-       checked after done), and ``pm_probe_write_around`` (not yet written)
+       checked after done), and ``pm_probe_write_around``
    * - SR5
      - One miss can need two write-back entries (a dirty data victim and a
        dirty tag-line victim), but each tenant has one reserved entry. While

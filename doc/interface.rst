@@ -617,12 +617,20 @@ Host probe
 
 A probe invalidates one line in its owning slice. A dirty line is written back
 first. The probe is ordered with the line's requests as given in `Ordering`_,
-and its response is given once the line is invalid in the L2 and any write-back
-has its AXI write response. The status is OKAY, or BUS_ERROR when the
-write-back failed (the line is then invalid and the error is also recorded in
-``ERR_STATUS``). Several probes may be outstanding, their IDs should be
-distinct, and responses can return in any order. A probe does not act on L1
-copies, which follow the acquire rules.
+and its response is given once the line is invalid in the L2 and every write of
+the line performed before the probe (a write-back, a write-around or a system
+write-through) has its AXI write response. The status is OKAY, or BUS_ERROR when
+one of those writes failed (the line is then invalid and the error is also
+recorded in ``ERR_STATUS``). A probe of a line that is absent from the L2 with
+no write pending is answered within a few tens of cycles. Dirty tag lines are
+not written back. A probe does not act on L1 copies, which follow the acquire
+rules, so host data reaches an SM through a system-scope acquire.
+
+Several probes may be outstanding, their IDs should be distinct, and responses
+can return in any order. Each slice holds four probes. A probe to a slice whose
+four probes are all outstanding waits at the port, and the port takes nothing
+else until it is accepted. A reset discards every probe in flight without a
+response.
 
 Registers
 ---------
@@ -1120,7 +1128,6 @@ Features not built
 
 The following behaviour is specified above but not yet present in the RTL.
 
-* Host probe. ``s_probe_req_ready`` and ``m_probe_rsp_valid`` stay low.
 * Flush of dirty tag lines. A flush writes back data lines only. Dirty lines of
   the tag cache in a selected range are written back when they are evicted,
   not by the command.

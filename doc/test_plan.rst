@@ -91,7 +91,7 @@ Required corner cases
        5 reaches memory before tenant 6's fills, at least one does after
        them, and every load of both tenants returns the model's data.
    * - A host probe hits a line with a fill pending
-       (``cc_probe_fill_pending``, not yet written)
+       (``cc_probe_fill_pending``)
      - A load of X misses with a long memory latency. The host probes X while
        the MSHR is pending, and a second load of X follows the probe.
      - The parked load is answered with memory data first. The probe then
@@ -141,7 +141,7 @@ The table gives the tests that check each rule.
    * - M9
      - probe and flush wait for write responses
      - ``maint_flush_tenant``, ``maint_flush_range``, ``maint_flush_all``;
-       ``pm_probe_write_around``, ``cc_probe_fill_pending`` (not yet written)
+       ``pm_probe_write_around``, ``cc_probe_fill_pending``
    * - M10
      - tag-only MSHR for a tag line fetched for another line
      - ``pm_tag_store_shared_tag_line``
@@ -242,8 +242,7 @@ Each counterexample of the protocol models becomes a top-level test, with the
 stimulus and expected outcome given with the model results. The tests
 ``dr1_stale_entry``, ``pm_dr2_stale_mshr``, ``pm_dr3_marker_ack``,
 ``pm_dr3_walk_wait``, ``pm_tag_store_shared_tag_line``, ``pm_same_set_misses``
-and ``pm_fill_meets_parking_load`` exist. ``pm_probe_write_around`` is not yet
-written.
+``pm_fill_meets_parking_load`` and ``pm_probe_write_around`` exist.
 ``make model`` runs both models with ``BUG`` 0, and the switches
 (message-level model ``BUG`` 1 to 7, pipeline model ``BUG`` 1 to 3) are run
 by hand and must each fail.
@@ -475,6 +474,71 @@ reference model has no host writes.
      - The load is sent in that cycle, and later markers and loads are
        answered.
 
+Host probes
+-----------
+
+Each probe test sends probes through the host probe model. When a checked
+probe is answered, the testbench requires that the memory model holds no
+write of the line in its write queues and that memory holds the line as the
+reference model gives it (``probe_expected_memory``). The expected status
+comes from ``probe_expected_status``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``host_probe``
+     - On every slice, probes of an absent line, a clean line and a dirty line
+       (a full-line store and a partial store), then loads of the clean and
+       dirty lines from another SM.
+     - Every probe is answered OKAY, and both loads read memory again. The
+       worst latency of the absent-line probes is printed as
+       ``probe_absent_latency_cycles``.
+   * - ``cc_probe_fill_pending``
+     - As in the corner case above, with a memory latency of 600 cycles and
+       the probe 100 cycles after the load, on every slice.
+     - The probe is answered no earlier than 600 cycles after the load, and
+       the line is read twice.
+   * - ``pm_probe_write_around``
+     - Write responses delayed by 1,500 cycles. A partial store written around
+       an absent line, then a probe of it, on every slice. A full-line store
+       and a probe on every slice. Seventeen dirty lines of one set, so one
+       is evicted, then probes of all seventeen.
+     - The probes of written-around lines take at least 1,500 cycles, and no
+       probe is answered while a write of its line is outstanding.
+   * - ``probe_errors``
+     - Write responses delayed by 600 cycles and failing for two lines of
+       slice 3. A dirty line and a written-around line are probed. Then a
+       load misses on a line whose read fails and the line is probed while
+       the fill is pending.
+     - BUS_ERROR for both failed writes and ``irq_error`` raised. The parked
+       load gets BUS_ERROR, the probe of its line OKAY, and a later load of
+       the line succeeds.
+   * - ``probe_outstanding``
+     - Six probes to one slice (four entries) and three to one dirty line,
+       back to back. Then 96 probes with random gaps of lines that sixteen
+       SMs of four tenants load and store at random, while the host takes
+       only 30% of the probe responses offered.
+     - Every probe is answered OKAY, and every SM request passes the
+       reference model.
+   * - ``probe_reset``
+     - A probe waits for a write-back whose response is delayed by 1,500
+       cycles when the block is reset. A probe is presented in the last
+       reset cycle and held into the first cycle after reset. The dirty
+       line is probed again afterwards.
+     - The port is quiet from the first reset edge to the end of the tag
+       walk. The discarded probe gets no answer, and the probe presented at
+       reset is accepted after the walk and answered OKAY.
+
+The slice unit test ``probe`` probes dirty, partly written, clean and absent
+lines, a written-around line with write responses delayed by 800 cycles, and a
+line with a fill pending that is loaded again after the probe. It requires no
+write of the line to be outstanding at each answer, memory to hold the
+model's line and three misses on reloading the probed lines.
+
 Directed tests from the design review
 -------------------------------------
 
@@ -504,11 +568,11 @@ Rules S1, S3 and S6 are also checked at unit level by ``dv/l2mem``
        same tenant, stream one-flit loads to slice 3.
      - The store is acknowledged within 200 cycles and the loads keep
        flowing.
-   * - ``pm_probe_write_around`` (not yet written)
-     - As listed with the model results (SR4), plus a flush by range of the
-       line.
-     - The probe and the flush complete only after the write response, and
-       memory holds the write.
+   * - ``pm_probe_write_around``
+     - As listed with the model results (SR4). The flush by range of the line
+       is not yet written, because maintenance commands are not built.
+     - The probe completes only after the write response, and memory holds the
+       write.
    * - ``sr5_two_writeback_entries`` (not yet written)
      - Seven tenants stream dirty evictions and write-arounds. The victim
        misses on lines whose set holds its dirty line and whose tag-cache set

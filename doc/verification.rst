@@ -319,8 +319,11 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
    * - fences
      - Release, acquire and acq_rel fences and a SYS acquire load (fences
        not built).
-   * - host_probe
-     - One probe, which must be answered within 5,000 cycles (not built).
+   * - host_probe, cc_probe_fill_pending, pm_probe_write_around,
+       probe_errors, probe_outstanding, probe_reset
+     - Host probes of absent, clean, dirty and written-around lines, probes
+       meeting pending fills and failing writes, several outstanding, and
+       reset, as given in the verification plan.
    * - sys_msg_pass, pm_dr2_stale_mshr, pm_dr3_marker_ack, pm_dr3_walk_wait,
        pm_sys_tags, cc_tag_store_vs_acquire, sys_reset_marker
      - System scope, tag coherence through system release and acquire, and

@@ -22,10 +22,18 @@ module wbl_probe_bfm #(
   longint cycle;
   logic [63:0] rng;
 
+  // probes wait in a queue and a clocked block presents them, so the handshake is seen exactly as
+  // the block sees it
+  logic [40:0] queue[$];
+  int queued;
+  int taken;
+
+  // a probe queued while hold_in_reset is set is presented during reset and taken after it
+  bit hold_in_reset = 0;
+
   initial begin
-    m_probe_valid = 0;
-    m_probe_id = '0;
-    m_probe_line = '0;
+    queued = 0;
+    taken = 0;
     s_done_ready = 1;
     outstanding = 0;
     ready_pct = 100;
@@ -38,17 +46,40 @@ module wbl_probe_bfm #(
   end
 
   task automatic probe(input logic [7:0] id, input logic [32:0] line);
-    @(posedge clk);
-    m_probe_valid <= 1;
-    m_probe_id <= id;
-    m_probe_line <= line;
-    do @(posedge clk); while (!m_probe_ready);
-    busy[id] = 1;
+    int ticket;
     done_of[id] = 0;
-    start[id] = cycle;
-    outstanding++;
-    m_probe_valid <= 0;
+    queued++;
+    ticket = queued;
+    queue.push_back({id, line});
+    while (taken < ticket) @(posedge clk);
   endtask
+
+  always @(posedge clk) begin
+    if (!rst_n && !hold_in_reset) begin
+      m_probe_valid <= 0;
+    end else begin
+      if (rst_n && m_probe_valid && m_probe_ready) begin
+        busy[m_probe_id] = 1;
+        start[m_probe_id] = cycle;
+        outstanding++;
+        taken <= taken + 1;
+        m_probe_valid <= 0;
+      end
+      if ((!m_probe_valid || (rst_n && m_probe_ready)) && queue.size() > 0) begin
+        {m_probe_id, m_probe_line} <= queue.pop_front();
+        m_probe_valid <= 1;
+      end
+    end
+  end
+
+  // a reset discards every probe in flight
+  function automatic void flush();
+    foreach (busy[i]) begin
+      busy[i] = 0;
+      done_of[i] = 0;
+    end
+    outstanding = 0;
+  endfunction
 
   task automatic wait_done(input logic [7:0] id, output logic [1:0] status);
     while (!done_of[id]) @(posedge clk);

@@ -799,6 +799,21 @@ package wbl_ref_model_pkg;
       return mem_data === expected_data(line);
     endfunction
 
+    // host probes: when a probe is answered, memory holds every write performed at the slice
+    // before it, and the answer is BUS_ERROR when a write of the line that the probe waited for
+    // (its own write-back or an earlier one) falls in a failing write range
+    function logic [1023:0] probe_expected_memory(input logic [32:0] line);
+      return expected_data(line);
+    endfunction
+
+    function logic [1:0] probe_expected_status(input logic [32:0] line, input bit line_written,
+                                               input logic [36:0] fail_lo, input logic [36:0] fail_hi);
+      logic [36:0] a;
+      a = data_addr_of(line);
+      if (line_written && fail_lo <= fail_hi && a + 37'd127 >= fail_lo && a <= fail_hi) return ST_BUS_ERROR;
+      return ST_OKAY;
+    endfunction
+
     function logic [15:0] expected_tags(input logic [32:0] line);
       wbl_line_state ls;
       logic [15:0] tg;

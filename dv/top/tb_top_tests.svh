@@ -1031,24 +1031,6 @@
     wait_idle();
   endtask
 
-  task automatic t_host_probe();
-    logic [1:0] st;
-    bit got;
-    got = 0;
-    fork
-      begin
-        u_probe.probe(8'd1, stim.ln(0, REGION + 30'hF200));
-        u_probe.wait_done(8'd1, st);
-        got = 1;
-      end
-      begin
-        repeat (5000) @(posedge clk);
-      end
-    join_any
-    disable fork;
-    if (!got) fail("host probe not answered within 5000 cycles");
-  endtask
-
   // figures
   task automatic t_fig_l1_hit();
     wbl_rsp_t rsp;
@@ -1274,7 +1256,6 @@
       "reset_mid_traffic": t_reset_mid_traffic();
       "atomics": t_atomics();
       "fences": t_fences();
-      "host_probe": t_host_probe();
       "fig_l1_hit": t_fig_l1_hit();
       "fig_l2_hit": t_fig_l2_hit();
       "fig_hit_bw_1tenant": t_fig_hit_bw(1);
