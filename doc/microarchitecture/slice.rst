@@ -18,7 +18,9 @@ its sector state.
    * - ``wbl_l2_pipe_front``
      - S0 to S3: slot select, tag read, way compare, victim choice, tag write queue
    * - ``wbl_l2_commit``
-     - S4: the commit decision, every state change, squash and wake
+     - S4: the commit decision, every state change, squash
+   * - ``wbl_l2_wake``
+     - per-tenant wait reason and channel wake
    * - ``wbl_l2_resp``
      - S5 to S7: data RAM access, store merge, write-back push, response flits
    * - ``wbl_l2_amo``

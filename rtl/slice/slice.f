@@ -5,6 +5,7 @@ rtl/slice/wbl_l2_data.v
 rtl/slice/wbl_l2_mshr.v
 rtl/slice/wbl_l2_pipe_front.v
 rtl/slice/wbl_l2_commit.v
+rtl/slice/wbl_l2_wake.v
 rtl/slice/wbl_l2_amo_slots.v
 rtl/slice/wbl_l2_amo.v
 rtl/slice/wbl_l2_resp.v

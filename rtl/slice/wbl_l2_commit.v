@@ -34,24 +34,24 @@ module wbl_l2_commit (
     input wire                        s4_tc_same,
 
     // live mshr state
-    output wire [       `L2M_ID_W-1:0] q_id,
-    input  wire                        q_valid,
-    input  wire [   `WBL_TENANT_W-1:0] q_tenant,
-    input  wire                        q_tag_only,
-    input  wire                        q_stale,
-    input  wire                        q_done,
-    input  wire                        q_error,
-    input  wire                        q_park_ok,
-    input  wire                        q_installed,
-    input  wire                        q_has_amo,
-    input  wire [                 2:0] q_count,
-    input  wire                        q_alloc,
-    input  wire [                 3:0] q_way,
-    input  wire [                 3:0] q_fetched,
-    input  wire                        q_waiting_tags,
-    input  wire [`WBL_LINE_ATAG_W-1:0] q_atags,
-    input  wire [                28:0] q_entry,
-    input  wire [          `L2T_W-1:0] q_head,
+    output wire [       `L2M_ID_W-1:0] mshr_id,
+    input  wire                        mshr_valid,
+    input  wire [   `WBL_TENANT_W-1:0] mshr_tenant,
+    input  wire                        mshr_tag_only,
+    input  wire                        mshr_stale,
+    input  wire                        mshr_done,
+    input  wire                        mshr_error,
+    input  wire                        mshr_park_ok,
+    input  wire                        mshr_installed,
+    input  wire                        mshr_has_amo,
+    input  wire [                 2:0] mshr_count,
+    input  wire                        mshr_alloc,
+    input  wire [                 3:0] mshr_way,
+    input  wire [                 3:0] mshr_fetched,
+    input  wire                        mshr_waiting_tags,
+    input  wire [`WBL_LINE_ATAG_W-1:0] mshr_atags,
+    input  wire [                28:0] mshr_entry,
+    input  wire [          `L2T_W-1:0] mshr_head,
     output wire [   `WBL_TENANT_W-1:0] a_tenant,
     input  wire                        a_ok,
     input  wire [       `L2M_ID_W-1:0] a_id,
@@ -180,7 +180,6 @@ module wbl_l2_commit (
 
   localparam TN = `WBL_NUM_TENANT;
   localparam WW = `L2W_W;
-  localparam RECENT = 4;
 
   // slot fields
   wire [`L2K_W-1:0] kind = s4_hdr[`L2H_KIND_LSB+:`L2K_W];
@@ -205,23 +204,23 @@ module wbl_l2_commit (
   wire is_lined = is_load || is_store || is_tstore || is_atomic;
 
   // line state
-  wire [3:0] e_valid = s4_entry[`L2E_VALID_LSB+:4];
-  wire [3:0] e_dirty = s4_entry[`L2E_DIRTY_LSB+:4];
-  wire [15:0] e_atags = s4_entry[`L2E_ATAGS_LSB+:16];
-  wire e_pend = s4_entry[`L2E_PEND];
-  wire [3:0] v_valid = s4_ventry[`L2E_VALID_LSB+:4];
-  wire [3:0] v_dirty = s4_ventry[`L2E_DIRTY_LSB+:4];
-  wire [`WBL_LOCAL_LINE_W-1:0] v_local = {s4_ventry[`L2E_TAG_LSB+:`L2E_TAG_W], set};
+  wire [3:0] entry_valid = s4_entry[`L2E_VALID_LSB+:4];
+  wire [3:0] entry_dirty = s4_entry[`L2E_DIRTY_LSB+:4];
+  wire [15:0] entry_atags = s4_entry[`L2E_ATAGS_LSB+:16];
+  wire entry_pending = s4_entry[`L2E_PEND];
+  wire [3:0] victim_valid = s4_ventry[`L2E_VALID_LSB+:4];
+  wire [3:0] victim_dirty = s4_ventry[`L2E_DIRTY_LSB+:4];
+  wire [`WBL_LOCAL_LINE_W-1:0] victim_local = {s4_ventry[`L2E_TAG_LSB+:`L2E_TAG_W], set};
 
   // byte enables per sector
-  reg [3:0] sbe;
-  reg [3:0] full;
+  reg [3:0] be_sectors;
+  reg [3:0] full_sectors;
   integer k;
   integer j;
   always @(*) begin
     for (k = 0; k < 4; k = k + 1) begin
-      sbe[k]  = |s4_be[32*k+:32];
-      full[k] = &s4_be[32*k+:32];
+      be_sectors[k]  = |s4_be[32*k+:32];
+      full_sectors[k] = &s4_be[32*k+:32];
     end
   end
 
@@ -257,13 +256,13 @@ module wbl_l2_commit (
   endfunction
 
   // head target of a drain slot
-  wire [3:0] h_sect = q_head[`L2T_SECT_LSB+:4];
-  wire [2:0] h_tenant = q_head[`L2T_TENANT_LSB+:3];
-  wire [3:0] h_ptag = q_head[`L2T_PTAG_LSB+:4];
-  wire h_chk = q_head[`L2T_CHK];
-  wire h_amo = q_head[`L2T_AMO];
-  wire h_wbb = q_head[`L2T_WBB];
-  wire [`L2A_W-1:0] h_slot = q_head[`L2T_SLOT_LSB+:`L2A_W];
+  wire [3:0] head_sect = mshr_head[`L2T_SECT_LSB+:4];
+  wire [2:0] head_tenant = mshr_head[`L2T_TENANT_LSB+:3];
+  wire [3:0] head_ptag = mshr_head[`L2T_PTAG_LSB+:4];
+  wire head_check = mshr_head[`L2T_CHK];
+  wire head_amo = mshr_head[`L2T_AMO];
+  wire head_wbb = mshr_head[`L2T_WBB];
+  wire [`L2A_W-1:0] head_slot = mshr_head[`L2T_SLOT_LSB+:`L2A_W];
 
   // element of an atomic pick, from its byte enables
   reg [4:0] pick_word;
@@ -292,15 +291,12 @@ module wbl_l2_commit (
 
   // target built from the committing load
   wire acq_chk = (sem == `WBL_SEM_ACQUIRE) && (scope != `WBL_SCOPE_CTA) && chk_on;
-  assign q_id = s4_mid;
+  assign mshr_id = s4_mid;
   assign a_tenant = tenant;
 
-  // events of the last few cycles, newer than the lookups of the slot at commit
+  // events for the wake conditions
   wire line_now;
-  reg [RECENT-1:0] line_recent_reg;
-  reg [RECENT-1:0] tag_recent_reg;
-  wire line_event = free_now || (|line_recent_reg);
-  wire tag_event = tag_done_event || (|tag_recent_reg);
+  wire tag_event;
 
   // decision
   reg commit;
@@ -339,19 +335,19 @@ module wbl_l2_commit (
   reg tag_write;
   reg [3:0] tw_way;
 
-  wire own_tonly = s4_mhit && q_valid && q_tag_only && (q_tenant == tenant);
-  wire line_busy = s4_mhit && q_valid && !own_tonly;
+  wire own_tonly = s4_mhit && mshr_valid && mshr_tag_only && (mshr_tenant == tenant);
+  wire line_busy = s4_mhit && mshr_valid && !own_tonly;
   wire release_marker = (op == `WBL_OP_MARKER) && (sem == `WBL_SEM_RELEASE) &&
       ((scope == `WBL_SCOPE_GPU) || (scope == `WBL_SCOPE_SYS));
   wire acquire_marker = (op == `WBL_OP_MARKER) && (sem == `WBL_SEM_ACQUIRE) && (scope == `WBL_SCOPE_SYS);
   // nothing parks behind an atomic on a line without a way, because its answers come from the
   // fill buffer, which the atomic does not update
-  wire load_park_ok = q_park_ok && !(q_has_amo && !q_alloc);
+  wire load_park_ok = mshr_park_ok && !(mshr_has_amo && !mshr_alloc);
   // an allocated line stays pending until the last target of an mshr with atomics is answered, so
   // its way cannot be taken as a victim while the atomics still write it
-  wire amo_park_ok = q_park_ok && slot_ok && (q_alloc ? (!q_installed || q_has_amo) : !q_has_amo);
+  wire amo_park_ok = mshr_park_ok && slot_ok && (mshr_alloc ? (!mshr_installed || mshr_has_amo) : !mshr_has_amo);
   // a parked atomic on a system line or without a way writes its result to memory
-  wire amo_through = s4_sys || (line_busy ? !q_alloc : !(s4_present || s4_vok));
+  wire amo_through = s4_sys || (line_busy ? !mshr_alloc : !(s4_present || s4_vok));
   assign c_tgt = {
     is_atomic ? slot_free : {`L2A_W{1'b0}},
     is_atomic && amo_through,
@@ -378,7 +374,7 @@ module wbl_l2_commit (
       .s_write_tenant (tenant),
       .s_write_operand(s4_data[63:0]),
       .s_write_compare(s4_data[127:64]),
-      .s_read_slot    (h_slot),
+      .s_read_slot    (head_slot),
       .m_read_op      (slot_op),
       .m_read_wide    (slot_wide),
       .m_read_word    (slot_word),
@@ -386,66 +382,66 @@ module wbl_l2_commit (
       .m_read_operand (slot_operand),
       .m_read_compare (slot_compare),
       .s_release_valid(slot_release),
-      .s_release_slot (h_slot),
+      .s_release_slot (head_slot),
       .m_through_busy (through_busy)
   );
 
   wire sys_acq = (sem == `WBL_SEM_ACQUIRE) && (scope == `WBL_SCOPE_SYS) && s4_sys;
-  wire [3:0] eff_valid = (s4_present && !sys_acq) ? e_valid : 4'd0;
-  wire load_hit = s4_present && !e_pend && ((sect & ~eff_valid) == 4'd0);
-  wire [3:0] load_mm = mismatch(e_atags, ptag) & sect;
+  wire [3:0] eff_valid = (s4_present && !sys_acq) ? entry_valid : 4'd0;
+  wire load_hit = s4_present && !entry_pending && ((sect & ~eff_valid) == 4'd0);
+  wire [3:0] load_mismatch = mismatch(entry_atags, ptag) & sect;
   wire [3:0] fetch = s4_present ? ~eff_valid : 4'hf;
-  wire vdirty = s4_vok && (|v_valid) && (|(v_dirty & v_valid));
+  wire victim_writeback = s4_vok && (|victim_valid) && (|(victim_dirty & victim_valid));
   // a tag line that completed after this lookup is taken as present, and the install checks again
   wire [1:0] tag_path = (!s4_tc_pend && s4_tc_alloc_ok && !s4_tc_same) ? `L2TS_OWN :
                         tag_event ? `L2TS_OK : `L2TS_FOREIGN;
   wire tc_refused = !s4_tc_hit && !s4_tc_pend && !s4_tc_alloc_ok && !s4_tc_same;
 
-  wire [15:0] st_atags = s4_present ? e_atags : s4_tc_tags;
-  wire st_tags_known = s4_present || s4_tc_hit;
-  wire st_allfull = ((sbe & ~full) == 4'd0);
-  wire st_alloc = !s4_present && !s4_sys && st_allfull && s4_vok;
-  wire st_need_tags = chk_on || st_alloc;
-  wire [3:0] st_mm = mismatch(st_atags, ptag) & sbe;
-  wire [3:0] st_upd = sbe & (e_valid | full);
-  wire [3:0] st_wa = s4_present ? (s4_sys ? 4'd0 : (sbe & ~e_valid & ~full)) : (st_alloc ? 4'd0 : sbe);
-  wire st_wt = s4_present && s4_sys;
-  wire st_vdirty = st_alloc && vdirty;
-  wire st_need_wbb = (|st_wa) || st_wt || st_vdirty;
+  wire [15:0] store_atags = s4_present ? entry_atags : s4_tc_tags;
+  wire store_tags_known = s4_present || s4_tc_hit;
+  wire store_whole_sectors = ((be_sectors & ~full_sectors) == 4'd0);
+  wire store_alloc = !s4_present && !s4_sys && store_whole_sectors && s4_vok;
+  wire store_need_tags = chk_on || store_alloc;
+  wire [3:0] store_mismatch = mismatch(store_atags, ptag) & be_sectors;
+  wire [3:0] store_update = be_sectors & (entry_valid | full_sectors);
+  wire [3:0] store_write_around = s4_present ? (s4_sys ? 4'd0 : (be_sectors & ~entry_valid & ~full_sectors)) : (store_alloc ? 4'd0 : be_sectors);
+  wire store_write_through = s4_present && s4_sys;
+  wire store_victim_writeback = store_alloc && victim_writeback;
+  wire store_need_wbb = (|store_write_around) || store_write_through || store_victim_writeback;
 
   // atomics hit only on a valid sector of an allocated line
-  wire amo_hit = s4_present && !e_pend && ((sect & ~e_valid) == 4'd0);
-  wire [3:0] amo_mm = mismatch(st_atags, ptag) & sect;
-  wire amo_fault = chk_on && st_tags_known && (|amo_mm);
-  localparam QD = `L2E_DIRTY_LSB - `L2E_OWNER_LSB;
-  localparam QV = `L2E_VALID_LSB - `L2E_OWNER_LSB;
-  localparam QA = `L2E_ATAGS_LSB - `L2E_OWNER_LSB;
+  wire amo_hit = s4_present && !entry_pending && ((sect & ~entry_valid) == 4'd0);
+  wire [3:0] amo_mismatch = mismatch(store_atags, ptag) & sect;
+  wire amo_fault = chk_on && store_tags_known && (|amo_mismatch);
+  localparam ENTRY_DIRTY = `L2E_DIRTY_LSB - `L2E_OWNER_LSB;
+  localparam ENTRY_VALID = `L2E_VALID_LSB - `L2E_OWNER_LSB;
+  localparam ENTRY_ATAGS = `L2E_ATAGS_LSB - `L2E_OWNER_LSB;
   wire [28:0] amo_entry = {
-    q_entry[28:QD+4], q_entry[QD+:4] | (slot_sys ? 4'd0 : h_sect), q_entry[QD-1:0]
+    mshr_entry[28:ENTRY_DIRTY+4], mshr_entry[ENTRY_DIRTY+:4] | (slot_sys ? 4'd0 : head_sect), mshr_entry[ENTRY_DIRTY-1:0]
   };
   wire [28:0] inst_entry = {
-    q_entry[28:QA+16],
+    mshr_entry[28:ENTRY_ATAGS+16],
     s4_tc_tags,
-    q_entry[QV+4+:QA-QV-4],
-    q_entry[QV+:4] | q_fetched,
-    q_entry[QV-1:0]
+    mshr_entry[ENTRY_VALID+4+:ENTRY_ATAGS-ENTRY_VALID-4],
+    mshr_entry[ENTRY_VALID+:4] | mshr_fetched,
+    mshr_entry[ENTRY_VALID-1:0]
   };
-  wire amo_last = q_has_amo && q_alloc && !q_error && (q_count == 3'd1);
+  wire amo_last = mshr_has_amo && mshr_alloc && !mshr_error && (mshr_count == 3'd1);
   // the way of a stale line is dropped after its last answer, so an atomic on it goes to memory too
-  wire amo_out = h_wbb || q_stale;
+  wire amo_out = head_wbb || mshr_stale;
 
-  wire [3:0] h_mm = mismatch(q_atags, h_ptag) & h_sect;
-  wire [3:0] i_mm = mismatch(s4_tc_tags, h_ptag) & h_sect;
+  wire [3:0] head_mismatch = mismatch(mshr_atags, head_ptag) & head_sect;
+  wire [3:0] install_mismatch = mismatch(s4_tc_tags, head_ptag) & head_sect;
 
   // first faulting sector and flit counts
-  wire [1:0] load_fs = first_sector(load_mm);
-  wire [1:0] st_fs = first_sector(st_mm);
-  wire [1:0] amo_fs = first_sector(amo_mm);
-  wire [1:0] h_fs = first_sector(h_mm);
-  wire [1:0] i_fs = first_sector(i_mm);
+  wire [1:0] load_fault_sector = first_sector(load_mismatch);
+  wire [1:0] store_fault_sector = first_sector(store_mismatch);
+  wire [1:0] amo_fault_sector = first_sector(amo_mismatch);
+  wire [1:0] head_fault_sector = first_sector(head_mismatch);
+  wire [1:0] install_fault_sector = first_sector(install_mismatch);
   wire [1:0] load_flits = flits_of(sect);
-  wire [1:0] h_flits = flits_of(h_sect);
-  wire h_space = egress_space_ok[h_tenant];
+  wire [1:0] head_flits = flits_of(head_sect);
+  wire head_space = egress_space_ok[head_tenant];
   wire space = egress_space_ok[tenant];
 
   always @(*) begin
@@ -506,7 +502,7 @@ module wbl_l2_commit (
     c_inst_atags = s4_tc_tags;
     c_pop_valid = 1'b0;
     c_entry_valid = 1'b0;
-    c_entry = q_entry;
+    c_entry = mshr_entry;
 
     if (is_pick && !is_lined) begin
       // markers and anything else answer at once
@@ -529,7 +525,7 @@ module wbl_l2_commit (
           rsp_status = `WBL_ST_REQ_ERROR;
         end
       end
-    end else if (is_lined && (s4_mstale || (s4_mhit && !q_valid))) begin
+    end else if (is_lined && (s4_mstale || (s4_mhit && !mshr_valid))) begin
       squash = 1'b1;
       reason[`L2W_NOW] = 1'b1;
     end else if (is_lined && line_busy) begin
@@ -551,10 +547,10 @@ module wbl_l2_commit (
     end else if ((is_tstore || ((is_store || is_atomic) && !s4_present)) && s4_tc_stale) begin
       squash = 1'b1;
       reason[`L2W_NOW] = 1'b1;
-    end else if (is_lined && own_tonly && !q_done) begin
+    end else if (is_lined && own_tonly && !mshr_done) begin
       squash = 1'b1;
       reason[`L2W_TAG] = 1'b1;
-    end else if (is_lined && own_tonly && q_error) begin
+    end else if (is_lined && own_tonly && mshr_error) begin
       // the tag line could not be read
       if (!space) begin
         squash = 1'b1;
@@ -575,11 +571,11 @@ module wbl_l2_commit (
           hit = 1'b1;
           rsp = 1'b1;
           touch_valid = 1'b1;
-          rsp_atags = e_atags;
-          if (acq_chk && (|load_mm)) begin
+          rsp_atags = entry_atags;
+          if (acq_chk && (|load_mismatch)) begin
             rsp_status = `WBL_ST_TAG_FAULT;
-            rsp_fsect  = load_fs;
-            rsp_fatag  = e_atags[4*load_fs+:4];
+            rsp_fsect  = load_fault_sector;
+            rsp_fatag  = entry_atags[4*load_fault_sector+:4];
           end else begin
             rsv_flits = load_flits;
             rsp_sect  = sect;
@@ -592,7 +588,7 @@ module wbl_l2_commit (
       end else if (tc_refused) begin
         squash = 1'b1;
         reason[`L2W_TAG] = 1'b1;
-      end else if (!s4_present && vdirty && !wbb_space_ok[tenant]) begin
+      end else if (!s4_present && victim_writeback && !wbb_space_ok[tenant]) begin
         squash = 1'b1;
         reason[`L2W_WBB] = 1'b1;
       end else begin
@@ -618,18 +614,18 @@ module wbl_l2_commit (
           tw_entry = {1'b1, s4_sys && epoch[tenant], s4_sys, 16'd0, 4'd0, 4'd0, tenant, ltag};
           touch_valid = 1'b1;
           touch_way = s4_vway;
-          if (vdirty) begin
+          if (victim_writeback) begin
             wbb = 1'b1;
             wbb_victim = 1'b1;
-            wbb_local = v_local;
-            wbb_mask = v_dirty & v_valid;
+            wbb_local = victim_local;
+            wbb_mask = victim_dirty & victim_valid;
             data_way = s4_vway;
-            rd_mask = v_dirty & v_valid;
+            rd_mask = victim_dirty & victim_valid;
           end
         end
       end
     end else if (is_store || is_tstore) begin
-      if ((is_store && st_need_tags && !st_tags_known) || (is_tstore && !s4_tc_hit)) begin
+      if ((is_store && store_need_tags && !store_tags_known) || (is_tstore && !s4_tc_hit)) begin
         // the tag line is fetched by a tag-only mshr and the request replays when it arrives
         if (tc_refused) begin
           squash = 1'b1;
@@ -666,51 +662,51 @@ module wbl_l2_commit (
             end
           end
         end
-      end else if (chk_on && (|st_mm) && (mode == `WBL_MODE_SYNC)) begin
+      end else if (chk_on && (|store_mismatch) && (mode == `WBL_MODE_SYNC)) begin
         commit = 1'b1;
         rsp = 1'b1;
         rsp_status = `WBL_ST_TAG_FAULT;
-        rsp_fsect = st_fs;
-        rsp_fatag = st_atags[4*st_fs+:4];
-      end else if (st_need_wbb && !wbb_space_ok[tenant]) begin
+        rsp_fsect = store_fault_sector;
+        rsp_fatag = store_atags[4*store_fault_sector+:4];
+      end else if (store_need_wbb && !wbb_space_ok[tenant]) begin
         squash = 1'b1;
         reason[`L2W_WBB] = 1'b1;
       end else begin
         commit = 1'b1;
         rsp = 1'b1;
         // async mode performs the store and still reports the fault to the l1
-        if (chk_on && (|st_mm)) begin
+        if (chk_on && (|store_mismatch)) begin
           rsp_status = `WBL_ST_TAG_FAULT;
-          rsp_fsect  = st_fs;
-          rsp_fatag  = st_atags[4*st_fs+:4];
+          rsp_fsect  = store_fault_sector;
+          rsp_fatag  = store_atags[4*store_fault_sector+:4];
         end
         if (s4_present) begin
-          rd_mask = st_upd;
-          w6_mask = st_upd;
+          rd_mask = store_update;
+          w6_mask = store_update;
           touch_valid = 1'b1;
-          tw_entry[`L2E_VALID_LSB+:4] = e_valid | (sbe & full);
-          tw_entry[`L2E_DIRTY_LSB+:4] = s4_sys ? e_dirty : (e_dirty | st_upd);
-          tag_write = (tw_entry[`L2E_VALID_LSB+:4] != e_valid) || (tw_entry[`L2E_DIRTY_LSB+:4] != e_dirty);
-        end else if (st_alloc) begin
+          tw_entry[`L2E_VALID_LSB+:4] = entry_valid | (be_sectors & full_sectors);
+          tw_entry[`L2E_DIRTY_LSB+:4] = s4_sys ? entry_dirty : (entry_dirty | store_update);
+          tag_write = (tw_entry[`L2E_VALID_LSB+:4] != entry_valid) || (tw_entry[`L2E_DIRTY_LSB+:4] != entry_dirty);
+        end else if (store_alloc) begin
           tag_write = 1'b1;
           tw_way = s4_vway;
-          tw_entry = {1'b0, 1'b0, 1'b0, st_atags, sbe, sbe, tenant, ltag};
+          tw_entry = {1'b0, 1'b0, 1'b0, store_atags, be_sectors, be_sectors, tenant, ltag};
           touch_valid = 1'b1;
           touch_way = s4_vway;
           data_way = s4_vway;
-          w6_mask = sbe;
-          if (st_vdirty) begin
+          w6_mask = be_sectors;
+          if (store_victim_writeback) begin
             wbb_victim = 1'b1;
-            wbb_local = v_local;
-            wbb_mask = v_dirty & v_valid;
-            rd_mask = v_dirty & v_valid;
+            wbb_local = victim_local;
+            wbb_mask = victim_dirty & victim_valid;
+            rd_mask = victim_dirty & victim_valid;
           end
         end
-        if (st_need_wbb) begin
+        if (store_need_wbb) begin
           wbb = 1'b1;
-          wbb_sys = s4_sys && !st_vdirty;
-          if (!st_vdirty) begin
-            wbb_mask = st_wt ? sbe : st_wa;
+          wbb_sys = s4_sys && !store_victim_writeback;
+          if (!store_victim_writeback) begin
+            wbb_mask = store_write_through ? be_sectors : store_write_around;
           end
         end
       end
@@ -722,8 +718,8 @@ module wbl_l2_commit (
         commit = 1'b1;
         rsp = 1'b1;
         rsp_status = `WBL_ST_TAG_FAULT;
-        rsp_fsect = amo_fs;
-        rsp_fatag = st_atags[4*amo_fs+:4];
+        rsp_fsect = amo_fault_sector;
+        rsp_fatag = store_atags[4*amo_fault_sector+:4];
       end else if (amo_hit && s4_sys && !wbb_space_ok[tenant]) begin
         squash = 1'b1;
         reason[`L2W_WBB] = 1'b1;
@@ -736,8 +732,8 @@ module wbl_l2_commit (
         wbb_sys = s4_sys;
         rd_mask = sect;
         touch_valid = 1'b1;
-        tw_entry[`L2E_DIRTY_LSB+:4] = e_dirty | (s4_sys ? 4'd0 : sect);
-        tag_write = ((tw_entry[`L2E_DIRTY_LSB+:4] & sect) != (e_dirty & sect));
+        tw_entry[`L2E_DIRTY_LSB+:4] = entry_dirty | (s4_sys ? 4'd0 : sect);
+        tag_write = ((tw_entry[`L2E_DIRTY_LSB+:4] & sect) != (entry_dirty & sect));
       end else if (!a_ok) begin
         squash = 1'b1;
         reason[`L2W_MSHR] = 1'b1;
@@ -747,7 +743,7 @@ module wbl_l2_commit (
       end else if (tc_refused) begin
         squash = 1'b1;
         reason[`L2W_TAG] = 1'b1;
-      end else if (!s4_present && vdirty && !wbb_space_ok[tenant]) begin
+      end else if (!s4_present && victim_writeback && !wbb_space_ok[tenant]) begin
         squash = 1'b1;
         reason[`L2W_WBB] = 1'b1;
       end else begin
@@ -772,60 +768,60 @@ module wbl_l2_commit (
           tw_entry = {1'b1, s4_sys && epoch[tenant], s4_sys, 16'd0, 4'd0, 4'd0, tenant, ltag};
           touch_valid = 1'b1;
           touch_way = s4_vway;
-          if (vdirty) begin
+          if (victim_writeback) begin
             wbb = 1'b1;
             wbb_victim = 1'b1;
-            wbb_local = v_local;
-            wbb_mask = v_dirty & v_valid;
+            wbb_local = victim_local;
+            wbb_mask = victim_dirty & victim_valid;
             data_way = s4_vway;
-            rd_mask = v_dirty & v_valid;
+            rd_mask = victim_dirty & victim_valid;
           end
         end
       end
     end else if (kind == `L2K_INSTALL) begin
       c_inst_valid = 1'b1;
-      rsp_tenant = h_tenant;
-      rsp_dst = q_head[`L2T_SRC_LSB+:4];
-      rsp_rid = q_head[`L2T_RID_LSB+:7];
-      data_way = q_way;
-      tw_way = q_way;
-      tw_entry = {1'b1, q_entry, ltag};
-      if (q_error) begin
+      rsp_tenant = head_tenant;
+      rsp_dst = mshr_head[`L2T_SRC_LSB+:4];
+      rsp_rid = mshr_head[`L2T_RID_LSB+:7];
+      data_way = mshr_way;
+      tw_way = mshr_way;
+      tw_entry = {1'b1, mshr_entry, ltag};
+      if (mshr_error) begin
         c_inst_ok = 1'b1;
-        tag_write = q_alloc;
+        tag_write = mshr_alloc;
         tw_entry[`L2E_PEND] = 1'b0;
-        if ((q_count != 3'd0) && h_space) begin
+        if ((mshr_count != 3'd0) && head_space) begin
           c_pop_valid = 1'b1;
           rsp = 1'b1;
           rsp_status = `WBL_ST_BUS_ERROR;
         end
       end else begin
-        c_inst_written = q_alloc && with_data;
-        wr_mask = (q_alloc && with_data) ? q_fetched : 4'd0;
+        c_inst_written = mshr_alloc && with_data;
+        wr_mask = (mshr_alloc && with_data) ? mshr_fetched : 4'd0;
         if (s4_tc_hit) begin
           c_inst_ok = 1'b1;
-          tag_write = q_alloc && !q_has_amo;
+          tag_write = mshr_alloc && !mshr_has_amo;
           tw_entry[`L2E_PEND] = 1'b0;
-          tw_entry[`L2E_VALID_LSB+:4] = q_entry[`L2E_VALID_LSB-22+:4] | q_fetched;
+          tw_entry[`L2E_VALID_LSB+:4] = mshr_entry[`L2E_VALID_LSB-22+:4] | mshr_fetched;
           tw_entry[`L2E_ATAGS_LSB+:16] = s4_tc_tags;
-          c_entry_valid = q_has_amo;
+          c_entry_valid = mshr_has_amo;
           c_entry = inst_entry;
-          if ((q_count != 3'd0) && h_space && !h_amo) begin
+          if ((mshr_count != 3'd0) && head_space && !head_amo) begin
             c_pop_valid = 1'b1;
             rsp = 1'b1;
             rsp_atags = s4_tc_tags;
-            if (h_chk && (|i_mm)) begin
+            if (head_check && (|install_mismatch)) begin
               rsp_status = `WBL_ST_TAG_FAULT;
-              rsp_fsect  = i_fs;
-              rsp_fatag  = s4_tc_tags[4*i_fs+:4];
+              rsp_fsect  = install_fault_sector;
+              rsp_fatag  = s4_tc_tags[4*install_fault_sector+:4];
             end else begin
-              rsv_flits = h_flits;
-              rsp_sect  = h_sect;
-              pipe_mask = with_data ? q_fetched : 4'd0;
-              rd_mask   = h_sect & ~(with_data ? q_fetched : 4'd0);
+              rsv_flits = head_flits;
+              rsp_sect  = head_sect;
+              pipe_mask = with_data ? mshr_fetched : 4'd0;
+              rd_mask   = head_sect & ~(with_data ? mshr_fetched : 4'd0);
             end
           end
-        end else if (!q_waiting_tags) begin
+        end else if (!mshr_waiting_tags) begin
           // the tag line left the tag cache before the install
           c_rearm_valid = 1'b1;
           tca = (tag_path == `L2TS_OWN);
@@ -833,50 +829,50 @@ module wbl_l2_commit (
         end
       end
       // a stale line keeps its pending way while its parked targets read it, then frees it
-      if (q_stale && c_inst_ok) begin
-        tag_write = q_alloc && (q_error || (q_count == 3'd0) || ((q_count == 3'd1) && c_pop_valid));
+      if (mshr_stale && c_inst_ok) begin
+        tag_write = mshr_alloc && (mshr_error || (mshr_count == 3'd0) || ((mshr_count == 3'd1) && c_pop_valid));
         tw_entry = {`L2E_W{1'b0}};
       end
     end else if (kind == `L2K_ANSWER) begin
-      rsp_tenant = h_tenant;
-      rsp_dst = q_head[`L2T_SRC_LSB+:4];
-      rsp_rid = q_head[`L2T_RID_LSB+:7];
-      data_way = q_way;
-      tw_way = q_way;
+      rsp_tenant = head_tenant;
+      rsp_dst = mshr_head[`L2T_SRC_LSB+:4];
+      rsp_rid = mshr_head[`L2T_RID_LSB+:7];
+      data_way = mshr_way;
+      tw_way = mshr_way;
       tw_entry = {1'b0, amo_entry, ltag};
-      if ((q_count != 3'd0) && h_space && !(h_amo && amo_out && !q_error && !wbb_space_ok[tenant])) begin
+      if ((mshr_count != 3'd0) && head_space && !(head_amo && amo_out && !mshr_error && !wbb_space_ok[tenant])) begin
         c_pop_valid = 1'b1;
-        rsp_atags   = q_atags;
-        if (q_error) begin
+        rsp_atags   = mshr_atags;
+        if (mshr_error) begin
           rsp = 1'b1;
           rsp_status = `WBL_ST_BUS_ERROR;
-        end else if (h_chk && (|h_mm)) begin
+        end else if (head_check && (|head_mismatch)) begin
           rsp = 1'b1;
           rsp_status = `WBL_ST_TAG_FAULT;
-          rsp_fsect = h_fs;
-          rsp_fatag = q_atags[4*h_fs+:4];
-        end else if (h_amo) begin
+          rsp_fsect = head_fault_sector;
+          rsp_fatag = mshr_atags[4*head_fault_sector+:4];
+        end else if (head_amo) begin
           // performed on the line as installed, or on the fill data when no way was taken
           amo = 1'b1;
-          amo_ram = q_alloc;
+          amo_ram = mshr_alloc;
           amo_wbb = amo_out;
-          amo_fill = !q_alloc;
+          amo_fill = !mshr_alloc;
           wbb_sys = slot_sys;
-          rd_mask = q_alloc ? h_sect : 4'd0;
-          c_entry_valid = q_alloc;
+          rd_mask = mshr_alloc ? head_sect : 4'd0;
+          c_entry_valid = mshr_alloc;
           c_entry = amo_entry;
         end else begin
           rsp = 1'b1;
-          rsv_flits = h_flits;
-          rsp_sect = h_sect;
-          pipe_mask = q_alloc ? 4'd0 : 4'hf;
-          rd_mask = q_alloc ? h_sect : 4'd0;
+          rsv_flits = head_flits;
+          rsp_sect = head_sect;
+          pipe_mask = mshr_alloc ? 4'd0 : 4'hf;
+          rd_mask = mshr_alloc ? head_sect : 4'd0;
         end
-        if (!(h_amo && !q_error && !(h_chk && (|h_mm)))) begin
-          tw_entry = {1'b0, q_entry, ltag};
+        if (!(head_amo && !mshr_error && !(head_check && (|head_mismatch)))) begin
+          tw_entry = {1'b0, mshr_entry, ltag};
         end
-        tag_write = amo_last || (q_stale && q_alloc && !q_error && (q_count == 3'd1));
-        if (q_stale) begin
+        tag_write = amo_last || (mshr_stale && mshr_alloc && !mshr_error && (mshr_count == 3'd1));
+        if (mshr_stale) begin
           tw_entry = {`L2E_W{1'b0}};
         end
       end
@@ -894,7 +890,7 @@ module wbl_l2_commit (
   // mshr and tag side effects
   assign c_end_valid = (kind == `L2K_INSTALL) || (kind == `L2K_ANSWER);
   assign slot_write = is_atomic && (c_alloc_tgt_valid || c_park_valid);
-  assign slot_release = c_pop_valid && h_amo;
+  assign slot_release = c_pop_valid && head_amo;
   assign line_now = free_now || slot_release;
   assign c_alloc_entry = tw_entry[`L2E_EPOCH:`L2E_OWNER_LSB];
   assign c_alloc_sys = s4_sys;
@@ -912,7 +908,7 @@ module wbl_l2_commit (
   assign sq_valid = squash;
   assign sq_tenant = tenant;
   assign tw_set = set;
-  assign tw_tenant = ((kind == `L2K_PICK) || (kind == `L2K_WALK)) ? tenant : q_tenant;
+  assign tw_tenant = ((kind == `L2K_PICK) || (kind == `L2K_WALK)) ? tenant : mshr_tenant;
   assign touch_set = set;
 
   assign m_commit_valid = commit;
@@ -933,7 +929,7 @@ module wbl_l2_commit (
   assign m_tcu_tag = ptag;
   assign m_tca_valid = tca;
   assign m_tca_local = local_line;
-  assign m_tca_tenant = (kind == `L2K_PICK) ? tenant : q_tenant;
+  assign m_tca_tenant = (kind == `L2K_PICK) ? tenant : mshr_tenant;
   assign m_tca_id = tca_id;
 
   genvar g;
@@ -944,50 +940,27 @@ module wbl_l2_commit (
     end
   endgenerate
 
-  // channel sleep and wake
-  reg [WW-1:0] wait_reg[0:TN-1];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      line_recent_reg <= {RECENT{1'b0}};
-      tag_recent_reg  <= {RECENT{1'b0}};
-    end else begin
-      line_recent_reg <= {line_recent_reg[RECENT-2:0], line_now};
-      tag_recent_reg  <= {tag_recent_reg[RECENT-2:0], tag_done_event};
-    end
-  end
-
-  wire [WW-1:0] cond [0:TN-1];
-  wire [TN-1:0] wake;
-  generate
-    for (g = 0; g < TN; g = g + 1) begin : g_wake
-      wire [WW-1:0] waiting = (squash && (tenant == g)) ? reason : wait_reg[g];
-
-      assign cond[g] = {
-        !walk_busy[g],
-        release_wake[g] && !through_busy[g],
-        tag_event || tcl_wake[g],
-        line_event,
-        (free_now && (free_tenant == g)) || (free_soon && (free_soon_tenant == g)),
-        wbb_space_ok[g],
-        egress_space_ok[g],
-        1'b1
-      };
-      assign wake[g] = |(waiting & cond[g]);
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          wait_reg[g] <= {WW{1'b0}};
-        end else if (wake[g]) begin
-          wait_reg[g] <= {WW{1'b0}};
-        end else if (squash && (tenant == g)) begin
-          wait_reg[g] <= reason;
-        end
-      end
-    end
-  endgenerate
-
-  assign m_wake = wake;
+  wbl_l2_wake u_wake (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_squash_valid  (squash),
+      .s_squash_tenant (tenant),
+      .s_squash_reason (reason),
+      .line_now        (line_now),
+      .free_now        (free_now),
+      .free_tenant     (free_tenant),
+      .free_soon       (free_soon),
+      .free_soon_tenant(free_soon_tenant),
+      .tag_done_event  (tag_done_event),
+      .tcl_wake        (tcl_wake),
+      .wbb_space_ok    (wbb_space_ok),
+      .egress_space_ok (egress_space_ok),
+      .release_wake    (release_wake),
+      .through_busy    (through_busy),
+      .walk_busy       (walk_busy),
+      .tag_event       (tag_event),
+      .m_wake          (m_wake)
+  );
 
   // slot to data stages
   always @(posedge clk) begin
