@@ -345,7 +345,8 @@ module wbl_l2_commit (
   wire load_park_ok = mshr_park_ok && !(mshr_has_amo && !mshr_alloc);
   // an allocated line stays pending until the last target of an mshr with atomics is answered, so
   // its way cannot be taken as a victim while the atomics still write it
-  wire amo_park_ok = mshr_park_ok && slot_ok && (mshr_alloc ? (!mshr_installed || mshr_has_amo) : !mshr_has_amo);
+  wire amo_park_ok = mshr_park_ok && slot_ok &&
+      (mshr_alloc ? (!mshr_installed || mshr_has_amo) : !mshr_has_amo);
   // a parked atomic on a system line or without a way writes its result to memory
   wire amo_through = s4_sys || (line_busy ? !mshr_alloc : !(s4_present || s4_vok));
   assign c_tgt = {
@@ -404,7 +405,9 @@ module wbl_l2_commit (
   wire store_need_tags = chk_on || store_alloc;
   wire [3:0] store_mismatch = mismatch(store_atags, ptag) & be_sectors;
   wire [3:0] store_update = be_sectors & (entry_valid | full_sectors);
-  wire [3:0] store_write_around = s4_present ? (s4_sys ? 4'd0 : (be_sectors & ~entry_valid & ~full_sectors)) : (store_alloc ? 4'd0 : be_sectors);
+  wire [3:0] store_write_around = s4_present ?
+      (s4_sys ? 4'd0 : (be_sectors & ~entry_valid & ~full_sectors)) :
+      (store_alloc ? 4'd0 : be_sectors);
   wire store_write_through = s4_present && s4_sys;
   wire store_victim_writeback = store_alloc && victim_writeback;
   wire store_need_wbb = (|store_write_around) || store_write_through || store_victim_writeback;
@@ -417,7 +420,9 @@ module wbl_l2_commit (
   localparam ENTRY_VALID = `L2E_VALID_LSB - `L2E_OWNER_LSB;
   localparam ENTRY_ATAGS = `L2E_ATAGS_LSB - `L2E_OWNER_LSB;
   wire [28:0] amo_entry = {
-    mshr_entry[28:ENTRY_DIRTY+4], mshr_entry[ENTRY_DIRTY+:4] | (slot_sys ? 4'd0 : head_sect), mshr_entry[ENTRY_DIRTY-1:0]
+    mshr_entry[28:ENTRY_DIRTY+4],
+    mshr_entry[ENTRY_DIRTY+:4] | (slot_sys ? 4'd0 : head_sect),
+    mshr_entry[ENTRY_DIRTY-1:0]
   };
   wire [28:0] inst_entry = {
     mshr_entry[28:ENTRY_ATAGS+16],
@@ -686,7 +691,8 @@ module wbl_l2_commit (
           touch_valid = 1'b1;
           tw_entry[`L2E_VALID_LSB+:4] = entry_valid | (be_sectors & full_sectors);
           tw_entry[`L2E_DIRTY_LSB+:4] = s4_sys ? entry_dirty : (entry_dirty | store_update);
-          tag_write = (tw_entry[`L2E_VALID_LSB+:4] != entry_valid) || (tw_entry[`L2E_DIRTY_LSB+:4] != entry_dirty);
+          tag_write = (tw_entry[`L2E_VALID_LSB+:4] != entry_valid) ||
+              (tw_entry[`L2E_DIRTY_LSB+:4] != entry_dirty);
         end else if (store_alloc) begin
           tag_write = 1'b1;
           tw_way = s4_vway;
@@ -830,7 +836,8 @@ module wbl_l2_commit (
       end
       // a stale line keeps its pending way while its parked targets read it, then frees it
       if (mshr_stale && c_inst_ok) begin
-        tag_write = mshr_alloc && (mshr_error || (mshr_count == 3'd0) || ((mshr_count == 3'd1) && c_pop_valid));
+        tag_write = mshr_alloc &&
+            (mshr_error || (mshr_count == 3'd0) || ((mshr_count == 3'd1) && c_pop_valid));
         tw_entry = {`L2E_W{1'b0}};
       end
     end else if (kind == `L2K_ANSWER) begin
@@ -840,7 +847,8 @@ module wbl_l2_commit (
       data_way = mshr_way;
       tw_way = mshr_way;
       tw_entry = {1'b0, amo_entry, ltag};
-      if ((mshr_count != 3'd0) && head_space && !(head_amo && amo_out && !mshr_error && !wbb_space_ok[tenant])) begin
+      if ((mshr_count != 3'd0) && head_space &&
+          !(head_amo && amo_out && !mshr_error && !wbb_space_ok[tenant])) begin
         c_pop_valid = 1'b1;
         rsp_atags   = mshr_atags;
         if (mshr_error) begin
