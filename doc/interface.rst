@@ -480,10 +480,11 @@ Acquire
   of the SM read the slice. At SYS scope the L1 also sends a system-acquire
   marker to every slice before the invalidation and waits for all eight
   acknowledgments. Each slice then treats every system-attribute line of that
-  tenant as invalid, so later accesses read memory. A slice then clears those
-  lines one set per slot of the tenant's own weight share (256 slots), and a
-  further system-acquire marker of the tenant is acknowledged only after that.
-  A SYS-scope acquire load of a system-attribute line always reads memory. An ACQUIRE fence performs the
+  tenant as invalid, so later accesses read memory. The slice then clears those
+  lines in 256 steps of one set each, every step taking a pipeline slot from
+  the tenant's own share, and acknowledges a further system-acquire marker of
+  the tenant only after the last step. A SYS-scope acquire load of a
+  system-attribute line always reads memory. An ACQUIRE fence performs the
   invalidation, with the markers at SYS scope, and responds. When a slice
   answers a system-acquire marker with a status other than OKAY, the acquire
   is answered with the highest status among the eight answers, with zero data,
