@@ -337,6 +337,14 @@ such an MSHR come from the fill buffer, which the atomic does not update. The lo
 waits and misses again once the MSHR is freed, and its read is ordered behind the
 atomic's write-around by the write tracking of the memory side.
 
+The MSHR is freed when the atomic's answer slot commits, six cycles before the result
+is pushed to the write-back buffer. The commit therefore keeps the line held for those
+six cycles (``around_hold_reg``), and every pick of the line that reaches commit while
+it is held squashes and sleeps on the line, to be woken when the hold ends. A later
+request of the line thus cannot read memory or write the line before the atomic's
+result is in the write-back buffer. Only one such hold is needed, because a slice
+performs at most one atomic every six cycles.
+
 A parked atomic is performed in its own answer slot, in target order, so loads parked
 before it see the fill data and loads parked after it see its result, and several
 atomics on one MSHR each see the result of the one before. The install slot never
@@ -396,7 +404,9 @@ performs at most one atomic every six cycles.
 
 The answer is one flit with status OKAY, ``sect`` = 0, ``last`` = 1, ``half`` the
 element's half and the old value in ``data[63:0]`` (bits 63:32 zero for a 32-bit
-element). A CAS whose compare fails writes nothing and still returns the old value.
+element). ``atags`` holds the allocation tag of the element's sector at that sector's
+place and zero elsewhere. The tag is taken at commit from the line, or from the MSHR
+for a parked atomic, and travels through the ALU with the routing fields. A CAS whose compare fails writes nothing and still returns the old value.
 
 Markers and other operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

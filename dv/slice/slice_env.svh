@@ -443,6 +443,10 @@ class slice_env;
           fail($sformatf(
                "%s amo %0d wide %0b: old value %h, expected %h", who, r.amo, r.amow, seen, want));
         if (half != int'(|r.be[127:64])) fail($sformatf("%s: atomic response half %0d", who, half));
+        for (int s = 0; s < 4; s++)
+          if (atags[4*s+:4] != (r.sect[s] ? r.exp_atags[4*s+:4] : 4'h0))
+            fail($sformatf("%s: atomic response atag %h in sector %0d, expected %h", who,
+                           atags[4*s+:4], s, r.sect[s] ? r.exp_atags[4*s+:4] : 4'h0));
       end
     end
     if (last) begin

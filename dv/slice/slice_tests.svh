@@ -728,6 +728,36 @@ task automatic wait_answer(input int tenant, input logic [2:0] op, output longin
   end
 endtask
 
+// a tag store and a checked store whose tag line cannot be read are each answered BUS_ERROR once,
+// within a bounded time, by the replay that finds its failed tag-only mshr
+task automatic t_tonly_tag_error();
+  logic [29:0] e = {30'h0002_3456 << 5};
+  logic [36:0] tag_addr = wbl_tag_line_addr(TAG_BASE, e);
+  longint t_done;
+  set_read_error(tag_addr, tag_addr + 37'd63, 0);
+  model.force_status = `WBL_ST_BUS_ERROR;
+  tag_store(0, e, 4'b0001, 4'h3);
+  wait_answer(0, `WBL_OP_TAG_STORE, t_done);
+  if (t_done < 0) begin
+    fail("tag store on a failing tag line not answered");
+    return;
+  end
+  set_mode(0, MODE_SYNC);
+  store(0, e + 30'd1, sector_be(4'b0010));
+  wait_answer(0, `WBL_OP_STORE, t_done);
+  if (t_done < 0) begin
+    fail("checked store on a failing tag line not answered");
+    return;
+  end
+  drain();
+  model.force_status = -1;
+  set_read_error('1, '0, 0);
+  set_mode(0, MODE_OFF);
+  load(0, e);
+  load(0, e + 30'd1);
+  drain();
+endtask
+
 task automatic t_markers();
   logic [29:0] sys_lines[8];
   logic [29:0] plain = ll(100, 40);
@@ -1175,6 +1205,7 @@ task automatic run_test(input string name);
     "tagcache_miss": t_tagcache_miss();
     "dirty_tag_evict": t_dirty_tag_evict();
     "errors": t_errors();
+    "tonly_tag_error": t_tonly_tag_error();
     "mshr_reserved": t_mshr_reserved();
     "mask_shrink": t_mask_shrink();
     "atomics": t_atomics();

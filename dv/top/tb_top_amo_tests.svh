@@ -21,8 +21,10 @@
                            input logic [1:0] sem, input logic [1:0] scope);
     logic [63:0] current;
     logic [63:0] want;
+    logic [15:0] want_atags;
     wbl_rsp_t rsp;
     current = element_of(model.expected_data(line), offset, wide);
+    want_atags = model.expected_tags(line) & (16'hf << (4 * (offset / 32)));
     do_req(s, stim.rq_atomic(tenant, warp, line, amo, wide, offset, operand, compare, 4'h0, sem,
                              scope), rsp);
     // the scoreboard hands the response to the model in the same edge
@@ -34,6 +36,9 @@
     if (rsp.data[63:0] !== current)
       fail($sformatf("atomic %0d wide %0d on line 0x%h: old value %h, expected %h", amo, wide, line,
                      rsp.data[63:0], current));
+    if (rsp.atags !== want_atags)
+      fail($sformatf("atomic %0d wide %0d on line 0x%h: atags %h, expected %h", amo, wide, line,
+                     rsp.atags, want_atags));
     want = amo_result(amo, wide, current, operand, compare);
     if (element_of(model.expected_data(line), offset, wide) !== want)
       fail($sformatf("atomic %0d wide %0d on line 0x%h: model result %h, expected %h", amo, wide,

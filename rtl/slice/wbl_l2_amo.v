@@ -14,6 +14,7 @@ module wbl_l2_amo (
     input wire [    `WBL_TENANT_W-1:0] s_tenant,
     input wire [        `WBL_SM_W-1:0] s_dst,
     input wire [       `WBL_RID_W-1:0] s_rid,
+    input wire [ `WBL_LINE_ATAG_W-1:0] s_atags,
     input wire [                 63:0] s_operand,
     input wire [                 63:0] s_compare,
     input wire [   `WBL_LINE_BITS-1:0] s_line,
@@ -40,17 +41,18 @@ module wbl_l2_amo (
     output wire                         m_wbb_sys,
 
     // answer
-    output wire                     m_rsp_valid,
-    output wire [`WBL_TENANT_W-1:0] m_rsp_tenant,
-    output wire [    `WBL_SM_W-1:0] m_rsp_dst,
-    output wire [   `WBL_RID_W-1:0] m_rsp_rid,
-    output wire                     m_rsp_half,
-    output wire [             63:0] m_rsp_old
+    output wire                        m_rsp_valid,
+    output wire [   `WBL_TENANT_W-1:0] m_rsp_tenant,
+    output wire [       `WBL_SM_W-1:0] m_rsp_dst,
+    output wire [      `WBL_RID_W-1:0] m_rsp_rid,
+    output wire                        m_rsp_half,
+    output reg  [`WBL_LINE_ATAG_W-1:0] m_rsp_atags,
+    output wire [                63:0] m_rsp_old
 );
 
   localparam SECTOR_BITS = 256;
   localparam WORDS = `WBL_LINE_BITS / 32;
-  localparam TAG_W = `WBL_TENANT_W + `WBL_SM_W + `WBL_RID_W;
+  localparam TAG_W = `WBL_ATAG_W + `WBL_TENANT_W + `WBL_SM_W + `WBL_RID_W;
 
   // element select from the line read
   wire [`WBL_LINE_BITS-1:0] line = s_fill ? s_fill_line : s_line;
@@ -104,7 +106,7 @@ module wbl_l2_amo (
       alu_old_reg <= {s_wide ? old_high : 32'd0, old_low};
       alu_operand_reg <= s_operand;
       alu_compare_reg <= s_compare;
-      alu_tag_reg <= {s_tenant, s_dst, s_rid};
+      alu_tag_reg <= {s_atags[`WBL_ATAG_W*s_word[4:3]+:`WBL_ATAG_W], s_tenant, s_dst, s_rid};
       word_reg <= s_word;
       set_reg <= s_set;
       way_reg <= s_way;
@@ -167,7 +169,7 @@ module wbl_l2_amo (
   end
 
   assign m_wbb_valid = result_valid && wbb_reg;
-  assign m_wbb_tenant = result_tag[TAG_W-1-:`WBL_TENANT_W];
+  assign m_wbb_tenant = result_tag[TAG_W-`WBL_ATAG_W-1-:`WBL_TENANT_W];
   assign m_wbb_local = local_reg;
   assign m_wbb_data = {(`WBL_LINE_BITS / SECTOR_BITS) {m_write_data}};
   assign m_wbb_sys = sys_reg;
@@ -178,8 +180,14 @@ module wbl_l2_amo (
   assign m_write_sector = word_reg[4:3];
 
   assign m_rsp_valid = result_valid;
-  assign {m_rsp_tenant, m_rsp_dst, m_rsp_rid} = result_tag;
+  assign {m_rsp_tenant, m_rsp_dst, m_rsp_rid} = result_tag[TAG_W-`WBL_ATAG_W-1:0];
   assign m_rsp_half = word_reg[4];
+
+  // the answer carries the allocation tag of the element's sector only
+  always @(*) begin
+    m_rsp_atags = {`WBL_LINE_ATAG_W{1'b0}};
+    m_rsp_atags[`WBL_ATAG_W*word_reg[4:3]+:`WBL_ATAG_W] = result_tag[TAG_W-1-:`WBL_ATAG_W];
+  end
   assign m_rsp_old = result_old;
 
 endmodule

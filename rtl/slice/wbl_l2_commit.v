@@ -174,6 +174,8 @@ module wbl_l2_commit (
   localparam TN = `WBL_NUM_TENANT;
   localparam WW = `L2W_W;
   localparam RECENT = 4;
+  // commit of an atomic answer to its write-back push (t + 4 to t + 10)
+  localparam AMO_PUSH_DELAY = 6;
 
   // slot fields
   wire [`L2K_W-1:0] kind = s4_hdr[`L2H_KIND_LSB+:`L2K_W];
@@ -328,6 +330,13 @@ module wbl_l2_commit (
   reg amo_ram;
   reg amo_wbb;
   reg amo_fill;
+
+  // a line whose atomic result is on its way around the l2
+  reg                         around_hold_reg;
+  reg [                  2:0] around_count_reg;
+  reg [`WBL_LOCAL_LINE_W-1:0] around_local_reg;
+  wire around_busy = around_hold_reg && (around_local_reg == local_line);
+  wire around_done = around_hold_reg && (around_count_reg == 3'd1);
 
   wire own_tonly = s4_mhit && q_valid && q_tag_only && (q_tenant == tenant);
   wire line_busy = s4_mhit && q_valid && !own_tonly;
@@ -515,6 +524,11 @@ module wbl_l2_commit (
     end else if (is_lined && (s4_mstale || (s4_mhit && !q_valid))) begin
       squash = 1'b1;
       reason[`L2W_NOW] = 1'b1;
+    end else if (is_lined && around_busy) begin
+      // The mshr is already free, but the result only reaches the write-back buffer at t + 10.
+      // A later request of the line waits for it, so it can never read or write the line first.
+      squash = 1'b1;
+      reason[`L2W_LINE] = 1'b1;
     end else if (is_lined && line_busy) begin
       // ordered behind the line's mshr
       if (is_load && load_park_ok) begin
@@ -717,6 +731,7 @@ module wbl_l2_commit (
         amo_ram = 1'b1;
         amo_wbb = s4_sys;
         wbb_sys = s4_sys;
+        rsp_atags = e_atags;
         rd_mask = sect;
         touch_valid = 1'b1;
         tw_entry[`L2E_DIRTY_LSB+:4] = e_dirty | (s4_sys ? 4'd0 : sect);
@@ -868,7 +883,7 @@ module wbl_l2_commit (
   assign c_end_valid = (kind == `L2K_INSTALL) || (kind == `L2K_ANSWER);
   assign slot_write = is_atomic && (c_alloc_tgt_valid || c_park_valid);
   assign slot_release = c_pop_valid && h_amo;
-  assign line_now = free_now || slot_release;
+  assign line_now = free_now || slot_release || around_done;
   assign c_alloc_entry = tw_entry[`L2E_EPOCH:`L2E_OWNER_LSB];
 
   assign b_valid = tw_valid || c_alloc_valid;
@@ -910,6 +925,26 @@ module wbl_l2_commit (
       assign miss_event[g] = miss && is_load && (tenant == g);
     end
   endgenerate
+
+  // write-around hold
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      around_hold_reg  <= 1'b0;
+      around_count_reg <= 3'd0;
+    end else if (amo && amo_fill) begin
+      around_hold_reg  <= 1'b1;
+      around_count_reg <= AMO_PUSH_DELAY[2:0];
+    end else if (around_hold_reg) begin
+      around_hold_reg  <= !around_done;
+      around_count_reg <= around_count_reg - 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (amo && amo_fill) begin
+      around_local_reg <= local_line;
+    end
+  end
 
   // channel sleep and wake
   reg [WW-1:0] wait_reg[0:TN-1];

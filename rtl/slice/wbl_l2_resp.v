@@ -144,6 +144,7 @@ module wbl_l2_resp (
   wire [        `WBL_SM_W-1:0] amo_rsp_dst;
   wire [       `WBL_RID_W-1:0] amo_rsp_rid;
   wire                         amo_rsp_half;
+  wire [ `WBL_LINE_ATAG_W-1:0] amo_rsp_atags;
   wire [                 63:0] amo_rsp_old;
 
   wbl_l2_amo u_amo (
@@ -158,6 +159,7 @@ module wbl_l2_resp (
       .s_tenant      (s6_rsp_tenant),
       .s_dst         (s6_rsp_dst),
       .s_rid         (s6_rsp_rid),
+      .s_atags       (s6_rsp_atags),
       .s_operand     (s6_amo_operand),
       .s_compare     (s6_amo_compare),
       .s_line        (ram_rdata),
@@ -183,6 +185,7 @@ module wbl_l2_resp (
       .m_rsp_dst     (amo_rsp_dst),
       .m_rsp_rid     (amo_rsp_rid),
       .m_rsp_half    (amo_rsp_half),
+      .m_rsp_atags   (amo_rsp_atags),
       .m_rsp_old     (amo_rsp_old)
   );
 
@@ -296,7 +299,7 @@ module wbl_l2_resp (
           amo_rsp_half,
           1'b1,
           4'd0,
-          16'd0,
+          amo_rsp_atags,
           2'd0,
           4'd0,
           {
