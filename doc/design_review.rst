@@ -41,7 +41,8 @@ First review
      - A stale MSHR accepts no new target. A request meeting it sleeps on its
        channel until the MSHR completes and then misses afresh. The flip marks
        only the flipping tenant's MSHRs of system-attribute lines.
-     - message-level model ``BUG`` 2, and ``pm_dr2_stale_mshr``
+     - message-level model ``BUG`` 2, and ``pm_dr2_stale_mshr`` (top level
+       and slice unit)
    * - DR3
      - Nothing acknowledged the system-acquire marker, so the L1 could
        invalidate and answer before a slice had flipped its epoch. The epoch
@@ -55,8 +56,9 @@ First review
        marker of the tenant waits until the walk ends.
      - message-level model ``BUG`` 7 (acknowledgment) and 4 (walk), L1 unit
        tests ``sys_acquire`` and ``sys_refused`` (the L1 holds the answer until
-       eight acknowledgments), and ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``
-       and ``fig_sys_acquire_loaded``
+       eight acknowledgments), ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``
+       and ``fig_sys_acquire_loaded``, and slice unit tests
+       ``pm_dr3_walk_wait`` and ``reset_mid_walk``
    * - DR4
      - A missing atomic was replayed from its channel. With a persistent read
        error, a fill that allocates nothing or a stale MSHR, every replay
@@ -213,9 +215,11 @@ named with their folder.
        A flush can report done in the same state.
      - critical
      - Rule M9. A probe responds, and a flush reports done, only after every
-       earlier write of the selected lines has its write response.
-     - message-level model ``BUG`` 6, and ``pm_probe_write_around`` (not yet
-       written)
+       earlier write of the selected lines has its write response. A slice
+       reports a command done only when every write outstanding at the end of
+       its walk has its response.
+     - message-level model ``BUG`` 6, the ``maint_flush_*`` tests (memory
+       checked after done), and ``pm_probe_write_around`` (not yet written)
    * - SR5
      - One miss can need two write-back entries (a dirty data victim and a
        dirty tag-line victim), but each tenant has one reserved entry. While

@@ -77,15 +77,19 @@ Required corner cases
      - The tag store allocates a tag-only MSHR, is applied when the tag line
        arrives and is acknowledged then. The loads return the new tags.
    * - A way mask shrinks while the removed ways hold dirty lines
-       (slice unit test ``mask_shrink``; the top-level ``cc_way_mask_shrink``
-       is not yet written)
-     - Tenant 1 fills ways 0 to 15 of several sets with dirty lines. Its
-       shadow mask is set to ways 0 to 7 and applied. Tenant 2, whose mask
-       holds ways 8 to 15, then streams misses to the same sets.
+       (slice unit test ``mask_shrink`` and top-level ``cc_way_mask_shrink``)
+     - Unit test: tenant 1 fills ways 0 to 15 of several sets with dirty
+       lines. Its shadow mask is set to ways 0 to 7 and applied. Tenant 2,
+       whose mask holds ways 8 to 15, then streams misses to the same sets.
+       Top level: tenant 5 stores sixteen whole lines to one set of slice 0,
+       its mask shrinks to ways 0 to 7 through ``APPLY``, it loads the lines,
+       then tenant 6 (all ways) loads sixteen other lines of the set.
      - The apply completes after tenant 1 quiesces. Tenant 1's lines in ways 8
        to 15 still hit until tenant 2's fills evict them with a write-back.
        Tenant 1's later loads return its stored data from the L2 or memory and
-       its new fills use only ways 0 to 7.
+       its new fills use only ways 0 to 7. At the top level no line of tenant
+       5 reaches memory before tenant 6's fills, at least one does after
+       them, and every load of both tenants returns the model's data.
    * - A host probe hits a line with a fill pending
        (``cc_probe_fill_pending``, not yet written)
      - A load of X misses with a long memory latency. The host probes X while
@@ -136,7 +140,8 @@ The table gives the tests that check each rule.
      - ``sys_window``, ``pm_sys_tags``
    * - M9
      - probe and flush wait for write responses
-     - ``pm_probe_write_around``, ``cc_probe_fill_pending`` (not yet written)
+     - ``maint_flush_tenant``, ``maint_flush_range``, ``maint_flush_all``;
+       ``pm_probe_write_around``, ``cc_probe_fill_pending`` (not yet written)
    * - M10
      - tag-only MSHR for a tag line fetched for another line
      - ``pm_tag_store_shared_tag_line``
@@ -157,7 +162,9 @@ The table gives the tests that check each rule.
      - ``sr1_noway_fill_tag_wait`` (not yet written)
    * - S3, S6
      - credit lock for two-flit stores, tenant DRR at crossbar outputs
-     - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights`` (not yet written)
+     - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights`` (not yet written),
+       and crossbar unit tests ``store_lock``, ``store_starve``,
+       ``xbar_drr_equal`` and ``xbar_drr_3to1``
    * - S5
      - tag-line write-back pool
      - ``sr5_two_writeback_entries`` (not yet written)
@@ -269,6 +276,52 @@ Further directed tests for the rules
      - The atomic is answered with the old value once an entry frees, and
        memory holds its result.
 
+Maintenance commands
+--------------------
+
+Each test programs the command through APB and polls ``MAINT_START``. Lines are
+made dirty by whole-line stores, a third of them followed by a partial store.
+Memory contents are read behind the AXI ports once the block is idle. A flushed
+line must hold the reference model's data there. An invalidated line becomes a
+host write of the memory contents in the model, so later loads must return what
+memory holds. Every line written is then loaded again and checked by the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``maint_flush_tenant``, ``maint_flush_range``, ``maint_flush_all``
+     - Tenants 1 to 4 on four SMs each write 24 lines per SM. The command
+       selects tenant 2, the lines of SMs 8 and 9 by range, or everything.
+       Three tenants that are not selected stream loads and partial stores to
+       lines of their own from before the start until the end.
+     - Every selected line is in memory and still reads correctly. The
+       streaming tenants' response rate during the command is at least 75% of
+       their rate before it (walk weight 16 against three tenants of weight
+       16). ``FIGURE maint_<name>_cycles`` and ``_stream_ratio`` are printed.
+   * - ``maint_inval_tenant``, ``maint_inval_range``, ``maint_inval_all``
+     - As for the flushes with an invalidate. ``maint_inval_all`` has no
+       streaming tenants, because their lines would be selected.
+     - Selected lines read as memory, which still holds the data from before
+       the stores, and at least one dirty line was discarded. Lines not
+       selected keep their data.
+   * - ``maint_reset_mid_flush``
+     - A flush of everything is reset 600 cycles after its start, with an SM
+       load and an APB read of ``MAINT_START`` in the first cycle after reset.
+       A second flush follows new stores.
+     - ``MAINT_START``, ``MAINT_DONE`` and ``MAINT_CMD`` read their reset
+       values. Every request is answered, and the second flush completes with
+       every line in memory.
+   * - ``apb_regs``
+     - Reset values, every field of the maintenance registers, the reserved
+       ``SELECT`` value, the weight clamp, a write of 0 to ``MAINT_START``,
+       ``MAINT_DONE`` write-one-to-clear, and ``PSLVERR`` from 0x11C to 0x3FC.
+       An empty range is flushed.
+     - As in the interface specification.
+
 System scope and atomics
 ------------------------
 
@@ -377,12 +430,57 @@ cycles for the deficit carried in. A further 400 cycles cover the marker round
 trips and the flash invalidate. With the reset weights (16 for every tenant)
 the bound is 256 x 8 + 128 + 400 = 2,576 cycles.
 
+The slice testbench has its own system-scope tests, which drive slice flits
+directly and write memory behind the slice. Requests sent after such a host
+write are checked against the slice testbench model only, because the SM-level
+reference model has no host writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - slice test
+     - stimulus
+     - expected outcome
+   * - ``sys_acquire``
+     - A system line is loaded, a system-acquire marker follows, and the line is
+       loaded again.
+     - The second load misses.
+   * - ``pm_dr2_stale_mshr``
+     - A system line misses with a read latency of 400 cycles, a second load
+       parks on its MSHR, and a line outside the window misses too. The host
+       writes the line, then a system-acquire marker and two more loads
+       follow. Memory changes after the first fill has been read.
+     - The parked load gets the old data, the load after the marker the new
+       data, the line outside the window keeps its MSHR, five loads miss, and
+       the line read after the marker is installed and hits.
+   * - ``pm_dr3_marker_ack``
+     - A system write-through with write responses delayed by 400 cycles, four
+       written-around stores of the same tenant 150 cycles later, then a
+       system release marker.
+     - The marker is answered between 150 and 350 cycles after it is sent, and
+       memory holds the write-through.
+   * - ``pm_dr3_walk_wait``
+     - Three tenants stream hits. Tenant 0 sends two system-acquire markers
+       back to back, the host writes a system line, and tenant 0 loads it.
+     - The second marker is answered at least 256 cycles after the first,
+       every walk step is a pick of tenant 0, at least 256 steps are taken,
+       each other tenant gets at least a fifth of the picks, and the load
+       misses and returns the host data. The walk time and tenant 0's pick
+       share are printed as ``slice_walk_cycles`` and
+       ``slice_walk_pick_share_pct``.
+   * - ``reset_mid_walk``
+     - Reset while a walk runs and a system release marker waits for its write
+       responses, with a load queued for the first ready cycle, twice.
+     - The load is sent in that cycle, and later markers and loads are
+       answered.
+
 Directed tests from the design review
 -------------------------------------
 
 Rules S1, S3 and S6 are also checked at unit level by ``dv/l2mem``
-``fill_hang`` and ``dv/xbar`` ``store_starve``, ``xbar_drr_equal`` and
-``xbar_drr_3to1``.
+``fill_hang`` and ``dv/xbar`` ``store_lock``, ``store_starve``,
+``xbar_drr_equal`` and ``xbar_drr_3to1``.
 
 .. list-table::
    :header-rows: 1

@@ -71,9 +71,10 @@ module tb_slice_smoke;
     end
   end
 
-  wbl_slice #(.SLICE_ID(0)) u_dut (
+  wbl_slice u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .cfg_slice_index     (3'd0),
       .ready               (ready),
       .s_req_flit_valid    (req_valid),
       .s_req_flit          (req_flit),
@@ -125,6 +126,14 @@ module tb_slice_smoke;
       .cfg_way_mask        (way_mask),
       .cfg_weight          ({8{8'd16}}),
       .cfg_quota           (quota),
+      .cfg_maint_weight     (8'd16),
+      .s_maint_start       (1'b0),
+      .s_maint_op          (1'b0),
+      .s_maint_select      (2'd0),
+      .s_maint_tenant      (3'd0),
+      .s_maint_base        ('0),
+      .s_maint_limit       ('0),
+      .m_maint_done        (),
       .tenant_idle         (tenant_idle),
       .hit_event           (hit_event),
       .miss_event          (miss_event),
