@@ -451,9 +451,10 @@ Every fault, in SYNC or ASYNC mode, is reported to the tenant's fault queue
 with the SM, warp, byte address of the first faulting sector, scope, both tags,
 the operation and whether it was performed in ASYNC mode (see `Fault queue`_).
 In ASYNC mode the queue head is the first fault recorded since software last
-emptied the queue. A faulting atomic is recorded like any other access, with
-ASYNC clear because it was not performed, so in ASYNC mode it is latched as the
-tenant's first fault when the queue was empty.
+emptied the queue. A faulting atomic is not performed in either mode, so its
+record has ASYNC clear and it is never latched as the tenant's first
+asynchronous fault, which is the oldest record with ASYNC set. The atomic's
+record still enters the queue in order with the others and can be its head.
 
 Memory model
 ------------

@@ -461,7 +461,7 @@ module wbl_slice (
       .s_pick_maint   (pick_maint),
       .m_charge_valid (charge_valid),
       .m_charge_tenant(charge_tenant),
-      .slice_id       (SLICE_ID[`WBL_SLICE_W-1:0]),
+      .slice_id       (cfg_slice_index),
       .maint_set      (maint_set),
       .maint_select   (maint_select),
       .maint_tenant   (maint_tenant),
