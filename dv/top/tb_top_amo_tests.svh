@@ -1,4 +1,5 @@
   localparam logic [29:0] AMO_REGION = REGION + 30'h70_0000;
+  localparam logic [11:0] AMO_REG_APPLY = 12'h040;
 
   function automatic logic [63:0] element_of(input logic [1023:0] d, input int offset, input bit wide);
     logic [63:0] v;
@@ -409,7 +410,11 @@
   task automatic t_dr4_amo_no_way();
     logic [32:0] l;
     wbl_rsp_t rsp;
-    apb_write(treg(3, TREG_WAY_MASK), 32'h0);
+    // WAY_MASK shows the active mask, so the empty mask goes through the shadow and an apply
+    apb_write(treg(3, TREG_WAY_MASK + 12'h50), 32'h0);
+    apb_write(AMO_REG_APPLY, 32'h0000_0008);
+    wait_apply(3, 20000);
+    expect_reg(treg(3, TREG_WAY_MASK), 32'h0, "WAY_MASK[3] after the apply");
     for (int k = 0; k < 8; k++) begin
       l = stim.ln(k, AMO_REGION + 30'h600 + 30'(k));
       amo_exact(0, 3, 0, l, AMO_ADD, k % 2, 8 * k, 64'(k + 3), 64'd0, SEM_RELAXED, SCOPE_GPU);
@@ -417,9 +422,23 @@
                 SCOPE_GPU);
       do_req(2, stim.rq_load(3, 0, l), rsp);
     end
+
+    // an add, an xor and a load of one line from three sms at once, so the later requests
+    // arrive while the add's result is on its way to the write-back buffer
+    for (int k = 0; k < 8; k++) begin
+      l = stim.ln(k, AMO_REGION + 30'h608 + 30'(k));
+      push(0, stim.rq_atomic(3, 1, l, AMO_ADD, 1, 16, 64'(k + 11), 64'd0), 1);
+      push(1, stim.rq_atomic(3, 1, l, AMO_XOR, 1, 16, 64'h0f0f_0000_ffff_0001, 64'd0), 1);
+      push(2, stim.rq_load(3, 1, l), 1);
+      wait_idle();
+    end
+    for (int s = 0; s < 3; s++) drop_rsps(s);
     wait_idle();
     repeat (1000) @(posedge clk);
-    for (int k = 0; k < 8; k++) expect_in_memory(stim.ln(k, AMO_REGION + 30'h600 + 30'(k)), "no-way atomic");
+    for (int k = 0; k < 8; k++) begin
+      expect_in_memory(stim.ln(k, AMO_REGION + 30'h600 + 30'(k)), "no-way atomic");
+      expect_in_memory(stim.ln(k, AMO_REGION + 30'h608 + 30'(k)), "no-way atomics at once");
+    end
   endtask
 
   // atomics on system lines reach memory by the next system release
