@@ -1052,8 +1052,7 @@ its contents dropped, stops writing it before the start. Loads of a flushed
 line continue to return its data, read again from memory. L1 copies are not
 affected by a command and follow the acquire rules.
 
-An idle block completes a command on an empty cache in about 2,000 cycles. A
-command does not finish while the memory writes it waits for cannot complete,
+A command does not finish while the memory writes it waits for cannot complete,
 for example while the AXI port withholds their write responses. A reset ends a
 command in progress. The lines it had not reached keep their dirty data until
 the reset discards them.
