@@ -1034,9 +1034,9 @@ lost. A line is selected when it is valid or has a fill in progress and:
 
 A line with a fill in progress is handled after the fill has completed and
 every request waiting for it has been answered. The command completes, and
-``MAINT_START`` clears and ``MAINT_DONE`` sets, when every slice has handled
-every selected line it held at the start and every memory write outstanding
-at that point has its AXI write response. This includes the write-backs of the
+``MAINT_START`` clears and ``MAINT_DONE`` sets, when every slice has walked
+all its sets and every memory write that was outstanding when its walk ended
+has its AXI write response. This includes the write-backs of the
 command and every earlier write to a selected line, such as a write-around
 that was already acknowledged to its SM. A write answered SLVERR or DECERR is
 recorded in ``ERR_STATUS`` and the command still completes.
@@ -1054,8 +1054,7 @@ affected by a command and follow the acquire rules.
 
 A command does not finish while the memory writes it waits for cannot complete,
 for example while the AXI port withholds their write responses. A reset ends a
-command in progress. The lines it had not reached keep their dirty data until
-the reset discards them.
+command in progress and, like any reset, discards the cached lines.
 
 Counters
 ~~~~~~~~
