@@ -205,8 +205,11 @@ class Pool:
     def wait(self):
         with self.cond:
             while self.queue or self.running:
-                if self.queue and self.queue[0][2] <= self.free:
-                    _, _, cost, work = self.queue.pop(0)
+                # the first job that fits, so that a wide build waiting for slots leaves the
+                # free ones to narrower jobs behind it
+                fits = [i for i, job in enumerate(self.queue) if job[2] <= self.free]
+                if fits:
+                    _, _, cost, work = self.queue.pop(fits[0])
                     self.free -= cost
                     self.running += 1
                     threading.Thread(target=self._run, args=(cost, work), daemon=True).start()
