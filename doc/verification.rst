@@ -526,7 +526,8 @@ eight slices separately and took 402 s. ``wbl_slice`` does not use its
 one pool of ``--jobs`` slots (the number of cores by default). Each testbench is
 built once and all its tests run on that build. The top-level build starts
 first and takes four slots, lint takes two and elaboration one, every other
-build takes two, and each test takes one. A testbench's tests start as soon as
+build takes two, and each test takes one. A job that fits the free slots starts
+even when a wider job ahead of it waits. A testbench's tests start as soon as
 its own build is done, longest first when ``build/test/durations.json`` holds
 the times of an earlier run, otherwise in list order. A test that runs past
 900 s of wall-clock time is stopped and fails with a ``TIMEOUT`` line; the cycle
