@@ -67,8 +67,9 @@ First review
      - critical
      - The atomic parks on the MSHR with its operands and is applied to the
        fill data, after its tag check, before the line is released. When the
-       line is not installed the result is written around. A read error
-       answers it with BUS_ERROR.
+       line is not installed the result is written around, and the slice holds
+       later requests of the line until the result is in the write-back
+       buffer. A read error answers it with BUS_ERROR.
      - top-level ``dr4_amo_read_error`` and ``dr4_amo_no_way``, and slice unit
        tests ``dr4_atomic_read_error``, ``dr4_atomic_no_way`` and
        ``dr4_atomic_all_owned``
@@ -80,8 +81,10 @@ First review
      - Such a request takes a tag-only MSHR from its tenant's quota and parks
        on it. A tag-line read also waits for any write of the same tag line
        still tracked.
-     - ``dr5_tag_miss``, and an evicted dirty tag line refetched at once (not
-       yet written)
+     - ``dr5_tag_miss``, slice unit test ``tonly_tag_error`` (a tag-line
+       read error answers the waiting store and tag store BUS_ERROR once, in
+       bounded time), and an evicted dirty tag line refetched at once (not yet
+       written)
    * - DR6
      - A full-sector store to an absent line allocated a way, evicted the
        victim and set the sector valid before the tag-cache data was read, so

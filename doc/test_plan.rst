@@ -381,8 +381,9 @@ open.
        then a hit on one element per case, with every semantics at CTA and GPU
        scope, and CAS with matching and differing compare values. Then adds to
        lines that another SM holds in its L1.
-     - Each old value equals the model's exact value, and later loads see the
-       results.
+     - Each old value equals the model's exact value, ``atags`` holds the
+       model's tag of the element's sector and zero elsewhere, and later loads
+       see the results.
    * - ``amo_malformed``
      - Opcodes 11 to 15, a wide FADD, misaligned, oversized, undersized and
        empty byte enables, a sector mask other than the element's, and scope
@@ -404,10 +405,12 @@ open.
      - BUS_ERROR once for each atomic and load, the release completes, and
        the atomic after the error is performed.
    * - ``dr4_amo_no_way``
-     - Tenant 3 with an empty way mask issues an add and an xor on each of
-       eight absent lines and loads them.
-     - Both atomics are performed, the loads see the results, and memory holds
-       them.
+     - Tenant 3's way mask is emptied through ``SHADOW_WAY_MASK`` and an
+       apply. The tenant then issues an add and an xor on each of eight absent
+       lines and loads them, one request at a time. On eight more lines an
+       add, an xor and a load are issued from three SMs at once.
+     - Every atomic is performed once, the loads see the results, and memory
+       holds them.
    * - ``amo_sys_line``
      - Integer atomics on system lines, present and absent, one with SYS
        release semantics, then a SYS release fence, then an ACQ_REL SYS
