@@ -280,8 +280,13 @@ Organisation
 ~~~~~~~~~~~~
 
 The tag cache holds 128 tag lines of 64 B in 16 sets of 8 ways. The tag line of local
-line *LL* is at ``cfg_tag_base + (LL >> 5) * 64``, its set is ``LL[8:5]`` and its
-address tag ``LL[29:9]``. The 16 tag bits of *LL* are at ``[LL[4:0]*16 +: 16]`` of the
+line *LL* is at ``cfg_tag_base + (LL >> 5) * 64``, its set is
+``LL[8:5] ^ LL[12:9] ^ LL[16:13]`` and its address tag ``LL[29:9]``. The set index is
+folded because a stream with a power-of-two stride would otherwise place all its tag
+lines in one or two sets, where the one-pending-line rule below lets a tenant fetch
+only one tag line per set at a time. Tag lines whose numbers differ only above bit 11
+share a set. The tag-line number of a stored line is rebuilt from its address tag and
+set for fetches, write-backs and the eviction history. The 16 tag bits of *LL* are at ``[LL[4:0]*16 +: 16]`` of the
 line, four bits per sector with sector 0 lowest. Address tags, valid, pending, dirty,
 fetch-needed, recently-used and owner bits are flops. The data is one ``wbl_ram_sp``
 of 128 words of 512 bits.

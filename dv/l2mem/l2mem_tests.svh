@@ -201,6 +201,11 @@ task automatic test_tag_basic();
   end
 endtask
 
+// tag-line numbers 4096 apart share a tag-cache set, because the set index folds bits 0 to 11
+function automatic int same_set_tln(input int first, input int k);
+  return first + 4096 * k;
+endfunction
+
 // a tenant holds at most one pending tag line per set
 task automatic test_tag_pending_rule();
   logic [15:0] tags;
@@ -209,28 +214,28 @@ task automatic test_tag_pending_rule();
   bit alloc_ok;
   int wakes;
   u_mem.fixed_latency = 400;
-  // set 2: tag lines 2, 18, 34 ...
+  // set 2: tag lines 2, 4098, 8194 ...
   tc_lookup(3'd1, 30'(2 * 32), hit, pending, alloc_ok, tags);
   if (!alloc_ok) fail("first allocation refused");
   tc_alloc(3'd1, 30'(2 * 32), 7'd10);
   repeat (3) @(posedge clk);
-  tc_lookup(3'd1, 30'(18 * 32), hit, pending, alloc_ok, tags);
+  tc_lookup(3'd1, 30'(same_set_tln(2, 1) * 32), hit, pending, alloc_ok, tags);
   if (alloc_ok) fail("second pending line of one tenant in one set allowed");
   // every other tenant can still take a way of the set
   for (int t = 0; t < 8; t++) begin
     if (t == 1) continue;
-    tc_lookup(3'(t), 30'((34 + 16 * t) * 32), hit, pending, alloc_ok, tags);
+    tc_lookup(3'(t), 30'(same_set_tln(2, 2 + t) * 32), hit, pending, alloc_ok, tags);
     if (!alloc_ok) fail($sformatf("tenant %0d refused in a set with one pending line", t));
-    tc_alloc(3'(t), 30'((34 + 16 * t) * 32), 7'(20 + t));
+    tc_alloc(3'(t), 30'(same_set_tln(2, 2 + t) * 32), 7'(20 + t));
   end
   // seven lines pending; tenant 1 still refused, its own line keeps a way free for the others
-  tc_lookup(3'd1, 30'(18 * 32), hit, pending, alloc_ok, tags);
+  tc_lookup(3'd1, 30'(same_set_tln(2, 1) * 32), hit, pending, alloc_ok, tags);
   if (alloc_ok) fail("tenant 1 allowed while its line is pending");
   wakes = wake_pulses[1];
   wait_tcf(7'd10);
   repeat (2) @(posedge clk);
   if (wake_pulses[1] == wakes) fail("no wake on tag completion");
-  tc_lookup(3'd1, 30'(18 * 32), hit, pending, alloc_ok, tags);
+  tc_lookup(3'd1, 30'(same_set_tln(2, 1) * 32), hit, pending, alloc_ok, tags);
   if (!alloc_ok) fail("tenant 1 still refused after its line completed");
   for (int t = 0; t < 8; t++) begin
     if (t != 1) wait_tcf(7'(20 + t));
@@ -244,13 +249,13 @@ task automatic test_tag_dirty_refetch();
   u_mem.fixed_latency = 300;
   for (int round = 0; round < 4; round++) begin
     logic [29:0] target;
-    target = 30'((5 + 16 * round) * 32 + 7);
+    target = 30'(same_set_tln(5, round) * 32 + 7);
     tc_get(3'd2, target, 7'd1, tags, was_hit);
     tc_store(target, 4'b1111, 4'(round + 9));
     tc_store(target + 30'd1, 4'b0011, 4'(round + 3));
     // fill the set with eight other lines, one tenant after the other
     for (int k = 1; k <= 8; k++) begin
-      tc_get(3'(k % 8), 30'((5 + 16 * (round + 4 * k + 10)) * 32), 7'(k + 1), tags, was_hit);
+      tc_get(3'(k % 8), 30'(same_set_tln(5, round + 4 * k + 10) * 32), 7'(k + 1), tags, was_hit);
     end
     // the target was the oldest line and has been evicted; fetch it right away
     tc_get(3'd2, target, 7'd1, tags, was_hit);
@@ -587,7 +592,7 @@ task automatic test_tag_stress();
     end
     l_valid[0] = (c < 5800) && ($urandom_range(3) != 0);
     l_tenant[0] = 3'($urandom_range(7));
-    l_line[0] = 30'((($urandom_range(15) * 16) + $urandom_range(3)) * 32 + $urandom_range(31));
+    l_line[0] = 30'(same_set_tln($urandom_range(3), $urandom_range(15)) * 32 + $urandom_range(31));
     s_tcl_valid = l_valid[0];
     s_tcl_local = l_line[0];
     s_tcl_tenant = l_tenant[0];

@@ -441,10 +441,11 @@ task automatic t_acquire();
   drain();
 endtask
 
-// the k-th line whose tag line falls in the same tag-cache set as that of a, taking the set
-// index to be the low four bits of the tag-line number
+// the k-th line whose tag line falls in the same tag-cache set as that of a; the set index is
+// bits 0 to 3 of the tag-line number xor bits 4 to 7 xor bits 8 to 11, and both xors are kept
 function automatic logic [29:0] same_tag_set(input logic [29:0] a, input int k);
-  logic [24:0] tag_line = a[29:5] + 25'(16 * k);
+  logic [3:0] low = 4'(k % 16);
+  logic [24:0] tag_line = (a[29:5] ^ {13'd0, low, low, 4'd0}) + 25'((k / 16) * 4096);
   return {tag_line, 5'(a[4:0] + 5'(k))};
 endfunction
 

@@ -84,6 +84,24 @@ module wbl_tag_cache (
   localparam JOINS = 4;
 
 
+  // Sets are indexed by a fold of the tag-line number. Address strides of a power of two
+  // otherwise put every tag line of a stream in one or two sets, and a tenant may hold only one
+  // pending line per set. The fold is undone from the stored tag wherever a line number is needed.
+  function [SET_W-1:0] set_of;
+    input [3*SET_W-1:0] tln;
+    begin
+      set_of = tln[3:0] ^ tln[7:4] ^ tln[11:8];
+    end
+  endfunction
+
+  function [TLN_W-1:0] tln_of;
+    input [ATAG_W-1:0] atag;
+    input [SET_W-1:0] set;
+    begin
+      tln_of = {atag, set ^ atag[3:0] ^ atag[7:4]};
+    end
+  endfunction
+
   // line state
   reg [LINES-1:0] valid_reg;
   reg [LINES-1:0] valid_next;
@@ -155,6 +173,7 @@ module wbl_tag_cache (
 
   // s1 lookup
   wire [        SET_W-1:0] l_set;
+  wire [        SET_W-1:0] a_set;
   wire [       ATAG_W-1:0] l_atag;
   wire [        TLN_W-1:0] l_tln;
   reg  [         WAYS-1:0] l_match;
@@ -169,7 +188,7 @@ module wbl_tag_cache (
   wire                     l_alloc_ok;
   wire                     starving;
 
-  assign l_set  = s_tcl_local[8:5];
+  assign l_set  = set_of(s_tcl_local[16:5]);
   assign l_atag = s_tcl_local[29:9];
   assign l_tln  = s_tcl_local[29:5];
 
@@ -194,10 +213,10 @@ module wbl_tag_cache (
   // an older request of the same tenant may still allocate another line of this set
   assign l_conflict =
       (s2_valid_reg && s2_alloc_reg && (s2_tenant_reg == s_tcl_tenant)
-       && (s2_tln_reg[SET_W-1:0] == l_set) && (s2_tln_reg != l_tln))
+       && (s2_index_reg[INDEX_W-1:WAY_W] == l_set) && (s2_tln_reg != l_tln))
       || (s3_valid_reg && s3_alloc_reg && (s3_tenant_reg == s_tcl_tenant)
-          && (s3_tln_reg[SET_W-1:0] == l_set) && (s3_tln_reg != l_tln))
-      || (s_tca_valid && (s_tca_tenant == s_tcl_tenant) && (s_tca_local[8:5] == l_set)
+          && (s3_index_reg[INDEX_W-1:WAY_W] == l_set) && (s3_tln_reg != l_tln))
+      || (s_tca_valid && (s_tca_tenant == s_tcl_tenant) && (a_set == l_set)
           && (s_tca_local[29:5] != l_tln));
 
   assign starving = (starve_reg >= STARVE_LIMIT);
@@ -279,7 +298,7 @@ module wbl_tag_cache (
 
   assign lookup_read = s2_valid_reg && s2_hit_reg;
   assign fill_index = s_tfill_line;
-  assign fill_tln = {atag_reg[fill_index], fill_index[INDEX_W-1:WAY_W]};
+  assign fill_tln = tln_of(atag_reg[fill_index], fill_index[INDEX_W-1:WAY_W]);
   assign fill_blocked = tcf_imm || join_drain || (s_tca_valid && (s_tca_local[29:5] == fill_tln));
   assign fill_wants_port = s_tfill_valid && !fill_blocked;
   assign op_port = !lookup_read && op_wants_port && (!fill_wants_port || !turn_reg);
@@ -317,7 +336,6 @@ module wbl_tag_cache (
   end
 
   // s4 actions on the line state
-  wire [  SET_W-1:0] a_set;
   wire [ ATAG_W-1:0] a_atag;
   reg  [   WAYS-1:0] a_valid;
   reg  [   WAYS-1:0] a_pending;
@@ -340,7 +358,7 @@ module wbl_tag_cache (
 
   wire [        4:0] unused_tca_off;
   assign unused_tca_off = s_tca_local[4:0];
-  assign a_set = s_tca_local[8:5];
+  assign a_set = set_of(s_tca_local[16:5]);
   assign a_atag = s_tca_local[29:9];
 
   always @(*) begin : b_step_2
@@ -369,7 +387,7 @@ module wbl_tag_cache (
   assign a_dirty_victim = a_alloc && valid_reg[a_index] && dirty_reg[a_index];
 
   // tag store target
-  assign u_set          = s_tcu_local[8:5];
+  assign u_set          = set_of(s_tcu_local[16:5]);
 
   always @(*) begin : b_step_3
     integer i;
@@ -431,7 +449,7 @@ module wbl_tag_cache (
     integer i;
 
     history_index_reg[0] <= a_index;
-    history_tln_reg[0]   <= {atag_reg[a_index], a_set};
+    history_tln_reg[0]   <= tln_of(atag_reg[a_index], a_set);
     for (i = 1; i < HISTORY; i = i + 1) begin
       history_index_reg[i] <= history_index_reg[i-1];
       history_tln_reg[i]   <= history_tln_reg[i-1];
@@ -486,7 +504,7 @@ module wbl_tag_cache (
   always @(posedge clk) begin
     if (fetch_load) begin
       trd_line_reg <= fetch_index;
-      trd_tln_reg  <= {atag_reg[fetch_index], fetch_index[INDEX_W-1:WAY_W]};
+      trd_tln_reg  <= tln_of(atag_reg[fetch_index], fetch_index[INDEX_W-1:WAY_W]);
     end
   end
 
@@ -575,7 +593,7 @@ module wbl_tag_cache (
   assign op_push = u_enqueue || u_redirect || a_dirty_victim;
   assign op_kind = a_dirty_victim ? KIND_VICTIM : u_redirect ? KIND_STORE_WB : KIND_STORE;
   assign op_push_index = a_dirty_victim ? a_index : u_redirect ? history_index : u_index;
-  assign op_tln = a_dirty_victim ? {atag_reg[a_index], a_set} : s_tcu_local[29:5];
+  assign op_tln = a_dirty_victim ? tln_of(atag_reg[a_index], a_set) : s_tcu_local[29:5];
   assign s3_ram_tags = ram_rdata[{s3_off_reg, 4'b0000}+:TAGS_W];
 
   wbl_tag_ops u_ops (
