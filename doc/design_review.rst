@@ -118,7 +118,7 @@ First review
        squashed picks, is charged to the tenant that caused it, and a deficit
        may go below zero. Parked loads are answered in the slots of their
        fill.
-     - isolation run and its duplicate-miss variant (not yet written)
+     - ``fig_isolation``, and a duplicate-miss variant (not yet written)
    * - DR10
      - With six-flit channel buffers and a credit loop of ten cycles from
        grant to commit, one channel moved at most 0.75 flits per cycle, and a
@@ -133,8 +133,7 @@ First review
      - critical
      - An entry is released when its last W beat is accepted, and the write is
        then tracked until its response in a table organized like the MSHRs.
-     - ``fig_wb_bw``, and an isolation variant with aggressor write-arounds
-       (not yet written)
+     - ``fig_wb_bw``, and the write-around run of ``fig_isolation``
    * - DR12
      - With 64 MSHRs of which 32 were reserved, a tenant alone could use only
        36, about 14.5 GB/s at the memory latency.
@@ -204,7 +203,7 @@ named with their folder.
      - Rule S3. A channel whose round-robin candidate is a two-flit store
        lacking its second credit locks on that input, and returning credits
        are kept for the store until it has two.
-     - ``dv/xbar`` ``store_starve``, and top-level
+     - ``dv/xbar`` ``store_starve`` and ``store_lock``, and top-level
        ``sr3_two_flit_store_starve`` (not yet written)
    * - SR4
      - A write-around is acknowledged when it enters the write-back buffer. A
@@ -234,5 +233,6 @@ named with their folder.
      - major
      - Rule S6. Each crossbar output picks among eligible tenant channels by
        deficit round-robin with the programmed weights, charged per flit.
-     - ``dv/xbar`` ``xbar_drr_equal`` and ``xbar_drr_3to1``, and top-level
-       ``sr6_xbar_weights`` (not yet written)
+     - ``dv/xbar`` ``xbar_drr_equal`` and ``xbar_drr_3to1``,
+       ``fig_isolation_nine_sm``, and top-level ``sr6_xbar_weights`` (not yet
+       written)

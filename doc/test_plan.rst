@@ -24,7 +24,9 @@ Invariants
    * - Every request gets exactly one response.
      - The scoreboard matches each response to an outstanding ID and fails on
        an unknown or repeated ID. The watchdog and the end-of-test drain fail
-       on a missing one. The protocol models check the same on every path.
+       on a missing one. ``wbl_one_response_chk``, bound to ``wbl_top``,
+       asserts the same at the SM ports. The protocol models check it on every
+       path.
      - every top-level test and both models
    * - A GPU-scope acquire sees every write and tag store released before it.
      - The reference model keeps a visibility horizon per SM, which an
@@ -36,17 +38,26 @@ Invariants
        the message-level model
    * - A tenant's fill never evicts another tenant's line from a way that
        tenant owns.
-     - A bound checker on the slice asserts at every eviction that the victim
-       is invalid, the filling tenant's own line, or a line whose owner's
-       active mask excludes the way. The pipeline model asserts the same.
-     - slice checker (not yet written) and the pipeline model
+     - ``wbl_way_owner_chk``, bound to every slice, keeps a copy of the owner
+       and address tag of each way from the tag RAM writes and asserts at
+       every eviction that the victim is the filling tenant's own line or a
+       line whose owner's mask excludes the way. The pipeline model asserts
+       the same. In ``inv_way_owner`` tenant 1 fills all sixteen ways of a set,
+       then owns ways 0 to 7 while tenant 2, owning ways 8 to 15, streams 32
+       misses into the set. Exactly eight of tenant 1's lines must still hit.
+     - ``inv_way_owner``, every slice and top-level test, and the pipeline
+       model
    * - A tenant's reserved MSHRs are always free to it.
      - The MSHR checker (``wbl_l2_mshr_chk``) asserts that a reserved MSHR is
-       never given to another tenant and never allocated beyond quota. A
-       further assertion that an allocation by a tenant holding fewer than
-       four never fails for lack of an entry is not yet written. The pipeline
-       model asserts both at its size.
-     - slice unit test ``mshr_reserved`` and the pipeline model
+       never given to another tenant and never allocated beyond quota.
+       ``wbl_mshr_reserve_chk`` asserts that a tenant holding fewer than four
+       MSHRs, and fewer than its quota, can always allocate. In
+       ``inv_mshr_reserved`` seven tenants hold all 64 shared MSHRs of slice 0
+       at a memory latency of 1500 cycles, and the victim's four misses must
+       be answered within 1800 cycles. The pipeline model asserts both at its
+       size.
+     - slice unit test ``mshr_reserved``, ``inv_mshr_reserved`` and the
+       pipeline model
 
 Required corner cases
 ---------------------
@@ -381,8 +392,12 @@ Directed tests from the design review
 -------------------------------------
 
 Rules S1, S3 and S6 are also checked at unit level by ``dv/l2mem``
-``fill_hang`` and ``dv/xbar`` ``store_starve``, ``xbar_drr_equal`` and
-``xbar_drr_3to1``.
+``fill_hang`` and ``dv/xbar`` ``store_starve``, ``store_lock``,
+``xbar_drr_equal`` and ``xbar_drr_3to1``. In ``store_lock`` a two-flit store
+of SM 15 reaches the head of its channel with fewer than two credits, and SMs
+1 to 14 then offer one load each in index order while the slice frees one
+credit every 12 cycles. The store must arrive within 48 cycles. Without the
+lock every load would take a credit ahead of it.
 
 .. list-table::
    :header-rows: 1
@@ -421,3 +436,66 @@ Rules S1, S3 and S6 are also checked at unit level by ``dv/l2mem``
        weight 16 stream full-line stores to one slice.
      - Tenant 1 receives at least 90% of three quarters of the slice input
        bandwidth in flits.
+
+Performance figures
+-------------------
+
+Each figure test prints ``FIGURE`` lines and fails below its target. A window
+must measure what it names, so the hit-throughput tests fail if any AXI read
+is accepted inside their window, and the isolation test fails if the victim's
+L2 miss counter moves inside its window. Memory latency is random between 150
+and 400 cycles unless a fixed value is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - stimulus
+     - pass condition
+   * - ``fig_l2_hit``
+     - One GPU-scope acquire load and one relaxed load that miss the L1 and
+       hit the L2, unloaded, on each slice.
+     - at most 36 cycles from request to response
+   * - ``fig_tag_check_cost``
+     - GPU-scope acquire loads that hit the L2 on each slice, from tenant 2
+       with checking off and from tenant 3 in SYNC mode with matching pointer
+       tags, unloaded.
+     - the checked load takes at most 2 cycles more on every slice
+   * - ``fig_hit_bw_1tenant``, ``fig_hit_bw_8tenant``
+     - Every SM streams full-line loads over a warm set of 1024 lines of its
+       tenant, larger than its L1. A slice receives 128 consecutive local
+       lines of each tenant, so eight tenants place four lines in each set.
+       Responses faster than 8 cycles (L1 hits) are not counted. The window
+       is 3000 cycles.
+     - at least 85% of 64 B per cycle per slice, summed over the eight slices
+   * - ``fig_miss_bw``
+     - All 16 SMs of one tenant stream loads of new lines to slice 0 at a
+       fixed memory latency of 173 cycles (300 ns).
+     - at least 25.6 GB/s of R beats on the slice's AXI port
+   * - ``fig_wb_bw``
+     - 8,192 full-line stores of one tenant to sixteen sets per slice, so
+       each set receives 64 lines and evicts 48 dirty lines, at a fixed memory
+       latency of 173 cycles. The 1500-cycle window opens 200 cycles after
+       every slice has written back, and the stream must still run at its end.
+     - W beats in the window, reported per slice and as the mean and the
+       minimum over the slices
+   * - ``fig_tag_cache``
+     - Sequential loads of new lines over all slices.
+     - at least 95% of tag lookups need no tag-line fetch
+   * - ``fig_isolation``
+     - Every tenant runs on two SMs with weight 16. Tenants 1 to 7 have a
+       quota of eight MSHRs and ways 2 to 15. The victim (tenant 0) owns ways
+       0 and 1 and holds 2048 warm lines, one per set. It offers 0.5 full-line
+       loads per cycle, its one-eighth share of 64 B per cycle per slice,
+       in four runs in which the aggressors stream loads of new lines,
+       partial stores of new lines (write-arounds), full-line stores to
+       sixteen sets per slice that evict dirty lines, and tag stores that
+       each need a new tag line and evict dirty tag lines. Each run measures
+       3000 cycles after an 800-cycle lead.
+     - the victim receives at least 90% of its share, and the 99th
+       percentile of its L2-hit latency is at most 120 cycles, in every run
+   * - ``fig_isolation_nine_sm``
+     - As ``fig_isolation`` with aggressor loads, but the victim runs on SM 0
+       alone, tenant 1 on SMs 1 to 9 and tenants 2 to 7 on one SM each.
+     - as ``fig_isolation``

@@ -6,3 +6,5 @@ dv/checkers/wbl_l2_commit_chk.sv
 dv/checkers/wbl_l2_amo_slots_chk.sv
 dv/checkers/wbl_l2_resp_chk.sv
 dv/checkers/wbl_slice_chk.sv
+dv/checkers/wbl_mshr_reserve_chk.sv
+dv/checkers/wbl_way_owner_chk.sv

@@ -15,6 +15,7 @@ dv/checkers/wbl_l2_mem_chk.sv
 dv/checkers/wbl_axi_mgr_chk.sv
 dv/checkers/wbl_tag_cache_chk.sv
 dv/checkers/wbl_wbb_chk.sv
+dv/checkers/wbl_one_response_chk.sv
 dv/common/wbl_ref_model.sv
 dv/common/wbl_axi_mem.sv
 dv/common/wbl_sm_agent.sv

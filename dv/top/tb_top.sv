@@ -472,5 +472,6 @@ module tb_top;
   `include "tb_top_scope_tests.svh"
   `include "tb_top_amo_tests.svh"
   `include "tb_top_probe_tests.svh"
+  `include "tb_top_perf_tests.svh"
 
 endmodule

@@ -1092,8 +1092,19 @@
     wait_idle();
   endtask
 
+  // line k of a tenant's warm set; a slice gets 128 consecutive local lines of each tenant,
+  // so eight tenants place four lines in each of its 256 sets
+  function automatic logic [32:0] hit_bw_line(input int tenant, input int k);
+    return stim.ln(k % 8, REGION + 30'h10_0000 + 30'(tenant * 4096 + (tenant % 2) * 128 + k / 8));
+  endfunction
+
+  function automatic longint axi_reads();
+    return sum8(axi_rd_data_bursts) + sum8(axi_rd_tag_bursts);
+  endfunction
+
   // every sm streams full-line loads over a warm set larger than its l1
   task automatic t_fig_hit_bw(input int tenants);
+    longint reads0;
     int set_lines;
     int passes;
     longint start;
@@ -1109,7 +1120,7 @@
       automatic int group = (tenants == 1) ? NSM : 2;
       automatic int index = (tenants == 1) ? s : s % 2;
       for (int k = index; k < set_lines; k += group)
-        push(s, stim.rq_load(t, k % 48, stim.ln(k % 8, REGION + 30'h10_0000 + 30'(t * 4096 + k))));
+        push(s, stim.rq_load(t, k % 48, hit_bw_line(t, k)));
     end
     wait_idle();
     for (int s = 0; s < NSM; s++) begin
@@ -1117,7 +1128,7 @@
       for (int p = 0; p < passes; p++)
         for (int k = 0; k < set_lines; k++) begin
           automatic int kk = (k + s * 67) % set_lines;
-          push(s, stim.rq_load(t, k % 48, stim.ln(kk % 8, REGION + 30'h10_0000 + 30'(t * 4096 + kk))));
+          push(s, stim.rq_load(t, k % 48, hit_bw_line(t, kk)));
         end
     end
     // measure between 25% and 75% of the run, from responses slower than an l1 hit
@@ -1128,8 +1139,11 @@
       agents[s].window_on = 1;
     end
     start = cycle;
+    reads0 = axi_reads();
     repeat (3000) @(posedge clk);
     cycles = cycle - start;
+    if (axi_reads() != reads0)
+      fail($sformatf("%0d AXI reads inside the hit window, so it measured misses", axi_reads() - reads0));
     bytes = 0;
     for (int s = 0; s < NSM; s++) begin
       b = agents[s].window_bytes;
@@ -1173,30 +1187,52 @@
     wait_idle(2_000_000);
   endtask
 
+  // full-line stores allocate dirty lines without a fetch; 64 lines per set evict 48
   task automatic t_fig_wb_bw();
     longint start;
-    longint beats0;
-    longint beats1;
+    longint first;
+    longint beats0[NSLICE];
     real gbps;
+    real worst;
+    real total;
+    bit all_writing;
     mem_set_latency(173, 173, 173);
-    // full-line stores allocate dirty lines without a fetch; 64 lines per set evict 48
+    first = cycle;
     for (int s = 0; s < NSM; s++)
-      for (int k = 0; k < 1024; k++) begin
-        automatic int n = s * 1024 + k;
+      for (int k = 0; k < 512; k++) begin
+        automatic int n = s * 512 + k;
         automatic int sl = n % 8;
         automatic int set = (n / 8) % 16;
         automatic int way = n / 128;
         push(s, stim.rq_store(0, k % 48, stim.ln(sl, REGION + 30'h60_0000 + 30'(way * 256 + set)), '1, stim.random_line()));
       end
-    repeat (1000) @(posedge clk);
-    beats0 = sum8(axi_wr_beats);
+
+    // the window opens once every slice writes back data lines; single beats before that are
+    // tag-line write-backs
+    while (cycle - first < 40_000) begin
+      all_writing = 1;
+      for (int c = 0; c < NSLICE; c++) if (axi_wr_beats[c] < 128) all_writing = 0;
+      if (all_writing) break;
+      @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    for (int c = 0; c < NSLICE; c++) beats0[c] = axi_wr_beats[c];
     start = cycle;
-    repeat (2000) @(posedge clk);
-    beats1 = sum8(axi_wr_beats);
-    gbps = real'(beats1 - beats0) * 64.0 / real'(cycle - start) / 8.0 * real'(CLOCK_MHZ) / 1000.0;
-    $display("FIGURE writeback_bw_per_slice_gbps %0.2f", gbps);
-    if (beats1 == beats0) fail("no write-back beat in the measurement window");
-    wait_idle(2_000_000);
+    repeat (1500) @(posedge clk);
+    if (all_idle()) fail("the store stream ended inside the write-back window");
+    worst = 1.0e9;
+    total = 0.0;
+    for (int c = 0; c < NSLICE; c++) begin
+      gbps = real'(axi_wr_beats[c] - beats0[c]) * 64.0 / real'(cycle - start) * real'(CLOCK_MHZ) / 1000.0;
+      $display("INFO slice %0d: %0d write beats, %0.2f GB/s", c, axi_wr_beats[c] - beats0[c], gbps);
+      if (gbps < worst) worst = gbps;
+      total += gbps;
+    end
+    $display("FIGURE writeback_bw_per_slice_gbps %0.2f", total / 8.0);
+    $display("FIGURE writeback_bw_min_slice_gbps %0.2f", worst);
+    if (worst == 0.0) fail("a slice wrote nothing back in the measurement window");
+    wait_idle(400_000);
+    $display("INFO %0d full-line stores done in %0d cycles", NSM * 512, cycle - first);
   endtask
 
   // the tag cache is seen at the ports as tag-line reads against data-line reads
@@ -1287,6 +1323,7 @@
       default: begin
         bit found;
         scope_test(test_name, found);
+        if (!found) perf_test(test_name, found);
         if (!found) amo_test(test_name, found);
         if (!found && probe_test_known(test_name)) begin
           run_probe_test(test_name);

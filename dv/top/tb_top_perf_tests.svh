@@ -1,0 +1,305 @@
+  // isolation: the victim is tenant 0, every other tenant streams misses at quota 8
+  localparam int ISO_VICTIM_LINES = 2048;
+  localparam int ISO_WINDOW = 3000;
+  localparam int ISO_LEAD = 800;
+  localparam logic [29:0] ISO_VICTIM_BASE = REGION + 30'h20_0000;
+  localparam logic [29:0] ISO_AGGRESSOR_BASE = REGION + 30'h80_0000;
+
+  int iso_tenant_of[NSM];
+  int iso_victim_next[NSM];
+  longint iso_seen[NSM];
+  longint iso_latency[$];
+
+  function automatic logic [32:0] iso_victim_line(input int k);
+    return stim.ln(k % 8, ISO_VICTIM_BASE + 30'(k / 8));
+  endfunction
+
+  // drop what a warp stream has not issued yet; requests in flight still complete
+  function automatic void drop_queued(input int s);
+    for (int w = 0; w < NUM_WARP; w++) begin
+      agents[s].queued -= agents[s].queue[w].size();
+      agents[s].queue[w].delete();
+    end
+  endfunction
+
+  // way masks, weights and quotas take effect only through an apply
+  task automatic apply_tenants(input logic [7:0] tenants);
+    apb_write(REG_APPLY, 32'(tenants));
+    for (int t = 0; t < 8; t++) if (tenants[t]) wait_apply(t, 2000);
+  endtask
+
+  // two sms per tenant, or the victim on sm 0 and tenant 1 on nine sms
+  task automatic iso_setup(input bit nine);
+    int victim_sms;
+    victim_sms = nine ? 1 : 2;
+    for (int s = 0; s < NSM; s++) begin
+      if (!nine) iso_tenant_of[s] = s / 2;
+      else if (s == 0) iso_tenant_of[s] = 0;
+      else if (s <= 9) iso_tenant_of[s] = 1;
+      else iso_tenant_of[s] = s - 8;
+    end
+    for (int t = 1; t < 8; t++) begin
+      apb_write(treg(t, TREG_QUOTA), 32'd8);
+      apb_write(treg(t, TREG_WAY_MASK), 32'hFFFC);
+    end
+    apb_write(treg(0, TREG_WAY_MASK), 32'h0003);
+    apply_tenants(8'hFF);
+
+    // warm the victim's lines in its two ways, one per set
+    for (int k = 0; k < ISO_VICTIM_LINES; k++)
+      push(k % victim_sms, stim.rq_load(0, k % 48, iso_victim_line(k)));
+    wait_idle();
+    for (int s = 0; s < victim_sms; s++) iso_victim_next[s] = s;
+  endtask
+
+  // aggressor request n of sm s in one of the four traffic kinds
+  function automatic wbl_req_t iso_aggressor_req(input int kind, input int s, input int n);
+    int t;
+    int w;
+    logic [29:0] base;
+    logic [29:0] local_line;
+    logic [32:0] line;
+    t = iso_tenant_of[s];
+    w = n % 48;
+    base = ISO_AGGRESSOR_BASE + 30'(kind) * 30'h10_0000 + 30'(s) * 30'h1_0000;
+    case (kind)
+      // fresh lines on every slice
+      0, 1: begin
+        local_line = base + 30'(n / 8);
+        line = stim.ln(n % 8, local_line);
+      end
+      // sixteen sets per slice, so the aggressor ways fill with dirty lines and evict them
+      2: begin
+        local_line = base + 30'((n / 128) * 256 + (n / 8) % 16);
+        line = stim.ln(n % 8, local_line);
+      end
+      // a new tag line every request
+      default: begin
+        local_line = base + 30'((n / 8) * 32);
+        line = stim.ln(n % 8, local_line);
+      end
+    endcase
+    case (kind)
+      0: return stim.rq_load(t, w, line);
+      1: return stim.rq_store(t, w, line, 128'hFF << (8 * (n % 16)), stim.random_line());
+      2: return stim.rq_store(t, w, line, '1, stim.random_line());
+      default: return stim.rq_tag_store(t, w, line, 4'(1 << (n % 4)), 4'(n % 16));
+    endcase
+  endfunction
+
+  function automatic longint percentile_99(input longint values[$]);
+    longint sorted[$];
+    int index;
+    if (values.size() == 0) return 0;
+    sorted = values;
+    sorted.sort();
+    index = (values.size() * 99 + 99) / 100 - 1;
+    return sorted[index];
+  endfunction
+
+  // one run: aggressors stream, the victim offers 0.5 full-line loads per cycle
+  task automatic iso_run(input string name, input int kind);
+    longint start;
+    longint bytes;
+    longint misses0;
+    longint misses1;
+    logic [31:0] value;
+    real share;
+    longint p99;
+    int victim_gap;
+    int per_sm;
+    int victim_sms;
+    longint answered0[NSM];
+
+    victim_sms = 0;
+    for (int s = 0; s < NSM; s++) if (iso_tenant_of[s] == 0) victim_sms++;
+    victim_gap = 100 - 50 / victim_sms;
+    per_sm = (ISO_LEAD + ISO_WINDOW) * 2 / (4 * victim_sms) + 400;
+    for (int s = 0; s < NSM; s++) begin
+      if (iso_tenant_of[s] == 0) begin
+        set_gap(s, victim_gap);
+        for (int k = 0; k < per_sm; k++) begin
+          push(s, stim.rq_load(0, k % 48, iso_victim_line(iso_victim_next[s] % ISO_VICTIM_LINES)));
+          iso_victim_next[s] += victim_sms;
+        end
+      end else begin
+        set_gap(s, 0);
+        for (int n = 0; n < 1200; n++) push(s, iso_aggressor_req(kind, s, n));
+      end
+    end
+
+    repeat (ISO_LEAD) @(posedge clk);
+    apb_read(treg(0, TREG_MISS_LO), value);
+    misses0 = longint'(value);
+    for (int s = 0; s < NSM; s++) begin
+      agents[s].clear_stats();
+      agents[s].window_min_latency = 8;
+      agents[s].window_on = (iso_tenant_of[s] == 0);
+      iso_seen[s] = 0;
+    end
+    iso_latency.delete();
+    for (int s = 0; s < NSM; s++) answered0[s] = agents[s].answered;
+    start = cycle;
+    while (cycle - start < ISO_WINDOW) begin
+      @(negedge clk);
+      for (int s = 0; s < NSM; s++) begin
+        if (iso_tenant_of[s] == 0 && agents[s].answered != iso_seen[s]) begin
+          iso_seen[s] = agents[s].answered;
+          if (agents[s].last_latency >= 8) iso_latency.push_back(agents[s].last_latency);
+        end
+      end
+    end
+    bytes = 0;
+    for (int s = 0; s < NSM; s++) begin
+      if (iso_tenant_of[s] == 0) bytes += agents[s].window_bytes;
+      agents[s].window_on = 0;
+    end
+    apb_read(treg(0, TREG_MISS_LO), value);
+    misses1 = longint'(value);
+
+    share = 100.0 * real'(bytes) / (64.0 * real'(ISO_WINDOW));
+    p99 = percentile_99(iso_latency);
+    $display("FIGURE isolation_%s_share_pct %0.1f", name, share);
+    $display("FIGURE isolation_%s_p99_cycles %0d", name, p99);
+    $display("INFO isolation %s: %0d victim answers, %0d bytes, %0d victim misses in the window",
+             name, iso_latency.size(), bytes, misses1 - misses0);
+    for (int s = 0; s < NSM; s++)
+      if (iso_tenant_of[s] == 0)
+        $display("INFO isolation %s: sm %0d answered %0d in the window, %0d of them above 8 cycles",
+                 name, s, agents[s].answered - answered0[s], agents[s].window_answers);
+    if (misses1 != misses0) fail($sformatf("%s: the victim missed in its window", name));
+    if (share < 90.0) fail($sformatf("%s: victim share %0.1f%% below 90%%", name, share));
+    if (p99 > 120) fail($sformatf("%s: victim p99 l2-hit latency %0d above 120 cycles", name, p99));
+
+    for (int s = 0; s < NSM; s++) begin
+      drop_queued(s);
+      set_gap(s, 0);
+    end
+    wait_idle(2_000_000);
+  endtask
+
+  task automatic t_fig_isolation();
+    iso_setup(0);
+    iso_run("loads", 0);
+    iso_run("write_around", 1);
+    iso_run("dirty_evict", 2);
+    iso_run("tag_evict", 3);
+  endtask
+
+  // one aggressor on nine sms and the victim on one; crossbar outputs share by weight, not by sm
+  task automatic t_fig_isolation_nine_sm();
+    iso_setup(1);
+    iso_run("nine_sm", 0);
+  endtask
+
+  // gpu-scope acquire loads that hit the l2, tenant 2 unchecked on sm 4 and tenant 3 in sync mode
+  // on sm 6, so both take the same path and differ only by the slice's tag check
+  task automatic t_fig_tag_check_cost();
+    wbl_rsp_t rsp;
+    longint off_latency;
+    longint sync_latency;
+    longint worst_off;
+    longint worst_sync;
+    longint worst_cost;
+    set_check_mode(3, MODE_SYNC);
+    worst_off = 0;
+    worst_sync = 0;
+    worst_cost = -100;
+    for (int k = 0; k < 8; k++) begin
+      automatic logic [32:0] plain = stim.ln(k, REGION + 30'h3_0000 + 30'(k));
+      automatic logic [32:0] checked = stim.ln(k, REGION + 30'h3_1000 + 30'(k));
+      do_req(4, stim.rq_load(2, 0, plain), rsp);
+      do_req(6, stim.rq_tag_store(3, 0, checked, 4'hf, 4'h5), rsp);
+      do_req(6, stim.rq_load(3, 0, checked, 4'hf, SEM_RELAXED, SCOPE_CTA, 4'h5), rsp);
+      repeat (50) @(posedge clk);
+      for (int round = 0; round < 2; round++) begin
+        do_req(4, stim.rq_load(2, 1, plain, 4'hf, SEM_ACQUIRE, SCOPE_GPU), rsp);
+        off_latency = agents[4].last_latency;
+        repeat (50) @(posedge clk);
+        do_req(6, stim.rq_load(3, 1, checked, 4'hf, SEM_ACQUIRE, SCOPE_GPU, 4'h5), rsp);
+        sync_latency = agents[6].last_latency;
+        if (rsp.status != ST_OKAY) fail($sformatf("slice %0d: checked acquire answered with status %0d", k, rsp.status));
+        repeat (50) @(posedge clk);
+      end
+      $display("INFO slice %0d: acquire l2 hit %0d cycles unchecked, %0d cycles in sync mode", k,
+               off_latency, sync_latency);
+      if (off_latency > worst_off) worst_off = off_latency;
+      if (sync_latency > worst_sync) worst_sync = sync_latency;
+      if (sync_latency - off_latency > worst_cost) worst_cost = sync_latency - off_latency;
+    end
+    $display("FIGURE l2_hit_unchecked_cycles %0d", worst_off);
+    $display("FIGURE l2_hit_sync_checked_cycles %0d", worst_sync);
+    $display("FIGURE tag_check_cost_cycles %0d", worst_cost);
+    if (worst_cost > 2) fail($sformatf("tag checking adds %0d cycles to an l2 hit, above 2", worst_cost));
+    wait_idle();
+  endtask
+
+  // aggressors hold every shared mshr of slice 0 for 1500 cycles, and the victim's four misses
+  // still allocate its reserved entries at once
+  task automatic t_inv_mshr_reserved();
+    int waited;
+    bit shared_full;
+    longint latency;
+    mem_set_latency(1500, 1500, 1500);
+    for (int s = 2; s < NSM; s++)
+      for (int k = 0; k < 32; k++)
+        push(s, stim.rq_load(s / 2, k, stim.ln(0, REGION + 30'h5_0000 + 30'(s * 256 + k))));
+    waited = 0;
+    shared_full = 0;
+    while (!shared_full && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+      shared_full = &u_dut.g_slice[0].u_slice.u_mshr.valid_reg[95:32];
+    end
+    if (!shared_full) fail("the aggressors never held all 64 shared mshrs");
+    for (int k = 0; k < 4; k++) push(0, stim.rq_load(0, k, stim.ln(0, REGION + 30'h5_8000 + 30'(k))));
+    repeat (300) @(posedge clk);
+    if (!(&u_dut.g_slice[0].u_slice.u_mshr.valid_reg[95:32]))
+      fail("a shared mshr was freed before the victim allocated");
+    wait_sm(0, 5000);
+    latency = agents[0].latency_max;
+    $display("FIGURE mshr_reserved_victim_latency_cycles %0d", latency);
+    if (latency > 1500 + 300)
+      fail($sformatf("victim miss took %0d cycles with the shared mshrs full", latency));
+    wait_idle(100_000);
+    mem_set_latency(150, 400, 0);
+  endtask
+
+  // tenant 1 fills every way of one set, then owns ways 0 to 7 while tenant 2 owns 8 to 15 and
+  // streams misses into the set; exactly the eight lines in tenant 1's ways must survive
+  task automatic t_inv_way_owner();
+    logic [31:0] hits0;
+    logic [31:0] hits1;
+    for (int j = 0; j < 16; j++) push(2, stim.rq_load(1, j, stim.ln(0, REGION + 30'h6_0000 + 30'(j * 256))));
+    wait_idle();
+    apb_write(treg(1, TREG_WAY_MASK), 32'h00FF);
+    apb_write(treg(2, TREG_WAY_MASK), 32'hFF00);
+    apply_tenants(8'h06);
+    for (int j = 0; j < 32; j++) push(4, stim.rq_load(2, j, stim.ln(0, REGION + 30'h7_0000 + 30'(j * 256))));
+    wait_idle();
+
+    // tenant 1 installs nothing while it checks, so its misses evict none of its own lines
+    apb_write(treg(1, TREG_WAY_MASK), 32'h0000);
+    apply_tenants(8'h02);
+    apb_read(treg(1, TREG_HIT_LO), hits0);
+    for (int j = 0; j < 16; j++) push(3, stim.rq_load(1, j, stim.ln(0, REGION + 30'h6_0000 + 30'(j * 256))));
+    wait_idle();
+    apb_read(treg(1, TREG_HIT_LO), hits1);
+    $display("FIGURE way_owner_surviving_lines %0d", hits1 - hits0);
+    if (hits1 - hits0 != 8) fail($sformatf("%0d of tenant 1's lines survived, expected 8", hits1 - hits0));
+    apb_write(treg(1, TREG_WAY_MASK), 32'hFFFF);
+    apb_write(treg(2, TREG_WAY_MASK), 32'hFFFF);
+    apply_tenants(8'h06);
+  endtask
+
+  task automatic perf_test(input string name, output bit found);
+    found = 1;
+    case (name)
+      "fig_isolation": t_fig_isolation();
+      "fig_isolation_nine_sm": t_fig_isolation_nine_sm();
+      "fig_tag_check_cost": t_fig_tag_check_cost();
+      "inv_mshr_reserved": t_inv_mshr_reserved();
+      "inv_way_owner": t_inv_way_owner();
+      default: found = 0;
+    endcase
+  endtask
