@@ -34,6 +34,9 @@ its sector state.
    * - ``wbl_l2_mshr``
      - 96 miss status holding registers, target slots, fill buffer, line read issue,
        drain slot selection
+   * - ``wbl_l2_sys``
+     - per-tenant system scope state: release marker targets, system epoch, walk
+       pointer
 
 The local line ``LL`` is the line address without its three hashed bits. The set is
 ``LL[7:0]`` and the address tag is ``LL[29:8]``.
@@ -55,7 +58,7 @@ instead of waiting in place.
    * - S0
      - select
      - Chooses the slot source in priority order: tag write slot, store gap, MSHR
-       drain slot (install or answer), ingress pick. No pick is taken in the slot
+       drain slot (install or answer), ingress pick (a request or a walk step). No pick is taken in the slot
        right after a load of both halves, and neither a pick nor a drain slot in the
        five slots after an atomic pick. Charges every slot that is not a pick to its
        tenant on ``s_charge``.
@@ -124,6 +127,14 @@ Slot kinds
      - the slot right after every store pick, the five slots after every atomic pick
      - write if the queue holds one
      - none
+   * - walk step
+     - ingress, a pick of a tenant whose system walk runs
+     - read
+     - none
+   * - maintenance
+     - ingress, when the deficit round-robin grants the maintenance walker
+     - read
+     - read of the dirty sectors of a line being flushed
 
 Tag writes wait in two four-entry queues, one for even and one for odd sets. Each
 tag RAM bank has its own write port, so both heads can be written in one cycle, and
@@ -160,12 +171,15 @@ Tag RAM entry
    * - 49
      - system-attribute line
    * - 50
-     - system epoch (written 0, not yet compared)
+     - system epoch of the owner at allocation
    * - 51
      - pending (an MSHR is filling this way)
 
 A way matches when its tag equals the request's and it has a valid sector or is
-pending. After reset the tags module writes zero entries into all 256 sets, one set
+pending. A valid way that is not pending, has the system bit set and whose epoch bit
+differs from its owner's current system epoch is an old line. It never matches and
+counts as an invalid way for the victim choice. A tag write carries a 16-bit way
+mask, so a walk step can clear several ways of a set at once. After reset the tags module writes zero entries into all 256 sets, one set
 per cycle, and holds ``ready`` low until the walk ends. The pipeline takes no slot
 before ``ready``.
 
@@ -184,11 +198,13 @@ Loads
 
 A load hits when the line is present, not pending, and every requested sector is
 valid. It reads those sectors and is answered with the line's allocation tags. A
-system-scope acquire load of a system-attribute line never hits, so it always reads
-memory.
+system-scope acquire load of a system-attribute line never hits and never parks, so
+it always reads memory through an MSHR of its own. Like every GPU- or system-scope
+acquire load it is tag-checked at the slice.
 
 A load to a line with a live MSHR parks in one of the MSHR's four target slots. It
-squashes instead when the slots are full or the MSHR is a tag-only MSHR.
+squashes instead when the slots are full, the MSHR is a tag-only or stale MSHR, or
+the load is a system-scope acquire load of a system-attribute line.
 
 Otherwise the load misses and allocates an MSHR, provided the tenant is below its
 ``cfg_quota`` and an entry is free (its four reserved entries first, then the 64
@@ -337,6 +353,14 @@ such an MSHR come from the fill buffer, which the atomic does not update. The lo
 waits and misses again once the MSHR is freed, and its read is ordered behind the
 atomic's write-around by the write tracking of the memory side.
 
+The MSHR is freed when the atomic's answer slot commits, six cycles before the result
+is pushed to the write-back buffer. The commit therefore keeps the line held for those
+six cycles (``around_hold_reg``), and every pick of the line that reaches commit while
+it is held squashes and sleeps on the line, to be woken when the hold ends. A later
+request of the line thus cannot read memory or write the line before the atomic's
+result is in the write-back buffer. Only one such hold is needed, because a slice
+performs at most one atomic every six cycles.
+
 A parked atomic is performed in its own answer slot, in target order, so loads parked
 before it see the fill data and loads parked after it see its result, and several
 atomics on one MSHR each see the result of the one before. The install slot never
@@ -396,7 +420,9 @@ performs at most one atomic every six cycles.
 
 The answer is one flit with status OKAY, ``sect`` = 0, ``last`` = 1, ``half`` the
 element's half and the old value in ``data[63:0]`` (bits 63:32 zero for a 32-bit
-element). A CAS whose compare fails writes nothing and still returns the old value.
+element). ``atags`` holds the allocation tag of the element's sector at that sector's
+place and zero elsewhere. The tag is taken at commit from the line, or from the MSHR
+for a parked atomic, and travels through the ALU with the routing fields. A CAS whose compare fails writes nothing and still returns the old value.
 
 Markers and other operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -414,10 +440,42 @@ Markers and other operations
        ``wbl_l2_sys``) and no parked atomic holds a result for memory, else the
        channel sleeps
    * - MARKER, ACQUIRE, SYS
-     - OKAY at commit, without the epoch flip and walk, which are not built
+     - OKAY at commit, which flips the tenant's system epoch and starts its walk.
+       While the tenant's walk runs, the marker squashes and the channel sleeps.
 
 A write or marker answer is one flit with ``sect`` = 0 and ``last`` = 1. A
 TAG_FAULT or BUS_ERROR answer to a load is also a single flit.
+
+System epoch and walk
+~~~~~~~~~~~~~~~~~~~~~
+
+A system-acquire marker flips the one-bit system epoch of its tenant at commit.
+Lines are written with their owner's epoch when they are allocated, so every
+system-attribute line of the tenant becomes an old line and misses. The same commit
+marks every slot in S1 to S3 stale, because their tag compares used the old epoch,
+and marks stale every MSHR of the tenant that fetches a system-attribute line.
+
+A stale MSHR answers the targets already parked on it and takes no new one. A
+request that meets it squashes with the line reason and misses again once the MSHR
+is freed. Its fill is written into the pending way as usual, so the fill buffer line
+is released at the install slot and never holds up the read data channel. The way
+stays pending while parked targets read it. The commit that answers the last
+target, or the install when none is left, writes the way invalid instead of
+installing it. With a read error the way is written invalid at the install. An
+atomic answered from a stale MSHR also writes its result to memory, because the way
+it updates is dropped.
+
+The flip also starts the tenant's walk, which clears the tenant's old lines one set
+per step from set 0 to set 255. While the walk runs and no step of the tenant is
+between pick and commit, the ingress offers a walk step as a request of that tenant
+to its deficit round-robin. A granted step is charged to the tenant like a request,
+reads no channel buffer, and takes turns with the tenant's own requests when both
+are ready. It reads its set in S1. At commit ``wbl_l2_sys`` writes a zero entry into
+every old way of the walking tenant with one masked tag write, which is charged to
+the same tenant. A step that is stale at commit writes nothing and the next step
+reads the same set again. A further system-acquire marker of the tenant squashes
+with the walk reason until the step of set 255 has committed, because a second flip
+would make the lines left from two epochs ago match again.
 
 Miss handling
 -------------
@@ -496,6 +554,8 @@ can change. Commit broadcasts what it changes and the younger slots react.
      - effect on younger slots
    * - tag RAM write of set X
      - every pick of set X in S1 to S3 is marked stale
+   * - system epoch flip
+     - every pick and walk step in S1 to S3 is marked stale
    * - MSHR allocated for line L
      - every pick of line L in S1 to S3 is given the new MSHR (bypass)
    * - MSHR freed for line L
@@ -565,6 +625,9 @@ raises the wake when it holds. A wake in the squash cycle leaves the channel awa
    * - writes
      - system release marker with writes outstanding
      - ``m_tenant_busy[t]`` low
+   * - walk
+     - system-acquire marker while the tenant's walk runs
+     - the walk has ended
 
 A channel that squashed for want of an MSHR owns at least four live entries (its
 quota is at least four, and its reserved entries are taken before shared ones), so
@@ -609,9 +672,14 @@ Status outputs
      - pulse at the commit of a load miss, allocating or parking
    * - ``tenant_idle[t]``
      - no flit of t between slice input and commit, no MSHR or parked target of t,
-       no buffered or outstanding write of t
+       no buffered or outstanding write of t (a running walk is not counted)
    * - ``m_error_valid``, ``m_error_addr``
      - AXI write error, from the memory side
+
+The slice index arrives on the input ``cfg_slice_index``, which the top ties to a
+constant, and is not used inside the slice yet. The SM number of an L1 arrives on
+``cfg_sm_index`` in the same way. Neither is a parameter, so the sixteen L1s and the
+eight slices are each one module for Verilator and Yosys.
 
 Measured
 --------
@@ -631,9 +699,63 @@ Measured
        896th line, 66.9 MSHRs in use on average. 3074 cycles for the whole run
        (42.6 B per cycle), which includes filling and draining the MSHRs
 
+Maintenance walk
+----------------
+
+The walker (``wbl_slice_maint``) takes the command fields when the tenant manager's
+start pulse arrives and walks the 256 sets in order. It is a ninth input of the
+ingress deficit round-robin, above the eight tenant channels, with the quantum
+``MAINT_CMD.WEIGHT``. Its grant leaves the ingress as a pick marked ``maint``, which
+S0 turns into a maintenance slot carrying only the set number. This walk is separate
+from the per-tenant system walk, which is a pick of its own tenant.
+
+The walker keeps one slot in flight. The slot reads the set in S1. S2 marks every way
+that is valid or pending, and not an old-epoch system line, and matches the selection: all ways, the owner tenant, or a
+line address inside the range, rebuilt from the way's tag, the set and the slice
+number. S3 picks the lowest marked way that is not pending, or the lowest marked way
+when all are pending, and places its owner and line address in the slot header, so
+commit handles it as a line of that tenant. Commit returns one of three results to
+the walker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - result
+     - condition at commit
+     - walker
+   * - clean
+     - no way marked
+     - moves to the next set, or ends the walk after set 255
+   * - done
+     - the way is written back (flush of a dirty line) and invalidated
+     - reads the same set again
+   * - retry
+     - the set went stale, the way is pending, or a flush lacks write-back space for
+       the owner
+     - reads the same set again
+
+A flushed line leaves like a dirty victim. Its entry is written invalid, a
+write-back entry is reserved for its owner, and its dirty sectors are read in S5 and
+pushed in S6. The tag write marks younger slots of the set stale through the usual
+broadcast, so a request behind the slot replays against the new entry. An
+invalidate writes the entry invalid and reads nothing.
+
+After set 255 the walker waits three cycles for the last push, then marks every
+valid entry of the write tracking table. Each mark clears when that entry's write
+response arrives, and the slice reports done to the tenant manager once no mark is
+left. The mark covers the command's own write-backs and every write accepted before
+it, including write-arounds already acknowledged to their SMs, without waiting for
+writes that arrive later.
+
+Each slot is charged to the walk in the ingress arbiter. The tag write it causes is
+charged to the line's owner, as every tag write slot is charged to the tenant named in
+its queue entry.
+
 Not built
 ---------
 
-The following are not yet in the slice: system-acquire markers with the epoch flip,
-stale MSHRs and the per-tenant walk, maintenance walks and host probes (the probe port
-is tied off), and the epoch compare on hits.
+The following are not yet in the slice: host probes (the probe port is tied off) and
+the flush of dirty tag lines in the tag cache. A stale MSHR is marked only for the
+flipping tenant's own system-attribute MSHRs, as the design review requires, so a
+load of another tenant parked on it before the flip is still answered from its fill.

@@ -1,15 +1,13 @@
 `include "wbl_defs.vh"
 `include "wbl_l2_fields.vh"
 
-// SLICE_ID and the probe inputs are kept for the top-level port map; probes are not served yet
+// the slice index and the probe inputs are kept for the top-level port map; probes are not served yet
 /* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNUSEDPARAM */
-module wbl_slice #(
-    parameter SLICE_ID = 0
-) (
-    input  wire clk,
-    input  wire rst_n,
-    output wire ready,
+module wbl_slice (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire [`WBL_SLICE_W-1:0] cfg_slice_index,
+    output wire                    ready,
 
     // request crossbar
     input  wire                       s_req_flit_valid,
@@ -68,6 +66,16 @@ module wbl_slice #(
     input wire [ `WBL_NUM_TENANT*`WBL_WAYS_L2-1:0] cfg_way_mask,
     input wire [`WBL_NUM_TENANT*`WBL_WEIGHT_W-1:0] cfg_weight,
     input wire [ `WBL_NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota,
+    input wire [                `WBL_WEIGHT_W-1:0] cfg_maint_weight,
+
+    // maintenance command
+    input  wire                        s_maint_start,
+    input  wire                        s_maint_op,
+    input  wire [`WBL_MAINT_SEL_W-1:0] s_maint_select,
+    input  wire [   `WBL_TENANT_W-1:0] s_maint_tenant,
+    input  wire [     `WBL_LINE_W-1:0] s_maint_base,
+    input  wire [     `WBL_LINE_W-1:0] s_maint_limit,
+    output wire                        m_maint_done,
 
     // status
     output wire [`WBL_NUM_TENANT-1:0] tenant_idle,
@@ -85,7 +93,6 @@ module wbl_slice #(
     output wire [  `WBL_PROBE_ID_W-1:0] m_probe_done_id,
     output wire [                  1:0] m_probe_done_status
 );
-  /* verilator lint_on UNUSEDPARAM */
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam TN = `WBL_NUM_TENANT;
@@ -95,6 +102,8 @@ module wbl_slice #(
   // ingress pick
   wire                                 pick_valid;
   wire                                 pick_ready;
+  wire                                 pick_walk;
+  wire                                 pick_maint;
   wire [                          2:0] pick_tenant;
   wire [                          4:0] pick_slot;
   wire [                          1:0] pick_flits;
@@ -171,6 +180,29 @@ module wbl_slice #(
   // system scope
   wire [                       TN-1:0] release_ready;
   wire [                       TN-1:0] release_wake;
+  wire                                 flip_valid;
+  wire [                       TN-1:0] epoch;
+  wire [                       TN-1:0] walk_busy;
+
+  // maintenance walk
+  wire                                 maint_req;
+  wire                                 maint_grant;
+  wire [                          7:0] maint_set;
+  wire                                 maint_op;
+  wire [         `WBL_MAINT_SEL_W-1:0] maint_select;
+  wire [                          2:0] maint_tenant;
+  wire [              `WBL_LINE_W-1:0] maint_base;
+  wire [              `WBL_LINE_W-1:0] maint_limit;
+  wire                                 maint_result_valid;
+  wire [                   `L2R_W-1:0] maint_result;
+  wire                                 mark_writes;
+  wire                                 marked_busy;
+  wire [                       TN-1:0] walk_request;
+  wire [                     TN*8-1:0] walk_set;
+  wire                                 walk_take;
+  wire [                         15:0] s4_old_ways;
+  wire                                 clear_valid;
+  wire [                         15:0] clear_ways;
 
   // tag ram
   wire                                 tag_ready;
@@ -179,7 +211,7 @@ module wbl_slice #(
   wire [      `WBL_WAYS_L2*`L2E_W-1:0] tag_rd_entries;
   wire [                          1:0] tag_wr_en;
   wire [                         13:0] tag_wr_index;
-  wire [                          7:0] tag_wr_way;
+  wire [                         31:0] tag_wr_way;
   wire [                 2*`L2E_W-1:0] tag_wr_entry;
   wire [                          7:0] plru_set;
   wire [                         14:0] plru_bits;
@@ -196,6 +228,7 @@ module wbl_slice #(
   wire                                 q_valid;
   wire [                          2:0] q_tenant;
   wire                                 q_tag_only;
+  wire                                 q_stale;
   wire                                 q_done;
   wire                                 q_error;
   wire                                 q_park_ok;
@@ -219,6 +252,7 @@ module wbl_slice #(
   wire [                          1:0] c_alloc_halves;
   wire [                          3:0] c_alloc_fetched;
   wire [                         28:0] c_alloc_entry;
+  wire                                 c_alloc_sys;
   wire [                         28:0] q_entry;
   wire                                 c_alloc_tgt_valid;
   wire [                   `L2T_W-1:0] c_tgt;
@@ -262,7 +296,7 @@ module wbl_slice #(
   wire [                          2:0] sq_tenant;
   wire                                 tw_valid;
   wire [                          7:0] tw_set;
-  wire [                          3:0] tw_way;
+  wire [                         15:0] tw_ways;
   wire [                   `L2E_W-1:0] tw_entry;
   wire [                          2:0] tw_tenant;
 
@@ -343,6 +377,7 @@ module wbl_slice #(
       .cfg_weight     (cfg_weight),
       .m_pick_valid   (pick_valid),
       .m_pick_ready   (pick_ready),
+      .m_pick_walk    (pick_walk),
       .m_pick_tenant  (pick_tenant),
       .m_pick_slot    (pick_slot),
       .m_pick_flits   (pick_flits),
@@ -357,7 +392,36 @@ module wbl_slice #(
       .s_squash_slot  (squash_slot),
       .s_wake         (wake),
       .s_charge_valid (charge_valid),
-      .s_charge_tenant(charge_tenant)
+      .s_charge_tenant(charge_tenant),
+      .s_walk_request (walk_request),
+      .cfg_maint_weight(cfg_maint_weight),
+      .s_maint_req    (maint_req),
+      .m_maint_grant  (maint_grant),
+      .m_pick_maint   (pick_maint)
+  );
+
+  wbl_slice_maint u_maint (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_cmd_start   (s_maint_start),
+      .s_cmd_op      (s_maint_op),
+      .s_cmd_select  (s_maint_select),
+      .s_cmd_tenant  (s_maint_tenant),
+      .s_cmd_base    (s_maint_base),
+      .s_cmd_limit   (s_maint_limit),
+      .m_done        (m_maint_done),
+      .op            (maint_op),
+      .select        (maint_select),
+      .tenant        (maint_tenant),
+      .base          (maint_base),
+      .limit         (maint_limit),
+      .m_walk_req    (maint_req),
+      .s_walk_grant  (maint_grant),
+      .m_walk_set    (maint_set),
+      .s_result_valid(maint_result_valid),
+      .s_result      (maint_result),
+      .m_mark_writes (mark_writes),
+      .s_marked_busy (marked_busy)
   );
 
   wbl_l2_tags u_tags (
@@ -388,13 +452,25 @@ module wbl_slice #(
       .s_pick_valid   (pick_valid),
       .s_pick_ready   (pick_ready),
       .s_pick_tenant  (pick_tenant),
+      .s_pick_walk    (pick_walk),
       .s_pick_slot    (pick_slot),
       .s_pick_flits   (pick_flits),
       .s_pick_hdr     (pick_hdr),
       .s_pick_be      (pick_be),
       .s_pick_data    (pick_data),
+      .s_pick_maint   (pick_maint),
       .m_charge_valid (charge_valid),
       .m_charge_tenant(charge_tenant),
+      .slice_id       (cfg_slice_index),
+      .maint_set      (maint_set),
+      .maint_select   (maint_select),
+      .maint_tenant   (maint_tenant),
+      .maint_base     (maint_base),
+      .maint_limit    (maint_limit),
+      .epoch          (epoch),
+      .walk_set       (walk_set),
+      .m_walk_take    (walk_take),
+      .b_flip         (flip_valid),
       .d_valid        (d_valid),
       .d_kind         (d_kind),
       .d_amo          (d_amo),
@@ -417,7 +493,7 @@ module wbl_slice #(
       .sq_tenant      (sq_tenant),
       .tw_valid       (tw_valid),
       .tw_set         (tw_set),
-      .tw_way         (tw_way),
+      .tw_ways        (tw_ways),
       .tw_entry       (tw_entry),
       .tw_tenant      (tw_tenant),
       .tag_rd_en      (tag_rd_en),
@@ -459,7 +535,8 @@ module wbl_slice #(
       .s4_tc_tags     (s4_tc_tags),
       .s4_sys         (s4_sys),
       .s4_tc_stale    (s4_tc_stale),
-      .s4_tc_same     (s4_tc_same)
+      .s4_tc_same     (s4_tc_same),
+      .s4_old_ways    (s4_old_ways)
   );
 
   wbl_l2_mshr u_mshr (
@@ -474,6 +551,7 @@ module wbl_slice #(
       .q_valid          (q_valid),
       .q_tenant         (q_tenant),
       .q_tag_only       (q_tag_only),
+      .q_stale          (q_stale),
       .q_done           (q_done),
       .q_error          (q_error),
       .q_park_ok        (q_park_ok),
@@ -499,6 +577,7 @@ module wbl_slice #(
       .c_alloc_halves   (c_alloc_halves),
       .c_alloc_fetched  (c_alloc_fetched),
       .c_alloc_entry    (c_alloc_entry),
+      .c_alloc_sys      (c_alloc_sys),
       .c_alloc_tgt_valid(c_alloc_tgt_valid),
       .c_alloc_tgt      (c_tgt),
       .c_park_valid     (c_park_valid),
@@ -521,6 +600,8 @@ module wbl_slice #(
       .c_entry_valid    (c_entry_valid),
       .c_entry_id       (q_id),
       .c_entry          (c_entry),
+      .s_flip_valid     (flip_valid),
+      .s_flip_tenant    (s4_hdr[`L2H_TENANT_LSB+:`WBL_TENANT_W]),
       .free_now         (free_now),
       .free_local       (free_local),
       .free_tenant      (free_tenant),
@@ -563,6 +644,9 @@ module wbl_slice #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_check_mode      (cfg_check_mode),
+      .maint_op            (maint_op),
+      .m_maint_result_valid(maint_result_valid),
+      .m_maint_result      (maint_result),
       .s4_hdr              (s4_hdr),
       .s4_be               (s4_be),
       .s4_data             (s4_data),
@@ -587,6 +671,7 @@ module wbl_slice #(
       .q_valid             (q_valid),
       .q_tenant            (q_tenant),
       .q_tag_only          (q_tag_only),
+      .q_stale             (q_stale),
       .q_done              (q_done),
       .q_error             (q_error),
       .q_park_ok           (q_park_ok),
@@ -617,6 +702,7 @@ module wbl_slice #(
       .c_alloc_halves      (c_alloc_halves),
       .c_alloc_fetched     (c_alloc_fetched),
       .c_alloc_entry       (c_alloc_entry),
+      .c_alloc_sys         (c_alloc_sys),
       .c_alloc_tgt_valid   (c_alloc_tgt_valid),
       .c_tgt               (c_tgt),
       .c_park_valid        (c_park_valid),
@@ -640,7 +726,7 @@ module wbl_slice #(
       .sq_tenant           (sq_tenant),
       .tw_valid            (tw_valid),
       .tw_set              (tw_set),
-      .tw_way              (tw_way),
+      .tw_ways             (tw_ways),
       .tw_entry            (tw_entry),
       .tw_tenant           (tw_tenant),
       .touch_valid         (touch_valid),
@@ -662,6 +748,11 @@ module wbl_slice #(
       .m_wbb_reserve_tenant(wbb_reserve_tenant),
       .release_ready       (release_ready),
       .release_wake        (release_wake),
+      .epoch               (epoch),
+      .walk_busy           (walk_busy),
+      .walk_clear_valid    (clear_valid),
+      .walk_clear_ways     (clear_ways),
+      .m_flip_valid        (flip_valid),
       .m_tcu_valid         (tcu_valid),
       .m_tcu_local         (tcu_local),
       .m_tcu_sectors       (tcu_sectors),
@@ -707,25 +798,37 @@ module wbl_slice #(
   );
 
   wbl_l2_sys u_sys (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s4_kind         (s4_hdr[`L2H_KIND_LSB+:`L2K_W]),
-      .s4_tenant       (s4_hdr[`L2H_TENANT_LSB+:`WBL_TENANT_W]),
-      .s4_op           (s4_hdr[`L2H_OP_LSB+:`WBL_OP_W]),
-      .s4_sem          (s4_hdr[`L2H_SEM_LSB+:`WBL_SEM_W]),
-      .s4_scope        (s4_hdr[`L2H_SCOPE_LSB+:`WBL_SCOPE_W]),
-      .s_commit_valid  (commit_valid),
-      .s_squash_valid  (squash_valid),
-      .sys_accepted_seq(sys_accepted_seq),
-      .sys_done_seq    (sys_done_seq),
-      .s5_wbb_valid    (s5_wbb_valid),
-      .s5_wbb_sys      (s5_wbb_sys),
-      .s5_wbb_tenant   (s5_wbb_tenant),
-      .s6_wbb_valid    (wbb_push_valid),
-      .s6_wbb_sys      (wbb_push_sys),
-      .s6_wbb_tenant   (wbb_push_tenant),
-      .release_ready   (release_ready),
-      .release_wake    (release_wake)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s4_kind           (s4_hdr[`L2H_KIND_LSB+:`L2K_W]),
+      .s4_tenant         (s4_hdr[`L2H_TENANT_LSB+:`WBL_TENANT_W]),
+      .s4_op             (s4_hdr[`L2H_OP_LSB+:`WBL_OP_W]),
+      .s4_sem            (s4_hdr[`L2H_SEM_LSB+:`WBL_SEM_W]),
+      .s4_scope          (s4_hdr[`L2H_SCOPE_LSB+:`WBL_SCOPE_W]),
+      .s4_set            (s4_hdr[`L2H_LINE_LSB+3+:8]),
+      .s4_stale          (s4_stale),
+      .s4_old_ways       (s4_old_ways),
+      .s_commit_valid    (commit_valid),
+      .s_squash_valid    (squash_valid),
+      .sys_accepted_seq  (sys_accepted_seq),
+      .sys_done_seq      (sys_done_seq),
+      .s5_wbb_valid      (s5_wbb_valid),
+      .s5_wbb_sys        (s5_wbb_sys),
+      .s5_wbb_tenant     (s5_wbb_tenant),
+      .s6_wbb_valid      (wbb_push_valid),
+      .s6_wbb_sys        (wbb_push_sys),
+      .s6_wbb_tenant     (wbb_push_tenant),
+      .release_ready     (release_ready),
+      .release_wake      (release_wake),
+      .s_flip_valid      (flip_valid),
+      .epoch             (epoch),
+      .walk_busy         (walk_busy),
+      .walk_request      (walk_request),
+      .walk_set          (walk_set),
+      .s_walk_take       (walk_take),
+      .s_walk_take_tenant(pick_tenant),
+      .m_clear_valid     (clear_valid),
+      .m_clear_ways      (clear_ways)
   );
 
   wbl_l2_resp u_resp (
@@ -864,6 +967,8 @@ module wbl_slice #(
       .m_fill_error        (fill_error),
       .m_fill_data         (fill_data),
       .m_tenant_busy       (writes_busy),
+      .s_mark_writes       (mark_writes),
+      .m_marked_busy       (marked_busy),
       .m_error_valid       (m_error_valid),
       .m_error_addr        (m_error_addr),
       .sys_accepted_seq    (sys_accepted_seq),
