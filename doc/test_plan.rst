@@ -54,7 +54,7 @@ Invariants
        MSHRs, and fewer than its quota, can always allocate. In
        ``inv_mshr_reserved`` seven tenants hold all 64 shared MSHRs of slice 0
        at a memory latency of 1500 cycles, and the victim's four misses must
-       be answered within 1800 cycles. The pipeline model asserts both at its
+       hold its four reserved MSHRs within 300 cycles. The pipeline model asserts both at its
        size.
      - slice unit test ``mshr_reserved``, ``inv_mshr_reserved`` and the
        pipeline model

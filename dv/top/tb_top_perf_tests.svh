@@ -263,7 +263,7 @@
     if (!(&u_dut.g_slice[0].u_slice.u_mshr.valid_reg[95:32]))
       fail("a shared mshr was freed before the victim allocated");
 
-    // the miss also reads its tag line at the same latency, so only its allocation is bounded
+    // only the allocation is bounded, the full miss time is printed
     wait_sm(0, 8000);
     latency = agents[0].latency_max;
     $display("FIGURE mshr_reserved_victim_latency_cycles %0d", latency);
