@@ -383,8 +383,10 @@ Each figure is printed as ``FIGURE <name> <value>`` by its own test, at a
        misses, 64 lines per slice, so this figure is bounded by the L1s.
      - reported
    * - fig_wb_bw, writeback_bw_per_slice_gbps
-     - 16,384 full-line stores on 128 lines per L2 set, 300 ns memory, AXI write
-       beats from cycle 1,000 to 3,000.
+     - 8,192 full-line stores on 64 lines per L2 set, 300 ns memory, AXI write
+       beats of each slice in 1,500 cycles from the point where every slice
+       has written 128 beats (``writeback_bw_min_slice_gbps`` gives the
+       slowest slice).
      - reported
    * - fig_tag_cache, tag_cache_hit_rate_pct
      - A sequential miss stream; tag-line reads (AXI read ID bit 7) against
