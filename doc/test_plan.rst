@@ -24,7 +24,9 @@ Invariants
    * - Every request gets exactly one response.
      - The scoreboard matches each response to an outstanding ID and fails on
        an unknown or repeated ID. The watchdog and the end-of-test drain fail
-       on a missing one. The protocol models check the same on every path.
+       on a missing one. ``wbl_one_response_chk``, bound to ``wbl_top``,
+       asserts the same at the SM ports. The protocol models check it on every
+       path.
      - every top-level test and both models
    * - A GPU-scope acquire sees every write and tag store released before it.
      - The reference model keeps a visibility horizon per SM, which an
@@ -36,17 +38,26 @@ Invariants
        the message-level model
    * - A tenant's fill never evicts another tenant's line from a way that
        tenant owns.
-     - A bound checker on the slice asserts at every eviction that the victim
-       is invalid, the filling tenant's own line, or a line whose owner's
-       active mask excludes the way. The pipeline model asserts the same.
-     - slice checker (not yet written) and the pipeline model
+     - ``wbl_way_owner_chk``, bound to every slice, keeps a copy of the owner
+       and address tag of each way from the tag RAM writes and asserts at
+       every eviction that the victim is the filling tenant's own line or a
+       line whose owner's mask excludes the way. The pipeline model asserts
+       the same. In ``inv_way_owner`` tenant 1 fills all sixteen ways of a set,
+       then owns ways 0 to 7 while tenant 2, owning ways 8 to 15, streams 32
+       misses into the set. Exactly eight of tenant 1's lines must still hit.
+     - ``inv_way_owner``, every slice and top-level test, and the pipeline
+       model
    * - A tenant's reserved MSHRs are always free to it.
      - The MSHR checker (``wbl_l2_mshr_chk``) asserts that a reserved MSHR is
-       never given to another tenant and never allocated beyond quota. A
-       further assertion that an allocation by a tenant holding fewer than
-       four never fails for lack of an entry is not yet written. The pipeline
-       model asserts both at its size.
-     - slice unit test ``mshr_reserved`` and the pipeline model
+       never given to another tenant and never allocated beyond quota.
+       ``wbl_mshr_reserve_chk`` asserts that a tenant holding fewer than four
+       MSHRs, and fewer than its quota, can always allocate. In
+       ``inv_mshr_reserved`` seven tenants hold all 64 shared MSHRs of slice 0
+       at a memory latency of 1500 cycles, and the victim's four misses must
+       hold its four reserved MSHRs within 300 cycles. The pipeline model asserts both at its
+       size.
+     - slice unit test ``mshr_reserved``, ``inv_mshr_reserved`` and the
+       pipeline model
 
 Required corner cases
 ---------------------
@@ -77,15 +88,19 @@ Required corner cases
      - The tag store allocates a tag-only MSHR, is applied when the tag line
        arrives and is acknowledged then. The loads return the new tags.
    * - A way mask shrinks while the removed ways hold dirty lines
-       (slice unit test ``mask_shrink``; the top-level ``cc_way_mask_shrink``
-       is not yet written)
-     - Tenant 1 fills ways 0 to 15 of several sets with dirty lines. Its
-       shadow mask is set to ways 0 to 7 and applied. Tenant 2, whose mask
-       holds ways 8 to 15, then streams misses to the same sets.
+       (slice unit test ``mask_shrink`` and top-level ``cc_way_mask_shrink``)
+     - Unit test: tenant 1 fills ways 0 to 15 of several sets with dirty
+       lines. Its shadow mask is set to ways 0 to 7 and applied. Tenant 2,
+       whose mask holds ways 8 to 15, then streams misses to the same sets.
+       Top level: tenant 5 stores sixteen whole lines to one set of slice 0,
+       its mask shrinks to ways 0 to 7 through ``APPLY``, it loads the lines,
+       then tenant 6 (all ways) loads sixteen other lines of the set.
      - The apply completes after tenant 1 quiesces. Tenant 1's lines in ways 8
        to 15 still hit until tenant 2's fills evict them with a write-back.
        Tenant 1's later loads return its stored data from the L2 or memory and
-       its new fills use only ways 0 to 7.
+       its new fills use only ways 0 to 7. At the top level no line of tenant
+       5 reaches memory before tenant 6's fills, at least one does after
+       them, and every load of both tenants returns the model's data.
    * - A host probe hits a line with a fill pending
        (``cc_probe_fill_pending``, not yet written)
      - A load of X misses with a long memory latency. The host probes X while
@@ -136,7 +151,8 @@ The table gives the tests that check each rule.
      - ``sys_window``, ``pm_sys_tags``
    * - M9
      - probe and flush wait for write responses
-     - ``pm_probe_write_around``, ``cc_probe_fill_pending`` (not yet written)
+     - ``maint_flush_tenant``, ``maint_flush_range``, ``maint_flush_all``;
+       ``pm_probe_write_around``, ``cc_probe_fill_pending`` (not yet written)
    * - M10
      - tag-only MSHR for a tag line fetched for another line
      - ``pm_tag_store_shared_tag_line``
@@ -157,7 +173,9 @@ The table gives the tests that check each rule.
      - ``sr1_noway_fill_tag_wait`` (not yet written)
    * - S3, S6
      - credit lock for two-flit stores, tenant DRR at crossbar outputs
-     - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights`` (not yet written)
+     - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights`` (not yet written),
+       and crossbar unit tests ``store_lock``, ``store_starve``,
+       ``xbar_drr_equal`` and ``xbar_drr_3to1``
    * - S5
      - tag-line write-back pool
      - ``sr5_two_writeback_entries`` (not yet written)
@@ -269,6 +287,52 @@ Further directed tests for the rules
      - The atomic is answered with the old value once an entry frees, and
        memory holds its result.
 
+Maintenance commands
+--------------------
+
+Each test programs the command through APB and polls ``MAINT_START``. Lines are
+made dirty by whole-line stores, a third of them followed by a partial store.
+Memory contents are read behind the AXI ports once the block is idle. A flushed
+line must hold the reference model's data there. An invalidated line becomes a
+host write of the memory contents in the model, so later loads must return what
+memory holds. Every line written is then loaded again and checked by the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``maint_flush_tenant``, ``maint_flush_range``, ``maint_flush_all``
+     - Tenants 1 to 4 on four SMs each write 24 lines per SM. The command
+       selects tenant 2, the lines of SMs 8 and 9 by range, or everything.
+       Three tenants that are not selected stream loads and partial stores to
+       lines of their own from before the start until the end.
+     - Every selected line is in memory and still reads correctly. The
+       streaming tenants' response rate during the command is at least 75% of
+       their rate before it (walk weight 16 against three tenants of weight
+       16). ``FIGURE maint_<name>_cycles`` and ``_stream_ratio`` are printed.
+   * - ``maint_inval_tenant``, ``maint_inval_range``, ``maint_inval_all``
+     - As for the flushes with an invalidate. ``maint_inval_all`` has no
+       streaming tenants, because their lines would be selected.
+     - Selected lines read as memory, which still holds the data from before
+       the stores, and at least one dirty line was discarded. Lines not
+       selected keep their data.
+   * - ``maint_reset_mid_flush``
+     - A flush of everything is reset 600 cycles after its start, with an SM
+       load and an APB read of ``MAINT_START`` in the first cycle after reset.
+       A second flush follows new stores.
+     - ``MAINT_START``, ``MAINT_DONE`` and ``MAINT_CMD`` read their reset
+       values. Every request is answered, and the second flush completes with
+       every line in memory.
+   * - ``apb_regs``
+     - Reset values, every field of the maintenance registers, the reserved
+       ``SELECT`` value, the weight clamp, a write of 0 to ``MAINT_START``,
+       ``MAINT_DONE`` write-one-to-clear, and ``PSLVERR`` from 0x11C to 0x3FC.
+       An empty range is flushed.
+     - As in the interface specification.
+
 System scope and atomics
 ------------------------
 
@@ -328,8 +392,9 @@ open.
        then a hit on one element per case, with every semantics at CTA and GPU
        scope, and CAS with matching and differing compare values. Then adds to
        lines that another SM holds in its L1.
-     - Each old value equals the model's exact value, and later loads see the
-       results.
+     - Each old value equals the model's exact value, ``atags`` holds the
+       model's tag of the element's sector and zero elsewhere, and later loads
+       see the results.
    * - ``amo_malformed``
      - Opcodes 11 to 15, a wide FADD, misaligned, oversized, undersized and
        empty byte enables, a sector mask other than the element's, and scope
@@ -351,10 +416,12 @@ open.
      - BUS_ERROR once for each atomic and load, the release completes, and
        the atomic after the error is performed.
    * - ``dr4_amo_no_way``
-     - Tenant 3 with an empty way mask issues an add and an xor on each of
-       eight absent lines and loads them.
-     - Both atomics are performed, the loads see the results, and memory holds
-       them.
+     - Tenant 3's way mask is emptied through ``SHADOW_WAY_MASK`` and an
+       apply. The tenant then issues an add and an xor on each of eight absent
+       lines and loads them, one request at a time. On eight more lines an
+       add, an xor and a load are issued from three SMs at once.
+     - Every atomic is performed once, the loads see the results, and memory
+       holds them.
    * - ``amo_sys_line``
      - Integer atomics on system lines, present and absent, one with SYS
        release semantics, then a SYS release fence, then an ACQ_REL SYS
@@ -426,8 +493,12 @@ Directed tests from the design review
 -------------------------------------
 
 Rules S1, S3 and S6 are also checked at unit level by ``dv/l2mem``
-``fill_hang`` and ``dv/xbar`` ``store_starve``, ``xbar_drr_equal`` and
-``xbar_drr_3to1``.
+``fill_hang`` and ``dv/xbar`` ``store_starve``, ``store_lock``,
+``xbar_drr_equal`` and ``xbar_drr_3to1``. In ``store_lock`` a two-flit store
+of SM 15 reaches the head of its channel with fewer than two credits, and SMs
+1 to 14 then offer one load each in index order while the slice frees one
+credit every 12 cycles. The store must arrive within 48 cycles. Without the
+lock every load would take a credit ahead of it.
 
 .. list-table::
    :header-rows: 1
@@ -466,3 +537,66 @@ Rules S1, S3 and S6 are also checked at unit level by ``dv/l2mem``
        weight 16 stream full-line stores to one slice.
      - Tenant 1 receives at least 90% of three quarters of the slice input
        bandwidth in flits.
+
+Performance figures
+-------------------
+
+Each figure test prints ``FIGURE`` lines and fails below its target. A window
+must measure what it names, so the hit-throughput tests fail if any AXI read
+is accepted inside their window, and the isolation test fails if the victim's
+L2 miss counter moves inside its window. Memory latency is random between 150
+and 400 cycles unless a fixed value is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - stimulus
+     - pass condition
+   * - ``fig_l2_hit``
+     - One GPU-scope acquire load and one relaxed load that miss the L1 and
+       hit the L2, unloaded, on each slice.
+     - at most 36 cycles from request to response
+   * - ``fig_tag_check_cost``
+     - GPU-scope acquire loads that hit the L2 on each slice, from tenant 2
+       with checking off and from tenant 3 in SYNC mode with matching pointer
+       tags, unloaded.
+     - the checked load takes at most 2 cycles more on every slice
+   * - ``fig_hit_bw_1tenant``, ``fig_hit_bw_8tenant``
+     - Every SM streams full-line loads over a warm set of 1024 lines of its
+       tenant, larger than its L1. A slice receives 128 consecutive local
+       lines of each tenant, so eight tenants place four lines in each set.
+       Responses faster than 8 cycles (L1 hits) are not counted. The window
+       is 3000 cycles.
+     - at least 85% of 64 B per cycle per slice, summed over the eight slices
+   * - ``fig_miss_bw``
+     - All 16 SMs of one tenant stream loads of new lines to slice 0 at a
+       fixed memory latency of 173 cycles (300 ns).
+     - at least 25.6 GB/s of R beats on the slice's AXI port
+   * - ``fig_wb_bw``
+     - 8,192 full-line stores of one tenant to sixteen sets per slice, so
+       each set receives 64 lines and evicts 48 dirty lines, at a fixed memory
+       latency of 173 cycles. The 1500-cycle window opens 200 cycles after
+       every slice has written back, and the stream must still run at its end.
+     - W beats in the window, reported per slice and as the mean and the
+       minimum over the slices
+   * - ``fig_tag_cache``
+     - Sequential loads of new lines over all slices.
+     - at least 95% of tag lookups need no tag-line fetch
+   * - ``fig_isolation``
+     - Every tenant runs on two SMs with weight 16. Tenants 1 to 7 have a
+       quota of eight MSHRs and ways 2 to 15. The victim (tenant 0) owns ways
+       0 and 1 and holds 2048 warm lines, one per set. It offers 0.5 full-line
+       loads per cycle, its one-eighth share of 64 B per cycle per slice,
+       in four runs in which the aggressors stream loads of new lines,
+       partial stores of new lines (write-arounds), full-line stores to
+       sixteen sets per slice that evict dirty lines, and tag stores that
+       each need a new tag line and evict dirty tag lines. Each run measures
+       3000 cycles after an 800-cycle lead.
+     - the victim receives at least 90% of its share, and the 99th
+       percentile of its L2-hit latency is at most 120 cycles, in every run
+   * - ``fig_isolation_nine_sm``
+     - As ``fig_isolation`` with aggressor loads, but the victim runs on SM 0
+       alone, tenant 1 on SMs 1 to 9 and tenants 2 to 7 on one SM each.
+     - as ``fig_isolation``

@@ -133,6 +133,10 @@ Slot kinds
      - ingress, a pick of a tenant whose system walk runs
      - read
      - none
+   * - maintenance
+     - ingress, when the deficit round-robin grants the maintenance walker
+     - read
+     - read of the dirty sectors of a line being flushed
 
 Tag writes wait in two four-entry queues, one for even and one for odd sets. Each
 tag RAM bank has its own write port, so both heads can be written in one cycle, and
@@ -351,6 +355,14 @@ such an MSHR come from the fill buffer, which the atomic does not update. The lo
 waits and misses again once the MSHR is freed, and its read is ordered behind the
 atomic's write-around by the write tracking of the memory side.
 
+The MSHR is freed when the atomic's answer slot commits, six cycles before the result
+is pushed to the write-back buffer. The commit therefore keeps the line held for those
+six cycles (``around_hold_reg``), and every pick of the line that reaches commit while
+it is held squashes and sleeps on the line, to be woken when the hold ends. A later
+request of the line thus cannot read memory or write the line before the atomic's
+result is in the write-back buffer. Only one such hold is needed, because a slice
+performs at most one atomic every six cycles.
+
 A parked atomic is performed in its own answer slot, in target order, so loads parked
 before it see the fill data and loads parked after it see its result, and several
 atomics on one MSHR each see the result of the one before. The install slot never
@@ -410,7 +422,9 @@ performs at most one atomic every six cycles.
 
 The answer is one flit with status OKAY, ``sect`` = 0, ``last`` = 1, ``half`` the
 element's half and the old value in ``data[63:0]`` (bits 63:32 zero for a 32-bit
-element). A CAS whose compare fails writes nothing and still returns the old value.
+element). ``atags`` holds the allocation tag of the element's sector at that sector's
+place and zero elsewhere. The tag is taken at commit from the line, or from the MSHR
+for a parked atomic, and travels through the ALU with the routing fields. A CAS whose compare fails writes nothing and still returns the old value.
 
 Markers and other operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -664,6 +678,11 @@ Status outputs
    * - ``m_error_valid``, ``m_error_addr``
      - AXI write error, from the memory side
 
+The slice index arrives on the input ``cfg_slice_index``, which the top ties to a
+constant, and is not used inside the slice yet. The SM number of an L1 arrives on
+``cfg_sm_index`` in the same way. Neither is a parameter, so the sixteen L1s and the
+eight slices are each one module for Verilator and Yosys.
+
 Measured
 --------
 
@@ -682,10 +701,63 @@ Measured
        896th line, 66.9 MSHRs in use on average. 3074 cycles for the whole run
        (42.6 B per cycle), which includes filling and draining the MSHRs
 
+Maintenance walk
+----------------
+
+The walker (``wbl_slice_maint``) takes the command fields when the tenant manager's
+start pulse arrives and walks the 256 sets in order. It is a ninth input of the
+ingress deficit round-robin, above the eight tenant channels, with the quantum
+``MAINT_CMD.WEIGHT``. Its grant leaves the ingress as a pick marked ``maint``, which
+S0 turns into a maintenance slot carrying only the set number. This walk is separate
+from the per-tenant system walk, which is a pick of its own tenant.
+
+The walker keeps one slot in flight. The slot reads the set in S1. S2 marks every way
+that is valid or pending, and not an old-epoch system line, and matches the selection: all ways, the owner tenant, or a
+line address inside the range, rebuilt from the way's tag, the set and the slice
+number. S3 picks the lowest marked way that is not pending, or the lowest marked way
+when all are pending, and places its owner and line address in the slot header, so
+commit handles it as a line of that tenant. Commit returns one of three results to
+the walker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - result
+     - condition at commit
+     - walker
+   * - clean
+     - no way marked
+     - moves to the next set, or ends the walk after set 255
+   * - done
+     - the way is written back (flush of a dirty line) and invalidated
+     - reads the same set again
+   * - retry
+     - the set went stale, the way is pending, or a flush lacks write-back space for
+       the owner
+     - reads the same set again
+
+A flushed line leaves like a dirty victim. Its entry is written invalid, a
+write-back entry is reserved for its owner, and its dirty sectors are read in S5 and
+pushed in S6. The tag write marks younger slots of the set stale through the usual
+broadcast, so a request behind the slot replays against the new entry. An
+invalidate writes the entry invalid and reads nothing.
+
+After set 255 the walker waits three cycles for the last push, then marks every
+valid entry of the write tracking table. Each mark clears when that entry's write
+response arrives, and the slice reports done to the tenant manager once no mark is
+left. The mark covers the command's own write-backs and every write accepted before
+it, including write-arounds already acknowledged to their SMs, without waiting for
+writes that arrive later.
+
+Each slot is charged to the walk in the ingress arbiter. The tag write it causes is
+charged to the line's owner, as every tag write slot is charged to the tenant named in
+its queue entry.
+
 Not built
 ---------
 
-The following are not yet in the slice: maintenance walks and host probes (the probe
-port is tied off). A stale MSHR is marked only for the flipping tenant's own
-system-attribute MSHRs, as the design review requires, so a load of another tenant
-parked on it before the flip is still answered from its fill.
+The following are not yet in the slice: host probes (the probe port is tied off) and
+the flush of dirty tag lines in the tag cache. A stale MSHR is marked only for the
+flipping tenant's own system-attribute MSHRs, as the design review requires, so a
+load of another tenant parked on it before the flip is still answered from its fill.

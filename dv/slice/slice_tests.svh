@@ -441,10 +441,11 @@ task automatic t_acquire();
   drain();
 endtask
 
-// the k-th line whose tag line falls in the same tag-cache set as that of a, taking the set
-// index to be the low four bits of the tag-line number
+// the k-th line whose tag line falls in the same tag-cache set as that of a; the set index is
+// bits 0 to 3 of the tag-line number xor bits 4 to 7 xor bits 8 to 11, and both xors are kept
 function automatic logic [29:0] same_tag_set(input logic [29:0] a, input int k);
-  logic [24:0] tag_line = a[29:5] + 25'(16 * k);
+  logic [3:0] low = 4'(k % 16);
+  logic [24:0] tag_line = (a[29:5] ^ {13'd0, low, low, 4'd0}) + 25'((k / 16) * 4096);
   return {tag_line, 5'(a[4:0] + 5'(k))};
 endfunction
 
@@ -726,6 +727,36 @@ task automatic wait_answer(input int tenant, input logic [2:0] op, output longin
       if (env.done_log[i].tenant == tenant && env.done_log[i].op == op) t_done = env.done_log[i].t_done;
     seen = env.done_log.size();
   end
+endtask
+
+// a tag store and a checked store whose tag line cannot be read are each answered BUS_ERROR once,
+// within a bounded time, by the replay that finds its failed tag-only mshr
+task automatic t_tonly_tag_error();
+  logic [29:0] e = {30'h0002_3456 << 5};
+  logic [36:0] tag_addr = wbl_tag_line_addr(TAG_BASE, e);
+  longint t_done;
+  set_read_error(tag_addr, tag_addr + 37'd63, 0);
+  model.force_status = `WBL_ST_BUS_ERROR;
+  tag_store(0, e, 4'b0001, 4'h3);
+  wait_answer(0, `WBL_OP_TAG_STORE, t_done);
+  if (t_done < 0) begin
+    fail("tag store on a failing tag line not answered");
+    return;
+  end
+  set_mode(0, MODE_SYNC);
+  store(0, e + 30'd1, sector_be(4'b0010));
+  wait_answer(0, `WBL_OP_STORE, t_done);
+  if (t_done < 0) begin
+    fail("checked store on a failing tag line not answered");
+    return;
+  end
+  drain();
+  model.force_status = -1;
+  set_read_error('1, '0, 0);
+  set_mode(0, MODE_OFF);
+  load(0, e);
+  load(0, e + 30'd1);
+  drain();
 endtask
 
 task automatic t_markers();
@@ -1397,6 +1428,7 @@ task automatic run_test(input string name);
     "tagcache_miss": t_tagcache_miss();
     "dirty_tag_evict": t_dirty_tag_evict();
     "errors": t_errors();
+    "tonly_tag_error": t_tonly_tag_error();
     "mshr_reserved": t_mshr_reserved();
     "mask_shrink": t_mask_shrink();
     "atomics": t_atomics();

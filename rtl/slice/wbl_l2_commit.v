@@ -5,6 +5,9 @@ module wbl_l2_commit (
     input wire                                   clk,
     input wire                                   rst_n,
     input wire [`WBL_NUM_TENANT*`WBL_MODE_W-1:0] cfg_check_mode,
+    input wire                                   maint_op,
+    output wire                                  m_maint_result_valid,
+    output wire [                    `L2R_W-1:0] m_maint_result,
 
     // slot at commit; the header's mshr id copy and hashed line bits are not read here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -180,6 +183,8 @@ module wbl_l2_commit (
 
   localparam TN = `WBL_NUM_TENANT;
   localparam WW = `L2W_W;
+  // commit of an atomic answer to its write-back push (t + 4 to t + 10)
+  localparam AMO_PUSH_DELAY = 6;
 
   // slot fields
   wire [`L2K_W-1:0] kind = s4_hdr[`L2H_KIND_LSB+:`L2K_W];
@@ -202,12 +207,15 @@ module wbl_l2_commit (
   wire is_tstore = is_pick && (op == `WBL_OP_TAG_STORE);
   wire is_atomic = is_pick && (op == `WBL_OP_ATOMIC);
   wire is_lined = is_load || is_store || is_tstore || is_atomic;
+  wire is_maint = (kind == `L2K_MAINT);
 
   // line state
   wire [3:0] entry_valid = s4_entry[`L2E_VALID_LSB+:4];
   wire [3:0] entry_dirty = s4_entry[`L2E_DIRTY_LSB+:4];
   wire [15:0] entry_atags = s4_entry[`L2E_ATAGS_LSB+:16];
   wire entry_pending = s4_entry[`L2E_PEND];
+  wire [3:0] entry_written = entry_dirty & entry_valid;
+  wire maint_wb = (maint_op == `WBL_MAINT_OP_FLUSH) && (|entry_written);
   wire [3:0] victim_valid = s4_ventry[`L2E_VALID_LSB+:4];
   wire [3:0] victim_dirty = s4_ventry[`L2E_DIRTY_LSB+:4];
   wire [`WBL_LOCAL_LINE_W-1:0] victim_local = {s4_ventry[`L2E_TAG_LSB+:`L2E_TAG_W], set};
@@ -331,9 +339,17 @@ module wbl_l2_commit (
   reg amo_ram;
   reg amo_wbb;
   reg amo_fill;
+  reg [`L2R_W-1:0] maint_result;
   reg flip;
   reg tag_write;
   reg [3:0] tw_way;
+
+  // a line whose atomic result is on its way around the l2
+  reg                         around_hold_reg;
+  reg [                  2:0] around_count_reg;
+  reg [`WBL_LOCAL_LINE_W-1:0] around_local_reg;
+  wire around_busy = around_hold_reg && (around_local_reg == local_line);
+  wire around_done = around_hold_reg && (around_count_reg == 3'd1);
 
   wire own_tonly = s4_mhit && mshr_valid && mshr_tag_only && (mshr_tenant == tenant);
   wire line_busy = s4_mhit && mshr_valid && !own_tonly;
@@ -508,8 +524,27 @@ module wbl_l2_commit (
     c_pop_valid = 1'b0;
     c_entry_valid = 1'b0;
     c_entry = mshr_entry;
+    maint_result = `L2R_CLEAN;
 
-    if (is_pick && !is_lined) begin
+    if (is_maint) begin
+      // one chosen way per slot; the walker reads the set again until nothing is left
+      if (!s4_present) begin
+        maint_result = `L2R_CLEAN;
+      end else if (s4_stale || entry_pending || (maint_wb && !wbb_space_ok[tenant])) begin
+        maint_result = `L2R_RETRY;
+      end else begin
+        maint_result = `L2R_DONE;
+        tag_write = 1'b1;
+        tw_entry[`L2E_VALID_LSB+:4] = 4'd0;
+        tw_entry[`L2E_DIRTY_LSB+:4] = 4'd0;
+        if (maint_wb) begin
+          wbb = 1'b1;
+          wbb_victim = 1'b1;
+          wbb_mask = entry_written;
+          rd_mask = entry_written;
+        end
+      end
+    end else if (is_pick && !is_lined) begin
       // markers and anything else answer at once
       if (!space) begin
         squash = 1'b1;
@@ -533,6 +568,11 @@ module wbl_l2_commit (
     end else if (is_lined && (s4_mstale || (s4_mhit && !mshr_valid))) begin
       squash = 1'b1;
       reason[`L2W_NOW] = 1'b1;
+    end else if (is_lined && around_busy) begin
+      // The mshr is already free, but the result only reaches the write-back buffer at t + 10.
+      // A later request of the line waits for it, so it can never read or write the line first.
+      squash = 1'b1;
+      reason[`L2W_LINE] = 1'b1;
     end else if (is_lined && line_busy) begin
       // ordered behind the line's mshr; a system acquire never parks, so it reads memory itself
       if (is_load && load_park_ok && !sys_acq) begin
@@ -736,6 +776,7 @@ module wbl_l2_commit (
         amo_ram = 1'b1;
         amo_wbb = s4_sys;
         wbb_sys = s4_sys;
+        rsp_atags = entry_atags;
         rd_mask = sect;
         touch_valid = 1'b1;
         tw_entry[`L2E_DIRTY_LSB+:4] = entry_dirty | (s4_sys ? 4'd0 : sect);
@@ -899,7 +940,7 @@ module wbl_l2_commit (
   assign c_end_valid = (kind == `L2K_INSTALL) || (kind == `L2K_ANSWER);
   assign slot_write = is_atomic && (c_alloc_tgt_valid || c_park_valid);
   assign slot_release = c_pop_valid && head_amo;
-  assign line_now = free_now || slot_release;
+  assign line_now = free_now || slot_release || around_done;
   assign c_alloc_entry = tw_entry[`L2E_EPOCH:`L2E_OWNER_LSB];
   assign c_alloc_sys = s4_sys;
   assign m_flip_valid = flip;
@@ -916,7 +957,9 @@ module wbl_l2_commit (
   assign sq_valid = squash;
   assign sq_tenant = tenant;
   assign tw_set = set;
-  assign tw_tenant = ((kind == `L2K_PICK) || (kind == `L2K_WALK)) ? tenant : mshr_tenant;
+  assign tw_tenant = ((kind == `L2K_PICK) || (kind == `L2K_WALK) || is_maint) ? tenant : mshr_tenant;
+  assign m_maint_result_valid = is_maint;
+  assign m_maint_result = maint_result;
   assign touch_set = set;
 
   assign m_commit_valid = commit;
@@ -947,6 +990,26 @@ module wbl_l2_commit (
       assign miss_event[g] = miss && is_load && (tenant == g);
     end
   endgenerate
+
+  // write-around hold
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      around_hold_reg  <= 1'b0;
+      around_count_reg <= 3'd0;
+    end else if (amo && amo_fill) begin
+      around_hold_reg  <= 1'b1;
+      around_count_reg <= AMO_PUSH_DELAY[2:0];
+    end else if (around_hold_reg) begin
+      around_hold_reg  <= !around_done;
+      around_count_reg <= around_count_reg - 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (amo && amo_fill) begin
+      around_local_reg <= local_line;
+    end
+  end
 
   wbl_l2_wake u_wake (
       .clk             (clk),

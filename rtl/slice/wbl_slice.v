@@ -1,15 +1,13 @@
 `include "wbl_defs.vh"
 `include "wbl_l2_fields.vh"
 
-// SLICE_ID and the probe inputs are kept for the top-level port map; probes are not served yet
+// the slice index and the probe inputs are kept for the top-level port map; probes are not served yet
 /* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNUSEDPARAM */
-module wbl_slice #(
-    parameter SLICE_ID = 0
-) (
-    input  wire clk,
-    input  wire rst_n,
-    output wire ready,
+module wbl_slice (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire [`WBL_SLICE_W-1:0] cfg_slice_index,
+    output wire                    ready,
 
     // request crossbar
     input  wire                       s_req_flit_valid,
@@ -68,6 +66,16 @@ module wbl_slice #(
     input wire [ `WBL_NUM_TENANT*`WBL_WAYS_L2-1:0] cfg_way_mask,
     input wire [`WBL_NUM_TENANT*`WBL_WEIGHT_W-1:0] cfg_weight,
     input wire [ `WBL_NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota,
+    input wire [                `WBL_WEIGHT_W-1:0] cfg_maint_weight,
+
+    // maintenance command
+    input  wire                        s_maint_start,
+    input  wire                        s_maint_op,
+    input  wire [`WBL_MAINT_SEL_W-1:0] s_maint_select,
+    input  wire [   `WBL_TENANT_W-1:0] s_maint_tenant,
+    input  wire [     `WBL_LINE_W-1:0] s_maint_base,
+    input  wire [     `WBL_LINE_W-1:0] s_maint_limit,
+    output wire                        m_maint_done,
 
     // status
     output wire [`WBL_NUM_TENANT-1:0] tenant_idle,
@@ -85,7 +93,6 @@ module wbl_slice #(
     output wire [  `WBL_PROBE_ID_W-1:0] m_probe_done_id,
     output wire [                  1:0] m_probe_done_status
 );
-  /* verilator lint_on UNUSEDPARAM */
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam TN = `WBL_NUM_TENANT;
@@ -96,6 +103,7 @@ module wbl_slice #(
   wire                                 pick_valid;
   wire                                 pick_ready;
   wire                                 pick_walk;
+  wire                                 pick_maint;
   wire [                          2:0] pick_tenant;
   wire [                          4:0] pick_slot;
   wire [                          1:0] pick_flits;
@@ -175,6 +183,20 @@ module wbl_slice #(
   wire                                 flip_valid;
   wire [                       TN-1:0] epoch;
   wire [                       TN-1:0] walk_busy;
+
+  // maintenance walk
+  wire                                 maint_req;
+  wire                                 maint_grant;
+  wire [                          7:0] maint_set;
+  wire                                 maint_op;
+  wire [         `WBL_MAINT_SEL_W-1:0] maint_select;
+  wire [                          2:0] maint_tenant;
+  wire [              `WBL_LINE_W-1:0] maint_base;
+  wire [              `WBL_LINE_W-1:0] maint_limit;
+  wire                                 maint_result_valid;
+  wire [                   `L2R_W-1:0] maint_result;
+  wire                                 mark_writes;
+  wire                                 marked_busy;
   wire [                       TN-1:0] walk_request;
   wire [                     TN*8-1:0] walk_set;
   wire                                 walk_take;
@@ -371,7 +393,35 @@ module wbl_slice #(
       .s_wake         (wake),
       .s_charge_valid (charge_valid),
       .s_charge_tenant(charge_tenant),
-      .s_walk_request (walk_request)
+      .s_walk_request (walk_request),
+      .cfg_maint_weight(cfg_maint_weight),
+      .s_maint_req    (maint_req),
+      .m_maint_grant  (maint_grant),
+      .m_pick_maint   (pick_maint)
+  );
+
+  wbl_slice_maint u_maint (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_cmd_start   (s_maint_start),
+      .s_cmd_op      (s_maint_op),
+      .s_cmd_select  (s_maint_select),
+      .s_cmd_tenant  (s_maint_tenant),
+      .s_cmd_base    (s_maint_base),
+      .s_cmd_limit   (s_maint_limit),
+      .m_done        (m_maint_done),
+      .op            (maint_op),
+      .select        (maint_select),
+      .tenant        (maint_tenant),
+      .base          (maint_base),
+      .limit         (maint_limit),
+      .m_walk_req    (maint_req),
+      .s_walk_grant  (maint_grant),
+      .m_walk_set    (maint_set),
+      .s_result_valid(maint_result_valid),
+      .s_result      (maint_result),
+      .m_mark_writes (mark_writes),
+      .s_marked_busy (marked_busy)
   );
 
   wbl_l2_tags u_tags (
@@ -408,8 +458,15 @@ module wbl_slice #(
       .s_pick_hdr     (pick_hdr),
       .s_pick_be      (pick_be),
       .s_pick_data    (pick_data),
+      .s_pick_maint   (pick_maint),
       .m_charge_valid (charge_valid),
       .m_charge_tenant(charge_tenant),
+      .slice_id       (cfg_slice_index),
+      .maint_set      (maint_set),
+      .maint_select   (maint_select),
+      .maint_tenant   (maint_tenant),
+      .maint_base     (maint_base),
+      .maint_limit    (maint_limit),
       .epoch          (epoch),
       .walk_set       (walk_set),
       .m_walk_take    (walk_take),
@@ -587,6 +644,9 @@ module wbl_slice #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_check_mode      (cfg_check_mode),
+      .maint_op            (maint_op),
+      .m_maint_result_valid(maint_result_valid),
+      .m_maint_result      (maint_result),
       .s4_hdr              (s4_hdr),
       .s4_be               (s4_be),
       .s4_data             (s4_data),
@@ -907,6 +967,8 @@ module wbl_slice #(
       .m_fill_error        (fill_error),
       .m_fill_data         (fill_data),
       .m_tenant_busy       (writes_busy),
+      .s_mark_writes       (mark_writes),
+      .m_marked_busy       (marked_busy),
       .m_error_valid       (m_error_valid),
       .m_error_addr        (m_error_addr),
       .sys_accepted_seq    (sys_accepted_seq),

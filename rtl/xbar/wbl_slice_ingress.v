@@ -27,7 +27,11 @@ module wbl_slice_ingress (
     input  wire [              `WBL_NUM_TENANT-1:0] s_wake,
     input  wire                                     s_charge_valid,
     input  wire [                `WBL_TENANT_W-1:0] s_charge_tenant,
-    input  wire [              `WBL_NUM_TENANT-1:0] s_walk_request
+    input  wire [              `WBL_NUM_TENANT-1:0] s_walk_request,
+    input  wire [                 `WBL_WEIGHT_W-1:0] cfg_maint_weight,
+    input  wire                                     s_maint_req,
+    output wire                                     m_maint_grant,
+    output wire                                     m_pick_maint
 );
 
   localparam CHANNELS = `WBL_NUM_TENANT;
@@ -102,6 +106,7 @@ module wbl_slice_ingress (
   // pick output stage
   reg                         pick_valid_reg;
   reg                         pick_walk_reg;
+  reg                         pick_maint_reg;
   reg     [`WBL_TENANT_W-1:0] pick_tenant_reg;
   reg     [        POS_W-1:0] pick_slot_reg;
   reg                         pick_two_reg;
@@ -122,7 +127,9 @@ module wbl_slice_ingress (
   reg     [     CHANNELS-1:0] head_two;
   reg     [     CHANNELS-1:0] eligible;
   reg     [     CHANNELS-1:0] occupied;
+  wire    [       CHANNELS:0] drr_grant;
   wire    [     CHANNELS-1:0] grant;
+  wire                        maint_grant;
   reg     [     CHANNELS-1:0] walk_ok;
   reg     [     CHANNELS-1:0] walk_sel;
   wire                        pick_walk;
@@ -199,26 +206,32 @@ module wbl_slice_ingress (
     end
   end
 
-  assign pick_drop   = pick_valid_reg && s_squash_valid && (s_squash_tenant == pick_tenant_reg);
+  assign pick_drop   = pick_valid_reg && !pick_maint_reg && s_squash_valid &&
+      (s_squash_tenant == pick_tenant_reg);
   assign pick_accept = m_pick_valid && m_pick_ready;
   assign pick_space  = !pick_valid_reg || pick_accept || pick_drop;
 
+  // the maintenance walker is one more input of the arbiter, above the tenant channels
   wbl_drr_arb #(
-      .N        (CHANNELS),
+      .N        (CHANNELS + 1),
       .DEFICIT_W(12)
   ) u_drr (
       .clk         (clk),
       .rst_n       (rst_n),
-      .req         (eligible | walk_ok),
-      .backlog     (occupied | s_walk_request),
+      .req         ({s_maint_req, eligible | walk_ok}),
+      .backlog     ({s_maint_req, occupied | s_walk_request}),
       .enable      (pick_space),
       .advance     (pick),
       .cost        (2'd1),
       .charge_valid(s_charge_valid),
-      .charge_index(s_charge_tenant),
-      .cfg_weight  (cfg_weight),
-      .grant       (grant)
+      .charge_index({1'b0, s_charge_tenant}),
+      .cfg_weight  ({cfg_maint_weight, cfg_weight}),
+      .grant       (drr_grant)
   );
+
+  assign grant = drr_grant[CHANNELS-1:0];
+  assign maint_grant = drr_grant[CHANNELS];
+  assign m_maint_grant = maint_grant;
 
   always @(*) begin : b_step_2
     integer c;
@@ -231,7 +244,7 @@ module wbl_slice_ingress (
     end
   end
 
-  assign pick = |grant;
+  assign pick = (|grant) || maint_grant;
   assign pick_walk = |(grant & walk_sel);
   assign pick_two = head_two[pick_channel];
   assign pick_pos = read_reg[pick_channel];
@@ -248,7 +261,7 @@ module wbl_slice_ingress (
 
   always @(*) begin
     bank_read = 2'b00;
-    if (pick && !pick_walk) begin
+    if ((|grant) && !pick_walk) begin
       bank_read[pick_pos[0]] = 1'b1;
       if (pick_two) begin
         bank_read[!pick_pos[0]] = 1'b1;
@@ -382,6 +395,7 @@ module wbl_slice_ingress (
   always @(posedge clk) begin
     if (pick) begin
       pick_walk_reg   <= pick_walk;
+      pick_maint_reg  <= maint_grant;
       pick_tenant_reg <= pick_channel;
       pick_slot_reg   <= pick_pos;
       pick_two_reg    <= pick_two;
@@ -400,6 +414,7 @@ module wbl_slice_ingress (
   // a pick of the tenant being squashed is withdrawn
   assign m_pick_valid = pick_valid_reg && !pick_drop;
   assign m_pick_walk = pick_walk_reg;
+  assign m_pick_maint = pick_maint_reg;
   assign m_pick_tenant = pick_tenant_reg;
   assign m_pick_slot = pick_slot_reg;
   assign m_pick_flits = pick_two_reg ? 2'd2 : 2'd1;
