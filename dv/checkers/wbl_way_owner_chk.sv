@@ -54,7 +54,16 @@ module wbl_way_owner_chk (
   // a fill replaces another tenant's line only in a way that the owner's mask excludes
   a_fill_keeps_owned_ways :
   assert property (@(posedge clk) disable iff (!rst_n) violation == 2'b00)
-  else $error("a fill evicted another tenant's line from a way that tenant owns");
+  else
+    for (int b = 0; b < 2; b++)
+      if (violation[b])
+        $error("set %0d way %0d: tenant %0d replaced tag %h of tenant %0d (mask %h) by tag %h",
+               {tag_wr_index[7*b+:7], b[0]}, tag_wr_way[4*b+:4],
+               tag_wr_entry[`L2E_W*b+`L2E_OWNER_LSB+:3],
+               tag[{tag_wr_index[7*b+:7], b[0]}][tag_wr_way[4*b+:4]],
+               owner[{tag_wr_index[7*b+:7], b[0]}][tag_wr_way[4*b+:4]],
+               cfg_way_mask[owner[{tag_wr_index[7*b+:7], b[0]}][tag_wr_way[4*b+:4]]*16+:16],
+               tag_wr_entry[`L2E_W*b+`L2E_TAG_LSB+:`L2E_TAG_W]);
 
   c_eviction :
   cover property (@(posedge clk) disable iff (!rst_n) evicts != 2'b00);

@@ -39,10 +39,10 @@
       else iso_tenant_of[s] = s - 8;
     end
     for (int t = 1; t < 8; t++) begin
-      apb_write(treg(t, TREG_QUOTA), 32'd8);
-      apb_write(treg(t, TREG_WAY_MASK), 32'hFFFC);
+      apb_write(treg(t, TREG_SHADOW_QUOTA), 32'd8);
+      apb_write(treg(t, TREG_SHADOW_WAY_MASK), 32'hFFFC);
     end
-    apb_write(treg(0, TREG_WAY_MASK), 32'h0003);
+    apb_write(treg(0, TREG_SHADOW_WAY_MASK), 32'h0003);
     apply_tenants(8'hFF);
 
     // warm the victim's lines in its two ways, one per set
@@ -278,14 +278,14 @@
     logic [31:0] hits1;
     for (int j = 0; j < 16; j++) push(2, stim.rq_load(1, j, stim.ln(0, REGION + 30'h6_0000 + 30'(j * 256))));
     wait_idle();
-    apb_write(treg(1, TREG_WAY_MASK), 32'h00FF);
-    apb_write(treg(2, TREG_WAY_MASK), 32'hFF00);
+    apb_write(treg(1, TREG_SHADOW_WAY_MASK), 32'h00FF);
+    apb_write(treg(2, TREG_SHADOW_WAY_MASK), 32'hFF00);
     apply_tenants(8'h06);
     for (int j = 0; j < 32; j++) push(4, stim.rq_load(2, j, stim.ln(0, REGION + 30'h7_0000 + 30'(j * 256))));
     wait_idle();
 
     // tenant 1 installs nothing while it checks, so its misses evict none of its own lines
-    apb_write(treg(1, TREG_WAY_MASK), 32'h0000);
+    apb_write(treg(1, TREG_SHADOW_WAY_MASK), 32'h0000);
     apply_tenants(8'h02);
     apb_read(treg(1, TREG_HIT_LO), hits0);
     for (int j = 0; j < 16; j++) push(3, stim.rq_load(1, j, stim.ln(0, REGION + 30'h6_0000 + 30'(j * 256))));
@@ -293,8 +293,8 @@
     apb_read(treg(1, TREG_HIT_LO), hits1);
     $display("FIGURE way_owner_surviving_lines %0d", hits1 - hits0);
     if (hits1 - hits0 != 8) fail($sformatf("%0d of tenant 1's lines survived, expected 8", hits1 - hits0));
-    apb_write(treg(1, TREG_WAY_MASK), 32'hFFFF);
-    apb_write(treg(2, TREG_WAY_MASK), 32'hFFFF);
+    apb_write(treg(1, TREG_SHADOW_WAY_MASK), 32'hFFFF);
+    apb_write(treg(2, TREG_SHADOW_WAY_MASK), 32'hFFFF);
     apply_tenants(8'h06);
   endtask
 
