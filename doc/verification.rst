@@ -612,3 +612,70 @@ refresh looks for it in the other files of the same folder, as after a module
 split, and moves the row to the one file where it is found. A row whose line is
 found nowhere is reported and kept, and ``make mutants`` fails it as ``line
 gone``. Rows are never removed by the scripts.
+
+CI time
+~~~~~~~
+
+CI must finish well inside 120 minutes on a machine with two cores, and the aim
+for lint, elaboration and the tests on eight cores is ten minutes. The table
+gives the measured times of each part. The last complete ``.ci/run`` (eight
+cores, before the changes described above) ran the steps one after another.
+The other figures were measured on a machine shared with other jobs (load 15 to
+27 on eight cores), so their CPU times are the useful ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Part
+     - Wall (s)
+     - CPU (s)
+     - Run
+   * - ``make lint``, eight runs
+     - 84
+     - 204
+     - wall from the last CI run, CPU measured alone
+   * - ``make elab``, one run on the whole design
+     - 402
+     - 474
+     - wall from the last CI run, CPU measured alone
+   * - ``make elab``, three runs
+     - 147
+     - 45
+     - loaded machine
+   * - top-level build (four slots)
+     - 519
+     - 1,321
+     - last CI run
+   * - other seven builds
+     - 12 to 146 each
+     - 614
+     - last CI run
+   * - all tests
+     - 1,435 (whole step)
+     - 2,420
+     - last CI run, of which ``top/fig_wb_bw`` took 831 s to its 900 s limit
+   * - ``make mutants``, 21 rows, full builds at ``-O0``
+     - 405
+     - 1,268
+     - last CI run
+   * - mutant row 20 with the test build's objects
+     - 27
+     - 14
+     - loaded machine, one generated file recompiled
+   * - mutant rows 7 to 11 with the test build's objects
+     - 257
+     - 215
+     - loaded machine, three at a time
+
+The CPU time of ``make check`` is about 4,600 s (builds 1,935 s, tests 2,420 s,
+lint 204 s, elaboration 45 s), so on two cores it takes at least 2,300 s
+(38 minutes). ``make mutants`` adds at most 1,268 s of CPU time, or 634 s on two
+cores, and less where the test build's objects are kept. CI therefore needs
+about 50 minutes on two cores.
+
+On eight cores, lint and elaboration now run while the testbenches build, and
+``make check`` takes about as long as the top-level build and its longest test.
+That is about 1,370 s while ``top/fig_wb_bw`` runs to its limit and about 650 s
+once it passes, so the ten-minute aim is not met. The top-level build is the
+longest part, and most of it is sixteen copies of the L1, one per SM number.
