@@ -678,4 +678,5 @@ On eight cores, lint and elaboration now run while the testbenches build, and
 ``make check`` takes about as long as the top-level build and its longest test.
 That is about 1,370 s while ``top/fig_wb_bw`` runs to its limit and about 650 s
 once it passes, so the ten-minute aim is not met. The top-level build is the
-longest part, and most of it is sixteen copies of the L1, one per SM number.
+longest part. More than half of its generated C++ (114 of 204 MB) is sixteen
+copies of the L1, one for each value of its SM number parameter.
