@@ -383,8 +383,10 @@ Each figure is printed as ``FIGURE <name> <value>`` by its own test, at a
        misses, 64 lines per slice, so this figure is bounded by the L1s.
      - reported
    * - fig_wb_bw, writeback_bw_per_slice_gbps
-     - 16,384 full-line stores on 128 lines per L2 set, 300 ns memory, AXI write
-       beats from cycle 1,000 to 3,000.
+     - 8,192 full-line stores on 64 lines per L2 set, 300 ns memory, AXI write
+       beats of each slice in 1,500 cycles from the point where every slice
+       has written 128 beats (``writeback_bw_min_slice_gbps`` gives the
+       slowest slice).
      - reported
    * - fig_tag_cache, tag_cache_hit_rate_pct
      - A sequential miss stream; tag-line reads (AXI read ID bit 7) against
@@ -526,7 +528,8 @@ eight slices separately and took 402 s. ``wbl_slice`` does not use its
 one pool of ``--jobs`` slots (the number of cores by default). Each testbench is
 built once and all its tests run on that build. The top-level build starts
 first and takes four slots, lint takes two and elaboration one, every other
-build takes two, and each test takes one. A testbench's tests start as soon as
+build takes two, and each test takes one. A job that fits the free slots starts
+even when a wider job ahead of it waits. A testbench's tests start as soon as
 its own build is done, longest first when ``build/test/durations.json`` holds
 the times of an earlier run, otherwise in list order. A test that runs past
 900 s of wall-clock time is stopped and fails with a ``TIMEOUT`` line; the cycle
