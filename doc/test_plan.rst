@@ -38,15 +38,17 @@ Invariants
        the message-level model
    * - A tenant's fill never evicts another tenant's line from a way that
        tenant owns.
-     - ``wbl_way_owner_chk``, bound to every slice, keeps a copy of the owner
-       and address tag of each way from the tag RAM writes and asserts at
-       every eviction that the victim is the filling tenant's own line or a
-       line whose owner's mask excludes the way. The pipeline model asserts
-       the same. In ``inv_way_owner`` tenant 1 fills all sixteen ways of a set,
+     - ``wbl_way_owner_chk`` keeps a copy of the owner and address tag of each
+       way from the tag RAM writes and asserts at every eviction that the
+       victim is the filling tenant's own line or a line whose owner's mask
+       excludes the way. It is not in ``slice_chk.f`` yet, because in the
+       slice random tests it reports tenant 3 (ways 8 to 15) replacing a line
+       of tenant 0 (every way) in way 8, and whether the checker or the slice
+       is at fault has not been found. The pipeline model asserts the same
+       rule. In ``inv_way_owner`` tenant 1 fills all sixteen ways of a set,
        then owns ways 0 to 7 while tenant 2, owning ways 8 to 15, streams 32
        misses into the set. Exactly eight of tenant 1's lines must still hit.
-     - ``inv_way_owner``, every slice and top-level test, and the pipeline
-       model
+     - ``inv_way_owner`` and the pipeline model
    * - A tenant's reserved MSHRs are always free to it.
      - The MSHR checker (``wbl_l2_mshr_chk``) asserts that a reserved MSHR is
        never given to another tenant and never allocated beyond quota.

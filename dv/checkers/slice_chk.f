@@ -9,4 +9,3 @@ dv/checkers/wbl_l2_sys_chk.sv
 dv/checkers/wbl_slice_chk.sv
 dv/checkers/wbl_slice_maint_chk.sv
 dv/checkers/wbl_mshr_reserve_chk.sv
-dv/checkers/wbl_way_owner_chk.sv

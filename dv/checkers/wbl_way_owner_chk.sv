@@ -51,19 +51,25 @@ module wbl_way_owner_chk (
     end
   end
 
+  // first offending bank, for the message
+  logic              bad_bank;
+  logic [       7:0] bad_set;
+  logic [       3:0] bad_way;
+  logic [`L2E_W-1:0] bad_entry;
+
+  assign bad_bank  = !violation[0];
+  assign bad_set   = {tag_wr_index[7*bad_bank+:7], bad_bank};
+  assign bad_way   = tag_wr_way[4*bad_bank+:4];
+  assign bad_entry = tag_wr_entry[`L2E_W*bad_bank+:`L2E_W];
+
   // a fill replaces another tenant's line only in a way that the owner's mask excludes
   a_fill_keeps_owned_ways :
   assert property (@(posedge clk) disable iff (!rst_n) violation == 2'b00)
   else
-    for (int b = 0; b < 2; b++)
-      if (violation[b])
-        $error("set %0d way %0d: tenant %0d replaced tag %h of tenant %0d (mask %h) by tag %h",
-               {tag_wr_index[7*b+:7], b[0]}, tag_wr_way[4*b+:4],
-               tag_wr_entry[`L2E_W*b+`L2E_OWNER_LSB+:3],
-               tag[{tag_wr_index[7*b+:7], b[0]}][tag_wr_way[4*b+:4]],
-               owner[{tag_wr_index[7*b+:7], b[0]}][tag_wr_way[4*b+:4]],
-               cfg_way_mask[owner[{tag_wr_index[7*b+:7], b[0]}][tag_wr_way[4*b+:4]]*16+:16],
-               tag_wr_entry[`L2E_W*b+`L2E_TAG_LSB+:`L2E_TAG_W]);
+    $error("set %0d way %0d: tenant %0d replaced tag %h of tenant %0d (mask %h) by tag %h",
+           bad_set, bad_way, bad_entry[`L2E_OWNER_LSB+:3], tag[bad_set][bad_way],
+           owner[bad_set][bad_way], cfg_way_mask[owner[bad_set][bad_way]*16+:16],
+           bad_entry[`L2E_TAG_LSB+:`L2E_TAG_W]);
 
   c_eviction :
   cover property (@(posedge clk) disable iff (!rst_n) evicts != 2'b00);
