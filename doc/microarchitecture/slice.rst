@@ -15,6 +15,10 @@ its sector state.
 
    * - module
      - contents
+   * - ``wbl_l2_pipeline``
+     - the pipeline with its tag, data and MSHR state (front, commit, response,
+       tags, data, MSHRs and the system-scope counters). ``wbl_slice`` connects it
+       to the ingress, the egress and the memory side
    * - ``wbl_l2_pipe_front``
      - S0 to S3: slot select, tag read, way compare, victim choice, tag write queue
    * - ``wbl_l2_commit``

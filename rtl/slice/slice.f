@@ -9,4 +9,5 @@ rtl/slice/wbl_l2_amo_slots.v
 rtl/slice/wbl_l2_amo.v
 rtl/slice/wbl_l2_resp.v
 rtl/slice/wbl_l2_sys.v
+rtl/slice/wbl_l2_pipeline.v
 rtl/slice/wbl_slice.v
