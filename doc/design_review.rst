@@ -124,7 +124,7 @@ First review
        grant to commit, one channel moved at most 0.75 flits per cycle, and a
        tenant owning all sixteen SMs fell short of 85% of the hit bandwidth.
      - critical
-     - The channel buffers hold ten flits each and are built in RAM.
+     - The channel buffers hold twelve flits each and are built in RAM.
      - ``fig_hit_bw_1tenant`` and ``fig_hit_bw_8tenant``
    * - DR11
      - A write-back entry was held for the full write round trip, so the

@@ -157,8 +157,11 @@ Results
 
 Synthesis and timing at the WC corner (0.63 V, 100 C, RVT cells) and 575 MHz,
 before placement. The slack is the worst setup slack over every path group, in
-picoseconds, and a negative value fails. Every synthesis run used ``NUM_CORES=3`` on a
-shared machine.
+picoseconds, and a negative value fails. The runs used ``NUM_CORES=3`` on a
+shared machine unless the table gives another value. The rows of
+``wbl_xbar_req``, ``wbl_xbar_req_output`` and ``wbl_slice_ingress`` are from
+after the changes in `Crossbar stages`_, and the other rows are from before
+them.
 
 .. list-table::
    :header-rows: 1
@@ -170,15 +173,15 @@ shared machine.
      - Slack (ps)
      - Measured by
    * - ``wbl_xbar_req_output``
-     - 15,667
+     - 15,170
      - 0
-     - -607.6
-     - ``make -C syn synth DESIGN=wbl_xbar_req_output``
+     - +185.8
+     - ``make -C syn synth DESIGN=wbl_xbar_req_output NUM_CORES=2``
    * - ``wbl_slice_ingress``
-     - 21,629
+     - 23,305
      - 6
-     - -124.3
-     - ``make -C syn synth DESIGN=wbl_slice_ingress``
+     - +157.0
+     - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
    * - ``wbl_xbar_rsp``
      - 96,061
      - 0
@@ -190,10 +193,10 @@ shared machine.
      - +194.9
      - ``make -C syn synth DESIGN=wbl_ctrl``
    * - ``wbl_xbar_req``
-     - 219,259
+     - 220,654
      - 0
-     - -577.7
-     - ``make -C syn synth DESIGN=wbl_xbar_req`` then ``make -C syn synth-timing DESIGN=wbl_xbar_req``
+     - -214.4
+     - ``make -C syn synth DESIGN=wbl_xbar_req NUM_CORES=2``
    * - ``wbl_l1_pipe``
      - 18,872
      - 0
@@ -240,9 +243,10 @@ shared machine.
      - not run
      - ``make -C syn synth DESIGN=wbl_l1``
 
-The synthesis of ``wbl_xbar_req`` took 24 minutes. Its run was stopped by the
-25-minute limit after the netlist and database had been written, and the timing
-report was then taken on them with ``synth-timing``.
+The first synthesis of ``wbl_xbar_req`` took 24 minutes and was stopped by the
+25-minute limit after the netlist and database had been written, so its timing
+report was taken with ``synth-timing``. The run after the crossbar stages took
+about 23 minutes to the netlist and about 11 more for the timing report.
 
 The rows of ``wbl_l1_miss`` and ``wbl_l1_tgt`` were measured before their line
 buffers and slot logic were changed (see `L1 line buffers`_) and have not been
@@ -430,11 +434,56 @@ crossbar were raised from ten to twelve flits (``WBL_CHANNEL_FLITS``), which
 keeps ``xbar/req_rate`` at 1.000 flit per cycle with a measured loop of 12.00
 cycles. A request now reaches the slice pipeline two cycles later than before.
 
-None of the changed units has been synthesized yet. The run of
-``wbl_xbar_req_output`` (``make -C syn synth DESIGN=wbl_xbar_req_output
-NUM_CORES=2``) was stopped during ABC mapping, so the figures in `Results`_ for
-``wbl_xbar_req``, ``wbl_xbar_req_output`` and ``wbl_slice_ingress`` are still
-those before these stages.
+The changed units were then synthesized again, one at a time on a copy of the
+branch with ``NUM_CORES=2``. ``wbl_xbar_req_output`` meets timing, and its worst
+path now runs from ``s_request`` to a credit counter. The ingress still failed,
+from ``s_squash_valid`` through the channel eligibility, the pick and the enable
+of a buffer RAM, on 1,824 endpoints. The squash comes from the commit decision
+of the slice, so the ingress now registers it before the pick uses it, and a
+pick of the squashed tenant made in the squash cycle is dropped in the next
+cycle (see ``doc/microarchitecture/crossbar.rst``). The ingress then met
+timing. Its worst path runs from ``m_pick_ready`` to the same RAM enable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 8 10 42
+
+   * - Unit
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Measured by
+   * - ``wbl_xbar_req_output``
+     - 15,170
+     - 0
+     - +185.8
+     - ``make -C syn synth DESIGN=wbl_xbar_req_output NUM_CORES=2``
+   * - ``wbl_slice_ingress``, arriving flit registered
+     - 23,291
+     - 6
+     - -146.3
+     - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
+   * - ``wbl_slice_ingress``, squash registered
+     - 23,305
+     - 6
+     - +157.0
+     - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
+   * - ``wbl_xbar_req``
+     - 220,654
+     - 0
+     - -214.4
+     - ``make -C syn synth DESIGN=wbl_xbar_req NUM_CORES=2``
+
+``wbl_xbar_req`` still fails on 381 endpoints, all in the outputs. The worst
+path (depth 40) starts at the registered pop of one output, merges the pops of
+the eight outputs at an input, selects the request that the input shows next,
+and runs through the channel round-robin, the credit check and the tenant pick
+of another output to its deferred deficit charge (``u_drr/late_debit``). The
+merge and the select take about 450 ps, the arbitration the rest. This is the
+third figure for this path (-577.7, -310.3 and -214.4 ps), so it is listed as
+failing with its best figure. Closing it needs either a cheaper
+arbitration in the output or one more cycle between the pop and the next
+request, and the latter lengthens the credit loop again.
 
 Register arrays
 ~~~~~~~~~~~~~~~

@@ -52,7 +52,7 @@ class slice_env;
   function void clear();
     for (int t = 0; t < 8; t++) begin
       send_queue[t].delete();
-      credits[t] = 10;
+      credits[t] = `WBL_CHANNEL_FLITS;
       next_src[t] = 0;
       tenant_hold[t] = 0;
     end

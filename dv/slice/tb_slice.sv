@@ -7,7 +7,7 @@ module tb_slice;
 
   localparam int SLICE = 5;
   localparam int NT = `WBL_NUM_TENANT;
-  localparam int CREDITS = 10;
+  localparam int CREDITS = `WBL_CHANNEL_FLITS;
   localparam logic [36:0] TAG_BASE = 37'h10_0000_0000;
   localparam real CLOCK_MHZ = 575.0;
 

@@ -103,6 +103,8 @@ module wbl_slice_ingress (
   reg                         pick_two_reg;
   reg                         pick_bank_reg;
   reg                         held_reg;
+  reg                         squash_valid_reg;
+  reg     [`WBL_TENANT_W-1:0] squash_tenant_reg;
   reg     [       FLIT_W-1:0] held_first_reg;
   reg     [       FLIT_W-1:0] held_second_reg;
 
@@ -127,6 +129,7 @@ module wbl_slice_ingress (
   wire                        pick_space;
   wire                        pick_accept;
   wire                        pick_drop;
+  wire                        pick_stale;
 
   // banks
   wire    [       FLIT_W-1:0] rdata              [         0:1];
@@ -181,15 +184,17 @@ module wbl_slice_ingress (
           !(stage_may_wait && !(head_two[c] && arrive_valid_reg))) begin
         eligible[c] = 1'b0;
       end
-      if (s_squash_valid && (s_squash_tenant == c[`WBL_TENANT_W-1:0])) begin
-        eligible[c] = 1'b0;
-      end
     end
   end
 
-  assign pick_drop   = pick_valid_reg && s_squash_valid && (s_squash_tenant == pick_tenant_reg);
+  // The squash is not seen by the pick in its own cycle, because the commit decision behind it
+  // leaves no time for the arbiter. A pick of the squashed tenant made in that cycle read the
+  // old position and is dropped in the next.
+  assign pick_stale  = squash_valid_reg && (squash_tenant_reg == pick_tenant_reg);
+  assign pick_drop = pick_valid_reg &&
+      (pick_stale || (s_squash_valid && (s_squash_tenant == pick_tenant_reg)));
   assign pick_accept = m_pick_valid && m_pick_ready;
-  assign pick_space  = !pick_valid_reg || pick_accept || pick_drop;
+  assign pick_space  = !pick_valid_reg || m_pick_ready || pick_stale;
 
   wbl_drr_arb #(
       .N        (CHANNELS),
@@ -347,9 +352,13 @@ module wbl_slice_ingress (
   // pick stage: ram output, copied aside while the pipeline stalls
   always @(posedge clk) begin
     if (!rst_n) begin
-      pick_valid_reg <= 1'b0;
-      held_reg       <= 1'b0;
+      pick_valid_reg    <= 1'b0;
+      held_reg          <= 1'b0;
+      squash_valid_reg  <= 1'b0;
+      squash_tenant_reg <= {`WBL_TENANT_W{1'b0}};
     end else begin
+      squash_valid_reg  <= s_squash_valid;
+      squash_tenant_reg <= s_squash_tenant;
       if (pick) begin
         pick_valid_reg <= 1'b1;
         held_reg       <= 1'b0;
