@@ -485,6 +485,40 @@ failing with its best figure. Closing it needs either a cheaper
 arbitration in the output or one more cycle between the pop and the next
 request, and the latter lengthens the credit loop again.
 
+Slice modules
+~~~~~~~~~~~~~
+
+The whole slice has not been synthesized. Its last run ran out of memory after
+90 minutes in ABC, so the slice is taken one module at a time, each with the
+30 percent port budget, and the top of the slice with its modules as boxes is
+still to be run. The sixteen L1s and the eight slices are now one module each,
+with their index on a constant input port, but the flow still maps every
+instance on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 10 50
+
+   * - Module
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Measured by
+   * - ``wbl_l2_commit``
+     - 9,700
+     - 0
+     - -67.3
+     - ``make -C syn synth DESIGN=wbl_l2_commit NUM_CORES=2``
+
+Every failing path of ``wbl_l2_commit`` (63 endpoints) runs from an input to an
+output, from the slot fields at commit (``s4_present``, ``s4_be``,
+``s4_hdr``) to the tag write request (``tw_entry``), and is timed against 40
+percent of the period. Inside the slice the slot fields come from registers of
+``wbl_l2_pipe_front`` and the tag write is registered there, so whether the
+path fails depends on how much of the remaining 60 percent the front uses, and
+this has not been measured. The register paths of the module have 981 ps of
+slack.
+
 Register arrays
 ~~~~~~~~~~~~~~~
 
@@ -525,13 +559,13 @@ kept in registers for the reasons given:
      - 4,424
      - Input registers, every row is loaded and read every cycle.
    * - ``wbl_slice``
-     - ``u_mshr.tgt_reg``
+     - ``u_pipeline.u_mshr.tgt_reg``
      - 384
-     - 23
-     - 8,832
+     - 28
+     - 10,752
      - The heads of all MSHR target lists are read in parallel every cycle.
    * - ``wbl_slice``
-     - ``u_mshr.fb_data_reg``
+     - ``u_pipeline.u_mshr.fb_data_reg``
      - 8
      - 1024
      - 8,192
@@ -551,5 +585,11 @@ kept in registers for the reasons given:
      - 4,160
      - FIFO pushed and popped in the same cycle.
 
-The slice list was taken from the synthesis of ``wbl_slice`` started on a copy
-of the main branch, before the changes described here.
+The two MSHR rows are from ``make synth DESIGN=wbl_l2_mshr`` on this branch,
+where the target slots have grown to 28 bits. The other slice rows were taken
+from the synthesis of ``wbl_slice`` started on a copy of the main branch in an
+earlier run and have not been listed again.
+
+The target table of ``wbl_l1_tgt`` stays in registers. Its 64 slots hold 31
+bits of payload each (1,984 bits) and 14 bits of state that are matched or
+updated every cycle (896 bits), 2,880 bits in all, which is below the limit.

@@ -1,7 +1,7 @@
 `include "wbl_defs.vh"
 `include "wbl_l2_fields.vh"
 
-// the slice index and the probe inputs are kept for the top-level port map; probes are not served yet
+// the slice index and the probe inputs are not used yet
 /* verilator lint_off UNUSEDSIGNAL */
 module wbl_slice (
     input  wire                    clk,
