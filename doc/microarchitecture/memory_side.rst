@@ -121,6 +121,10 @@ the tail of the tag-read queue), so a held read never blocks reads of other line
 other tenants. The issue stage holds its request while ``ARREADY`` is low, and the
 gate stalls behind it.
 
+The gate, the tag-read queue, the check and issue stages and the count of places in
+the tag fill queue are placed in their own module (``wbl_axi_issue``) inside the AXI
+manager. The manager keeps the fill buffer, the slot state and the fill offer.
+
 The gate compares against writes that have been pushed. A write committed before a
 read of the same line must therefore be pushed no later than the cycle of ``s_rd``.
 The read is compared against the push of the same cycle as well as the tracking
@@ -147,6 +151,9 @@ so every R beat has a place to land whatever the pipeline does. Tag-line reads t
 place in an 8-beat tag fill queue when they enter the gate, for the same reason. A
 fill that the pipeline refuses therefore never stops ``RREADY``, and a tag-line beat
 that such a fill waits for always arrives.
+The fill of an MSHR made stale by a system epoch flip is taken like any other,
+because the slice writes it into its pending way, so it holds a line here no longer
+than a current fill.
 
 The fill buffer has 76 lines. Each tenant has one line of its own and may use the
 68 shared lines beyond it, so one tenant can hold 69 lines, one more than its largest
@@ -280,8 +287,13 @@ Organisation
 ~~~~~~~~~~~~
 
 The tag cache holds 128 tag lines of 64 B in 16 sets of 8 ways. The tag line of local
-line *LL* is at ``cfg_tag_base + (LL >> 5) * 64``, its set is ``LL[8:5]`` and its
-address tag ``LL[29:9]``. The 16 tag bits of *LL* are at ``[LL[4:0]*16 +: 16]`` of the
+line *LL* is at ``cfg_tag_base + (LL >> 5) * 64``, its set is
+``LL[8:5] ^ LL[12:9] ^ LL[16:13]`` and its address tag ``LL[29:9]``. The set index is
+folded because a stream with a power-of-two stride would otherwise place all its tag
+lines in one or two sets, where the one-pending-line rule below lets a tenant fetch
+only one tag line per set at a time. Tag lines whose numbers differ only above bit 11
+share a set. The tag-line number of a stored line is rebuilt from its address tag and
+set for fetches, write-backs and the eviction history. The 16 tag bits of *LL* are at ``[LL[4:0]*16 +: 16]`` of the
 line, four bits per sector with sector 0 lowest. Address tags, valid, pending, dirty,
 fetch-needed, recently-used and owner bits are flops. The data is one ``wbl_ram_sp``
 of 128 words of 512 bits.
@@ -393,10 +405,12 @@ Checker                   Properties
 ``wbl_wbb_chk``           A push always finds a free buffer and tracking entry. A line
                           has one chain tail. Every response matches a tracked write.
                           No queue overflows and no staged half is lost.
-``wbl_axi_mgr_chk``       Every R beat lands in a line its read owns. The read and tag
-                          queues never overflow. No beat is read in a refused cycle. A
+``wbl_axi_mgr_chk``       Every R beat lands in a line its read owns. The tag fill
+                          queue never overflows. No beat is read in a refused cycle. A
                           refusal moves the beat behind it up unless it belongs to the
                           same read.
+``wbl_axi_issue_chk``     The tag-read queue never overflows. AR stays valid with a
+                          stable payload until ready.
 ``wbl_tag_ops_chk``       The op queue never overflows and its victim count stays
                           within it. The RAM is granted only on request, and a
                           write-back offer is held until taken.

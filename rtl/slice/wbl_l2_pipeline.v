@@ -6,6 +6,7 @@ module wbl_l2_pipeline (
     input  wire rst_n,
     output wire ready,
 
+    input wire [                `WBL_SLICE_W-1:0] cfg_slice_index,
     input wire [ `WBL_NUM_TENANT*`WBL_MODE_W-1:0] cfg_check_mode,
     input wire [ `WBL_NUM_TENANT*`WBL_LINE_W-1:0] cfg_sys_base,
     input wire [ `WBL_NUM_TENANT*`WBL_LINE_W-1:0] cfg_sys_limit,
@@ -15,6 +16,8 @@ module wbl_l2_pipeline (
     // ingress
     input  wire                       s_pick_valid,
     output wire                       s_pick_ready,
+    input  wire                       s_pick_walk,
+    input  wire                       s_pick_maint,
     input  wire [                2:0] s_pick_tenant,
     input  wire [                4:0] s_pick_slot,
     input  wire [                1:0] s_pick_flits,
@@ -30,6 +33,17 @@ module wbl_l2_pipeline (
     output wire [`WBL_NUM_TENANT-1:0] m_wake,
     output wire                       m_charge_valid,
     output wire [                2:0] m_charge_tenant,
+
+    // maintenance walk
+    input  wire                        maint_op,
+    input  wire [`WBL_MAINT_SEL_W-1:0] maint_select,
+    input  wire [                 2:0] maint_tenant,
+    input  wire [     `WBL_LINE_W-1:0] maint_base,
+    input  wire [     `WBL_LINE_W-1:0] maint_limit,
+    input  wire [                 7:0] maint_set,
+    output wire                        maint_result_valid,
+    output wire [          `L2R_W-1:0] maint_result,
+    output wire [ `WBL_NUM_TENANT-1:0] m_walk_request,
 
     // egress
     input  wire [`WBL_NUM_TENANT-1:0] egress_space_ok,
@@ -108,6 +122,16 @@ module wbl_l2_pipeline (
   // system scope
   wire [               NUM_TENANT-1:0] release_ready;
   wire [               NUM_TENANT-1:0] release_wake;
+  wire                                 flip_valid;
+  wire [               NUM_TENANT-1:0] epoch;
+  wire [               NUM_TENANT-1:0] walk_busy;
+
+  // maintenance walk
+  wire [             NUM_TENANT*8-1:0] walk_set;
+  wire                                 walk_take;
+  wire [                         15:0] s4_old_ways;
+  wire                                 clear_valid;
+  wire [                         15:0] clear_ways;
 
   // tag ram
   wire                                 tag_rd_en;
@@ -115,7 +139,7 @@ module wbl_l2_pipeline (
   wire [      `WBL_WAYS_L2*`L2E_W-1:0] tag_rd_entries;
   wire [                          1:0] tag_wr_en;
   wire [                         13:0] tag_wr_index;
-  wire [                          7:0] tag_wr_way;
+  wire [                         31:0] tag_wr_way;
   wire [                 2*`L2E_W-1:0] tag_wr_entry;
   wire [                          7:0] plru_set;
   wire [                         14:0] plru_bits;
@@ -131,6 +155,7 @@ module wbl_l2_pipeline (
   wire                                 query_valid;
   wire [                          2:0] query_tenant;
   wire                                 query_tag_only;
+  wire                                 query_stale;
   wire                                 query_done;
   wire                                 query_error;
   wire                                 query_park_ok;
@@ -154,6 +179,7 @@ module wbl_l2_pipeline (
   wire [                          1:0] mshr_alloc_halves;
   wire [                          3:0] mshr_alloc_fetched;
   wire [                         28:0] mshr_alloc_entry;
+  wire                                 mshr_alloc_sys;
   wire [                         28:0] query_entry;
   wire                                 mshr_alloc_target_valid;
   wire [                   `L2T_W-1:0] mshr_target;
@@ -195,7 +221,7 @@ module wbl_l2_pipeline (
   wire [                          2:0] front_squash_tenant;
   wire                                 tag_write_valid;
   wire [                          7:0] tag_write_set;
-  wire [                          3:0] tag_write_way;
+  wire [                         15:0] tag_write_ways;
   wire [                   `L2E_W-1:0] tag_write_entry;
   wire [                          2:0] tag_write_tenant;
 
@@ -291,13 +317,25 @@ module wbl_l2_pipeline (
       .s_pick_valid   (s_pick_valid),
       .s_pick_ready   (s_pick_ready),
       .s_pick_tenant  (s_pick_tenant),
+      .s_pick_walk    (s_pick_walk),
       .s_pick_slot    (s_pick_slot),
       .s_pick_flits   (s_pick_flits),
       .s_pick_hdr     (s_pick_header),
       .s_pick_be      (s_pick_be),
       .s_pick_data    (s_pick_data),
+      .s_pick_maint   (s_pick_maint),
       .m_charge_valid (m_charge_valid),
       .m_charge_tenant(m_charge_tenant),
+      .slice_id       (cfg_slice_index),
+      .maint_set      (maint_set),
+      .maint_select   (maint_select),
+      .maint_tenant   (maint_tenant),
+      .maint_base     (maint_base),
+      .maint_limit    (maint_limit),
+      .epoch          (epoch),
+      .walk_set       (walk_set),
+      .m_walk_take    (walk_take),
+      .b_flip         (flip_valid),
       .d_valid        (drain_valid),
       .d_kind         (drain_kind),
       .d_amo          (drain_amo),
@@ -320,7 +358,7 @@ module wbl_l2_pipeline (
       .sq_tenant      (front_squash_tenant),
       .tw_valid       (tag_write_valid),
       .tw_set         (tag_write_set),
-      .tw_way         (tag_write_way),
+      .tw_ways        (tag_write_ways),
       .tw_entry       (tag_write_entry),
       .tw_tenant      (tag_write_tenant),
       .tag_rd_en      (tag_rd_en),
@@ -362,7 +400,8 @@ module wbl_l2_pipeline (
       .s4_tc_tags     (s4_tag_cache_tags),
       .s4_sys         (s4_sys),
       .s4_tc_stale    (s4_tag_cache_stale),
-      .s4_tc_same     (s4_tag_cache_same)
+      .s4_tc_same     (s4_tag_cache_same),
+      .s4_old_ways    (s4_old_ways)
   );
 
   wbl_l2_mshr u_mshr (
@@ -377,6 +416,7 @@ module wbl_l2_pipeline (
       .q_valid          (query_valid),
       .q_tenant         (query_tenant),
       .q_tag_only       (query_tag_only),
+      .q_stale          (query_stale),
       .q_done           (query_done),
       .q_error          (query_error),
       .q_park_ok        (query_park_ok),
@@ -402,6 +442,7 @@ module wbl_l2_pipeline (
       .c_alloc_halves   (mshr_alloc_halves),
       .c_alloc_fetched  (mshr_alloc_fetched),
       .c_alloc_entry    (mshr_alloc_entry),
+      .c_alloc_sys      (mshr_alloc_sys),
       .c_alloc_tgt_valid(mshr_alloc_target_valid),
       .c_alloc_tgt      (mshr_target),
       .c_park_valid     (mshr_park_valid),
@@ -424,6 +465,8 @@ module wbl_l2_pipeline (
       .c_entry_valid    (mshr_entry_valid),
       .c_entry_id       (query_id),
       .c_entry          (mshr_entry),
+      .s_flip_valid     (flip_valid),
+      .s_flip_tenant    (s4_header[`L2H_TENANT_LSB+:`WBL_TENANT_W]),
       .free_now         (free_now),
       .free_local       (free_local),
       .free_tenant      (free_tenant),
@@ -466,6 +509,9 @@ module wbl_l2_pipeline (
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_check_mode      (cfg_check_mode),
+      .maint_op            (maint_op),
+      .m_maint_result_valid(maint_result_valid),
+      .m_maint_result      (maint_result),
       .s4_hdr              (s4_header),
       .s4_be               (s4_be),
       .s4_data             (s4_data),
@@ -486,23 +532,24 @@ module wbl_l2_pipeline (
       .s4_sys              (s4_sys),
       .s4_tc_stale         (s4_tag_cache_stale),
       .s4_tc_same          (s4_tag_cache_same),
-      .q_id                (query_id),
-      .q_valid             (query_valid),
-      .q_tenant            (query_tenant),
-      .q_tag_only          (query_tag_only),
-      .q_done              (query_done),
-      .q_error             (query_error),
-      .q_park_ok           (query_park_ok),
-      .q_installed         (query_installed),
-      .q_has_amo           (query_has_amo),
-      .q_count             (query_count),
-      .q_alloc             (query_alloc),
-      .q_way               (query_way),
-      .q_fetched           (query_fetched),
-      .q_waiting_tags      (query_waiting_tags),
-      .q_atags             (query_atags),
-      .q_entry             (query_entry),
-      .q_head              (query_head),
+      .mshr_id             (query_id),
+      .mshr_valid          (query_valid),
+      .mshr_tenant         (query_tenant),
+      .mshr_tag_only       (query_tag_only),
+      .mshr_stale          (query_stale),
+      .mshr_done           (query_done),
+      .mshr_error          (query_error),
+      .mshr_park_ok        (query_park_ok),
+      .mshr_installed      (query_installed),
+      .mshr_has_amo        (query_has_amo),
+      .mshr_count          (query_count),
+      .mshr_alloc          (query_alloc),
+      .mshr_way            (query_way),
+      .mshr_fetched        (query_fetched),
+      .mshr_waiting_tags   (query_waiting_tags),
+      .mshr_atags          (query_atags),
+      .mshr_entry          (query_entry),
+      .mshr_head           (query_head),
       .a_tenant            (alloc_tenant),
       .a_ok                (alloc_ok),
       .a_id                (alloc_id),
@@ -520,6 +567,7 @@ module wbl_l2_pipeline (
       .c_alloc_halves      (mshr_alloc_halves),
       .c_alloc_fetched     (mshr_alloc_fetched),
       .c_alloc_entry       (mshr_alloc_entry),
+      .c_alloc_sys         (mshr_alloc_sys),
       .c_alloc_tgt_valid   (mshr_alloc_target_valid),
       .c_tgt               (mshr_target),
       .c_park_valid        (mshr_park_valid),
@@ -543,7 +591,7 @@ module wbl_l2_pipeline (
       .sq_tenant           (front_squash_tenant),
       .tw_valid            (tag_write_valid),
       .tw_set              (tag_write_set),
-      .tw_way              (tag_write_way),
+      .tw_ways             (tag_write_ways),
       .tw_entry            (tag_write_entry),
       .tw_tenant           (tag_write_tenant),
       .touch_valid         (touch_valid),
@@ -565,6 +613,11 @@ module wbl_l2_pipeline (
       .m_wbb_reserve_tenant(m_wbb_reserve_tenant),
       .release_ready       (release_ready),
       .release_wake        (release_wake),
+      .epoch               (epoch),
+      .walk_busy           (walk_busy),
+      .walk_clear_valid    (clear_valid),
+      .walk_clear_ways     (clear_ways),
+      .m_flip_valid        (flip_valid),
       .m_tcu_valid         (m_tag_update_valid),
       .m_tcu_local         (m_tag_update_local),
       .m_tcu_sectors       (m_tag_update_sectors),
@@ -610,25 +663,37 @@ module wbl_l2_pipeline (
   );
 
   wbl_l2_sys u_sys (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s4_kind         (s4_header[`L2H_KIND_LSB+:`L2K_W]),
-      .s4_tenant       (s4_header[`L2H_TENANT_LSB+:`WBL_TENANT_W]),
-      .s4_op           (s4_header[`L2H_OP_LSB+:`WBL_OP_W]),
-      .s4_sem          (s4_header[`L2H_SEM_LSB+:`WBL_SEM_W]),
-      .s4_scope        (s4_header[`L2H_SCOPE_LSB+:`WBL_SCOPE_W]),
-      .s_commit_valid  (m_commit_valid),
-      .s_squash_valid  (m_squash_valid),
-      .sys_accepted_seq(sys_accepted_sequence),
-      .sys_done_seq    (sys_done_sequence),
-      .s5_wbb_valid    (s5_wbb_valid),
-      .s5_wbb_sys      (s5_wbb_sys),
-      .s5_wbb_tenant   (s5_wbb_tenant),
-      .s6_wbb_valid    (m_wbb_push_valid),
-      .s6_wbb_sys      (m_wbb_push_sys),
-      .s6_wbb_tenant   (m_wbb_push_tenant),
-      .release_ready   (release_ready),
-      .release_wake    (release_wake)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s4_kind           (s4_header[`L2H_KIND_LSB+:`L2K_W]),
+      .s4_tenant         (s4_header[`L2H_TENANT_LSB+:`WBL_TENANT_W]),
+      .s4_op             (s4_header[`L2H_OP_LSB+:`WBL_OP_W]),
+      .s4_sem            (s4_header[`L2H_SEM_LSB+:`WBL_SEM_W]),
+      .s4_scope          (s4_header[`L2H_SCOPE_LSB+:`WBL_SCOPE_W]),
+      .s4_set            (s4_header[`L2H_LINE_LSB+3+:8]),
+      .s4_stale          (s4_stale),
+      .s4_old_ways       (s4_old_ways),
+      .s_commit_valid    (m_commit_valid),
+      .s_squash_valid    (m_squash_valid),
+      .sys_accepted_seq  (sys_accepted_sequence),
+      .sys_done_seq      (sys_done_sequence),
+      .s5_wbb_valid      (s5_wbb_valid),
+      .s5_wbb_sys        (s5_wbb_sys),
+      .s5_wbb_tenant     (s5_wbb_tenant),
+      .s6_wbb_valid      (m_wbb_push_valid),
+      .s6_wbb_sys        (m_wbb_push_sys),
+      .s6_wbb_tenant     (m_wbb_push_tenant),
+      .release_ready     (release_ready),
+      .release_wake      (release_wake),
+      .s_flip_valid      (flip_valid),
+      .epoch             (epoch),
+      .walk_busy         (walk_busy),
+      .walk_request      (m_walk_request),
+      .walk_set          (walk_set),
+      .s_walk_take       (walk_take),
+      .s_walk_take_tenant(s_pick_tenant),
+      .m_clear_valid     (clear_valid),
+      .m_clear_ways      (clear_ways)
   );
 
   wbl_l2_resp u_resp (

@@ -1,7 +1,7 @@
 `include "wbl_defs.vh"
 `include "wbl_l2_fields.vh"
 
-// the slice index and the probe inputs are not used yet
+// the probe inputs are not used yet
 /* verilator lint_off UNUSEDSIGNAL */
 module wbl_slice (
     input  wire                    clk,
@@ -66,6 +66,16 @@ module wbl_slice (
     input wire [ `WBL_NUM_TENANT*`WBL_WAYS_L2-1:0] cfg_way_mask,
     input wire [`WBL_NUM_TENANT*`WBL_WEIGHT_W-1:0] cfg_weight,
     input wire [ `WBL_NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota,
+    input wire [                `WBL_WEIGHT_W-1:0] cfg_maint_weight,
+
+    // maintenance command
+    input  wire                        s_maint_start,
+    input  wire                        s_maint_op,
+    input  wire [`WBL_MAINT_SEL_W-1:0] s_maint_select,
+    input  wire [   `WBL_TENANT_W-1:0] s_maint_tenant,
+    input  wire [     `WBL_LINE_W-1:0] s_maint_base,
+    input  wire [     `WBL_LINE_W-1:0] s_maint_limit,
+    output wire                        m_maint_done,
 
     // status
     output wire [`WBL_NUM_TENANT-1:0] tenant_idle,
@@ -90,121 +100,169 @@ module wbl_slice (
   localparam MSHR_ID_W = `L2M_ID_W;
 
   // ingress pick
-  wire                       pick_valid;
-  wire                       pick_ready;
-  wire [                2:0] pick_tenant;
-  wire [                4:0] pick_slot;
-  wire [                1:0] pick_flits;
-  wire [               74:0] pick_header;
-  wire [`WBL_LINE_BYTES-1:0] pick_be;
-  wire [ `WBL_LINE_BITS-1:0] pick_data;
-  wire                       commit_valid;
-  wire [                2:0] commit_tenant;
-  wire [                1:0] commit_flits;
-  wire                       squash_valid;
-  wire [                2:0] squash_tenant;
-  wire [                4:0] squash_slot;
-  wire [     NUM_TENANT-1:0] wake;
-  wire                       charge_valid;
-  wire [                2:0] charge_tenant;
+  wire                        pick_valid;
+  wire                        pick_ready;
+  wire                        pick_walk;
+  wire                        pick_maint;
+  wire [                 2:0] pick_tenant;
+  wire [                 4:0] pick_slot;
+  wire [                 1:0] pick_flits;
+  wire [                74:0] pick_header;
+  wire [ `WBL_LINE_BYTES-1:0] pick_be;
+  wire [  `WBL_LINE_BITS-1:0] pick_data;
+  wire                        commit_valid;
+  wire [                 2:0] commit_tenant;
+  wire [                 1:0] commit_flits;
+  wire                        squash_valid;
+  wire [                 2:0] squash_tenant;
+  wire [                 4:0] squash_slot;
+  wire [      NUM_TENANT-1:0] wake;
+  wire                        charge_valid;
+  wire [                 2:0] charge_tenant;
 
   // egress
-  wire [     NUM_TENANT-1:0] egress_space_ok;
-  wire                       reserve_valid;
-  wire [                2:0] reserve_tenant;
-  wire [                1:0] reserve_flits;
-  wire                       push_valid;
-  wire [                2:0] push_tenant;
-  wire                       push_two;
-  wire [`WBL_RSP_FLIT_W-1:0] push_flit0;
-  wire [`WBL_RSP_FLIT_W-1:0] push_flit1;
+  wire [      NUM_TENANT-1:0] egress_space_ok;
+  wire                        reserve_valid;
+  wire [                 2:0] reserve_tenant;
+  wire [                 1:0] reserve_flits;
+  wire                        push_valid;
+  wire [                 2:0] push_tenant;
+  wire                        push_two;
+  wire [ `WBL_RSP_FLIT_W-1:0] push_flit0;
+  wire [ `WBL_RSP_FLIT_W-1:0] push_flit1;
 
   // memory side
-  wire                       tag_lookup_valid;
-  wire [   LOCAL_LINE_W-1:0] tag_lookup_local;
-  wire [                2:0] tag_lookup_tenant;
-  wire                       tag_lookup_hit;
-  wire                       tag_lookup_pending;
-  wire                       tag_lookup_alloc_ok;
-  wire [               15:0] tag_lookup_tags;
-  wire [     NUM_TENANT-1:0] tag_lookup_wake;
-  wire                       tag_update_valid;
-  wire [   LOCAL_LINE_W-1:0] tag_update_local;
-  wire [                3:0] tag_update_sectors;
-  wire [                3:0] tag_update_tag;
-  wire                       tag_alloc_valid;
-  wire [   LOCAL_LINE_W-1:0] tag_alloc_local;
-  wire [                2:0] tag_alloc_tenant;
-  wire [      MSHR_ID_W-1:0] tag_alloc_id;
-  wire                       tag_fill_valid;
-  wire [      MSHR_ID_W-1:0] tag_fill_id;
-  wire                       tag_fill_error;
-  wire [     NUM_TENANT-1:0] wbb_space_ok;
-  wire                       wbb_reserve_valid;
-  wire [                2:0] wbb_reserve_tenant;
-  wire                       wbb_push_valid;
-  wire [                2:0] wbb_push_tenant;
-  wire [   LOCAL_LINE_W-1:0] wbb_push_local;
-  wire [ `WBL_LINE_BITS-1:0] wbb_push_data;
-  wire [`WBL_LINE_BYTES-1:0] wbb_push_strb;
-  wire                       wbb_push_sys;
-  wire                       rd_valid;
-  wire                       rd_ready;
-  wire [      MSHR_ID_W-1:0] rd_id;
-  wire [   LOCAL_LINE_W-1:0] rd_local;
-  wire [                1:0] rd_halves;
-  wire [                2:0] rd_tenant;
-  wire                       fill_valid;
-  wire                       fill_ready;
-  wire [      MSHR_ID_W-1:0] fill_id;
-  wire                       fill_half;
-  wire                       fill_last;
-  wire                       fill_error;
-  wire [ `WBL_HALF_BITS-1:0] fill_data;
-  wire [   NUM_TENANT*8-1:0] sys_accepted_sequence;
-  wire [   NUM_TENANT*8-1:0] sys_done_sequence;
-  wire [   LOCAL_LINE_W-1:0] lookup_local;
-  wire [     NUM_TENANT-1:0] rd_space_ok;
+  wire                        tag_lookup_valid;
+  wire [    LOCAL_LINE_W-1:0] tag_lookup_local;
+  wire [                 2:0] tag_lookup_tenant;
+  wire                        tag_lookup_hit;
+  wire                        tag_lookup_pending;
+  wire                        tag_lookup_alloc_ok;
+  wire [                15:0] tag_lookup_tags;
+  wire [      NUM_TENANT-1:0] tag_lookup_wake;
+  wire                        tag_update_valid;
+  wire [    LOCAL_LINE_W-1:0] tag_update_local;
+  wire [                 3:0] tag_update_sectors;
+  wire [                 3:0] tag_update_tag;
+  wire                        tag_alloc_valid;
+  wire [    LOCAL_LINE_W-1:0] tag_alloc_local;
+  wire [                 2:0] tag_alloc_tenant;
+  wire [       MSHR_ID_W-1:0] tag_alloc_id;
+  wire                        tag_fill_valid;
+  wire [       MSHR_ID_W-1:0] tag_fill_id;
+  wire                        tag_fill_error;
+  wire [      NUM_TENANT-1:0] wbb_space_ok;
+  wire                        wbb_reserve_valid;
+  wire [                 2:0] wbb_reserve_tenant;
+  wire                        wbb_push_valid;
+  wire [                 2:0] wbb_push_tenant;
+  wire [    LOCAL_LINE_W-1:0] wbb_push_local;
+  wire [  `WBL_LINE_BITS-1:0] wbb_push_data;
+  wire [ `WBL_LINE_BYTES-1:0] wbb_push_strb;
+  wire                        wbb_push_sys;
+  wire                        rd_valid;
+  wire                        rd_ready;
+  wire [       MSHR_ID_W-1:0] rd_id;
+  wire [    LOCAL_LINE_W-1:0] rd_local;
+  wire [                 1:0] rd_halves;
+  wire [                 2:0] rd_tenant;
+  wire                        fill_valid;
+  wire                        fill_ready;
+  wire [       MSHR_ID_W-1:0] fill_id;
+  wire                        fill_half;
+  wire                        fill_last;
+  wire                        fill_error;
+  wire [  `WBL_HALF_BITS-1:0] fill_data;
+  wire [    NUM_TENANT*8-1:0] sys_accepted_sequence;
+  wire [    NUM_TENANT*8-1:0] sys_done_sequence;
+  wire [    LOCAL_LINE_W-1:0] lookup_local;
+  wire [      NUM_TENANT-1:0] rd_space_ok;
+
+  // maintenance walk
+  wire                        maint_req;
+  wire                        maint_grant;
+  wire [                 7:0] maint_set;
+  wire                        maint_op;
+  wire [`WBL_MAINT_SEL_W-1:0] maint_select;
+  wire [                 2:0] maint_tenant;
+  wire [     `WBL_LINE_W-1:0] maint_base;
+  wire [     `WBL_LINE_W-1:0] maint_limit;
+  wire                        maint_result_valid;
+  wire [          `L2R_W-1:0] maint_result;
+  wire                        mark_writes;
+  wire                        marked_busy;
+  wire [      NUM_TENANT-1:0] walk_request;
 
   // status
-  wire [     NUM_TENANT-1:0] writes_busy;
-  wire                       tag_ready;
-  wire [     NUM_TENANT-1:0] mshr_busy;
+  wire                        tag_ready;
+  wire [      NUM_TENANT-1:0] writes_busy;
+  wire [      NUM_TENANT-1:0] mshr_busy;
 
   assign ready = tag_ready;
 
   wbl_slice_ingress u_ingress (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_flit_valid   (s_req_flit_valid),
-      .s_flit         (s_req_flit),
-      .m_credit_valid (m_req_credit_valid),
-      .m_credit_tenant(m_req_credit_tenant),
-      .m_credit_count (m_req_credit_count),
-      .cfg_weight     (cfg_weight),
-      .m_pick_valid   (pick_valid),
-      .m_pick_ready   (pick_ready),
-      .m_pick_tenant  (pick_tenant),
-      .m_pick_slot    (pick_slot),
-      .m_pick_flits   (pick_flits),
-      .m_pick_hdr     (pick_header),
-      .m_pick_be      (pick_be),
-      .m_pick_data    (pick_data),
-      .s_commit_valid (commit_valid),
-      .s_commit_tenant(commit_tenant),
-      .s_commit_flits (commit_flits),
-      .s_squash_valid (squash_valid),
-      .s_squash_tenant(squash_tenant),
-      .s_squash_slot  (squash_slot),
-      .s_wake         (wake),
-      .s_charge_valid (charge_valid),
-      .s_charge_tenant(charge_tenant)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_flit_valid    (s_req_flit_valid),
+      .s_flit          (s_req_flit),
+      .m_credit_valid  (m_req_credit_valid),
+      .m_credit_tenant (m_req_credit_tenant),
+      .m_credit_count  (m_req_credit_count),
+      .cfg_weight      (cfg_weight),
+      .m_pick_valid    (pick_valid),
+      .m_pick_ready    (pick_ready),
+      .m_pick_walk     (pick_walk),
+      .m_pick_tenant   (pick_tenant),
+      .m_pick_slot     (pick_slot),
+      .m_pick_flits    (pick_flits),
+      .m_pick_hdr      (pick_header),
+      .m_pick_be       (pick_be),
+      .m_pick_data     (pick_data),
+      .s_commit_valid  (commit_valid),
+      .s_commit_tenant (commit_tenant),
+      .s_commit_flits  (commit_flits),
+      .s_squash_valid  (squash_valid),
+      .s_squash_tenant (squash_tenant),
+      .s_squash_slot   (squash_slot),
+      .s_wake          (wake),
+      .s_charge_valid  (charge_valid),
+      .s_charge_tenant (charge_tenant),
+      .s_walk_request  (walk_request),
+      .cfg_maint_weight(cfg_maint_weight),
+      .s_maint_req     (maint_req),
+      .m_maint_grant   (maint_grant),
+      .m_pick_maint    (pick_maint)
+  );
+
+  wbl_slice_maint u_maint (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_cmd_start   (s_maint_start),
+      .s_cmd_op      (s_maint_op),
+      .s_cmd_select  (s_maint_select),
+      .s_cmd_tenant  (s_maint_tenant),
+      .s_cmd_base    (s_maint_base),
+      .s_cmd_limit   (s_maint_limit),
+      .m_done        (m_maint_done),
+      .op            (maint_op),
+      .select        (maint_select),
+      .tenant        (maint_tenant),
+      .base          (maint_base),
+      .limit         (maint_limit),
+      .m_walk_req    (maint_req),
+      .s_walk_grant  (maint_grant),
+      .m_walk_set    (maint_set),
+      .s_result_valid(maint_result_valid),
+      .s_result      (maint_result),
+      .m_mark_writes (mark_writes),
+      .s_marked_busy (marked_busy)
   );
 
   wbl_l2_pipeline u_pipeline (
       .clk                  (clk),
       .rst_n                (rst_n),
       .ready                (tag_ready),
+      .cfg_slice_index      (cfg_slice_index),
       .cfg_check_mode       (cfg_check_mode),
       .cfg_sys_base         (cfg_sys_base),
       .cfg_sys_limit        (cfg_sys_limit),
@@ -212,6 +270,8 @@ module wbl_slice (
       .cfg_quota            (cfg_quota),
       .s_pick_valid         (pick_valid),
       .s_pick_ready         (pick_ready),
+      .s_pick_walk          (pick_walk),
+      .s_pick_maint         (pick_maint),
       .s_pick_tenant        (pick_tenant),
       .s_pick_slot          (pick_slot),
       .s_pick_flits         (pick_flits),
@@ -227,6 +287,15 @@ module wbl_slice (
       .m_wake               (wake),
       .m_charge_valid       (charge_valid),
       .m_charge_tenant      (charge_tenant),
+      .maint_op             (maint_op),
+      .maint_select         (maint_select),
+      .maint_tenant         (maint_tenant),
+      .maint_base           (maint_base),
+      .maint_limit          (maint_limit),
+      .maint_set            (maint_set),
+      .maint_result_valid   (maint_result_valid),
+      .maint_result         (maint_result),
+      .m_walk_request       (walk_request),
       .egress_space_ok      (egress_space_ok),
       .m_reserve_valid      (reserve_valid),
       .m_reserve_tenant     (reserve_tenant),
@@ -358,6 +427,8 @@ module wbl_slice (
       .m_fill_error        (fill_error),
       .m_fill_data         (fill_data),
       .m_tenant_busy       (writes_busy),
+      .s_mark_writes       (mark_writes),
+      .m_marked_busy       (marked_busy),
       .m_error_valid       (m_error_valid),
       .m_error_addr        (m_error_addr),
       .sys_accepted_seq    (sys_accepted_sequence),
