@@ -6,7 +6,7 @@ module wbl_way_owner_chk (
     input wire                tag_ready,
     input wire [         1:0] tag_wr_en,
     input wire [        13:0] tag_wr_index,
-    input wire [         7:0] tag_wr_way,
+    input wire [        31:0] tag_wr_way,
     input wire [2*`L2E_W-1:0] tag_wr_entry,
     input wire [      8*16-1:0] cfg_way_mask
 );
@@ -15,22 +15,24 @@ module wbl_way_owner_chk (
   logic [           2:0] owner  [256][16];
   logic [`L2E_TAG_W-1:0] tag    [256][16];
   bit                    present[256][16];
-  logic [           1:0] evicts;
-  logic [           1:0] violation;
+  logic [          31:0] evicts;
+  logic [          31:0] violation;
 
   function automatic bit entry_present(input logic [`L2E_W-1:0] e);
     return (|e[`L2E_VALID_LSB+:4]) || e[`L2E_PEND];
   endfunction
 
+  // a tag write carries a mask of ways, one bank each
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      automatic int set = {tag_wr_index[7*b+:7], b[0]};
-      automatic int way = tag_wr_way[4*b+:4];
-      automatic logic [`L2E_W-1:0] e = tag_wr_entry[`L2E_W*b+:`L2E_W];
-      evicts[b] = tag_ready && tag_wr_en[b] && entry_present(e) && present[set][way]
-          && (tag[set][way] != e[`L2E_TAG_LSB+:`L2E_TAG_W]);
-      violation[b] = evicts[b] && (owner[set][way] != e[`L2E_OWNER_LSB+:3])
-          && cfg_way_mask[owner[set][way]*16+way];
+      for (int way = 0; way < 16; way++) begin
+        automatic int set = {tag_wr_index[7*b+:7], b[0]};
+        automatic logic [`L2E_W-1:0] e = tag_wr_entry[`L2E_W*b+:`L2E_W];
+        evicts[16*b+way] = tag_ready && tag_wr_en[b] && tag_wr_way[16*b+way] && entry_present(e) &&
+            present[set][way] && (tag[set][way] != e[`L2E_TAG_LSB+:`L2E_TAG_W]);
+        violation[16*b+way] = evicts[16*b+way] && (owner[set][way] != e[`L2E_OWNER_LSB+:3])
+            && cfg_way_mask[owner[set][way]*16+way];
+      end
     end
   end
 
@@ -39,13 +41,14 @@ module wbl_way_owner_chk (
       foreach (present[s, w]) present[s][w] = 0;
     end else begin
       for (int b = 0; b < 2; b++) begin
-        if (tag_wr_en[b]) begin
-          automatic int set = {tag_wr_index[7*b+:7], b[0]};
-          automatic int way = tag_wr_way[4*b+:4];
-          automatic logic [`L2E_W-1:0] e = tag_wr_entry[`L2E_W*b+:`L2E_W];
-          present[set][way] = entry_present(e);
-          owner[set][way] = e[`L2E_OWNER_LSB+:3];
-          tag[set][way] = e[`L2E_TAG_LSB+:`L2E_TAG_W];
+        for (int way = 0; way < 16; way++) begin
+          if (tag_wr_en[b] && tag_wr_way[16*b+way]) begin
+            automatic int set = {tag_wr_index[7*b+:7], b[0]};
+            automatic logic [`L2E_W-1:0] e = tag_wr_entry[`L2E_W*b+:`L2E_W];
+            present[set][way] = entry_present(e);
+            owner[set][way] = e[`L2E_OWNER_LSB+:3];
+            tag[set][way] = e[`L2E_TAG_LSB+:`L2E_TAG_W];
+          end
         end
       end
     end
@@ -53,11 +56,11 @@ module wbl_way_owner_chk (
 
   // a fill replaces another tenant's line only in a way that the owner's mask excludes
   a_fill_keeps_owned_ways :
-  assert property (@(posedge clk) disable iff (!rst_n) violation == 2'b00)
+  assert property (@(posedge clk) disable iff (!rst_n) violation == 32'd0)
   else $error("a fill evicted another tenant's line from a way that tenant owns");
 
   c_eviction :
-  cover property (@(posedge clk) disable iff (!rst_n) evicts != 2'b00);
+  cover property (@(posedge clk) disable iff (!rst_n) evicts != 32'd0);
 
 endmodule
 
