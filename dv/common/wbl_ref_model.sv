@@ -322,6 +322,25 @@ package wbl_ref_model_pkg;
     logic [3:0] tag;
     bit releases;
     horizon_t release_horizon;
+
+    // a write accepted at t; one that is performed at once (host write, reset) is also answered
+    function new(input int write_kind, input int source, input int warp_index, input longint t,
+                 input bit performed);
+      kind = write_kind;
+      sm = source;
+      warp = warp_index;
+      accepted = t;
+      answered = performed ? t : NEVER;
+      done = performed;
+      dead = 0;
+      resolved = performed;
+      value_known = 1;
+      be = '0;
+      data = '0;
+      tag_sectors = '0;
+      tag = '0;
+      releases = 0;
+    endfunction
   endclass
 
   class wbl_line_state;
@@ -431,21 +450,9 @@ package wbl_ref_model_pkg;
       wbl_line_state ls;
       wbl_write w;
       ls = line_state(line);
-      w = new();
-      w.kind = KIND_DATA;
-      w.sm = HOST;
-      w.warp = 0;
-      w.accepted = t;
-      w.answered = t;
-      w.done = 1;
-      w.dead = 0;
-      w.resolved = 1;
-      w.value_known = 1;
+      w = new(KIND_DATA, HOST, 0, t, 1);
       w.be = be;
       w.data = data;
-      w.tag_sectors = '0;
-      w.tag = '0;
-      w.releases = 0;
       ls.history.push_back(w);
     endfunction
 
@@ -539,29 +546,15 @@ package wbl_ref_model_pkg;
         wbl_line_state ls;
         wbl_write w;
         ls = line_state(req.line);
-        w = new();
-        w.sm = s;
-        w.warp = int'(req.warp);
-        w.accepted = t;
-        w.answered = NEVER;
-        w.done = 0;
-        w.dead = 0;
-        w.resolved = 0;
-        w.value_known = 1;
-        w.be = '0;
-        w.data = '0;
-        w.tag_sectors = '0;
+        w = new((req.op == OP_TAG_STORE) ? KIND_TAG : KIND_DATA, s, int'(req.warp), t, 0);
         w.tag = req.ptag;
         if (req.op == OP_TAG_STORE) begin
-          w.kind = KIND_TAG;
           w.tag_sectors = req.sectors;
         end else begin
-          w.kind = KIND_DATA;
           w.be = req.be;
           w.data = req.data;
           w.value_known = (req.op != OP_ATOMIC);
         end
-        w.releases = 0;
         if (req.sem == SEM_RELEASE || req.sem == SEM_ACQ_REL) begin
           if (req.scope != SCOPE_CTA) begin
             w.releases = 1;
@@ -634,19 +627,10 @@ package wbl_ref_model_pkg;
       txns.delete();
       waiting.delete();
       foreach (lines[l]) begin
-        wbl_write w = new();
-        w.kind = KIND_UNKNOWN;
-        w.sm = -1;
-        w.warp = 0;
-        w.accepted = t;
-        w.answered = t;
-        w.done = 1;
-        w.dead = 0;
-        w.resolved = 1;
+        wbl_write w = new(KIND_UNKNOWN, -1, 0, t, 1);
         w.value_known = 0;
         w.be = '1;
         w.tag_sectors = '1;
-        w.releases = 0;
         lines[l].history.push_back(w);
       end
       // registers return to their reset values
