@@ -70,6 +70,11 @@ Required corner cases
        L1, so a load of Y after it hits in six cycles. One ordered after
        returns OKAY with tag 5. Once SM 1 has seen tag 5, every later acquire
        sees it, and every acquire issued after the release completed sees it.
+   * - The same race at system scope (``cc_tag_store_vs_sys_acquire``)
+     - As above for tenant 6, with G and Y in its system window, a SYS-scope
+       release on the tag store and SYS-scope acquire loads.
+     - As above. The acquire load reads its data from memory but is checked
+       against the slice's tags, so no stale tag returns from the carve-out.
    * - A data hit meets a tag-cache miss (``dr5_tag_miss``)
      - A line present in the L2 whose tag line has been evicted from the tag
        cache receives a tag store, then loads. An absent line whose tag line
@@ -103,6 +108,16 @@ Required corner cases
        ASYNC clear, so neither is taken as the first fault. The store is
        answered OKAY and its record has ASYNC set. ``FAULT`` counts three.
 
+The specification states both outcomes of the GPU-scope race. Its ordering
+table treats a tag store and a load of the same sector as a write and a read
+of one line, which the slice orders, and its tag-check rules give the answer
+of a faulting acquire. It does not state where a SYS-scope acquire load of a
+system-attribute line takes its allocation tags. Rule M7 (tags are not written
+through, and a system acquire does not refetch tag lines) is stated only with
+the protocol models. The tests read it as a user would: a system acquire load
+is checked against the slice's tags like any other acquire, and a tag store
+performed at the slice before the acquire arrives is seen by it.
+
 Rules for the tests
 -------------------
 
@@ -127,13 +142,14 @@ The table gives the tests that check each rule.
      - ``dr5_tag_miss``
    * - M4
      - system-scope acquire load reads memory
-     - ``sys_window``, ``pm_dr2_stale_mshr``
+     - ``sys_acquire_load_host``, ``sys_msg_pass_from_host``,
+       ``pm_dr2_stale_mshr``
    * - M5
      - acquire markers and their acknowledgments
-     - ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``
+     - ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``, ``fig_sys_acquire_loaded``
    * - M6, M7
      - system scope covers the window only, tags are not written through
-     - ``sys_window``, ``pm_sys_tags``
+     - ``sys_window``, ``pm_sys_tags``, ``cc_tag_store_vs_sys_acquire``
    * - M9
      - probe and flush wait for write responses
      - ``pm_probe_write_around``, ``cc_probe_fill_pending`` (not yet written)
@@ -237,6 +253,9 @@ stimulus and expected outcome given with the model results. The tests
 ``pm_dr3_walk_wait``, ``pm_tag_store_shared_tag_line``, ``pm_same_set_misses``
 and ``pm_fill_meets_parking_load`` exist. ``pm_probe_write_around`` is not yet
 written.
+The counterexamples that concern system scope are message-level ``BUG`` 2
+(``pm_dr2_stale_mshr``), ``BUG`` 3 and 7 (``pm_dr3_marker_ack``, whose second
+round also needs the wait for the walk) and ``BUG`` 4 (``pm_dr3_walk_wait``).
 ``make model`` runs both models with ``BUG`` 0, and the switches
 (message-level model ``BUG`` 1 to 7, pipeline model ``BUG`` 1 to 3) are run
 by hand and must each fail.
@@ -296,26 +315,61 @@ open.
      - The AXI memory holds every data store when the release is answered,
        the consumer sees the flag and then the new data, and memory holds
        every line at the end.
+   * - ``sys_msg_pass_to_host``
+     - Four rounds in which SM 0 of tenant 2 stores eight system lines (whole,
+       sector and byte stores, half of them absent from the L2) with write
+       responses delayed by 300 cycles, then writes a flag with a SYS release
+       store or a SYS release fence and a relaxed store. The host polls the
+       flag in memory every cycle.
+     - When the flag reaches memory every data store is already there.
+   * - ``sys_msg_pass_from_host``
+     - SM 1 of tenant 2 holds four system lines and a flag in its L1 and the
+       L2. The host writes the lines and then the flag in memory. SM 1 polls
+       the flag with SYS acquire loads, or with a SYS acquire fence and a
+       relaxed load, and then loads the lines.
+     - The flag is seen, and the lines return the host's data.
+   * - ``sys_acquire_load_host``
+     - A system line is loaded twice (held in the L1 and the L2), the host
+       writes it, and a SYS acquire load follows, on every slice. Then, with
+       400-cycle memory latency, a SYS acquire load of a line whose MSHR read
+       left before the host write.
+     - Every SYS acquire load returns the host's data.
    * - ``pm_dr3_marker_ack``
      - First, stores to system lines on every slice, with every write
        response delayed by 1,500 cycles, and a SYS release fence. Then the
-       protocol-model case: a system line held in the L2 is written by the
-       host, and a SYS acquire fence and an atomic add follow while four other
-       tenants keep the slice busy.
+       protocol-model case, while four other tenants stream misses to the
+       slice so that fills take its top-priority slots: a system line held in
+       the L2 is written by the host, and a SYS acquire fence and an atomic
+       add follow. A second round first runs a SYS acquire of the tenant from
+       SM 2, so that the marker of the next acquire waits for its walk, and
+       loads the line only after it.
      - The release is answered only when every system write-through of the
-       tenant has its write response, and memory holds the stores. The
+       tenant has its write response, and memory holds the stores. Each
        atomic returns the host data, and memory holds the sum after a SYS
        release.
    * - ``pm_dr3_walk_wait``
-     - Four rounds of a SYS acquire fence from SM 1, a host write to a system
-       line held in the L2, and a SYS acquire fence and load from SM 0, while
-       four other tenants keep the line's slice busy.
-     - Every load returns the host data.
+     - Four rounds. SM 0 loads four system lines of one slice, in sets 0x00,
+       0x55, 0xAA and 0xFF, so that the walk meets some of them late whatever
+       its order. SM 1 issues a SYS acquire fence, the host writes the lines,
+       and SM 0 issues a SYS acquire fence at once and loads them, while four
+       other tenants keep the slice busy.
+     - Every load returns the host data. The second acquire is answered more
+       than 256 cycles after the first was offered, because it waits for a
+       walk of 256 steps.
    * - ``fig_sys_acquire_loaded``
      - Tenants 1 to 7 (two SMs each) keep slice 3 busy with GPU acquire loads
        of warm lines. Tenant 0 issues six SYS acquire fences back to back.
      - Every acquire is answered OKAY within the bound below. The worst
        latency is printed as ``sys_acquire_loaded_latency_cycles``.
+   * - ``sys_reset_walk``
+     - A reset 100 cycles into the tag RAM walk. Then three resets in the
+       middle of SYS acquire fences and SYS acquire loads of four SMs, while
+       four other tenants stream misses to slice 3, at different points of
+       the rounds. Every SM presents a request in the first cycle after each
+       reset. System stores, releases and acquires follow the last one.
+     - No SM port is ready and no AXI request is issued within 256 cycles
+       after a reset. Every request after each reset is answered and checked,
+       and memory holds every store made after the last reset.
    * - ``sys_reset_marker``
      - Four SMs of tenant 1 issue system stores, SYS release and acquire
        fences with write responses delayed by 400 cycles. The block is reset
@@ -375,7 +429,10 @@ every *W* pipeline cycles, where *W* is the sum of the weights, so the walk in
 the loaded slice takes at most 256 *W* / *w* cycles, plus one round of *W*
 cycles for the deficit carried in. A further 400 cycles cover the marker round
 trips and the flash invalidate. With the reset weights (16 for every tenant)
-the bound is 256 x 8 + 128 + 400 = 2,576 cycles.
+the bound is 256 x 8 + 128 + 400 = 2,576 cycles. The test reads the active
+weights before it computes the bound. Latency is counted from the cycle the
+fence is offered at the SM port, because the L1 holds a fence at its port,
+without a handshake, for the whole marker round.
 
 Directed tests from the design review
 -------------------------------------

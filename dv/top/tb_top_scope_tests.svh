@@ -153,17 +153,19 @@
     end
   endfunction
 
-  // other tenants keep one slice busy with gpu acquire loads on a small warm set
+  // other tenants keep one slice busy with gpu acquire loads, on a small warm set or, when
+  // streaming, on new lines so that fills take the slice's top-priority slots
   bit aggressors_on = 0;
 
   task automatic aggressors_start(input int first_sm, input int first_tenant, input int slice,
-                                  input logic [29:0] base);
+                                  input logic [29:0] base, input bit streaming = 0);
     aggressors_on = 1;
     fork
       automatic int sm0 = first_sm;
       automatic int tenant0 = first_tenant;
       automatic int target = slice;
       automatic logic [29:0] lines = base;
+      automatic bit misses = streaming;
       begin
         int next[NSM];
         foreach (next[s]) next[s] = 0;
@@ -171,7 +173,9 @@
           for (int s = sm0; s < NSM; s++) begin
             automatic int t = tenant0 + (s - sm0) / 2;
             while (agents[s].queued < 64) begin
-              automatic logic [32:0] l = stim.ln(target, lines + 30'(t * 16 + next[s] % 16));
+              automatic logic [29:0] offset = misses ?
+                  30'(t * 'h1_0000 + (s % 2) * 'h8000 + next[s]) : 30'(t * 16 + next[s] % 16);
+              automatic logic [32:0] l = stim.ln(target, lines + offset);
               push(s, stim.rq_load(t, next[s] % 48, l, 4'hf, SEM_ACQUIRE, SCOPE_GPU));
               next[s]++;
             end
@@ -189,6 +193,21 @@
 
   task automatic expect_okay(input wbl_rsp_t rsp, input string what);
     if (rsp.status != ST_OKAY) fail($sformatf("%s: status %0d", what, rsp.status));
+  endtask
+
+  // one request from an idle sm, timed from the cycle it is offered; the l1 holds an acquire or
+  // release at its port during the marker rounds, so the handshake comes late
+  task automatic timed_req(input int s, input wbl_req_t r, output wbl_rsp_t rsp,
+                           output longint offered, output longint answered);
+    longint accepted;
+    drop_warp(s, int'(r.warp));
+    push(s, r, 1);
+    do @(posedge clk); while (!sm_req_valid[s]);
+    offered = cycle;
+    while (!(sm_req_valid[s] && sm_req_ready[s])) @(posedge clk);
+    accepted = cycle;
+    take_rsp(s, int'(r.warp), rsp);
+    answered = accepted + agents[s].last_latency;
   endtask
 
   // message passing through the system window, by release store and acquire load, then by
@@ -283,7 +302,7 @@
   endtask
 
   // a system release waits for the write responses of earlier write-throughs; a system acquire
-  // is acknowledged only after the flip, so an atomic behind it reads the host's data
+  // is answered only after every slice has flipped, so an atomic behind it reads the host's data
   task automatic t_pm_dr3_marker_ack();
     logic [32:0] lines[8];
     logic [32:0] x;
@@ -310,47 +329,72 @@
     wait_idle();
     mem_set_write_delay(0);
 
-    x = stim.ln(2, SCOPE_REGION + 30'h210);
-    do_req(0, stim.rq_load(3, 1, x), rsp);
-    host = stim.random_line();
-    host_write(x, '1, host);
-    aggressors_start(8, 4, 2, SCOPE_REGION + 30'h1000);
+    // fills of four other tenants hold the slice's marker source back
+    aggressors_start(8, 4, 2, SCOPE_REGION + 30'h1_0000, 1);
     repeat (200) @(posedge clk);
-    do_req(1, stim.rq_fence(3, 1, SEM_ACQUIRE, SCOPE_SYS), rsp);
-    expect_okay(rsp, "system acquire fence");
-    do_req(1, stim.rq_atomic(3, 1, x, AMO_ADD, 1, 0, 64'd5, 64'd0), rsp);
-    expect_okay(rsp, "atomic after the system acquire");
-    if (rsp.status == ST_OKAY && rsp.data[63:0] !== host[63:0])
-      fail($sformatf("atomic old value %h, expected the host's %h", rsp.data[63:0], host[63:0]));
-    do_req(1, stim.rq_fence(3, 1, SEM_RELEASE, SCOPE_SYS), rsp);
+    for (int round = 0; round < 2; round++) begin
+      x = stim.ln(2, SCOPE_REGION + 30'h210 + 30'(round));
+      if (round == 1) begin
+        // the marker of the next acquire also waits for this acquire's walk
+        do_req(2, stim.rq_fence(3, 2, SEM_ACQUIRE, SCOPE_SYS), rsp);
+        expect_okay(rsp, "system acquire that starts the walk");
+      end
+      do_req(0, stim.rq_load(3, 1, x), rsp);
+      host = stim.random_line();
+      host_write(x, '1, host);
+      do_req(1, stim.rq_fence(3, 1, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      expect_okay(rsp, "system acquire fence");
+      do_req(1, stim.rq_atomic(3, 1, x, AMO_ADD, 1, 0, 64'd5, 64'd0), rsp);
+      expect_okay(rsp, "atomic after the system acquire");
+      if (rsp.status == ST_OKAY && rsp.data[63:0] !== host[63:0])
+        fail($sformatf("round %0d: atomic old value %h, expected the host's %h", round,
+                       rsp.data[63:0], host[63:0]));
+      do_req(1, stim.rq_fence(3, 1, SEM_RELEASE, SCOPE_SYS), rsp);
+      if (rsp.status == ST_OKAY) expect_in_memory(x, "atomic after the system release");
+    end
     aggressors_stop();
-    if (rsp.status == ST_OKAY) expect_in_memory(x, "atomic after the system release");
     wait_idle();
   endtask
 
-  // back-to-back system acquires of one tenant while other tenants keep the slice busy; each
-  // later load must see the host write made between them
+  // a second system acquire waits for the walk of the first, which takes at least one slot per
+  // set, and old lines met by the walk late must not hit again
   task automatic t_pm_dr3_walk_wait();
-    logic [32:0] x;
-    logic [1023:0] host;
+    logic [32:0] x[4];
+    logic [1023:0] host[4];
+    longint first_offered;
+    longint first_answered;
+    longint second_offered;
+    longint second_answered;
     wbl_rsp_t rsp;
-    set_sys_window(3, SCOPE_REGION + 30'h300, 64);
-    x = stim.ln(4, SCOPE_REGION + 30'h300);
-    do_req(0, stim.rq_load(3, 0, x), rsp);
+    set_sys_window(3, SCOPE_REGION + 30'h300, 256);
+    for (int i = 0; i < 4; i++) x[i] = stim.ln(4, SCOPE_REGION + 30'h300 + 30'(i * 'h55));
     aggressors_start(8, 4, 4, SCOPE_REGION + 30'h1100);
     repeat (200) @(posedge clk);
     for (int k = 0; k < 4; k++) begin
-      do_req(1, stim.rq_fence(3, 1, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      for (int i = 0; i < 4; i++) do_req(0, stim.rq_load(3, 0, x[i]), rsp);
+      timed_req(1, stim.rq_fence(3, 1, SEM_ACQUIRE, SCOPE_SYS), rsp, first_offered,
+                first_answered);
       expect_okay(rsp, "first system acquire");
-      host = stim.random_line();
-      host_write(x, '1, host);
-      do_req(0, stim.rq_fence(3, 0, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      for (int i = 0; i < 4; i++) begin
+        host[i] = stim.random_line();
+        host_write(x[i], '1, host[i]);
+      end
+      timed_req(0, stim.rq_fence(3, 0, SEM_ACQUIRE, SCOPE_SYS), rsp, second_offered,
+                second_answered);
       expect_okay(rsp, "second system acquire");
-      $display("INFO second system acquire %0d: %0d cycles", k, agents[0].last_latency);
-      do_req(0, stim.rq_load(3, 0, x), rsp);
-      expect_okay(rsp, "load after the second acquire");
-      if (rsp.status == ST_OKAY && rsp.data !== host)
-        fail($sformatf("round %0d: load after the second system acquire missed the host write", k));
+      $display("INFO round %0d: first acquire %0d cycles, second %0d cycles, %0d cycles apart", k,
+               first_answered - first_offered, second_answered - second_offered,
+               second_answered - first_offered);
+      if (second_answered - first_offered <= 256)
+        fail($sformatf("round %0d: second system acquire answered %0d cycles after the first was offered, before a 256-step walk",
+                       k, second_answered - first_offered));
+      for (int i = 0; i < 4; i++) begin
+        do_req(0, stim.rq_load(3, 0, x[i]), rsp);
+        expect_okay(rsp, "load after the second acquire");
+        if (rsp.status == ST_OKAY && rsp.data !== host[i])
+          fail($sformatf("round %0d: load of set 0x%h after the second system acquire missed the host write",
+                         k, 8'(local_of(x[i]))));
+      end
     end
     aggressors_stop();
     wait_idle();
@@ -393,11 +437,11 @@
     wait_idle();
   endtask
 
-  // a tag store with gpu release races gpu acquire loads of the same granule, with its tag line
+  // a tag store with release races acquire loads of the same granule, with its tag line
   // present, absent and pending
-  task automatic t_cc_tag_store_vs_acquire();
-    set_check_mode(1, MODE_SYNC);
-    for (int run = 0; run < 3; run++) begin
+  task automatic tag_store_race(input int tenant, input logic [1:0] scope, input logic [29:0] base,
+                                input int runs);
+    for (int run = 0; run < runs; run++) begin
       logic [32:0] g;
       logic [32:0] y;
       logic [32:0] neighbour;
@@ -407,24 +451,24 @@
       bit seen_new;
       int okay_count;
       wbl_rsp_t rsp;
-      local_line = SCOPE_REGION + 30'h500 + 30'(run * 64);
+      local_line = base + 30'(run * 64);
       g = stim.ln(run + 1, local_line);
       while (model.expected_tags(g)[3:0] == 4'h5) begin
         local_line = local_line + 30'd2;
         g = stim.ln(run + 1, local_line);
       end
       old_tag = model.expected_tags(g)[3:0];
-      y = stim.ln(0, SCOPE_REGION + 30'h5F0 + 30'(run));
+      y = stim.ln(0, base + 30'hF0 + 30'(run));
       neighbour = stim.ln(run + 1, local_line ^ 30'd1);
-      if (run == 0) do_req(2, stim.rq_load(1, 0, g, 4'b0001, SEM_RELAXED, SCOPE_CTA, old_tag), rsp);
+      if (run == 0) do_req(2, stim.rq_load(tenant, 0, g, 4'b0001, SEM_RELAXED, SCOPE_CTA, old_tag), rsp);
       if (run == 2) begin
         automatic logic [36:0] t = tag_line_addr(g);
         mem_set_slow(run + 1, t, t + 37'd63, 1500);
-        push(2, stim.rq_load(1, 0, neighbour, 4'b0001, SEM_RELAXED, SCOPE_CTA,
+        push(2, stim.rq_load(tenant, 0, neighbour, 4'b0001, SEM_RELAXED, SCOPE_CTA,
                              model.expected_tags(neighbour)[3:0]));
         repeat (50) @(posedge clk);
       end
-      do_req(1, stim.rq_load(1, 0, y, 4'b0001, SEM_RELAXED, SCOPE_CTA, model.expected_tags(y)[3:0]),
+      do_req(1, stim.rq_load(tenant, 0, y, 4'b0001, SEM_RELAXED, SCOPE_CTA, model.expected_tags(y)[3:0]),
              rsp);
       released = 0;
       seen_new = 0;
@@ -433,7 +477,7 @@
         begin
           automatic wbl_rsp_t r0;
           repeat (40) @(posedge clk);
-          do_req(0, stim.rq_tag_store(1, 0, g, 4'b0001, 4'h5, SEM_RELEASE, SCOPE_GPU), r0);
+          do_req(0, stim.rq_tag_store(tenant, 0, g, 4'b0001, 4'h5, SEM_RELEASE, scope), r0);
           expect_okay(r0, "tag store with release");
           released = cycle;
         end
@@ -441,7 +485,7 @@
           automatic wbl_rsp_t r1;
           for (int k = 0; k < 400 && okay_count < 3; k++) begin
             automatic longint issued = cycle;
-            do_req(1, stim.rq_load(1, 1, g, 4'b0001, SEM_ACQUIRE, SCOPE_GPU, 4'h5), r1);
+            do_req(1, stim.rq_load(tenant, 1, g, 4'b0001, SEM_ACQUIRE, scope, 4'h5), r1);
             if (r1.status == ST_TAG_FAULT) begin
               if (r1.fault_atag != old_tag)
                 fail($sformatf("run %0d: faulting acquire carries atag %h, expected the old %h", run,
@@ -449,7 +493,7 @@
               if (seen_new) fail($sformatf("run %0d: acquire faulted after tag 5 was seen", run));
               if (released != 0 && issued > released)
                 fail($sformatf("run %0d: acquire issued after the release faulted", run));
-              do_req(1, stim.rq_load(1, 2, y, 4'b0001, SEM_RELAXED, SCOPE_CTA,
+              do_req(1, stim.rq_load(tenant, 2, y, 4'b0001, SEM_RELAXED, SCOPE_CTA,
                                      model.expected_tags(y)[3:0]), r1);
               if (agents[1].last_latency > 6)
                 fail($sformatf("run %0d: faulting acquire invalidated the L1 (hit took %0d cycles)",
@@ -459,7 +503,7 @@
                 fail($sformatf("run %0d: acquire OKAY with atag %h", run, r1.atags[3:0]));
               seen_new = 1;
               okay_count++;
-              do_req(1, stim.rq_load(1, 2, y, 4'b0001, SEM_RELAXED, SCOPE_CTA,
+              do_req(1, stim.rq_load(tenant, 2, y, 4'b0001, SEM_RELAXED, SCOPE_CTA,
                                      model.expected_tags(y)[3:0]), r1);
             end else begin
               fail($sformatf("run %0d: acquire status %0d", run, r1.status));
@@ -474,32 +518,69 @@
     end
   endtask
 
+  task automatic t_cc_tag_store_vs_acquire();
+    set_check_mode(1, MODE_SYNC);
+    tag_store_race(1, SCOPE_GPU, SCOPE_REGION + 30'h500, 3);
+  endtask
+
+  // the same race on a system line at system scope; the acquire load reads memory for data but
+  // takes the tags from the slice, which never refetches them
+  task automatic t_cc_tag_store_vs_sys_acquire();
+    set_check_mode(6, MODE_SYNC);
+    set_sys_window(6, SCOPE_REGION + 30'hB00, 256);
+    tag_store_race(6, SCOPE_SYS, SCOPE_REGION + 30'hB00, 3);
+  endtask
+
   // system acquires of tenant 0 while seven tenants saturate slice 3; the walk of each acquire
   // runs on tenant 0's share of the slice
   task automatic t_fig_sys_acquire_loaded();
     localparam int ACQUIRES = 6;
     localparam int WALK_STEPS = 256;
+    longint offered;
+    longint answered;
+    longint latency;
     longint worst;
     longint bound;
-    int weight_sum;
-    int weight_own;
+    longint weight_sum;
+    longint weight_own;
+    longint aggressor_answers;
+    longint window_start;
+    logic [31:0] value;
     wbl_rsp_t rsp;
     set_sys_window(0, SCOPE_REGION + 30'h700, 64);
     for (int k = 0; k < 16; k++) do_req(0, stim.rq_load(0, 0, stim.ln(3, SCOPE_REGION + 30'h700 + 30'(k))), rsp);
+
+    // bound from the active weights
+    weight_sum = 0;
+    weight_own = 0;
+    for (int t = 0; t < NUM_TENANT; t++) begin
+      apb_read(treg(t, TREG_WEIGHT), value);
+      if (t == 0) weight_own = longint'(value[7:0]);
+      weight_sum += longint'(value[7:0]);
+    end
+    if (weight_own == 0) weight_own = 1;
+    bound = WALK_STEPS * weight_sum / weight_own + weight_sum + 400;
+
     aggressors_start(2, 1, 3, SCOPE_REGION + 30'h1200);
     repeat (500) @(posedge clk);
-    weight_own = 16;
-    weight_sum = 8 * 16;
-    bound = longint'(WALK_STEPS * weight_sum / weight_own + weight_sum + 400);
+    aggressor_answers = 0;
+    for (int s = 2; s < NSM; s++) aggressor_answers -= agents[s].answered;
+    window_start = cycle;
     worst = 0;
     for (int k = 0; k < ACQUIRES; k++) begin
-      do_req(0, stim.rq_fence(0, 1, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      timed_req(0, stim.rq_fence(0, 1, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, answered);
       expect_okay(rsp, "system acquire under load");
-      $display("INFO system acquire %0d under load: %0d cycles", k, agents[0].last_latency);
-      if (agents[0].last_latency > worst) worst = agents[0].last_latency;
+      latency = answered - offered;
+      $display("INFO system acquire %0d under load: %0d cycles from offer, %0d from handshake", k,
+               latency, agents[0].last_latency);
+      if (latency > worst) worst = latency;
     end
+    for (int s = 2; s < NSM; s++) aggressor_answers += agents[s].answered;
+    $display("INFO aggressor loads answered during the acquires: %0d in %0d cycles",
+             aggressor_answers, cycle - window_start);
     aggressors_stop();
     $display("FIGURE sys_acquire_loaded_latency_cycles %0d", worst);
+    $display("INFO bound %0d cycles from weight %0d of %0d", bound, weight_own, weight_sum);
     a_sys_acquire_bound :
     assert (worst <= bound)
     else fail($sformatf("system acquire latency %0d above the bound %0d", worst, bound));
@@ -539,6 +620,217 @@
     for (int k = 0; k < 16; k++) expect_in_memory(lines[k], "after reset");
   endtask
 
+  // a system acquire load of a system line reads memory, with the line held in the l1 and the
+  // l2, and with a live mshr of the line
+  task automatic t_sys_acquire_load_host();
+    logic [32:0] x;
+    logic [1023:0] host;
+    wbl_rsp_t rsp;
+    set_sys_window(5, SCOPE_REGION + 30'h900, 64);
+    for (int k = 0; k < 8; k++) begin
+      x = stim.ln(k, SCOPE_REGION + 30'h900 + 30'(k));
+      do_req(0, stim.rq_load(5, 0, x), rsp);
+      do_req(0, stim.rq_load(5, 0, x), rsp);
+      host = stim.random_line();
+      host_write(x, '1, host);
+      do_req(0, stim.rq_load(5, 1, x, 4'hf, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      expect_okay(rsp, "system acquire load of a held line");
+      if (rsp.status == ST_OKAY && rsp.data !== host)
+        fail($sformatf("line 0x%h: system acquire load returned the cached copy, not memory", x));
+    end
+
+    // the read of the first load leaves before the host write and returns after it
+    mem_set_latency(400, 400, 400);
+    for (int k = 0; k < 8; k++) begin
+      x = stim.ln(k, SCOPE_REGION + 30'h910 + 30'(k));
+      push(1, stim.rq_load(5, k, x));
+      repeat (100) @(posedge clk);
+      host = stim.random_line();
+      host_write(x, '1, host);
+      do_req(0, stim.rq_load(5, 1, x, 4'hf, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      expect_okay(rsp, "system acquire load behind a live mshr");
+      if (rsp.status == ST_OKAY && rsp.data !== host)
+        fail($sformatf("line 0x%h: system acquire load behind a live mshr missed the host write",
+                       x));
+    end
+    wait_idle();
+  endtask
+
+  // an sm hands data to the host: once the flag is in memory, so is every data line
+  task automatic t_sys_msg_pass_to_host();
+    logic [32:0] flag;
+    logic [32:0] data[8];
+    logic [1023:0] flag_value;
+    longint released;
+    bit flag_seen;
+    wbl_rsp_t rsp;
+    set_sys_window(2, SCOPE_REGION + 30'hA00, 64);
+    mem_set_write_delay(300);
+    for (int round = 0; round < 4; round++) begin
+      flag = stim.ln(round, SCOPE_REGION + 30'hA00 + 30'(round * 16));
+      for (int d = 0; d < 8; d++) data[d] = stim.ln(d, SCOPE_REGION + 30'hA01 + 30'(round * 16 + d));
+      flag_value = stim.random_line();
+      for (int d = 0; d < 8; d += 2) do_req(4, stim.rq_load(2, 0, data[d]), rsp);
+      flag_seen = 0;
+      released = 0;
+      fork
+        begin
+          for (int d = 0; d < 8; d++) begin
+            automatic logic [127:0] be = (d % 3 == 0) ? '1 :
+                (d % 3 == 1) ? stim.sector_be(4'b0101) : 128'hFF << (8 * d);
+            push(0, stim.rq_store(2, 1 + d, data[d], be, stim.random_line()));
+          end
+          wait_sm(0);
+          if (round % 2 == 0)
+            do_req(0, stim.rq_store(2, 0, flag, stim.sector_be(4'b0001), flag_value, 4'h0,
+                                    SEM_RELEASE, SCOPE_SYS), rsp);
+          else begin
+            do_req(0, stim.rq_fence(2, 0, SEM_RELEASE, SCOPE_SYS), rsp);
+            expect_okay(rsp, "system release fence");
+            do_req(0, stim.rq_store(2, 0, flag, stim.sector_be(4'b0001), flag_value), rsp);
+          end
+          expect_okay(rsp, "flag store");
+          released = cycle;
+        end
+        begin
+          // the host polls memory every cycle
+          while (!flag_seen && (released == 0 || cycle < released + 4000)) begin
+            logic [1023:0] in_memory;
+            @(posedge clk);
+            in_memory = mem_line(flag);
+            if (in_memory[255:0] == flag_value[255:0]) begin
+              flag_seen = 1;
+              for (int d = 0; d < 8; d++)
+                expect_in_memory(data[d], $sformatf("round %0d: when the flag reached memory", round));
+            end
+          end
+        end
+      join
+      if (!flag_seen) fail($sformatf("round %0d: flag not in memory 4000 cycles after its store", round));
+      wait_idle();
+    end
+    mem_set_write_delay(0);
+  endtask
+
+  // the host hands data to an sm that holds the old lines in its l1 and the l2
+  task automatic t_sys_msg_pass_from_host();
+    logic [32:0] flag;
+    logic [32:0] data[4];
+    logic [1023:0] flag_value;
+    logic [1023:0] host[4];
+    bit seen;
+    wbl_rsp_t rsp;
+    set_sys_window(2, SCOPE_REGION + 30'hA80, 64);
+    for (int round = 0; round < 2; round++) begin
+      flag = stim.ln(round + 3, SCOPE_REGION + 30'hA80 + 30'(round * 8));
+      for (int d = 0; d < 4; d++) begin
+        data[d] = stim.ln(d + 4, SCOPE_REGION + 30'hA81 + 30'(round * 8 + d));
+        do_req(1, stim.rq_load(2, 0, data[d]), rsp);
+      end
+      do_req(1, stim.rq_load(2, 0, flag), rsp);
+      for (int d = 0; d < 4; d++) begin
+        host[d] = stim.random_line();
+        host_write(data[d], '1, host[d]);
+      end
+      flag_value = stim.random_line();
+      host_write(flag, stim.sector_be(4'b0001), flag_value);
+      seen = 0;
+      for (int poll = 0; poll < 100 && !seen; poll++) begin
+        if (round == 0) begin
+          do_req(1, stim.rq_load(2, 1, flag, 4'b0001, SEM_ACQUIRE, SCOPE_SYS), rsp);
+        end else begin
+          do_req(1, stim.rq_fence(2, 1, SEM_ACQUIRE, SCOPE_SYS), rsp);
+          do_req(1, stim.rq_load(2, 1, flag, 4'b0001), rsp);
+        end
+        if (rsp.status != ST_OKAY) break;
+        seen = rsp.data[255:0] == flag_value[255:0];
+        if (!seen) repeat (20) @(posedge clk);
+      end
+      if (!seen) begin
+        fail($sformatf("round %0d: host flag not seen after 100 system acquires", round));
+        continue;
+      end
+      for (int d = 0; d < 4; d++) begin
+        do_req(1, stim.rq_load(2, 2, data[d]), rsp);
+        if (rsp.status == ST_OKAY && rsp.data !== host[d])
+          fail($sformatf("round %0d: line 0x%h after the flag is not the host's data", round,
+                         data[d]));
+      end
+    end
+    wait_idle();
+  endtask
+
+  // cycles from the end of the last reset to the first ready sm port and the first axi request
+  longint reset_end = 0;
+  longint first_ready = 0;
+  longint first_axi = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_end <= 0;
+      first_ready <= 0;
+      first_axi <= 0;
+    end else begin
+      if (reset_end == 0) reset_end <= cycle;
+      if (first_ready == 0 && sm_req_ready != '0) first_ready <= cycle;
+      if (first_axi == 0 && (axi_arvalid != '0 || axi_awvalid != '0)) first_axi <= cycle;
+    end
+  end
+
+  task automatic expect_reset_walk(input string what);
+    wait (first_ready != 0);
+    $display("INFO %s: first sm ready %0d cycles after reset", what, first_ready - reset_end);
+    if (first_ready - reset_end < 256)
+      fail($sformatf("%s: sm port ready %0d cycles after reset, inside the 256-cycle walk", what,
+                     first_ready - reset_end));
+    if (first_axi != 0 && first_axi < first_ready)
+      fail($sformatf("%s: axi request %0d cycles after reset, before the walk ended", what,
+                     first_axi - reset_end));
+  endtask
+
+  // resets in the middle of the tag ram walk and of system acquire rounds and epoch walks,
+  // each followed by an access in the first cycle after reset
+  task automatic t_sys_reset_walk();
+    logic [32:0] lines[16];
+    wbl_rsp_t rsp;
+    for (int k = 0; k < 16; k++) lines[k] = stim.ln(k % 8, SCOPE_REGION + 30'hC00 + 30'(k));
+
+    reset_block(8, 0);
+    repeat (100) @(posedge clk);
+    reset_block(8, 1);
+    expect_reset_walk("reset 100 cycles into the tag ram walk");
+    wait_idle();
+
+    for (int round = 0; round < 3; round++) begin
+      set_sys_window(1, SCOPE_REGION + 30'hC00, 64);
+      for (int k = 0; k < 16; k++) do_req(k % 4, stim.rq_load(1, 0, lines[k]), rsp);
+      aggressors_start(8, 4, 3, SCOPE_REGION + 30'h2_0000 + 30'(round * 'h8_0000), 1);
+      for (int s = 0; s < 4; s++)
+        for (int r = 0; r < 8; r++) begin
+          push(s, stim.rq_fence(1, r, SEM_ACQUIRE, SCOPE_SYS));
+          push(s, stim.rq_load(1, r, lines[(s * 4 + r) % 16]));
+          push(s, stim.rq_load(1, r, lines[(s * 4 + r + 1) % 16], 4'hf, SEM_ACQUIRE, SCOPE_SYS));
+        end
+      repeat (150 + 97 * round) @(posedge clk);
+      aggressors_stop();
+      reset_block(8, 1);
+      expect_reset_walk($sformatf("reset %0d during system acquire rounds", round));
+    end
+
+    set_sys_window(1, SCOPE_REGION + 30'hC00, 64);
+    for (int s = 0; s < 4; s++) begin
+      for (int r = 0; r < 4; r++) begin
+        push(s, stim.rq_store(1, r, lines[s * 4 + r], '1, stim.random_line()));
+        push(s, stim.rq_fence(1, r, SEM_RELEASE, SCOPE_SYS));
+        push(s, stim.rq_fence(1, r, SEM_ACQUIRE, SCOPE_SYS));
+        push(s, stim.rq_load(1, r, lines[(s * 4 + r + 1) % 16], 4'hf, SEM_ACQUIRE, SCOPE_SYS));
+      end
+    end
+    wait_idle();
+    repeat (500) @(posedge clk);
+    for (int k = 0; k < 16; k++) expect_in_memory(lines[k], "after the last reset");
+  endtask
+
   task automatic scope_test(input string name, output bit found);
     found = 1;
     case (name)
@@ -550,6 +842,11 @@
       "cc_tag_store_vs_acquire": t_cc_tag_store_vs_acquire();
       "fig_sys_acquire_loaded": t_fig_sys_acquire_loaded();
       "sys_reset_marker": t_sys_reset_marker();
+      "sys_reset_walk": t_sys_reset_walk();
+      "sys_acquire_load_host": t_sys_acquire_load_host();
+      "sys_msg_pass_to_host": t_sys_msg_pass_to_host();
+      "sys_msg_pass_from_host": t_sys_msg_pass_from_host();
+      "cc_tag_store_vs_sys_acquire": t_cc_tag_store_vs_sys_acquire();
       default: found = 0;
     endcase
   endtask
