@@ -41,7 +41,8 @@ First review
      - A stale MSHR accepts no new target. A request meeting it sleeps on its
        channel until the MSHR completes and then misses afresh. The flip marks
        only the flipping tenant's MSHRs of system-attribute lines.
-     - message-level model ``BUG`` 2, and ``pm_dr2_stale_mshr``
+     - message-level model ``BUG`` 2, and ``pm_dr2_stale_mshr`` (top level
+       and slice unit)
    * - DR3
      - Nothing acknowledged the system-acquire marker, so the L1 could
        invalidate and answer before a slice had flipped its epoch. The epoch
@@ -55,8 +56,9 @@ First review
        marker of the tenant waits until the walk ends.
      - message-level model ``BUG`` 7 (acknowledgment) and 4 (walk), L1 unit
        tests ``sys_acquire`` and ``sys_refused`` (the L1 holds the answer until
-       eight acknowledgments), and ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``
-       and ``fig_sys_acquire_loaded``
+       eight acknowledgments), ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``
+       and ``fig_sys_acquire_loaded``, and slice unit tests
+       ``pm_dr3_walk_wait`` and ``reset_mid_walk``
    * - DR4
      - A missing atomic was replayed from its channel. With a persistent read
        error, a fill that allocates nothing or a stale MSHR, every replay
@@ -65,8 +67,9 @@ First review
      - critical
      - The atomic parks on the MSHR with its operands and is applied to the
        fill data, after its tag check, before the line is released. When the
-       line is not installed the result is written around. A read error
-       answers it with BUS_ERROR.
+       line is not installed the result is written around, and the slice holds
+       later requests of the line until the result is in the write-back
+       buffer. A read error answers it with BUS_ERROR.
      - top-level ``dr4_amo_read_error`` and ``dr4_amo_no_way``, and slice unit
        tests ``dr4_atomic_read_error``, ``dr4_atomic_no_way`` and
        ``dr4_atomic_all_owned``
@@ -78,8 +81,10 @@ First review
      - Such a request takes a tag-only MSHR from its tenant's quota and parks
        on it. A tag-line read also waits for any write of the same tag line
        still tracked.
-     - ``dr5_tag_miss``, and an evicted dirty tag line refetched at once (not
-       yet written)
+     - ``dr5_tag_miss``, slice unit test ``tonly_tag_error`` (a tag-line
+       read error answers the waiting store and tag store BUS_ERROR once, in
+       bounded time), and an evicted dirty tag line refetched at once (not yet
+       written)
    * - DR6
      - A full-sector store to an absent line allocated a way, evicted the
        victim and set the sector valid before the tag-cache data was read, so
@@ -118,7 +123,7 @@ First review
        squashed picks, is charged to the tenant that caused it, and a deficit
        may go below zero. Parked loads are answered in the slots of their
        fill.
-     - isolation run and its duplicate-miss variant (not yet written)
+     - ``fig_isolation``, and a duplicate-miss variant (not yet written)
    * - DR10
      - With six-flit channel buffers and a credit loop of ten cycles from
        grant to commit, one channel moved at most 0.75 flits per cycle, and a
@@ -133,8 +138,7 @@ First review
      - critical
      - An entry is released when its last W beat is accepted, and the write is
        then tracked until its response in a table organized like the MSHRs.
-     - ``fig_wb_bw``, and an isolation variant with aggressor write-arounds
-       (not yet written)
+     - ``fig_wb_bw``, and the write-around run of ``fig_isolation``
    * - DR12
      - With 64 MSHRs of which 32 were reserved, a tenant alone could use only
        36, about 14.5 GB/s at the memory latency.
@@ -204,7 +208,7 @@ named with their folder.
      - Rule S3. A channel whose round-robin candidate is a two-flit store
        lacking its second credit locks on that input, and returning credits
        are kept for the store until it has two.
-     - ``dv/xbar`` ``store_starve``, and top-level
+     - ``dv/xbar`` ``store_starve`` and ``store_lock``, and top-level
        ``sr3_two_flit_store_starve`` (not yet written)
    * - SR4
      - A write-around is acknowledged when it enters the write-back buffer. A
@@ -213,9 +217,11 @@ named with their folder.
        A flush can report done in the same state.
      - critical
      - Rule M9. A probe responds, and a flush reports done, only after every
-       earlier write of the selected lines has its write response.
-     - message-level model ``BUG`` 6, and ``pm_probe_write_around`` (not yet
-       written)
+       earlier write of the selected lines has its write response. A slice
+       reports a command done only when every write outstanding at the end of
+       its walk has its response.
+     - message-level model ``BUG`` 6, the ``maint_flush_*`` tests (memory
+       checked after done), and ``pm_probe_write_around`` (not yet written)
    * - SR5
      - One miss can need two write-back entries (a dirty data victim and a
        dirty tag-line victim), but each tenant has one reserved entry. While
@@ -234,5 +240,6 @@ named with their folder.
      - major
      - Rule S6. Each crossbar output picks among eligible tenant channels by
        deficit round-robin with the programmed weights, charged per flit.
-     - ``dv/xbar`` ``xbar_drr_equal`` and ``xbar_drr_3to1``, and top-level
-       ``sr6_xbar_weights`` (not yet written)
+     - ``dv/xbar`` ``xbar_drr_equal`` and ``xbar_drr_3to1``,
+       ``fig_isolation_nine_sm``, and top-level ``sr6_xbar_weights`` (not yet
+       written)

@@ -95,11 +95,10 @@ module tb_slice;
   logic [7:0] m_probe_done_id;
   logic [1:0] m_probe_done_status;
 
-  wbl_slice #(
-      .SLICE_ID(SLICE)
-  ) u_slice (
+  wbl_slice u_slice (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .cfg_slice_index     (3'(SLICE)),
       .ready               (ready),
       .s_req_flit_valid    (s_req_flit_valid),
       .s_req_flit          (s_req_flit),
@@ -151,6 +150,14 @@ module tb_slice;
       .cfg_way_mask        (cfg_way_mask),
       .cfg_weight          (cfg_weight),
       .cfg_quota           (cfg_quota),
+      .cfg_maint_weight     (8'd16),
+      .s_maint_start       (1'b0),
+      .s_maint_op          (1'b0),
+      .s_maint_select      (2'd0),
+      .s_maint_tenant      (3'd0),
+      .s_maint_base        ('0),
+      .s_maint_limit       ('0),
+      .m_maint_done        (),
       .tenant_idle         (tenant_idle),
       .hit_event           (hit_event),
       .miss_event          (miss_event),
