@@ -157,8 +157,11 @@ Results
 
 Synthesis and timing at the WC corner (0.63 V, 100 C, RVT cells) and 575 MHz,
 before placement. The slack is the worst setup slack over every path group, in
-picoseconds, and a negative value fails. Every synthesis run used ``NUM_CORES=3`` on a
-shared machine.
+picoseconds, and a negative value fails. The runs used ``NUM_CORES=3`` on a
+shared machine unless the table gives another value. The rows of
+``wbl_xbar_req``, ``wbl_xbar_req_output`` and ``wbl_slice_ingress`` are from
+after the changes in `Crossbar stages`_, and the other rows are from before
+them.
 
 .. list-table::
    :header-rows: 1
@@ -170,15 +173,15 @@ shared machine.
      - Slack (ps)
      - Measured by
    * - ``wbl_xbar_req_output``
-     - 15,667
+     - 15,170
      - 0
-     - -607.6
-     - ``make -C syn synth DESIGN=wbl_xbar_req_output``
+     - +185.8
+     - ``make -C syn synth DESIGN=wbl_xbar_req_output NUM_CORES=2``
    * - ``wbl_slice_ingress``
-     - 21,629
+     - 23,305
      - 6
-     - -124.3
-     - ``make -C syn synth DESIGN=wbl_slice_ingress``
+     - +157.0
+     - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
    * - ``wbl_xbar_rsp``
      - 96,061
      - 0
@@ -190,10 +193,10 @@ shared machine.
      - +194.9
      - ``make -C syn synth DESIGN=wbl_ctrl``
    * - ``wbl_xbar_req``
-     - 219,259
+     - 220,654
      - 0
-     - -577.7
-     - ``make -C syn synth DESIGN=wbl_xbar_req`` then ``make -C syn synth-timing DESIGN=wbl_xbar_req``
+     - -214.4
+     - ``make -C syn synth DESIGN=wbl_xbar_req NUM_CORES=2``
    * - ``wbl_l1_pipe``
      - 18,872
      - 0
@@ -240,9 +243,10 @@ shared machine.
      - not run
      - ``make -C syn synth DESIGN=wbl_l1``
 
-The synthesis of ``wbl_xbar_req`` took 24 minutes. Its run was stopped by the
-25-minute limit after the netlist and database had been written, and the timing
-report was then taken on them with ``synth-timing``.
+The first synthesis of ``wbl_xbar_req`` took 24 minutes and was stopped by the
+25-minute limit after the netlist and database had been written, so its timing
+report was taken with ``synth-timing``. The run after the crossbar stages took
+about 23 minutes to the netlist and about 11 more for the timing report.
 
 The rows of ``wbl_l1_miss`` and ``wbl_l1_tgt`` were measured before their line
 buffers and slot logic were changed (see `L1 line buffers`_) and have not been
@@ -430,11 +434,90 @@ crossbar were raised from ten to twelve flits (``WBL_CHANNEL_FLITS``), which
 keeps ``xbar/req_rate`` at 1.000 flit per cycle with a measured loop of 12.00
 cycles. A request now reaches the slice pipeline two cycles later than before.
 
-None of the changed units has been synthesized yet. The run of
-``wbl_xbar_req_output`` (``make -C syn synth DESIGN=wbl_xbar_req_output
-NUM_CORES=2``) was stopped during ABC mapping, so the figures in `Results`_ for
-``wbl_xbar_req``, ``wbl_xbar_req_output`` and ``wbl_slice_ingress`` are still
-those before these stages.
+The changed units were then synthesized again, one at a time on a copy of the
+branch with ``NUM_CORES=2``. ``wbl_xbar_req_output`` meets timing, and its worst
+path now runs from ``s_request`` to a credit counter. The ingress still failed,
+from ``s_squash_valid`` through the channel eligibility, the pick and the enable
+of a buffer RAM, on 1,824 endpoints. The squash comes from the commit decision
+of the slice, so the ingress now registers it before the pick uses it, and a
+pick of the squashed tenant made in the squash cycle is dropped in the next
+cycle (see ``doc/microarchitecture/crossbar.rst``). The ingress then met
+timing. Its worst path runs from ``m_pick_ready`` to the same RAM enable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 8 10 42
+
+   * - Unit
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Measured by
+   * - ``wbl_xbar_req_output``
+     - 15,170
+     - 0
+     - +185.8
+     - ``make -C syn synth DESIGN=wbl_xbar_req_output NUM_CORES=2``
+   * - ``wbl_slice_ingress``, arriving flit registered
+     - 23,291
+     - 6
+     - -146.3
+     - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
+   * - ``wbl_slice_ingress``, squash registered
+     - 23,305
+     - 6
+     - +157.0
+     - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
+   * - ``wbl_xbar_req``
+     - 220,654
+     - 0
+     - -214.4
+     - ``make -C syn synth DESIGN=wbl_xbar_req NUM_CORES=2``
+
+``wbl_xbar_req`` still fails on 381 endpoints, all in the outputs. The worst
+path (depth 40) starts at the registered pop of one output, merges the pops of
+the eight outputs at an input, selects the request that the input shows next,
+and runs through the channel round-robin, the credit check and the tenant pick
+of another output to its deferred deficit charge (``u_drr/late_debit``). The
+merge and the select take about 450 ps, the arbitration the rest. This is the
+third figure for this path (-577.7, -310.3 and -214.4 ps), so it is listed as
+failing with its best figure. Closing it needs either a cheaper
+arbitration in the output or one more cycle between the pop and the next
+request, and the latter lengthens the credit loop again.
+
+Slice modules
+~~~~~~~~~~~~~
+
+The whole slice has not been synthesized. Its last run ran out of memory after
+90 minutes in ABC, so the slice is taken one module at a time, each with the
+30 percent port budget, and the top of the slice with its modules as boxes is
+still to be run. The sixteen L1s and the eight slices are now one module each,
+with their index on a constant input port, but the flow still maps every
+instance on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 10 50
+
+   * - Module
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Measured by
+   * - ``wbl_l2_commit``
+     - 9,700
+     - 0
+     - -67.3
+     - ``make -C syn synth DESIGN=wbl_l2_commit NUM_CORES=2``
+
+Every failing path of ``wbl_l2_commit`` (63 endpoints) runs from an input to an
+output, from the slot fields at commit (``s4_present``, ``s4_be``,
+``s4_hdr``) to the tag write request (``tw_entry``), and is timed against 40
+percent of the period. Inside the slice the slot fields come from registers of
+``wbl_l2_pipe_front`` and the tag write is registered there, so whether the
+path fails depends on how much of the remaining 60 percent the front uses, and
+this has not been measured. The register paths of the module have 981 ps of
+slack.
 
 Register arrays
 ~~~~~~~~~~~~~~~
@@ -476,13 +559,13 @@ kept in registers for the reasons given:
      - 4,424
      - Input registers, every row is loaded and read every cycle.
    * - ``wbl_slice``
-     - ``u_mshr.tgt_reg``
+     - ``u_pipeline.u_mshr.tgt_reg``
      - 384
-     - 23
-     - 8,832
+     - 28
+     - 10,752
      - The heads of all MSHR target lists are read in parallel every cycle.
    * - ``wbl_slice``
-     - ``u_mshr.fb_data_reg``
+     - ``u_pipeline.u_mshr.fb_data_reg``
      - 8
      - 1024
      - 8,192
@@ -502,5 +585,11 @@ kept in registers for the reasons given:
      - 4,160
      - FIFO pushed and popped in the same cycle.
 
-The slice list was taken from the synthesis of ``wbl_slice`` started on a copy
-of the main branch, before the changes described here.
+The two MSHR rows are from ``make synth DESIGN=wbl_l2_mshr`` on this branch,
+where the target slots have grown to 28 bits. The other slice rows were taken
+from the synthesis of ``wbl_slice`` started on a copy of the main branch in an
+earlier run and have not been listed again.
+
+The target table of ``wbl_l1_tgt`` stays in registers. Its 64 slots hold 31
+bits of payload each (1,984 bits) and 14 bits of state that are matched or
+updated every cycle (896 bits), 2,880 bits in all, which is below the limit.

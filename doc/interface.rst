@@ -451,7 +451,10 @@ Every fault, in SYNC or ASYNC mode, is reported to the tenant's fault queue
 with the SM, warp, byte address of the first faulting sector, scope, both tags,
 the operation and whether it was performed in ASYNC mode (see `Fault queue`_).
 In ASYNC mode the queue head is the first fault recorded since software last
-emptied the queue.
+emptied the queue. A faulting atomic is not performed in either mode, so its
+record has ASYNC clear and it is never latched as the tenant's first
+asynchronous fault, which is the oldest record with ASYNC set. The atomic's
+record still enters the queue in order with the others and can be its head.
 
 Memory model
 ------------
@@ -480,10 +483,11 @@ Acquire
   of the SM read the slice. At SYS scope the L1 also sends a system-acquire
   marker to every slice before the invalidation and waits for all eight
   acknowledgments. Each slice then treats every system-attribute line of that
-  tenant as invalid, so later accesses read memory. A slice then clears those
-  lines one set per slot of the tenant's own weight share (256 slots), and a
-  further system-acquire marker of the tenant is acknowledged only after that.
-  A SYS-scope acquire load of a system-attribute line always reads memory. An ACQUIRE fence performs the
+  tenant as invalid, so later accesses read memory. The slice then clears those
+  lines in 256 steps of one set each, every step taking a pipeline slot from
+  the tenant's own share, and acknowledges a further system-acquire marker of
+  the tenant only after the last step. A SYS-scope acquire load of a
+  system-attribute line always reads memory. An ACQUIRE fence performs the
   invalidation, with the markers at SYS scope, and responds. When a slice
   answers a system-acquire marker with a status other than OKAY, the acquire
   is answered with the highest status among the eight answers, with zero data,
@@ -1042,9 +1046,9 @@ lost. A line is selected when it is valid or has a fill in progress and:
 
 A line with a fill in progress is handled after the fill has completed and
 every request waiting for it has been answered. The command completes, and
-``MAINT_START`` clears and ``MAINT_DONE`` sets, when every slice has handled
-every selected line it held at the start and every memory write outstanding
-at that point has its AXI write response. This includes the write-backs of the
+``MAINT_START`` clears and ``MAINT_DONE`` sets, when every slice has walked
+all its sets and every memory write that was outstanding when its walk ended
+has its AXI write response. This includes the write-backs of the
 command and every earlier write to a selected line, such as a write-around
 that was already acknowledged to its SM. A write answered SLVERR or DECERR is
 recorded in ``ERR_STATUS`` and the command still completes.
@@ -1060,11 +1064,9 @@ its contents dropped, stops writing it before the start. Loads of a flushed
 line continue to return its data, read again from memory. L1 copies are not
 affected by a command and follow the acquire rules.
 
-An idle block completes a command on an empty cache in about 2,000 cycles. A
-command does not finish while the memory writes it waits for cannot complete,
+A command does not finish while the memory writes it waits for cannot complete,
 for example while the AXI port withholds their write responses. A reset ends a
-command in progress. The lines it had not reached keep their dirty data until
-the reset discards them.
+command in progress and, like any reset, discards the cached lines.
 
 Counters
 ~~~~~~~~

@@ -386,8 +386,10 @@ Each figure is printed as ``FIGURE <name> <value>`` by its own test, at a
        misses, 64 lines per slice, so this figure is bounded by the L1s.
      - reported
    * - fig_wb_bw, writeback_bw_per_slice_gbps
-     - 16,384 full-line stores on 128 lines per L2 set, 300 ns memory, AXI write
-       beats from cycle 1,000 to 3,000.
+     - 8,192 full-line stores on 64 lines per L2 set, 300 ns memory, AXI write
+       beats of each slice in 1,500 cycles from the point where every slice
+       has written 128 beats (``writeback_bw_min_slice_gbps`` gives the
+       slowest slice).
      - reported
    * - fig_tag_cache, tag_cache_hit_rate_pct
      - A sequential miss stream; tag-line reads (AXI read ID bit 7) against
@@ -529,7 +531,8 @@ eight slices separately and took 402 s. ``wbl_slice`` does not use its
 one pool of ``--jobs`` slots (the number of cores by default). Each testbench is
 built once and all its tests run on that build. The top-level build starts
 first and takes four slots, lint takes two and elaboration one, every other
-build takes two, and each test takes one. A testbench's tests start as soon as
+build takes two, and each test takes one. A job that fits the free slots starts
+even when a wider job ahead of it waits. A testbench's tests start as soon as
 its own build is done, longest first when ``build/test/durations.json`` holds
 the times of an earlier run, otherwise in list order. A test that runs past
 900 s of wall-clock time is stopped and fails with a ``TIMEOUT`` line; the cycle
@@ -614,3 +617,71 @@ refresh looks for it in the other files of the same folder, as after a module
 split, and moves the row to the one file where it is found. A row whose line is
 found nowhere is reported and kept, and ``make mutants`` fails it as ``line
 gone``. Rows are never removed by the scripts.
+
+CI time
+~~~~~~~
+
+CI must finish well inside 120 minutes on a machine with two cores, and the aim
+for lint, elaboration and the tests on eight cores is ten minutes. The table
+gives the measured times of each part. The last complete ``.ci/run`` (eight
+cores, before the changes described above) ran the steps one after another.
+The other figures were measured on a machine shared with other jobs (load 15 to
+27 on eight cores), so their CPU times are the useful ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Part
+     - Wall (s)
+     - CPU (s)
+     - Run
+   * - ``make lint``, eight runs
+     - 84
+     - 204
+     - wall from the last CI run, CPU measured alone
+   * - ``make elab``, one run on the whole design
+     - 402
+     - 474
+     - wall from the last CI run, CPU measured alone
+   * - ``make elab``, three runs
+     - 147
+     - 45
+     - loaded machine
+   * - top-level build (four slots)
+     - 519
+     - 1,321
+     - last CI run
+   * - other seven builds
+     - 12 to 146 each
+     - 614
+     - last CI run
+   * - all tests
+     - 1,435 (whole step)
+     - 2,420
+     - last CI run, of which ``top/fig_wb_bw`` took 831 s to its 900 s limit
+   * - ``make mutants``, 21 rows, full builds at ``-O0``
+     - 405
+     - 1,268
+     - last CI run
+   * - mutant row 20 with the test build's objects
+     - 27
+     - 14
+     - loaded machine, one generated file recompiled
+   * - mutant rows 7 to 11 with the test build's objects
+     - 257
+     - 215
+     - loaded machine, three at a time
+
+The CPU time of ``make check`` is about 4,600 s (builds 1,935 s, tests 2,420 s,
+lint 204 s, elaboration 45 s), so on two cores it takes at least 2,300 s
+(38 minutes). ``make mutants`` adds at most 1,268 s of CPU time, or 634 s on two
+cores, and less where the test build's objects are kept. CI therefore needs
+about 50 minutes on two cores.
+
+On eight cores, lint and elaboration now run while the testbenches build, and
+``make check`` takes about as long as the top-level build and its longest test.
+That is about 1,370 s while ``top/fig_wb_bw`` runs to its limit and about 650 s
+once it passes, so the ten-minute aim is not met. The top-level build is the
+longest part. More than half of its generated C++ (114 of 204 MB) is sixteen
+copies of the L1, one for each value of its SM number parameter.

@@ -8,4 +8,5 @@ dv/checkers/wbl_l2_resp_chk.sv
 dv/checkers/wbl_l2_sys_chk.sv
 dv/checkers/wbl_slice_chk.sv
 dv/checkers/wbl_slice_maint_chk.sv
+dv/checkers/wbl_mshr_reserve_chk.sv
 dv/checkers/wbl_slice_probe_chk.sv
