@@ -15,6 +15,10 @@ its sector state.
 
    * - module
      - contents
+   * - ``wbl_l2_pipeline``
+     - the pipeline with its tag, data and MSHR state (front, commit, response,
+       tags, data, MSHRs and the system-scope counters). ``wbl_slice`` connects it
+       to the ingress, the egress and the memory side
    * - ``wbl_l2_pipe_front``
      - S0 to S3: slot select, tag read, way compare, victim choice, tag write queue
    * - ``wbl_l2_commit``
@@ -679,7 +683,7 @@ Status outputs
      - AXI write error, from the memory side
 
 The slice index arrives on the input ``cfg_slice_index``, which the top ties to a
-constant, and is not used inside the slice yet. The SM number of an L1 arrives on
+constant. The front uses it to rebuild the hashed bits of a line address. The SM number of an L1 arrives on
 ``cfg_sm_index`` in the same way. Neither is a parameter, so the sixteen L1s and the
 eight slices are each one module for Verilator and Yosys.
 

@@ -1015,7 +1015,7 @@ task automatic t_reset_mid_walk();
     marker(0, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS);
     random_ops(100, 4, 0);
     wait_cycles(350 + 40 * round);
-    if (!u_slice.walk_busy[0]) fail("walk already over at reset");
+    if (!u_slice.u_pipeline.walk_busy[0]) fail("walk already over at reset");
     rst_n <= 0;
     wait_cycles(2);
     clear_state();

@@ -11,4 +11,5 @@ rtl/slice/wbl_l2_amo.v
 rtl/slice/wbl_l2_resp.v
 rtl/slice/wbl_l2_sys.v
 rtl/slice/wbl_slice_maint.v
+rtl/slice/wbl_l2_pipeline.v
 rtl/slice/wbl_slice.v
