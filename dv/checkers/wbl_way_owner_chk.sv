@@ -64,10 +64,10 @@ module wbl_way_owner_chk (
 
 endmodule
 
-bind wbl_slice wbl_way_owner_chk u_wbl_way_owner_chk (
+bind wbl_l2_pipeline wbl_way_owner_chk u_wbl_way_owner_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .tag_ready   (tag_ready),
+    .tag_ready   (ready),
     .tag_wr_en   (tag_wr_en),
     .tag_wr_index(tag_wr_index),
     .tag_wr_way  (tag_wr_way),
