@@ -642,6 +642,14 @@ The other figures were measured on a machine shared with other jobs (load 15 to
    * - ``make elab``, three runs
      - 147
      - 45
+     - loaded machine, alone
+   * - lint step of ``make check`` (two slots)
+     - 210
+     - 176
+     - loaded machine
+   * - elaboration step of ``make check`` (one slot)
+     - 54
+     - 36
      - loaded machine
    * - top-level build (four slots)
      - 519
