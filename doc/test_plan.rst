@@ -24,7 +24,9 @@ Invariants
    * - Every request gets exactly one response.
      - The scoreboard matches each response to an outstanding ID and fails on
        an unknown or repeated ID. The watchdog and the end-of-test drain fail
-       on a missing one. The protocol models check the same on every path.
+       on a missing one. ``wbl_one_response_chk``, bound to ``wbl_top``,
+       asserts the same at the SM ports. The protocol models check it on every
+       path.
      - every top-level test and both models
    * - A GPU-scope acquire sees every write and tag store released before it.
      - The reference model keeps a visibility horizon per SM, which an
@@ -36,17 +38,28 @@ Invariants
        the message-level model
    * - A tenant's fill never evicts another tenant's line from a way that
        tenant owns.
-     - A bound checker on the slice asserts at every eviction that the victim
-       is invalid, the filling tenant's own line, or a line whose owner's
-       active mask excludes the way. The pipeline model asserts the same.
-     - slice checker (not yet written) and the pipeline model
+     - ``wbl_way_owner_chk`` keeps a copy of the owner and address tag of each
+       way from the tag RAM writes and asserts at every eviction that the
+       victim is the filling tenant's own line or a line whose owner's mask
+       excludes the way. It is not in ``slice_chk.f`` yet, because in the
+       slice random tests it reports tenant 3 (ways 8 to 15) replacing a line
+       of tenant 0 (every way) in way 8, and whether the checker or the slice
+       is at fault has not been found. The pipeline model asserts the same
+       rule. In ``inv_way_owner`` tenant 1 fills all sixteen ways of a set,
+       then owns ways 0 to 7 while tenant 2, owning ways 8 to 15, streams 32
+       misses into the set. Exactly eight of tenant 1's lines must still hit.
+     - ``inv_way_owner`` and the pipeline model
    * - A tenant's reserved MSHRs are always free to it.
      - The MSHR checker (``wbl_l2_mshr_chk``) asserts that a reserved MSHR is
-       never given to another tenant and never allocated beyond quota. A
-       further assertion that an allocation by a tenant holding fewer than
-       four never fails for lack of an entry is not yet written. The pipeline
-       model asserts both at its size.
-     - slice unit test ``mshr_reserved`` and the pipeline model
+       never given to another tenant and never allocated beyond quota.
+       ``wbl_mshr_reserve_chk`` asserts that a tenant holding fewer than four
+       MSHRs, and fewer than its quota, can always allocate. In
+       ``inv_mshr_reserved`` seven tenants hold all 64 shared MSHRs of slice 0
+       at a memory latency of 1500 cycles, and the victim's four misses must
+       hold its four reserved MSHRs within 300 cycles. The pipeline model asserts both at its
+       size.
+     - slice unit test ``mshr_reserved``, ``inv_mshr_reserved`` and the
+       pipeline model
 
 Required corner cases
 ---------------------
@@ -70,6 +83,11 @@ Required corner cases
        L1, so a load of Y after it hits in six cycles. One ordered after
        returns OKAY with tag 5. Once SM 1 has seen tag 5, every later acquire
        sees it, and every acquire issued after the release completed sees it.
+   * - The same race at system scope (``cc_tag_store_vs_sys_acquire``)
+     - As above for tenant 6, with G and Y in its system window, a SYS-scope
+       release on the tag store and SYS-scope acquire loads.
+     - As above. The acquire load reads its data from memory but is checked
+       against the slice's tags, so no stale tag returns from the carve-out.
    * - A data hit meets a tag-cache miss (``dr5_tag_miss``)
      - A line present in the L2 whose tag line has been evicted from the tag
        cache receives a tag store, then loads. An absent line whose tag line
@@ -107,6 +125,16 @@ Required corner cases
        ASYNC clear, so neither is taken as the first fault. The store is
        answered OKAY and its record has ASYNC set. ``FAULT`` counts three.
 
+The specification states both outcomes of the GPU-scope race. Its ordering
+table treats a tag store and a load of the same sector as a write and a read
+of one line, which the slice orders, and its tag-check rules give the answer
+of a faulting acquire. It does not state where a SYS-scope acquire load of a
+system-attribute line takes its allocation tags. Rule M7 (tags are not written
+through, and a system acquire does not refetch tag lines) is stated only with
+the protocol models. The tests read it as a user would: a system acquire load
+is checked against the slice's tags like any other acquire, and a tag store
+performed at the slice before the acquire arrives is seen by it.
+
 Rules for the tests
 -------------------
 
@@ -131,13 +159,14 @@ The table gives the tests that check each rule.
      - ``dr5_tag_miss``
    * - M4
      - system-scope acquire load reads memory
-     - ``sys_window``, ``pm_dr2_stale_mshr``
+     - ``sys_acquire_load_host``, ``sys_msg_pass_from_host``,
+       ``pm_dr2_stale_mshr``
    * - M5
      - acquire markers and their acknowledgments
-     - ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``
+     - ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``, ``fig_sys_acquire_loaded``
    * - M6, M7
      - system scope covers the window only, tags are not written through
-     - ``sys_window``, ``pm_sys_tags``
+     - ``sys_window``, ``pm_sys_tags``, ``cc_tag_store_vs_sys_acquire``
    * - M9
      - probe and flush wait for write responses
      - ``maint_flush_tenant``, ``maint_flush_range``, ``maint_flush_all``;
@@ -244,6 +273,9 @@ stimulus and expected outcome given with the model results. The tests
 ``pm_dr3_walk_wait``, ``pm_tag_store_shared_tag_line``, ``pm_same_set_misses``
 and ``pm_fill_meets_parking_load`` exist. ``pm_probe_write_around`` is not yet
 written.
+The counterexamples that concern system scope are message-level ``BUG`` 2
+(``pm_dr2_stale_mshr``), ``BUG`` 3 and 7 (``pm_dr3_marker_ack``, whose second
+round also needs the wait for the walk) and ``BUG`` 4 (``pm_dr3_walk_wait``).
 ``make model`` runs both models with ``BUG`` 0, and the switches
 (message-level model ``BUG`` 1 to 7, pipeline model ``BUG`` 1 to 3) are run
 by hand and must each fail.
@@ -349,26 +381,61 @@ open.
      - The AXI memory holds every data store when the release is answered,
        the consumer sees the flag and then the new data, and memory holds
        every line at the end.
+   * - ``sys_msg_pass_to_host``
+     - Four rounds in which SM 0 of tenant 2 stores eight system lines (whole,
+       sector and byte stores, half of them absent from the L2) with write
+       responses delayed by 300 cycles, then writes a flag with a SYS release
+       store or a SYS release fence and a relaxed store. The host polls the
+       flag in memory every cycle.
+     - When the flag reaches memory every data store is already there.
+   * - ``sys_msg_pass_from_host``
+     - SM 1 of tenant 2 holds four system lines and a flag in its L1 and the
+       L2. The host writes the lines and then the flag in memory. SM 1 polls
+       the flag with SYS acquire loads, or with a SYS acquire fence and a
+       relaxed load, and then loads the lines.
+     - The flag is seen, and the lines return the host's data.
+   * - ``sys_acquire_load_host``
+     - A system line is loaded twice (held in the L1 and the L2), the host
+       writes it, and a SYS acquire load follows, on every slice. Then, with
+       400-cycle memory latency, a SYS acquire load of a line whose MSHR read
+       left before the host write.
+     - Every SYS acquire load returns the host's data.
    * - ``pm_dr3_marker_ack``
      - First, stores to system lines on every slice, with every write
        response delayed by 1,500 cycles, and a SYS release fence. Then the
-       protocol-model case: a system line held in the L2 is written by the
-       host, and a SYS acquire fence and an atomic add follow while four other
-       tenants keep the slice busy.
+       protocol-model case, while four other tenants stream misses to the
+       slice so that fills take its top-priority slots: a system line held in
+       the L2 is written by the host, and a SYS acquire fence and an atomic
+       add follow. A second round first runs a SYS acquire of the tenant from
+       SM 2, so that the marker of the next acquire waits for its walk, and
+       loads the line only after it.
      - The release is answered only when every system write-through of the
-       tenant has its write response, and memory holds the stores. The
+       tenant has its write response, and memory holds the stores. Each
        atomic returns the host data, and memory holds the sum after a SYS
        release.
    * - ``pm_dr3_walk_wait``
-     - Four rounds of a SYS acquire fence from SM 1, a host write to a system
-       line held in the L2, and a SYS acquire fence and load from SM 0, while
-       four other tenants keep the line's slice busy.
-     - Every load returns the host data.
+     - Four rounds. SM 0 loads four system lines of one slice, in sets 0x00,
+       0x55, 0xAA and 0xFF, so that the walk meets some of them late whatever
+       its order. SM 1 issues a SYS acquire fence, the host writes the lines,
+       and SM 0 issues a SYS acquire fence at once and loads them, while four
+       other tenants keep the slice busy.
+     - Every load returns the host data. The second acquire is answered more
+       than 256 cycles after the first was offered, because it waits for a
+       walk of 256 steps.
    * - ``fig_sys_acquire_loaded``
      - Tenants 1 to 7 (two SMs each) keep slice 3 busy with GPU acquire loads
        of warm lines. Tenant 0 issues six SYS acquire fences back to back.
      - Every acquire is answered OKAY within the bound below. The worst
        latency is printed as ``sys_acquire_loaded_latency_cycles``.
+   * - ``sys_reset_walk``
+     - A reset 100 cycles into the tag RAM walk. Then three resets in the
+       middle of SYS acquire fences and SYS acquire loads of four SMs, while
+       four other tenants stream misses to slice 3, at different points of
+       the rounds. Every SM presents a request in the first cycle after each
+       reset. System stores, releases and acquires follow the last one.
+     - No SM port is ready and no AXI request is issued within 256 cycles
+       after a reset. Every request after each reset is answered and checked,
+       and memory holds every store made after the last reset.
    * - ``sys_reset_marker``
      - Four SMs of tenant 1 issue system stores, SYS release and acquire
        fences with write responses delayed by 400 cycles. The block is reset
@@ -381,8 +448,9 @@ open.
        then a hit on one element per case, with every semantics at CTA and GPU
        scope, and CAS with matching and differing compare values. Then adds to
        lines that another SM holds in its L1.
-     - Each old value equals the model's exact value, and later loads see the
-       results.
+     - Each old value equals the model's exact value, ``atags`` holds the
+       model's tag of the element's sector and zero elsewhere, and later loads
+       see the results.
    * - ``amo_malformed``
      - Opcodes 11 to 15, a wide FADD, misaligned, oversized, undersized and
        empty byte enables, a sector mask other than the element's, and scope
@@ -404,10 +472,12 @@ open.
      - BUS_ERROR once for each atomic and load, the release completes, and
        the atomic after the error is performed.
    * - ``dr4_amo_no_way``
-     - Tenant 3 with an empty way mask issues an add and an xor on each of
-       eight absent lines and loads them.
-     - Both atomics are performed, the loads see the results, and memory holds
-       them.
+     - Tenant 3's way mask is emptied through ``SHADOW_WAY_MASK`` and an
+       apply. The tenant then issues an add and an xor on each of eight absent
+       lines and loads them, one request at a time. On eight more lines an
+       add, an xor and a load are issued from three SMs at once.
+     - Every atomic is performed once, the loads see the results, and memory
+       holds them.
    * - ``amo_sys_line``
      - Integer atomics on system lines, present and absent, one with SYS
        release semantics, then a SYS release fence, then an ACQ_REL SYS
@@ -428,7 +498,10 @@ every *W* pipeline cycles, where *W* is the sum of the weights, so the walk in
 the loaded slice takes at most 256 *W* / *w* cycles, plus one round of *W*
 cycles for the deficit carried in. A further 400 cycles cover the marker round
 trips and the flash invalidate. With the reset weights (16 for every tenant)
-the bound is 256 x 8 + 128 + 400 = 2,576 cycles.
+the bound is 256 x 8 + 128 + 400 = 2,576 cycles. The test reads the active
+weights before it computes the bound. Latency is counted from the cycle the
+fence is offered at the SM port, because the L1 holds a fence at its port,
+without a handshake, for the whole marker round.
 
 The slice testbench has its own system-scope tests, which drive slice flits
 directly and write memory behind the slice. Requests sent after such a host
@@ -479,8 +552,12 @@ Directed tests from the design review
 -------------------------------------
 
 Rules S1, S3 and S6 are also checked at unit level by ``dv/l2mem``
-``fill_hang`` and ``dv/xbar`` ``store_lock``, ``store_starve``,
-``xbar_drr_equal`` and ``xbar_drr_3to1``.
+``fill_hang`` and ``dv/xbar`` ``store_starve``, ``store_lock``,
+``xbar_drr_equal`` and ``xbar_drr_3to1``. In ``store_lock`` a two-flit store
+of SM 15 reaches the head of its channel with fewer than two credits, and SMs
+1 to 14 then offer one load each in index order while the slice frees one
+credit every 12 cycles. The store must arrive within 48 cycles. Without the
+lock every load would take a credit ahead of it.
 
 .. list-table::
    :header-rows: 1
@@ -519,3 +596,66 @@ Rules S1, S3 and S6 are also checked at unit level by ``dv/l2mem``
        weight 16 stream full-line stores to one slice.
      - Tenant 1 receives at least 90% of three quarters of the slice input
        bandwidth in flits.
+
+Performance figures
+-------------------
+
+Each figure test prints ``FIGURE`` lines and fails below its target. A window
+must measure what it names, so the hit-throughput tests fail if any AXI read
+is accepted inside their window, and the isolation test fails if the victim's
+L2 miss counter moves inside its window. Memory latency is random between 150
+and 400 cycles unless a fixed value is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - stimulus
+     - pass condition
+   * - ``fig_l2_hit``
+     - One GPU-scope acquire load and one relaxed load that miss the L1 and
+       hit the L2, unloaded, on each slice.
+     - at most 36 cycles from request to response
+   * - ``fig_tag_check_cost``
+     - GPU-scope acquire loads that hit the L2 on each slice, from tenant 2
+       with checking off and from tenant 3 in SYNC mode with matching pointer
+       tags, unloaded.
+     - the checked load takes at most 2 cycles more on every slice
+   * - ``fig_hit_bw_1tenant``, ``fig_hit_bw_8tenant``
+     - Every SM streams full-line loads over a warm set of 1024 lines of its
+       tenant, larger than its L1. A slice receives 128 consecutive local
+       lines of each tenant, so eight tenants place four lines in each set.
+       Responses faster than 8 cycles (L1 hits) are not counted. The window
+       is 3000 cycles.
+     - at least 85% of 64 B per cycle per slice, summed over the eight slices
+   * - ``fig_miss_bw``
+     - All 16 SMs of one tenant stream loads of new lines to slice 0 at a
+       fixed memory latency of 173 cycles (300 ns).
+     - at least 25.6 GB/s of R beats on the slice's AXI port
+   * - ``fig_wb_bw``
+     - 8,192 full-line stores of one tenant to sixteen sets per slice, so
+       each set receives 64 lines and evicts 48 dirty lines, at a fixed memory
+       latency of 173 cycles. The 1500-cycle window opens 200 cycles after
+       every slice has written back, and the stream must still run at its end.
+     - W beats in the window, reported per slice and as the mean and the
+       minimum over the slices
+   * - ``fig_tag_cache``
+     - Sequential loads of new lines over all slices.
+     - at least 95% of tag lookups need no tag-line fetch
+   * - ``fig_isolation``
+     - Every tenant runs on two SMs with weight 16. Tenants 1 to 7 have a
+       quota of eight MSHRs and ways 2 to 15. The victim (tenant 0) owns ways
+       0 and 1 and holds 2048 warm lines, one per set. It offers 0.5 full-line
+       loads per cycle, its one-eighth share of 64 B per cycle per slice,
+       in four runs in which the aggressors stream loads of new lines,
+       partial stores of new lines (write-arounds), full-line stores to
+       sixteen sets per slice that evict dirty lines, and tag stores that
+       each need a new tag line and evict dirty tag lines. Each run measures
+       3000 cycles after an 800-cycle lead.
+     - the victim receives at least 90% of its share, and the 99th
+       percentile of its L2-hit latency is at most 120 cycles, in every run
+   * - ``fig_isolation_nine_sm``
+     - As ``fig_isolation`` with aggressor loads, but the victim runs on SM 0
+       alone, tenant 1 on SMs 1 to 9 and tenants 2 to 7 on one SM each.
+     - as ``fig_isolation``
