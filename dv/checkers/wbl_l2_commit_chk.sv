@@ -61,9 +61,10 @@ module wbl_l2_commit_chk (
   assert property (@(posedge clk) disable iff (!rst_n) m_reserve_valid |-> m_reserve_flits inside {2'd1, 2'd2})
   else $error("egress reservation of %0d flits", m_reserve_flits);
 
+  // a maintenance slot (kind 7) reserves for the line it flushes without committing a request
   a_wbb_space :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_wbb_reserve_valid |-> (commit || c_alloc_valid || c_pop_valid || m_probe_acted) &&
+      m_wbb_reserve_valid |-> (commit || c_alloc_valid || c_pop_valid || m_probe_acted || kind == 4'd7) &&
           wbb_space_ok[m_wbb_reserve_tenant])
   else $error("write-back entry reserved without space");
 
