@@ -135,8 +135,12 @@
     int written;
     bit [7:0] streaming;
     string name;
-    name = $sformatf("%s_%s", op == MAINT_FLUSH ? "flush" : "inval",
-                     sel == SEL_ALL ? "all" : sel == SEL_TENANT ? "tenant" : "range");
+    // string literals of different lengths in one conditional are padded, so the name is built
+    // in steps
+    name = (op == MAINT_FLUSH) ? "flush" : "inval";
+    if (sel == SEL_ALL) name = {name, "_all"};
+    else if (sel == SEL_TENANT) name = {name, "_tenant"};
+    else name = {name, "_range"};
     lines = 24;
     tenant = 2;
     foreach (tenant_of[s]) tenant_of[s] = 1 + s / 4;
