@@ -178,9 +178,9 @@ them.
      - +185.8
      - ``make -C syn synth DESIGN=wbl_xbar_req_output NUM_CORES=2``
    * - ``wbl_slice_ingress``
-     - 23,305
+     - 23,291
      - 6
-     - +157.0
+     - -146.3
      - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
    * - ``wbl_xbar_rsp``
      - 96,061
@@ -439,10 +439,16 @@ branch with ``NUM_CORES=2``. ``wbl_xbar_req_output`` meets timing, and its worst
 path now runs from ``s_request`` to a credit counter. The ingress still failed,
 from ``s_squash_valid`` through the channel eligibility, the pick and the enable
 of a buffer RAM, on 1,824 endpoints. The squash comes from the commit decision
-of the slice, so the ingress now registers it before the pick uses it, and a
-pick of the squashed tenant made in the squash cycle is dropped in the next
-cycle (see ``doc/microarchitecture/crossbar.rst``). The ingress then met
-timing. Its worst path runs from ``m_pick_ready`` to the same RAM enable.
+of the slice. Registering the squash before the pick, and dropping in the next
+cycle a pick of the squashed tenant made in the squash cycle, met timing with
++157.0 ps (worst path from ``m_pick_ready`` to the same RAM enable) and passed
+the crossbar, slice and slice smoke tests. After the maintenance walk and walk
+steps were merged into the ingress, the same change made
+``slice/random_sync_1`` return wrong data, and the test passes without it. The
+change was therefore withdrawn, and the ingress stands at -146.3 ps. This is the
+third figure for the ingress path (-124.3, -59.9 and -146.3 ps), so it is listed
+as failing. The walk and maintenance picks added since have not been
+synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -463,7 +469,7 @@ timing. Its worst path runs from ``m_pick_ready`` to the same RAM enable.
      - 6
      - -146.3
      - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
-   * - ``wbl_slice_ingress``, squash registered
+   * - ``wbl_slice_ingress``, squash registered (withdrawn)
      - 23,305
      - 6
      - +157.0
@@ -509,6 +515,11 @@ instance on its own.
      - 0
      - -67.3
      - ``make -C syn synth DESIGN=wbl_l2_commit NUM_CORES=2``
+   * - ``wbl_l2_mshr``
+     - 210,688
+     - 0
+     - -313.7
+     - ``make -C syn synth DESIGN=wbl_l2_mshr NUM_CORES=2``
 
 Every failing path of ``wbl_l2_commit`` (63 endpoints) runs from an input to an
 output, from the slot fields at commit (``s4_present``, ``s4_be``,
@@ -518,6 +529,15 @@ percent of the period. Inside the slice the slot fields come from registers of
 path fails depends on how much of the remaining 60 percent the front uses, and
 this has not been measured. The register paths of the module have 981 ps of
 slack.
+
+``wbl_l2_mshr`` fails on 1,223 endpoints. Its register paths have 402 ps of
+slack, and every failing path touches a port. The worst (depth 24) runs from
+the entry number that the commit stage asks about (``q_id``) through the
+96-way selection of the target list heads to ``q_head``, which the commit stage
+reads in the same cycle. Inside the slice this path starts and ends at
+registers of the front and the commit stage, so it is longer than measured
+here, and it must be cut in the RTL before the slice can close. The other groups fail by -144.4 ps
+(``installed_reg`` to ``d_amo``) and -52.1 ps (``c_pop_id`` to ``parked_reg``).
 
 Register arrays
 ~~~~~~~~~~~~~~~
