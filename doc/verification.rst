@@ -319,8 +319,11 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
    * - fences
      - Release, acquire and acq_rel fences and a SYS acquire load (fences
        not built).
-   * - host_probe
-     - One probe, which must be answered within 5,000 cycles (not built).
+   * - host_probe, cc_probe_fill_pending, pm_probe_write_around,
+       probe_errors, probe_outstanding, probe_reset
+     - Host probes of absent, clean, dirty and written-around lines, probes
+       meeting pending fills and failing writes, several outstanding, and
+       reset, as given in the verification plan.
    * - sys_msg_pass, pm_dr2_stale_mshr, pm_dr3_marker_ack, pm_dr3_walk_wait,
        pm_sys_tags, cc_tag_store_vs_acquire, sys_reset_marker
      - System scope, tag coherence through system release and acquire, and
@@ -644,6 +647,14 @@ The other figures were measured on a machine shared with other jobs (load 15 to
    * - ``make elab``, three runs
      - 147
      - 45
+     - loaded machine, alone
+   * - lint step of ``make check`` (two slots)
+     - 210
+     - 176
+     - loaded machine
+   * - elaboration step of ``make check`` (one slot)
+     - 54
+     - 36
      - loaded machine
    * - top-level build (four slots)
      - 519

@@ -6,6 +6,7 @@ module wbl_l2_pipe_front_chk (
     input wire       sel_twrite,
     input wire       sel_bubble,
     input wire       sel_drain,
+    input wire       sel_probe,
     input wire       pick_fire,
     input wire       after_store_reg,
     input wire [2:0] amo_gap_reg,
@@ -15,13 +16,13 @@ module wbl_l2_pipe_front_chk (
     input wire       tag_rd_en,
     input wire       tag_rd_bank,
     input wire [1:0] tag_wr_en,
-    input wire [2:0] s1_kind
+    input wire [3:0] s1_kind
 );
 
   // one source per slot
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({sel_twrite, sel_bubble, sel_drain, pick_fire}))
+      $onehot0({sel_twrite, sel_bubble, sel_drain, sel_probe, pick_fire}))
   else $error("two sources selected in one slot");
 
   a_no_pick_before_ready :
@@ -30,11 +31,11 @@ module wbl_l2_pipe_front_chk (
 
   // the slot after a store stays off the data rams
   a_store_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) after_store_reg |-> !sel_drain && !pick_fire)
+  assert property (@(posedge clk) disable iff (!rst_n) after_store_reg |-> !sel_drain && !sel_probe && !pick_fire)
   else $error("data slot right after a store");
 
   a_atomic_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) (amo_gap_reg != 3'd0) |-> !sel_drain && !pick_fire)
+  assert property (@(posedge clk) disable iff (!rst_n) (amo_gap_reg != 3'd0) |-> !sel_drain && !sel_probe && !pick_fire)
   else $error("data slot within five slots of an atomic");
 
   // tag write queues, one per bank
@@ -57,7 +58,7 @@ module wbl_l2_pipe_front_chk (
 
   a_write_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s1_kind == 3'd4) |-> (tq_pop == {tq_count[5:3] != 3'd0, tq_count[2:0] != 3'd0}))
+      (s1_kind == 4'd4) |-> (tq_pop == {tq_count[5:3] != 3'd0, tq_count[2:0] != 3'd0}))
   else $error("tag write slot left unused");
 
 endmodule
@@ -70,6 +71,7 @@ bind wbl_l2_pipe_front wbl_l2_pipe_front_chk u_wbl_l2_pipe_front_chk (
     .sel_twrite     (sel_twrite),
     .sel_bubble     (sel_bubble),
     .sel_drain      (sel_drain),
+    .sel_probe      (sel_probe),
     .pick_fire      (pick_fire),
     .after_store_reg(after_store_reg),
     .amo_gap_reg    (amo_gap_reg),

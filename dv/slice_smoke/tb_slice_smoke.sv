@@ -144,6 +144,7 @@ module tb_slice_smoke;
       .s_probe_id          (8'd0),
       .s_probe_local       (30'd0),
       .m_probe_done_valid  (),
+      .m_probe_done_ready  (1'b1),
       .m_probe_done_id     (),
       .m_probe_done_status ()
   );
@@ -622,7 +623,7 @@ module tb_slice_smoke;
                u_dut.reserve_valid, u_dut.reserve_flits, u_dut.push_valid, u_dut.push_two, u_dut.egress_space_ok[2],
                u_dut.u_egress.pending_count_reg, u_dut.u_egress.mask_reg, egress_nonempty, grant_valid, eg_valid);
   end
-  int kind_count[8];
+  int kind_count[16];
   always @(posedge clk) if (probe && rst_n) kind_count[u_dut.u_pipeline.u_front.s1_kind]++;
   final if (probe)
     $display("s1 slots: none %0d pick %0d install %0d answer %0d twrite %0d gap %0d", kind_count[0], kind_count[1],

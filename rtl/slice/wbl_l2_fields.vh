@@ -14,34 +14,35 @@
 `define L2E_W             52
 
 // slot kinds
-`define L2K_W             3
-`define L2K_NONE          3'd0
-`define L2K_PICK          3'd1
-`define L2K_INSTALL       3'd2
-`define L2K_ANSWER        3'd3
-`define L2K_TWRITE        3'd4
-`define L2K_BUBBLE        3'd5
-`define L2K_WALK          3'd6
-`define L2K_MAINT         3'd7
+`define L2K_W             4
+`define L2K_NONE          4'd0
+`define L2K_PICK          4'd1
+`define L2K_INSTALL       4'd2
+`define L2K_ANSWER        4'd3
+`define L2K_TWRITE        4'd4
+`define L2K_BUBBLE        4'd5
+`define L2K_WALK          4'd6
+`define L2K_MAINT         4'd7
+`define L2K_PROBE         4'd8
 
 // slot header from select to commit
 `define L2H_KIND_LSB      0
-`define L2H_TENANT_LSB    3
-`define L2H_PSLOT_LSB     6
-`define L2H_FLITS_LSB     11
-`define L2H_SRC_LSB       13
-`define L2H_RID_LSB       17
-`define L2H_OP_LSB        24
-`define L2H_SEM_LSB       27
-`define L2H_SCOPE_LSB     29
-`define L2H_LINE_LSB      31
-`define L2H_SECT_LSB      64
-`define L2H_PTAG_LSB      68
-`define L2H_MID_LSB       72
-`define L2H_FILLDATA      79
-`define L2H_AMO_LSB       80
-`define L2H_AMOW          84
-`define L2H_W             85
+`define L2H_TENANT_LSB    4
+`define L2H_PSLOT_LSB     7
+`define L2H_FLITS_LSB     12
+`define L2H_SRC_LSB       14
+`define L2H_RID_LSB       18
+`define L2H_OP_LSB        25
+`define L2H_SEM_LSB       28
+`define L2H_SCOPE_LSB     30
+`define L2H_LINE_LSB      32
+`define L2H_SECT_LSB      65
+`define L2H_PTAG_LSB      69
+`define L2H_MID_LSB       73
+`define L2H_FILLDATA      80
+`define L2H_AMO_LSB       81
+`define L2H_AMOW          85
+`define L2H_W             86
 
 // mshr target slot
 `define L2T_SRC_LSB       0
@@ -75,6 +76,10 @@
 `define L2M_ID_W          7
 `define L2M_RSV           32
 `define L2M_TGT_N         4
+
+// host probe entries
+`define L2P_N             4
+`define L2P_W             2
 
 // parked atomic operands
 `define L2A_N             8

@@ -87,7 +87,6 @@ module wbl_l2_pipeline (
     output wire [   `WBL_LINE_BITS-1:0] m_wbb_push_data,
     output wire [  `WBL_LINE_BYTES-1:0] m_wbb_push_strb,
     output wire                         m_wbb_push_sys,
-    output wire [`WBL_LOCAL_LINE_W-1:0] lookup_local,
 
     // line reads and fills
     input  wire [  `WBL_NUM_TENANT-1:0] rd_space_ok,
@@ -112,12 +111,37 @@ module wbl_l2_pipeline (
     // status
     output wire [`WBL_NUM_TENANT-1:0] tenant_busy,
     output wire [`WBL_NUM_TENANT-1:0] hit_event,
-    output wire [`WBL_NUM_TENANT-1:0] miss_event
+    output wire [`WBL_NUM_TENANT-1:0] miss_event,
+
+    // host probe
+    input  wire                         s_probe_valid,
+    output wire                         s_probe_ready,
+    input  wire [  `WBL_PROBE_ID_W-1:0] s_probe_id,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] s_probe_local,
+    output wire                         m_probe_done_valid,
+    input  wire                         m_probe_done_ready,
+    output wire [  `WBL_PROBE_ID_W-1:0] m_probe_done_id,
+    output wire [                  1:0] m_probe_done_status,
+    output wire [`WBL_LOCAL_LINE_W-1:0] m_probe_check_local,
+    input  wire                         s_probe_check_busy,
+    input  wire                         s_error_valid,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] s_error_local
 );
 
   localparam NUM_TENANT = `WBL_NUM_TENANT;
   localparam LOCAL_LINE_W = `WBL_LOCAL_LINE_W;
   localparam MSHR_ID_W = `L2M_ID_W;
+
+  // host probe
+  wire                                 probe_slot_valid;
+  wire [             LOCAL_LINE_W-1:0] probe_slot_local;
+  wire [                 `L2P_W-1:0] probe_slot_index;
+  wire                                 probe_slot_take;
+  wire                                 probe_acted;
+  wire                                 probe_line_wait;
+  wire                                 probe_block;
+  wire                                 probe_release;
+  wire [             LOCAL_LINE_W-1:0] lookup_local;
 
   // system scope
   wire [               NUM_TENANT-1:0] release_ready;
@@ -345,6 +369,10 @@ module wbl_l2_pipeline (
       .d_with_data    (drain_with_data),
       .d_data         (drain_data),
       .d_take         (drain_take),
+      .p_valid        (probe_slot_valid),
+      .p_local        (probe_slot_local),
+      .p_index        (probe_slot_index),
+      .p_take         (probe_slot_take),
       .b_valid        (broadcast_valid),
       .b_local        (broadcast_local),
       .b_tag          (broadcast_tag),
@@ -559,6 +587,10 @@ module wbl_l2_pipeline (
       .free_soon_tenant    (free_soon_tenant),
       .tag_done_event      (tag_done_event),
       .tcl_wake            (s_tag_lookup_wake),
+      .probe_block         (probe_block),
+      .probe_release       (probe_release),
+      .m_probe_acted       (probe_acted),
+      .m_probe_line_wait   (probe_line_wait),
       .c_alloc_valid       (mshr_alloc_valid),
       .c_alloc_way_valid   (mshr_alloc_way_valid),
       .c_alloc_way         (mshr_alloc_way),
@@ -758,6 +790,37 @@ module wbl_l2_pipeline (
       .wdata (ram_wdata),
       .rd_way(ram_rd_way),
       .rdata (ram_rdata)
+  );
+
+  wbl_slice_probe u_probe (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ready              (ready),
+      .s_probe_valid      (s_probe_valid),
+      .s_probe_ready      (s_probe_ready),
+      .s_probe_id         (s_probe_id),
+      .s_probe_local      (s_probe_local),
+      .m_probe_done_valid (m_probe_done_valid),
+      .m_probe_done_ready (m_probe_done_ready),
+      .m_probe_done_id    (m_probe_done_id),
+      .m_probe_done_status(m_probe_done_status),
+      .m_slot_valid       (probe_slot_valid),
+      .m_slot_local       (probe_slot_local),
+      .m_slot_index       (probe_slot_index),
+      .s_slot_take        (probe_slot_take),
+      .s4_kind            (s4_header[`L2H_KIND_LSB+:`L2K_W]),
+      .s4_index           (s4_header[`L2H_RID_LSB+:`L2P_W]),
+      .s4_local           (s4_header[`L2H_LINE_LSB+3+:LOCAL_LINE_W]),
+      .s_acted            (probe_acted),
+      .s_line_wait        (probe_line_wait),
+      .m_block            (probe_block),
+      .m_release          (probe_release),
+      .s_free_valid       (free_now),
+      .s_free_local       (free_local),
+      .m_check_local      (m_probe_check_local),
+      .s_check_busy       (s_probe_check_busy),
+      .s_error_valid      (s_error_valid),
+      .s_error_local      (s_error_local)
   );
 
 endmodule

@@ -1,8 +1,6 @@
 `include "wbl_defs.vh"
 `include "wbl_l2_fields.vh"
 
-// the probe inputs are not used yet
-/* verilator lint_off UNUSEDSIGNAL */
 module wbl_slice (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -84,16 +82,16 @@ module wbl_slice (
     output wire                       m_error_valid,
     output wire [`WBL_AXI_ADDR_W-1:0] m_error_addr,
 
-    // host probe, not built
+    // host probe
     input  wire                         s_probe_valid,
     output wire                         s_probe_ready,
     input  wire [  `WBL_PROBE_ID_W-1:0] s_probe_id,
     input  wire [`WBL_LOCAL_LINE_W-1:0] s_probe_local,
     output wire                         m_probe_done_valid,
+    input  wire                         m_probe_done_ready,
     output wire [  `WBL_PROBE_ID_W-1:0] m_probe_done_id,
     output wire [                  1:0] m_probe_done_status
 );
-  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam NUM_TENANT = `WBL_NUM_TENANT;
   localparam LOCAL_LINE_W = `WBL_LOCAL_LINE_W;
@@ -175,7 +173,6 @@ module wbl_slice (
   wire [  `WBL_HALF_BITS-1:0] fill_data;
   wire [    NUM_TENANT*8-1:0] sys_accepted_sequence;
   wire [    NUM_TENANT*8-1:0] sys_done_sequence;
-  wire [    LOCAL_LINE_W-1:0] lookup_local;
   wire [      NUM_TENANT-1:0] rd_space_ok;
 
   // maintenance walk
@@ -258,6 +255,9 @@ module wbl_slice (
       .s_marked_busy (marked_busy)
   );
 
+  wire [LOCAL_LINE_W-1:0] probe_check_local;
+  wire                    probe_check_busy;
+
   wbl_l2_pipeline u_pipeline (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -333,7 +333,18 @@ module wbl_slice (
       .m_wbb_push_data      (wbb_push_data),
       .m_wbb_push_strb      (wbb_push_strb),
       .m_wbb_push_sys       (wbb_push_sys),
-      .lookup_local         (lookup_local),
+      .s_probe_valid        (s_probe_valid),
+      .s_probe_ready        (s_probe_ready),
+      .s_probe_id           (s_probe_id),
+      .s_probe_local        (s_probe_local),
+      .m_probe_done_valid   (m_probe_done_valid),
+      .m_probe_done_ready   (m_probe_done_ready),
+      .m_probe_done_id      (m_probe_done_id),
+      .m_probe_done_status  (m_probe_done_status),
+      .m_probe_check_local  (probe_check_local),
+      .s_probe_check_busy   (probe_check_busy),
+      .s_error_valid        (m_error_valid),
+      .s_error_local        (m_error_addr[`WBL_AXI_ADDR_W-1:7]),
       .rd_space_ok          (rd_space_ok),
       .m_rd_valid           (rd_valid),
       .m_rd_ready           (rd_ready),
@@ -401,8 +412,8 @@ module wbl_slice (
       .m_tcf_valid         (tag_fill_valid),
       .m_tcf_id            (tag_fill_id),
       .m_tcf_error         (tag_fill_error),
-      .s_wt_check_local    (lookup_local),
-      .m_wt_busy           (),
+      .s_wt_check_local    (probe_check_local),
+      .m_wt_busy           (probe_check_busy),
       .m_wbb_space_ok      (wbb_space_ok),
       .s_wbb_reserve_valid (wbb_reserve_valid),
       .s_wbb_reserve_tenant(wbb_reserve_tenant),
@@ -490,10 +501,5 @@ module wbl_slice (
     end
   endgenerate
 
-  // host probes are not served yet
-  assign s_probe_ready = 1'b0;
-  assign m_probe_done_valid = 1'b0;
-  assign m_probe_done_id = {`WBL_PROBE_ID_W{1'b0}};
-  assign m_probe_done_status = 2'd0;
 
 endmodule
