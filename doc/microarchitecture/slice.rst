@@ -542,7 +542,9 @@ the target's tenant has egress space. The fill buffer line is released
 when the install slot is issued, except for a miss served without allocation, which
 keeps its line until its last target is answered. When the tag line is missing at
 install, the data are still written and the MSHR fetches the tags again and offers a
-second install slot without data.
+second install slot without data. When another fetch of the tag line is pending, the
+MSHR waits for the next tag fill instead. When the tag cache refuses the lookup, the
+install slot is offered again at once, because no fill may be coming to end the wait.
 
 Each further parked load gets an answer slot. Answers leave in target order. A target
 waits in its MSHR while its tenant has no egress space, and other MSHRs continue. Each

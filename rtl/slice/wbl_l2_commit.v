@@ -905,8 +905,10 @@ module wbl_l2_commit (
             end
           end
         end else if (!mshr_waiting_tags) begin
-          // the tag line left the tag cache before the install
+          // The tag line left the tag cache before the install. A refused lookup is retried at
+          // once, because no tag fill is on its way to end a foreign wait.
           c_rearm_valid = 1'b1;
+          c_rearm_tstate = tc_refused ? `L2TS_OK : tag_path;
           tca = (tag_path == `L2TS_OWN);
           tca_id = s4_mid;
         end
