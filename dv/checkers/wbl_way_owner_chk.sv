@@ -8,13 +8,16 @@ module wbl_way_owner_chk (
     input wire [        13:0] tag_wr_index,
     input wire [        31:0] tag_wr_way,
     input wire [2*`L2E_W-1:0] tag_wr_entry,
-    input wire [      8*16-1:0] cfg_way_mask
+    input wire [      8*16-1:0] cfg_way_mask,
+    input wire [           7:0] epoch
 );
 
   // shadow of the owner, address tag and presence of every way
   logic [           2:0] owner  [256][16];
   logic [`L2E_TAG_W-1:0] tag    [256][16];
   bit                    present[256][16];
+  bit                    system [256][16];
+  bit                    era    [256][16];
   logic [          31:0] evicts;
   logic [          31:0] violation;
 
@@ -31,7 +34,8 @@ module wbl_way_owner_chk (
         evicts[16*b+way] = tag_ready && tag_wr_en[b] && tag_wr_way[16*b+way] && entry_present(e) &&
             present[set][way] && (tag[set][way] != e[`L2E_TAG_LSB+:`L2E_TAG_W]);
         violation[16*b+way] = evicts[16*b+way] && (owner[set][way] != e[`L2E_OWNER_LSB+:3])
-            && cfg_way_mask[owner[set][way]*16+way];
+            && cfg_way_mask[owner[set][way]*16+way] &&
+            !(system[set][way] && (era[set][way] != epoch[owner[set][way]]));
       end
     end
   end
@@ -48,13 +52,16 @@ module wbl_way_owner_chk (
             present[set][way] = entry_present(e);
             owner[set][way] = e[`L2E_OWNER_LSB+:3];
             tag[set][way] = e[`L2E_TAG_LSB+:`L2E_TAG_W];
+            system[set][way] = e[`L2E_SYS];
+            era[set][way] = e[`L2E_EPOCH];
           end
         end
       end
     end
   end
 
-  // a fill replaces another tenant's line only in a way that the owner's mask excludes
+  // a fill replaces another tenant's line only in a way that the owner's mask excludes, or a
+  // system line of the owner's previous epoch, which no longer hits and is never dirty
   a_fill_keeps_owned_ways :
   assert property (@(posedge clk) disable iff (!rst_n) violation == 32'd0)
   else $error("a fill evicted another tenant's line from a way that tenant owns");
@@ -72,5 +79,6 @@ bind wbl_l2_pipeline wbl_way_owner_chk u_wbl_way_owner_chk (
     .tag_wr_index(tag_wr_index),
     .tag_wr_way  (tag_wr_way),
     .tag_wr_entry(tag_wr_entry),
-    .cfg_way_mask(cfg_way_mask)
+    .cfg_way_mask(cfg_way_mask),
+    .epoch       (epoch)
 );
