@@ -626,7 +626,7 @@ the line performed before the probe (a write-back, a write-around or a system
 write-through) has its AXI write response. The status is OKAY, or BUS_ERROR when
 one of those writes failed (the line is then invalid and the error is also
 recorded in ``ERR_STATUS``). A probe of a line that is absent from the L2 with
-no write pending is answered within a few tens of cycles. Dirty tag lines are
+no write pending is answered without a memory access. Dirty tag lines are
 not written back. A probe does not act on L1 copies, which follow the acquire
 rules, so host data reaches an SM through a system-scope acquire.
 
