@@ -178,9 +178,9 @@ them.
      - +185.8
      - ``make -C syn synth DESIGN=wbl_xbar_req_output NUM_CORES=2``
    * - ``wbl_slice_ingress``
-     - 23,291
+     - 23,305
      - 6
-     - -146.3
+     - +157.0
      - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
    * - ``wbl_xbar_rsp``
      - 96,061
@@ -444,11 +444,11 @@ cycle a pick of the squashed tenant made in the squash cycle, met timing with
 +157.0 ps (worst path from ``m_pick_ready`` to the same RAM enable) and passed
 the crossbar, slice and slice smoke tests. After the maintenance walk and walk
 steps were merged into the ingress, the same change made
-``slice/random_sync_1`` return wrong data, and the test passes without it. The
-change was therefore withdrawn, and the ingress stands at -146.3 ps. This is the
-third figure for the ingress path (-124.3, -59.9 and -146.3 ps), so it is listed
-as failing. The walk and maintenance picks added since have not been
-synthesized.
+``slice/random_sync_1`` return wrong data for a while. The cause was in the
+slice, not in the ingress: an MSHR install refused by the tag cache was re-armed
+to wait for a tag fetch that was not pending, and its wake was lost. With that
+fixed the registered squash is in place again. Its +157.0 ps was measured before
+the walk and maintenance picks were added, which have not been synthesized since.
 
 .. list-table::
    :header-rows: 1
@@ -469,7 +469,7 @@ synthesized.
      - 6
      - -146.3
      - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
-   * - ``wbl_slice_ingress``, squash registered (withdrawn)
+   * - ``wbl_slice_ingress``, squash registered
      - 23,305
      - 6
      - +157.0

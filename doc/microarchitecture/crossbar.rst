@@ -189,8 +189,8 @@ Pick
 ~~~~
 
 A channel is eligible for a pick when it is awake, has a readable request (two
-readable flits for a store), its bank is not taken by the staged flit, and its
-tenant is not being squashed in this cycle. The deficit round-robin chooses
+readable flits for a store) and its bank is not taken by the staged flit. The
+deficit round-robin chooses
 among eligible channels whenever the output stage is empty or is being emptied,
 and each pick is charged to its tenant. The RAM read is issued in the same
 cycle and the pick is offered on ``m_pick_*`` in the next cycle straight from
@@ -224,8 +224,11 @@ A commit frees its flits and returns the credits to the crossbar on
 ``m_credit_*`` one cycle later. A squash sets the channel's read pointer to
 ``s_squash_slot`` and puts the channel to sleep, unless ``s_wake`` of the same
 tenant is high in the same cycle. An offered pick of the squashed tenant is
-withdrawn in the squash cycle (``m_pick_valid`` falls without a handshake), and
-no pick of that tenant is made in that cycle. A sleeping channel is woken by
+withdrawn in the squash cycle (``m_pick_valid`` falls without a handshake). The
+pick logic sees the squash one cycle late, so a pick of the squashed tenant can
+still be made in the squash cycle from the old read position. That pick is
+charged to its tenant but never offered, because it is dropped in the next
+cycle. A sleeping channel is woken by
 ``s_wake``. Sleep and squash affect only their own channel.
 
 Slice egress
@@ -388,10 +391,11 @@ loop of a channel, which ``req_rate`` now measures at twelve cycles, so the
 channel buffers and the credits were raised from ten to twelve flits
 (``WBL_CHANNEL_FLITS``) to keep one flit per cycle per channel.
 
-With the arriving flit registered, the worst ingress path starts at
+With the arriving flit registered, the worst ingress path started at
 ``s_squash_valid`` (-146.3 ps), which the commit stage of the slice drives from
-its squash decision, and runs through the eligibility and the pick to the
-enable of a buffer RAM.
+its squash decision. The squash now reaches the eligibility and the arbiter
+through a register (see `Commit, squash and wake`_), and the unit has +157.0 ps
+of slack, from ``m_pick_ready`` to the enable of a buffer RAM.
 
 The response allocator runs from the egress count registers through two
 round-robin selections and the spare merge to the egress queue pointers, the

@@ -112,6 +112,8 @@ module wbl_slice_ingress (
   reg                         pick_two_reg;
   reg                         pick_bank_reg;
   reg                         held_reg;
+  reg                         squash_valid_reg;
+  reg     [`WBL_TENANT_W-1:0] squash_tenant_reg;
   reg     [       FLIT_W-1:0] held_first_reg;
   reg     [       FLIT_W-1:0] held_second_reg;
 
@@ -141,6 +143,7 @@ module wbl_slice_ingress (
   wire                        pick_space;
   wire                        pick_accept;
   wire                        pick_drop;
+  wire                        pick_stale;
 
   // banks
   wire    [       FLIT_W-1:0] rdata              [         0:1];
@@ -195,9 +198,6 @@ module wbl_slice_ingress (
           !(stage_may_wait && !(head_two[c] && arrive_valid_reg))) begin
         eligible[c] = 1'b0;
       end
-      if (s_squash_valid && (s_squash_tenant == c[`WBL_TENANT_W-1:0])) begin
-        eligible[c] = 1'b0;
-      end
 
       // a walk step is a pick of its tenant that reads no bank, taking turns with the channel
       walk_ok[c] = s_walk_request[c] &&
@@ -206,10 +206,15 @@ module wbl_slice_ingress (
     end
   end
 
-  assign pick_drop   = pick_valid_reg && !pick_maint_reg && s_squash_valid &&
-      (s_squash_tenant == pick_tenant_reg);
+  // The squash is not seen by the pick in its own cycle, because the commit decision behind it
+  // leaves no time for the arbiter. A read of the squashed tenant picked in that cycle used the
+  // old position and is dropped in the next.
+  assign pick_stale = squash_valid_reg && !pick_maint_reg && !pick_walk_reg &&
+      (squash_tenant_reg == pick_tenant_reg);
+  assign pick_drop = pick_valid_reg && (pick_stale ||
+      (!pick_maint_reg && s_squash_valid && (s_squash_tenant == pick_tenant_reg)));
   assign pick_accept = m_pick_valid && m_pick_ready;
-  assign pick_space  = !pick_valid_reg || pick_accept || pick_drop;
+  assign pick_space = !pick_valid_reg || m_pick_ready || pick_stale;
 
   // the maintenance walker is one more input of the arbiter, above the tenant channels
   wbl_drr_arb #(
@@ -377,9 +382,13 @@ module wbl_slice_ingress (
   // pick stage: ram output, copied aside while the pipeline stalls
   always @(posedge clk) begin
     if (!rst_n) begin
-      pick_valid_reg <= 1'b0;
-      held_reg       <= 1'b0;
+      pick_valid_reg    <= 1'b0;
+      held_reg          <= 1'b0;
+      squash_valid_reg  <= 1'b0;
+      squash_tenant_reg <= {`WBL_TENANT_W{1'b0}};
     end else begin
+      squash_valid_reg  <= s_squash_valid;
+      squash_tenant_reg <= s_squash_tenant;
       if (pick) begin
         pick_valid_reg <= 1'b1;
         held_reg       <= 1'b0;
