@@ -478,16 +478,19 @@ atomic answered from a stale MSHR also writes its result to memory, because the 
 it updates is dropped.
 
 The flip also starts the tenant's walk, which clears the tenant's old lines one set
-per step from set 0 to set 255. While the walk runs and no step of the tenant is
-between pick and commit, the ingress offers a walk step as a request of that tenant
-to its deficit round-robin. A granted step is charged to the tenant like a request,
+per step from set 0 to set 255. While the walk runs and fewer than four steps of the
+tenant are between pick and commit, the ingress offers a walk step as a request of
+that tenant to its deficit round-robin, so the walk can use the tenant's whole share
+of picks. A granted step takes the next set, is charged to the tenant like a request,
 reads no channel buffer, and takes turns with the tenant's own requests when both
 are ready. It reads its set in S1. At commit ``wbl_l2_sys`` writes a zero entry into
 every old way of the walking tenant with one masked tag write, which is charged to
-the same tenant. A step that is stale at commit writes nothing and the next step
-reads the same set again. A further system-acquire marker of the tenant squashes
-with the walk reason until the step of set 255 has committed, because a second flip
-would make the lines left from two epochs ago match again.
+the same tenant. A step that is stale at commit writes nothing and the walk restarts
+at its set, so the later steps already in flight clear their sets and those sets are
+read once more. The walk ends when the step of set 255 has been taken and no step is
+in flight. A further system-acquire marker of the tenant squashes with the walk
+reason until the walk has ended, because a second flip would make the lines left
+from two epochs ago match again.
 
 Miss handling
 -------------

@@ -970,6 +970,7 @@ endtask
 // the flag that stops the hit stream is static, because a forked process gets its own copy of
 // the task's automatic variables in this simulator
 bit hit_stream;
+longint walk_picks;
 
 // a second system-acquire marker waits for the walk of the first, whose steps are picks of
 // its tenant, so busy tenants keep their share
@@ -993,6 +994,18 @@ task automatic t_pm_dr3_walk_wait();
     while (hit_stream) for (int t = 1; t < 4; t++) load(t, ll(150 + t, 30), 4'b0001);
   join_none
   wait_cycles(50);
+
+  // steps are counted over the first walk, which starts a few cycles before the first answer
+  walk_picks = 0;
+  fork
+    begin
+      while (!u_slice.u_pipeline.walk_busy[0]) @(posedge clk);
+      while (u_slice.u_pipeline.walk_busy[0]) begin
+        if (u_slice.pick_valid && u_slice.pick_ready && u_slice.pick_walk) walk_picks++;
+        @(posedge clk);
+      end
+    end
+  join_none
   marker(0, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS);
   host_write(x, host);
   host_poke(x, host);
@@ -1021,12 +1034,13 @@ task automatic t_pm_dr3_walk_wait();
     end
   end
   hit_stream = 0;
+  walk_steps = walk_picks;
   drain();
   if (t_first < 0 || t_second < 0) fail("system acquire marker not answered");
   else if (t_second - t_first < 256)
     fail($sformatf("second acquire answered %0d cycles after the first, before its walk",
                    t_second - t_first));
-  if (walk_steps < 256) fail($sformatf("%0d walk steps between the markers", walk_steps));
+  if (walk_steps < 256) fail($sformatf("%0d walk steps in the first walk", walk_steps));
   total = 0;
   foreach (picks[t]) total += picks[t];
   if (total == 0) total = 1;

@@ -47,6 +47,8 @@ module wbl_l2_sys (
 
   localparam TN = `WBL_NUM_TENANT;
   localparam SEQ_W = 8;
+  localparam WALK_COUNT_W = 3;
+  localparam [WALK_COUNT_W-1:0] WALK_DEPTH = 3'd4;
 
   wire release_marker = (s4_kind == `L2K_PICK) && (s4_op == `WBL_OP_MARKER) &&
       (s4_sem == `WBL_SEM_RELEASE) && (s4_scope == `WBL_SCOPE_SYS);
@@ -56,12 +58,13 @@ module wbl_l2_sys (
   reg [SEQ_W-1:0] release_target_reg[0:TN-1];
   reg [TN-1:0] epoch_reg;
   reg [TN-1:0] walk_busy_reg;
-  reg [TN-1:0] walk_inflight_reg;
-  reg [7:0] walk_set_reg[0:TN-1];
+  reg [WALK_COUNT_W-1:0] walk_count_reg[0:TN-1];
+  reg [8:0] walk_next_reg[0:TN-1];
+  wire [TN-1:0] walk_inflight;
+  wire [TN-1:0] walk_full;
 
   // a step that met a newer tag write of its set reads the set again
   wire step_done = walk_step && !s4_stale;
-  wire step_last = step_done && (s4_set == 8'd255);
 
   assign m_clear_valid = step_done && (s4_old_ways != 16'd0);
   assign m_clear_ways = s4_old_ways;
@@ -96,38 +99,50 @@ module wbl_l2_sys (
       end
 
       // epoch and walk
+      wire take = s_walk_take && (s_walk_take_tenant == g);
+      wire back = walk_step && mine;
+      wire rewind = back && s4_stale && ({1'b0, s4_set} < walk_next_reg[g]);
+
       always @(posedge clk) begin
         if (!rst_n) begin
           epoch_reg[g] <= 1'b0;
           walk_busy_reg[g] <= 1'b0;
-          walk_inflight_reg[g] <= 1'b0;
-          walk_set_reg[g] <= 8'd0;
+          walk_next_reg[g] <= 9'd0;
         end else if (s_flip_valid && mine) begin
           epoch_reg[g] <= !epoch_reg[g];
           walk_busy_reg[g] <= 1'b1;
-          walk_inflight_reg[g] <= 1'b0;
-          walk_set_reg[g] <= 8'd0;
+          walk_next_reg[g] <= 9'd0;
         end else begin
-          if (s_walk_take && (s_walk_take_tenant == g)) begin
-            walk_inflight_reg[g] <= 1'b1;
-          end else if (walk_step && mine) begin
-            walk_inflight_reg[g] <= 1'b0;
+          // Steps run in order, so a stale step restarts the walk at its own set. Later steps
+          // already in flight still clear their sets, and those sets are read once more.
+          if (rewind) begin
+            walk_next_reg[g] <= {1'b0, s4_set};
+          end else if (take) begin
+            walk_next_reg[g] <= walk_next_reg[g] + 9'd1;
           end
-          if (step_done && mine) begin
-            walk_set_reg[g] <= s4_set + 8'd1;
-            if (step_last) begin
-              walk_busy_reg[g] <= 1'b0;
-            end
+          if (walk_next_reg[g][8] && !walk_inflight[g]) begin
+            walk_busy_reg[g] <= 1'b0;
           end
         end
       end
 
-      assign walk_set[g*8+:8] = walk_set_reg[g];
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          walk_count_reg[g] <= {WALK_COUNT_W{1'b0}};
+        end else begin
+          walk_count_reg[g] <= walk_count_reg[g] + {{(WALK_COUNT_W - 1) {1'b0}}, take} -
+              {{(WALK_COUNT_W - 1) {1'b0}}, back};
+        end
+      end
+
+      assign walk_inflight[g] = (walk_count_reg[g] != {WALK_COUNT_W{1'b0}});
+      assign walk_full[g] = (walk_count_reg[g] == WALK_DEPTH);
+      assign walk_request[g] = walk_busy_reg[g] && !walk_next_reg[g][8] && !walk_full[g];
+      assign walk_set[g*8+:8] = walk_next_reg[g][7:0];
     end
   endgenerate
 
   assign epoch = epoch_reg;
   assign walk_busy = walk_busy_reg;
-  assign walk_request = walk_busy_reg & ~walk_inflight_reg;
 
 endmodule
