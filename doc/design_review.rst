@@ -53,7 +53,10 @@ First review
      - A slice acknowledges the marker once it has flipped, and the L1 waits
        for all eight slices. Each tenant has its own walk pointer, every walk
        step is a DRR pick of that tenant charged to its weight, and the next
-       marker of the tenant waits until the walk ends.
+       marker of the tenant waits until the walk ends. Up to four steps of a
+       tenant are in flight, because with one step between pick and commit
+       the walk in ``fig_sys_acquire_loaded`` took about 13 cycles a step
+       where the tenant's share allows 8.
      - message-level model ``BUG`` 7 (acknowledgment) and 4 (walk), L1 unit
        tests ``sys_acquire`` and ``sys_refused`` (the L1 holds the answer until
        eight acknowledgments), ``pm_dr3_marker_ack``, ``pm_dr3_walk_wait``
