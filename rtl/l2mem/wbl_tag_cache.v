@@ -627,15 +627,10 @@ module wbl_tag_cache (
   );
 
   // joins of raced allocations
-  reg [  JOINS-1:0] join_valid_reg;
-  reg [  JOINS-1:0] join_ready_reg;
-  reg [  JOINS-1:0] join_error_reg;
-  reg [INDEX_W-1:0] join_index_reg [0:JOINS-1];
-  reg [   ID_W-1:0] join_id_reg    [0:JOINS-1];
-  reg [  WAY_W-1:0] a_wait_way;
-  reg [        1:0] join_free;
-  reg [        1:0] join_pick;
-  reg               join_any_ready;
+  reg  [WAY_W-1:0] a_wait_way;
+  wire [JOINS-1:0] join_valid;
+  wire [ ID_W-1:0] join_id;
+  wire             join_error;
 
   always @(*) begin : b_step_8
     integer i;
@@ -646,52 +641,23 @@ module wbl_tag_cache (
         a_wait_way = i[WAY_W-1:0];
       end
     end
-    join_free      = 2'd0;
-    join_pick      = 2'd0;
-    join_any_ready = 1'b0;
-    for (i = JOINS - 1; i >= 0; i = i - 1) begin
-      if (!join_valid_reg[i]) begin
-        join_free = i[1:0];
-      end
-      if (join_valid_reg[i] && join_ready_reg[i]) begin
-        join_pick      = i[1:0];
-        join_any_ready = 1'b1;
-      end
-    end
   end
 
-  assign join_drain = join_any_ready && !tcf_imm;
-
-  always @(posedge clk) begin : b_step_9
-    integer i;
-
-    if (!rst_n) begin
-      join_valid_reg <= {JOINS{1'b0}};
-      join_ready_reg <= {JOINS{1'b0}};
-      join_error_reg <= {JOINS{1'b0}};
-    end else begin
-      for (i = 0; i < JOINS; i = i + 1) begin
-        if (fill_done && join_valid_reg[i] && (join_index_reg[i] == fill_index)) begin
-          join_ready_reg[i] <= 1'b1;
-          join_error_reg[i] <= s_tfill_error;
-        end
-      end
-      if (join_drain) begin
-        join_valid_reg[join_pick] <= 1'b0;
-      end
-      if (a_join) begin
-        join_valid_reg[join_free] <= 1'b1;
-        join_ready_reg[join_free] <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (a_join) begin
-      join_index_reg[join_free] <= {a_set, a_wait_way};
-      join_id_reg[join_free]    <= s_tca_id;
-    end
-  end
+  wbl_tag_joins u_joins (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_join_valid   (a_join),
+      .s_join_index   ({a_set, a_wait_way}),
+      .s_join_id      (s_tca_id),
+      .s_fill_done    (fill_done),
+      .s_fill_index   (fill_index),
+      .s_fill_error   (s_tfill_error),
+      .s_drain_blocked(tcf_imm),
+      .m_drain_valid  (join_drain),
+      .m_drain_id     (join_id),
+      .m_drain_error  (join_error),
+      .m_join_valid   (join_valid)
+  );
 
   // completions, one per cycle: raced allocation, then joins, then fills
   reg               tcf_valid_reg;
@@ -711,8 +677,8 @@ module wbl_tag_cache (
         tcf_id_reg    <= s_tca_id;
         tcf_error_reg <= !(|a_present);
       end else if (join_drain) begin
-        tcf_id_reg    <= join_id_reg[join_pick];
-        tcf_error_reg <= join_error_reg[join_pick];
+        tcf_id_reg    <= join_id;
+        tcf_error_reg <= join_error;
       end else begin
         tcf_id_reg    <= mshr_reg[fill_index];
         tcf_error_reg <= s_tfill_error;
