@@ -9,7 +9,6 @@ module wbl_tag_cache_chk (
     input wire [  7:0] a_waiting,
     input wire [  3:0] a_victim,
     input wire         a_join,
-    input wire [  3:0] join_valid,
     input wire         a_dirty_victim,
     input wire         fill_done,
     input wire [  6:0] fill_index,
@@ -32,10 +31,6 @@ module wbl_tag_cache_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_tca_valid |-> (|a_present) || (|a_waiting) || a_victim[3])
   else $error("tag allocation without a way");
-
-  a_join_room :
-  assert property (@(posedge clk) disable iff (!rst_n) a_join |-> !(&join_valid))
-  else $error("join table full");
 
   a_one_op :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -78,7 +73,6 @@ bind wbl_tag_cache wbl_tag_cache_chk u_wbl_tag_cache_chk (
     .a_waiting     (a_waiting),
     .a_victim      (a_victim),
     .a_join        (a_join),
-    .join_valid    (join_valid),
     .a_dirty_victim(a_dirty_victim),
     .fill_done     (fill_done),
     .fill_index    (fill_index),

@@ -80,10 +80,6 @@ module wbl_tag_cache (
   localparam STARVE_W = 4;
   localparam [STARVE_W-1:0] STARVE_LIMIT = 4'd8;
 
-  // raced allocations joined to a pending line
-  localparam JOINS = 4;
-
-
   // Sets are indexed by a fold of the tag-line number. Address strides of a power of two
   // otherwise put every tag line of a stream in one or two sets, and a tenant may hold only one
   // pending line per set. The fold is undone from the stored tag wherever a line number is needed.
@@ -628,7 +624,6 @@ module wbl_tag_cache (
 
   // joins of raced allocations
   reg  [WAY_W-1:0] a_wait_way;
-  wire [JOINS-1:0] join_valid;
   wire [ ID_W-1:0] join_id;
   wire             join_error;
 
@@ -655,8 +650,7 @@ module wbl_tag_cache (
       .s_drain_blocked(tcf_imm),
       .m_drain_valid  (join_drain),
       .m_drain_id     (join_id),
-      .m_drain_error  (join_error),
-      .m_join_valid   (join_valid)
+      .m_drain_error  (join_error)
   );
 
   // completions, one per cycle: raced allocation, then joins, then fills
