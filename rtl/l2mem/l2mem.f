@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/l2mem/wbl_wbb_space.v
 rtl/l2mem/wbl_wbb.v
 rtl/l2mem/wbl_axi_issue.v
 rtl/l2mem/wbl_axi_mgr.v

@@ -62,7 +62,6 @@ module wbl_wbb (
   localparam TRACK = 100;
   localparam TRACK_W = 7;
   localparam TENANTS = `WBL_NUM_TENANT;
-  localparam POOLS = TENANTS + 1;
   localparam POOL_W = 4;
   localparam [POOL_W-1:0] TAG_POOL = 4'd8;
   localparam LINE_W = `WBL_LOCAL_LINE_W;
@@ -70,16 +69,6 @@ module wbl_wbb (
   localparam HALF_BYTES = `WBL_HALF_BYTES;
   localparam RAM_W = HALF_BITS + HALF_BYTES;
   localparam SEQ_W = 8;
-
-  // pools: one buffer and four tracking entries per tenant, the rest shared, and two buffer
-  // and four tracking entries of their own for tag-line write-backs
-  localparam BUF_CNT_W = 5;
-  localparam TT_CNT_W = 7;
-  localparam [BUF_CNT_W-1:0] BUF_SHARED = 5'd6;
-  localparam [BUF_CNT_W-1:0] BUF_TAG = 5'd2;
-  localparam [TT_CNT_W-1:0] TT_SHARED = 7'd64;
-  localparam [TT_CNT_W-1:0] TT_RESERVED = 7'd4;
-  localparam [TT_CNT_W-1:0] TT_TAG = 7'd4;
 
   // write command and beat queues
   localparam CMD_W = `WBL_AXI_ID_W + `WBL_AXI_ADDR_W + 8;
@@ -89,62 +78,53 @@ module wbl_wbb (
   genvar gi;
 
   // buffer entries
-  reg     [        ENTRIES-1:0] wb_valid_reg;
-  reg     [        ENTRIES-1:0] wb_valid_next;
-  reg     [        ENTRIES-1:0] wb_issued_reg;
-  reg     [        ENTRIES-1:0] wb_issued_next;
-  reg     [        ENTRIES-1:0] wb_pred_valid_reg;
-  reg     [        ENTRIES-1:0] wb_pred_valid_next;
-  reg     [        ENTRIES-1:0] wb_spred_valid_reg;
-  reg     [        ENTRIES-1:0] wb_spred_valid_next;
-  reg     [        TRACK_W-1:0] wb_pred_reg         [0:ENTRIES-1];
-  reg     [        ENTRY_W-1:0] wb_spred_reg        [0:ENTRIES-1];
-  reg     [        TRACK_W-1:0] wb_track_reg        [0:ENTRIES-1];
-  reg     [         POOL_W-1:0] wb_pool_reg         [0:ENTRIES-1];
-  reg     [         LINE_W-1:0] wb_line_reg         [0:ENTRIES-1];
-  reg     [                1:0] wb_halves_reg       [0:ENTRIES-1];
-  reg     [        ENTRIES-1:0] wb_sys_reg;
-  reg     [        ENTRIES-1:0] wb_stored_reg       [        0:1];
-  reg     [        ENTRIES-1:0] wb_stored_next      [        0:1];
+  reg  [        ENTRIES-1:0] wb_valid_reg;
+  reg  [        ENTRIES-1:0] wb_valid_next;
+  reg  [        ENTRIES-1:0] wb_issued_reg;
+  reg  [        ENTRIES-1:0] wb_issued_next;
+  reg  [        ENTRIES-1:0] wb_pred_valid_reg;
+  reg  [        ENTRIES-1:0] wb_pred_valid_next;
+  reg  [        ENTRIES-1:0] wb_spred_valid_reg;
+  reg  [        ENTRIES-1:0] wb_spred_valid_next;
+  reg  [        TRACK_W-1:0] wb_pred_reg         [0:ENTRIES-1];
+  reg  [        ENTRY_W-1:0] wb_spred_reg        [0:ENTRIES-1];
+  reg  [        TRACK_W-1:0] wb_track_reg        [0:ENTRIES-1];
+  reg  [         POOL_W-1:0] wb_pool_reg         [0:ENTRIES-1];
+  reg  [         LINE_W-1:0] wb_line_reg         [0:ENTRIES-1];
+  reg  [                1:0] wb_halves_reg       [0:ENTRIES-1];
+  reg  [        ENTRIES-1:0] wb_sys_reg;
+  reg  [        ENTRIES-1:0] wb_stored_reg       [        0:1];
+  reg  [        ENTRIES-1:0] wb_stored_next      [        0:1];
 
   // write tracking table
-  reg     [          TRACK-1:0] tt_valid_reg;
-  reg     [          TRACK-1:0] tt_valid_next;
-  reg     [          TRACK-1:0] tt_succ_reg;
-  reg     [          TRACK-1:0] tt_succ_next;
-  reg     [          TRACK-1:0] tt_sys_reg;
-  reg     [          TRACK-1:0] tt_high_reg;
-  reg     [         LINE_W-1:0] tt_line_reg         [  0:TRACK-1];
-  reg     [         POOL_W-1:0] tt_pool_reg         [  0:TRACK-1];
-  reg     [          SEQ_W-1:0] tt_seq_reg          [  0:TRACK-1];
-
-  // accounting
-  reg     [      BUF_CNT_W-1:0] buf_count_reg       [  0:POOLS-1];
-  reg     [      BUF_CNT_W-1:0] buf_count_next      [  0:POOLS-1];
-  reg     [       TT_CNT_W-1:0] tt_count_reg        [  0:POOLS-1];
-  reg     [       TT_CNT_W-1:0] tt_count_next       [  0:POOLS-1];
-  reg     [      BUF_CNT_W-1:0] buf_shared_next;
-  reg     [       TT_CNT_W-1:0] tt_shared_next;
-  reg     [        TENANTS-1:0] space_ok_reg;
-  reg     [        TENANTS-1:0] space_ok_next;
+  reg  [          TRACK-1:0] tt_valid_reg;
+  reg  [          TRACK-1:0] tt_valid_next;
+  reg  [          TRACK-1:0] tt_succ_reg;
+  reg  [          TRACK-1:0] tt_succ_next;
+  reg  [          TRACK-1:0] tt_sys_reg;
+  reg  [          TRACK-1:0] tt_high_reg;
+  reg  [         LINE_W-1:0] tt_line_reg         [  0:TRACK-1];
+  reg  [         POOL_W-1:0] tt_pool_reg         [  0:TRACK-1];
+  reg  [          SEQ_W-1:0] tt_seq_reg          [  0:TRACK-1];
 
   // system write order
-  reg     [          SEQ_W-1:0] sys_accepted_reg    [0:TENANTS-1];
-  reg     [          SEQ_W-1:0] sys_done_reg        [0:TENANTS-1];
-  reg     [        TENANTS-1:0] sys_last_valid_reg;
-  reg     [        TENANTS-1:0] sys_last_valid_next;
-  reg     [        ENTRY_W-1:0] sys_last_reg        [0:TENANTS-1];
+  reg  [          SEQ_W-1:0] sys_accepted_reg    [0:TENANTS-1];
+  reg  [          SEQ_W-1:0] sys_done_reg        [0:TENANTS-1];
+  reg  [        TENANTS-1:0] sys_last_valid_reg;
+  reg  [        TENANTS-1:0] sys_last_valid_next;
+  reg  [        ENTRY_W-1:0] sys_last_reg        [0:TENANTS-1];
 
   // push select
-  wire                          push_tag;
-  wire                          push;
-  wire    [         POOL_W-1:0] push_pool;
-  wire    [         LINE_W-1:0] push_line;
-  wire    [ `WBL_LINE_BITS-1:0] push_data;
-  wire    [`WBL_LINE_BYTES-1:0] push_strb;
-  wire                          push_sys;
-  wire    [                1:0] push_halves;
-  wire    [  `WBL_TENANT_W-1:0] push_tenant;
+  wire                       push_tag;
+  wire                       tag_room;
+  wire                       push;
+  wire [         POOL_W-1:0] push_pool;
+  wire [         LINE_W-1:0] push_line;
+  wire [ `WBL_LINE_BITS-1:0] push_data;
+  wire [`WBL_LINE_BYTES-1:0] push_strb;
+  wire                       push_sys;
+  wire [                1:0] push_halves;
+  wire [  `WBL_TENANT_W-1:0] push_tenant;
 
   assign push_tag = s_tag_push_valid && s_tag_push_ready;
   assign push = s_push_valid || push_tag;
@@ -159,8 +139,7 @@ module wbl_wbb (
   assign push_halves[1] = |push_strb[2*HALF_BYTES-1:HALF_BYTES];
   assign push_halves[0] = (|push_strb[HALF_BYTES-1:0]) || !push_halves[1];
 
-  assign s_tag_push_ready = !s_push_valid && (buf_count_reg[TAG_POOL] < BUF_TAG)
-      && (tt_count_reg[TAG_POOL] < TT_TAG);
+  assign s_tag_push_ready = !s_push_valid && tag_room;
 
   // free buffer entry and free tracking entry
   reg [ENTRY_W-1:0] free_entry;
@@ -621,78 +600,31 @@ module wbl_wbb (
     for (gi = 0; gi < TENANTS; gi = gi + 1) begin : g_seq
       assign sys_accepted_seq[gi*SEQ_W+:SEQ_W] = sys_accepted_reg[gi];
       assign sys_done_seq[gi*SEQ_W+:SEQ_W]     = sys_done_reg[gi];
-      assign m_tenant_busy[gi]                 = (tt_count_reg[gi] != {TT_CNT_W{1'b0}});
     end
   endgenerate
 
   // space accounting
-  wire [  POOL_W-1:0] w_done_pool;
-  wire [  POOL_W-1:0] b_pool;
-  reg  [TT_CNT_W-1:0] quota;
+  wire [POOL_W-1:0] w_done_pool;
+  wire [POOL_W-1:0] b_pool;
 
   assign w_done_pool = wb_pool_reg[w_entry];
   assign b_pool      = tt_pool_reg[b_track];
 
-  always @(*) begin : b_step_8
-    integer i;
-
-    for (i = 0; i < POOLS; i = i + 1) begin
-      buf_count_next[i] = buf_count_reg[i];
-      tt_count_next[i]  = tt_count_reg[i];
-      if (s_reserve_valid && ({1'b0, s_reserve_tenant} == i[POOL_W-1:0])) begin
-        buf_count_next[i] = buf_count_next[i] + 1'b1;
-        tt_count_next[i]  = tt_count_next[i] + 1'b1;
-      end
-      if (push_tag && (i == POOLS - 1)) begin
-        buf_count_next[i] = buf_count_next[i] + 1'b1;
-        tt_count_next[i]  = tt_count_next[i] + 1'b1;
-      end
-      if (w_done && (w_done_pool == i[POOL_W-1:0])) begin
-        buf_count_next[i] = buf_count_next[i] - 1'b1;
-      end
-      if (b_free && (b_pool == i[POOL_W-1:0])) begin
-        tt_count_next[i] = tt_count_next[i] - 1'b1;
-      end
-    end
-    // shared use is every entry a tenant holds beyond its reserved ones
-    buf_shared_next = {BUF_CNT_W{1'b0}};
-    tt_shared_next  = {TT_CNT_W{1'b0}};
-    for (i = 0; i < TENANTS; i = i + 1) begin
-      if (buf_count_next[i] > 5'd1) begin
-        buf_shared_next = buf_shared_next + buf_count_next[i] - 5'd1;
-      end
-      if (tt_count_next[i] > TT_RESERVED) begin
-        tt_shared_next = tt_shared_next + tt_count_next[i] - TT_RESERVED;
-      end
-    end
-    for (i = 0; i < TENANTS; i = i + 1) begin
-      quota = cfg_quota[i*`WBL_QUOTA_W+:`WBL_QUOTA_W];
-      space_ok_next[i] = ((buf_count_next[i] == {BUF_CNT_W{1'b0}})
-                          || (buf_shared_next < BUF_SHARED))
-          && (tt_count_next[i] < quota)
-          && ((tt_count_next[i] < TT_RESERVED) || (tt_shared_next < TT_SHARED));
-    end
-  end
-
-  always @(posedge clk) begin : b_step_9
-    integer i;
-
-    if (!rst_n) begin
-      for (i = 0; i < POOLS; i = i + 1) begin
-        buf_count_reg[i] <= {BUF_CNT_W{1'b0}};
-        tt_count_reg[i]  <= {TT_CNT_W{1'b0}};
-      end
-      space_ok_reg <= {TENANTS{1'b0}};
-    end else begin
-      for (i = 0; i < POOLS; i = i + 1) begin
-        buf_count_reg[i] <= buf_count_next[i];
-        tt_count_reg[i]  <= tt_count_next[i];
-      end
-      space_ok_reg <= space_ok_next;
-    end
-  end
-
-  assign m_space_ok = space_ok_reg;
+  wbl_wbb_space u_space (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_quota        (cfg_quota),
+      .s_reserve_valid  (s_reserve_valid),
+      .s_reserve_tenant (s_reserve_tenant),
+      .s_tag_take       (push_tag),
+      .s_buf_free       (w_done),
+      .s_buf_free_pool  (w_done_pool),
+      .s_track_free     (b_free),
+      .s_track_free_pool(b_pool),
+      .m_space_ok       (m_space_ok),
+      .m_tenant_busy    (m_tenant_busy),
+      .m_tag_room       (tag_room)
+  );
 
   // write tracking lookups
   reg check_match;
