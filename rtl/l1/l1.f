@@ -3,6 +3,7 @@ rtl/l1/wbl_l1_tags.v
 rtl/l1/wbl_l1_data.v
 rtl/l1/wbl_l1_decode.v
 rtl/l1/wbl_l1_hit_delay.v
+rtl/l1/wbl_l1_tag_check.v
 rtl/l1/wbl_l1_pipe.v
 rtl/l1/wbl_l1_lbuf.v
 rtl/l1/wbl_l1_miss.v

@@ -346,14 +346,10 @@ module wbl_l1_pipe #(
   end
 
   // p2 compare
-  wire                p2_same_line = (p2_line_reg == p3_line_reg);
-  wire                p2_same_set = (p2_line_reg[6:0] == p3_line_reg[6:0]);
-  reg  [         3:0] p2_match;
-  reg  [        15:0] p2_check;
-  reg  [4*ATAG_W-1:0] p2_atags;
-  reg  [   ENT_N-1:0] p2_cam;
-  reg  [  WORD_W-1:0] p2_word;
-  reg                 p2_forward;
+  wire [         3:0] p2_match;
+  wire [        15:0] p2_check;
+  wire [4*ATAG_W-1:0] p2_atags;
+  wire [   ENT_N-1:0] p2_cam;
 
   // commit stage results used for forwarding
   wire                p3_ins_fire;
@@ -361,32 +357,26 @@ module wbl_l1_pipe #(
   wire [  ATAG_W-1:0] p3_ins_atags;
   wire                p3_alloc_fire;
 
-  always @(*) begin : b_p2_word
-    integer i;
-
-    for (i = 0; i < 4; i = i + 1) begin
-      p2_word = tag_rd_word[i*WORD_W+:WORD_W];
-      // an install in the commit stage rewrote this way after the tag read
-      p2_forward = p3_ins_fire && p2_same_set && (p3_ins_way == i[1:0]);
-      if (p2_forward) begin
-        p2_match[i] = p2_same_line;
-        p2_atags[i*ATAG_W+:ATAG_W] = p3_ins_atags;
-      end else begin
-        p2_match[i] = (p2_word[WORD_W-1:ATAG_W] == p2_line_reg[LINE_W-1:7]);
-        p2_atags[i*ATAG_W+:ATAG_W] = p2_word[ATAG_W-1:0];
-      end
-    end
-    for (i = 0; i < 16; i = i + 1) begin
-      p2_check[i] = (p2_atags[i*4+:4] == p2_ptag_reg);
-    end
-    for (i = 0; i < ENT_N; i = i + 1) begin
-      if (p3_alloc_fire && (alloc_entry == i[ENT_W-1:0])) begin
-        p2_cam[i] = p2_same_line;
-      end else begin
-        p2_cam[i] = (ent_line[i*LINE_W+:LINE_W] == p2_line_reg);
-      end
-    end
-  end
+  wbl_l1_tag_check #(
+      .ENT_N (ENT_N),
+      .ENT_W (ENT_W),
+      .WORD_W(WORD_W)
+  ) u_tag_check (
+      .s_line       (p2_line_reg),
+      .s_ptag       (p2_ptag_reg),
+      .s_words      (tag_rd_word),
+      .s_commit_line(p3_line_reg),
+      .s_ins_valid  (p3_ins_fire),
+      .s_ins_way    (p3_ins_way),
+      .s_ins_atags  (p3_ins_atags),
+      .s_alloc_valid(p3_alloc_fire),
+      .s_alloc_entry(alloc_entry),
+      .s_ent_line   (ent_line),
+      .m_match      (p2_match),
+      .m_check      (p2_check),
+      .m_atags      (p2_atags),
+      .m_cam        (p2_cam)
+  );
 
   // p3 register
   always @(posedge clk) begin
