@@ -27,9 +27,10 @@ Organization
 Module                Contents
 ====================  ==========================================================================
 ``wbl_l1``            Request intake, current tenant, flash control, wiring
-``wbl_l1_pipe``       Stages P1 to P3: tag compare, commit decisions, hit response
+``wbl_l1_pipe``       Stages P1 to P3: commit decisions, hit response
 ``wbl_l1_hit_delay``  Stages P4 and P5, which carry the hit response and the partial-hit copy
 ``wbl_l1_decode``     Malformed check and operation kind in P1
+``wbl_l1_tag_check``  P2 tag compare, allocation-tag check and miss-entry line match
 ``wbl_l1_tags``       Four address-and-allocation-tag RAMs, sector valid flops, victim pointers
 ``wbl_l1_data``       Eight data RAMs and the way select
 ``wbl_l1_miss``       32 miss entries, fill intake, response register, install slots

@@ -8,8 +8,11 @@ buffer. The write-back buffer (``wbl_wbb``) holds evictions, write-arounds, syst
 write-throughs and tag-line write-backs, drives the AXI write channels and tracks
 every write until its response. The tag cache (``wbl_tag_cache``) holds 128 tag lines
 of 64 B and answers the pipeline's tag lookups before commit. Its tag stores and
-write-backs run through an op queue kept in its own module (``wbl_tag_ops``). All units
-run on the slice clock with the synchronous active-low reset.
+write-backs run through an op queue kept in its own module (``wbl_tag_ops``), and
+allocations that find their tag line pending wait in a join table (``wbl_tag_joins``).
+The write-back buffer keeps its per-pool buffer and tracking counts and the
+``m_space_ok`` flags in ``wbl_wbb_space``. All units run on the slice clock with the
+synchronous active-low reset.
 
 .. code-block:: text
 
@@ -415,9 +418,9 @@ Checker                   Properties
                           within it. The RAM is granted only on request, and a
                           write-back offer is held until taken.
 ``wbl_tag_cache_chk``     A tag store targets a present or just-evicted line. An
-                          allocation always finds a way. The join table never
-                          overflows. Fills arrive only for pending lines. The data
-                          RAM sees one access per cycle.
+                          allocation always finds a way. Fills arrive only for
+                          pending lines. The data RAM sees one access per cycle.
+``wbl_tag_joins_chk``     The join table never overflows.
 ========================  ============================================================
 
 Verification
