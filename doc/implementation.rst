@@ -178,9 +178,9 @@ them.
      - +185.8
      - ``make -C syn synth DESIGN=wbl_xbar_req_output NUM_CORES=2``
    * - ``wbl_slice_ingress``
-     - 23,305
+     - 23,732
      - 6
-     - +157.0
+     - +91.6
      - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
    * - ``wbl_xbar_rsp``
      - 96,061
@@ -447,8 +447,9 @@ steps were merged into the ingress, the same change made
 ``slice/random_sync_1`` return wrong data for a while. The cause was in the
 slice, not in the ingress: an MSHR install refused by the tag cache was re-armed
 to wait for a tag fetch that was not pending, and its wake was lost. With that
-fixed the registered squash is in place again. Its +157.0 ps was measured before
-the walk and maintenance picks were added, which have not been synthesized since.
+fixed the registered squash is in place again. With the walk and maintenance
+picks the unit has +91.6 ps, worst from ``s_walk_request`` through the pick to
+the address of a buffer RAM.
 
 .. list-table::
    :header-rows: 1
