@@ -238,10 +238,10 @@ them.
      - +195.2
      - ``make -C syn synth DESIGN=wbl_l1_miss``
    * - ``wbl_l1``
-     - not run
+     - 217,452
      - 24
-     - not run
-     - ``make -C syn synth DESIGN=wbl_l1``
+     - -209.6
+     - ``make -C syn synth DESIGN=wbl_l1 NUM_CORES=2``
 
 The first synthesis of ``wbl_xbar_req`` took 24 minutes and was stopped by the
 25-minute limit after the netlist and database had been written, so its timing
@@ -250,20 +250,16 @@ about 23 minutes to the netlist and about 11 more for the timing report.
 
 The rows of ``wbl_l1_miss`` and ``wbl_l1_tgt`` were measured before their line
 buffers and slot logic were changed (see `L1 line buffers`_) and have not been
-run again. ``wbl_l1`` has no result. Flat synthesis was stopped in ABC after 25 minutes,
-and the hierarchical run was stopped after 25 minutes while mapping its last
-modules. Most of that time went into ``wbl_l1_miss``, whose miss buffer is 32
-entries of 1024 bits in registers. Every module of the L1 was therefore
-synthesized on its own, and each meets timing. Their port paths are timed
-against the 30 percent budget, which is pessimistic for ports that stay inside
-the L1, and the glue logic in ``wbl_l1`` itself is not covered. The modules add
-up to about 534,000 cells, of which ``wbl_l1_miss`` had 304,000 and
-``wbl_l1_tgt`` 112,000. After the line buffers were moved into RAM the
-hierarchical run of ``wbl_l1`` was started again with ``NUM_CORES=2``. The
-machine was shared with several other builds, and the run was stopped by hand
-after 76 minutes, still in the generic optimization passes before mapping, so
-that a crossbar unit could be synthesized instead. Its array list was written
-and is given under `Register arrays`_.
+run again. Earlier runs of the whole ``wbl_l1`` were stopped (flat in ABC after
+25 minutes, hierarchically while mapping, and once after 76 minutes on a shared
+machine), while the miss buffer was still 32 entries of 1024 bits in registers.
+With the line buffers in RAM and the SM number on an input port, the whole L1
+synthesized in about ten minutes with ``NUM_CORES=2``: 217,452 cells and 24
+macros. It fails by 209.6 ps on 2,763 endpoints. The worst path runs from the
+target table's offer slot (``u_tgt/offer_slot_reg``) through 41 levels into the
+valid bits of the tag array (``u_tags/valid_reg``), and every failing path
+starts at that register. Splitting the offer from the tag update by one stage is
+the next step and has not been done.
 
 The synthesis of ``wbl_slice`` on a copy of the main branch was stopped during
 ABC mapping of its 127th module (``wbl_wbb``), before it wrote a netlist, so the
