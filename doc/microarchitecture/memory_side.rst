@@ -10,6 +10,7 @@ every write until its response. The tag cache (``wbl_tag_cache``) holds 128 tag 
 of 64 B and answers the pipeline's tag lookups before commit. Its tag stores and
 write-backs run through an op queue kept in its own module (``wbl_tag_ops``), and
 allocations that find their tag line pending wait in a join table (``wbl_tag_joins``).
+The ways evicted in the last three cycles are kept in ``wbl_tag_history``.
 The write-back buffer keeps its per-pool buffer and tracking counts and the
 ``m_space_ok`` flags in ``wbl_wbb_space``. All units run on the slice clock with the
 synchronous active-low reset.

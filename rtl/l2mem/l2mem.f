@@ -4,6 +4,7 @@ rtl/l2mem/wbl_wbb.v
 rtl/l2mem/wbl_axi_issue.v
 rtl/l2mem/wbl_axi_mgr.v
 rtl/l2mem/wbl_tag_ops.v
+rtl/l2mem/wbl_tag_history.v
 rtl/l2mem/wbl_tag_joins.v
 rtl/l2mem/wbl_tag_cache.v
 rtl/l2mem/wbl_l2_mem.v

@@ -403,54 +403,29 @@ module wbl_tag_cache (
 
   // lines evicted in the last three cycles. A tag store from a request that hit one of them
   // before the eviction is applied to the old copy, which is then written back.
-  localparam HISTORY = 3;
-  reg  [HISTORY-1:0] history_valid_reg;
-  reg  [INDEX_W-1:0] history_index_reg [0:HISTORY-1];
-  reg  [  TLN_W-1:0] history_tln_reg   [0:HISTORY-1];
-  reg  [HISTORY-1:0] history_match;
-  reg  [INDEX_W-1:0] history_index;
-  reg  [  LINES-1:0] history_mask;
+  wire               history_match;
+  wire [INDEX_W-1:0] history_index;
+  wire [  LINES-1:0] history_mask;
   wire               u_redirect;
   wire               a_evict;
+  wire [  TLN_W-1:0] a_evict_tln;
 
-  assign a_evict = a_alloc && valid_reg[a_index];
+  assign a_evict     = a_alloc && valid_reg[a_index];
+  assign a_evict_tln = tln_of(atag_reg[a_index], a_set);
 
-  always @(*) begin : b_step_4
-    integer i;
+  wbl_tag_history u_history (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_evict_valid (a_evict),
+      .s_evict_index (a_index),
+      .s_evict_tln   (a_evict_tln),
+      .s_store_tln   (s_tcu_local[29:5]),
+      .m_store_match (history_match),
+      .m_store_index (history_index),
+      .m_evicted_mask(history_mask)
+  );
 
-    history_index = {INDEX_W{1'b0}};
-    history_mask  = {LINES{1'b0}};
-    for (i = 0; i < HISTORY; i = i + 1) begin
-      history_match[i] = history_valid_reg[i] && (history_tln_reg[i] == s_tcu_local[29:5]);
-      if (history_match[i]) begin
-        history_index = history_index_reg[i];
-      end
-      if (history_valid_reg[i]) begin
-        history_mask[history_index_reg[i]] = 1'b1;
-      end
-    end
-  end
-
-  assign u_redirect = s_tcu_valid && !(|u_present) && (|history_match);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      history_valid_reg <= {HISTORY{1'b0}};
-    end else begin
-      history_valid_reg <= {history_valid_reg[HISTORY-2:0], a_evict};
-    end
-  end
-
-  always @(posedge clk) begin : b_step_5
-    integer i;
-
-    history_index_reg[0] <= a_index;
-    history_tln_reg[0]   <= tln_of(atag_reg[a_index], a_set);
-    for (i = 1; i < HISTORY; i = i + 1) begin
-      history_index_reg[i] <= history_index_reg[i-1];
-      history_tln_reg[i]   <= history_tln_reg[i-1];
-    end
-  end
+  assign u_redirect = s_tcu_valid && !(|u_present) && history_match;
 
   // fetch requests, held back while any dirty victim is still on its way to the buffer
   reg                trd_valid_reg;
