@@ -711,12 +711,16 @@ and 400 cycles unless a fixed value is given.
      - Every tenant runs on two SMs with weight 16. Tenants 1 to 7 have a
        quota of eight MSHRs and ways 2 to 15. The victim (tenant 0) owns ways
        0 and 1 and holds 2048 warm lines, one per set. It offers 0.5 full-line
-       loads per cycle, its one-eighth share of 64 B per cycle per slice,
-       in four runs in which the aggressors stream loads of new lines,
-       partial stores of new lines (write-arounds), full-line stores to
-       sixteen sets per slice that evict dirty lines, and tag stores that
-       each need a new tag line and evict dirty tag lines. Each run measures
-       3000 cycles after an 800-cycle lead.
+       loads per cycle, its one-eighth share of 64 B per cycle per slice.
+       The loads arrive one every second cycle, dealt to the victim's SMs in
+       turn, and queue at the SM while its port is stalled, so a stall does
+       not lower the offered rate. Each run continues the victim's lines
+       where the previous run stopped, so none is requested while its L1 can
+       still hold it. There are four runs in which the aggressors stream
+       loads of new lines, partial stores of new lines (write-arounds),
+       full-line stores to sixteen sets per slice that evict dirty lines, and
+       tag stores that each need a new tag line and evict dirty tag lines.
+       Each run measures 3000 cycles after an 800-cycle lead.
      - the victim receives at least 90% of its share, and the 99th
        percentile of its L2-hit latency is at most 120 cycles, in every run
    * - ``fig_isolation_nine_sm``

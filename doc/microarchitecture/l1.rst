@@ -143,6 +143,11 @@ holds the line until the install leaves P3. An install whose entry receives a
 fill after its line was read is made to fail in P3, and the entry is read and
 offered again.
 
+A load that misses therefore costs three pipeline slots (its own, its install
+and the empty slot), so one SM sustains at most one such load every three
+cycles, or 42.7 B per cycle. A tenant that runs on a single SM and misses its
+L1 cannot reach a one-eighth share of the slices (64 B per cycle).
+
 Loads and miss entries
 ----------------------
 

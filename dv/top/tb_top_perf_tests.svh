@@ -97,6 +97,25 @@
     return sorted[index];
   endfunction
 
+  // victim arrivals: one load every second cycle, dealt to its sms in turn
+  function automatic void iso_arrive(input longint now, inout int turn, input int victim_sms);
+    int s;
+    int seen;
+    if (now % 2 != 0) return;
+    s = -1;
+    seen = 0;
+    for (int k = 0; k < NSM; k++) begin
+      if (iso_tenant_of[k] == 0) begin
+        if (seen == turn) s = k;
+        seen++;
+      end
+    end
+    turn = (turn + 1) % victim_sms;
+    push(s, stim.rq_load(0, int'(iso_victim_next[s] / victim_sms) % 48,
+                         iso_victim_line(iso_victim_next[s] % ISO_VICTIM_LINES)));
+    iso_victim_next[s] += victim_sms;
+  endfunction
+
   // one run: aggressors stream, the victim offers 0.5 full-line loads per cycle
   task automatic iso_run(input string name, input int kind);
     longint start;
@@ -106,29 +125,27 @@
     logic [31:0] value;
     real share;
     longint p99;
-    int victim_gap;
-    int per_sm;
+    int turn;
     int victim_sms;
+    longint offered;
     longint answered0[NSM];
+    longint stalled[NSM];
+    longint backlog_peak[NSM];
 
     victim_sms = 0;
     for (int s = 0; s < NSM; s++) if (iso_tenant_of[s] == 0) victim_sms++;
-    victim_gap = 100 - 50 / victim_sms;
-    per_sm = (ISO_LEAD + ISO_WINDOW) * 2 / (4 * victim_sms) + 400;
     for (int s = 0; s < NSM; s++) begin
-      if (iso_tenant_of[s] == 0) begin
-        set_gap(s, victim_gap);
-        for (int k = 0; k < per_sm; k++) begin
-          push(s, stim.rq_load(0, k % 48, iso_victim_line(iso_victim_next[s] % ISO_VICTIM_LINES)));
-          iso_victim_next[s] += victim_sms;
-        end
-      end else begin
-        set_gap(s, 0);
+      set_gap(s, 0);
+      if (iso_tenant_of[s] != 0)
         for (int n = 0; n < 1200; n++) push(s, iso_aggressor_req(kind, s, n));
-      end
     end
 
-    repeat (ISO_LEAD) @(posedge clk);
+    turn = 0;
+    start = cycle;
+    while (cycle - start < ISO_LEAD) begin
+      @(negedge clk);
+      iso_arrive(cycle, turn, victim_sms);
+    end
     apb_read(treg(0, TREG_MISS_LO), value);
     misses0 = longint'(value);
     for (int s = 0; s < NSM; s++) begin
@@ -136,17 +153,25 @@
       agents[s].window_min_latency = 8;
       agents[s].window_on = (iso_tenant_of[s] == 0);
       iso_seen[s] = 0;
+      stalled[s] = 0;
+      backlog_peak[s] = 0;
     end
     iso_latency.delete();
     for (int s = 0; s < NSM; s++) answered0[s] = agents[s].answered;
+    offered = 0;
     start = cycle;
     while (cycle - start < ISO_WINDOW) begin
       @(negedge clk);
+      if (cycle % 2 == 0) offered++;
+      iso_arrive(cycle, turn, victim_sms);
       for (int s = 0; s < NSM; s++) begin
-        if (iso_tenant_of[s] == 0 && agents[s].answered != iso_seen[s]) begin
+        if (iso_tenant_of[s] != 0) continue;
+        if (agents[s].answered != iso_seen[s]) begin
           iso_seen[s] = agents[s].answered;
           if (agents[s].last_latency >= 8) iso_latency.push_back(agents[s].last_latency);
         end
+        if (sm_req_valid[s] && !sm_req_ready[s]) stalled[s]++;
+        if (agents[s].queued > backlog_peak[s]) backlog_peak[s] = agents[s].queued;
       end
     end
     bytes = 0;
@@ -161,20 +186,18 @@
     p99 = percentile_99(iso_latency);
     $display("FIGURE isolation_%s_share_pct %0.1f", name, share);
     $display("FIGURE isolation_%s_p99_cycles %0d", name, p99);
-    $display("INFO isolation %s: %0d victim answers, %0d bytes, %0d victim misses in the window",
-             name, iso_latency.size(), bytes, misses1 - misses0);
+    $display("INFO isolation %s: %0d loads offered, %0d victim answers, %0d bytes, %0d victim misses in the window",
+             name, offered, iso_latency.size(), bytes, misses1 - misses0);
     for (int s = 0; s < NSM; s++)
       if (iso_tenant_of[s] == 0)
-        $display("INFO isolation %s: sm %0d answered %0d in the window, %0d of them above 8 cycles",
-                 name, s, agents[s].answered - answered0[s], agents[s].window_answers);
+        $display("INFO isolation %s: sm %0d answered %0d, %0d above 8 cycles, port stalled %0d cycles, backlog peak %0d end %0d",
+                 name, s, agents[s].answered - answered0[s], agents[s].window_answers, stalled[s],
+                 backlog_peak[s], agents[s].queued);
     if (misses1 != misses0) fail($sformatf("%s: the victim missed in its window", name));
     if (share < 90.0) fail($sformatf("%s: victim share %0.1f%% below 90%%", name, share));
     if (p99 > 120) fail($sformatf("%s: victim p99 l2-hit latency %0d above 120 cycles", name, p99));
 
-    for (int s = 0; s < NSM; s++) begin
-      drop_queued(s);
-      set_gap(s, 0);
-    end
+    for (int s = 0; s < NSM; s++) drop_queued(s);
     wait_idle(2_000_000);
   endtask
 
