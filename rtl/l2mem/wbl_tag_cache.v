@@ -80,10 +80,6 @@ module wbl_tag_cache (
   localparam STARVE_W = 4;
   localparam [STARVE_W-1:0] STARVE_LIMIT = 4'd8;
 
-  // raced allocations joined to a pending line
-  localparam JOINS = 4;
-
-
   // Sets are indexed by a fold of the tag-line number. Address strides of a power of two
   // otherwise put every tag line of a stream in one or two sets, and a tenant may hold only one
   // pending line per set. The fold is undone from the stored tag wherever a line number is needed.
@@ -407,54 +403,29 @@ module wbl_tag_cache (
 
   // lines evicted in the last three cycles. A tag store from a request that hit one of them
   // before the eviction is applied to the old copy, which is then written back.
-  localparam HISTORY = 3;
-  reg  [HISTORY-1:0] history_valid_reg;
-  reg  [INDEX_W-1:0] history_index_reg [0:HISTORY-1];
-  reg  [  TLN_W-1:0] history_tln_reg   [0:HISTORY-1];
-  reg  [HISTORY-1:0] history_match;
-  reg  [INDEX_W-1:0] history_index;
-  reg  [  LINES-1:0] history_mask;
+  wire               history_match;
+  wire [INDEX_W-1:0] history_index;
+  wire [  LINES-1:0] history_mask;
   wire               u_redirect;
   wire               a_evict;
+  wire [  TLN_W-1:0] a_evict_tln;
 
-  assign a_evict = a_alloc && valid_reg[a_index];
+  assign a_evict     = a_alloc && valid_reg[a_index];
+  assign a_evict_tln = tln_of(atag_reg[a_index], a_set);
 
-  always @(*) begin : b_step_4
-    integer i;
+  wbl_tag_history u_history (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_evict_valid (a_evict),
+      .s_evict_index (a_index),
+      .s_evict_tln   (a_evict_tln),
+      .s_store_tln   (s_tcu_local[29:5]),
+      .m_store_match (history_match),
+      .m_store_index (history_index),
+      .m_evicted_mask(history_mask)
+  );
 
-    history_index = {INDEX_W{1'b0}};
-    history_mask  = {LINES{1'b0}};
-    for (i = 0; i < HISTORY; i = i + 1) begin
-      history_match[i] = history_valid_reg[i] && (history_tln_reg[i] == s_tcu_local[29:5]);
-      if (history_match[i]) begin
-        history_index = history_index_reg[i];
-      end
-      if (history_valid_reg[i]) begin
-        history_mask[history_index_reg[i]] = 1'b1;
-      end
-    end
-  end
-
-  assign u_redirect = s_tcu_valid && !(|u_present) && (|history_match);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      history_valid_reg <= {HISTORY{1'b0}};
-    end else begin
-      history_valid_reg <= {history_valid_reg[HISTORY-2:0], a_evict};
-    end
-  end
-
-  always @(posedge clk) begin : b_step_5
-    integer i;
-
-    history_index_reg[0] <= a_index;
-    history_tln_reg[0]   <= tln_of(atag_reg[a_index], a_set);
-    for (i = 1; i < HISTORY; i = i + 1) begin
-      history_index_reg[i] <= history_index_reg[i-1];
-      history_tln_reg[i]   <= history_tln_reg[i-1];
-    end
-  end
+  assign u_redirect = s_tcu_valid && !(|u_present) && history_match;
 
   // fetch requests, held back while any dirty victim is still on its way to the buffer
   reg                trd_valid_reg;
@@ -627,15 +598,9 @@ module wbl_tag_cache (
   );
 
   // joins of raced allocations
-  reg [  JOINS-1:0] join_valid_reg;
-  reg [  JOINS-1:0] join_ready_reg;
-  reg [  JOINS-1:0] join_error_reg;
-  reg [INDEX_W-1:0] join_index_reg [0:JOINS-1];
-  reg [   ID_W-1:0] join_id_reg    [0:JOINS-1];
-  reg [  WAY_W-1:0] a_wait_way;
-  reg [        1:0] join_free;
-  reg [        1:0] join_pick;
-  reg               join_any_ready;
+  reg  [WAY_W-1:0] a_wait_way;
+  wire [ ID_W-1:0] join_id;
+  wire             join_error;
 
   always @(*) begin : b_step_8
     integer i;
@@ -646,52 +611,22 @@ module wbl_tag_cache (
         a_wait_way = i[WAY_W-1:0];
       end
     end
-    join_free      = 2'd0;
-    join_pick      = 2'd0;
-    join_any_ready = 1'b0;
-    for (i = JOINS - 1; i >= 0; i = i - 1) begin
-      if (!join_valid_reg[i]) begin
-        join_free = i[1:0];
-      end
-      if (join_valid_reg[i] && join_ready_reg[i]) begin
-        join_pick      = i[1:0];
-        join_any_ready = 1'b1;
-      end
-    end
   end
 
-  assign join_drain = join_any_ready && !tcf_imm;
-
-  always @(posedge clk) begin : b_step_9
-    integer i;
-
-    if (!rst_n) begin
-      join_valid_reg <= {JOINS{1'b0}};
-      join_ready_reg <= {JOINS{1'b0}};
-      join_error_reg <= {JOINS{1'b0}};
-    end else begin
-      for (i = 0; i < JOINS; i = i + 1) begin
-        if (fill_done && join_valid_reg[i] && (join_index_reg[i] == fill_index)) begin
-          join_ready_reg[i] <= 1'b1;
-          join_error_reg[i] <= s_tfill_error;
-        end
-      end
-      if (join_drain) begin
-        join_valid_reg[join_pick] <= 1'b0;
-      end
-      if (a_join) begin
-        join_valid_reg[join_free] <= 1'b1;
-        join_ready_reg[join_free] <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (a_join) begin
-      join_index_reg[join_free] <= {a_set, a_wait_way};
-      join_id_reg[join_free]    <= s_tca_id;
-    end
-  end
+  wbl_tag_joins u_joins (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_join_valid   (a_join),
+      .s_join_index   ({a_set, a_wait_way}),
+      .s_join_id      (s_tca_id),
+      .s_fill_done    (fill_done),
+      .s_fill_index   (fill_index),
+      .s_fill_error   (s_tfill_error),
+      .s_drain_blocked(tcf_imm),
+      .m_drain_valid  (join_drain),
+      .m_drain_id     (join_id),
+      .m_drain_error  (join_error)
+  );
 
   // completions, one per cycle: raced allocation, then joins, then fills
   reg               tcf_valid_reg;
@@ -711,8 +646,8 @@ module wbl_tag_cache (
         tcf_id_reg    <= s_tca_id;
         tcf_error_reg <= !(|a_present);
       end else if (join_drain) begin
-        tcf_id_reg    <= join_id_reg[join_pick];
-        tcf_error_reg <= join_error_reg[join_pick];
+        tcf_id_reg    <= join_id;
+        tcf_error_reg <= join_error;
       end else begin
         tcf_id_reg    <= mshr_reg[fill_index];
         tcf_error_reg <= s_tfill_error;
