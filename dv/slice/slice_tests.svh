@@ -496,6 +496,15 @@ task automatic t_dirty_tag_evict();
   drain();
 endtask
 
+// line reads issued on AXI for one watched line
+logic [29:0] watch_line = '1;
+int watch_reads = 0;
+always @(posedge clk) begin
+  if (rst_n && m_axi_arvalid && m_axi_arready && m_axi_araddr < TAG_BASE &&
+      m_axi_araddr[36:7] == watch_line)
+    watch_reads++;
+end
+
 // probes of dirty, clean, absent and written-around lines, and of a line with a fill pending
 task automatic t_probe();
   logic [29:0] lines[6];
@@ -524,6 +533,8 @@ task automatic t_probe();
   u_mem.set_write_delay(0);
 
   u_mem.set_latency(0, 0, 400);
+  watch_line  = lines[5];
+  watch_reads = 0;
   load(0, lines[5]);
   wait_cycles(30);
   start = cycle;
@@ -533,6 +544,10 @@ task automatic t_probe();
   probe_finish(8'd5);
   drain();
   if (probe_done_at[5] - start < 300) fail("probe answered before the pending fill");
+
+  // the load behind the probe must miss again rather than park on the first fill
+  if (watch_reads != 2) fail($sformatf("%0d line reads around the probe, expected 2", watch_reads));
+  watch_line = '1;
 endtask
 
 task automatic t_errors();
@@ -1134,15 +1149,6 @@ task automatic t_atomics();
   end
   set_mode(0, MODE_OFF);
 endtask
-
-// line reads issued on AXI for one watched line
-logic [29:0] watch_line = '1;
-int watch_reads = 0;
-always @(posedge clk) begin
-  if (rst_n && m_axi_arvalid && m_axi_arready && m_axi_araddr < TAG_BASE &&
-      m_axi_araddr[36:7] == watch_line)
-    watch_reads++;
-end
 
 // loads and atomics parked on one mshr are answered in park order, each atomic on the value left
 // by the one before it
