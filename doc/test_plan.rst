@@ -572,8 +572,7 @@ comes from ``probe_expected_status``.
        ``probe_absent_latency_cycles``.
    * - ``cc_probe_fill_pending``
      - As in the corner case above, with a memory latency of 600 cycles and
-       the probe 100 cycles after the load, on every slice. The first load
-       is pushed after the tag RAM clear that follows reset.
+       the probe 100 cycles after the load, on every slice.
      - The probe is answered no earlier than 600 cycles after the load, and
        the line is read twice.
    * - ``pm_probe_write_around``
@@ -611,9 +610,7 @@ The slice unit test ``probe`` probes dirty, partly written, clean and absent
 lines, a written-around line with write responses delayed by 800 cycles, and a
 line with a fill pending that is loaded again after the probe. It requires no
 write of the line to be outstanding at each answer, memory to hold the
-model's line and three misses on reloading the probed lines. The line with a
-fill pending must be read from memory twice, because the load behind the probe
-misses again.
+model's line and three misses on reloading the probed lines.
 
 Directed tests from the design review
 -------------------------------------

@@ -258,11 +258,6 @@
   // the probe meets the pending fill of a load, and a later load of the line misses again
   task automatic t_cc_probe_fill_pending();
     mem_set_latency(600, 600, 600);
-
-    // start after the tag ram clear, because a load pushed during the clear is held at its port
-    // with the probe and reaches the slice after it
-    while (!(sm_req_ready[0] && probe_req_ready)) @(posedge clk);
-
     for (int k = 0; k < 8; k++) begin
       automatic logic [32:0] x = stim.ln(k, REGION + 30'hF800 + 30'(k));
       automatic longint reads = axi_rd_data_bursts[k];
