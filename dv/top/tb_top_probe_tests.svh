@@ -258,6 +258,10 @@
   // the probe meets the pending fill of a load, and a later load of the line misses again
   task automatic t_cc_probe_fill_pending();
     mem_set_latency(600, 600, 600);
+
+    // both ports open together after the tag RAM clear, and the probe would overtake the load
+    wait (probe_req_ready);
+    repeat (4) @(posedge clk);
     for (int k = 0; k < 8; k++) begin
       automatic logic [32:0] x = stim.ln(k, REGION + 30'hF800 + 30'(k));
       automatic longint reads = axi_rd_data_bursts[k];
