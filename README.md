@@ -11,7 +11,7 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
  SM 0..15 --> wbl_l1 x16 --> wbl_xbar_req 16x8 --> wbl_slice x8 --> AXI4 x8
           <------------------ wbl_xbar_rsp 8x16 <------'
  APB  ------> wbl_ctrl (wbl_tenant_mgr, wbl_fault_unit) --> irq_fault[7:0], irq_error
- host ------> probe port (not built: never ready)
+ host ------> wbl_probe_router --> probe engine in every slice
 ```
 
 ## Features that work
@@ -39,11 +39,26 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   store tag checks before commit, tag-only MSHRs, system-attribute lines written
   through, and system release markers acknowledged from per-tenant sequence counters
   of the system write-throughs.
+- System scope in the slice: the system-acquire marker flips the tenant's system
+  epoch, so its older system lines miss, marks its pending system MSHRs stale (they
+  answer what is parked and are not installed), and starts a per-tenant walk that
+  clears the old lines one set per step, each step a pick of that tenant in the
+  round-robin. A further marker of the tenant waits for its walk. SYS-scope acquire
+  loads of system lines always read memory and are tag-checked at the slice.
+- Host probe: `wbl_probe_router` routes each probe by the address hash to its slice,
+  several outstanding, answers in any order. The slice's probe engine orders the
+  probe behind the line's pending fill, writes a dirty line back, and answers once
+  every earlier write of the line has its AXI response (BUS_ERROR on a write error).
+- Maintenance: flush and invalidate by tenant, by address range or of the whole
+  cache from registers (`MAINT_*`, 0x100 to 0x118), one set per round-robin pick of
+  the walker, done when all eight slices have finished and every write they caused
+  has its AXI response.
 - Far atomics in the slice (integer and FP32 add): hits through the ALU, misses parked
   on the line's MSHR with their operands (eight operand slots per slice) and performed
   in park order on the fill, a fill without a way performed on the fill data and
-  written around, atomics on system lines written through, no update on a tag
-  mismatch.
+  written around (later requests to the line wait until the result is in the
+  write-back buffer), atomics on system lines written through, no update on a tag
+  mismatch, and the element sector's allocation tag in the answer.
 - Memory side per slice: tag cache with per-tenant pending limit, write-back buffer
   with write tracking, AXI4 manager whose RREADY never waits on the pipeline.
 - APB4 registers for the configuration, shadow way masks, weights and quotas applied
@@ -59,123 +74,122 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
 | `dv/` | unit testbenches, top-level testbench, bound checkers, reference model, mutant table |
 | `doc/` | interface specification, microarchitecture, protocol models, review, test plan |
 | `model/` | Murphi models of the scope protocol and of the slice pipeline |
-| `syn/` | elaboration script and the unit-by-unit OpenROAD flow (one config, one SDC) |
+| `syn/` | elaboration checks and the unit-by-unit OpenROAD flow (one config, one SDC) |
 | `sw/include/` | C register header |
 
 ## Running
 
 | command | what it does |
 |---|---|
+| `make check` | `make lint`, `make elab` and `make test` on one pool of job slots, as CI runs them |
 | `make lint` | Verilator `-Wall` and slang on the behavioural and the ASAP7-macro builds |
-| `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys on `wbl_top` (L1 and slice as black boxes), `wbl_l1` and `wbl_slice`, in parallel; fails on a latch, loop, undriven or multiply driven net |
 | `make test` | builds every unit testbench and the top level with Verilator and runs the test lists |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/mutants.tsv` marked `ci` |
 | `make model` | rumur on both Murphi models (Debian package `rumur`; not run in CI) |
 | `make synth DESIGN=<module>` | OpenROAD flow synthesis and timing of one unit (not run in CI) |
 
-The test command is `make test`. CI (`.ci/run`) runs `make lint`, `make elab`,
-`make test` and `make mutants`, and installs `softfloatpy` from PyPI for the FP32
-vectors. Verilator 5.052, slang, Yosys 0.69 and Python 3 must be on the path.
+The test command is `make check`. CI (`.ci/run`) runs `make check` and then
+`make mutants`, and installs `softfloatpy` from PyPI for the FP32 vectors.
+Verilator 5.052, slang, Yosys 0.69 and Python 3 must be on the path.
 
 ## Measured results
 
-Each figure is printed by `make test` as a `FIGURE` line of the named test.
+Each figure is printed by `make check` (or `make test`) as a `FIGURE` line of the
+named test.
 
 | figure | target | measured | test |
 |---|---|---|---|
 | L1 hit latency | 6 cycles | 6 cycles | `top/fig_l1_hit`, `l1/hit_latency` |
 | Unloaded L2 hit at the SM port | at most 36 cycles | 28 cycles | `top/fig_l2_hit` |
-| Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 96.3% | `top/fig_hit_bw_1tenant` |
-| Hit throughput, eight tenants of two SMs | at least 85% | 48.9% (missed; the stimulus measures misses) | `top/fig_hit_bw_8tenant` |
+| Tag-check cost of an L2 hit (SYNC acquire against unchecked) | at most 2 cycles | 0 cycles | `top/fig_tag_check_cost` |
+| Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 94.8% | `top/fig_hit_bw_1tenant` |
+| Hit throughput, eight tenants of two SMs | at least 85% | 95.7% | `top/fig_hit_bw_8tenant` |
 | Hit throughput of one slice, eight tenants | at least 0.85 flit/cycle | 0.998 | `slice/perf_hit_tput` |
+| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.8% to 100.1%, p99 at most 64 cycles; a victim on one SM 61.6% (missed) | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.20 GB/s | `slice/perf_miss_bw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 23.76 GB/s (missed) | `top/fig_miss_bw` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 22.35 GB/s (missed) | `top/fig_miss_bw` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
-| Write-back bandwidth per slice from the SM ports, 300 ns | reported | 0.00 GB/s (fails) | `top/fig_wb_bw` |
+| Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 8.12 GB/s (8.05 the lowest slice) | `top/fig_wb_bw` |
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
+| System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 3,854 cycles (missed) | `top/fig_sys_acquire_loaded` |
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.884 | `xbar/rsp_rate` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
 
-Synthesis at 575 MHz (ASAP7 slow corner, before placement, `make synth`), as listed in
-`doc/implementation.rst`, measured before the crossbar's added select stage and the L1
-line buffers in RAM, neither of which has been synthesized since: `wbl_ctrl` +195 ps, `wbl_xbar_rsp` +10 ps, the L1 sub-modules
-+35 ps or better, `wbl_slice_ingress` -60 ps, `wbl_xbar_req` -310 ps. The whole L1 and
-the slice were not synthesized, and no unit has been placed and routed.
+Synthesis at 575 MHz (ASAP7 slow corner, before placement), each unit on its own with
+`make -C syn synth DESIGN=<unit> NUM_CORES=2`, as listed in `doc/implementation.rst`:
+`wbl_xbar_req_output` +185.8 ps, `wbl_ctrl` +195 ps, `wbl_xbar_rsp` +10 ps, the L1
+sub-modules +35 ps or better (measured before the line buffers moved to RAM),
+`wbl_l2_commit` -67.3 ps, `wbl_slice_ingress` -146.3 ps, `wbl_xbar_req` -214.4 ps and
+`wbl_l2_mshr` -313.7 ps. The whole `wbl_l1`, the whole `wbl_slice` and the whole
+design were not synthesized, and no unit has been placed and routed.
 
 ## Known issues
 
 Features not built:
-- System epoch flip in the slices: a slice acknowledges the system-acquire marker
-  without flipping the tenant's epoch, so the tenant's system-attribute lines held in
-  the L2 stay valid across a SYS-scope acquire, and a host write or another SM's system
-  write behind such a line is not seen until the line is evicted. Stale MSHRs, the
-  per-tenant walk and the stale fill kept in its way are not built either.
-- Host probe and probe router, and maintenance (flush and invalidate). The probe port
-  is never ready and the maintenance register range is unmapped.
-- The isolation measurement (seven aggressors against a victim), the tag-check cost
-  figure, a per-tenant share of the dirty tag-line write-back pool, and bound
-  checkers for the three invariants of the requirements are not in the suite.
-- The coverage and formal targets are not built.
+- Flush of dirty tag lines: a maintenance flush writes back data lines only, and
+  dirty tag lines in the range are written when the tag cache evicts them.
+- A per-tenant share of the dirty tag-line write-back pool (two buffer and four
+  tracking entries shared by every tenant), so a tenant's miss can wait on another
+  tenant's tag-line write-back.
+- The coverage and formal targets.
 
-Failing tests (listed in `dv/known_failures.txt`, run by `make test` and reported, not
+Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
 counted as failures):
-- `slice/sys_acquire`, `top/pm_dr2_stale_mshr`, `top/pm_dr3_marker_ack` and
-  `top/pm_dr3_walk_wait`: the epoch flip and walk are not built, so a SYS-scope
-  acquire does not make a host write behind a system line held in the L2 visible.
-- `top/dr4_amo_no_way`: the memory result of an atomic performed without a way
-  differs from the reference model; the cause has not been found.
-- `top/reset_mid_apply`: after a reset in the middle of a shadow apply, one request
-  gets no response within 40,000 cycles; the cause has not been found.
-- `top/host_probe`: the probe port is never ready (not built).
-- `top/fig_hit_bw_8tenant`: 48.9% against 85%. The stimulus puts 32 lines of eight
-  tenants on each set of 16 ways, so the window measures misses; a corrected stimulus
-  has not landed.
-- `top/fig_miss_bw`: 23.76 GB/s against 25.6 from the SM ports, while the slice alone
-  reaches 26.20 GB/s.
-- `top/fig_wb_bw`: the dirty-eviction stream at the top level shows no write-back
-  beat in its measurement window; the cause has not been found.
+- `top/fig_miss_bw`: 22.35 GB/s against 25.6 from the SM ports, while the slice
+  alone reaches 26.20 GB/s; the loss upstream of the slice was not traced.
+- `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 61.6% of its share.
+  Every L1 miss takes three L1 pipeline slots (the request, the install and the slot
+  after it), so one SM serves at most one missing load every three cycles.
+- `top/fig_sys_acquire_loaded`: 3,854 cycles against its 2,576-cycle bound while the
+  slice walked with one step in flight per tenant. The walk now keeps four steps in
+  flight (1,036 cycles in `slice/pm_dr3_walk_wait` against 1,622 before); the
+  top-level figure has not been measured since.
+- `top/cc_probe_fill_pending`: its first load left during the tag RAM clear and
+  reached the slice after the probe, which the interface allows. The test now waits
+  for the probe port first and has not run since.
 
 Other weaknesses:
-- Timing: `wbl_xbar_req` now selects the flit a cycle after the grant and
-  `wbl_slice_ingress` registers the arriving flit, with channel buffers and credits
-  raised from ten to twelve flits for the longer credit loop, but neither has been
-  synthesized since, so the last figures (-310 ps and -60 ps at 575 MHz) stand. A
-  synthesis of the whole `wbl_l1` and one of the whole `wbl_slice` were each stopped
-  without a result, the slice's after 90 minutes in ABC on a machine short of memory.
-- The eight operand slots of the slice's parked atomics are read at commit through
-  the 96-way target multiplexer and an 8:1 multiplexer of 138 bits; this path has not
-  been timed. When all eight slots are busy, an atomic miss squashes and waits.
+- Timing misses, listed above: the `wbl_xbar_req` path from the registered pop through
+  the pop merge and another output's arbitration (third attempt), the
+  `wbl_slice_ingress` path from the commit's squash through the pick (registering the
+  squash met timing but was withdrawn because it made `slice/random_sync_1` return
+  wrong data), and the `wbl_l2_mshr` path from the commit's MSHR index through the
+  96-way target-head select. The eight operand slots of the parked atomics and the
+  commit's compare of the slot's line with four probe lines are untimed.
+- When a tenant's walk or a stale MSHR clears a way, another tenant's dirty data in a
+  line of that tenant's system window would be lost; this matters only if two
+  tenants share such a line. Only the flipping tenant's own system MSHRs are marked
+  stale, so another tenant's load parked on one is answered from its fill.
+- When one slice has four probes outstanding, the probe router stalls probes to every
+  slice until one is accepted. Probe retries take pipeline slots (every 4 cycles on a
+  full write-back space, at most every 64 cycles while waiting for an MSHR).
+- Sustained misses into one set can keep a way pending and hold a maintenance walk on
+  that set, so a command has no proven time bound. A maintenance slot is charged to
+  the walker's weight, its tag write to the line's owner.
 - On a line without a way nothing parks behind an atomic, because the fill buffer is
-  not updated with its result; later requests miss again and read memory behind the
-  write-around.
+  not updated with its result; later requests wait at commit until the result is in
+  the write-back buffer, then miss again and read memory behind the write-around.
 - A malformed request with release semantics sends its release markers before it is
   answered REQ_ERROR. While a SYS-scope acquire waits for its markers, other answers of
   the same kind (fills, or acknowledgments) wait behind it.
-- `top/fig_sys_acquire_loaded` passes but reports 6 cycles for a system acquire
-  under load, shorter than one marker round trip through the crossbars, so its
-  window does not measure what it names; this was not investigated.
-- A folded tag-cache set index that spreads strided streams over every set was tried
-  and withdrawn, because with it `slice/random_sync_1` returned wrong load data; the
-  cause was not found.
-- Mutants: 30 rows are drawn. Row 16 survives every test of its unit, including
-  `xbar/drr_first_round`, and has neither a killing test nor an equivalence argument,
-  so it does not run in CI. Rows 18 and 23 are waived as equivalent, with the reason
-  in the table. The six slice rows (25 to 30) were not run against the current slice
-  and stay pending.
-- `make model` was run outside CI with both models passing; the message-level model
-  takes close to the five-minute limit on a loaded machine.
-- The crossbar's lock that holds credits for a waiting two-flit store is covered by
-  an assertion only; `xbar/store_starve` passes with the lock disabled.
-- Dirty tag lines are written back through a pool of two buffer and four tracking
-  entries shared by all tenants, so a tenant's miss can wait briefly on another
-  tenant's tag-line write-back.
-- Files past the house limit of about 600 lines: `wbl_l2_commit` (1,013),
-  `wbl_slice` (934), `wbl_l1` (770), `wbl_l1_pipe` (760), `wbl_tag_cache`, `wbl_wbb`,
-  `wbl_l1_miss`, `wbl_tenant_mgr`, `wbl_axi_mgr` and `wbl_l2_mshr` (617 to 716).
-- Two AXI memory models exist in `dv/` (the shared one and the memory-side unit
-  testbench's own).
-- CI takes longer than its ten-minute aim. On eight cores here `make lint` took 84 s,
-  `make elab` 402 s and the top-level build 483 to 519 s; the failing
-  `top/fig_wb_bw` runs until the test runner's 900 s limit. No run on two cores
-  was made.
+- The interface specification does not say where a SYS-scope acquire load of a
+  system line takes its allocation tags; the tests read it as the slice's tags.
+- `top/fig_sys_acquire_loaded` only bounds the latency from above, so it would still
+  pass without a walk; `sys_msg_pass_to_host` cannot see a release that skips the
+  wait for write responses, because the AXI memory model writes data when W is
+  accepted.
+- Mutants: 31 rows are drawn and 27 run in CI. Row 16 (deficit round-robin) and row 30
+  (`line_recent_reg` reset to ones, which widens wakes only in the first cycles after
+  reset while no channel can be asleep) survive, with no killing test and no eqy or
+  mcy proof. Rows 18 and 23 are waived as equivalent, with the reason in the table.
+- `make model` was run outside CI in an earlier state; the message-level model takes
+  close to the five-minute limit on a loaded machine.
+- Files past the house limit of about 600 lines: `wbl_l2_commit` (1,131),
+  `wbl_l2_pipeline` (826, nearly all wiring), `wbl_l1` (768, nearly all wiring),
+  `wbl_tag_cache` (734), `wbl_wbb` (728), `wbl_l1_pipe` (706) and `wbl_l2_mshr` (637).
+- CI time: `make check` took 15 to 31 minutes on eight cores here while other builds
+  shared the machine, with about 4,300 to 4,500 CPU seconds (about 38 minutes on two
+  cores at best, before `make mutants`), so the ten-minute aim is missed. The
+  top-level testbench build alone takes about 1,500 CPU seconds.
