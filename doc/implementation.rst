@@ -261,9 +261,18 @@ valid bits of the tag array (``u_tags/valid_reg``), and every failing path
 starts at that register. Splitting the offer from the tag update by one stage is
 the next step and has not been done.
 
-The synthesis of ``wbl_slice`` on a copy of the main branch was stopped during
-ABC mapping of its 127th module (``wbl_wbb``), before it wrote a netlist, so the
-slice has no cell count or timing either. Its array list is also given under
+An earlier synthesis of ``wbl_slice`` was stopped during ABC mapping of its
+127th module (``wbl_wbb``). With the slice split into its pipeline and memory
+side and its index on an input port, ``make -C syn synth DESIGN=wbl_slice
+NUM_CORES=2`` finished hierarchically in about 45 minutes under a 10 GB memory
+limit: 587,152 cells and 152 macros. It fails by 1,598.7 ps on 26,170
+endpoints. The worst path runs from the MSHR index of stage S4
+(``u_front/s4_mid``) through the commit decision, 73 levels deep, into
+``m_space_ok`` of the write-back buffer, and the worst input path from
+``cfg_quota`` into the same register (-1,415.3 ps). Further failing paths start
+at the AXI manager's read ID register and the atomics ALU's write output. The
+commit decision and the write-back space check must be separated by a register
+stage, which has not been done. Its array list is given under
 `Register arrays`_.
 
 The ``pnr`` target was run on ``wbl_slice_ingress`` with ``NUM_CORES=3``.
@@ -491,12 +500,12 @@ request, and the latter lengthens the credit loop again.
 Slice modules
 ~~~~~~~~~~~~~
 
-The whole slice has not been synthesized. Its last run ran out of memory after
-90 minutes in ABC, so the slice is taken one module at a time, each with the
-30 percent port budget, and the top of the slice with its modules as boxes is
-still to be run. The sixteen L1s and the eight slices are now one module each,
-with their index on a constant input port, but the flow still maps every
-instance on its own.
+The whole slice fails timing by 1,598.7 ps (see above), so the slice figures
+per module, each with the 30 percent port budget, hide the paths between its
+modules. The sixteen L1s and the eight slices are now one module each, with
+their index on a constant input port, but the flow still maps every instance
+of the whole design on its own, and ``make synth`` of the whole design was not
+run.
 
 .. list-table::
    :header-rows: 1

@@ -117,13 +117,15 @@ named test.
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.884 | `xbar/rsp_rate` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
 
-Synthesis at 575 MHz (ASAP7 slow corner, before placement), each unit on its own with
+Synthesis at 575 MHz (ASAP7 slow corner, before placement) with
 `make -C syn synth DESIGN=<unit> NUM_CORES=2`, as listed in `doc/implementation.rst`:
-`wbl_xbar_req_output` +185.8 ps, `wbl_ctrl` +195 ps, `wbl_xbar_rsp` +10 ps, the L1
-sub-modules +35 ps or better (measured before the line buffers moved to RAM),
-`wbl_l2_commit` -67.3 ps, `wbl_slice_ingress` -146.3 ps, `wbl_xbar_req` -214.4 ps and
-`wbl_l2_mshr` -313.7 ps. The whole `wbl_l1`, the whole `wbl_slice` and the whole
-design were not synthesized, and no unit has been placed and routed.
+the whole `wbl_l1` has 217,452 cells and 24 macros and fails by 209.6 ps (target
+table offer slot into the tag valid bits); the whole `wbl_slice` has 587,152 cells
+and 152 macros and fails by 1,598.7 ps (MSHR index of S4 through the commit decision
+into the write-back buffer's space flag). Units on their own: `wbl_slice_ingress`
++91.6 ps, `wbl_xbar_req_output` +185.8 ps, `wbl_ctrl` +195 ps, `wbl_xbar_rsp` +10 ps,
+`wbl_l2_commit` -67.3 ps, `wbl_xbar_req` -214.4 ps and `wbl_l2_mshr` -313.7 ps.
+`make synth` of the whole design was not run, and no unit has been placed and routed.
 
 ## Known issues
 
@@ -142,21 +144,15 @@ counted as failures):
 - `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 61.6% of its share.
   Every L1 miss takes three L1 pipeline slots (the request, the install and the slot
   after it), so one SM serves at most one missing load every three cycles.
-- `top/fig_sys_acquire_loaded`: 3,854 cycles against its 2,576-cycle bound while the
-  slice walked with one step in flight per tenant. The walk now keeps four steps in
-  flight (1,036 cycles in `slice/pm_dr3_walk_wait` against 1,622 before); the
-  top-level figure has not been measured since.
-- `top/cc_probe_fill_pending`: its first load left during the tag RAM clear and
-  reached the slice after the probe, which the interface allows. The test now waits
-  for the probe port first and has not run since.
+- `top/fig_sys_acquire_loaded`: 3,854 cycles against its 2,576-cycle bound. Letting
+  the walk keep four steps in flight (the slice's own walk took 1,036 cycles instead
+  of 1,622) left the figure unchanged, so the time goes elsewhere; not found.
 
 Other weaknesses:
-- Timing misses, listed above: the `wbl_xbar_req` path from the registered pop through
-  the pop merge and another output's arbitration (third attempt), the
-  `wbl_slice_ingress` path from the commit's squash through the pick (registering the
-  squash met timing but was withdrawn because it made `slice/random_sync_1` return
-  wrong data), and the `wbl_l2_mshr` path from the commit's MSHR index through the
-  96-way target-head select. The eight operand slots of the parked atomics and the
+- Timing misses, listed above: the whole slice and the whole L1, the `wbl_xbar_req`
+  path from the registered pop through the pop merge and another output's
+  arbitration (third attempt), and the `wbl_l2_mshr` path from the commit's MSHR
+  index through the 96-way target-head select. The eight operand slots of the parked atomics and the
   commit's compare of the slot's line with four probe lines are untimed.
 - When a tenant's walk or a stale MSHR clears a way, another tenant's dirty data in a
   line of that tenant's system window would be lost; this matters only if two
