@@ -1,3 +1,5 @@
+`include "wbl_l2_fields.vh"
+
 module wbl_l2_pipe_front_chk (
     input wire       clk,
     input wire       rst_n,
@@ -16,7 +18,8 @@ module wbl_l2_pipe_front_chk (
     input wire       tag_rd_en,
     input wire       tag_rd_bank,
     input wire [1:0] tag_wr_en,
-    input wire [3:0] s1_kind
+    input wire [3:0] s1_kind,
+    input wire [3:0] s4_kind
 );
 
   // one source per slot
@@ -61,6 +64,11 @@ module wbl_l2_pipe_front_chk (
       (s1_kind == 4'd4) |-> (tq_pop == {tq_count[5:3] != 3'd0, tq_count[2:0] != 3'd0}))
   else $error("tag write slot left unused");
 
+  // every slot reaching commit carries a defined kind
+  a_commit_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_kind <= `L2K_PROBE)
+  else $error("undefined slot kind %0d at commit", s4_kind);
+
 endmodule
 
 bind wbl_l2_pipe_front wbl_l2_pipe_front_chk u_wbl_l2_pipe_front_chk (
@@ -81,5 +89,6 @@ bind wbl_l2_pipe_front wbl_l2_pipe_front_chk u_wbl_l2_pipe_front_chk (
     .tag_rd_en      (tag_rd_en),
     .tag_rd_bank    (tag_rd_set[0]),
     .tag_wr_en      (tag_wr_en),
-    .s1_kind        (s1_kind)
+    .s1_kind        (s1_kind),
+    .s4_kind        (s4_hdr[3:0])
 );
