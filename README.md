@@ -176,16 +176,18 @@ Other weaknesses:
   pass without a walk; `sys_msg_pass_to_host` cannot see a release that skips the
   wait for write responses, because the AXI memory model writes data when W is
   accepted.
-- Mutants: 31 rows are drawn and 27 run in CI. Row 16 (deficit round-robin) and row 30
+- Mutants: 30 rows are drawn and 26 run in CI. Row 16 (deficit round-robin) and row 30
   (`line_recent_reg` reset to ones, which widens wakes only in the first cycles after
   reset while no channel can be asleep) survive, with no killing test and no eqy or
   mcy proof. Rows 18 and 23 are waived as equivalent, with the reason in the table.
 - `make model` was run outside CI in an earlier state; the message-level model takes
   close to the five-minute limit on a loaded machine.
-- Files past the house limit of about 600 lines: `wbl_l2_commit` (1,131),
-  `wbl_l2_pipeline` (826, nearly all wiring), `wbl_l1` (768, nearly all wiring),
-  `wbl_tag_cache` (734), `wbl_wbb` (728), `wbl_l1_pipe` (706) and `wbl_l2_mshr` (637).
-- CI time: `make check` took 15 to 31 minutes on eight cores here while other builds
-  shared the machine, with about 4,300 to 4,500 CPU seconds (about 38 minutes on two
-  cores at best, before `make mutants`), so the ten-minute aim is missed. The
-  top-level testbench build alone takes about 1,500 CPU seconds.
+- Files past the house limit of about 600 lines, counting their port lists:
+  `wbl_l2_commit` (1,133), `wbl_l2_pipeline` (826, nearly all wiring), `wbl_l1` (768,
+  nearly all wiring), `wbl_l1_pipe` (696), `wbl_tag_cache` (669), `wbl_wbb` (660) and
+  `wbl_l2_mshr` (637).
+- CI time: the last `.ci/run` on a clean clone took 22 minutes on eight cores here
+  (`make check` 840 s, `make mutants` 490 s) while a synthesis shared the machine,
+  with 81 CPU minutes in all, so the ten-minute aim is missed and a two-core machine
+  would take about 45 minutes at best. The top-level testbench build alone takes
+  about 1,400 CPU seconds.
