@@ -59,7 +59,8 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   written around (later requests to the line wait until the result is in the
   write-back buffer), atomics on system lines written through, no update on a tag
   mismatch, and the element sector's allocation tag in the answer.
-- Memory side per slice: tag cache with per-tenant pending limit, write-back buffer
+- Memory side per slice: tag cache indexed by a fold of the tag-line number, so
+  strided streams spread over its sets, with a per-tenant pending limit, write-back buffer
   with write tracking, AXI4 manager whose RREADY never waits on the pipeline.
 - APB4 registers for the configuration, shadow way masks, weights and quotas applied
   per tenant once every L1 and slice reports the tenant idle, 64-bit hit, miss and
