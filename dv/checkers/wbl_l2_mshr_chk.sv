@@ -15,6 +15,9 @@ module wbl_l2_mshr_chk (
     input wire [ 6:0]   c_pop_id,
     input wire [ 2:0]   q_count,
     input wire [ 6:0]   q_id,
+    input wire [27:0]   q_head,
+    input wire [27:0]   tgt_reg[0:383],
+    input wire [ 1:0]   head_reg[0:95],
     input wire          c_free_valid,
     input wire          free_now,
     input wire          m_rd_valid,
@@ -74,6 +77,12 @@ module wbl_l2_mshr_chk (
       s_fill_valid && s_fill_ready |-> valid_reg[s_fill_id] && !tag_only_reg[s_fill_id])
   else $error("fill beat for idle or tag-only mshr %0d", s_fill_id);
 
+  // the head selected a cycle early is the head of the entry queried now
+  a_head_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_reg[q_id] && (q_count != 3'd0) |-> q_head == tgt_reg[{q_id, head_reg[q_id]}])
+  else $error("head of mshr %0d selected early does not match its target list", q_id);
+
   a_drain_take :
   assert property (@(posedge clk) disable iff (!rst_n) d_take |-> d_valid)
   else $error("drain slot taken while none offered");
@@ -97,6 +106,9 @@ bind wbl_l2_mshr wbl_l2_mshr_chk u_wbl_l2_mshr_chk (
     .c_pop_id     (c_pop_id),
     .q_count      (q_count),
     .q_id         (q_id),
+    .q_head       (q_head),
+    .tgt_reg      (tgt_reg),
+    .head_reg     (head_reg),
     .c_free_valid (c_free_valid),
     .free_now     (free_now),
     .m_rd_valid   (m_rd_valid),

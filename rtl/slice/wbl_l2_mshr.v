@@ -14,6 +14,8 @@ module wbl_l2_mshr (
 
     // live state of one entry for commit
     input  wire [       `L2M_ID_W-1:0] q_id,
+    input  wire [       `L2M_ID_W-1:0] q_next_id,
+    input  wire                        q_next_alloc,
     output wire                        q_valid,
     output wire [   `WBL_TENANT_W-1:0] q_tenant,
     output wire                        q_tag_only,
@@ -194,10 +196,9 @@ module wbl_l2_mshr (
     end
   end
   assign match_hit = |match_reg;
-  assign match_id  = match_enc;
+  assign match_id = match_enc;
 
   // live query
-  wire [1:0] q_head_ptr = head_reg[q_id];
   assign q_valid = valid_reg[q_id];
   assign q_tenant = tenant_reg[q_id];
   assign q_tag_only = tag_only_reg[q_id];
@@ -214,11 +215,55 @@ module wbl_l2_mshr (
   assign q_waiting_tags = tag_own_reg[q_id] || tag_foreign_reg[q_id];
   assign q_atags = atags_reg[q_id];
   assign q_entry = entry_reg[q_id];
-  assign q_head = tgt_reg[{q_id, q_head_ptr}];
+
+  // head target of every entry
+  wire [  2:0] head_tenant[0:N-1];
+  wire [N-1:0] head_amo;
+  wire [N-1:0] head_wbb;
+  genvar g;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_head
+      wire [IDW+1:0] row = {g[IDW-1:0], head_reg[g]};
+      assign head_tenant[g] = tgt_reg[row][`L2T_TENANT_LSB+:3];
+      assign head_amo[g] = tgt_reg[row][`L2T_AMO];
+      assign head_wbb[g] = tgt_reg[row][`L2T_WBB];
+    end
+  endgenerate
+
+  // head for the next query
+  // The commit stage reads q_head in the same cycle as q_id, so the head is selected a cycle
+  // early from q_next_id and corrected for this cycle's answer, park and allocation. The front
+  // passes q_next_alloc when the next query takes the entry being allocated now.
+  wire [TGW-1:0] next_row[0:3];
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_next_row
+      assign next_row[g] = tgt_reg[{q_next_id, g[1:0]}];
+    end
+  endgenerate
+
+  wire [1:0] next_ptr = head_reg[q_next_id];
+  wire [1:0] next_count = count_reg[q_next_id][1:0];
+  wire [TGW-1:0] next_kept = next_row[next_ptr];
+  wire [TGW-1:0] next_popped = next_row[next_ptr+2'd1];
+  wire next_pop = c_pop_valid && (c_pop_id == q_next_id);
+  wire next_park = c_park_valid && (c_park_id == q_next_id) && (next_count == {1'b0, next_pop});
+  wire next_new = q_next_alloc || (c_alloc_valid && (a_id == q_next_id));
+  reg [TGW-1:0] q_head_reg;
+  always @(posedge clk) begin
+    if (next_new) begin
+      q_head_reg <= c_alloc_tgt;
+    end else if (next_park) begin
+      q_head_reg <= c_park_tgt;
+    end else if (next_pop) begin
+      q_head_reg <= next_popped;
+    end else begin
+      q_head_reg <= next_kept;
+    end
+  end
+  assign q_head = q_head_reg;
 
   // allocation choice: own reserved entries first, then shared
   wire [3:0] rsv_free;
-  genvar g;
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_rsv
       assign rsv_free[g] = !valid_reg[{2'b00, a_tenant, g[1:0]}];
@@ -296,9 +341,7 @@ module wbl_l2_mshr (
         ) && (alloc_reg[i3] || tag_ok_reg[i3] || tag_err_reg[i3] || data_err_reg[i3])) ||
             (written_reg[i3] && (tag_ok_reg[i3] || tag_err_reg[i3])));
         ans_cand_reg[i3] <= valid_reg[i3] && installed_reg[i3] && (count_reg[i3] != 3'd0) &&
-            egress_space_ok[tgt_reg[{i3[IDW-1:0], head_reg[i3]}][`L2T_TENANT_LSB+:3]] &&
-            (!tgt_reg[{i3[IDW-1:0], head_reg[i3]}][`L2T_WBB] ||
-             wbb_space_ok[tgt_reg[{i3[IDW-1:0], head_reg[i3]}][`L2T_TENANT_LSB+:3]]);
+            egress_space_ok[head_tenant[i3]] && (!head_wbb[i3] || wbb_space_ok[head_tenant[i3]]);
       end
     end
   end
@@ -322,7 +365,7 @@ module wbl_l2_mshr (
 
   wire               d_is_inst = |inst_live;
   wire    [ IDW-1:0] d_sel = d_is_inst ? inst_enc : ans_enc;
-  wire    [     2:0] d_head_tenant = tgt_reg[{d_sel, head_reg[d_sel]}][`L2T_TENANT_LSB+:3];
+  wire    [     2:0] d_head_tenant = head_tenant[d_sel];
   reg                d_fb_owner;
   reg     [FB_W-1:0] d_fb_entry;
   integer            e0;
@@ -338,7 +381,7 @@ module wbl_l2_mshr (
   end
   assign d_valid = d_is_inst || (|ans_live);
   assign d_kind = d_is_inst ? `L2K_INSTALL : `L2K_ANSWER;
-  assign d_amo = !d_is_inst && tgt_reg[{d_sel, head_reg[d_sel]}][`L2T_AMO];
+  assign d_amo = !d_is_inst && head_amo[d_sel];
   assign d_id = d_sel;
   assign d_tenant = (d_is_inst || (count_reg[d_sel] == 3'd0)) ? tenant_reg[d_sel] : d_head_tenant;
   assign d_local = local_reg[d_sel];
@@ -562,10 +605,7 @@ module wbl_l2_mshr (
       if (c_pop_valid) begin
         head_reg[c_pop_id] <= head_reg[c_pop_id] + 2'd1;
         count_reg[c_pop_id] <= count_reg[c_pop_id] - 3'd1;
-        parked_reg[tgt_reg[{
-          c_pop_id, head_reg[c_pop_id]
-        }][`L2T_TENANT_LSB+:3]] <=
-            parked_reg[tgt_reg[{c_pop_id, head_reg[c_pop_id]}][`L2T_TENANT_LSB+:3]] - 7'd1;
+        parked_reg[head_tenant[c_pop_id]] <= parked_reg[head_tenant[c_pop_id]] - 7'd1;
       end
 
       // park

@@ -117,6 +117,8 @@ module wbl_l2_pipe_front (
     output reg [          `L2E_W-1:0] s4_ventry,
     output reg                        s4_mhit,
     output reg [       `L2M_ID_W-1:0] s4_mid,
+    output wire [      `L2M_ID_W-1:0] s4_mid_early,
+    output wire                       s4_mid_alloc,
     output reg                        s4_tc_hit,
     output reg                        s4_tc_pend,
     output reg                        s4_tc_alloc_ok,
@@ -473,6 +475,11 @@ module wbl_l2_pipe_front (
   wire [3:0] s3_lru_way = {dir0, dir1, dir2, dir3};
   wire [3:0] s3_vway = (|(s3_cand & s3_inval)) ? s3_iway : s3_lru_way;
   wire s3_maint = (s3_kind == `L2K_MAINT);
+
+  // next mshr index, ahead of the allocation broadcast, for the head select
+  wire s3_looks_up = (s3_kind == `L2K_PICK) || (s3_kind == `L2K_PROBE);
+  assign s4_mid_early = s3_looks_up ? s3_mid : s3_hdr[`L2H_MID_LSB+:`L2M_ID_W];
+  assign s4_mid_alloc = s3_looks_up && s3_balloc;
   // a pending line is left until its mshr completes, so the walk works on the others first
   wire [3:0] s3_mpick = (|(s3_msel & ~s3_mpend)) ? s3_mfree : s3_mway;
   wire [3:0] s3_way = s3_maint ? s3_mpick : s3_hway;
@@ -551,11 +558,7 @@ module wbl_l2_pipe_front (
     s3_tc_alloc_ok <= s_tcl_alloc_ok;
     s4_be <= s3_be;
     s4_data <= s3_data;
-    if ((s3_kind == `L2K_PICK) || (s3_kind == `L2K_PROBE)) begin
-      s4_mid <= s3_balloc ? b_alloc_id : s3_mid;
-    end else begin
-      s4_mid <= s3_hdr[`L2H_MID_LSB+:`L2M_ID_W];
-    end
+    s4_mid <= s4_mid_alloc ? b_alloc_id : s4_mid_early;
     s4_sys <= s3_sys;
     s4_tc_stale <= s3_tc_stale || s3_tcmark;
     s3_tc_stale <= s2_tcmark;

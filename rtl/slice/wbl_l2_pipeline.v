@@ -263,6 +263,8 @@ module wbl_l2_pipeline (
   wire [                   `L2E_W-1:0] s4_victim_entry;
   wire                                 s4_mshr_hit;
   wire [                MSHR_ID_W-1:0] s4_mshr_id;
+  wire [                MSHR_ID_W-1:0] s4_mshr_id_early;
+  wire                                 s4_mshr_id_alloc;
   wire                                 s4_tag_cache_hit;
   wire                                 s4_tag_cache_pending;
   wire                                 s4_tag_cache_alloc_ok;
@@ -422,6 +424,8 @@ module wbl_l2_pipeline (
       .s4_ventry      (s4_victim_entry),
       .s4_mhit        (s4_mshr_hit),
       .s4_mid         (s4_mshr_id),
+      .s4_mid_early   (s4_mshr_id_early),
+      .s4_mid_alloc   (s4_mshr_id_alloc),
       .s4_tc_hit      (s4_tag_cache_hit),
       .s4_tc_pend     (s4_tag_cache_pending),
       .s4_tc_alloc_ok (s4_tag_cache_alloc_ok),
@@ -441,6 +445,8 @@ module wbl_l2_pipeline (
       .match_hit        (match_hit),
       .match_id         (match_id),
       .q_id             (query_id),
+      .q_next_id        (s4_mshr_id_early),
+      .q_next_alloc     (s4_mshr_id_alloc),
       .q_valid          (query_valid),
       .q_tenant         (query_tenant),
       .q_tag_only       (query_tag_only),
