@@ -211,6 +211,9 @@ module wbl_axi_mgr (
   // r beats
   reg                     rready_reg;
   reg                     r_valid_reg;
+  reg                     r_fill_reg;
+  reg                     r_write_even_reg;
+  reg                     r_write_odd_reg;
   reg [`WBL_AXI_ID_W-1:0] r_id_reg;
   reg [       DATA_W-1:0] r_data_reg;
   reg                     r_error_reg;
@@ -218,13 +221,24 @@ module wbl_axi_mgr (
 
   assign m_axi_rready = rready_reg;
 
+  // the fill flag and the bank it writes are registered with the beat, because they gate the
+  // offer selection at the head of its longest path
+  wire r_beat_fill = m_axi_rvalid && m_axi_rready && !m_axi_rid[`WBL_AXI_ID_W-1];
+  wire r_beat_odd = slot_of_id_reg[m_axi_rid[ID_W-1:0]][0];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      rready_reg  <= 1'b0;
-      r_valid_reg <= 1'b0;
+      rready_reg       <= 1'b0;
+      r_valid_reg      <= 1'b0;
+      r_fill_reg       <= 1'b0;
+      r_write_even_reg <= 1'b0;
+      r_write_odd_reg  <= 1'b0;
     end else begin
-      rready_reg  <= 1'b1;
-      r_valid_reg <= m_axi_rvalid && m_axi_rready;
+      rready_reg       <= 1'b1;
+      r_valid_reg      <= m_axi_rvalid && m_axi_rready;
+      r_fill_reg       <= r_beat_fill;
+      r_write_even_reg <= r_beat_fill && !r_beat_odd;
+      r_write_odd_reg  <= r_beat_fill && r_beat_odd;
     end
   end
 
@@ -242,7 +256,7 @@ module wbl_axi_mgr (
   wire              tag_fifo_push;
 
   assign r_tag = r_id_reg[`WBL_AXI_ID_W-1];
-  assign r_fill = r_valid_reg && !r_tag;
+  assign r_fill = r_fill_reg;
   assign tag_fifo_push = r_valid_reg && r_tag;
   assign r_slot = r_slot_reg;
   assign r_half = (slot_halves_reg[r_slot] == 2'b11) ? slot_arrived_reg[r_slot][0]
@@ -298,7 +312,7 @@ module wbl_axi_mgr (
 
     for (i = 0; i < SLOTS; i = i + 1) begin
       selectable[i] = slot_busy_reg[i]
-          && (i[0] != r_slot[0] || !r_fill)
+          && !(i[0] ? r_write_odd_reg : r_write_even_reg)
           && ((slot_arrived_reg[i][0] && !slot_queued_reg[i][0] && !slot_done_reg[i][0])
               || (slot_arrived_reg[i][1] && !slot_queued_reg[i][1] && !slot_done_reg[i][1]
                   && (!slot_halves_reg[i][0] || slot_queued_reg[i][0]
@@ -346,7 +360,7 @@ module wbl_axi_mgr (
 
   generate
     for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
-      wire bank_write = r_fill && (r_slot[0] == gb);
+      wire bank_write = (gb == 1) ? r_write_odd_reg : r_write_even_reg;
       wire bank_read = offer_read && (offer_slot[0] == gb);
       wbl_ram_sp #(
           .DEPTH(BANK_DEPTH),
