@@ -187,15 +187,20 @@ module wbl_axi_mgr (
       .grant  (read_grant)
   );
 
-  always @(*) begin : b_step_2
+  // slot number of a one-hot grant, as an or of the granted numbers rather than a priority chain
+  function [SLOT_W-1:0] slot_number;
+    input [SLOTS-1:0] grant;
     integer i;
-
-    read_slot = {SLOT_W{1'b0}};
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (read_grant[i]) begin
-        read_slot = i[SLOT_W-1:0];
+    begin
+      slot_number = {SLOT_W{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_number = slot_number | ({SLOT_W{grant[i]}} & i[SLOT_W-1:0]);
       end
     end
+  endfunction
+
+  always @(*) begin
+    read_slot = slot_number(read_grant);
   end
 
   assign mshr_head = {
@@ -285,6 +290,7 @@ module wbl_axi_mgr (
   // offer selection
   reg  [ SLOTS-1:0] selectable;
   reg  [ SLOTS-1:0] continuing;
+  reg  [ SLOTS-1:0] first_waiting;
   wire [ SLOTS-1:0] preferred;
   wire [ SLOTS-1:0] offer_req;
   reg  [ SLOTS-1:0] refused_reg;
@@ -311,9 +317,10 @@ module wbl_axi_mgr (
     integer i;
 
     for (i = 0; i < SLOTS; i = i + 1) begin
+      first_waiting[i] = slot_arrived_reg[i][0] && !slot_queued_reg[i][0] && !slot_done_reg[i][0];
       selectable[i] = slot_busy_reg[i]
           && !(i[0] ? r_write_odd_reg : r_write_even_reg)
-          && ((slot_arrived_reg[i][0] && !slot_queued_reg[i][0] && !slot_done_reg[i][0])
+          && (first_waiting[i]
               || (slot_arrived_reg[i][1] && !slot_queued_reg[i][1] && !slot_done_reg[i][1]
                   && (!slot_halves_reg[i][0] || slot_queued_reg[i][0]
                       || slot_done_reg[i][0])));
@@ -340,19 +347,11 @@ module wbl_axi_mgr (
       .grant  (offer_grant)
   );
 
-  always @(*) begin : b_step_4
-    integer i;
-
-    offer_slot = {SLOT_W{1'b0}};
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (offer_grant[i]) begin
-        offer_slot = i[SLOT_W-1:0];
-      end
-    end
+  always @(*) begin
+    offer_slot = slot_number(offer_grant);
   end
 
-  assign offer_half = !(slot_arrived_reg[offer_slot][0] && !slot_queued_reg[offer_slot][0]
-                        && !slot_done_reg[offer_slot][0]);
+  assign offer_half = !(|(offer_grant & first_waiting));
 
   // fill buffer banks, bank = slot parity, word = {slot / 2, half}
   wire [DATA_W-1:0] bank_rdata[0:1];
@@ -441,8 +440,11 @@ module wbl_axi_mgr (
     slot_issue_next = slot_issue_reg;
     refused_next    = refused_reg;
 
-    if (mshr_pop) begin
-      slot_issue_next[read_slot] = 1'b0;
+    // the grants set and clear their slots directly, without the slot number
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (mshr_pop && read_grant[i]) begin
+        slot_issue_next[i] = 1'b0;
+      end
     end
 
     if (recirc_valid) begin
@@ -463,8 +465,10 @@ module wbl_axi_mgr (
       slot_queued_next[read_slot_reg][read_half_reg] = 1'b0;
     end
 
-    if (offer_read) begin
-      slot_queued_next[offer_slot][offer_half] = 1'b1;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (offer_read && offer_grant[i]) begin
+        slot_queued_next[i][offer_half] = 1'b1;
+      end
     end
 
     if (direct) begin
