@@ -22,7 +22,12 @@ its sector state.
    * - ``wbl_l2_pipe_front``
      - S0 to S3: slot select, tag read, way compare, victim choice, tag write queue
    * - ``wbl_l2_commit``
-     - S4: the commit decision, every state change, squash
+     - S4: merge of the two decisions below, every state change, squash, the S5
+       slot register and the hold of a line whose atomic result goes around the L2
+   * - ``wbl_l2_commit_pick``
+     - S4 decision of picks, maintenance, probe and walk slots
+   * - ``wbl_l2_commit_drain``
+     - S4 decision of install and answer slots (the head target of an MSHR)
    * - ``wbl_l2_wake``
      - per-tenant wait reason and channel wake
    * - ``wbl_l2_resp``

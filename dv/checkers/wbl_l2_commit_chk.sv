@@ -15,14 +15,14 @@ module wbl_l2_commit_chk (
     input wire [7:0] wbb_space_ok,
     input wire       m_probe_acted,
     input wire       m_probe_line_wait,
-    input wire       c_alloc_valid,
-    input wire       c_park_valid,
-    input wire       c_pop_valid,
-    input wire       c_inst_valid,
-    input wire       tw_valid,
-    input wire       m_tca_valid,
-    input wire       m_tcu_valid,
-    input wire       s4_tc_hit
+    input wire       mshr_alloc_valid,
+    input wire       mshr_park_valid,
+    input wire       mshr_pop_valid,
+    input wire       mshr_install_valid,
+    input wire       tag_write_valid,
+    input wire       m_tag_alloc_valid,
+    input wire       m_tag_update_valid,
+    input wire       s4_tag_cache_hit
 );
 
   localparam [2:0] PICK = 3'd1;
@@ -44,12 +44,12 @@ module wbl_l2_commit_chk (
   // a store that needs its tag line squashes with the allocation of a tag-only mshr
   a_squash_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      squash && !c_alloc_valid |-> !m_reserve_valid && !m_wbb_reserve_valid && !c_park_valid && !tw_valid && !m_tcu_valid)
+      squash && !mshr_alloc_valid |-> !m_reserve_valid && !m_wbb_reserve_valid && !mshr_park_valid && !tag_write_valid && !m_tag_update_valid)
   else $error("squashed request changed state");
 
   a_squash_fetch_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      squash && c_alloc_valid |-> !m_reserve_valid && !c_park_valid && !m_tcu_valid)
+      squash && mshr_alloc_valid |-> !m_reserve_valid && !mshr_park_valid && !m_tag_update_valid)
   else $error("squashed fetch reserved or parked");
 
   // reservations only with space
@@ -64,14 +64,14 @@ module wbl_l2_commit_chk (
   // a maintenance slot (kind 7) reserves for the line it flushes without committing a request
   a_wbb_space :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_wbb_reserve_valid |-> (commit || c_alloc_valid || c_pop_valid || m_probe_acted || kind == 4'd7) &&
+      m_wbb_reserve_valid |-> (commit || mshr_alloc_valid || mshr_pop_valid || m_probe_acted || kind == 4'd7) &&
           wbb_space_ok[m_wbb_reserve_tenant])
   else $error("write-back entry reserved without space");
 
   // a probe changes state only when it acts, and never while its line has a data mshr
   a_probe_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kind == 4'd8 && !m_probe_acted |-> !tw_valid && !m_wbb_reserve_valid)
+      kind == 4'd8 && !m_probe_acted |-> !tag_write_valid && !m_wbb_reserve_valid)
   else $error("probe changed state without acting");
 
   a_probe_after_mshr :
@@ -79,52 +79,52 @@ module wbl_l2_commit_chk (
   else $error("probe acted on a line with a data mshr");
 
   a_tcu_present :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tcu_valid |-> s4_tc_hit)
+  assert property (@(posedge clk) disable iff (!rst_n) m_tag_update_valid |-> s4_tag_cache_hit)
   else $error("tag update to a tag line that is not present");
 
   // mshr allocations and tag-line fetches only on a decided pick or an install
   a_alloc_decided :
-  assert property (@(posedge clk) disable iff (!rst_n) c_alloc_valid |-> kind == PICK && (commit || squash))
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc_valid |-> kind == PICK && (commit || squash))
   else $error("mshr allocated by a slot without a decision");
 
   a_install_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) c_inst_valid |-> kind == INSTALL)
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_install_valid |-> kind == INSTALL)
   else $error("install action from a slot of kind %0d", kind);
 
   a_tca_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_tca_valid |-> c_alloc_valid || c_inst_valid || (kind == PICK && squash))
+      m_tag_alloc_valid |-> mshr_alloc_valid || mshr_install_valid || (kind == PICK && squash))
   else $error("tag-line allocation without an mshr to fetch it for");
 
   a_drain_effects :
-  assert property (@(posedge clk) disable iff (!rst_n) c_pop_valid |-> m_reserve_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_pop_valid |-> m_reserve_valid)
   else $error("target answered without an egress reservation");
 
 endmodule
 
 bind wbl_l2_commit wbl_l2_commit_chk u_wbl_l2_commit_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .kind               (kind),
-    .tenant             (tenant),
-    .commit             (commit),
-    .squash             (squash),
-    .reason             (reason),
-    .m_reserve_valid    (m_reserve_valid),
-    .m_reserve_tenant   (m_reserve_tenant),
-    .m_reserve_flits    (m_reserve_flits),
-    .egress_space_ok    (egress_space_ok),
-    .m_wbb_reserve_valid(m_wbb_reserve_valid),
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .kind                (kind),
+    .tenant              (tenant),
+    .commit              (commit),
+    .squash              (squash),
+    .reason              (reason),
+    .m_reserve_valid     (m_reserve_valid),
+    .m_reserve_tenant    (m_reserve_tenant),
+    .m_reserve_flits     (m_reserve_flits),
+    .egress_space_ok     (egress_space_ok),
+    .m_wbb_reserve_valid (m_wbb_reserve_valid),
     .m_wbb_reserve_tenant(m_wbb_reserve_tenant),
-    .wbb_space_ok       (wbb_space_ok),
-    .m_probe_acted      (m_probe_acted),
-    .m_probe_line_wait  (m_probe_line_wait),
-    .c_alloc_valid      (c_alloc_valid),
-    .c_park_valid       (c_park_valid),
-    .c_pop_valid        (c_pop_valid),
-    .c_inst_valid       (c_inst_valid),
-    .tw_valid           (tw_valid),
-    .m_tca_valid        (m_tca_valid),
-    .m_tcu_valid        (m_tcu_valid),
-    .s4_tc_hit          (s4_tc_hit)
+    .wbb_space_ok        (wbb_space_ok),
+    .m_probe_acted       (m_probe_acted),
+    .m_probe_line_wait   (m_probe_line_wait),
+    .mshr_alloc_valid    (mshr_alloc_valid),
+    .mshr_park_valid     (mshr_park_valid),
+    .mshr_pop_valid      (mshr_pop_valid),
+    .mshr_install_valid  (mshr_install_valid),
+    .tag_write_valid     (tag_write_valid),
+    .m_tag_alloc_valid   (m_tag_alloc_valid),
+    .m_tag_update_valid  (m_tag_update_valid),
+    .s4_tag_cache_hit    (s4_tag_cache_hit)
 );

@@ -548,12 +548,12 @@ module tb_slice_smoke;
       if (u_dut.u_pipeline.u_commit.m_squash_valid)
         $display("%0d squash t%0d ll %h reason %b slot %0d tc %b%b%b mhit %b tcl_wake %b", cycle, u_dut.u_pipeline.u_commit.tenant,
                  u_dut.u_pipeline.u_commit.local_line, u_dut.u_pipeline.u_commit.reason, u_dut.u_pipeline.u_commit.m_squash_slot,
-                 u_dut.u_pipeline.u_commit.s4_tc_hit, u_dut.u_pipeline.u_commit.s4_tc_pend, u_dut.u_pipeline.u_commit.s4_tc_alloc_ok,
-                 u_dut.u_pipeline.u_commit.s4_mhit, u_dut.tag_lookup_wake);
+                 u_dut.u_pipeline.u_commit.s4_tag_cache_hit, u_dut.u_pipeline.u_commit.s4_tag_cache_pending, u_dut.u_pipeline.u_commit.s4_tag_cache_alloc_ok,
+                 u_dut.u_pipeline.u_commit.s4_mshr_hit, u_dut.tag_lookup_wake);
       if (u_dut.u_pipeline.u_commit.kind == 3'd2 || u_dut.u_pipeline.u_commit.kind == 3'd3)
         $display("%0d drain kind %0d mid %0d ll %h pop %b inst %b ok %b", cycle, u_dut.u_pipeline.u_commit.kind,
-                 u_dut.u_pipeline.u_commit.s4_mid, u_dut.u_pipeline.u_commit.local_line, u_dut.u_pipeline.u_commit.c_pop_valid,
-                 u_dut.u_pipeline.u_commit.c_inst_valid, u_dut.u_pipeline.u_commit.c_inst_ok);
+                 u_dut.u_pipeline.u_commit.s4_mshr_id, u_dut.u_pipeline.u_commit.local_line, u_dut.u_pipeline.u_commit.mshr_pop_valid,
+                 u_dut.u_pipeline.u_commit.mshr_install_valid, u_dut.u_pipeline.u_commit.mshr_install_ok);
       if (u_dut.pick_valid || req_valid)
         $display("%0d s0 pick_valid %b ready %b tenant %0d | flit in %b t%0d | s1 kind %0d s4 kind %0d",
                  cycle, u_dut.pick_valid, u_dut.pick_ready, u_dut.pick_tenant, req_valid,
