@@ -6,10 +6,6 @@ module wbl_wbb_chk (
     input wire        s_push_valid,
     input wire        s_tag_push_valid,
     input wire [15:0] wb_valid_reg,
-    input wire [99:0] tt_valid_reg,
-    input wire [99:0] tail_match,
-    input wire        b_valid_reg,
-    input wire        b_found,
     input wire        read_valid_reg,
     input wire        unused_beat_ready,
     input wire        issue,
@@ -24,24 +20,10 @@ module wbl_wbb_chk (
     input wire [15:0] eligible
 );
 
-  // reservations guarantee a buffer entry and a tracking entry for every push
+  // reservations guarantee a buffer entry for every push
   a_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !(&wb_valid_reg))
   else $error("push with a full write-back buffer");
-
-  a_track_free :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !(&tt_valid_reg))
-  else $error("push with a full tracking table");
-
-  // at most one write of a line is the tail of its chain
-  a_one_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> $onehot0(tail_match))
-  else $error("two chain tails for one line");
-
-  // every write response belongs to a tracked write
-  a_response_known :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid_reg |-> b_found)
-  else $error("write response without a tracked write");
 
   // the beat queue always has room for a ram read
   a_beat_room :
@@ -85,10 +67,6 @@ bind wbl_wbb wbl_wbb_chk u_wbl_wbb_chk (
     .s_push_valid     (s_push_valid),
     .s_tag_push_valid (s_tag_push_valid),
     .wb_valid_reg     (wb_valid_reg),
-    .tt_valid_reg     (tt_valid_reg),
-    .tail_match       (tail_match),
-    .b_valid_reg      (b_valid_reg),
-    .b_found          (b_found),
     .read_valid_reg   (read_valid_reg),
     .unused_beat_ready(unused_beat_ready),
     .issue            (issue),

@@ -213,7 +213,7 @@ task automatic wait_writes_idle(int limit = 20000);
     $display("wr_q %0d push_q %0d busy %b valid %b issued %b pred %b spred %b tt_valid %h",
              wr_q.size(), push_q.size(), m_tenant_busy, dut.u_wbb.wb_valid_reg,
              dut.u_wbb.wb_issued_reg, dut.u_wbb.wb_pred_valid_reg, dut.u_wbb.wb_spred_valid_reg,
-             dut.u_wbb.tt_valid_reg);
+             dut.u_wbb.u_track.tt_valid_reg);
     for (int e = 0; e < 16; e++) begin
       if (dut.u_wbb.wb_valid_reg[e])
         $display(
@@ -225,13 +225,13 @@ task automatic wait_writes_idle(int limit = 20000);
         );
     end
     for (int e = 0; e < 100; e++) begin
-      if (dut.u_wbb.tt_valid_reg[e])
+      if (dut.u_wbb.u_track.tt_valid_reg[e])
         $display(
             "track %0d line %h succ %0d pool %0d",
             e,
-            dut.u_wbb.tt_line_reg[e],
-            dut.u_wbb.tt_succ_reg[e],
-            dut.u_wbb.tt_pool_reg[e]
+            dut.u_wbb.u_track.tt_line_reg[e],
+            dut.u_wbb.u_track.tt_succ_reg[e],
+            dut.u_wbb.u_track.tt_pool_reg[e]
         );
     end
     $display("memory aw %0d w %0d b %0d", u_mem.aw_queue.size(), u_mem.w_queue.size(),
@@ -587,7 +587,7 @@ always @(posedge clk) begin
           s_wbb_push_local,
           dut.u_wbb.free_entry,
           dut.u_wbb.free_track,
-          |dut.u_wbb.tail_match,
+          |dut.u_wbb.u_track.tail_match,
           dut.u_wbb.tail_index
       );
     if (dut.u_wbb.b_free) $display("%0d FREE track %0d", cycle, dut.u_wbb.b_track);

@@ -44,3 +44,22 @@ function [`WBL_AXI_ADDR_W-1:0] wbl_tag_line_addr;
   end
 endfunction
 /* verilator lint_on UNUSEDSIGNAL */
+
+// tag-cache set from the low twelve bits of a tag-line number. Sets are indexed by a fold
+// because address strides of a power of two otherwise put every tag line of a stream in one or
+// two sets, and a tenant may hold only one pending line per set.
+function [3:0] wbl_tag_set;
+  input [11:0] tag_line;
+  begin
+    wbl_tag_set = tag_line[3:0] ^ tag_line[7:4] ^ tag_line[11:8];
+  end
+endfunction
+
+// tag-line number rebuilt from a stored address tag and its set
+function [24:0] wbl_tag_number;
+  input [20:0] atag;
+  input [3:0] set;
+  begin
+    wbl_tag_number = {atag, set ^ atag[3:0] ^ atag[7:4]};
+  end
+endfunction

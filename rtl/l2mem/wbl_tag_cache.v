@@ -71,32 +71,9 @@ module wbl_tag_cache (
 
   // background ops: tag stores and dirty victims, eight in the queue
   localparam OP_CNT_W = 4;
-  localparam [OP_CNT_W-1:0] OP_REFUSE = 4'd5;
   localparam [1:0] KIND_STORE = 2'd0;
   localparam [1:0] KIND_VICTIM = 2'd1;
   localparam [1:0] KIND_STORE_WB = 2'd2;
-
-  // lookups are refused once background work has waited this long for the ram
-  localparam STARVE_W = 4;
-  localparam [STARVE_W-1:0] STARVE_LIMIT = 4'd8;
-
-  // Sets are indexed by a fold of the tag-line number. Address strides of a power of two
-  // otherwise put every tag line of a stream in one or two sets, and a tenant may hold only one
-  // pending line per set. The fold is undone from the stored tag wherever a line number is needed.
-  function [SET_W-1:0] set_of;
-    input [3*SET_W-1:0] tln;
-    begin
-      set_of = tln[3:0] ^ tln[7:4] ^ tln[11:8];
-    end
-  endfunction
-
-  function [TLN_W-1:0] tln_of;
-    input [ATAG_W-1:0] atag;
-    input [SET_W-1:0] set;
-    begin
-      tln_of = {atag, set ^ atag[3:0] ^ atag[7:4]};
-    end
-  endfunction
 
   // line state
   reg [LINES-1:0] valid_reg;
@@ -144,108 +121,74 @@ module wbl_tag_cache (
     end
   endfunction
 
-  reg  [     STARVE_W-1:0] starve_reg;
-  wire [     OP_CNT_W-1:0] op_count;
-  wire                     op_victims;
+  wire [          OP_CNT_W-1:0] op_count;
+  wire                          op_victims;
 
-  // s2 and s3 lookup stages
-  reg                      s2_valid_reg;
-  reg                      s2_refused_reg;
-  reg                      s2_hit_reg;
-  reg                      s2_pending_reg;
-  reg                      s2_alloc_reg;
-  reg  [      INDEX_W-1:0] s2_index_reg;
-  reg  [        OFF_W-1:0] s2_off_reg;
-  reg  [`WBL_TENANT_W-1:0] s2_tenant_reg;
-  reg  [        TLN_W-1:0] s2_tln_reg;
-  reg                      s3_valid_reg;
-  reg                      s3_refused_reg;
-  reg                      s3_alloc_reg;
-  reg                      s3_hit_reg;
-  reg  [      INDEX_W-1:0] s3_index_reg;
-  reg  [        OFF_W-1:0] s3_off_reg;
-  reg  [`WBL_TENANT_W-1:0] s3_tenant_reg;
-  reg  [        TLN_W-1:0] s3_tln_reg;
-
-  // s1 lookup
-  wire [        SET_W-1:0] l_set;
-  wire [        SET_W-1:0] a_set;
-  wire [       ATAG_W-1:0] l_atag;
-  wire [        TLN_W-1:0] l_tln;
-  reg  [         WAYS-1:0] l_match;
-  reg  [         WAYS-1:0] l_valid;
-  reg  [         WAYS-1:0] l_pending;
-  reg  [         WAYS-1:0] l_tenant_pending;
-  reg  [        WAY_W-1:0] l_way;
-  wire                     l_hit;
-  wire                     l_is_pending;
-  wire                     l_conflict;
-  wire                     l_refused;
-  wire                     l_alloc_ok;
-  wire                     starving;
-
-  assign l_set  = set_of(s_tcl_local[16:5]);
-  assign l_atag = s_tcl_local[29:9];
-  assign l_tln  = s_tcl_local[29:5];
+  // lookup, s1 to s3
+  wire [             SET_W-1:0] l_set;
+  wire                          l_hit;
+  wire [             WAY_W-1:0] l_way;
+  reg  [              WAYS-1:0] l_valid;
+  reg  [              WAYS-1:0] l_pending;
+  reg  [       WAYS*ATAG_W-1:0] l_atag;
+  reg  [WAYS*`WBL_TENANT_W-1:0] l_owner;
+  wire                          background_wait;
+  wire                          s2_valid_reg;
+  wire                          s2_refused_reg;
+  wire                          s2_hit_reg;
+  wire                          s2_pending_reg;
+  wire                          s2_alloc_reg;
+  wire [           INDEX_W-1:0] s2_index_reg;
+  wire                          s3_valid_reg;
+  wire                          s3_refused_reg;
+  wire                          s3_hit_reg;
+  wire [           INDEX_W-1:0] s3_index_reg;
+  wire [             OFF_W-1:0] s3_off_reg;
+  wire [     `WBL_TENANT_W-1:0] s3_tenant_reg;
 
   always @(*) begin : b_step_1
     integer i;
 
-    l_way = {WAY_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
       l_valid[i] = valid_reg[{l_set, i[WAY_W-1:0]}];
       l_pending[i] = pending_reg[{l_set, i[WAY_W-1:0]}];
-      l_match[i] = (l_valid[i] || l_pending[i]) && (atag_reg[{l_set, i[WAY_W-1:0]}] == l_atag);
-      l_tenant_pending[i] = l_pending[i] && (owner_reg[{l_set, i[WAY_W-1:0]}] == s_tcl_tenant);
-      if (l_match[i]) begin
-        l_way = i[WAY_W-1:0];
-      end
+      l_atag[i*ATAG_W+:ATAG_W] = atag_reg[{l_set, i[WAY_W-1:0]}];
+      l_owner[i*`WBL_TENANT_W+:`WBL_TENANT_W] = owner_reg[{l_set, i[WAY_W-1:0]}];
     end
   end
 
-  assign l_hit = |(l_match & l_valid);
-  assign l_is_pending = |(l_match & l_pending);
-
-  // an older request of the same tenant may still allocate another line of this set
-  assign l_conflict =
-      (s2_valid_reg && s2_alloc_reg && (s2_tenant_reg == s_tcl_tenant)
-       && (s2_index_reg[INDEX_W-1:WAY_W] == l_set) && (s2_tln_reg != l_tln))
-      || (s3_valid_reg && s3_alloc_reg && (s3_tenant_reg == s_tcl_tenant)
-          && (s3_index_reg[INDEX_W-1:WAY_W] == l_set) && (s3_tln_reg != l_tln))
-      || (s_tca_valid && (s_tca_tenant == s_tcl_tenant) && (a_set == l_set)
-          && (s_tca_local[29:5] != l_tln));
-
-  assign starving = (starve_reg >= STARVE_LIMIT);
-  assign l_refused = starving || (op_count >= OP_REFUSE) || l_conflict;
-  assign l_alloc_ok = !l_hit && !l_is_pending && !(|l_tenant_pending) && !(&l_pending);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
-      s3_valid_reg <= 1'b0;
-    end else begin
-      s2_valid_reg <= s_tcl_valid;
-      s3_valid_reg <= s2_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    s2_refused_reg <= l_refused;
-    s2_hit_reg     <= l_hit && !l_refused;
-    s2_pending_reg <= l_is_pending && !l_refused;
-    s2_alloc_reg   <= l_alloc_ok && !l_refused;
-    s2_index_reg   <= {l_set, l_way};
-    s2_off_reg     <= s_tcl_local[4:0];
-    s2_tenant_reg  <= s_tcl_tenant;
-    s2_tln_reg     <= l_tln;
-    s3_refused_reg <= s2_refused_reg;
-    s3_alloc_reg   <= s2_alloc_reg;
-    s3_hit_reg     <= s2_hit_reg;
-    s3_index_reg   <= s2_index_reg;
-    s3_off_reg     <= s2_off_reg;
-    s3_tenant_reg  <= s2_tenant_reg;
-    s3_tln_reg     <= s2_tln_reg;
-  end
+  wbl_tag_lookup u_lookup (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_tcl_valid      (s_tcl_valid),
+      .s_tcl_local      (s_tcl_local),
+      .s_tcl_tenant     (s_tcl_tenant),
+      .m_s1_set         (l_set),
+      .m_s1_hit         (l_hit),
+      .m_s1_way         (l_way),
+      .s_way_valid      (l_valid),
+      .s_way_pending    (l_pending),
+      .s_way_atag       (l_atag),
+      .s_way_owner      (l_owner),
+      .s_op_count       (op_count),
+      .s_op_hold        (1'b0),
+      .s_background_wait(background_wait),
+      .s_tca_valid      (s_tca_valid),
+      .s_tca_number     (s_tca_local[29:5]),
+      .s_tca_tenant     (s_tca_tenant),
+      .s2_valid_reg     (s2_valid_reg),
+      .s2_refused_reg   (s2_refused_reg),
+      .s2_hit_reg       (s2_hit_reg),
+      .s2_pending_reg   (s2_pending_reg),
+      .s2_alloc_reg     (s2_alloc_reg),
+      .s2_index_reg     (s2_index_reg),
+      .s3_valid_reg     (s3_valid_reg),
+      .s3_refused_reg   (s3_refused_reg),
+      .s3_hit_reg       (s3_hit_reg),
+      .s3_index_reg     (s3_index_reg),
+      .s3_off_reg       (s3_off_reg),
+      .s3_tenant_reg    (s3_tenant_reg)
+  );
 
   assign m_tcl_hit      = s2_valid_reg && s2_hit_reg;
   assign m_tcl_pending  = s2_valid_reg && s2_pending_reg;
@@ -294,7 +237,7 @@ module wbl_tag_cache (
 
   assign lookup_read = s2_valid_reg && s2_hit_reg;
   assign fill_index = s_tfill_line;
-  assign fill_tln = tln_of(atag_reg[fill_index], fill_index[INDEX_W-1:WAY_W]);
+  assign fill_tln = wbl_tag_number(atag_reg[fill_index], fill_index[INDEX_W-1:WAY_W]);
   assign fill_blocked = tcf_imm || join_drain || (s_tca_valid && (s_tca_local[29:5] == fill_tln));
   assign fill_wants_port = s_tfill_valid && !fill_blocked;
   assign op_port = !lookup_read && op_wants_port && (!fill_wants_port || !turn_reg);
@@ -315,19 +258,13 @@ module wbl_tag_cache (
       .rdata(ram_rdata)
   );
 
+  assign background_wait = (op_wants_port || fill_wants_port) && !(op_port || fill_port);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      turn_reg   <= 1'b0;
-      starve_reg <= {STARVE_W{1'b0}};
-    end else begin
-      if (op_port || fill_port) begin
-        turn_reg <= fill_port;
-      end
-      if (op_port || fill_port || !(op_wants_port || fill_wants_port)) begin
-        starve_reg <= {STARVE_W{1'b0}};
-      end else if (!starving) begin
-        starve_reg <= starve_reg + 1'b1;
-      end
+      turn_reg <= 1'b0;
+    end else if (op_port || fill_port) begin
+      turn_reg <= fill_port;
     end
   end
 
@@ -352,9 +289,10 @@ module wbl_tag_cache (
   wire [INDEX_W-1:0] u_index;
   wire               u_enqueue;
 
+  wire [  SET_W-1:0] a_set;
   wire [        4:0] unused_tca_off;
   assign unused_tca_off = s_tca_local[4:0];
-  assign a_set = set_of(s_tca_local[16:5]);
+  assign a_set = wbl_tag_set(s_tca_local[16:5]);
   assign a_atag = s_tca_local[29:9];
 
   always @(*) begin : b_step_2
@@ -383,7 +321,7 @@ module wbl_tag_cache (
   assign a_dirty_victim = a_alloc && valid_reg[a_index] && dirty_reg[a_index];
 
   // tag store target
-  assign u_set          = set_of(s_tcu_local[16:5]);
+  assign u_set          = wbl_tag_set(s_tcu_local[16:5]);
 
   always @(*) begin : b_step_3
     integer i;
@@ -411,7 +349,7 @@ module wbl_tag_cache (
   wire [  TLN_W-1:0] a_evict_tln;
 
   assign a_evict     = a_alloc && valid_reg[a_index];
-  assign a_evict_tln = tln_of(atag_reg[a_index], a_set);
+  assign a_evict_tln = wbl_tag_number(atag_reg[a_index], a_set);
 
   wbl_tag_history u_history (
       .clk           (clk),
@@ -428,60 +366,28 @@ module wbl_tag_cache (
   assign u_redirect = s_tcu_valid && !(|u_present) && history_match;
 
   // fetch requests, held back while any dirty victim is still on its way to the buffer
-  reg                trd_valid_reg;
-  reg  [INDEX_W-1:0] trd_line_reg;
-  reg  [  TLN_W-1:0] trd_tln_reg;
-  reg  [INDEX_W-1:0] fetch_index;
-  wire [  LINES-1:0] fetch_grant;
-  wire               fetch_load;
-
   wire [  LINES-1:0] fetch_ready;
+  wire               fetch_load;
+  wire [INDEX_W-1:0] fetch_index;
+  wire [  TLN_W-1:0] fetch_tln;
 
   assign fetch_ready = fetch_reg & ~history_mask;
-  assign fetch_load  = (|fetch_ready) && !op_victims && (!trd_valid_reg || m_trd_ready);
+  assign fetch_tln   = wbl_tag_number(atag_reg[fetch_index], fetch_index[INDEX_W-1:WAY_W]);
 
-  // round robin, so a line is never passed over by later allocations
-  wbl_rr_arb #(
-      .N(LINES)
-  ) u_fetch_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (fetch_ready),
-      .advance(fetch_load),
-      .grant  (fetch_grant)
+  wbl_tag_fetch u_fetch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_tag_base(cfg_tag_base),
+      .s_ready     (fetch_ready),
+      .s_hold      (op_victims),
+      .m_load      (fetch_load),
+      .m_index     (fetch_index),
+      .s_number    (fetch_tln),
+      .m_trd_valid (m_trd_valid),
+      .m_trd_ready (m_trd_ready),
+      .m_trd_line  (m_trd_line),
+      .m_trd_addr  (m_trd_addr)
   );
-
-  always @(*) begin : b_step_6
-    integer i;
-
-    fetch_index = {INDEX_W{1'b0}};
-    for (i = 0; i < LINES; i = i + 1) begin
-      if (fetch_grant[i]) begin
-        fetch_index = i[INDEX_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      trd_valid_reg <= 1'b0;
-    end else if (fetch_load) begin
-      trd_valid_reg <= 1'b1;
-    end else if (m_trd_ready) begin
-      trd_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fetch_load) begin
-      trd_line_reg <= fetch_index;
-      trd_tln_reg  <= tln_of(atag_reg[fetch_index], fetch_index[INDEX_W-1:WAY_W]);
-    end
-  end
-
-  assign m_trd_valid = trd_valid_reg;
-  assign m_trd_line  = trd_line_reg;
-  assign m_trd_addr  = wbl_tag_line_addr(cfg_tag_base, {trd_tln_reg, 5'b0});
 
   // line state updates
   always @(*) begin : b_step_7
@@ -564,7 +470,7 @@ module wbl_tag_cache (
   assign op_push = u_enqueue || u_redirect || a_dirty_victim;
   assign op_kind = a_dirty_victim ? KIND_VICTIM : u_redirect ? KIND_STORE_WB : KIND_STORE;
   assign op_push_index = a_dirty_victim ? a_index : u_redirect ? history_index : u_index;
-  assign op_tln = a_dirty_victim ? tln_of(atag_reg[a_index], a_set) : s_tcu_local[29:5];
+  assign op_tln = a_dirty_victim ? wbl_tag_number(atag_reg[a_index], a_set) : s_tcu_local[29:5];
   assign s3_ram_tags = ram_rdata[{s3_off_reg, 4'b0000}+:TAGS_W];
 
   wbl_tag_ops u_ops (

@@ -59,7 +59,6 @@ module wbl_wbb (
   // sizes
   localparam ENTRIES = 16;
   localparam ENTRY_W = 4;
-  localparam TRACK = 100;
   localparam TRACK_W = 7;
   localparam TENANTS = `WBL_NUM_TENANT;
   localparam POOL_W = 4;
@@ -68,7 +67,6 @@ module wbl_wbb (
   localparam HALF_BITS = `WBL_HALF_BITS;
   localparam HALF_BYTES = `WBL_HALF_BYTES;
   localparam RAM_W = HALF_BITS + HALF_BYTES;
-  localparam SEQ_W = 8;
 
   // write command and beat queues
   localparam CMD_W = `WBL_AXI_ID_W + `WBL_AXI_ADDR_W + 8;
@@ -96,20 +94,7 @@ module wbl_wbb (
   reg  [        ENTRIES-1:0] wb_stored_reg       [        0:1];
   reg  [        ENTRIES-1:0] wb_stored_next      [        0:1];
 
-  // write tracking table
-  reg  [          TRACK-1:0] tt_valid_reg;
-  reg  [          TRACK-1:0] tt_valid_next;
-  reg  [          TRACK-1:0] tt_succ_reg;
-  reg  [          TRACK-1:0] tt_succ_next;
-  reg  [          TRACK-1:0] tt_sys_reg;
-  reg  [          TRACK-1:0] tt_high_reg;
-  reg  [         LINE_W-1:0] tt_line_reg         [  0:TRACK-1];
-  reg  [         POOL_W-1:0] tt_pool_reg         [  0:TRACK-1];
-  reg  [          SEQ_W-1:0] tt_seq_reg          [  0:TRACK-1];
-
   // system write order
-  reg  [          SEQ_W-1:0] sys_accepted_reg    [0:TENANTS-1];
-  reg  [          SEQ_W-1:0] sys_done_reg        [0:TENANTS-1];
   reg  [        TENANTS-1:0] sys_last_valid_reg;
   reg  [        TENANTS-1:0] sys_last_valid_next;
   reg  [        ENTRY_W-1:0] sys_last_reg        [0:TENANTS-1];
@@ -124,6 +109,7 @@ module wbl_wbb (
   wire [`WBL_LINE_BYTES-1:0] push_strb;
   wire                       push_sys;
   wire [                1:0] push_halves;
+  wire                       push_high;
   wire [  `WBL_TENANT_W-1:0] push_tenant;
 
   assign push_tag = s_tag_push_valid && s_tag_push_ready;
@@ -138,12 +124,12 @@ module wbl_wbb (
   // a line without any strobe still goes out as one empty beat
   assign push_halves[1] = |push_strb[2*HALF_BYTES-1:HALF_BYTES];
   assign push_halves[0] = (|push_strb[HALF_BYTES-1:0]) || !push_halves[1];
+  assign push_high = (push_halves == 2'b10);
 
   assign s_tag_push_ready = !s_push_valid && tag_room;
 
-  // free buffer entry and free tracking entry
+  // free buffer entry
   reg [ENTRY_W-1:0] free_entry;
-  reg [TRACK_W-1:0] free_track;
 
   always @(*) begin : b_step_1
     integer i;
@@ -156,102 +142,44 @@ module wbl_wbb (
     end
   end
 
-  always @(*) begin : b_step_2
-    integer i;
+  // write tracking table and responses
+  wire [TRACK_W-1:0] free_track;
+  wire               tail_valid;
+  wire [TRACK_W-1:0] tail_index;
+  wire               b_free;
+  wire [TRACK_W-1:0] b_track;
+  wire [ POOL_W-1:0] b_pool;
 
-    free_track = {TRACK_W{1'b0}};
-    for (i = TRACK - 1; i >= 0; i = i - 1) begin
-      if (!tt_valid_reg[i]) begin
-        free_track = i[TRACK_W-1:0];
-      end
-    end
-  end
-
-  // tail of the push line's write chain
-  reg [  TRACK-1:0] tail_match;
-  reg [TRACK_W-1:0] tail_index;
-
-  always @(*) begin : b_step_3
-    integer i;
-
-    tail_index = {TRACK_W{1'b0}};
-    for (i = 0; i < TRACK; i = i + 1) begin
-      tail_match[i] = tt_valid_reg[i] && !tt_succ_reg[i] && (tt_line_reg[i] == push_line);
-      if (tail_match[i]) begin
-        tail_index = i[TRACK_W-1:0];
-      end
-    end
-  end
-
-  // write responses
-  reg                      b_valid_reg;
-  reg  [`WBL_AXI_ID_W-1:0] b_id_reg;
-  reg                      b_error_reg;
-  reg  [      TRACK_W-1:0] b_track;
-  reg                      b_found;
-  wire [`WBL_TENANT_W-1:0] b_tenant;
-  wire                     b_is_sys;
-  reg                      bready_reg;
-
-  // slverr and decerr both have bit 1 set
-  wire                     unused_bresp;
-  assign unused_bresp = m_axi_bresp[0];
-  assign m_axi_bready = bready_reg;
-  assign b_is_sys     = b_id_reg[`WBL_AXI_ID_W-1];
-  assign b_tenant     = b_id_reg[`WBL_TENANT_W-1:0];
-
-  // a system response retires the oldest outstanding system write of its tenant
-  always @(*) begin : b_step_4
-    integer i;
-
-    b_track = b_id_reg[TRACK_W-1:0];
-    b_found = !b_is_sys;
-    if (b_is_sys) begin
-      for (i = 0; i < TRACK; i = i + 1) begin
-        if (tt_valid_reg[i] && tt_sys_reg[i] && (tt_pool_reg[i] == {1'b0, b_tenant})
-            && (tt_seq_reg[i] == sys_done_reg[b_tenant])) begin
-          b_track = i[TRACK_W-1:0];
-          b_found = 1'b1;
-        end
-      end
-    end
-  end
-
-  wire b_free;
-  assign b_free = b_valid_reg && b_found;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bready_reg  <= 1'b0;
-      b_valid_reg <= 1'b0;
-      b_id_reg    <= {`WBL_AXI_ID_W{1'b0}};
-      b_error_reg <= 1'b0;
-    end else begin
-      bready_reg  <= 1'b1;
-      b_valid_reg <= m_axi_bvalid && m_axi_bready;
-      b_id_reg    <= m_axi_bid;
-      b_error_reg <= m_axi_bresp[1];
-    end
-  end
-
-  // error report
-  reg                       error_valid_reg;
-  reg [`WBL_AXI_ADDR_W-1:0] error_addr_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      error_valid_reg <= 1'b0;
-      error_addr_reg  <= {`WBL_AXI_ADDR_W{1'b0}};
-    end else begin
-      error_valid_reg <= b_free && b_error_reg;
-      if (b_free && b_error_reg) begin
-        error_addr_reg <= {tt_line_reg[b_track], tt_high_reg[b_track], 6'b0};
-      end
-    end
-  end
-
-  assign m_error_valid = error_valid_reg;
-  assign m_error_addr  = error_addr_reg;
+  wbl_wbb_track u_track (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_push_valid    (push),
+      .s_push_tenant   (push_tenant),
+      .s_push_line     (push_line),
+      .s_push_pool     (push_pool),
+      .s_push_sys      (push_sys),
+      .s_push_high     (push_high),
+      .m_free_track    (free_track),
+      .m_tail_valid    (tail_valid),
+      .m_tail_index    (tail_index),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_resp_free     (b_free),
+      .m_resp_track    (b_track),
+      .m_resp_pool     (b_pool),
+      .s_check_local   (s_check_local),
+      .m_check_busy    (m_check_busy),
+      .s_gate_local    (s_gate_local),
+      .m_gate_busy     (m_gate_busy),
+      .s_mark          (s_mark),
+      .m_marked_busy   (m_marked_busy),
+      .sys_accepted_seq(sys_accepted_seq),
+      .sys_done_seq    (sys_done_seq),
+      .m_error_valid   (m_error_valid),
+      .m_error_addr    (m_error_addr)
+  );
 
   // issue: oldest order is not needed, chains keep line and system order
   wire [ENTRIES-1:0] eligible;
@@ -458,8 +386,6 @@ module wbl_wbb (
     wb_issued_next      = wb_issued_reg;
     wb_pred_valid_next  = wb_pred_valid_reg;
     wb_spred_valid_next = wb_spred_valid_reg;
-    tt_valid_next       = tt_valid_reg;
-    tt_succ_next        = tt_succ_reg;
     sys_last_valid_next = sys_last_valid_reg;
     for (i = 0; i < 2; i = i + 1) begin
       wb_stored_next[i] = wb_stored_reg[i];
@@ -473,7 +399,6 @@ module wbl_wbb (
 
     // a write response releases the writes chained behind it
     if (b_free) begin
-      tt_valid_next[b_track] = 1'b0;
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if (wb_pred_reg[i] == b_track) begin
           wb_pred_valid_next[i] = 1'b0;
@@ -503,14 +428,9 @@ module wbl_wbb (
     if (push) begin
       wb_valid_next[free_entry] = 1'b1;
       wb_issued_next[free_entry] = 1'b0;
-      wb_pred_valid_next[free_entry] = (|tail_match) && !(b_free && (b_track == tail_index));
+      wb_pred_valid_next[free_entry] = tail_valid && !(b_free && (b_track == tail_index));
       wb_spred_valid_next[free_entry] = push_sys && sys_last_valid_reg[push_tenant]
           && !(issue && (issue_entry == sys_last_reg[push_tenant]));
-      tt_valid_next[free_track] = 1'b1;
-      tt_succ_next[free_track] = 1'b0;
-      if (|tail_match) begin
-        tt_succ_next[tail_index] = 1'b1;
-      end
       if (push_sys) begin
         sys_last_valid_next[push_tenant] = 1'b1;
       end
@@ -523,8 +443,6 @@ module wbl_wbb (
       wb_issued_reg      <= {ENTRIES{1'b0}};
       wb_pred_valid_reg  <= {ENTRIES{1'b0}};
       wb_spred_valid_reg <= {ENTRIES{1'b0}};
-      tt_valid_reg       <= {TRACK{1'b0}};
-      tt_succ_reg        <= {TRACK{1'b0}};
       sys_last_valid_reg <= {TENANTS{1'b0}};
       wb_stored_reg[0]   <= {ENTRIES{1'b0}};
       wb_stored_reg[1]   <= {ENTRIES{1'b0}};
@@ -535,8 +453,6 @@ module wbl_wbb (
       wb_issued_reg      <= wb_issued_next;
       wb_pred_valid_reg  <= wb_pred_valid_next;
       wb_spred_valid_reg <= wb_spred_valid_next;
-      tt_valid_reg       <= tt_valid_next;
-      tt_succ_reg        <= tt_succ_next;
       sys_last_valid_reg <= sys_last_valid_next;
     end
   end
@@ -551,64 +467,16 @@ module wbl_wbb (
       wb_line_reg[free_entry]   <= push_line;
       wb_halves_reg[free_entry] <= push_halves;
       wb_sys_reg[free_entry]    <= push_sys;
-      tt_line_reg[free_track]   <= push_line;
-      tt_pool_reg[free_track]   <= push_pool;
-      tt_sys_reg[free_track]    <= push_sys;
-      tt_high_reg[free_track]   <= (push_halves == 2'b10);
-      tt_seq_reg[free_track]    <= sys_accepted_reg[push_tenant];
       if (push_sys) begin
         sys_last_reg[push_tenant] <= free_entry;
       end
     end
   end
 
-  // writes outstanding at a mark, each cleared by its own response
-  reg [TRACK-1:0] marked_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      marked_reg <= {TRACK{1'b0}};
-    end else if (s_mark) begin
-      marked_reg <= tt_valid_next;
-    end else begin
-      marked_reg <= marked_reg & tt_valid_next;
-    end
-  end
-
-  assign m_marked_busy = |marked_reg;
-
-  // sequence counters
-  always @(posedge clk) begin : b_step_7
-    integer i;
-
-    if (!rst_n) begin
-      for (i = 0; i < TENANTS; i = i + 1) begin
-        sys_accepted_reg[i] <= {SEQ_W{1'b0}};
-        sys_done_reg[i]     <= {SEQ_W{1'b0}};
-      end
-    end else begin
-      if (push_sys) begin
-        sys_accepted_reg[push_tenant] <= sys_accepted_reg[push_tenant] + 1'b1;
-      end
-      if (b_free && b_is_sys) begin
-        sys_done_reg[b_tenant] <= sys_done_reg[b_tenant] + 1'b1;
-      end
-    end
-  end
-
-  generate
-    for (gi = 0; gi < TENANTS; gi = gi + 1) begin : g_seq
-      assign sys_accepted_seq[gi*SEQ_W+:SEQ_W] = sys_accepted_reg[gi];
-      assign sys_done_seq[gi*SEQ_W+:SEQ_W]     = sys_done_reg[gi];
-    end
-  endgenerate
-
   // space accounting
   wire [POOL_W-1:0] w_done_pool;
-  wire [POOL_W-1:0] b_pool;
 
   assign w_done_pool = wb_pool_reg[w_entry];
-  assign b_pool      = tt_pool_reg[b_track];
 
   wbl_wbb_space u_space (
       .clk              (clk),
@@ -625,36 +493,5 @@ module wbl_wbb (
       .m_tenant_busy    (m_tenant_busy),
       .m_tag_room       (tag_room)
   );
-
-  // write tracking lookups
-  reg check_match;
-  reg gate_match;
-  reg check_busy_reg;
-
-  always @(*) begin : b_step_10
-    integer i;
-
-    check_match = push && (push_line == s_check_local);
-    gate_match  = push && (push_line == s_gate_local);
-    for (i = 0; i < TRACK; i = i + 1) begin
-      if (tt_valid_reg[i] && (tt_line_reg[i] == s_check_local)) begin
-        check_match = 1'b1;
-      end
-      if (tt_valid_reg[i] && (tt_line_reg[i] == s_gate_local)) begin
-        gate_match = 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      check_busy_reg <= 1'b0;
-    end else begin
-      check_busy_reg <= check_match;
-    end
-  end
-
-  assign m_check_busy = check_busy_reg;
-  assign m_gate_busy  = gate_match;
 
 endmodule

@@ -1,0 +1,160 @@
+`include "wbl_defs.vh"
+
+module wbl_tag_lookup (
+    input wire clk,
+    input wire rst_n,
+
+    // lookup in s1
+    input  wire                         s_tcl_valid,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] s_tcl_local,
+    input  wire [    `WBL_TENANT_W-1:0] s_tcl_tenant,
+    output wire [                  3:0] m_s1_set,
+    output wire                         m_s1_hit,
+    output reg  [                  2:0] m_s1_way,
+
+    // ways of the s1 set
+    input wire [  7:0] s_way_valid,
+    input wire [  7:0] s_way_pending,
+    input wire [167:0] s_way_atag,
+    input wire [ 23:0] s_way_owner,
+
+    // refusal causes
+    input wire [              3:0] s_op_count,
+    input wire                     s_op_hold,
+    input wire                     s_background_wait,
+    input wire                     s_tca_valid,
+    input wire [             24:0] s_tca_number,
+    input wire [`WBL_TENANT_W-1:0] s_tca_tenant,
+
+    // s2 and s3 stages
+    output reg                     s2_valid_reg,
+    output reg                     s2_refused_reg,
+    output reg                     s2_hit_reg,
+    output reg                     s2_pending_reg,
+    output reg                     s2_alloc_reg,
+    output reg [              6:0] s2_index_reg,
+    output reg                     s3_valid_reg,
+    output reg                     s3_refused_reg,
+    output reg                     s3_hit_reg,
+    output reg [              6:0] s3_index_reg,
+    output reg [              4:0] s3_off_reg,
+    output reg [`WBL_TENANT_W-1:0] s3_tenant_reg
+);
+
+  `include "wbl_functions.vh"
+
+  localparam WAYS = 8;
+  localparam INDEX_W = 7;
+  localparam SET_W = 4;
+  localparam WAY_W = 3;
+  localparam ATAG_W = 21;
+  localparam TLN_W = ATAG_W + SET_W;
+  localparam OFF_W = 5;
+
+  // background ops: tag stores and dirty victims, eight in the queue
+  localparam [3:0] OP_REFUSE = 4'd5;
+
+  // lookups are refused once background work has waited this long for the ram
+  localparam STARVE_W = 4;
+  localparam [STARVE_W-1:0] STARVE_LIMIT = 4'd8;
+
+  reg  [     STARVE_W-1:0] starve_reg;
+  reg  [        OFF_W-1:0] s2_off_reg;
+  reg  [`WBL_TENANT_W-1:0] s2_tenant_reg;
+  reg  [        TLN_W-1:0] s2_tln_reg;
+  reg                      s3_alloc_reg;
+  reg  [        TLN_W-1:0] s3_tln_reg;
+
+  // s1 compare
+  wire [        SET_W-1:0] l_set;
+  wire [        SET_W-1:0] a_set;
+  wire [       ATAG_W-1:0] l_atag;
+  wire [        TLN_W-1:0] l_tln;
+  reg  [         WAYS-1:0] l_match;
+  reg  [         WAYS-1:0] l_tenant_pending;
+  wire                     l_hit;
+  wire                     l_is_pending;
+  wire                     l_conflict;
+  wire                     l_refused;
+  wire                     l_alloc_ok;
+  wire                     starving;
+
+  assign l_set  = wbl_tag_set(s_tcl_local[16:5]);
+  assign a_set  = wbl_tag_set(s_tca_number[11:0]);
+  assign l_atag = s_tcl_local[29:9];
+  assign l_tln  = s_tcl_local[29:5];
+
+  always @(*) begin : b_compare
+    integer i;
+
+    m_s1_way = {WAY_W{1'b0}};
+    for (i = 0; i < WAYS; i = i + 1) begin
+      l_match[i] = (s_way_valid[i] || s_way_pending[i]) && (s_way_atag[i*ATAG_W+:ATAG_W] == l_atag);
+      l_tenant_pending[i] = s_way_pending[i]
+          && (s_way_owner[i*`WBL_TENANT_W+:`WBL_TENANT_W] == s_tcl_tenant);
+      if (l_match[i]) begin
+        m_s1_way = i[WAY_W-1:0];
+      end
+    end
+  end
+
+  assign l_hit = |(l_match & s_way_valid);
+  assign l_is_pending = |(l_match & s_way_pending);
+
+  // an older request of the same tenant may still allocate another line of this set
+  assign l_conflict =
+      (s2_valid_reg && s2_alloc_reg && (s2_tenant_reg == s_tcl_tenant)
+       && (s2_index_reg[INDEX_W-1:WAY_W] == l_set) && (s2_tln_reg != l_tln))
+      || (s3_valid_reg && s3_alloc_reg && (s3_tenant_reg == s_tcl_tenant)
+          && (s3_index_reg[INDEX_W-1:WAY_W] == l_set) && (s3_tln_reg != l_tln))
+      || (s_tca_valid && (s_tca_tenant == s_tcl_tenant) && (a_set == l_set)
+          && (s_tca_number != l_tln));
+
+  assign starving = (starve_reg >= STARVE_LIMIT);
+  assign l_refused = starving || (s_op_count >= OP_REFUSE) || s_op_hold || l_conflict;
+  assign l_alloc_ok = !l_hit && !l_is_pending && !(|l_tenant_pending) && !(&s_way_pending);
+
+  assign m_s1_set = l_set;
+  assign m_s1_hit = l_hit;
+
+  // background starvation count
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      starve_reg <= {STARVE_W{1'b0}};
+    end else if (!s_background_wait) begin
+      starve_reg <= {STARVE_W{1'b0}};
+    end else if (!starving) begin
+      starve_reg <= starve_reg + 1'b1;
+    end
+  end
+
+  // s2 and s3
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s_tcl_valid;
+      s3_valid_reg <= s2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_refused_reg <= l_refused;
+    s2_hit_reg     <= l_hit && !l_refused;
+    s2_pending_reg <= l_is_pending && !l_refused;
+    s2_alloc_reg   <= l_alloc_ok && !l_refused;
+    s2_index_reg   <= {l_set, m_s1_way};
+    s2_off_reg     <= s_tcl_local[4:0];
+    s2_tenant_reg  <= s_tcl_tenant;
+    s2_tln_reg     <= l_tln;
+    s3_refused_reg <= s2_refused_reg;
+    s3_alloc_reg   <= s2_alloc_reg;
+    s3_hit_reg     <= s2_hit_reg;
+    s3_index_reg   <= s2_index_reg;
+    s3_off_reg     <= s2_off_reg;
+    s3_tenant_reg  <= s2_tenant_reg;
+    s3_tln_reg     <= s2_tln_reg;
+  end
+
+endmodule
