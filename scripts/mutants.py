@@ -74,33 +74,52 @@ def context_of(lines, index):
     return json.dumps({"above": above, "below": below})
 
 
-def locate(lines, row):
-    """Index of the row's line: its text, then the most matching neighbours, then the nearest."""
-    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    if len(matches) <= 1:
-        return matches[0] if matches else None
+def choose(copies, row, need_context=False):
+    """The copy (lines, index, where) of the row's line that the stored context picks.
+
+    Returns the copy and None, or None and why none can be picked. A single copy is taken as
+    it stands unless need_context asks for matching neighbours too. Among several, the one
+    whose neighbours match best is taken, and a tie is reported, never settled by the old
+    line number.
+    """
+    if not copies:
+        return None, "line gone"
+    if len(copies) == 1 and not need_context:
+        return copies[0], None
     stored = json.loads(row.get("context") or "{}")
     want_above = stored.get("above", [])
     want_below = stored.get("below", [])
-    if not want_above and not want_below:
-        return None
 
-    def score(index):
-        above, below = neighbours(lines, index)
+    def score(copy):
+        above, below = neighbours(copy[0], copy[1])
         hits = sum(a == b for a, b in zip(above, want_above))
         hits += sum(a == b for a, b in zip(below, want_below))
         return hits
 
-    scores = {i: score(i) for i in matches}
-    best = max(scores.values())
+    scores = [score(c) for c in copies]
+    best = max(scores)
+    tied = [c for c, n in zip(copies, scores) if n == best]
     if best == 0:
-        return None
-    tied = [i for i in matches if scores[i] == best]
-    line = int(row["line"]) - 1
-    tied.sort(key=lambda i: abs(i - line))
-    if len(tied) > 1 and abs(tied[0] - line) == abs(tied[1] - line):
-        return None
-    return tied[0]
+        return None, f"{len(copies)} copies of its text, none with its neighbours"
+    if len(tied) > 1:
+        where = ", ".join(c[2] for c in tied)
+        return None, f"{len(copies)} copies of its text, neighbours match equally at {where}"
+    return tied[0], None
+
+
+def copies_in(path, row):
+    lines = path.read_text().splitlines() if path.exists() else []
+    name = path.relative_to(ROOT)
+    return [(lines, i, f"{name}:{i + 1}") for i, text in enumerate(lines)
+            if text.strip() == row["old"]]
+
+
+def place(lines, row):
+    """Index of the row's line in lines, and None or why it cannot be placed."""
+    copies = [(lines, i, f"line {i + 1}") for i, text in enumerate(lines)
+              if text.strip() == row["old"]]
+    copy, problem = choose(copies, row)
+    return (copy[1] if copy else None), problem
 
 
 def read_table():
@@ -155,33 +174,36 @@ def draw(opts):
 def refresh(opts):
     """Point every row at its line again and store its current neighbours."""
     rows = read_table()
+    unplaced = 0
     for row in rows:
         path = ROOT / row["file"]
         lines = path.read_text().splitlines() if path.exists() else []
-        index = locate(lines, row)
+        index, problem = place(lines, row)
 
-        # a module split moves lines to a new file of the same folder
+        # a module split moves lines to another file of the same folder
+        if problem == "line gone":
+            others = [c for other in sorted(path.parent.glob("*.v")) if other != path
+                      for c in copies_in(other, row)]
+            copy, problem = choose(others, row)
+            if copy:
+                lines, index, where = copy
+                moved_to = where.rpartition(":")[0]
+                print(f"mutant {row['id']} {row['file']}: moved to {moved_to}")
+                row["file"] = moved_to
+            elif others:
+                problem = f"line gone from its file; elsewhere in the folder {problem}"
         if index is None:
-            found = []
-            for other in sorted(path.parent.glob("*.v")):
-                if other != path:
-                    other_lines = other.read_text().splitlines()
-                    other_index = locate(other_lines, row)
-                    if other_index is not None:
-                        found.append((other, other_lines, other_index))
-            if len(found) == 1:
-                other, lines, index = found[0]
-                print(f"mutant {row['id']} {row['file']}: moved to {other.relative_to(ROOT)}")
-                row["file"] = str(other.relative_to(ROOT))
-        if index is None:
-            print(f"mutant {row['id']} {row['file']}:{row['line']} line gone")
+            print(f"mutant {row['id']} {row['file']}:{row['line']} not placed, {problem}; row left as it was")
+            unplaced += 1
             continue
         if index + 1 != int(row["line"]):
             print(f"mutant {row['id']} {row['file']}: line {row['line']} is now {index + 1}")
         row["line"] = str(index + 1)
         row["context"] = context_of(lines, index)
     write_table(rows)
-    return 0
+    if unplaced:
+        print(f"mutants: {unplaced} rows not placed, fix them by hand")
+    return 1 if unplaced else 0
 
 
 def run_row(row, optimise, seconds):
@@ -193,9 +215,9 @@ def run_row(row, optimise, seconds):
         shutil.copytree(ROOT / item, work / item)
     target = work / row["file"]
     lines = target.read_text().splitlines()
-    index = locate(lines, row)
+    index, problem = place(lines, row)
     if index is None:
-        return row, "line gone", None, 0.0
+        return row, problem, None, 0.0
     lines[index] = lines[index].replace(row["old"], row["new"])
     target.write_text("\n".join(lines) + "\n")
     test, _, define = row["test"].partition("+")
