@@ -84,8 +84,9 @@ $(BUILD)/model/%: model/%.m
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
 
+# without DESIGN, the whole design: each block of wbl_top once, then the top over their abstracts
 synth:
-	$(MAKE) -C syn synth DESIGN=$(DESIGN)
+	$(if $(filter file,$(origin DESIGN)),$(MAKE) -C syn whole,$(MAKE) -C syn synth DESIGN=$(DESIGN))
 
 pnr:
 	$(MAKE) -C syn pnr DESIGN=$(DESIGN)

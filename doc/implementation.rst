@@ -26,9 +26,15 @@ Target               Action
 ``synth``            Array list, Yosys synthesis of ``DESIGN``, timing report
 ``synth-arrays``     The list of register arrays over 4,096 bits alone
 ``synth-timing``     The timing report alone, on an existing netlist
+``synth-abstract``   Abstract LEF view of ``DESIGN`` (see `Whole design`_)
+``whole``            Every block of ``wbl_top``, then the top over their
+                     abstracts, then the table of the whole design
 ``pnr``              The stock flow through detailed route (``route`` target)
 ``clean-design``     Removes the build folders of ``DESIGN``
 ===================  ===========================================================
+
+``make synth`` at the top of the repository runs ``whole`` when ``DESIGN`` is
+not given, and ``synth`` of ``DESIGN`` otherwise.
 
 ``DESIGN`` (or ``DESIGN_NAME``) is any module of the RTL. ``NUM_CORES`` defaults
 to 3 and ``BUILD_DIR`` to ``build/syn``. The flow folders follow the usual
@@ -50,6 +56,37 @@ with ideal clocks and no wire load, so it is optimistic by the wire delay and
 the buffering that placement adds, and a unit needs a margin here to close
 after placement.
 
+Whole design
+------------
+
+The whole design is synthesized and timed hierarchically by ``make synth``
+without ``DESIGN``. Each distinct module that ``wbl_top`` instantiates
+(``wbl_slice``, ``wbl_l1``, ``wbl_xbar_req``, ``wbl_xbar_rsp``, ``wbl_ctrl`` and
+``wbl_probe_router``, listed once as ``WBL_BLOCKS`` in ``syn/config.mk``) is run
+once through the stock flow synthesis with the project's one configuration and
+constraint file, exactly as ``make -C syn synth DESIGN=<module>`` runs it, and
+gets its own timing report with the 30 percent port budgets. ``syn/abstract.tcl``
+then writes an abstract LEF view of the module, whose only use is to give
+OpenROAD a master with the module's pins. Its size is the module's cell area at
+50 percent utilization, and its pins are not placed for routing. ``wbl_top`` is
+synthesized last with those modules as black boxes (``SYNTH_BLACKBOXES``), and
+its timing report covers the top's own logic and ports. The blocks have no
+timing model at the top, so a path between two blocks is timed only as the
+output budget of one and the input budget of the other. Timing models from
+``write_timing_model`` were tried and dropped, because the one of ``wbl_slice``
+had not finished after 15 minutes.
+
+``syn/whole.tcl`` writes ``wbl_whole.txt`` to the reports folder of
+``wbl_top``. It has one row per module with its instance count under the top,
+its cells (macros included), macros, worst setup slack at WC and failing
+endpoints, and a total row. The totals are each module's figure times its
+instance count, and the total slack is the worst of all rows. The blocks run
+one after another, because ``wbl_slice`` alone needs about 10 GB.
+
+Each block is timed once for all of its instances. The sixteen L1s and the
+eight slices take their index from a constant port, which the block run does
+not propagate, so the figures are those of the generic block.
+
 Configuration
 -------------
 
@@ -70,11 +107,14 @@ Setting                     Value and reason
 ``SYNTH_HDL_FRONTEND``      ``slang``
 ``SYNTH_SLANG_ARGS``        ``--no-implicit-memories``
 ``SYNTH_ARGS``              ``-noabc``
-``SYNTH_HIERARCHICAL``      1 for ``wbl_xbar_req``, ``wbl_l1``, ``wbl_slice``
-                            and ``wbl_top``, 0 otherwise
+``SYNTH_HIERARCHICAL``      1 for ``wbl_xbar_req``, ``wbl_l1`` and
+                            ``wbl_slice``, 0 otherwise
+``SYNTH_BLACKBOXES``        ``WBL_BLOCKS`` for ``wbl_top``, empty otherwise
 ``ADDER_MAP_FILE``          Empty
-``ADDITIONAL_LEFS``         The unit's ``fakeram7_*`` views from the platform
-``ADDITIONAL_LIBS``         The matching Liberty files from the platform
+``ADDITIONAL_LEFS``         The unit's ``fakeram7_*`` views from the platform,
+                            or for ``wbl_top`` the abstract views of its blocks
+``ADDITIONAL_LIBS``         The matching Liberty files from the platform, none
+                            for ``wbl_top``
 ``CORNER``, ``CORNERS``     ``WC``, and ``WC BC``
 ``WC_LIB_FILES``            Platform WC cells and ``ADDITIONAL_LIBS``
 ``BC_LIB_FILES``            Platform BC cells and ``ADDITIONAL_LIBS``
@@ -274,6 +314,31 @@ at the AXI manager's read ID register and the atomics ALU's write output. The
 commit decision and the write-back space check must be separated by a register
 stage, which has not been done. Its array list is given under
 `Register arrays`_.
+
+The same target on a later main, run as the first step of ``make synth``, gave
+589,664 cells and 152 macros, failing by 1,266.7 ps on 24,065 endpoints with the
+same worst path (depth 65, into ``u_wbb/u_space/m_space_ok``). Its netlist was
+then queried for the paths from the other two failing start points:
+
+* From ``u_axi_mgr/r_id_reg`` the worst path fails by 1,001.6 ps. It runs from
+  the tag bit of the ID through the fill flag into the bank mask of every slot,
+  the priority classes of the offer, the 76-way round-robin (about 625 ps), and
+  then a chain of 19 ``AO21`` cells (about 600 ps) that the priority encoder of
+  the grant became, to the read address of a fill buffer macro and to
+  ``slot_queued_reg``.
+* From the write flag of the atomics ALU (``u_alu/m_write``) the worst path
+  fails by 737.6 ps into the address pins of the data RAMs. Of its 2,427 ps,
+  184 ps are in ``wbl_l2_amo`` and 2,093 ps are one ``AO221x1`` of the RAM port
+  multiplexer in ``wbl_l2_resp`` driving the address pins of all 64 data macros
+  (about 5 fF each). Synthesis does not buffer macro pins, because ABC sees them
+  as outputs with a fixed load, so this is mostly missing buffering that
+  placement adds. The same net starts every path into those address pins.
+
+The AXI manager now registers the fill flag and the bank it writes with the R
+beat, turns the slot number of the read and offer grants into an or of the
+granted numbers, and takes the offer half and the slot updates from the one-hot
+grant. Nothing was changed for the ALU path. Neither has been synthesized
+again.
 
 The ``pnr`` target was run on ``wbl_slice_ingress`` with ``NUM_CORES=3``.
 Floorplan, macro placement, pin placement and placement finished in 14 minutes.
@@ -544,6 +609,19 @@ reads in the same cycle. Inside the slice this path starts and ends at
 registers of the front and the commit stage, so it is longer than measured
 here, and it must be cut in the RTL before the slice can close. The other groups fail by -144.4 ps
 (``installed_reg`` to ``d_amo``) and -52.1 ps (``c_pop_id`` to ``parked_reg``).
+
+The second attempt at the ``q_head`` path registers the head. It is selected a
+cycle early from the index that S4 will hold (``q_next_id``, from
+``s4_mid_early`` of the front) by reading the four target slots of that entry
+and picking the head or the one after it, and is then corrected for the answer,
+park or allocation committed in the same cycle (see
+``doc/microarchitecture/slice.rst``). ``q_head`` then comes from a flop, and
+the late commit signals only drive the last multiplexers before it. The head
+fields of every entry (tenant, write-back and atomic flags) are also selected
+per entry, so the drain offer (``d_amo``, ``d_tenant``) and the answered
+tenant's ``parked_reg`` count take one 96-way selection instead of two. This
+version has not been synthesized, so the figure of the path is still the
+-313.7 ps of the first attempt.
 
 Register arrays
 ~~~~~~~~~~~~~~~

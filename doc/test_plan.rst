@@ -60,6 +60,12 @@ Invariants
        size.
      - slice unit test ``mshr_reserved``, ``inv_mshr_reserved`` and the
        pipeline model
+   * - The target head that commit reads is the head of the queried MSHR.
+     - The head is registered a cycle ahead of its use. ``wbl_l2_mshr_chk``
+       asserts that it equals the head slot of the queried MSHR's target list
+       whenever that list is not empty.
+     - every slice and top-level test (mutant row 32, killed by
+       ``slice/random_1``)
 
 Required corner cases
 ---------------------

@@ -1,6 +1,7 @@
 # unit synthesis, timing and layout through the OpenROAD flow scripts (asap7)
 #   make -C syn synth DESIGN=wbl_xbar_req
 #   make -C syn pnr   DESIGN=wbl_xbar_req
+#   make -C syn whole
 
 SYN_DIR   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO      := $(abspath $(SYN_DIR)/..)
@@ -17,7 +18,13 @@ ORFS = $(MAKE) --no-print-directory -C $(BUILD_DIR) -f $(FLOW_HOME)/Makefile \
 REPORTS = $(BUILD_DIR)/reports/asap7/$(DESIGN)/base
 LOGS    = $(BUILD_DIR)/logs/asap7/$(DESIGN)/base
 
-.PHONY: synth synth-arrays synth-timing pnr clean-design
+.PHONY: synth synth-arrays synth-timing synth-abstract whole pnr clean-design
+
+# one synthesis at a time, because wbl_slice alone needs about 10 GB
+.NOTPARALLEL:
+
+# the blocks of the top, as listed in config.mk
+WBL_BLOCKS := $(shell sed -n 's/^export WBL_BLOCKS = //p' $(SYN_DIR)/config.mk)
 
 synth:
 	@mkdir -p $(BUILD_DIR)
@@ -35,6 +42,19 @@ synth-arrays:
 synth-timing:
 	$(ORFS) run RUN_SCRIPT=$(SYN_DIR)/timing.tcl RUN_LOG_NAME_STEM=1_3_wbl_timing
 	@cat $(REPORTS)/wbl_timing_summary.txt
+
+# timing model and abstract LEF of a block, read by the top's run
+synth-abstract:
+	$(ORFS) run RUN_SCRIPT=$(SYN_DIR)/abstract.tcl RUN_LOG_NAME_STEM=1_4_wbl_abstract
+
+# every block of the top once, then the top over their abstracts, then the table
+whole:
+	@for block in $(WBL_BLOCKS); do \
+	  $(MAKE) -f $(SYN_DIR)/Makefile synth synth-abstract DESIGN=$$block || exit 1; \
+	done
+	$(MAKE) -f $(SYN_DIR)/Makefile synth DESIGN=wbl_top
+	$(ORFS) DESIGN=wbl_top run RUN_SCRIPT=$(SYN_DIR)/whole.tcl RUN_LOG_NAME_STEM=1_5_wbl_whole
+	@cat $(BUILD_DIR)/reports/asap7/wbl_top/base/wbl_whole.txt
 
 # through detailed route, for runs outside CI
 pnr:

@@ -47,7 +47,7 @@ export SYNTH_SLANG_ARGS = --no-implicit-memories
 export ADDER_MAP_FILE =
 
 # large units are mapped module by module, so that ABC sees one copy of each
-WBL_HIER_UNITS = wbl_xbar_req wbl_l1 wbl_slice wbl_top
+WBL_HIER_UNITS = wbl_xbar_req wbl_l1 wbl_slice
 ifneq ($(filter $(DESIGN_NAME),$(WBL_HIER_UNITS)),)
   export SYNTH_HIERARCHICAL ?= 1
 endif
@@ -87,6 +87,18 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# the top over the abstracts of its blocks
+# wbl_top is read with every module it instantiates as a black box. Each block stands in
+# through the abstract LEF written by syn/abstract.tcl after its own run, which has no timing
+# model, so the top's timing covers its own logic and ports only.
+export WBL_BLOCKS = wbl_slice wbl_l1 wbl_xbar_req wbl_xbar_rsp wbl_ctrl wbl_probe_router
+ifeq ($(DESIGN_NAME),wbl_top)
+  WBL_BLOCK_DIR = $(WORK_HOME)/results/asap7
+  export SYNTH_BLACKBOXES = $(WBL_BLOCKS)
+  export ADDITIONAL_LEFS = $(foreach b,$(WBL_BLOCKS),$(WBL_BLOCK_DIR)/$(b)/base/$(b).lef)
+  export ADDITIONAL_LIBS =
+endif
 
 # floorplan and placement
 export CORE_UTILIZATION ?= 40

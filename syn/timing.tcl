@@ -11,7 +11,11 @@ group_path -name in2reg -from $data_inputs -to [all_registers]
 group_path -name reg2out -from [all_registers] -to [all_outputs]
 group_path -name in2out -from $data_inputs -to [all_outputs]
 
+# a design without a constrained path reports an infinite slack
 proc ps { seconds } {
+  if {abs($seconds) > 1.0} {
+    return "none"
+  }
   return [format "%.1f" [expr {$seconds * 1e12}]]
 }
 
@@ -42,11 +46,17 @@ proc worst_path { group } {
     [ps [$path_end slack]] $depth $start $end]
 }
 
+# the abstracts of the top's blocks are counted in their own runs
 set block [ord::get_db_block]
-set cells [llength [$block getInsts]]
+set cells 0
 set macros 0
 foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock]} {
+  set master [$inst getMaster]
+  if {[lsearch -exact $::env(WBL_BLOCKS) [$master getName]] >= 0} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
     incr macros
   }
 }

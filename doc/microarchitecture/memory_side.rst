@@ -169,7 +169,9 @@ take one. The pipeline may change the read it presents while ``s_rd_ready`` is l
 The data is kept in two ``wbl_ram_sp`` banks of 76 words of 512 bits. A line lives in
 the bank given by its index parity, half *h* at word ``{index[6:1], h}``. Lines are
 given out alternately from the two banks, and a beat is read for the pipeline only
-from the bank that the incoming R beat does not write in that cycle.
+from the bank that the incoming R beat does not write in that cycle. The fill flag of
+the beat and the bank it writes are registered with the beat, so that this mask comes
+from flops.
 
 Offering fills
 ~~~~~~~~~~~~~~

@@ -223,6 +223,12 @@ A load to a line with a live MSHR parks in one of the MSHR's four target slots. 
 squashes instead when the slots are full, the MSHR is a tag-only or stale MSHR, or
 the load is a system-scope acquire load of a system-attribute line.
 
+The commit stage reads the head of the queried MSHR's target list (``q_head``) from a
+register. The head is selected in S3 for the index that S4 will hold
+(``s4_mid_early`` of the front, or the entry allocated in that cycle when
+``s4_mid_alloc`` is set), and corrected for the answer, park or allocation that S4
+commits in the same cycle. The MSHR checker asserts that it equals the live head.
+
 Otherwise the load misses and allocates an MSHR, provided the tenant is below its
 ``cfg_quota`` and an entry is free (its four reserved entries first, then the 64
 shared ones). The way is chosen at commit:
