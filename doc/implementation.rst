@@ -87,6 +87,54 @@ Each block is timed once for all of its instances. The sixteen L1s and the
 eight slices take their index from a constant port, which the block run does
 not propagate, so the figures are those of the generic block.
 
+The first run of ``make synth`` was made on a copy of main with
+``NUM_CORES=2`` under a 10 GB memory limit. It was restarted twice: the copy's
+constraint file had been replaced during the ``wbl_slice`` run, which made the
+flow start that block again, and a timing script was replaced while it was
+being read. The blocks that were not finished were run again by the same
+targets, and the ``wbl_slice`` netlist and report of the first pass were kept.
+The blocks finished so far:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 10 8 12 12
+
+   * - Module
+     - Instances
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Failing endpoints
+   * - ``wbl_slice``
+     - 8
+     - 589,664
+     - 152
+     - -1,266.7
+     - 24,065
+   * - ``wbl_xbar_rsp``
+     - 1
+     - 96,024
+     - 0
+     - -198.2
+     - 35
+   * - ``wbl_ctrl``
+     - 1
+     - 26,690
+     - 2
+     - +202.3
+     - 0
+   * - ``wbl_probe_router``
+     - 1
+     - 433
+     - 0
+     - +397.4
+     - 0
+
+``wbl_xbar_req``, ``wbl_l1`` and ``wbl_top`` had not finished when this was
+written, so the whole table (``wbl_whole.txt``) and the design totals have not
+been produced and are not given here. ``wbl_xbar_rsp`` had +10 ps on an earlier
+main and now fails by 198.2 ps. Its path was not examined.
+
 Configuration
 -------------
 
@@ -565,12 +613,8 @@ request, and the latter lengthens the credit loop again.
 Slice modules
 ~~~~~~~~~~~~~
 
-The whole slice fails timing by 1,598.7 ps (see above), so the slice figures
-per module, each with the 30 percent port budget, hide the paths between its
-modules. The sixteen L1s and the eight slices are now one module each, with
-their index on a constant input port, but the flow still maps every instance
-of the whole design on its own, and ``make synth`` of the whole design was not
-run.
+The whole slice fails timing (see above), so the slice figures per module,
+each with the 30 percent port budget, hide the paths between its modules.
 
 .. list-table::
    :header-rows: 1

@@ -6,6 +6,11 @@ foreach lib $::env(ADDITIONAL_LIBS) {
   read_liberty -lib $lib
   lappend slang_args --blackboxed-module [file rootname [file tail $lib]]
 }
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach module $::env(SYNTH_BLACKBOXES) {
+    lappend slang_args --blackboxed-module $module
+  }
+}
 foreach dir $::env(VERILOG_INCLUDE_DIRS) {
   lappend slang_args -I$dir
 }
