@@ -187,20 +187,14 @@ module wbl_axi_mgr (
       .grant  (read_grant)
   );
 
-  // slot number of a one-hot grant, as an or of the granted numbers rather than a priority chain
-  function [SLOT_W-1:0] slot_number;
-    input [SLOTS-1:0] grant;
+  // slot number of the one-hot grant, as an or of the granted numbers rather than a priority chain
+  always @(*) begin : b_step_2
     integer i;
-    begin
-      slot_number = {SLOT_W{1'b0}};
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        slot_number = slot_number | ({SLOT_W{grant[i]}} & i[SLOT_W-1:0]);
-      end
-    end
-  endfunction
 
-  always @(*) begin
-    read_slot = slot_number(read_grant);
+    read_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      read_slot = read_slot | ({SLOT_W{read_grant[i]}} & i[SLOT_W-1:0]);
+    end
   end
 
   assign mshr_head = {
@@ -347,8 +341,13 @@ module wbl_axi_mgr (
       .grant  (offer_grant)
   );
 
-  always @(*) begin
-    offer_slot = slot_number(offer_grant);
+  always @(*) begin : b_step_4
+    integer i;
+
+    offer_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      offer_slot = offer_slot | ({SLOT_W{offer_grant[i]}} & i[SLOT_W-1:0]);
+    end
   end
 
   assign offer_half = !(|(offer_grant & first_waiting));
