@@ -9,7 +9,7 @@ BUILD        := build
 JOBS         ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all check lint test elab model mutants synth pnr clean
+.PHONY: all check ci lint test elab model mutants synth pnr clean
 
 # one unit at a time through the OpenROAD flow (outside CI)
 DESIGN       ?= wbl_slice_ingress
@@ -63,13 +63,18 @@ $(BUILD)/elab/%.log:
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS)
 
-# lint, elaboration and the tests on one pool of slots, as CI runs them
+# lint, elaboration and the tests on one pool of slots
 LINT_SLOTS   ?= 2
+CHECK_STEPS  := --step "lint:$(LINT_SLOTS)=$(MAKE) --no-print-directory lint JOBS=$(LINT_SLOTS)" \
+                --step "elab:1=$(MAKE) --no-print-directory elab"
 
 check:
-	python3 scripts/run_tests.py --jobs $(JOBS) \
-	  --step "lint:$(LINT_SLOTS)=$(MAKE) --no-print-directory lint JOBS=$(LINT_SLOTS)" \
-	  --step "elab:1=$(MAKE) --no-print-directory elab"
+	python3 scripts/run_tests.py --jobs $(JOBS) $(CHECK_STEPS)
+
+# the check and the mutant rows on the same pool, as CI runs them; each row starts once its
+# unit is built and keeps that build's objects
+ci:
+	python3 scripts/run_tests.py --jobs $(JOBS) --mutants $(CHECK_STEPS)
 
 MODELS := scope_protocol slice_pipeline
 

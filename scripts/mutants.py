@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import hashlib
 import json
+import os
 import pathlib
 import re
 import shutil
@@ -206,7 +207,12 @@ def refresh(opts):
     return 1 if unplaced else 0
 
 
-def run_row(row, optimise, seconds):
+def run_row(row, optimise, seconds, base=None):
+    """Apply the row to a copy of the tree and run its test there.
+
+    Returns the verdict, the line it was applied to and the wall and cpu seconds. base is
+    the folder of the test step's builds, whose unchanged objects the mutant build keeps.
+    """
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
@@ -217,14 +223,14 @@ def run_row(row, optimise, seconds):
     lines = target.read_text().splitlines()
     index, problem = place(lines, row)
     if index is None:
-        return row, problem, None, 0.0
+        return problem, None, 0.0, 0.0
     lines[index] = lines[index].replace(row["old"], row["new"])
     target.write_text("\n".join(lines) + "\n")
     test, _, define = row["test"].partition("+")
     extra = ["--define", define] if define else []
 
     # the objects of the test step's build are kept wherever the mutant leaves the c++ alone
-    base = ROOT / "build" / "test"
+    base = pathlib.Path(base) if base else ROOT / "build" / "test"
     if optimise == "auto" and not define and (base / test.split("/")[0] / "wbl_build.json").exists():
         extra += ["--reuse", str(base)]
     else:
@@ -232,10 +238,12 @@ def run_row(row, optimise, seconds):
     command = [sys.executable, "scripts/run_tests.py", "--jobs", "1", "--only", test,
                "--build", "build/test", f"--timeout={seconds}", *extra]
     start = time.monotonic()
-    result = subprocess.run(command, cwd=work, capture_output=True, text=True)
+    with open(work / "run.log", "w") as log:
+        proc = subprocess.Popen(command, cwd=work, stdout=log, stderr=subprocess.STDOUT)
+        _, _, usage = os.wait4(proc.pid, 0)
     elapsed = time.monotonic() - start
-    out = result.stdout
-    (work / "run.log").write_text(out + result.stderr)
+    cpu = usage.ru_utime + usage.ru_stime
+    out = (work / "run.log").read_text(errors="replace")
     if "BUILD FAILED" in out:
         verdict = "does not build"
     elif re.search(r"^TIMEOUT ", out, re.M):
@@ -246,11 +254,16 @@ def run_row(row, optimise, seconds):
         verdict = "killed"
     else:
         verdict = "no result"
-    return row, verdict, index + 1, elapsed
+    return verdict, index + 1, elapsed, cpu
+
+
+def ci_rows(include_pending=False):
+    return [r for r in read_table() if r["status"] == "ci"
+            or include_pending and r["status"] == "pending"]
 
 
 def run(opts):
-    rows = [r for r in read_table() if r["status"] == "ci" or opts.all and r["status"] == "pending"]
+    rows = ci_rows(opts.all)
     if opts.ids:
         rows = [r for r in rows if r["id"] in opts.ids.split(",")]
     if not rows:
@@ -259,13 +272,13 @@ def run(opts):
     started = time.monotonic()
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs)) as pool:
-        jobs = [pool.submit(run_row, r, opts.optimise, opts.timeout) for r in rows]
+        jobs = {pool.submit(run_row, r, opts.optimise, opts.timeout): r for r in rows}
         for job in concurrent.futures.as_completed(jobs):
-            row, verdict, line, elapsed = job.result()
-            waived = row["status"].startswith("waived")
+            row = jobs[job]
+            verdict, line, elapsed, cpu = job.result()
             where = f"{row['file']}:{line or row['line']}"
-            print(f"mutant {row['id']} {where} {verdict} [{elapsed:.0f} s]", flush=True)
-            if verdict != "killed" and not waived:
+            print(f"mutant {row['id']} {where} {verdict} [{elapsed:.0f} s, cpu {cpu:.0f} s]", flush=True)
+            if verdict != "killed":
                 bad += 1
     print(f"mutants: {time.monotonic() - started:.0f} s")
     print(f"{len(rows) - bad} passed, {bad} failed")

@@ -15,6 +15,8 @@ import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+# wall seconds of every test and mutant row in a full run, so that the longest start first
+SECONDS_PATH = ROOT / "scripts" / "test_seconds.json"
 UNITS = ["top", "slice", "slice_smoke", "l2mem", "l1", "xbar", "ctrl", "amo"]
 WATCH_SECONDS = 900
 
@@ -33,6 +35,10 @@ OPTIMISE = {
     "amo": "-O0",
 }
 BUILD_SLOTS = {"top": 4}
+
+# modules replicated under a testbench that are verilated and compiled once, as hierarchical
+# blocks, each with the file list of the checkers bound inside it
+BLOCKS = {}
 
 
 def read_known(path):
@@ -78,13 +84,16 @@ def timed(cmd, log, timeout=None, append=False):
     return code, time.monotonic() - start, usage.ru_utime + usage.ru_stime
 
 
-def signature(cmd, make_flags):
+def signature(commands, make_flags, build_dir):
     """Everything that decides the object files of a build, apart from the sources."""
     tools = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
     tools += subprocess.run(["c++", "--version"], capture_output=True, text=True).stdout
-    words = [w for i, w in enumerate(cmd) if "-Mdir" not in cmd[max(i - 1, 0):i + 1]
-             and "-j" not in cmd[max(i - 1, 0):i + 1]]
-    return json.dumps({"tools": tools, "command": words, "make": make_flags}, indent=1) + "\n"
+    words = []
+    for cmd in commands:
+        words.append([w.replace(str(build_dir), "{build}") for i, w in enumerate(cmd)
+                      if "-Mdir" not in cmd[max(i - 1, 0):i + 1]
+                      and "-j" not in cmd[max(i - 1, 0):i + 1]])
+    return json.dumps({"tools": tools, "commands": words, "make": make_flags}, indent=1) + "\n"
 
 
 def reuse_objects(base, build_dir):
@@ -93,38 +102,55 @@ def reuse_objects(base, build_dir):
     Verilator rewrites every output file, so make would recompile them all. An unchanged
     file gets back the time stamp of its twin in base, and the objects, dependency files
     and precompiled headers of base are copied next to it, so make compiles only what
-    differs.
+    differs. The folder of each hierarchical block is treated the same way. Makefiles keep
+    their new stamps, because the hierarchical makefile verilates again whatever is older
+    than its sources.
     """
     kept = 0
     for path in build_dir.iterdir():
         twin = base / path.name
-        if path.suffix in (".cpp", ".h", ".mk", ".dat") and twin.is_file():
+        if path.is_dir() and twin.is_dir():
+            kept += reuse_objects(twin, path)
+        elif path.suffix in (".cpp", ".h") and twin.is_file():
             if filecmp.cmp(path, twin, shallow=False):
                 stamp = twin.stat()
                 os.utime(path, ns=(stamp.st_atime_ns, stamp.st_mtime_ns))
                 kept += path.suffix == ".cpp"
     for twin in base.iterdir():
-        if twin.suffix in (".o", ".d", ".gch") and not (build_dir / twin.name).exists():
+        if twin.suffix in (".o", ".d", ".gch", ".a") and not (build_dir / twin.name).exists():
             shutil.copy2(twin, build_dir / twin.name)
     return kept
 
 
 def build(unit, build_dir, jobs, define=None, optimise=None, reuse=None):
     level = optimise or OPTIMISE.get(unit, "-O1")
-    cmd = ["verilator", "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "-O2", "-j", str(jobs), "+incdir+rtl/include",
-           "--x-assign", "unique", "--x-initial", "unique",
-           "--output-groups", "0",
-           "-f", "rtl/wbl.f", "-f", f"dv/{unit}/files.f", "--top-module", f"tb_{unit}",
-           "-Mdir", str(build_dir)]
-    make_flags = [f"OPT_FAST={level}", "OPT_SLOW=-O0", f"OPT_GLOBAL={level}"]
+    options = ["--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
+               "-j", str(jobs), "+incdir+rtl/include", "--x-assign", "unique",
+               "--x-initial", "unique", "--output-groups", "0"]
+    sources = ["-f", "rtl/wbl.f"]
     if define:
-        cmd.append(f"+define+{define}")
+        sources.append(f"+define+{define}")
         if define == "WBL_ASAP7_MACROS":
-            cmd += ["-f", "rtl/lib/asap7.f"]
+            sources += ["-f", "rtl/lib/asap7.f"]
+
+    # each block is verilated on its own with its checkers, and the testbench sees its wrapper
+    blocks = BLOCKS.get(unit, {})
+    commands = []
+    for module, listing in blocks.items():
+        commands.append(["verilator", "--cc", *options, *sources, "-f", listing,
+                         "--prefix", f"V{module}", "--mod-prefix", f"V{module}",
+                         "--top-module-encoded", module, "--lib-create", module,
+                         "--hierarchical-child", "1", "--hierarchical-block", f"{module},{module}",
+                         "-Mdir", str(build_dir / f"V{module}")])
+    wrappers = [str(build_dir / f"V{module}" / f"{module}.sv") for module in blocks]
+    marks = [word for module in blocks for word in ("--hierarchical-block", f"{module},{module}")]
+    commands.append(["verilator", "--main", "--exe", *options, *wrappers, *sources,
+                     "-f", f"dv/{unit}/files.f", *marks, "--top-module", f"tb_{unit}",
+                     "-Mdir", str(build_dir)])
+    make_flags = [f"OPT_FAST={level}", "OPT_SLOW=-O0", f"OPT_GLOBAL={level}"]
     log = build_dir.parent / f"{build_dir.name}_build.log"
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    stamp = signature(cmd, make_flags)
+    stamp = signature(commands, make_flags, build_dir)
 
     # an earlier build of the same signature lends its objects
     previous = build_dir.parent / f"{build_dir.name}.previous"
@@ -135,20 +161,47 @@ def build(unit, build_dir, jobs, define=None, optimise=None, reuse=None):
     base = next((d for d in candidates if (d / "wbl_build.json").is_file()
                  and (d / "wbl_build.json").read_text() == stamp), None)
 
-    code, wall, cpu = timed(cmd, log)
+    build_dir.mkdir()
+    code, wall, cpu = 0, 0.0, 0.0
+    open(log, "w").close()
+    for cmd in commands:
+        if code == 0:
+            code, step_wall, step_cpu = timed(cmd, log, append=True)
+            wall += step_wall
+            cpu += step_cpu
+    times = {"verilate": (wall, cpu), "c++": (0.0, 0.0)}
     if code == 0:
+        if blocks:
+            write_block_rules(unit, build_dir, blocks)
         kept = reuse_objects(base, build_dir) if base else 0
+
+        # the largest files start first, so that none of them is left compiling alone at the end
+        largest = sorted(build_dir.glob(f"Vtb_{unit}_*.cpp"), key=lambda p: -p.stat().st_size)
+        first = [p.with_suffix(".o").name for p in largest[:jobs]]
         make = ["make", "-C", str(build_dir), "-f", f"Vtb_{unit}.mk", "-j", str(jobs),
-                *make_flags, "-f", str(ROOT / "dv/common/testbench.mk"), f"Vtb_{unit}"]
+                *make_flags, "-f", str(ROOT / "dv/common/testbench.mk"), *first, f"Vtb_{unit}"]
         with open(log, "a") as out:
             out.write(f"reused {kept} compiled files of {base}\n" if base else "")
         code, make_wall, make_cpu = timed(make, log, append=True)
-        wall += make_wall
-        cpu += make_cpu
+        times["c++"] = (make_wall, make_cpu)
     if code == 0:
         (build_dir / "wbl_build.json").write_text(stamp)
     shutil.rmtree(previous, ignore_errors=True)
-    return code == 0, log, wall, cpu
+    return code == 0, log, times
+
+
+def write_block_rules(unit, build_dir, blocks):
+    """The makefile that the testbench's makefile includes for its hierarchical blocks.
+
+    Verilator writes it only when it runs the blocks itself, which it cannot do here because
+    the blocks' checkers must stay out of the testbench's own verilation.
+    """
+    libraries = [f"V{module}/lib{module}.a" for module in blocks]
+    lines = ["VM_HIER_LIBS := " + " ".join(libraries), "", ".PHONY: blocks_always"]
+    for module, library in zip(blocks, libraries):
+        lines += [f"{library}: blocks_always",
+                  f"\t$(MAKE) -C V{module} -f V{module}.mk VM_PREFIX=V{module} lib{module}.a"]
+    (build_dir / f"Vtb_{unit}_hier.mk").write_text("\n".join(lines) + "\n")
 
 
 def prepare(unit, build_root):
@@ -233,6 +286,8 @@ def main():
                         help="folder of earlier builds whose unchanged objects are kept")
     parser.add_argument("--step", action="append", default=[],
                         help="another check run on the same slots, name:slots=command")
+    parser.add_argument("--mutants", action="store_true",
+                        help="also run the CI rows of the mutant table, each once its unit is built")
     opts = parser.parse_args()
     started = time.monotonic()
 
@@ -245,16 +300,25 @@ def main():
     missing = [u for u in requested if u not in units and not opts.only]
     build_root = ROOT / opts.build
     durations_path = build_root / "durations.json"
-    durations = json.loads(durations_path.read_text()) if durations_path.exists() else {}
+    durations = json.loads(SECONDS_PATH.read_text()) if SECONDS_PATH.exists() else {}
+    if durations_path.exists():
+        durations.update(json.loads(durations_path.read_text()))
     jobs = max(1, opts.jobs)
 
     lock = threading.Lock()
     pool = Pool(jobs)
-    tally = {"passed": 0, "failed": 0, "known": 0}
+    tally = {"passed": 0, "failed": 0, "known": 0, "killed": 0}
     problems = []
     figures = []
     test_cpu = [0.0]
-    cpu_total = {"build": 0.0, "test": 0.0, "step": 0.0}
+    cpu_total = {"build": 0.0, "test": 0.0, "step": 0.0, "mutant": 0.0}
+    mutant_rows = {}
+    if opts.mutants:
+        sys.path.insert(0, str(ROOT / "scripts"))
+        import mutants
+        for row in mutants.ci_rows():
+            if row["test"].split("/")[0] in units:
+                mutant_rows.setdefault(row["test"].split("/")[0], []).append(row)
     measured = {}
 
     def record(key, ok, code, log, figs, wall, cpu):
@@ -281,14 +345,18 @@ def main():
     def build_unit(rank, unit, slots):
         build_dir = build_root / unit
         reuse = pathlib.Path(opts.reuse).resolve() / unit if opts.reuse else None
-        ok, log, wall, cpu = build(unit, build_dir, slots, opts.define, opts.optimise, reuse)
+        ok, log, times = build(unit, build_dir, slots, opts.define, opts.optimise, reuse)
         ok = ok and prepare(unit, build_root)
         tests = read_tests(unit)
         if opts.only:
             tests = [t for t in tests if f"{unit}/{t[0]}" == opts.only]
+        wall = sum(w for w, _ in times.values())
+        cpu = sum(c for _, c in times.values())
+        parts = ", ".join(f"{name} {w:.0f} s" for name, (w, _) in times.items())
         with lock:
             cpu_total["build"] += cpu
-            print(f"build {unit}: {wall:.0f} s, cpu {cpu:.0f} s", flush=True)
+            print(f"build {unit}: {wall:.0f} s ({parts}), cpu {cpu:.0f} s, "
+                  f"done at {time.monotonic() - started:.0f} s", flush=True)
         if not ok:
             with lock:
                 print(f"BUILD FAILED {unit} (see {log})", flush=True)
@@ -300,6 +368,10 @@ def main():
                     else:
                         tally["failed"] += 1
                         problems.append(key)
+                for row in mutant_rows.get(unit, []):
+                    tally["failed"] += 1
+                    problems.append(f"mutant/{row['id']}")
+                    print(f"mutant {row['id']} not run: build failed")
             return
         # longest known test first, so that it does not finish last
         for order, (name, args) in enumerate(tests):
@@ -310,6 +382,25 @@ def main():
                 record(key, *run_one(unit, build_dir, name, args, opts.seed, opts.timeout))
 
             pool.submit(priority, 1, work)
+
+        # a mutant row builds on the objects of its unit's build
+        for row in mutant_rows.get(unit, []):
+            key = f"mutant/{row['id']}"
+            priority = (1, -durations.get(key, 0.0), rank, len(tests))
+            pool.submit(priority, 1, lambda row=row, key=key: run_mutant(row, key))
+
+    def run_mutant(row, key):
+        verdict, line, wall, cpu = mutants.run_row(row, "auto", opts.timeout, build_root)
+        with lock:
+            cpu_total["mutant"] += cpu
+            measured[key] = round(wall, 1)
+            where = f"{row['file']}:{line or row['line']}"
+            print(f"mutant {row['id']} {where} {verdict} [{wall:.0f} s, cpu {cpu:.0f} s]", flush=True)
+            if verdict == "killed":
+                tally["killed"] += 1
+            else:
+                tally["failed"] += 1
+                problems.append(key)
 
     def run_step(name, command):
         log = build_root / f"step_{name}.log"
@@ -351,8 +442,11 @@ def main():
     total = sum(cpu_total.values())
     print(f"tests: {time.monotonic() - started:.0f} s, test cpu {test_cpu[0]:.0f} s")
     print(f"cpu: builds {cpu_total['build']:.0f} s, tests {cpu_total['test']:.0f} s, "
-          f"other steps {cpu_total['step']:.0f} s, total {total:.0f} s "
-          f"({total / 2:.0f} s on two cores at best)")
+          f"other steps {cpu_total['step']:.0f} s, mutants {cpu_total['mutant']:.0f} s, "
+          f"total {total:.0f} s ({total / 2:.0f} s on two cores at best)")
+    if mutant_rows:
+        rows = sum(len(r) for r in mutant_rows.values())
+        print(f"mutants: {tally['killed']} of {rows} killed")
     print(f"known failures: {tally['known']}")
     print(f"{tally['passed']} passed, {tally['failed']} failed")
     return 1 if tally["failed"] or tally["passed"] == 0 else 0
