@@ -38,7 +38,7 @@ BUILD_SLOTS = {"top": 4}
 
 # modules replicated under a testbench that are verilated and compiled once, as hierarchical
 # blocks, each with the file list of the checkers bound inside it
-BLOCKS = {}
+BLOCKS = {"top": {"wbl_l1": "dv/top/l1_block.f"}}
 
 
 def read_known(path):

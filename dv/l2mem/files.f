@@ -1,3 +1,4 @@
++incdir+dv/common
 +incdir+dv/l2mem
 -f dv/checkers/lib_chk.f
 -f dv/checkers/l2mem_chk.f

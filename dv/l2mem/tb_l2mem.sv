@@ -1,4 +1,5 @@
 `timescale 1ns / 1ps
+`include "wbl_axi_mem_ports.svh"
 
 module tb_l2mem;
 
@@ -195,41 +196,7 @@ module tb_l2mem;
   wbl_axi_mem #(
       .MAX_LEN(1)
   ) u_mem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axi_awvalid(awvalid),
-      .s_axi_awready(awready),
-      .s_axi_awid   (awid),
-      .s_axi_awaddr (awaddr),
-      .s_axi_awlen  (awlen),
-      .s_axi_awsize (awsize),
-      .s_axi_awburst(awburst),
-      .s_axi_awcache(awcache),
-      .s_axi_awprot (awprot),
-      .s_axi_wvalid (wvalid),
-      .s_axi_wready (wready),
-      .s_axi_wdata  (wdata),
-      .s_axi_wstrb  (wstrb),
-      .s_axi_wlast  (wlast),
-      .s_axi_bvalid (bvalid),
-      .s_axi_bready (bready),
-      .s_axi_bid    (bid),
-      .s_axi_bresp  (bresp),
-      .s_axi_arvalid(arvalid),
-      .s_axi_arready(arready),
-      .s_axi_arid   (arid),
-      .s_axi_araddr (araddr),
-      .s_axi_arlen  (arlen),
-      .s_axi_arsize (arsize),
-      .s_axi_arburst(arburst),
-      .s_axi_arcache(arcache),
-      .s_axi_arprot (arprot),
-      .s_axi_rvalid (rvalid),
-      .s_axi_rready (rready),
-      .s_axi_rid    (rid),
-      .s_axi_rdata  (rdata),
-      .s_axi_rresp  (rresp),
-      .s_axi_rlast  (rlast)
+      `WBL_AXI_MEM_PORTS()
   );
 
   `include "l2mem_env.svh"

@@ -1,3 +1,4 @@
++incdir+dv/common
 +incdir+dv/slice
 -f dv/checkers/lib_chk.f
 -f dv/checkers/slice_chk.f

@@ -1,5 +1,6 @@
 `timescale 1ns / 1ps
 `include "wbl_defs.vh"
+`include "wbl_axi_mem_ports.svh"
 
 module tb_slice;
 
@@ -180,41 +181,7 @@ module tb_slice;
       .CHANNEL(SLICE),
       .SEED   (1)
   ) u_mem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axi_awvalid(m_axi_awvalid),
-      .s_axi_awready(m_axi_awready),
-      .s_axi_awid   (m_axi_awid),
-      .s_axi_awaddr (m_axi_awaddr),
-      .s_axi_awlen  (m_axi_awlen),
-      .s_axi_awsize (m_axi_awsize),
-      .s_axi_awburst(m_axi_awburst),
-      .s_axi_awcache(m_axi_awcache),
-      .s_axi_awprot (m_axi_awprot),
-      .s_axi_wvalid (m_axi_wvalid),
-      .s_axi_wready (m_axi_wready),
-      .s_axi_wdata  (m_axi_wdata),
-      .s_axi_wstrb  (m_axi_wstrb),
-      .s_axi_wlast  (m_axi_wlast),
-      .s_axi_bvalid (m_axi_bvalid),
-      .s_axi_bready (m_axi_bready),
-      .s_axi_bid    (m_axi_bid),
-      .s_axi_bresp  (m_axi_bresp),
-      .s_axi_arvalid(m_axi_arvalid),
-      .s_axi_arready(m_axi_arready),
-      .s_axi_arid   (m_axi_arid),
-      .s_axi_araddr (m_axi_araddr),
-      .s_axi_arlen  (m_axi_arlen),
-      .s_axi_arsize (m_axi_arsize),
-      .s_axi_arburst(m_axi_arburst),
-      .s_axi_arcache(m_axi_arcache),
-      .s_axi_arprot (m_axi_arprot),
-      .s_axi_rvalid (m_axi_rvalid),
-      .s_axi_rready (m_axi_rready),
-      .s_axi_rid    (m_axi_rid),
-      .s_axi_rdata  (m_axi_rdata),
-      .s_axi_rresp  (m_axi_rresp),
-      .s_axi_rlast  (m_axi_rlast)
+      `WBL_AXI_MEM_PORTS(m_axi_)
   );
 
   // reference model and bookkeeping

@@ -1,3 +1,4 @@
++incdir+dv/common
 -f dv/checkers/lib_chk.f
 -f dv/checkers/slice_chk.f
 dv/checkers/wbl_slice_ingress_chk.sv

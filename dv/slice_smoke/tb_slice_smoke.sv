@@ -1,4 +1,5 @@
 `include "wbl_defs.vh"
+`include "wbl_axi_mem_ports.svh"
 
 // testbench style: clocked blocks use blocking updates, variables start from declared values,
 // task arguments reuse port names, and unused dut outputs and probe bits are left open
@@ -153,41 +154,7 @@ module tb_slice_smoke;
       .CHANNEL      (0),
       .FIXED_LATENCY(40)
   ) u_mem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axi_awvalid(awvalid),
-      .s_axi_awready(awready),
-      .s_axi_awid   (awid),
-      .s_axi_awaddr (awaddr),
-      .s_axi_awlen  (awlen),
-      .s_axi_awsize (awsize),
-      .s_axi_awburst(awburst),
-      .s_axi_awcache(awcache),
-      .s_axi_awprot (awprot),
-      .s_axi_wvalid (wvalid),
-      .s_axi_wready (wready),
-      .s_axi_wdata  (wdata),
-      .s_axi_wstrb  (wstrb),
-      .s_axi_wlast  (wlast),
-      .s_axi_bvalid (bvalid),
-      .s_axi_bready (bready),
-      .s_axi_bid    (bid),
-      .s_axi_bresp  (bresp),
-      .s_axi_arvalid(arvalid),
-      .s_axi_arready(arready),
-      .s_axi_arid   (arid),
-      .s_axi_araddr (araddr),
-      .s_axi_arlen  (arlen),
-      .s_axi_arsize (arsize),
-      .s_axi_arburst(arburst),
-      .s_axi_arcache(arcache),
-      .s_axi_arprot (arprot),
-      .s_axi_rvalid (rvalid),
-      .s_axi_rready (rready),
-      .s_axi_rid    (rid),
-      .s_axi_rdata  (rdata),
-      .s_axi_rresp  (rresp),
-      .s_axi_rlast  (rlast)
+      `WBL_AXI_MEM_PORTS()
   );
 
   // reference memory, written from the memory model's documented initial content

@@ -1,11 +1,9 @@
++incdir+dv/common
 +incdir+rtl/include
 +incdir+dv/top
 -f dv/checkers/lib_chk.f
 -f dv/checkers/ctrl_chk.f
 -f dv/checkers/slice_chk.f
-dv/checkers/wbl_l1_chk.sv
-dv/checkers/wbl_l1_miss_chk.sv
-dv/checkers/wbl_l1_tgt_chk.sv
 dv/checkers/wbl_xbar_req_chk.sv
 dv/checkers/wbl_xbar_req_output_chk.sv
 dv/checkers/wbl_xbar_rsp_chk.sv

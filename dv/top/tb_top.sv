@@ -1,4 +1,5 @@
 `timescale 1ns / 1ps
+`include "wbl_axi_mem_ports.svh"
 
 module tb_top;
   import wbl_ref_model_pkg::*;
@@ -252,6 +253,10 @@ module tb_top;
     end
   end
 
+  // lane c of every packed axi bus
+`undef WBL_AXI_MEM_NET
+`define WBL_AXI_MEM_NET(name) name[$bits(name) / NSLICE * c +: $bits(name) / NSLICE]
+
   for (genvar c = 0; c < NSLICE; c++) begin : g_mem
     wbl_axi_mem #(
         .CHANNEL(c),
@@ -259,41 +264,7 @@ module tb_top;
         .ADDR_W (37),
         .SEED   (7 + c)
     ) u_mem (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .s_axi_awvalid(axi_awvalid[c]),
-        .s_axi_awready(axi_awready[c]),
-        .s_axi_awid   (axi_awid[AXI_ID_W*c+:AXI_ID_W]),
-        .s_axi_awaddr (axi_awaddr[37*c+:37]),
-        .s_axi_awlen  (axi_awlen[8*c+:8]),
-        .s_axi_awsize (axi_awsize[3*c+:3]),
-        .s_axi_awburst(axi_awburst[2*c+:2]),
-        .s_axi_awcache(axi_awcache[4*c+:4]),
-        .s_axi_awprot (axi_awprot[3*c+:3]),
-        .s_axi_wvalid (axi_wvalid[c]),
-        .s_axi_wready (axi_wready[c]),
-        .s_axi_wdata  (axi_wdata[512*c+:512]),
-        .s_axi_wstrb  (axi_wstrb[64*c+:64]),
-        .s_axi_wlast  (axi_wlast[c]),
-        .s_axi_bvalid (axi_bvalid[c]),
-        .s_axi_bready (axi_bready[c]),
-        .s_axi_bid    (axi_bid[AXI_ID_W*c+:AXI_ID_W]),
-        .s_axi_bresp  (axi_bresp[2*c+:2]),
-        .s_axi_arvalid(axi_arvalid[c]),
-        .s_axi_arready(axi_arready[c]),
-        .s_axi_arid   (axi_arid[AXI_ID_W*c+:AXI_ID_W]),
-        .s_axi_araddr (axi_araddr[37*c+:37]),
-        .s_axi_arlen  (axi_arlen[8*c+:8]),
-        .s_axi_arsize (axi_arsize[3*c+:3]),
-        .s_axi_arburst(axi_arburst[2*c+:2]),
-        .s_axi_arcache(axi_arcache[4*c+:4]),
-        .s_axi_arprot (axi_arprot[3*c+:3]),
-        .s_axi_rvalid (axi_rvalid[c]),
-        .s_axi_rready (axi_rready[c]),
-        .s_axi_rid    (axi_rid[AXI_ID_W*c+:AXI_ID_W]),
-        .s_axi_rdata  (axi_rdata[512*c+:512]),
-        .s_axi_rresp  (axi_rresp[2*c+:2]),
-        .s_axi_rlast  (axi_rlast[c])
+        `WBL_AXI_MEM_PORTS(axi_)
     );
 
     always @(mem_apply) begin
@@ -304,6 +275,9 @@ module tb_top;
       u_mem.set_write_error(mem_werr_lo[c], mem_werr_hi[c], mem_werr_pct[c]);
     end
   end
+
+`undef WBL_AXI_MEM_NET
+`define WBL_AXI_MEM_NET(name) name
 
   // apb and host probe
   wbl_apb_bfm u_apb (
