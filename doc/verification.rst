@@ -43,6 +43,8 @@ Testbench structure
      - Host-probe requester with random response backpressure
    * - ``dv/common/wbl_axi_mem.sv``
      - AXI4 memory of one channel (shared with the slice testbench)
+   * - ``dv/common/wbl_axi_mem_ports.svh``
+     - Port map of ``wbl_axi_mem``, used by every testbench that has one
    * - ``dv/top/tb_top.sv``
      - Instances, scoreboard and watchdogs
    * - ``dv/top/tb_top_tests.svh``
@@ -55,6 +57,9 @@ Testbench structure
    * - ``dv/top/tb_top.vlt``
      - Verilator configuration that keeps the design apart from the
        testbench, so that a testbench change recompiles only the testbench
+   * - ``dv/top/l1_block.f``
+     - Checkers bound inside ``wbl_l1``, which is built as a hierarchical
+       block of its own
    * - ``dv/top/tests.txt``
      - The regression list
    * - ``dv/top/tests_long.txt``
@@ -79,7 +84,11 @@ Memory models
 ~~~~~~~~~~~~~
 
 Each slice has its own ``wbl_axi_mem`` holding one channel. The slice, slice
-smoke and memory-side testbenches use the same model. Latency is drawn per burst
+smoke and memory-side testbenches use the same model, and all of them connect it
+with ``WBL_AXI_MEM_PORTS(<prefix>)`` from ``dv/common/wbl_axi_mem_ports.svh``,
+which maps its ports onto the nets ``<prefix>awvalid`` to ``<prefix>rlast``.
+The top-level testbench redefines ``WBL_AXI_MEM_NET`` around its eight instances
+so that each takes its own lane of the packed AXI buses. Latency is drawn per burst
 from 150 to 400 cycles on a fixed seed per channel, or fixed for the figures.
 Ready backpressure (a percentage of stalled cycles), a 25.6 GB/s rate limit, read
 and write error ranges, an address range whose reads take extra cycles, extra
@@ -503,15 +512,17 @@ Continuous integration
 
 ``.ci/run`` installs what it needs (``g++``, ``make``, ``perl`` and
 ``python3`` from Debian when they are missing, ``softfloatpy`` from PyPI),
-checks that Verilator, slang and Yosys are on the path, and runs ``make check``
-and then ``make mutants``. It sets ``HOME`` to ``/tmp`` when it is unset, so it
-runs with an empty or missing home directory. Each step prints its elapsed time
-as ``ci: make <step> took <n> s``, and the script ends with the total.
+checks that Verilator, slang and Yosys are on the path, and runs ``make ci``.
+It sets ``HOME`` to ``/tmp`` when it is unset, so it runs with an empty or
+missing home directory. It prints the time taken by the package step, by
+``make ci`` and in total (``ci: make ci took <n> s``).
 
-``make check`` runs ``scripts/run_tests.py`` with lint and elaboration as two
-more jobs on the pool that builds and runs the tests, so they run while the
-testbenches build and never take more cores than the pool has. ``make lint``,
-``make elab`` and ``make test`` run the same checks on their own.
+``make ci`` runs lint, elaboration, every test and the mutant rows marked
+``ci`` on one pool of job slots. ``make check`` runs the same without the
+mutant rows, and ``make lint``, ``make elab``, ``make test`` and ``make
+mutants`` run each part on its own. ``make mutants`` expects the builds of
+``make check`` or ``make test`` in ``build/test`` and otherwise builds each
+mutant's testbench in full.
 
 ``make lint`` runs Verilator and slang on ``wbl_top`` and ``wbl_atomic_alu``,
 each as the behavioural build and as the build with ASAP7 RAM macros. The eight
@@ -527,34 +538,68 @@ module, so one run on the whole design checked each of the sixteen L1s and
 eight slices separately and took 402 s. ``wbl_slice`` does not use its
 ``SLICE_ID`` parameter, and ``wbl_l1`` is checked with ``SM_ID`` 0.
 
-``scripts/run_tests.py`` schedules every build, every test and these steps on
+Scheduling
+~~~~~~~~~~
+
+``scripts/run_tests.py`` schedules every build, test, step and mutant row on
 one pool of ``--jobs`` slots (the number of cores by default). Each testbench is
 built once and all its tests run on that build. The top-level build starts
-first and takes four slots, lint takes two and elaboration one, every other
-build takes two, and each test takes one. A job that fits the free slots starts
-even when a wider job ahead of it waits. A testbench's tests start as soon as
-its own build is done, longest first when ``build/test/durations.json`` holds
-the times of an earlier run, otherwise in list order. A test that runs past
-900 s of wall-clock time is stopped and fails with a ``TIMEOUT`` line; the cycle
-watchdog of each testbench normally ends a hung test long before that.
+first and takes four slots, every other build takes two, and no build takes
+more than half the pool. Lint takes two slots, elaboration one, and each test
+and mutant row one. A build or step that fits the free slots starts even when
+a wider one ahead of it waits, but no test or mutant row passes a waiting build,
+because a stream of one-slot jobs would otherwise hold it back until they all
+end. A testbench's tests and its mutant rows start as soon as
+its own build is done, longest first. The order comes from
+``build/test/durations.json`` when an earlier run left it and otherwise from
+``scripts/test_seconds.json``, which holds the times of a full run. A test that
+runs past 900 s of wall-clock time is stopped and fails with a ``TIMEOUT`` line;
+the cycle watchdog of each testbench normally ends a hung test long before that.
+
+Builds
+~~~~~~
+
+The top-level testbench builds ``wbl_l1`` as a hierarchical block. The runner
+verilates ``wbl_l1`` on its own with the checkers of ``dv/top/l1_block.f`` into
+``build/test/top/Vwbl_l1``, then verilates the testbench with the generated
+wrapper of the block in place of the L1, and writes ``Vtb_top_hier.mk``, which
+builds the block's library. Verilator's own ``--hierarchical`` mode cannot be
+used, because it gives the block and the testbench the same file list, and the
+L1 checker's bind, which reaches into the L1's submodules, then fails against
+the wrapper. The sixteen L1s therefore share one copy of the L1's code. In a
+flat build Verilator emitted a separate copy of the L1's logic for every
+instance (111 of 229 MB of generated C++), because the temporaries of inlined
+checker functions are numbered per instance and identical functions are not
+merged. ``wbl_slice`` cannot be built the same way while
+``top/inv_mshr_reserved`` reads the slice's MSHR valid bits by a hierarchical
+reference, so the eight slices still give eight copies (59 MB).
+
+Verilator's gate optimisation (``-fno-gate``) is turned off. It took 320 of the
+552 s of a flat top-level verilation, and without it the slice testbench's
+simulation took the same CPU time.
 
 Verilator writes every output file again on each run, so make would compile
 everything again. The runner therefore verilates into a fresh folder and gives
-each generated file that is byte for byte the same as in the previous build of
-that testbench the time stamp it had there, and it copies the previous objects,
-dependency files and precompiled headers next to them. Make then compiles only
-the files that changed. A previous build is used only when it was made with the
-same Verilator and compiler versions and the same options, which the runner
-stores in ``wbl_build.json`` in each build folder. A run on a clean clone
-builds everything.
+each generated ``.cpp`` and ``.h`` file that is byte for byte the same as in the
+previous build of that testbench the time stamp it had there, and it copies the
+previous objects, libraries, dependency files and precompiled headers next to
+them, also in the block's folder. Make then compiles only the files that
+changed. Makefiles keep their new stamps, because the hierarchical makefile
+verilates again whatever is older than its sources. A previous build is used
+only when it was made with the same Verilator and compiler versions and the
+same options, which the runner stores in ``wbl_build.json`` in each build
+folder. A run on a clean clone builds everything.
 
 The C++ that Verilator generates is compiled with ``OPT_FAST`` and
 ``OPT_GLOBAL`` set per testbench and ``OPT_SLOW`` at ``-O0``, in place of
 Verilator's default ``-Os``. Every generated file is compiled on its own
-(``--output-groups 0``), and ``dv/common/testbench.mk`` compiles the testbench
-module's own files at ``-O0``. Verilator turns the top-level testbench's initial
-block, with every test task inlined, into one coroutine of about 200,000 lines,
-which took over twelve minutes at ``-O1`` and 52 s at ``-O0`` on this machine.
+(``--output-groups 0``), the largest first, and ``dv/common/testbench.mk``
+compiles the testbench module's own files at ``-O0``. Verilator turns the
+top-level testbench's initial block, with every test task inlined, into one
+coroutine of about 450,000 lines (32 MB), which took over twelve minutes at
+``-O1`` and takes about 150 s at ``-O0``. A task that reads module signals
+cannot be kept out of line (Verilator reports it as impure), so the testbench
+as written sets this floor on the top-level build.
 
 .. list-table::
    :header-rows: 1
@@ -570,23 +615,26 @@ which took over twelve minutes at ``-O1`` and 52 s at ``-O0`` on this machine.
      - ``-O0``
      - every test is short
 
-Every build, test and step prints its elapsed and CPU time (``build top: <n> s,
-cpu <n> s``, ``PASS top/merge [<n> s, cpu <n> s]``, ``step elab: <n> s, cpu <n>
-s``). The run ends with the wall time and CPU time of the tests, the CPU time of
-the builds, tests and other steps with half their sum as the best case on two
-cores, and the closing line ``<n> passed, <n> failed``.
+Every build, test, step and mutant row prints its elapsed and CPU time
+(``build top: <n> s (verilate <n> s, c++ <n> s), cpu <n> s, done at <n> s``,
+``PASS top/merge [<n> s, cpu <n> s]``, ``step elab: <n> s, cpu <n> s``,
+``mutant 25 rtl/slice/wbl_l2_mshr.v:583 killed [<n> s, cpu <n> s]``). The run
+ends with the wall time, the CPU time of the builds, tests, other steps and
+mutant rows with half their sum as the best case on two cores, the number of
+mutant rows killed and the closing line ``<n> passed, <n> failed``.
 
 Mutants
 ~~~~~~~
 
 ``dv/mutants/mutants.tsv`` lists one-line faults, each with the unit test that
-must catch it. ``make mutants`` runs the rows marked ``ci`` in parallel. Each
-row copies ``rtl``, ``dv`` and ``scripts`` to ``build/mutants/m<id>``, applies
-its change, builds only its own testbench with one job and runs only its named
-test. When the test step's build of that testbench is in ``build/test`` and the
-row needs no define, the mutant's build starts from its objects as described
-above, so only the generated files that the fault changes are compiled, at the
-test step's optimisation. Otherwise the testbench is built in full at ``-O0``. The verdicts are:
+must catch it. ``make ci`` and ``make mutants`` run the rows marked ``ci``. Each
+row copies ``rtl``, ``dv`` and ``scripts`` to ``build/test/mutants/m<id>``,
+applies its change, builds only its own testbench with one job and runs only
+its named test. When the test step's build of that testbench is in
+``build/test`` and the row needs no define, the mutant's build starts from its
+objects as described above, so only the generated files that the fault changes
+are compiled, at the test step's optimisation. Otherwise the testbench is built
+in full at ``-O0``. The verdicts are:
 
 .. list-table::
    :header-rows: 1
@@ -602,94 +650,88 @@ test step's optimisation. Otherwise the testbench is built in full at ``-O0``. T
      - Verilator or the compiler failed
    * - timed out
      - the test ran past the wall-clock limit (1,800 s)
-   * - line gone
-     - the row's line was not found
+   * - line gone, or two or more copies of the line
+     - the row's line could not be placed
 
 Only ``killed`` passes. Rows marked ``waived`` or ``survived`` are not run, and
 ``--all`` adds the ``pending`` rows.
 
 A row's line is found by its text. When that text occurs more than once in the
 file, the ``context`` column (the two nearest non-blank lines above and below,
-as JSON) picks the occurrence whose neighbours match best, and the stored line
-number breaks a tie. ``python3 scripts/mutants.py refresh`` stores the current
-line and neighbours of every row. When a row's line is no longer in its file,
-refresh looks for it in the other files of the same folder, as after a module
-split, and moves the row to the one file where it is found. A row whose line is
-found nowhere is reported and kept, and ``make mutants`` fails it as ``line
-gone``. Rows are never removed by the scripts.
+as JSON) picks the copy whose neighbours match best. When no copy matches a
+neighbour, or two copies match equally, the row is not placed, and the stored
+line number is never used to choose. ``python3 scripts/mutants.py refresh``
+stores the current line and neighbours of every row. When a row's line is no
+longer in its file, refresh looks for it in the other files of the same folder,
+as after a module split, and moves the row to the copy there that the same rule
+picks. A row that cannot be placed is reported with the reason, left as it was,
+and makes refresh exit with status 1. Rows are never removed by the scripts.
 
 CI time
 ~~~~~~~
 
 CI must finish well inside 120 minutes on a machine with two cores, and the aim
-for lint, elaboration and the tests on eight cores is ten minutes. The table
-gives the measured times of each part. The last complete ``.ci/run`` (eight
-cores, before the changes described above) ran the steps one after another.
-The other figures were measured on a machine shared with other jobs (load 15 to
-27 on eight cores), so their CPU times are the useful ones.
+on eight cores is ten minutes. The last complete ``.ci/run`` before the changes
+above took 22 minutes on eight cores (``make check`` 840 s, then ``make
+mutants`` 490 s). The measurements below were taken on a machine shared with
+other jobs (load 16 to 24 on eight cores), so their CPU times are the useful
+figures and their wall times are long.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 15 30
+   :widths: 40 30 30
 
    * - Part
-     - Wall (s)
-     - CPU (s)
-     - Run
-   * - ``make lint``, eight runs
-     - 84
-     - 204
-     - wall from the last CI run, CPU measured alone
-   * - ``make elab``, one run on the whole design
-     - 402
-     - 474
-     - wall from the last CI run, CPU measured alone
-   * - ``make elab``, three runs
-     - 147
-     - 45
-     - loaded machine, alone
-   * - lint step of ``make check`` (two slots)
-     - 210
-     - 176
-     - loaded machine
-   * - elaboration step of ``make check`` (one slot)
-     - 54
-     - 36
-     - loaded machine
-   * - top-level build (four slots)
-     - 519
-     - 1,321
-     - last CI run
-   * - other seven builds
-     - 12 to 146 each
-     - 614
-     - last CI run
-   * - all tests
-     - 1,435 (whole step)
-     - 2,420
-     - last CI run, of which ``top/fig_wb_bw`` took 831 s to its 900 s limit
-   * - ``make mutants``, 21 rows, full builds at ``-O0``
-     - 405
-     - 1,268
-     - last CI run
-   * - mutant row 20 with the test build's objects
-     - 27
-     - 14
-     - loaded machine, one generated file recompiled
-   * - mutant rows 7 to 11 with the test build's objects
-     - 257
-     - 215
-     - loaded machine, three at a time
+     - Before
+     - After
+   * - top-level verilation
+     - 295 s (last CI run), 552 s with 320 s in the gate pass (loaded)
+     - 98 s wall, 63 s CPU, after 5 to 8 s for the L1 block (loaded)
+   * - top-level generated C++
+     - 229 MB in 321 files
+     - 121 MB in 212 files and 7.4 MB for the L1 block
+   * - top-level build CPU
+     - 1,426 s (last CI run), 1,542 s (loaded)
+     - about 980 s (loaded)
+   * - CPU of eight top-level tests (``rand_shared``, ``rand_private``,
+       ``msg_pass``, ``fig_l1_hit``, ``fig_hit_bw_1tenant``, ``amo_ops``,
+       ``fig_tag_check_cost``, ``inv_mshr_reserved``)
+     - 175 s
+     - 88 s, with the same figures
+   * - all tests CPU
+     - 2,122 s, of which the top level 1,920 s (loaded)
+     - 1,614 s, of which the top level 1,385 s (loaded)
+   * - all builds CPU
+     - 2,224 s (loaded)
+     - 1,767 s (loaded)
+   * - mutant rows
+     - 490 s after ``make check``, of which row 25 alone 467 s
+     - on the test pool, row 25 starting once the slice is built
+   * - lint and elaboration CPU
+     - 117 s and 31 s
+     - unchanged
 
-The CPU time of ``make check`` is about 4,600 s (builds 1,935 s, tests 2,420 s,
-lint 204 s, elaboration 45 s), so on two cores it takes at least 2,300 s
-(38 minutes). ``make mutants`` adds at most 1,268 s of CPU time, or 634 s on two
-cores, and less where the test build's objects are kept. CI therefore needs
-about 50 minutes on two cores.
+Row 25's fault hangs ``slice/random_sync_1`` until the testbench's watchdog
+stops it at 2,000,000 cycles, which takes about 460 s of CPU time. That row now
+starts as soon as the slice testbench is built and runs while the top-level
+testbench builds.
 
-On eight cores, lint and elaboration now run while the testbenches build, and
-``make check`` takes about as long as the top-level build and its longest test.
-That is about 1,370 s while ``top/fig_wb_bw`` runs to its limit and about 650 s
-once it passes, so the ten-minute aim is not met. The top-level build is the
-longest part. More than half of its generated C++ (114 of 204 MB) is sixteen
-copies of the L1, one for each value of its SM number parameter.
+``make ci`` was run once on a clean build folder at ``JOBS=4`` with the load
+above: 219 tests passed, the three listed ones failed as known, every figure
+matched the ``make check`` of the same sources before the changes, and all 26
+mutant rows were killed. It took 3,289 s of wall time and 5,130 s of CPU time
+(builds 1,767 s, tests 1,614 s, lint and elaboration 212 s, mutant rows
+1,537 s). That run still let one-slot jobs pass a waiting build, so the smaller
+builds waited for the mutant rows and finished after the top-level build. The
+rule that stops this was added afterwards and was run only on the ``amo`` and
+``ctrl`` testbenches.
+
+The CPU time sets the two-core figure: about 2,600 s (43 minutes) for ``make
+ci`` at best, against about 3,000 s for the same work before (4,495 s of CPU for
+``make check`` of the same sources under the same load, and the mutant rows).
+The eight-core time was not measured on an idle machine. The 5,130 s of CPU
+spread over eight slots is about 640 s at best, and the top-level tests cannot
+start before the top-level build (about 100 s of verilation and 900 s of C++ on
+four slots) ends, so the ten-minute aim is probably still missed by a little.
+The 32 MB testbench coroutine compiled at ``-O0`` and the eight copies of the
+slice's code are the largest parts of the top-level build that remain.

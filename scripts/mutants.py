@@ -18,6 +18,10 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "context"]
 CONTEXT_LINES = 2
 
+# wall-clock limit of one row's test, well above the 460 s that a hung slice test takes to
+# reach its watchdog on an idle core
+ROW_SECONDS = 1800
+
 # fixed operator list: (name, pattern, replacement), first match on the line is used
 OPERATORS = [
     ("eq-ne", r"==", "!="),
@@ -213,7 +217,8 @@ def run_row(row, optimise, seconds, base=None):
     Returns the verdict, the line it was applied to and the wall and cpu seconds. base is
     the folder of the test step's builds, whose unchanged objects the mutant build keeps.
     """
-    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+    base = pathlib.Path(base) if base else ROOT / "build" / "test"
+    work = base / "mutants" / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
@@ -230,7 +235,6 @@ def run_row(row, optimise, seconds, base=None):
     extra = ["--define", define] if define else []
 
     # the objects of the test step's build are kept wherever the mutant leaves the c++ alone
-    base = pathlib.Path(base) if base else ROOT / "build" / "test"
     if optimise == "auto" and not define and (base / test.split("/")[0] / "wbl_build.json").exists():
         extra += ["--reuse", str(base)]
     else:
@@ -302,7 +306,7 @@ def main():
     r.add_argument("--optimise", default="auto",
                    help="c++ optimisation of the mutant builds; auto keeps the test step's "
                         "objects where they exist and builds at -O0 otherwise")
-    r.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one test")
+    r.add_argument("--timeout", type=int, default=ROW_SECONDS, help="wall-clock limit of one test")
     opts = parser.parse_args()
     if opts.command == "draw":
         return draw(opts) or 0

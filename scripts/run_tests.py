@@ -34,6 +34,8 @@ OPTIMISE = {
     "ctrl": "-O0",
     "amo": "-O0",
 }
+# slots of each build, never more than half the pool so that the other builds, lint and
+# elaboration go on beside it
 BUILD_SLOTS = {"top": 4}
 
 # modules replicated under a testbench that are verilated and compiled once, as hierarchical
@@ -122,10 +124,14 @@ def reuse_objects(base, build_dir):
     return kept
 
 
-def build(unit, build_dir, jobs, define=None, optimise=None, reuse=None):
+def verilate(unit, build_dir, jobs, define=None, optimise=None, reuse=None):
+    """Verilate a testbench into a fresh build_dir; return what compile() needs."""
     level = optimise or OPTIMISE.get(unit, "-O1")
+
+    # Verilator's gate optimisation is left off: it took 320 of the 552 s of the top-level
+    # verilation and made the slice testbench's simulation no faster
     options = ["--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
-               "-j", str(jobs), "+incdir+rtl/include", "--x-assign", "unique",
+               "-fno-gate", "-j", str(jobs), "+incdir+rtl/include", "--x-assign", "unique",
                "--x-initial", "unique", "--output-groups", "0"]
     sources = ["-f", "rtl/wbl.f"]
     if define:
@@ -169,24 +175,32 @@ def build(unit, build_dir, jobs, define=None, optimise=None, reuse=None):
             code, step_wall, step_cpu = timed(cmd, log, append=True)
             wall += step_wall
             cpu += step_cpu
-    times = {"verilate": (wall, cpu), "c++": (0.0, 0.0)}
+    if code == 0 and blocks:
+        write_block_rules(unit, build_dir, blocks)
+    return {"unit": unit, "code": code, "log": log, "times": {"verilate": (wall, cpu)},
+            "base": base, "stamp": stamp, "flags": make_flags, "previous": previous}
+
+
+def compile_build(build_dir, jobs, state):
+    """Compile a verilated testbench on jobs slots; return success, log and times."""
+    unit, code, log, times = state["unit"], state["code"], state["log"], state["times"]
+    base = state["base"]
+    times["c++"] = (0.0, 0.0)
     if code == 0:
-        if blocks:
-            write_block_rules(unit, build_dir, blocks)
         kept = reuse_objects(base, build_dir) if base else 0
 
         # the largest files start first, so that none of them is left compiling alone at the end
         largest = sorted(build_dir.glob(f"Vtb_{unit}_*.cpp"), key=lambda p: -p.stat().st_size)
         first = [p.with_suffix(".o").name for p in largest[:jobs]]
         make = ["make", "-C", str(build_dir), "-f", f"Vtb_{unit}.mk", "-j", str(jobs),
-                *make_flags, "-f", str(ROOT / "dv/common/testbench.mk"), *first, f"Vtb_{unit}"]
+                *state["flags"], "-f", str(ROOT / "dv/common/testbench.mk"), *first, f"Vtb_{unit}"]
         with open(log, "a") as out:
             out.write(f"reused {kept} compiled files of {base}\n" if base else "")
         code, make_wall, make_cpu = timed(make, log, append=True)
         times["c++"] = (make_wall, make_cpu)
     if code == 0:
-        (build_dir / "wbl_build.json").write_text(stamp)
-    shutil.rmtree(previous, ignore_errors=True)
+        (build_dir / "wbl_build.json").write_text(state["stamp"])
+    shutil.rmtree(state["previous"], ignore_errors=True)
     return code == 0, log, times
 
 
@@ -259,8 +273,12 @@ class Pool:
         with self.cond:
             while self.queue or self.running:
                 # the first job that fits, so that a wide build waiting for slots leaves the
-                # free ones to narrower jobs behind it
-                fits = [i for i, job in enumerate(self.queue) if job[2] <= self.free]
+                # free ones to narrower jobs behind it; only jobs of the waiting job's own class
+                # may pass it, because a stream of one-slot tests would otherwise keep a
+                # two-slot build waiting until they all end
+                head = self.queue[0][0][0] if self.queue else None
+                fits = [i for i, job in enumerate(self.queue)
+                        if job[2] <= self.free and job[0][0] == head]
                 if fits:
                     _, _, cost, work = self.queue.pop(fits[0])
                     self.free -= cost
@@ -345,7 +363,8 @@ def main():
     def build_unit(rank, unit, slots):
         build_dir = build_root / unit
         reuse = pathlib.Path(opts.reuse).resolve() / unit if opts.reuse else None
-        ok, log, times = build(unit, build_dir, slots, opts.define, opts.optimise, reuse)
+        state = verilate(unit, build_dir, slots, opts.define, opts.optimise, reuse)
+        ok, log, times = compile_build(build_dir, slots, state)
         ok = ok and prepare(unit, build_root)
         tests = read_tests(unit)
         if opts.only:
@@ -390,7 +409,7 @@ def main():
             pool.submit(priority, 1, lambda row=row, key=key: run_mutant(row, key))
 
     def run_mutant(row, key):
-        verdict, line, wall, cpu = mutants.run_row(row, "auto", opts.timeout, build_root)
+        verdict, line, wall, cpu = mutants.run_row(row, "auto", mutants.ROW_SECONDS, build_root)
         with lock:
             cpu_total["mutant"] += cpu
             measured[key] = round(wall, 1)
@@ -420,7 +439,7 @@ def main():
 
     # the top-level build first, because its tests end the run, then the other checks
     for rank, unit in enumerate(units):
-        slots = min(jobs, BUILD_SLOTS.get(unit, 2))
+        slots = max(1, min(jobs // 2, BUILD_SLOTS.get(unit, 2)))
         pool.submit((0, rank), slots, lambda r=rank, u=unit, s=slots: build_unit(r, u, s))
     for order, spec in enumerate(opts.step):
         name, _, command = spec.partition("=")
