@@ -95,7 +95,8 @@ Deficit round-robin
 -------------------
 
 The request crossbar outputs and the slice ingress use the same arbiter
-(``wbl_drr_arb``). Each tenant has a signed deficit. A tenant with a positive
+(``wbl_drr_arb``). Each tenant has a signed deficit, which is zero after
+reset. A tenant with a positive
 deficit is served, and the grants move round-robin among the positive
 requesters. When no eligible requester is positive, every tenant is refilled
 by its weight in the same cycle, and a grant is made among the requesters that
@@ -463,6 +464,11 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
    * - ``reset_mid``
      - reset under random traffic, a flit presented in the first cycle after
      - flit committed, credits at ten, scoreboard clean
+   * - ``drr_first_refill``
+     - the maintenance walker of one ingress, weight 1, requests alone from
+       the first cycle after reset
+     - granted in that cycle and then in every eighth cycle, eight grants in
+       64 cycles
 
 .. list-table:: Measured (seed 1)
    :header-rows: 1

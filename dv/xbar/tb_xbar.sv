@@ -47,6 +47,10 @@ module tb_xbar;
   logic [TN-1:0] wake[SL];
   logic charge_valid[SL];
   logic [2:0] charge_tenant[SL];
+  logic maint_req[SL];
+  logic maint_grant[SL];
+  logic pick_maint[SL];
+  logic [7:0] maint_weight = 8'd16;
 
   logic [TN-1:0] space_ok[SL];
   logic reserve_valid[SL];
@@ -123,10 +127,10 @@ module tb_xbar;
         .s_charge_valid (charge_valid[s]),
         .s_charge_tenant(charge_tenant[s]),
         .s_walk_request ('0),
-        .cfg_maint_weight(8'd16),
-        .s_maint_req    (1'b0),
-        .m_maint_grant  (),
-        .m_pick_maint   ()
+        .cfg_maint_weight(maint_weight),
+        .s_maint_req    (maint_req[s]),
+        .m_maint_grant  (maint_grant[s]),
+        .m_pick_maint   (pick_maint[s])
     );
 
     wbl_slice_egress u_egress (
@@ -391,8 +395,8 @@ module tb_xbar;
           end
         end
 
-        // picks taken in the cycle just ended
-        if (pick_valid[s] && pick_ready[s]) begin
+        // picks taken in the cycle just ended, maintenance steps carry no request
+        if (pick_valid[s] && pick_ready[s] && !pick_maint[s]) begin
           int t, sr;
           inflight_t e;
           t  = pick_tenant[s];
@@ -677,6 +681,7 @@ module tb_xbar;
 
   task automatic defaults();
     cfg_weight = {TN{8'd16}};
+    for (int s = 0; s < SL; s++) maint_req[s] = 1'b0;
     for (int i = 0; i < SM; i++) begin
       gen_rate[i]   = 50;
       gen_tenant[i] = i % TN;

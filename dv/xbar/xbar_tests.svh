@@ -362,6 +362,40 @@ task automatic test_drr_first_round();
   cfg_weight = {TN{8'd16}};
 endtask
 
+// A walker of weight 1 requests alone from the first cycle after reset. Its deficit starts at
+// zero, so the refill of that cycle makes it positive and it is granted at once. Each grant costs
+// eight, so the next one follows eight refills later.
+task automatic test_drr_first_refill();
+  int grants;
+  int first;
+  int period;
+  period = 8;
+  maint_weight = 8'd1;
+  #0.1 rst_n = 1'b0;
+  gen_on = 0;
+  clear_models();
+  repeat (5) @(posedge clk);
+  #0.1 rst_n = 1'b1;
+  maint_req[0] = 1'b1;
+  grants = 0;
+  first  = -1;
+  for (int c = 0; c < 8 * period; c++) begin
+    @(negedge clk);
+    if (maint_grant[0]) begin
+      if (first < 0) first = c;
+      if (c % period != 0) fail($sformatf("walker granted %0d cycles after its first request", c));
+      grants++;
+    end else if (c % period == 0) begin
+      fail($sformatf("walker not granted %0d cycles after its first request", c));
+    end
+  end
+  maint_req[0] = 1'b0;
+  $display("FIGURE drr_first_refill_first_grant_cycle %0d", first);
+  $display("FIGURE drr_first_refill_grants_in_64_cycles %0d", grants);
+  maint_weight = 8'd16;
+  repeat (20) @(posedge clk);
+endtask
+
 // checks after every request and response has drained
 task automatic post_checks();
   if (test == "req_blocked" && credit_mon[0][0] != 0)
@@ -384,6 +418,7 @@ task automatic run_test();
     "store_starve": test_store_starve();
     "store_lock": test_store_lock();
     "drr_first_round": test_drr_first_round();
+    "drr_first_refill": test_drr_first_refill();
     "rsp_rate": test_rsp_rate();
     "egress_share": test_egress_share();
     "reset_mid": test_reset_mid();
