@@ -9,7 +9,7 @@ BUILD        := build
 JOBS         ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all check lint test elab model mutants synth pnr clean
+.PHONY: all check lint test elab model mutants formal synth pnr clean
 
 # one unit at a time through the OpenROAD flow (outside CI)
 DESIGN       ?= wbl_slice_ingress
@@ -69,7 +69,8 @@ LINT_SLOTS   ?= 2
 check:
 	python3 scripts/run_tests.py --jobs $(JOBS) \
 	  --step "lint:$(LINT_SLOTS)=$(MAKE) --no-print-directory lint JOBS=$(LINT_SLOTS)" \
-	  --step "elab:1=$(MAKE) --no-print-directory elab"
+	  --step "elab:1=$(MAKE) --no-print-directory elab" \
+	  --step "formal:1=$(MAKE) --no-print-directory formal"
 
 MODELS := scope_protocol slice_pipeline
 
@@ -83,6 +84,18 @@ $(BUILD)/model/%: model/%.m
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
+
+# mutant row 30 against the original under its reset assumption, by unbounded PDR; the short
+# task narrows the assumption by one cycle and must fail
+FORMAL_DIR   := $(abspath $(BUILD))/formal
+
+formal:
+	@rm -rf $(FORMAL_DIR)
+	@python3 dv/formal/mutant_copy.py --id 30 --out $(FORMAL_DIR)/wbl_l2_wake_mutant.v
+	@cd dv/formal && sby -f wake_reset.sby --prefix $(FORMAL_DIR)/wake_reset > $(FORMAL_DIR)/sby.log 2>&1; \
+	  code=$$?; grep -E 'DONE|summary: engine' $(FORMAL_DIR)/sby.log; \
+	  [ $$code -eq 0 ] || { echo "formal: failed"; exit 1; }
+	@echo "formal: clean"
 
 synth:
 	$(MAKE) -C syn synth DESIGN=$(DESIGN)

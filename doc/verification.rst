@@ -618,6 +618,35 @@ split, and moves the row to the one file where it is found. A row whose line is
 found nowhere is reported and kept, and ``make mutants`` fails it as ``line
 gone``. Rows are never removed by the scripts.
 
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A mutant that no stimulus can tell apart from the design is waived only with a
+proof, and its row names the proof in the test column. ``make formal`` runs
+them with SymbiYosys, and ``make check`` runs it as one of its steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Row
+     - Assumption
+     - Result
+   * - 30, ``line_recent_reg`` of ``wbl_l2_wake`` reset to ones
+     - no squash reaches the wake unit in the first four cycles after reset
+     - ``dv/formal/wake_reset.sby``: the original and the mutated module give
+       the same ``m_wake`` and ``tag_event`` in every cycle out of reset,
+       proved unbounded by ABC's PDR engine in about 4 s. A cover shows a
+       line-only sleep woken by a recent line event at the fifth cycle after
+       reset, and a bounded run with a three-cycle window (task ``short``)
+       must find a difference.
+
+The mutated module is written from its table row by ``dv/formal/mutant_copy.py``,
+so the proof always checks the row's text. The assumption is also a concurrent
+assertion, ``a_quiet_after_reset`` in ``wbl_l2_wake_chk``, bound into every
+slice of the slice, smoke and top-level simulations. It holds because the
+pipeline takes no slot until the 256-cycle tag walk after reset has ended.
+
 CI time
 ~~~~~~~
 

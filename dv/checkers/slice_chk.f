@@ -3,6 +3,7 @@ dv/checkers/wbl_l2_data_chk.sv
 dv/checkers/wbl_l2_mshr_chk.sv
 dv/checkers/wbl_l2_pipe_front_chk.sv
 dv/checkers/wbl_l2_commit_chk.sv
+dv/checkers/wbl_l2_wake_chk.sv
 dv/checkers/wbl_l2_amo_slots_chk.sv
 dv/checkers/wbl_l2_resp_chk.sv
 dv/checkers/wbl_l2_sys_chk.sv
