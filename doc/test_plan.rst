@@ -193,7 +193,9 @@ The table gives the tests that check each rule.
      - credit lock for two-flit stores, tenant DRR at crossbar outputs
      - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights`` (not yet written),
        and crossbar unit tests ``store_lock``, ``store_starve``,
-       ``xbar_drr_equal`` and ``xbar_drr_3to1``
+       ``xbar_drr_equal``, ``xbar_drr_3to1`` and ``drr_first_refill`` (a
+       walker of weight 1 requesting from the first cycle after reset is
+       granted at once and then every eighth cycle)
    * - S5
      - tag-line write-back pool
      - ``sr5_two_writeback_entries`` (not yet written)

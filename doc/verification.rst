@@ -487,6 +487,43 @@ run against the design with system scope and atomics built, and
      - at least 95
      - yes
 
+Miss bandwidth from the SM ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fig_miss_bw`` was traced over its 3,000-cycle window with counters on slice 0
+(run once, not kept in the testbench). The supply from the SMs is not the
+limit. The slice pipeline is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Quantity (window average)
+     - Value
+   * - tenant 0 credits in use at the request crossbar output
+     - 11.7 of 12
+   * - valid L1 miss entries, sixteen L1s
+     - 216 of 512
+   * - tenant 0 MSHRs of slice 0
+     - 57.2 of 68 (at the quota in 8% of cycles)
+   * - AXI reads open, data and tag lines
+     - 54.7
+   * - cycles with the tenant channel asleep
+     - 8.5%
+   * - pipeline slots: pick, drain, line gap, tag write, empty
+     - 31%, 31%, 14%, 12%, 12%
+
+Each miss costs a pick and an install, and the two alternate only when a
+drain is waiting after every full-line pick. The sixteen SM streams are 1,000
+lines apart, so the requests of one round all fall in sets of one parity and
+their tag writes meet picks and installs that read the same tag RAM bank.
+Tag write slots then displace picks. A load whose tag line is refused because
+the tenant already has a tag line pending in that tag-cache set squashes the
+channel until a tag fill arrives, about 145 cycles, and the MSHRs drain
+meanwhile. The slice testbench fed the same sixteen interleaved streams
+reaches 20.88 GB/s (26.20 GB/s with one stream), and 23.02 GB/s when tag
+lines are never refused.
+
 Running
 -------
 

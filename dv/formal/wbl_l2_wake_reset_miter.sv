@@ -1,9 +1,8 @@
 `include "wbl_defs.vh"
 `include "wbl_l2_fields.vh"
 
-// Drives the original and the mutated wake unit with the same inputs. From the first reset on,
-// both must give the same outputs whenever reset is low, given that no squash arrives in the
-// first QUIET cycles after reset.
+// The original and the mutated unit share every input. Their outputs must agree in every cycle
+// out of reset, given that no squash arrives in the first QUIET cycles after reset.
 module wbl_l2_wake_reset_miter #(
     parameter QUIET = 4
 ) (
