@@ -22,9 +22,9 @@ def main():
         return 1
     row = rows[0]
     lines = (ROOT / row["file"]).read_text().splitlines()
-    index = mutants.locate(lines, row)
+    index, problem = mutants.place(lines, row)
     if index is None:
-        print(f"mutant_copy: row {opts.id} line gone in {row['file']}")
+        print(f"mutant_copy: row {opts.id} in {row['file']}: {problem}")
         return 1
     lines[index] = lines[index].replace(row["old"], row["new"])
     name = pathlib.Path(row["file"]).stem
