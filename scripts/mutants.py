@@ -135,8 +135,8 @@ def read_table():
 
 def write_table(rows):
     lines = ["# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.",
-             "# status: ci (runs in CI), pending (unit tests not yet all passing), waived:<reason>, "
-             "survived:<reason> (unmet, listed in the README)",
+             "# status: ci (runs in CI), pending (unit tests not yet all passing), proved:<proof> (equivalent, "
+             "by the named proof), waived:<reason>, survived:<reason> (unmet, listed in the README)",
              "# context: the neighbouring lines that find the line again when its text is not unique",
              "\t".join(COLUMNS)]
     lines += ["\t".join(row[c] for c in COLUMNS) for row in rows]
@@ -262,7 +262,7 @@ def run(opts):
         jobs = [pool.submit(run_row, r, opts.optimise, opts.timeout) for r in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict, line, elapsed = job.result()
-            waived = row["status"].startswith("waived")
+            waived = row["status"].startswith(("waived", "proved"))
             where = f"{row['file']}:{line or row['line']}"
             print(f"mutant {row['id']} {where} {verdict} [{elapsed:.0f} s]", flush=True)
             if verdict != "killed" and not waived:
