@@ -140,8 +140,8 @@ def read_table():
 
 def write_table(rows):
     lines = ["# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.",
-             "# status: ci (runs in CI), pending (unit tests not yet all passing), waived:<reason>, "
-             "survived:<reason> (unmet, listed in the README)",
+             "# status: ci (runs in CI), pending (unit tests not yet all passing), proved:<proof> (equivalent, "
+             "by the named proof), waived:<reason>, survived:<reason> (unmet, listed in the README)",
              "# context: the neighbouring lines that find the line again when its text is not unique",
              "\t".join(COLUMNS)]
     lines += ["\t".join(row[c] for c in COLUMNS) for row in rows]
