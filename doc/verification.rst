@@ -554,8 +554,8 @@ It sets ``HOME`` to ``/tmp`` when it is unset, so it runs with an empty or
 missing home directory. It prints the time taken by the package step, by
 ``make ci`` and in total (``ci: make ci took <n> s``).
 
-``make ci`` runs lint, elaboration, every test and the mutant rows marked
-``ci`` on one pool of job slots. ``make check`` runs the same without the
+``make ci`` runs lint, elaboration, the equivalence proofs, every test and the
+mutant rows marked ``ci`` on one pool of job slots. ``make check`` runs the same without the
 mutant rows, and ``make lint``, ``make elab``, ``make test`` and ``make
 mutants`` run each part on its own. ``make mutants`` expects the builds of
 ``make check`` or ``make test`` in ``build/test`` and otherwise builds each
