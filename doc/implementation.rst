@@ -111,6 +111,12 @@ The blocks finished so far:
      - 152
      - -1,266.7
      - 24,065
+   * - ``wbl_xbar_req``
+     - 1
+     - 220,654
+     - 0
+     - -214.4
+     - 381
    * - ``wbl_xbar_rsp``
      - 1
      - 96,024
@@ -130,8 +136,7 @@ The blocks finished so far:
      - +397.4
      - 0
 
-``wbl_xbar_req``, ``wbl_l1`` and ``wbl_top`` had not finished when this was
-written, so the whole table (``wbl_whole.txt``) and the design totals have not
+``wbl_l1`` and ``wbl_top`` had not finished when this was written, so the whole table (``wbl_whole.txt``) and the design totals have not
 been produced and are not given here. ``wbl_xbar_rsp`` had +10 ps on an earlier
 main and now fails by 198.2 ps. Its path was not examined.
 
