@@ -111,6 +111,12 @@ The blocks finished so far:
      - 152
      - -1,266.7
      - 24,065
+   * - ``wbl_l1``
+     - 16
+     - 218,576
+     - 24
+     - -223.4
+     - 4,047
    * - ``wbl_xbar_req``
      - 1
      - 220,654
@@ -136,8 +142,12 @@ The blocks finished so far:
      - +397.4
      - 0
 
-``wbl_l1`` and ``wbl_top`` had not finished when this was written, so the whole table (``wbl_whole.txt``) and the design totals have not
-been produced and are not given here. ``wbl_xbar_rsp`` had +10 ps on an earlier
+The run of ``wbl_top`` fails, so the whole table (``wbl_whole.txt``) and the
+design totals have not been produced and are not given here. Yosys writes the
+black-box instances with their parameters, and the Verilog reader of OpenROAD
+refuses the netlist (STA-0171) when the flow loads it. The parameters must be
+removed from those instances before the netlist is written, which has not been
+done. ``wbl_xbar_rsp`` had +10 ps on an earlier
 main and now fails by 198.2 ps. Its path was not examined.
 
 Configuration

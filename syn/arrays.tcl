@@ -6,8 +6,8 @@ foreach lib $::env(ADDITIONAL_LIBS) {
   read_liberty -lib $lib
   lappend slang_args --blackboxed-module [file rootname [file tail $lib]]
 }
-if {[info exists ::env(SYNTH_BLACKBOXES)]} {
-  foreach module $::env(SYNTH_BLACKBOXES) {
+if {$::env(DESIGN_NAME) == "wbl_top"} {
+  foreach module $::env(WBL_BLOCKS) {
     lappend slang_args --blackboxed-module $module
   }
 }

@@ -91,13 +91,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # the top over the abstracts of its blocks
 # wbl_top is read with every module it instantiates as a black box. Each block stands in
 # through the abstract LEF written by syn/abstract.tcl after its own run, which has no timing
-# model, so the top's timing covers its own logic and ports only.
+# model, so the top's timing covers its own logic and ports only. The macro libraries stay,
+# because the front end still resolves the RAMs inside the black boxes.
 export WBL_BLOCKS = wbl_slice wbl_l1 wbl_xbar_req wbl_xbar_rsp wbl_ctrl wbl_probe_router
 ifeq ($(DESIGN_NAME),wbl_top)
   WBL_BLOCK_DIR = $(WORK_HOME)/results/asap7
   export SYNTH_BLACKBOXES = $(WBL_BLOCKS)
   export ADDITIONAL_LEFS = $(foreach b,$(WBL_BLOCKS),$(WBL_BLOCK_DIR)/$(b)/base/$(b).lef)
-  export ADDITIONAL_LIBS =
 endif
 
 # floorplan and placement
