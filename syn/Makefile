@@ -16,6 +16,7 @@ ORFS = $(MAKE) --no-print-directory -C $(BUILD_DIR) -f $(FLOW_HOME)/Makefile \
        FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(BUILD_DIR) NUM_CORES=$(NUM_CORES)
 
 REPORTS = $(BUILD_DIR)/reports/asap7/$(DESIGN)/base
+RESULTS = $(BUILD_DIR)/results/asap7/$(DESIGN)/base
 LOGS    = $(BUILD_DIR)/logs/asap7/$(DESIGN)/base
 
 .PHONY: synth synth-arrays synth-timing synth-abstract whole pnr clean-design
@@ -26,9 +27,12 @@ LOGS    = $(BUILD_DIR)/logs/asap7/$(DESIGN)/base
 # the blocks of the top, as listed in config.mk
 WBL_BLOCKS := $(shell sed -n 's/^export WBL_BLOCKS = //p' $(SYN_DIR)/config.mk)
 
+# the OpenROAD netlist reader takes no parameters on the black-box blocks of wbl_top
 synth:
 	@mkdir -p $(BUILD_DIR)
 	$(MAKE) -f $(SYN_DIR)/Makefile synth-arrays
+	$(if $(filter wbl_top,$(DESIGN)),$(ORFS) $(RESULTS)/1_2_yosys.v && \
+	  python3 $(SYN_DIR)/strip_params.py $(RESULTS)/1_2_yosys.v)
 	$(ORFS) synth
 	$(MAKE) -f $(SYN_DIR)/Makefile synth-timing
 

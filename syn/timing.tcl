@@ -6,9 +6,14 @@ set summary $::env(REPORTS_DIR)/wbl_timing_summary.txt
 
 # path groups
 set data_inputs [all_inputs -no_clocks]
-group_path -name reg2reg -from [all_registers] -to [all_registers]
-group_path -name in2reg -from $data_inputs -to [all_registers]
-group_path -name reg2out -from [all_registers] -to [all_outputs]
+# the top over black-box blocks has no register of its own
+set groups {in2out}
+if {[llength [all_registers]] > 0} {
+  group_path -name reg2reg -from [all_registers] -to [all_registers]
+  group_path -name in2reg -from $data_inputs -to [all_registers]
+  group_path -name reg2out -from [all_registers] -to [all_outputs]
+  set groups {reg2reg in2reg reg2out in2out}
+}
 group_path -name in2out -from $data_inputs -to [all_outputs]
 
 # a design without a constrained path reports an infinite slack
@@ -66,7 +71,7 @@ set failing [sta::endpoint_violation_count max]
 
 report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
   -format end > $report
-foreach group {reg2reg in2reg reg2out in2out} {
+foreach group $groups {
   report_checks -path_delay max -corner WC -path_group $group -fields {fanout} -digits 1 \
     -format full >> $report
 }
@@ -97,10 +102,10 @@ proc failing_starts { group } {
 set out [open $summary w]
 puts $out [format "design %s cells %d macros %d worst_slack_wc_ps %s tns_wc_ps %s failing_endpoints %d" \
   $::env(DESIGN_NAME) $cells $macros [ps $worst] [ps $tns] $failing]
-foreach group {reg2reg in2reg reg2out in2out} {
+foreach group $groups {
   puts $out [worst_path $group]
 }
-foreach group {reg2reg in2reg reg2out in2out} {
+foreach group $groups {
   puts $out [failing_starts $group]
 }
 close $out
