@@ -142,12 +142,12 @@ The blocks finished so far:
      - +397.4
      - 0
 
-The run of ``wbl_top`` fails, so the whole table (``wbl_whole.txt``) and the
-design totals have not been produced and are not given here. Yosys writes the
-black-box instances with their parameters, and the Verilog reader of OpenROAD
-refuses the netlist (STA-0171) when the flow loads it. The parameters must be
-removed from those instances before the netlist is written, which has not been
-done. ``wbl_xbar_rsp`` had +10 ps on an earlier
+The whole table (``wbl_whole.txt``) and the design totals have not been
+produced yet and are not given here. The first run of ``wbl_top`` failed when
+the flow loaded its netlist, because Yosys writes the black-box instances with
+their parameters and the Verilog reader of OpenROAD refuses them (STA-0171).
+``syn/strip_params.py`` now removes those parameter lists, and with it the top
+loaded; its timing report had not finished when this was written. ``wbl_xbar_rsp`` had +10 ps on an earlier
 main and now fails by 198.2 ps. Its path was not examined.
 
 Configuration
