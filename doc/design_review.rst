@@ -86,8 +86,8 @@ First review
        still tracked.
      - ``dr5_tag_miss``, slice unit test ``tonly_tag_error`` (a tag-line
        read error answers the waiting store and tag store BUS_ERROR once, in
-       bounded time), and an evicted dirty tag line refetched at once (not yet
-       written)
+       bounded time), and ``dv/l2mem`` ``tag_dirty_refetch`` (an evicted dirty
+       tag line refetched at once)
    * - DR6
      - A full-sector store to an absent line allocated a way, evicted the
        victim and set the sector valid before the tag-cache data was read, so
@@ -105,8 +105,8 @@ First review
      - Each tenant may hold one pending tag line per tag-cache set. A tag store
        that meets a pending tag line parks, and is acknowledged once applied
        or answered BUS_ERROR if the read fails.
-     - isolation variant aimed at one tag-cache set, and a tag store with a
-       tag-line read error (not yet written)
+     - isolation variant aimed at one tag-cache set (not yet written), and
+       ``dr7_tag_store_read_error``
    * - DR8
      - When two tenants shared an SM they also shared its outgoing queue, its
        miss entries and its flash invalidates, so a blocked channel or an
@@ -126,7 +126,7 @@ First review
        squashed picks, is charged to the tenant that caused it, and a deficit
        may go below zero. Parked loads are answered in the slots of their
        fill.
-     - ``fig_isolation``, and a duplicate-miss variant (not yet written)
+     - ``fig_isolation`` and ``dr9_duplicate_miss``
    * - DR10
      - With six-flit channel buffers and a credit loop of ten cycles from
        grant to commit, one channel moved at most 0.75 flits per cycle, and a
@@ -158,8 +158,8 @@ First review
      - A parked request reserves egress space only when its answer is
        scheduled. The buffer is sized for the hit loop and split into two
        flit-wide banks.
-     - ``fig_hit_bw_1tenant`` and ``fig_hit_bw_8tenant``, and a fill whose
-       tenant's egress share is full (not yet written)
+     - ``fig_hit_bw_1tenant``, ``fig_hit_bw_8tenant`` and
+       ``dr13_fill_egress_full`` (a fill whose tenant's egress share is full)
 
 Second review
 -------------
@@ -189,7 +189,6 @@ named with their folder.
        pipeline takes its last beat, each tenant has one line of its own, and
        tag-line reads land in a queue of their own, so RREADY never drops.
      - ``dv/l2mem`` ``fill_hang``, and top-level ``sr1_noway_fill_tag_wait``
-       (not yet written)
    * - SR2
      - A tag store to present line 40 whose tag line is being fetched for line
        41 parks on line 41's MSHR. A later load of line 40 finds no MSHR of its
@@ -201,7 +200,6 @@ named with their folder.
        line, which waits for the pending tag line, so later accesses to its
        line queue behind it.
      - message-level model ``BUG`` 5, and ``pm_tag_store_shared_tag_line``
-       (not yet written)
    * - SR3
      - A two-flit store needs two credits at once. While other inputs of the
        same tenant offer one-flit loads to the same slice, every returning
@@ -212,7 +210,7 @@ named with their folder.
        lacking its second credit locks on that input, and returning credits
        are kept for the store until it has two.
      - ``dv/xbar`` ``store_starve`` and ``store_lock``, and top-level
-       ``sr3_two_flit_store_starve`` (not yet written)
+       ``sr3_two_flit_store_starve``
    * - SR4
      - A write-around is acknowledged when it enters the write-back buffer. A
        probe of the line that follows finds no line and no MSHR and responds
@@ -244,5 +242,4 @@ named with their folder.
      - Rule S6. Each crossbar output picks among eligible tenant channels by
        deficit round-robin with the programmed weights, charged per flit.
      - ``dv/xbar`` ``xbar_drr_equal`` and ``xbar_drr_3to1``,
-       ``fig_isolation_nine_sm``, and top-level ``sr6_xbar_weights`` (not yet
-       written)
+       ``fig_isolation_nine_sm``, and top-level ``sr6_xbar_weights``

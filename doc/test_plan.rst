@@ -179,20 +179,19 @@ The table gives the tests that check each rule.
      - ``tag_modes``, ``rand_tags``
    * - M12
      - MSHR completion waits for write-back space
-     - slice unit test ``dr4_atomic_no_way``, which fills the write-back space
-       with write-arounds before an atomic miss (the top-level
-       ``pm_atomic_writearound`` is not yet written)
+     - ``pm_atomic_writearound``, and slice unit test ``dr4_atomic_no_way``,
+       which fills the write-back space with write-arounds before an atomic
+       miss
    * - P1 to P4
      - pipeline squash, victim choice, sleep and wake, commit order
      - ``same_line_seq``, ``rand_private``, ``rand_shared``,
        ``pm_same_set_misses`` and ``pm_fill_meets_parking_load``
    * - S1
      - fill-buffer ownership
-     - ``sr1_noway_fill_tag_wait`` (not yet written)
+     - ``sr1_noway_fill_tag_wait``
    * - S3, S6
      - credit lock for two-flit stores, tenant DRR at crossbar outputs
-     - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights`` (not yet written),
-       and crossbar unit tests ``store_lock``, ``store_starve``,
+     - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights``, and crossbar unit tests ``store_lock``, ``store_starve``,
        ``xbar_drr_equal`` and ``xbar_drr_3to1``
    * - S5
      - tag-line write-back pool
@@ -301,11 +300,15 @@ Further directed tests for the rules
        (or an acquire fence and a relaxed load) from the other SM.
      - The load returns the new tag. No tag-line write appears on AXI because
        of the release.
-   * - ``pm_atomic_writearound`` (not yet written)
-     - A tenant whose way mask is empty fills its write-back space with
-       write-arounds, then issues an atomic that misses.
-     - The atomic is answered with the old value once an entry frees, and
-       memory holds its result.
+   * - ``pm_atomic_writearound``
+     - Tenant 4 has an empty way mask and a quota of 4, and write responses
+       are delayed by 1,500 cycles. Four partial stores to absent lines of
+       one slice are written around and take the tenant's four tracking
+       entries there. An atomic add then misses in the same slice, followed
+       by a load of its line, on four slices at both widths.
+     - The atomic returns the model's old value and is answered only after
+       a write response of that slice has come back. Memory holds the
+       atomic's result and every write-around.
 
 Maintenance commands
 --------------------
@@ -630,24 +633,31 @@ lock every load would take a credit ahead of it.
    * - test
      - stimulus
      - expected outcome
-   * - ``sr1_noway_fill_tag_wait`` (not yet written)
-     - Several tenants with empty way masks miss on lines whose tag lines must
-       be read back after a dirty tag-line write-back, with data reads
-       returned before tag reads. A victim tenant streams L2 hits.
-     - Every miss is answered with correct data and tags, RREADY never stays
-       low for more than the fill-buffer drain time, and the victim keeps its
-       hit rate.
+   * - ``sr1_noway_fill_tag_wait``
+     - The tenants are placed as in ``fig_isolation``, but tenants 1 to 4 have
+       empty way masks and a quota of 68. Their eight SMs tag-store 320 new
+       tag lines of slice 3, so dirty tag lines are evicted. With write
+       responses delayed by 300 cycles and tag-line reads by 300 cycles more
+       than data reads, each SM then loads 24 of its tag-stored lines, oldest
+       first, between tag stores to new tag lines. The victim runs as in
+       ``fig_isolation`` meanwhile.
+     - Every load returns the model's data and tags, no R beat is held back
+       by a low RREADY, a dirty tag line is written back while the loads
+       run, the no-way streams still run at the end of the window, and the
+       victim meets the ``fig_isolation`` pass condition.
    * - ``pm_tag_store_shared_tag_line``
      - As listed with the model results (SR2).
      - No false TAG_FAULT, and the L1 installs the new tag.
-   * - ``sr3_two_flit_store_starve`` (not yet written)
-     - SM 0 sends a full-line store to slice 3 while SMs 1 to 15, all of the
-       same tenant, stream one-flit loads to slice 3.
-     - The store is acknowledged within 200 cycles and the loads keep
-       flowing.
+   * - ``sr3_two_flit_store_starve``
+     - SMs 1 to 15 of tenant 1 stream GPU-scope acquire loads of warm lines
+       of slice 3, which bypass their L1s. SM 0 of the same tenant then sends
+       24 full-line stores to slice 3, one at a time, 20 cycles apart.
+     - Every store is acknowledged within 200 cycles of its handshake, and
+       the loads are answered at no less than half the rate measured over
+       2,000 cycles before the stores.
    * - ``pm_probe_write_around``
      - As listed with the model results (SR4). The flush by range of the line
-       is not yet written, because maintenance commands are not built.
+       is not yet written.
      - The probe completes only after the write response, and memory holds the
        write.
    * - ``sr5_two_writeback_entries`` (not yet written)
@@ -655,11 +665,44 @@ lock every load would take a credit ahead of it.
        misses on lines whose set holds its dirty line and whose tag-cache set
        holds a dirty tag line.
      - The victim's misses complete within the isolation latency bound.
-   * - ``sr6_xbar_weights`` (not yet written)
+   * - ``sr6_xbar_weights``
      - Tenant 1 on two SMs with weight 48 and tenant 2 on fourteen SMs with
-       weight 16 stream full-line stores to one slice.
+       weight 16 stream full-line stores to one slice. Each SM stores to 16
+       lines of its own, which stay in the L2, so memory does not limit the
+       stream. Acknowledgments are counted over 3,000 cycles after a lead of
+       1,000, at two flits each, and every SM must still have stores queued
+       at the end.
      - Tenant 1 receives at least 90% of three quarters of the slice input
-       bandwidth in flits.
+       bandwidth in flits (67.5% of the flits of both tenants).
+   * - ``dr7_tag_store_read_error``
+     - On slices 1 and 5, line A is present in the L2 and its tag line has
+       been pushed out of the tag cache by sixteen tag lines of the same
+       tag-cache set. The tag line's read is delayed by 1,200 cycles and
+       fails. A load of line B, which shares the tag line, misses, and 100
+       cycles later a tag store to A and a store to the absent line D of the
+       same tag line follow. A second tag store to A then fetches the tag
+       line itself and fails again. The error is removed, and A, B and D are
+       loaded and A is tag-stored once more.
+     - The load of B and both tag stores are answered BUS_ERROR, the first
+       tag store no earlier than the failing R beat. A keeps its old tags in
+       GPU acquire and relaxed loads, and the last tag store takes effect.
+   * - ``dr9_duplicate_miss``
+     - As ``fig_isolation``, but each aggressor tenant's two SMs load the
+       same new lines one sector at a time, so that up to eight loads of a
+       line reach its slice while the line is missing.
+     - As ``fig_isolation``.
+   * - ``dr13_fill_egress_full``
+     - Six SMs of tenant 1 stream full-line GPU acquire loads of warm lines of
+       slice 3. Two flits are answered per pick and the egress sends one flit
+       per cycle, so the tenant's egress share should stay full, although the
+       ports do not show it. Every 60 cycles
+       SMs 6 and 7 of tenant 1 load one new line of slice 3 together, so the
+       second load parks on the first one's MSHR. Tenant 2 on SMs 8 and 9
+       offers a GPU acquire load of a warm line of slice 3 every 8 cycles
+       for 3,000 cycles.
+     - Every parked load is answered once with the model's data, and tenant
+       2 has at least 90% of its loads answered within the window and a 99th
+       percentile latency of at most 120 cycles.
 
 Performance figures
 -------------------
