@@ -105,8 +105,8 @@ First review
      - Each tenant may hold one pending tag line per tag-cache set. A tag store
        that meets a pending tag line parks, and is acknowledged once applied
        or answered BUS_ERROR if the read fails.
-     - isolation variant aimed at one tag-cache set, and a tag store with a
-       tag-line read error (not yet written)
+     - ``dr7_isolation_tag_set``, and a tag store with a tag-line read error
+       (not yet written)
    * - DR8
      - When two tenants shared an SM they also shared its outgoing queue, its
        miss entries and its flash invalidates, so a blocked channel or an
@@ -234,8 +234,13 @@ named with their folder.
      - Rule S5. Dirty tag lines are written back through a pool of their own
        (two buffer and four tracking entries), so one miss needs at most one
        entry of its tenant's space. Two reserved entries per tenant in a
-       24-entry buffer would also fix it.
-     - ``sr5_two_writeback_entries`` (not yet written)
+       24-entry buffer would also fix it. The shared pool is claimed in the
+       order of the tag cache's op queue, so a write-back enters it within two
+       write round trips. A tag-line read waits only for write-backs of its
+       own way or tag line, and op-queue room is claimed in rounds that let
+       every refused tenant in once.
+     - ``sr5_two_writeback_entries``, ``dr7_isolation_tag_set``, and
+       ``dv/l2mem`` ``tag_pool_bound`` and ``tag_room_claim``
    * - SR6
      - Crossbar outputs are shared round-robin by input, so when the crossbar
        is the bottleneck (two-flit stores) each tenant gets a share in

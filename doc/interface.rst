@@ -616,6 +616,17 @@ SM side. A read answered SLVERR or DECERR answers every request waiting for
 that line with BUS_ERROR, and the line is not installed. A write answered
 SLVERR or DECERR is recorded in ``ERR_STATUS``.
 
+Dirty tag lines are written back through a pool of their own, two buffer and four
+tracking entries shared by every tenant, so a miss needs at most one write-back
+entry of its own tenant's space. The pool is claimed in the order in which the tag
+cache queues its write-backs, and a tag-line write-back is handed to the pool
+within two write round trips (issue of the write to its response) of being queued,
+whatever the tenants of the write-backs ahead of it. A tag-line read waits only for
+queued write-backs of the tag line it reads or of the tag-cache way it fills. Tag
+lookups are refused while eight queued tag stores and write-backs leave no room for
+the requests in flight. Room is then claimed in rounds in which every refused tenant
+is let in once, so a tenant waits for room behind at most seven others.
+
 Host probe
 ----------
 
@@ -1035,7 +1046,12 @@ Maintenance commands
 ~~~~~~~~~~~~~~~~~~~~
 
 A maintenance command acts on the L2 slices. A flush writes every dirty
-selected line back to memory and invalidates it. An invalidate discards every
+selected line back to memory and invalidates it. It also writes back every dirty
+tag line of the tag cache that holds a tag of a selected line, and the tag line
+stays cached and clean. For SELECT 2 these are the tag lines numbered
+``MAINT_BASE >> 8`` to ``MAINT_LIMIT >> 8`` (a tag line covers the line
+addresses that agree above bit 7), and for SELECT 0 and 1 every dirty tag line,
+because tag lines have no owner. An invalidate discards every
 selected line, dirty or clean, so data written to it and not yet in memory is
 lost. A line is selected when it is valid or has a fill in progress and:
 
@@ -1047,18 +1063,24 @@ lost. A line is selected when it is valid or has a fill in progress and:
 A line with a fill in progress is handled after the fill has completed and
 every request waiting for it has been answered. The command completes, and
 ``MAINT_START`` clears and ``MAINT_DONE`` sets, when every slice has walked
-all its sets and every memory write that was outstanding when its walk ended
-has its AXI write response. This includes the write-backs of the
-command and every earlier write to a selected line, such as a write-around
-that was already acknowledged to its SM. A write answered SLVERR or DECERR is
+all its sets, a flush's tag-line write-backs have been queued, and every
+memory write that was outstanding at that point has its AXI write response.
+This includes the write-backs of the command, its tag-line write-backs and
+every earlier write to a selected line, such as a write-around that was
+already acknowledged to its SM. A write answered SLVERR or DECERR is
 recorded in ``ERR_STATUS`` and the command still completes.
 
 Requests are served normally while a command runs, including requests of the
 selected tenant or range, in the order given in `Ordering`_. Each slice walks
 its 256 sets in order, one set per pick of the walk in its deficit
 round-robin, so the walk takes the share of slice cycles given by ``WEIGHT``
-against the tenants' weights. A line that a request fills or writes while the
-command runs may or may not be flushed or invalidated, depending on whether
+against the tenants' weights. While a slice works on a set, a request of that
+set to a selected line allocates no way and is served as a miss without
+installing the line, so no new fill of a selected line holds the walk. A slice
+leaves a set after the fills pending at its arrival have completed and at most
+one walk slot per way, plus one slot for each retry when the set changed under
+the slot or the owner had no write-back space. A line that a request fills or
+writes while the command runs may or may not be flushed or invalidated, depending on whether
 the walk has passed its set. Software that needs a line to be written back, or
 its contents dropped, stops writing it before the start. Loads of a flushed
 line continue to return its data, read again from memory. L1 copies are not
@@ -1128,8 +1150,4 @@ clearing write.
 Features not built
 ------------------
 
-The following behaviour is specified above but not yet present in the RTL.
-
-* Flush of dirty tag lines. A flush writes back data lines only. Dirty lines of
-  the tag cache in a selected range are written back when they are evicted,
-  not by the command.
+Every behaviour specified above is present in the RTL.

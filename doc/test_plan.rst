@@ -169,8 +169,9 @@ The table gives the tests that check each rule.
      - ``sys_window``, ``pm_sys_tags``, ``cc_tag_store_vs_sys_acquire``
    * - M9
      - probe and flush wait for write responses
-     - ``maint_flush_tenant``, ``maint_flush_range``, ``maint_flush_all``;
-       ``pm_probe_write_around``, ``cc_probe_fill_pending``
+     - ``maint_flush_tenant``, ``maint_flush_range``, ``maint_flush_all``,
+       ``maint_flush_tags``; ``pm_probe_write_around``,
+       ``cc_probe_fill_pending``
    * - M10
      - tag-only MSHR for a tag line fetched for another line
      - ``pm_tag_store_shared_tag_line``
@@ -195,8 +196,10 @@ The table gives the tests that check each rule.
        and crossbar unit tests ``store_lock``, ``store_starve``,
        ``xbar_drr_equal`` and ``xbar_drr_3to1``
    * - S5
-     - tag-line write-back pool
-     - ``sr5_two_writeback_entries`` (not yet written)
+     - tag-line write-back pool, its claim order and the room claims of the
+       tag lookups
+     - ``sr5_two_writeback_entries``, ``dr7_isolation_tag_set``, and
+       ``dv/l2mem`` ``tag_pool_bound`` and ``tag_room_claim``
 
 Cover points
 ------------
@@ -339,6 +342,16 @@ memory holds. Every line written is then loaded again and checked by the model.
      - Selected lines read as memory, which still holds the data from before
        the stores, and at least one dirty line was discarded. Lines not
        selected keep their data.
+   * - ``maint_flush_tags``
+     - Tenant 3 stores a tag to 64 lines in eight tag lines per slice, each
+       changing the memory value. Flushes follow by range (three tag lines per
+       slice), an invalidate of everything, a flush by a tenant that owns no
+       line, new tag stores to half of the lines and a flush of everything.
+     - No tag line is in memory before the first flush. When each flush is
+       done no tag-line write is outstanding, the range flush has written
+       exactly the 24 tag lines of its range, the invalidate none, and the
+       later flushes every dirty tag line. Acquire loads then read the model's
+       tags.
    * - ``maint_reset_mid_flush``
      - A flush of everything is reset 600 cycles after its start, with an SM
        load and an APB read of ``MAINT_START`` in the first cycle after reset.
@@ -650,11 +663,23 @@ lock every load would take a credit ahead of it.
        is not yet written, because maintenance commands are not built.
      - The probe completes only after the write response, and memory holds the
        write.
-   * - ``sr5_two_writeback_entries`` (not yet written)
-     - Seven tenants stream dirty evictions and write-arounds. The victim
-       misses on lines whose set holds its dirty line and whose tag-cache set
-       holds a dirty tag line.
-     - The victim's misses complete within the isolation latency bound.
+   * - ``sr5_two_writeback_entries``
+     - Setup as ``fig_isolation``. Tenants 1 and 2 stream full-line stores
+       that evict dirty lines, tenants 3 and 4 write-arounds and tenants 5 to
+       7 tag stores that each need a new tag line and evict dirty tag lines.
+       The victim runs eight rounds of 16 loads that miss and evict its own
+       dirty lines, each in a tag line of its own, and then stores to the
+       loaded lines.
+     - Every victim miss is answered within 2,000 cycles: two write round
+       trips for its tag write-back to enter the pool and one tag read, at
+       500 cycles each for 400-cycle memory with queueing, and 500 cycles for
+       the rest of the path. The aggressors must still have requests queued
+       at the end.
+   * - ``dr7_isolation_tag_set``
+     - As ``sr5_two_writeback_entries``, but every aggressor sends tag stores
+       to new tag lines of one tag-cache set in each slice, and the victim's
+       lines have their tag lines in the same set.
+     - As ``sr5_two_writeback_entries``.
    * - ``sr6_xbar_weights`` (not yet written)
      - Tenant 1 on two SMs with weight 48 and tenant 2 on fourteen SMs with
        weight 16 stream full-line stores to one slice.

@@ -7,13 +7,16 @@ MSHRs and tag-line reads for the tag cache, and it lands every read beat in a fi
 buffer. The write-back buffer (``wbl_wbb``) holds evictions, write-arounds, system
 write-throughs and tag-line write-backs, drives the AXI write channels and tracks
 every write until its response. The tag cache (``wbl_tag_cache``) holds 128 tag lines
-of 64 B and answers the pipeline's tag lookups before commit. Its tag stores and
-write-backs run through an op queue kept in its own module (``wbl_tag_ops``), and
-allocations that find their tag line pending wait in a join table (``wbl_tag_joins``).
-The ways evicted in the last three cycles are kept in ``wbl_tag_history``.
-The write-back buffer keeps its per-pool buffer and tracking counts and the
-``m_space_ok`` flags in ``wbl_wbb_space``. All units run on the slice clock with the
-synchronous active-low reset.
+of 64 B and answers the pipeline's tag lookups before commit. The lookup stages and
+their refusal rules are placed in ``wbl_tag_lookup`` and the fetch arbiter in
+``wbl_tag_fetch``. Tag stores and write-backs run through an op queue kept in its own
+module (``wbl_tag_ops``), a flush writes back dirty tag lines through ``wbl_tag_clean``,
+and allocations that find their tag line pending wait in a join table
+(``wbl_tag_joins``). The ways evicted in the last three cycles are kept in
+``wbl_tag_history``. The write-back buffer keeps its write-tracking table, the write
+responses and the system sequence counters in ``wbl_wbb_track``, and its per-pool
+buffer and tracking counts and the ``m_space_ok`` flags in ``wbl_wbb_space``. All
+units run on the slice clock with the synchronous active-low reset.
 
 .. code-block:: text
 
@@ -70,6 +73,12 @@ Signal                      Dir     Bits  Meaning
 ``m_tcf_valid``             out     1     Tag line of MSHR ``m_tcf_id`` is present
 ``m_tcf_id``                out     7     MSHR of the completion
 ``m_tcf_error``             out     1     The tag-line read failed, the line stays invalid
+``s_tag_clean_start``       in      1     Start writing back dirty tag lines (flush)
+``s_tag_clean_range``       in      1     Only tag lines numbered first to last
+``s_tag_clean_first``       in      25    First tag-line number, ``MAINT_BASE >> 8``
+``s_tag_clean_last``        in      25    Last tag-line number, ``MAINT_LIMIT >> 8``
+``m_tag_clean_done``        out     1     Pulse once every clean write-back is in the
+                                          write-back buffer
 ``s_wt_check_local``        in      30    Line checked against write tracking (S1)
 ``m_wt_busy``               out     1     A write of that line is buffered or awaits B (S2)
 ``m_wbb_space_ok``          out     8     Tenant *t* may reserve one buffer and tracking
@@ -222,6 +231,9 @@ Tracking, shared           64       Any tenant, beyond its own four
 Tracking, tag write-backs  4        Dirty tag lines from the tag cache only
 =========================  =======  ==================================================
 
+The tag pools are shared by every tenant and are claimed in op-queue order (see tag
+stores below), so a dirty tag line waits only for the write-backs queued ahead of it.
+
 A tenant's tracking use (reservations not yet pushed plus writes not yet answered)
 never exceeds its ``cfg_quota``. A buffer entry is held from reservation until the
 last W beat of its write is accepted, and a tracking entry from reservation until the
@@ -326,11 +338,22 @@ Refusal                                Reason
 =====================================  =================================================
 Op queue holds five or more entries    Room for the tag stores and victims of the
                                        three older requests in flight
+Room claimed by other tenants          Claim order on op-queue room, see below
 Background work waited 8 cycles        Tag fills, tag stores and victim reads get the
                                        data RAM
 Same tenant, same set, other tag line  An older request in S2, S3 or S4 may allocate
 allocatable in S2, S3 or S4            that set, and the one-pending rule must hold
+A flush clean op enters the queue      The clean op takes the room of this lookup
 =====================================  =================================================
+
+Room in the op queue is claimed in rounds. A lookup refused because the queue is at
+its refusal level, or because other tenants hold claims, records a claim for its
+tenant unless that tenant was already let in during the current round. While any
+claim is open only lookups of claiming tenants are accepted, and an accepted lookup
+ends its tenant's claim. The round ends when no claim is left. A tenant therefore
+waits for room behind at most seven other tenants, each let in once. Claims lapse
+after 127 cycles in which the queue has room and no claiming tenant is accepted, so a
+tenant that stops looking up cannot block the others.
 
 ``m_tcl_wake[t]`` is pulsed for tenant *t* in the S4 cycle of each of its refused
 lookups, and for all tenants with every ``m_tcf_valid``. A channel that sleeps
@@ -343,12 +366,18 @@ Allocation and fetch
 way, then a way not recently used, then any way, never a pending way. Ways hit by the
 lookups now in S1, S2 and S3 are avoided while another way exists, because their
 requests may still send a tag store. The line becomes pending and waits for its
-fetch. A dirty victim is queued for write-back, and no tag-line read is issued while
-any victim of the tag cache is still on its way into the write-back buffer. The refetch
-of a line just written back is therefore held behind its write by the read gate.
-Fetches are picked in round robin and enter the AXI manager's tag-read queue. A way
-whose old line was evicted in the last three cycles is not fetched yet (see tag stores
-below).
+fetch. A dirty victim is queued for write-back.
+
+A pending way is not fetched while the op queue holds a write-back of its old line
+(a victim, a redirected tag store or a clean op, all of which read the old copy from
+the data RAM) or a write-back of the tag line it is about to read. The way records the
+queue slot of the youngest such op at allocation, or when such an op is queued later,
+and is released when that op leaves the queue for the write-back buffer. From then on
+the read gate holds a refetch behind its write. A fetch therefore waits only for
+write-backs of its own way and tag line, never for another tenant's. Fetches are
+picked in round robin among the ways not held and enter the AXI manager's tag-read
+queue. A way whose old line was evicted in the last three cycles is not fetched yet
+(see tag stores below).
 
 An ``s_tca`` for a tag line that became present in the window the lookup could not
 see completes in the next cycle. One for a tag line that is already pending joins it
@@ -369,10 +398,41 @@ order, so a victim always carries the stores queued before its eviction. A victi
 read from the RAM and pushed to the write-back buffer as a one-beat write in its half
 of the 128 B line, charged to the tag pools.
 
+The op queue is served in order, and its head write-back waits until the tag pools
+have a buffer and a tracking entry. A tracking entry is freed by a write response, so
+the head waits at most one write round trip after the four tag writes ahead of it
+were issued, and a write-back behind *k* others in the queue enters the buffer within
+``ceil((k + 1) / 4)`` write round trips. With eight queue entries this is at most two
+round trips, whatever the tenants of the ops ahead.
+
 A tag store whose line was evicted in the three cycles since its lookup is applied to
 the old copy, which is still in the RAM because the new line is not fetched yet, and
 that copy is written back. The data-RAM port serves in order of priority the S2
 lookup read, then the op queue and tag fills in turn.
+
+Flush of dirty tag lines
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A maintenance flush starts ``wbl_tag_clean`` after the data walk with
+``s_tag_clean_start``. The cleaner visits the 128 ways in order, one per cycle. A way
+that is valid and dirty, and for a range command whose tag-line number lies between
+``s_tag_clean_first`` and ``s_tag_clean_last``, gets a clean op in the op queue and
+is marked clean in the same cycle. The op reads the line when it reaches the head and
+writes it back like a victim, and the line stays present. Tag stores queued before the
+clean op are in its copy, and later stores make the line dirty again.
+
+A tag line holds the tags of the local lines whose line addresses agree above bit 7,
+so the range test on ``MAINT_BASE >> 8`` and ``MAINT_LIMIT >> 8`` selects every tag
+line that holds a tag of a selected line. A flush by tenant or of the whole cache
+writes back every dirty tag line, because tag lines have no owner.
+
+A clean op enters the queue only in a cycle without a tag store or allocation, and
+only while the queue, plus the accepted lookups in S2 and S3, holds seven entries or
+fewer. The lookup in S1 is refused in that cycle, so the room kept for the requests in
+flight is never used. After the last way the cleaner counts the ops then in the
+queue and pulses ``m_tag_clean_done`` once that many have left, because the queue is
+in order. Every clean write-back and every victim queued earlier is then tracked by the
+write-back buffer, and the walker's mark waits for their responses.
 
 Counters
 ~~~~~~~~
@@ -406,18 +466,19 @@ Checker                   Properties
                           ``RREADY`` and ``BREADY`` are high after reset, and no valid
                           is high from the second cycle of reset. A reservation comes
                           only with space.
-``wbl_wbb_chk``           A push always finds a free buffer and tracking entry. A line
-                          has one chain tail. Every response matches a tracked write.
-                          No queue overflows and no staged half is lost.
+``wbl_wbb_chk``           A push always finds a free buffer entry. No queue overflows
+                          and no staged half is lost.
+``wbl_wbb_track_chk``     A push always finds a free tracking entry. A line has one
+                          chain tail. Every response matches a tracked write.
 ``wbl_axi_mgr_chk``       Every R beat lands in a line its read owns. The tag fill
                           queue never overflows. No beat is read in a refused cycle. A
                           refusal moves the beat behind it up unless it belongs to the
                           same read.
 ``wbl_axi_issue_chk``     The tag-read queue never overflows. AR stays valid with a
                           stable payload until ready.
-``wbl_tag_ops_chk``       The op queue never overflows and its victim count stays
-                          within it. The RAM is granted only on request, and a
-                          write-back offer is held until taken.
+``wbl_tag_ops_chk``       The op queue never overflows. A queued write-back is found
+                          only in a non-empty queue. The RAM is granted only on
+                          request, and a write-back offer is held until taken.
 ``wbl_tag_cache_chk``     A tag store targets a present or just-evicted line. An
                           allocation always finds a way. Fills arrive only for
                           pending lines. The data RAM sees one access per cycle.
@@ -475,6 +536,14 @@ miss_bw                One tenant streaming two-beat reads at a fixed 173-cycle 
 wb_bw                  One tenant streaming evictions at a fixed 173-cycle latency
 wb_bw_all              Evictions of four tenants at a fixed 173-cycle latency
 tag_hit_rate           Sequential stream of 2048 lookups
+tag_clean              Range clean writes back exactly the dirty tag lines of its
+                       range, lines stay present, a later store and a full clean, a
+                       clean with nothing dirty writes nothing
+tag_pool_bound         Seven dirty victims held in the tag pool and op queue by write
+                       responses 3000 cycles late; another tenant's fetch in another
+                       set completes meanwhile
+tag_room_claim         Op queue at its refusal level: a tenant refused for room is let
+                       in before one that asks only after room returns
 =====================  ================================================================
 
 Measured results at 575 MHz with a fixed memory latency of 173 cycles (300 ns):
@@ -504,3 +573,8 @@ Limitations
   flags it.
 * ``m_wt_busy`` and the read gate see pushed writes only. Writes reserved but not yet
   pushed must be covered by the pipeline's own in-flight checks.
+* The tag-pool bound counts write round trips, which depend on the memory and on the
+  W channel shared with data write-backs. A tenant whose fetch evicts a dirty tag line
+  waits for that write-back to reach the buffer before its fetch is issued.
+* A range clean works on whole tag lines, so a dirty tag line that holds the tags of
+  lines on both sides of a range boundary is written back whole.

@@ -831,7 +831,20 @@ pushed in S6. The tag write marks younger slots of the set stale through the usu
 broadcast, so a request behind the slot replays against the new entry. An
 invalidate writes the entry invalid and reads nothing.
 
-After set 255 the walker waits three cycles for the last push, then marks every
+While the walker works on a set, a request of that set whose own line the command
+selects (any line, a line of the selected tenant, or a line address inside the range)
+takes no new way. S2 clears its victim candidates, so a miss is served without a way
+like any other miss that finds no candidate. The only selected pending ways in the set
+are then those that were pending when the walker arrived, and each completes with its
+fill. A set is therefore left after at most the longest fill of a way pending at
+arrival, plus one walk slot for each of the 16 ways and one slot after every retry for
+write-back space or a stale set. Retries for a stale set are not bounded, because a
+stream of tag writes to the set (fills and stores to its other lines) can make every
+slot stale before it commits.
+
+After set 255 a flush has the tag cache write back its dirty tag lines (see
+``memory_side.rst``) and waits until every such write-back is in the write-back
+buffer. The walker then waits three cycles for the last push and marks every
 valid entry of the write tracking table. Each mark clears when that entry's write
 response arrives, and the slice reports done to the tenant manager once no mark is
 left. The mark covers the command's own write-backs and every write accepted before
@@ -845,7 +858,6 @@ its queue entry.
 Not built
 ---------
 
-The following are not yet in the slice: the flush of dirty tag lines in the tag cache.
 A stale MSHR is marked only for the flipping tenant's own system-attribute MSHRs, as
 the design review requires, so a load of another tenant parked on it before the flip
 is still answered from its fill.

@@ -9,12 +9,17 @@ module wbl_slice_maint_chk (
     input wire       m_mark_writes,
     input wire       s_marked_busy,
     input wire [2:0] state_reg,
-    input wire       outstanding_reg
+    input wire       outstanding_reg,
+    input wire       op_reg,
+    input wire       m_tag_clean_start,
+    input wire       s_tag_clean_done
 );
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WALK = 3'd1;
+  localparam [2:0] ST_SETTLE = 3'd2;
   localparam [2:0] ST_WAIT = 3'd4;
+  localparam [2:0] ST_TAGS = 3'd5;
 
   // one walk slot at a time
   a_grant_requested :
@@ -53,18 +58,40 @@ module wbl_slice_maint_chk (
   assert property (@(posedge clk) disable iff (!rst_n) s_cmd_start |-> state_reg == ST_IDLE)
   else $error("maint: start while a command runs");
 
+  // a flush marks its writes only after its tag-line write-backs are in the buffer
+  a_tags_before_settle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg == ST_TAGS && !s_tag_clean_done |=> state_reg == ST_TAGS)
+  else $error("maint: tag clean left before done");
+
+  a_clean_start_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tag_clean_start |-> state_reg == ST_TAGS && op_reg == 1'b0)
+  else $error("maint: tag clean started outside a flush");
+
+  a_settle_after_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) state_reg == ST_SETTLE && $past(
+      state_reg
+  ) != ST_SETTLE && op_reg == 1'b0 |-> $past(
+      state_reg
+  ) == ST_TAGS)
+  else $error("maint: flush settled without its tag clean");
+
 endmodule
 
 bind wbl_slice_maint wbl_slice_maint_chk u_wbl_slice_maint_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_cmd_start    (s_cmd_start),
-    .m_done         (m_done),
-    .m_walk_req     (m_walk_req),
-    .s_walk_grant   (s_walk_grant),
-    .s_result_valid (s_result_valid),
-    .m_mark_writes  (m_mark_writes),
-    .s_marked_busy  (s_marked_busy),
-    .state_reg      (state_reg),
-    .outstanding_reg(outstanding_reg)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_cmd_start      (s_cmd_start),
+    .m_done           (m_done),
+    .m_walk_req       (m_walk_req),
+    .s_walk_grant     (s_walk_grant),
+    .s_result_valid   (s_result_valid),
+    .m_mark_writes    (m_mark_writes),
+    .s_marked_busy    (s_marked_busy),
+    .state_reg        (state_reg),
+    .outstanding_reg  (outstanding_reg),
+    .op_reg           (op_reg),
+    .m_tag_clean_start(m_tag_clean_start),
+    .s_tag_clean_done (s_tag_clean_done)
 );

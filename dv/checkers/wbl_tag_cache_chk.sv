@@ -38,6 +38,11 @@ module wbl_tag_cache_chk (
   ))
   else $error("tag store and victim in one cycle");
 
+  // a redirected tag store and an allocation never share a cycle, so one way hold is set at a time
+  a_store_or_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_tcu_valid && s_tca_valid))
+  else $error("tag store and tag allocation in one cycle");
+
   a_fill_pending :
   assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> pending_reg[fill_index])
   else $error("tag fill for a line that is not pending");

@@ -4,11 +4,11 @@ module wbl_tag_ops_chk (
     input wire       push,
     input wire       pop,
     input wire [3:0] count_reg,
-    input wire [3:0] victims_reg,
     input wire       m_port_request,
     input wire       s_port_grant,
     input wire       m_wb_valid,
-    input wire       m_wb_ready
+    input wire       m_wb_ready,
+    input wire       m_find_hit
 );
 
   // the lookup refusal level keeps room for every op in flight
@@ -16,9 +16,10 @@ module wbl_tag_ops_chk (
   assert property (@(posedge clk) disable iff (!rst_n) push && !pop |-> count_reg < 4'd8)
   else $error("op queue overflow");
 
-  a_victims_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) victims_reg <= count_reg)
-  else $error("victim count above queue count");
+  // a write-back hold names an op that is still queued
+  a_find_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) m_find_hit |-> count_reg != 4'd0)
+  else $error("write-back found in an empty queue");
 
   a_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) s_port_grant |-> m_port_request)
@@ -40,9 +41,9 @@ bind wbl_tag_ops wbl_tag_ops_chk u_wbl_tag_ops_chk (
     .push          (push),
     .pop           (pop),
     .count_reg     (count_reg),
-    .victims_reg   (victims_reg),
     .m_port_request(m_port_request),
     .s_port_grant  (s_port_grant),
     .m_wb_valid    (m_wb_valid),
-    .m_wb_ready    (m_wb_ready)
+    .m_wb_ready    (m_wb_ready),
+    .m_find_hit    (m_find_hit)
 );

@@ -786,6 +786,185 @@ task automatic test_random_mix();
   check_memory();
 endtask
 
+// tag lines in memory match the reference once the writes have drained
+function automatic bit tag_line_written(input int tln);
+  logic [511:0] beat;
+  beat = u_mem.peek(tag_addr(30'(tln * 32)));
+  for (int k = 0; k < 32; k++) begin
+    if (beat[k*16+:16] !== ref_tags(30'(tln * 32 + k))) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+task automatic tc_clean(input bit range, input int first, input int last, output int cycles);
+  int waited = 0;
+  @(posedge clk);
+  s_tag_clean_start <= 1'b1;
+  s_tag_clean_range <= range;
+  s_tag_clean_first <= 25'(first);
+  s_tag_clean_last  <= 25'(last);
+  @(posedge clk);
+  s_tag_clean_start <= 1'b0;
+  while (!m_tag_clean_done && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  cycles = waited;
+  if (!m_tag_clean_done) fail("tag clean not done");
+endtask
+
+task automatic wait_memory_idle(input int limit = 20000);
+  int waited = 0;
+  while (!u_mem.idle() && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  repeat (3) @(posedge clk);
+  if (!u_mem.idle()) fail("memory writes did not drain");
+endtask
+
+// a flush clean writes back the dirty tag lines of its range, or every dirty line, and leaves them
+// present; stores after it make them dirty again
+task automatic test_tag_clean();
+  logic [15:0] tags;
+  bit was_hit;
+  int cycles;
+  set_fixed_latency(200);
+  for (int n = 0; n < 6; n++) begin
+    tc_get(3'(n), 30'((100 + n) * 32 + 3), 7'(n), tags, was_hit);
+    tc_store(30'((100 + n) * 32 + 3), 4'b1111, 4'(n + 1));
+    tc_store(30'((100 + n) * 32 + 17), 4'b0110, 4'(n + 9));
+  end
+  // a clean line is not written
+  tc_get(3'd6, 30'(120 * 32), 7'd6, tags, was_hit);
+  repeat (20) @(posedge clk);
+  for (int n = 0; n < 6; n++) if (tag_line_written(100 + n)) fail("tag line written before the clean");
+
+  tc_clean(1'b1, 101, 103, cycles);
+  $display("INFO tag_clean: range clean done after %0d cycles", cycles);
+  wait_memory_idle();
+  for (int n = 0; n < 6; n++) begin
+    if ((n >= 1 && n <= 3) != tag_line_written(100 + n))
+      fail($sformatf("tag line %0d written %0d after the range clean", 100 + n,
+                     tag_line_written(100 + n)));
+  end
+
+  // lines stay present and dirty again after a store
+  tc_get(3'd1, 30'(101 * 32 + 3), 7'd1, tags, was_hit);
+  if (!was_hit || tags !== ref_tags(30'(101 * 32 + 3))) fail("cleaned line not present");
+  tc_store(30'(101 * 32 + 4), 4'b1000, 4'hd);
+  tc_clean(1'b0, 0, 0, cycles);
+  wait_memory_idle();
+  for (int n = 0; n < 6; n++) if (!tag_line_written(100 + n)) fail("tag line not written by the clean");
+  if (aw_log_addr.size() != 3 + 4) fail($sformatf("%0d tag-line writes, expected 7", aw_log_addr.size()));
+
+  // nothing dirty, nothing written
+  tc_clean(1'b0, 0, 0, cycles);
+  wait_memory_idle();
+  if (aw_log_addr.size() != 7) fail("a clean without dirty lines wrote");
+endtask
+
+// a fetch waits only for queued write-backs of its own way or tag line. Dirty victims held by slow
+// write responses keep the tag pool full, while another tenant's fetch in another set completes.
+task automatic test_tag_pool_bound();
+  logic [15:0] tags;
+  bit was_hit;
+  bit hit;
+  bit pending;
+  bit alloc_ok;
+  longint start;
+  int cycles;
+  set_fixed_latency(200);
+  for (int k = 0; k < 8; k++) begin
+    tc_get(3'(k), 30'(same_set_tln(9, k) * 32), 7'(k), tags, was_hit);
+    tc_store(30'(same_set_tln(9, k) * 32), 4'b0011, 4'(k + 2));
+  end
+  u_mem.set_write_delay(3000);
+  // seven dirty victims: four take the pool, three wait in the op queue
+  for (int k = 1; k < 8; k++) begin
+    tc_lookup(3'(k), 30'(same_set_tln(9, k + 10) * 32), hit, pending, alloc_ok, tags);
+    if (!alloc_ok) fail("aggressor allocation refused");
+    tc_alloc(3'(k), 30'(same_set_tln(9, k + 10) * 32), 7'(k + 10));
+  end
+  repeat (30) @(posedge clk);
+  if (dut.u_tag_cache.op_count == 0) fail("no victim waits in the op queue");
+  start = cycle;
+  tc_lookup(3'd0, 30'(same_set_tln(3, 1) * 32), hit, pending, alloc_ok, tags);
+  if (!alloc_ok) fail("victim allocation refused");
+  tc_alloc(3'd0, 30'(same_set_tln(3, 1) * 32), 7'd40);
+  wait_tcf(7'd40, 1500);
+  $display("FIGURE tag_pool_victim_fetch_cycles %0d", cycle - start);
+  if (dut.u_tag_cache.op_count == 0) fail("victims left the queue before the victim's fetch ended");
+  for (int k = 1; k < 8; k++) wait_tcf(7'(k + 10), 20000);
+  u_mem.set_write_delay(0);
+  tc_clean(1'b0, 0, 0, cycles);
+  wait_memory_idle();
+  for (int k = 0; k < 8; k++) begin
+    if (!tag_line_written(same_set_tln(9, k)))
+      fail($sformatf("dirty tag line %0d not in memory", k));
+  end
+  for (int k = 0; k < 8; k++) begin
+    tc_get(3'(k), 30'(same_set_tln(9, k) * 32), 7'(k), tags, was_hit);
+    if (tags !== ref_tags(30'(same_set_tln(9, k) * 32))) fail("tags after refetch wrong");
+  end
+endtask
+
+// op-queue room is claimed in rounds: with the queue at its refusal level, a tenant refused for
+// room is let in before a tenant that asks only once room has come back
+task automatic test_tag_room_claim();
+  logic [15:0] tags;
+  bit was_hit;
+  bit hit;
+  bit pending;
+  bit alloc_ok;
+  int waited;
+  set_fixed_latency(200);
+  for (int set = 9; set <= 10; set++) begin
+    for (int k = 0; k < 8; k++) begin
+      tc_get(3'(k), 30'(same_set_tln(set, k) * 32), 7'(k), tags, was_hit);
+      tc_store(30'(same_set_tln(set, k) * 32), 4'b0011, 4'(k + 2));
+    end
+  end
+  u_mem.set_write_delay(2000);
+  // nine dirty victims: four take the pool and five fill the op queue to its refusal level
+  for (int k = 1; k < 8; k++) begin
+    tc_lookup(3'(k), 30'(same_set_tln(9, k + 10) * 32), hit, pending, alloc_ok, tags);
+    if (!alloc_ok) fail("aggressor allocation refused");
+    tc_alloc(3'(k), 30'(same_set_tln(9, k + 10) * 32), 7'(k + 10));
+  end
+  for (int k = 1; k < 3; k++) begin
+    tc_lookup(3'(k), 30'(same_set_tln(10, k + 10) * 32), hit, pending, alloc_ok, tags);
+    if (!alloc_ok) fail("aggressor allocation refused");
+    tc_alloc(3'(k), 30'(same_set_tln(10, k + 10) * 32), 7'(k + 20));
+  end
+  repeat (40) @(posedge clk);
+  if (dut.u_tag_cache.op_count < 5) fail("op queue below its refusal level");
+  tc_lookup(3'd0, 30'(same_set_tln(3, 1) * 32), hit, pending, alloc_ok, tags);
+  if (alloc_ok) fail("lookup accepted with a full op queue");
+  u_mem.set_write_delay(0);
+  waited = 0;
+  while (dut.u_tag_cache.op_count >= 5 && waited < 10000) begin
+    @(posedge clk);
+    waited++;
+  end
+  tc_lookup(3'd5, 30'(same_set_tln(4, 1) * 32), hit, pending, alloc_ok, tags);
+  if (alloc_ok) fail("a tenant without a claim went ahead of the claimant");
+  tc_lookup(3'd0, 30'(same_set_tln(3, 1) * 32), hit, pending, alloc_ok, tags);
+  if (!alloc_ok) fail("claimant refused once room came back");
+  tc_lookup(3'd5, 30'(same_set_tln(4, 1) * 32), hit, pending, alloc_ok, tags);
+  if (!alloc_ok) fail("second claimant refused after the first was served");
+  for (int k = 1; k < 8; k++) wait_tcf(7'(k + 10), 20000);
+  for (int k = 1; k < 3; k++) wait_tcf(7'(k + 20), 20000);
+  tc_clean(1'b0, 0, 0, waited);
+  wait_memory_idle();
+  for (int set = 9; set <= 10; set++) begin
+    for (int k = 0; k < 8; k++) begin
+      if (!tag_line_written(same_set_tln(set, k)))
+        fail($sformatf("dirty tag line %0d of set %0d not in memory", k, set));
+    end
+  end
+endtask
+
 initial begin
   string name;
   cfg_tag_base = TAG_BASE;
@@ -818,6 +997,9 @@ initial begin
     "tag_starve_count":    test_tag_starve_count();
     "random_mix":          test_random_mix();
     "fill_collect":        test_fill_collect();
+    "tag_clean":           test_tag_clean();
+    "tag_pool_bound":      test_tag_pool_bound();
+    "tag_room_claim":      test_tag_room_claim();
     default:               fail($sformatf("unknown test %s", name));
   endcase
   repeat (10) @(posedge clk);

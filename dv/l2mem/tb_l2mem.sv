@@ -33,6 +33,11 @@ module tb_l2mem;
   logic [   6:0] m_tcf_id;
   logic          m_tcf_error;
   logic [  29:0] s_wt_check_local;
+  logic          s_tag_clean_start = 1'b0;
+  logic          s_tag_clean_range = 1'b0;
+  logic [  24:0] s_tag_clean_first = '0;
+  logic [  24:0] s_tag_clean_last = '0;
+  logic          m_tag_clean_done;
   logic          m_wt_busy;
   logic [   7:0] m_wbb_space_ok;
   logic          s_wbb_reserve_valid;
@@ -123,6 +128,11 @@ module tb_l2mem;
       .m_tcf_valid         (m_tcf_valid),
       .m_tcf_id            (m_tcf_id),
       .m_tcf_error         (m_tcf_error),
+      .s_tag_clean_start   (s_tag_clean_start),
+      .s_tag_clean_range   (s_tag_clean_range),
+      .s_tag_clean_first   (s_tag_clean_first),
+      .s_tag_clean_last    (s_tag_clean_last),
+      .m_tag_clean_done    (m_tag_clean_done),
       .s_wt_check_local    (s_wt_check_local),
       .m_wt_busy           (m_wt_busy),
       .m_wbb_space_ok      (m_wbb_space_ok),

@@ -474,5 +474,6 @@ module tb_top;
   `include "tb_top_probe_tests.svh"
   `include "tb_top_maint_tests.svh"
   `include "tb_top_perf_tests.svh"
+  `include "tb_top_memside_tests.svh"
 
 endmodule

@@ -1306,6 +1306,7 @@
         bit found;
         scope_test(test_name, found);
         if (!found) perf_test(test_name, found);
+        if (!found) memside_test(test_name, found);
         if (!found) amo_test(test_name, found);
         if (!found && probe_test_known(test_name)) begin
           run_probe_test(test_name);

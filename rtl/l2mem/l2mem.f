@@ -9,5 +9,6 @@ rtl/l2mem/wbl_tag_history.v
 rtl/l2mem/wbl_tag_joins.v
 rtl/l2mem/wbl_tag_lookup.v
 rtl/l2mem/wbl_tag_fetch.v
+rtl/l2mem/wbl_tag_clean.v
 rtl/l2mem/wbl_tag_cache.v
 rtl/l2mem/wbl_l2_mem.v

@@ -30,6 +30,13 @@ module wbl_l2_mem (
     output wire [       `WBL_RID_W-1:0] m_tcf_id,
     output wire                         m_tcf_error,
 
+    // write-back of dirty tag lines for a flush
+    input  wire        s_tag_clean_start,
+    input  wire        s_tag_clean_range,
+    input  wire [24:0] s_tag_clean_first,
+    input  wire [24:0] s_tag_clean_last,
+    output wire        m_tag_clean_done,
+
     // write tracking check
     input  wire [`WBL_LOCAL_LINE_W-1:0] s_wt_check_local,
     output wire                         m_wt_busy,
@@ -178,6 +185,11 @@ module wbl_l2_mem (
       .m_wb_local    (tag_wb_local),
       .m_wb_data     (tag_wb_data),
       .m_wb_strb     (tag_wb_strb),
+      .s_clean_start (s_tag_clean_start),
+      .s_clean_range (s_tag_clean_range),
+      .s_clean_first (s_tag_clean_first),
+      .s_clean_last  (s_tag_clean_last),
+      .m_clean_done  (m_tag_clean_done),
       .tc_lookups    (tc_lookups),
       .tc_hits       (tc_hits)
   );

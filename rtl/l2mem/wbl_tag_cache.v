@@ -47,6 +47,13 @@ module wbl_tag_cache (
     output wire [   `WBL_LINE_BITS-1:0] m_wb_data,
     output wire [  `WBL_LINE_BYTES-1:0] m_wb_strb,
 
+    // write-back of dirty lines for a maintenance flush
+    input  wire        s_clean_start,
+    input  wire        s_clean_range,
+    input  wire [24:0] s_clean_first,
+    input  wire [24:0] s_clean_last,
+    output wire        m_clean_done,
+
     // counters
     output wire [31:0] tc_lookups,
     output wire [31:0] tc_hits
@@ -74,6 +81,7 @@ module wbl_tag_cache (
   localparam [1:0] KIND_STORE = 2'd0;
   localparam [1:0] KIND_VICTIM = 2'd1;
   localparam [1:0] KIND_STORE_WB = 2'd2;
+  localparam [1:0] KIND_CLEAN = 2'd3;
 
   // line state
   reg [LINES-1:0] valid_reg;
@@ -122,7 +130,15 @@ module wbl_tag_cache (
   endfunction
 
   wire [          OP_CNT_W-1:0] op_count;
-  wire                          op_victims;
+  wire                          op_pop;
+  wire [                   2:0] op_head;
+  wire [                   2:0] op_tail;
+  wire                          clean_hold;
+  wire                          clean_push;
+  wire [           INDEX_W-1:0] clean_index;
+  wire                          op_push;
+  wire [                   1:0] op_kind;
+  wire [           INDEX_W-1:0] op_push_index;
 
   // lookup, s1 to s3
   wire [             SET_W-1:0] l_set;
@@ -171,7 +187,7 @@ module wbl_tag_cache (
       .s_way_atag       (l_atag),
       .s_way_owner      (l_owner),
       .s_op_count       (op_count),
-      .s_op_hold        (1'b0),
+      .s_op_hold        (clean_hold),
       .s_background_wait(background_wait),
       .s_tca_valid      (s_tca_valid),
       .s_tca_number     (s_tca_local[29:5]),
@@ -365,28 +381,47 @@ module wbl_tag_cache (
 
   assign u_redirect = s_tcu_valid && !(|u_present) && history_match;
 
-  // fetch requests, held back while any dirty victim is still on its way to the buffer
+  // fetch requests. A way waits while a write-back of its old line or of its new tag line is
+  // still queued, because the fill would overwrite the old copy before it is read and the read
+  // gate sees a write only once it reaches the buffer.
   wire [  LINES-1:0] fetch_ready;
   wire               fetch_load;
   wire [INDEX_W-1:0] fetch_index;
   wire [  TLN_W-1:0] fetch_tln;
+  wire               find_hit;
+  wire [        2:0] find_slot;
+  wire               push_wb;
+  wire               hold_valid;
+  wire [INDEX_W-1:0] hold_index;
+  wire [        2:0] hold_slot;
+  wire               wb_pop;
+
+  assign push_wb     = op_push && (op_kind != KIND_STORE);
+  assign hold_valid  = push_wb || (a_alloc && find_hit);
+  assign hold_index  = push_wb ? op_push_index : a_index;
+  assign hold_slot   = push_wb ? op_tail : find_slot;
+  assign wb_pop      = m_wb_valid && m_wb_ready;
 
   assign fetch_ready = fetch_reg & ~history_mask;
   assign fetch_tln   = wbl_tag_number(atag_reg[fetch_index], fetch_index[INDEX_W-1:WAY_W]);
 
   wbl_tag_fetch u_fetch (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_tag_base(cfg_tag_base),
-      .s_ready     (fetch_ready),
-      .s_hold      (op_victims),
-      .m_load      (fetch_load),
-      .m_index     (fetch_index),
-      .s_number    (fetch_tln),
-      .m_trd_valid (m_trd_valid),
-      .m_trd_ready (m_trd_ready),
-      .m_trd_line  (m_trd_line),
-      .m_trd_addr  (m_trd_addr)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_tag_base   (cfg_tag_base),
+      .s_ready        (fetch_ready),
+      .m_load         (fetch_load),
+      .m_index        (fetch_index),
+      .s_number       (fetch_tln),
+      .s_hold_valid   (hold_valid),
+      .s_hold_index   (hold_index),
+      .s_hold_slot    (hold_slot),
+      .s_release_valid(wb_pop),
+      .s_release_slot (op_head),
+      .m_trd_valid    (m_trd_valid),
+      .m_trd_ready    (m_trd_ready),
+      .m_trd_line     (m_trd_line),
+      .m_trd_addr     (m_trd_addr)
   );
 
   // line state updates
@@ -415,6 +450,10 @@ module wbl_tag_cache (
 
     if (u_enqueue) begin
       dirty_next[u_index] = 1'b1;
+    end
+
+    if (clean_push) begin
+      dirty_next[clean_index] = 1'b0;
     end
 
     if (a_alloc) begin
@@ -460,17 +499,51 @@ module wbl_tag_cache (
     end
   end
 
-  // tag stores and write-backs
-  wire               op_push;
-  wire [        1:0] op_kind;
-  wire [INDEX_W-1:0] op_push_index;
-  wire [  TLN_W-1:0] op_tln;
-  wire [ TAGS_W-1:0] s3_ram_tags;
+  // flush clean of dirty lines. A clean op goes in only with room for the ops of every lookup
+  // accepted before it, and the lookup in s1 is refused in that cycle.
+  wire             clean_want;
+  wire             clean_room;
+  wire [TLN_W-1:0] clean_tln;
+  wire [      4:0] clean_load;
 
-  assign op_push = u_enqueue || u_redirect || a_dirty_victim;
-  assign op_kind = a_dirty_victim ? KIND_VICTIM : u_redirect ? KIND_STORE_WB : KIND_STORE;
-  assign op_push_index = a_dirty_victim ? a_index : u_redirect ? history_index : u_index;
-  assign op_tln = a_dirty_victim ? wbl_tag_number(atag_reg[a_index], a_set) : s_tcu_local[29:5];
+  assign clean_tln = wbl_tag_number(atag_reg[clean_index], clean_index[INDEX_W-1:WAY_W]);
+  assign clean_load = {1'b0, op_count} + {4'd0, s2_valid_reg && !s2_refused_reg}
+      + {4'd0, s3_valid_reg && !s3_refused_reg};
+  assign clean_room = (clean_load < 5'd8);
+  assign clean_hold = clean_want && clean_room;
+  assign clean_push = clean_hold && !s_tca_valid && !s_tcu_valid;
+
+  wbl_tag_clean u_clean (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_start (s_clean_start),
+      .s_range (s_clean_range),
+      .s_first (s_clean_first),
+      .s_last  (s_clean_last),
+      .m_done  (m_clean_done),
+      .m_index (clean_index),
+      .s_dirty (valid_reg[clean_index] && dirty_reg[clean_index]),
+      .s_number(clean_tln),
+      .m_want  (clean_want),
+      .s_take  (clean_push),
+      .s_count (op_count),
+      .s_pop   (op_pop)
+  );
+
+  // tag stores and write-backs
+  wire [TLN_W-1:0] op_tln;
+  wire [`WBL_SECTORS-1:0] op_sectors;
+  wire [TAGS_W-1:0] s3_ram_tags;
+
+  assign op_push = u_enqueue || u_redirect || a_dirty_victim || clean_push;
+  assign op_kind = a_dirty_victim ? KIND_VICTIM : u_redirect ? KIND_STORE_WB :
+      clean_push ? KIND_CLEAN : KIND_STORE;
+  assign op_push_index = a_dirty_victim ? a_index : u_redirect ? history_index :
+      clean_push ? clean_index : u_index;
+  assign op_tln = a_dirty_victim ? wbl_tag_number(
+      atag_reg[a_index], a_set
+  ) : clean_push ? clean_tln : s_tcu_local[29:5];
+  assign op_sectors = clean_push ? {`WBL_SECTORS{1'b0}} : s_tcu_sectors;
   assign s3_ram_tags = ram_rdata[{s3_off_reg, 4'b0000}+:TAGS_W];
 
   wbl_tag_ops u_ops (
@@ -481,7 +554,7 @@ module wbl_tag_cache (
       .s_op_kind     (op_kind),
       .s_op_index    (op_push_index),
       .s_op_off      (s_tcu_local[4:0]),
-      .s_op_sectors  (s_tcu_sectors),
+      .s_op_sectors  (op_sectors),
       .s_op_tag      (s_tcu_tag),
       .s_op_tln      (op_tln),
       .m_port_request(op_wants_port),
@@ -495,7 +568,13 @@ module wbl_tag_cache (
       .s_merge_tags  (s3_ram_tags),
       .m_merge_tags  (m_tcl_tags),
       .m_count       (op_count),
-      .m_victims     (op_victims),
+      .m_pop         (op_pop),
+      .m_head        (op_head),
+      .m_tail        (op_tail),
+      .s_find_index  (a_index),
+      .s_find_number (s_tca_local[29:5]),
+      .m_find_hit    (find_hit),
+      .m_find_slot   (find_slot),
       .m_wb_valid    (m_wb_valid),
       .m_wb_ready    (m_wb_ready),
       .m_wb_local    (m_wb_local),

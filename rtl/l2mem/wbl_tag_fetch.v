@@ -8,11 +8,16 @@ module wbl_tag_fetch (
 
     // lines waiting for their fetch
     input  wire [127:0] s_ready,
-    input  wire         s_hold,
     output wire         m_load,
     output reg  [  6:0] m_index,
     input  wire [ 24:0] s_number,
 
+    // a way waits for a queued write-back of its old line or of its new tag line
+    input wire       s_hold_valid,
+    input wire [6:0] s_hold_index,
+    input wire [2:0] s_hold_slot,
+    input wire       s_release_valid,
+    input wire [2:0] s_release_slot,
 
     // tag-line read request
     output wire                       m_trd_valid,
@@ -26,13 +31,41 @@ module wbl_tag_fetch (
   localparam LINES = 128;
   localparam INDEX_W = 7;
   localparam TLN_W = 25;
+  localparam SLOT_W = 3;
 
   reg                trd_valid_reg;
   reg  [INDEX_W-1:0] trd_line_reg;
   reg  [  TLN_W-1:0] trd_tln_reg;
   wire [  LINES-1:0] grant;
+  reg  [  LINES-1:0] hold_reg;
+  reg  [ SLOT_W-1:0] hold_slot_reg [0:LINES-1];
+  wire [  LINES-1:0] request;
 
-  assign m_load = (|s_ready) && !s_hold && (!trd_valid_reg || m_trd_ready);
+  // write-back holds, each released when its op leaves the queue
+  always @(posedge clk) begin : b_hold
+    integer i;
+
+    if (!rst_n) begin
+      hold_reg <= {LINES{1'b0}};
+    end else begin
+      for (i = 0; i < LINES; i = i + 1) begin
+        if (s_hold_valid && (s_hold_index == i[INDEX_W-1:0])) begin
+          hold_reg[i] <= 1'b1;
+        end else if (s_release_valid && (hold_slot_reg[i] == s_release_slot)) begin
+          hold_reg[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_hold_valid) begin
+      hold_slot_reg[s_hold_index] <= s_hold_slot;
+    end
+  end
+
+  assign request = s_ready & ~hold_reg;
+  assign m_load  = (|request) && (!trd_valid_reg || m_trd_ready);
 
   // round robin, so a line is never passed over by later allocations
   wbl_rr_arb #(
@@ -40,7 +73,7 @@ module wbl_tag_fetch (
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (s_ready),
+      .req    (request),
       .advance(m_load),
       .grant  (grant)
   );

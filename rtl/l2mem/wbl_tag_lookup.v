@@ -54,6 +54,9 @@ module wbl_tag_lookup (
   // background ops: tag stores and dirty victims, eight in the queue
   localparam [3:0] OP_REFUSE = 4'd5;
 
+  // claims on op-queue room lapse after this many cycles with room and no claimant taking it
+  localparam CLAIM_AGE_W = 7;
+
   // lookups are refused once background work has waited this long for the ram
   localparam STARVE_W = 4;
   localparam [STARVE_W-1:0] STARVE_LIMIT = 4'd8;
@@ -110,12 +113,61 @@ module wbl_tag_lookup (
       || (s_tca_valid && (s_tca_tenant == s_tcl_tenant) && (a_set == l_set)
           && (s_tca_number != l_tln));
 
-  assign starving = (starve_reg >= STARVE_LIMIT);
-  assign l_refused = starving || (s_op_count >= OP_REFUSE) || s_op_hold || l_conflict;
+  // Op-queue room is claimed in rounds. A tenant refused for room claims it unless it was served
+  // in the current round, and while claims are open only claimants are let in, so every tenant
+  // waits for at most seven others. Claims lapse if the claimants stop looking up.
+  reg  [`WBL_NUM_TENANT-1:0] claim_reg;
+  reg  [`WBL_NUM_TENANT-1:0] claim_next;
+  reg  [`WBL_NUM_TENANT-1:0] served_reg;
+  reg  [`WBL_NUM_TENANT-1:0] served_next;
+  reg  [    CLAIM_AGE_W-1:0] claim_age_reg;
+  wire                       room_full;
+  wire                       room_refused;
+  wire                       claim_lapse;
+
+  assign room_full = (s_op_count >= OP_REFUSE);
+  assign room_refused = room_full || ((|claim_reg) && !claim_reg[s_tcl_tenant]);
+  assign claim_lapse = (&claim_age_reg);
+
+  always @(*) begin
+    claim_next  = claim_reg;
+    served_next = served_reg;
+    if (s_tcl_valid && room_refused && !served_reg[s_tcl_tenant]) begin
+      claim_next[s_tcl_tenant] = 1'b1;
+    end
+    if (s_tcl_valid && !l_refused) begin
+      claim_next[s_tcl_tenant] = 1'b0;
+      if (claim_reg[s_tcl_tenant]) begin
+        served_next[s_tcl_tenant] = 1'b1;
+      end
+    end
+    if (!(|claim_next) || claim_lapse) begin
+      claim_next  = {`WBL_NUM_TENANT{1'b0}};
+      served_next = {`WBL_NUM_TENANT{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      claim_reg     <= {`WBL_NUM_TENANT{1'b0}};
+      served_reg    <= {`WBL_NUM_TENANT{1'b0}};
+      claim_age_reg <= {CLAIM_AGE_W{1'b0}};
+    end else begin
+      claim_reg  <= claim_next;
+      served_reg <= served_next;
+      if (!(|claim_reg) || room_full || (s_tcl_valid && !l_refused) || claim_lapse) begin
+        claim_age_reg <= {CLAIM_AGE_W{1'b0}};
+      end else begin
+        claim_age_reg <= claim_age_reg + 1'b1;
+      end
+    end
+  end
+
+  assign l_refused  = starving || room_refused || s_op_hold || l_conflict;
   assign l_alloc_ok = !l_hit && !l_is_pending && !(|l_tenant_pending) && !(&s_way_pending);
 
-  assign m_s1_set = l_set;
-  assign m_s1_hit = l_hit;
+  assign m_s1_set   = l_set;
+  assign m_s1_hit   = l_hit;
 
   // background starvation count
   always @(posedge clk) begin
@@ -127,6 +179,8 @@ module wbl_tag_lookup (
       starve_reg <= starve_reg + 1'b1;
     end
   end
+
+  assign starving = (starve_reg >= STARVE_LIMIT);
 
   // s2 and s3
   always @(posedge clk) begin

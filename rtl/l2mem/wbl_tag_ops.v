@@ -6,7 +6,7 @@ module wbl_tag_ops (
 
     input wire [`WBL_AXI_ADDR_W-1:0] cfg_tag_base,
 
-    // new op: tag store, dirty victim, or tag store to a just-evicted line
+    // new op: tag store, dirty victim, tag store to a just-evicted line, or clean of a dirty line
     input wire                    s_op_valid,
     input wire [             1:0] s_op_kind,
     input wire [             6:0] s_op_index,
@@ -31,7 +31,15 @@ module wbl_tag_ops (
 
     // occupancy
     output wire [3:0] m_count,
-    output wire       m_victims,
+    output wire       m_pop,
+    output wire [2:0] m_head,
+    output wire [2:0] m_tail,
+
+    // youngest queued write-back of a tag line or a way
+    input  wire [ 6:0] s_find_index,
+    input  wire [24:0] s_find_number,
+    output reg         m_find_hit,
+    output reg  [ 2:0] m_find_slot,
 
     // write-backs to the write-back buffer
     output wire                         m_wb_valid,
@@ -52,7 +60,7 @@ module wbl_tag_ops (
   localparam DATA_W = `WBL_AXI_DATA_W;
   localparam ADDR_W = `WBL_AXI_ADDR_W;
   localparam [1:0] KIND_STORE = 2'd0;
-  localparam [1:0] KIND_VICTIM = 2'd1;
+  localparam [1:0] KIND_STORE_WB = 2'd2;
   localparam [1:0] PHASE_READ = 2'd0;
   localparam [1:0] PHASE_WAIT = 2'd1;
   localparam [1:0] PHASE_DATA = 2'd2;
@@ -70,7 +78,6 @@ module wbl_tag_ops (
   reg     [       PTR_W-1:0] head_reg;
   reg     [       PTR_W-1:0] tail_reg;
   reg     [       CNT_W-1:0] count_reg;
-  reg     [       CNT_W-1:0] victims_reg;
   reg     [             1:0] phase_reg;
   reg     [      DATA_W-1:0] data_reg;
   reg     [      ADDR_W-1:0] addr_reg;
@@ -123,12 +130,11 @@ module wbl_tag_ops (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg   <= {OPS{1'b0}};
-      head_reg    <= {PTR_W{1'b0}};
-      tail_reg    <= {PTR_W{1'b0}};
-      count_reg   <= {CNT_W{1'b0}};
-      victims_reg <= {CNT_W{1'b0}};
-      phase_reg   <= PHASE_READ;
+      valid_reg <= {OPS{1'b0}};
+      head_reg  <= {PTR_W{1'b0}};
+      tail_reg  <= {PTR_W{1'b0}};
+      count_reg <= {CNT_W{1'b0}};
+      phase_reg <= PHASE_READ;
     end else begin
       if (push) begin
         valid_reg[tail_reg] <= 1'b1;
@@ -138,8 +144,7 @@ module wbl_tag_ops (
         valid_reg[head_reg] <= 1'b0;
         head_reg <= head_reg + 1'b1;
       end
-      count_reg   <= count_reg + {3'b000, push} - {3'b000, pop};
-      victims_reg <= victims_reg + {3'b000, push && (s_op_kind != KIND_STORE)} - {3'b000, wb_pop};
+      count_reg <= count_reg + {3'b000, push} - {3'b000, pop};
       if (pop) begin
         phase_reg <= PHASE_READ;
       end else if (ram_read) begin
@@ -160,13 +165,32 @@ module wbl_tag_ops (
       tln_reg[tail_reg]     <= s_op_tln;
     end
     if (phase_reg == PHASE_WAIT) begin
-      data_reg <= (head_kind == KIND_VICTIM) ? s_ram_rdata : modified;
+      data_reg <= ((head_kind == KIND_STORE) || (head_kind == KIND_STORE_WB)) ? modified : s_ram_rdata;
       addr_reg <= wbl_tag_line_addr(cfg_tag_base, {tln_reg[head_reg], 5'b0});
     end
   end
 
-  assign m_count   = count_reg;
-  assign m_victims = (victims_reg != {CNT_W{1'b0}});
+  assign m_count = count_reg;
+  assign m_pop   = pop;
+  assign m_head  = head_reg;
+  assign m_tail  = tail_reg;
+
+  // the head is left out in the cycle its write-back leaves
+  always @(*) begin : b_find
+    integer k;
+    reg [PTR_W-1:0] slot;
+
+    m_find_hit  = 1'b0;
+    m_find_slot = {PTR_W{1'b0}};
+    for (k = 0; k < OPS; k = k + 1) begin
+      slot = head_reg + k[PTR_W-1:0];
+      if (valid_reg[slot] && (kind_reg[slot] != KIND_STORE) && !((k == 0) && wb_pop)
+          && ((index_reg[slot] == s_find_index) || (tln_reg[slot] == s_find_number))) begin
+        m_find_hit  = 1'b1;
+        m_find_slot = slot;
+      end
+    end
+  end
 
   // queued tag stores of the same local line, applied in order
   reg [PTR_W-1:0] scan;

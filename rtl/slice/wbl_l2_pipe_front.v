@@ -29,6 +29,7 @@ module wbl_l2_pipe_front (
     // maintenance walk
     input wire [     `WBL_SLICE_W-1:0] slice_id,
     input wire [                  7:0] maint_set,
+    input wire                         maint_active,
     input wire [`WBL_MAINT_SEL_W-1:0] maint_select,
     input wire [   `WBL_TENANT_W-1:0] maint_tenant,
     input wire [     `WBL_LINE_W-1:0] maint_base,
@@ -384,6 +385,22 @@ module wbl_l2_pipe_front (
   wire s2_bfree = b_free && (b_free_local == s2_local);
   wire s3_bfree = b_free && (b_free_local == s3_local);
 
+  // s2: a request in the set under the maintenance walk takes no new way when the command selects
+  // its line, so the walk meets no new pending way there and leaves the set in bounded time
+  wire [`WBL_LINE_W-1:0] s2_rline = {
+    s2_local, slice_id ^ s2_local[2:0] ^ s2_local[5:3] ^ s2_local[8:6] ^ s2_local[11:9]
+  };
+  reg s2_mblock;
+  always @(*) begin
+    s2_mblock = maint_active && (s2_local[7:0] == maint_set);
+    case (maint_select)
+      `WBL_MAINT_SEL_TENANT: s2_mblock = s2_mblock && (s2_tenant == maint_tenant);
+      `WBL_MAINT_SEL_RANGE:
+      s2_mblock = s2_mblock && (s2_rline >= maint_base) && (s2_rline <= maint_limit);
+      default: ;
+    endcase
+  end
+
   // s2: way compare and victim candidates
   wire [`L2E_TAG_W-1:0] s2_ltag = s2_local[`WBL_LOCAL_LINE_W-1:8];
   reg [WAYS-1:0] s2_match;
@@ -404,7 +421,7 @@ module wbl_l2_pipe_front (
                     !s2_old[w] && (tag_rd_entries[w*EW+`L2E_TAG_LSB+:`L2E_TAG_W] == s2_ltag);
       s2_inval[w] = (!(|tag_rd_entries[w*EW+`L2E_VALID_LSB+:4]) && !tag_rd_entries[w*EW+`L2E_PEND]) ||
                     s2_old[w];
-      s2_cand[w] = cfg_way_mask[s2_tenant*WAYS+w] && !tag_rd_entries[w*EW+`L2E_PEND] &&
+      s2_cand[w] = cfg_way_mask[s2_tenant*WAYS+w] && !tag_rd_entries[w*EW+`L2E_PEND] && !s2_mblock &&
                    (s2_inval[w] ||
                     (tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3] == s2_tenant) ||
                     !cfg_way_mask[tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3]*WAYS+w]);

@@ -179,6 +179,12 @@ module wbl_slice (
   wire                        maint_req;
   wire                        maint_grant;
   wire [                 7:0] maint_set;
+  wire                        maint_active;
+  wire                        tag_clean_start;
+  wire                        tag_clean_range;
+  wire [                24:0] tag_clean_first;
+  wire [                24:0] tag_clean_last;
+  wire                        tag_clean_done;
   wire                        maint_op;
   wire [`WBL_MAINT_SEL_W-1:0] maint_select;
   wire [                 2:0] maint_tenant;
@@ -232,27 +238,33 @@ module wbl_slice (
   );
 
   wbl_slice_maint u_maint (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_cmd_start   (s_maint_start),
-      .s_cmd_op      (s_maint_op),
-      .s_cmd_select  (s_maint_select),
-      .s_cmd_tenant  (s_maint_tenant),
-      .s_cmd_base    (s_maint_base),
-      .s_cmd_limit   (s_maint_limit),
-      .m_done        (m_maint_done),
-      .op            (maint_op),
-      .select        (maint_select),
-      .tenant        (maint_tenant),
-      .base          (maint_base),
-      .limit         (maint_limit),
-      .m_walk_req    (maint_req),
-      .s_walk_grant  (maint_grant),
-      .m_walk_set    (maint_set),
-      .s_result_valid(maint_result_valid),
-      .s_result      (maint_result),
-      .m_mark_writes (mark_writes),
-      .s_marked_busy (marked_busy)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_cmd_start      (s_maint_start),
+      .s_cmd_op         (s_maint_op),
+      .s_cmd_select     (s_maint_select),
+      .s_cmd_tenant     (s_maint_tenant),
+      .s_cmd_base       (s_maint_base),
+      .s_cmd_limit      (s_maint_limit),
+      .m_done           (m_maint_done),
+      .op               (maint_op),
+      .select           (maint_select),
+      .tenant           (maint_tenant),
+      .base             (maint_base),
+      .limit            (maint_limit),
+      .m_walk_req       (maint_req),
+      .s_walk_grant     (maint_grant),
+      .m_walk_set       (maint_set),
+      .m_walk_active    (maint_active),
+      .s_result_valid   (maint_result_valid),
+      .s_result         (maint_result),
+      .m_tag_clean_start(tag_clean_start),
+      .m_tag_clean_range(tag_clean_range),
+      .m_tag_clean_first(tag_clean_first),
+      .m_tag_clean_last (tag_clean_last),
+      .s_tag_clean_done (tag_clean_done),
+      .m_mark_writes    (mark_writes),
+      .s_marked_busy    (marked_busy)
   );
 
   wire [LOCAL_LINE_W-1:0] probe_check_local;
@@ -293,6 +305,7 @@ module wbl_slice (
       .maint_base           (maint_base),
       .maint_limit          (maint_limit),
       .maint_set            (maint_set),
+      .maint_active         (maint_active),
       .maint_result_valid   (maint_result_valid),
       .maint_result         (maint_result),
       .m_walk_request       (walk_request),
@@ -412,6 +425,11 @@ module wbl_slice (
       .m_tcf_valid         (tag_fill_valid),
       .m_tcf_id            (tag_fill_id),
       .m_tcf_error         (tag_fill_error),
+      .s_tag_clean_start   (tag_clean_start),
+      .s_tag_clean_range   (tag_clean_range),
+      .s_tag_clean_first   (tag_clean_first),
+      .s_tag_clean_last    (tag_clean_last),
+      .m_tag_clean_done    (tag_clean_done),
       .s_wt_check_local    (probe_check_local),
       .m_wt_busy           (probe_check_busy),
       .m_wbb_space_ok      (wbb_space_ok),

@@ -6,13 +6,13 @@ module wbl_slice_maint (
     input wire rst_n,
 
     // command from the tenant manager
-    input wire                        s_cmd_start,
-    input wire                        s_cmd_op,
-    input wire [`WBL_MAINT_SEL_W-1:0] s_cmd_select,
-    input wire [   `WBL_TENANT_W-1:0] s_cmd_tenant,
-    input wire [     `WBL_LINE_W-1:0] s_cmd_base,
-    input wire [     `WBL_LINE_W-1:0] s_cmd_limit,
-    output wire                       m_done,
+    input  wire                        s_cmd_start,
+    input  wire                        s_cmd_op,
+    input  wire [`WBL_MAINT_SEL_W-1:0] s_cmd_select,
+    input  wire [   `WBL_TENANT_W-1:0] s_cmd_tenant,
+    input  wire [     `WBL_LINE_W-1:0] s_cmd_base,
+    input  wire [     `WBL_LINE_W-1:0] s_cmd_limit,
+    output wire                        m_done,
 
     // command as seen by the pipeline
     output wire                        op,
@@ -25,10 +25,18 @@ module wbl_slice_maint (
     output wire       m_walk_req,
     input  wire       s_walk_grant,
     output wire [7:0] m_walk_set,
+    output wire       m_walk_active,
 
     // result of each slot at commit
     input wire              s_result_valid,
     input wire [`L2R_W-1:0] s_result,
+
+    // dirty tag lines of a flush
+    output wire        m_tag_clean_start,
+    output wire        m_tag_clean_range,
+    output wire [24:0] m_tag_clean_first,
+    output wire [24:0] m_tag_clean_last,
+    input  wire        s_tag_clean_done,
 
     // writes outstanding when the walk ends
     output wire m_mark_writes,
@@ -40,15 +48,17 @@ module wbl_slice_maint (
   localparam [2:0] ST_SETTLE = 3'd2;
   localparam [2:0] ST_MARK = 3'd3;
   localparam [2:0] ST_WAIT = 3'd4;
+  localparam [2:0] ST_TAGS = 3'd5;
   localparam [1:0] SETTLE_CYCLES = 2'd3;
   localparam [7:0] LAST_SET = 8'd255;
 
-  reg [                2:0] state_reg;
-  reg [                7:0] set_reg;
-  reg                       outstanding_reg;
-  reg [                1:0] count_reg;
-  reg                       done_reg;
-  reg                       op_reg;
+  reg [                 2:0] state_reg;
+  reg [                 7:0] set_reg;
+  reg                        outstanding_reg;
+  reg [                 1:0] count_reg;
+  reg                        done_reg;
+  reg                        clean_start_reg;
+  reg                        op_reg;
   reg [`WBL_MAINT_SEL_W-1:0] select_reg;
   reg [   `WBL_TENANT_W-1:0] tenant_reg;
   reg [     `WBL_LINE_W-1:0] base_reg;
@@ -72,8 +82,10 @@ module wbl_slice_maint (
       outstanding_reg <= 1'b0;
       count_reg       <= 2'd0;
       done_reg        <= 1'b0;
+      clean_start_reg <= 1'b0;
     end else begin
-      done_reg <= 1'b0;
+      done_reg        <= 1'b0;
+      clean_start_reg <= 1'b0;
       case (state_reg)
         ST_IDLE: begin
           if (s_cmd_start) begin
@@ -90,12 +102,23 @@ module wbl_slice_maint (
             outstanding_reg <= 1'b0;
             if (s_result == `L2R_CLEAN) begin
               if (set_reg == LAST_SET) begin
-                state_reg <= ST_SETTLE;
                 count_reg <= 2'd0;
+                if (op_reg == `WBL_MAINT_OP_FLUSH) begin
+                  state_reg       <= ST_TAGS;
+                  clean_start_reg <= 1'b1;
+                end else begin
+                  state_reg <= ST_SETTLE;
+                end
               end else begin
                 set_reg <= set_reg + 8'd1;
               end
             end
+          end
+        end
+        // a flush writes back the dirty tag lines once every data line is done
+        ST_TAGS: begin
+          if (s_tag_clean_done) begin
+            state_reg <= ST_SETTLE;
           end
         end
         // the last write-back reaches the write-back buffer two cycles after its commit
@@ -118,14 +141,21 @@ module wbl_slice_maint (
     end
   end
 
-  assign m_walk_req    = (state_reg == ST_WALK) && !outstanding_reg;
-  assign m_walk_set    = set_reg;
-  assign m_mark_writes = (state_reg == ST_MARK);
-  assign m_done        = done_reg;
-  assign op            = op_reg;
-  assign select        = select_reg;
-  assign tenant        = tenant_reg;
-  assign base          = base_reg;
-  assign limit         = limit_reg;
+  assign m_walk_req        = (state_reg == ST_WALK) && !outstanding_reg;
+  assign m_walk_set        = set_reg;
+  assign m_walk_active     = (state_reg == ST_WALK);
+  assign m_mark_writes     = (state_reg == ST_MARK);
+  assign m_done            = done_reg;
+  assign op                = op_reg;
+  assign select            = select_reg;
+  assign tenant            = tenant_reg;
+  assign base              = base_reg;
+  assign limit             = limit_reg;
+
+  // a tag line holds the tags of line addresses that agree above bit 7
+  assign m_tag_clean_start = clean_start_reg;
+  assign m_tag_clean_range = (select_reg == `WBL_MAINT_SEL_RANGE);
+  assign m_tag_clean_first = base_reg[`WBL_LINE_W-1:8];
+  assign m_tag_clean_last  = limit_reg[`WBL_LINE_W-1:8];
 
 endmodule
