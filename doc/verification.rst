@@ -487,6 +487,43 @@ run against the design with system scope and atomics built, and
      - at least 95
      - yes
 
+Miss bandwidth from the SM ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fig_miss_bw`` was traced over its 3,000-cycle window with counters on slice 0
+(run once, not kept in the testbench). The supply from the SMs is not the
+limit. The slice pipeline is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Quantity (window average)
+     - Value
+   * - tenant 0 credits in use at the request crossbar output
+     - 11.7 of 12
+   * - valid L1 miss entries, sixteen L1s
+     - 216 of 512
+   * - tenant 0 MSHRs of slice 0
+     - 57.2 of 68 (at the quota in 8% of cycles)
+   * - AXI reads open, data and tag lines
+     - 54.7
+   * - cycles with the tenant channel asleep
+     - 8.5%
+   * - pipeline slots: pick, drain, line gap, tag write, empty
+     - 31%, 31%, 14%, 12%, 12%
+
+Each miss costs a pick and an install, and the two alternate only when a
+drain is waiting after every full-line pick. The sixteen SM streams are 1,000
+lines apart, so the requests of one round all fall in sets of one parity and
+their tag writes meet picks and installs that read the same tag RAM bank.
+Tag write slots then displace picks. A load whose tag line is refused because
+the tenant already has a tag line pending in that tag-cache set squashes the
+channel until a tag fill arrives, about 145 cycles, and the MSHRs drain
+meanwhile. The slice testbench fed the same sixteen interleaved streams
+reaches 20.88 GB/s (26.20 GB/s with one stream), and 23.02 GB/s when tag
+lines are never refused.
+
 Running
 -------
 
@@ -617,6 +654,35 @@ refresh looks for it in the other files of the same folder, as after a module
 split, and moves the row to the one file where it is found. A row whose line is
 found nowhere is reported and kept, and ``make mutants`` fails it as ``line
 gone``. Rows are never removed by the scripts.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A mutant that no stimulus can tell apart from the design is waived only with a
+proof, and its row names the proof in the test column. ``make formal`` runs
+them with SymbiYosys, and ``make check`` runs it as one of its steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Row
+     - Assumption
+     - Result
+   * - 30, ``line_recent_reg`` of ``wbl_l2_wake`` reset to ones
+     - no squash reaches the wake unit in the first four cycles after reset
+     - ``dv/formal/wake_reset.sby``: the original and the mutated module give
+       the same ``m_wake`` and ``tag_event`` in every cycle out of reset,
+       proved unbounded by ABC's PDR engine in about 4 s. A cover shows a
+       line-only sleep woken by a recent line event at the fifth cycle after
+       reset, and a bounded run with a three-cycle window (task ``short``)
+       must find a difference.
+
+The mutated module is written from its table row by ``dv/formal/mutant_copy.py``,
+so the proof always checks the row's text. The assumption is also a concurrent
+assertion, ``a_quiet_after_reset`` in ``wbl_l2_wake_chk``, bound into every
+slice of the slice, smoke and top-level simulations. It holds because the
+pipeline takes no slot until the 256-cycle tag walk after reset has ended.
 
 CI time
 ~~~~~~~
