@@ -5,7 +5,7 @@
   longint rv_r_held[NSLICE];
   longint rv_b_seen[NSLICE];
   longint rv_tag_errors[NSLICE];
-  longint rv_tag_error_cycle[NSLICE];
+  longint rv_tag_error_cycles[NSLICE][$];
   longint rv_tag_writes[NSLICE];
   int rv_tag_read_delay = 0;
   event rv_mem_apply;
@@ -15,7 +15,6 @@
       rv_r_held[c] = 0;
       rv_b_seen[c] = 0;
       rv_tag_errors[c] = 0;
-      rv_tag_error_cycle[c] = 0;
       rv_tag_writes[c] = 0;
     end
   end
@@ -27,7 +26,7 @@
         if (axi_bvalid[c] && axi_bready[c]) rv_b_seen[c]++;
         if (axi_rvalid[c] && axi_rready[c] && axi_rresp[2*c+1] && axi_rid[AXI_ID_W*c+AXI_ID_W-1]) begin
           rv_tag_errors[c]++;
-          rv_tag_error_cycle[c] = cycle;
+          rv_tag_error_cycles[c].push_back(cycle);
         end
         if (axi_awvalid[c] && axi_awready[c] && axi_awaddr[37*c+:37] < {REGION, 7'b0}) rv_tag_writes[c]++;
       end
@@ -106,6 +105,9 @@
     longint lat;
     real ratio;
     rv_warm(1, 15, 1, 3, REVIEW_REGION, 16);
+
+    // the stores' tag line is fetched first, so that no store waits for memory
+    do_req(0, stim.rq_load(1, 0, stim.ln(3, REVIEW_REGION + 30'h101F)), rsp);
     rv_stream_start(1, 15, 1, 3, REVIEW_REGION, 16);
     repeat (1000) @(posedge clk);
     loads0 = rv_answered(1, 15);
@@ -291,9 +293,14 @@
         fail($sformatf("slice %0d: tag store on the failed pending tag line answered with status %0d", sl,
                        rsp_ts.status));
       if (rv_tag_errors[sl] == errors0) fail($sformatf("slice %0d: no failed tag-line read seen", sl));
-      else if (answered < rv_tag_error_cycle[sl])
-        fail($sformatf("slice %0d: tag store answered at %0d, before the tag-line read failed at %0d", sl, answered,
-                       rv_tag_error_cycle[sl]));
+      else begin
+        automatic bit failed_in_wait = 0;
+        foreach (rv_tag_error_cycles[sl][i])
+          if (rv_tag_error_cycles[sl][i] >= offered && rv_tag_error_cycles[sl][i] <= answered) failed_in_wait = 1;
+        if (!failed_in_wait)
+          fail($sformatf("slice %0d: tag store answered at %0d with no failed tag-line read since it was offered at %0d",
+                         sl, answered, offered));
+      end
       $display("INFO slice %0d: tag store answered %0d cycles after it was offered, store to the absent line status %0d",
                sl, answered - offered, rsp_d.status);
 
