@@ -10,6 +10,8 @@ module wbl_probe_router_chk (
     input wire [1:0] m_probe_rsp_status,
     input wire [7:0] m_slice_valid,
     input wire [7:0] s_slice_ready,
+    input wire [63:0] m_slice_id,
+    input wire [239:0] m_slice_local,
     input wire [7:0] s_done_valid,
     input wire [7:0] m_done_ready
 );
@@ -36,16 +38,28 @@ module wbl_probe_router_chk (
   end
 
   a_open :
-  assert property (@(posedge clk) disable iff (!rst_n) open_probes >= 0 && open_probes <= 34)
+  assert property (@(posedge clk) disable iff (!rst_n) open_probes >= 0 && open_probes <= 41)
   else $error("probe responses out of balance (%0d open)", open_probes);
 
   a_ready_needs_enable :
   assert property (@(posedge clk) disable iff (!rst_n) s_probe_req_ready |-> enable)
   else $error("probe port ready before the slices");
 
-  a_one_slice :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_slice_valid))
-  else $error("probe sent to two slices");
+  // every slice has its own handshake
+  genvar s;
+  generate
+    for (s = 0; s < 8; s = s + 1) begin : g_slice
+      wbl_handshake_chk #(
+          .WIDTH(38)
+      ) u_slice_hs (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .valid(m_slice_valid[s]),
+          .ready(s_slice_ready[s]),
+          .data ({m_slice_id[s*8+:8], m_slice_local[s*30+:30]})
+      );
+    end
+  endgenerate
 
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_done_ready) && ((m_done_ready & ~s_done_valid) == 8'd0))
@@ -69,6 +83,8 @@ bind wbl_probe_router wbl_probe_router_chk u_wbl_probe_router_chk (
     .m_probe_rsp_status(m_probe_rsp_status),
     .m_slice_valid     (m_slice_valid),
     .s_slice_ready     (s_slice_ready),
+    .m_slice_id        (m_slice_id),
+    .m_slice_local     (m_slice_local),
     .s_done_valid      (s_done_valid),
     .m_done_ready      (m_done_ready)
 );

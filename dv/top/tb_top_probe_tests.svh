@@ -374,6 +374,22 @@
     do_req(0, stim.rq_store(0, 0, stim.ln(6, REGION + 30'hFD10), '1, stim.random_line()), rsp);
     for (int k = 0; k < 3; k++) probe_send(8'(20 + k), stim.ln(6, REGION + 30'hFD10), 1);
     for (int k = 0; k < 3; k++) probe_expect(8'(20 + k), ST_OKAY);
+
+    // slice 2 holds four probes of dirty lines and a fifth waits for it, then slice 5 is probed
+    mem_set_write_delay(1500);
+    for (int k = 0; k < 5; k++) begin
+      do_req(k, stim.rq_store(0, 0, stim.ln(2, REGION + 30'hFD20 + 30'(k)), '1, stim.random_line()), rsp);
+    end
+    for (int k = 0; k < 5; k++) probe_send(8'(30 + k), stim.ln(2, REGION + 30'hFD20 + 30'(k)), 1);
+    probe_send(8'd40, stim.ln(5, REGION + 30'hFD30), 1);
+    probe_expect(8'd40, ST_OKAY, 1000);
+    for (int k = 0; k < 5; k++) begin
+      if (probe_answered_at[30 + k] >= 0)
+        fail($sformatf("probe %0d to the full slice answered before the probe to the free slice", 30 + k));
+    end
+    $display("INFO probe to a free slice beside a full one answered after %0d cycles",
+             probe_answered_at[40] - probe_sent_at[40]);
+    for (int k = 0; k < 5; k++) probe_expect(8'(30 + k), ST_OKAY);
     mem_set_write_delay(0);
 
     // responses held back by the host, and probes racing sm traffic on the same lines

@@ -18,8 +18,8 @@ module wbl_probe_router (
     // slices
     output wire [                     `WBL_NUM_SLICE-1:0] m_slice_valid,
     input  wire [                     `WBL_NUM_SLICE-1:0] s_slice_ready,
-    output wire [                    `WBL_PROBE_ID_W-1:0] m_slice_id,
-    output wire [                  `WBL_LOCAL_LINE_W-1:0] m_slice_local,
+    output wire [   `WBL_NUM_SLICE*`WBL_PROBE_ID_W-1:0] m_slice_id,
+    output wire [`WBL_NUM_SLICE*`WBL_LOCAL_LINE_W-1:0] m_slice_local,
     input  wire [                     `WBL_NUM_SLICE-1:0] s_done_valid,
     output wire [                     `WBL_NUM_SLICE-1:0] m_done_ready,
     input  wire [ `WBL_NUM_SLICE*`WBL_PROBE_ID_W-1:0] s_done_id,
@@ -37,17 +37,24 @@ module wbl_probe_router (
   reg [               IDW-1:0] req_id_reg;
   reg [`WBL_LOCAL_LINE_W-1:0]  req_local_reg;
 
-  wire req_sent = req_valid_reg && s_slice_ready[req_slice_reg];
+  // one place per slice, so a slice with all its probes outstanding holds up only its own
+  reg [                NS-1:0] place_valid_reg;
+  reg [               IDW-1:0] place_id_reg    [0:NS-1];
+  reg [`WBL_LOCAL_LINE_W-1:0]  place_local_reg [0:NS-1];
+
+  wire [NS-1:0] place_sent = place_valid_reg & s_slice_ready;
+  wire place_free = !place_valid_reg[req_slice_reg] || place_sent[req_slice_reg];
+  wire req_move = req_valid_reg && place_free;
   wire req_take = s_probe_req_valid && s_probe_req_ready;
 
-  assign s_probe_req_ready = enable && (!req_valid_reg || req_sent);
+  assign s_probe_req_ready = enable && (!req_valid_reg || req_move);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid_reg <= 1'b0;
     end else if (req_take) begin
       req_valid_reg <= 1'b1;
-    end else if (req_sent) begin
+    end else if (req_move) begin
       req_valid_reg <= 1'b0;
     end
   end
@@ -62,13 +69,31 @@ module wbl_probe_router (
 
   genvar s;
   generate
-    for (s = 0; s < NS; s = s + 1) begin : g_req
-      assign m_slice_valid[s] = req_valid_reg && (req_slice_reg == s);
+    for (s = 0; s < NS; s = s + 1) begin : g_place
+      wire fill = req_move && (req_slice_reg == s);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          place_valid_reg[s] <= 1'b0;
+        end else if (fill) begin
+          place_valid_reg[s] <= 1'b1;
+        end else if (place_sent[s]) begin
+          place_valid_reg[s] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (fill) begin
+          place_id_reg[s]    <= req_id_reg;
+          place_local_reg[s] <= req_local_reg;
+        end
+      end
+
+      assign m_slice_valid[s] = place_valid_reg[s];
+      assign m_slice_id[s*IDW+:IDW] = place_id_reg[s];
+      assign m_slice_local[s*`WBL_LOCAL_LINE_W+:`WBL_LOCAL_LINE_W] = place_local_reg[s];
     end
   endgenerate
-
-  assign m_slice_id    = req_id_reg;
-  assign m_slice_local = req_local_reg;
 
   // responses, round-robin over the slices into one output register
   reg            rsp_valid_reg;

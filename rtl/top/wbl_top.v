@@ -163,8 +163,8 @@ module wbl_top (
   // host probe
   wire [NUM_SLICE-1:0] slice_probe_valid;
   wire [NUM_SLICE-1:0] slice_probe_ready;
-  wire [`WBL_PROBE_ID_W-1:0] slice_probe_id;
-  wire [`WBL_LOCAL_LINE_W-1:0] slice_probe_local;
+  wire [NUM_SLICE*`WBL_PROBE_ID_W-1:0] slice_probe_id;
+  wire [NUM_SLICE*`WBL_LOCAL_LINE_W-1:0] slice_probe_local;
   wire [NUM_SLICE-1:0] slice_probe_done_valid;
   wire [NUM_SLICE-1:0] slice_probe_done_ready;
   wire [NUM_SLICE*`WBL_PROBE_ID_W-1:0] slice_probe_done_id;
@@ -328,8 +328,8 @@ module wbl_top (
           .m_error_addr        (slice_error_addr[sl*`WBL_AXI_ADDR_W+:`WBL_AXI_ADDR_W]),
           .s_probe_valid       (slice_probe_valid[sl]),
           .s_probe_ready       (slice_probe_ready[sl]),
-          .s_probe_id          (slice_probe_id),
-          .s_probe_local       (slice_probe_local),
+          .s_probe_id          (slice_probe_id[sl*`WBL_PROBE_ID_W+:`WBL_PROBE_ID_W]),
+          .s_probe_local       (slice_probe_local[sl*`WBL_LOCAL_LINE_W+:`WBL_LOCAL_LINE_W]),
           .m_probe_done_valid  (slice_probe_done_valid[sl]),
           .m_probe_done_ready  (slice_probe_done_ready[sl]),
           .m_probe_done_id     (slice_probe_done_id[sl*`WBL_PROBE_ID_W+:`WBL_PROBE_ID_W]),
