@@ -246,3 +246,43 @@ named with their folder.
      - ``dv/xbar`` ``xbar_drr_equal`` and ``xbar_drr_3to1``,
        ``fig_isolation_nine_sm``, and top-level ``sr6_xbar_weights`` (not yet
        written)
+
+Cases found during design
+-------------------------
+
+The cases below were found while the design was built, after both reviews.
+Their fixes change the architecture and have not had a review of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DC1
+     - Tenant 7 writes a line that lies in tenant 6's system window but not in
+       its own, so the write is not written through and the line is dirty in
+       the L2. Tenant 6's system acquire makes the line old, its walk clears
+       the way, and tenant 7's data is lost. The same happens when a stale
+       MSHR of tenant 6 drops the way of a line that tenant 7 had written, and
+       a SYS-scope acquire load of tenant 6 overwrote tenant 7's dirty
+       sectors with memory data. A load of tenant 6 after its acquire could
+       also park on tenant 7's MSHR and take a fill read before the acquire.
+     - critical
+     - A line with dirty sectors is never old. A stale MSHR's way keeps the
+       dirty sectors it had before the miss. For a tenant's requests to a line
+       in its window that is not its own clean system line, only dirty sectors
+       count as valid, and such a request never parks on another tenant's
+       MSHR.
+     - ``sys_shared_line``
+   * - DC2
+     - Slice 2 has four probes outstanding, each waiting for a write
+       response. A fifth probe to slice 2 waits in the router, and a probe to
+       slice 5 behind it waits at the host port until slice 2 takes one.
+     - minor
+     - The router holds one probe for each slice, so only a second waiting
+       probe to the same slice holds up the port.
+     - ``probe_outstanding``

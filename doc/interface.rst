@@ -483,11 +483,19 @@ Acquire
   of the SM read the slice. At SYS scope the L1 also sends a system-acquire
   marker to every slice before the invalidation and waits for all eight
   acknowledgments. Each slice then treats every system-attribute line of that
-  tenant as invalid, so later accesses read memory. The slice then clears those
+  tenant as invalid, so later accesses read memory, with the exception given in
+  `Lines shared by tenants`_. The slice then clears those
   lines in 256 steps of one set each, every step taking a pipeline slot from
   the tenant's own share, and acknowledges a further system-acquire marker of
   the tenant only after the last step. A SYS-scope acquire load of a
-  system-attribute line always reads memory. An ACQUIRE fence performs the
+  system-attribute line always reads its data from memory. Its allocation
+  tags, both those it is checked against and those it returns, are the
+  slice's, as for every GPU- or SYS-scope acquire load. The slice keeps them
+  in its tag cache, which holds every tag store it has performed and reads a
+  tag line from the carve-out only when it holds no copy, so tag stores are
+  not written through to memory by a system release, and tags that the host
+  writes into the carve-out are seen only once the slice has no copy of that
+  tag line. An ACQUIRE fence performs the
   invalidation, with the markers at SYS scope, and responds. When a slice
   answers a system-acquire marker with a status other than OKAY, the acquire
   is answered with the highest status among the eight answers, with zero data,
@@ -498,6 +506,22 @@ A write is visible to other SMs only through this mechanism. A write of SM
 ``A`` released at GPU scope is seen by any GPU- or SYS-scope acquire of SM
 ``B`` that observes the release, and by every load of ``B`` after that
 acquire. Allocation tags follow the same rules as data.
+
+Lines shared by tenants
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Tenants address one physical memory, so two tenants can access the same line,
+and a line in one tenant's system window can lie outside another's. Whether a
+line has the system attribute is decided by the window of the tenant that
+makes the access. A write of a tenant whose window does not hold the line is
+not written through and can leave the line dirty in the L2.
+
+A system-scope acquire never discards such data. After tenant ``t``'s acquire,
+and for a SYS-scope acquire load of ``t``, the sectors of a line in ``t``'s
+window that another tenant has written and that memory does not yet hold are
+read from the L2, and the line's other sectors are read from memory. A load of
+``t`` after its acquire is never answered from a memory read that another
+tenant issued before that acquire.
 
 Ordering
 ~~~~~~~~
@@ -631,10 +655,11 @@ not written back. A probe does not act on L1 copies, which follow the acquire
 rules, so host data reaches an SM through a system-scope acquire.
 
 Several probes may be outstanding, their IDs should be distinct, and responses
-can return in any order. Each slice holds four probes. A probe to a slice whose
-four probes are all outstanding waits at the port, and the port takes nothing
-else until it is accepted. A reset discards every probe in flight without a
-response.
+can return in any order. Each slice holds four probes, and one more probe can
+wait for each slice, so a slice with all its probes outstanding does not delay
+probes to other slices. A probe to a slice that holds four probes and already
+has one waiting waits at the port, and the port takes nothing else until it
+is accepted. A reset discards every probe in flight without a response.
 
 Registers
 ---------

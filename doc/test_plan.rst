@@ -425,7 +425,22 @@ open.
      - Tenants 1 to 7 (two SMs each) keep slice 3 busy with GPU acquire loads
        of warm lines. Tenant 0 issues six SYS acquire fences back to back.
      - Every acquire is answered OKAY within the bound below. The worst
-       latency is printed as ``sys_acquire_loaded_latency_cycles``.
+       latency is printed as ``sys_acquire_loaded_latency_cycles``, with the
+       time of every marker, acknowledgment, flip, walk end and flash
+       invalidate as ``TRACE`` lines. Every slice takes at least 256 walk
+       steps of tenant 0 per acquire, and the sixteen lines loaded before the
+       acquires all miss afterwards.
+   * - ``sys_shared_line``
+     - Tenant 7 shares lines of tenant 6's system window. Four rounds each of:
+       tenant 7 writes a system line of tenant 6 and tenant 6 acquires at SYS
+       scope; tenant 7 writes sector 0 of an absent line and tenant 6's miss on
+       sector 1 is made stale by its acquire; tenant 7's miss is in flight when
+       the host writes the line and tenant 6 acquires and loads it; tenant 6
+       issues a SYS acquire load of a line that tenant 7 holds dirty. The
+       lines are probed at the end.
+     - Every load of either tenant returns tenant 7's data, or the host's data
+       after the host write, and memory holds tenant 7's data once the lines
+       are probed.
    * - ``sys_reset_walk``
      - A reset 100 cycles into the tag RAM walk. Then three resets in the
        middle of SYS acquire fences and SYS acquire loads of four SMs, while
@@ -592,11 +607,14 @@ comes from ``probe_expected_status``.
        the line succeeds.
    * - ``probe_outstanding``
      - Six probes to one slice (four entries) and three to one dirty line,
-       back to back. Then 96 probes with random gaps of lines that sixteen
-       SMs of four tenants load and store at random, while the host takes
-       only 30% of the probe responses offered.
+       back to back. Then five probes of dirty lines of slice 2, with write
+       responses delayed by 1,500 cycles, and a probe of an absent line of
+       slice 5. Then 96 probes with random gaps of lines that sixteen SMs of
+       four tenants load and store at random, while the host takes only 30%
+       of the probe responses offered.
      - Every probe is answered OKAY, and every SM request passes the
-       reference model.
+       reference model. The probe to slice 5 is answered within 1,000
+       cycles and before any of the five probes to slice 2.
    * - ``probe_reset``
      - A probe waits for a write-back whose response is delayed by 1,500
        cycles when the block is reset. A probe is presented in the last

@@ -193,8 +193,9 @@ Tag RAM entry
      - pending (an MSHR is filling this way)
 
 A way matches when its tag equals the request's and it has a valid sector or is
-pending. A valid way that is not pending, has the system bit set and whose epoch bit
-differs from its owner's current system epoch is an old line. It never matches and
+pending. A valid way that is not pending, has the system bit set, holds no dirty
+sector and whose epoch bit differs from its owner's current system epoch is an old
+line. It never matches and
 counts as an invalid way for the victim choice. A tag write carries a 16-bit way
 mask, so a walk step can clear several ways of a set at once. After reset the tags module writes zero entries into all 256 sets, one set
 per cycle, and holds ``ready`` low until the walk ends. The pipeline takes no slot
@@ -215,8 +216,16 @@ Loads
 
 A load hits when the line is present, not pending, and every requested sector is
 valid. It reads those sectors and is answered with the line's allocation tags. A
-system-scope acquire load of a system-attribute line never hits and never parks, so
-it always reads memory through an MSHR of its own. Like every GPU- or system-scope
+system-scope acquire load of a system-attribute line never parks and counts only the
+line's dirty sectors as valid, so it reads every other sector from memory through an
+MSHR of its own.
+
+A line in the window of the request's tenant that is not that tenant's own clean
+system line (another tenant filled it, or another tenant has written it since) may
+be older than the tenant's last system acquire. For loads and atomics of that tenant
+only its dirty sectors count as valid, and such a request never parks on another
+tenant's MSHR of the line. Another tenant's dirty data is therefore always seen
+and never read again from memory. Like every GPU- or system-scope
 acquire load it is tag-checked at the slice.
 
 A load to a line with a live MSHR parks in one of the MSHR's four target slots. It
@@ -478,7 +487,9 @@ is freed. Its fill is written into the pending way as usual, so the fill buffer 
 is released at the install slot and never holds up the read data channel. The way
 stays pending while parked targets read it. The commit that answers the last
 target, or the install when none is left, writes the way invalid instead of
-installing it. With a read error the way is written invalid at the install. An
+installing it. With a read error the way is written invalid at the install. When the
+line held dirty sectors before the miss (written by another tenant), the way keeps
+those sectors, valid and dirty, instead of being cleared. An
 atomic answered from a stale MSHR also writes its result to memory, because the way
 it updates is dropped.
 
@@ -496,6 +507,12 @@ read once more. The walk ends when the step of set 255 has been taken and no ste
 in flight. A further system-acquire marker of the tenant squashes with the walk
 reason until the walk has ended, because a second flip would make the lines left
 from two epochs ago match again.
+
+A system line of the tenant that another tenant has written (outside that tenant's
+own window, so not written through) holds dirty sectors and is never old. The walk
+and the victim choice leave it, and it keeps its data until it is evicted with a
+write-back, flushed or probed. Because it never stops matching, no second copy of
+the line is allocated, and a later flip cannot make a stale copy match again.
 
 Miss handling
 -------------
@@ -681,6 +698,13 @@ paths have not been timed.
 
 Host probes
 -----------
+
+The probe router (``wbl_probe_router``) registers a probe at the host port and
+moves it into a place of its own for the line's slice, which offers it to that
+slice with a handshake of its own. A probe waits in the port register only while
+the place of its slice is taken, so a slice with four probes outstanding holds
+back the port only when a second probe for it arrives. Answers are taken from
+the slices round-robin into one response register.
 
 The probe engine (``wbl_slice_probe``) holds four probe entries. A probe from the
 router is accepted while an entry is free and the reset walk has ended. Each entry

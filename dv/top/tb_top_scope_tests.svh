@@ -210,6 +210,47 @@
     answered = accepted + agents[s].last_latency;
   endtask
 
+  // phases of the system acquires of tenant 0 from sm 0, printed while sys_trace is set
+  bit sys_trace = 0;
+  longint sys_trace_start = 0;
+  bit [7:0] sys_trace_walking = 8'h00;
+  int sys_walk_steps[8];
+
+  for (genvar sl = 0; sl < 8; sl++) begin : g_sys_trace
+    always @(posedge clk) begin
+      if (sys_trace && rst_n) begin
+        if (u_dut.g_slice[sl].u_slice.u_ingress.arrive_valid_reg &&
+            u_dut.g_slice[sl].u_slice.u_ingress.arrival_channel == 3'd0)
+          $display("TRACE %0d slice %0d marker arrives", cycle - sys_trace_start, sl);
+        if (u_dut.g_slice[sl].u_slice.u_pipeline.m_squash_valid &&
+            u_dut.g_slice[sl].u_slice.u_pipeline.m_squash_tenant == 3'd0)
+          $display("TRACE %0d slice %0d squash of tenant 0, reason %b", cycle - sys_trace_start, sl,
+                   u_dut.g_slice[sl].u_slice.u_pipeline.u_commit.reason);
+        if (u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.s_flip_valid &&
+            u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.s4_tenant == 3'd0)
+          $display("TRACE %0d slice %0d flip, walk starts", cycle - sys_trace_start, sl);
+        if (sys_trace_walking[sl] && !u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.walk_busy[0])
+          $display("TRACE %0d slice %0d walk ends", cycle - sys_trace_start, sl);
+        if (u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.s_walk_take &&
+            u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.s_walk_take_tenant == 3'd0)
+          sys_walk_steps[sl]++;
+      end
+      sys_trace_walking[sl] <= u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.walk_busy[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sys_trace && rst_n) begin
+      if (u_dut.g_l1[0].u_l1.u_scope.mark_want && u_dut.g_l1[0].u_l1.u_scope.mark_go)
+        $display("TRACE %0d l1 marker to slice %0d", cycle - sys_trace_start,
+                 u_dut.g_l1[0].u_l1.u_scope.mark_slice);
+      if (u_dut.g_l1[0].u_l1.u_scope.u_port_marks.ack)
+        $display("TRACE %0d l1 acknowledgment of slice %0d", cycle - sys_trace_start,
+                 u_dut.g_l1[0].u_l1.u_scope.u_port_marks.ack_slice);
+      if (u_dut.g_l1[0].u_l1.flash) $display("TRACE %0d l1 flash invalidate", cycle - sys_trace_start);
+    end
+  end
+
   // message passing through the system window, by release store and acquire load, then by
   // release fence and acquire fence
   task automatic t_sys_msg_pass();
@@ -545,6 +586,7 @@
     longint weight_own;
     longint aggressor_answers;
     longint window_start;
+    longint misses;
     logic [31:0] value;
     wbl_rsp_t rsp;
     set_sys_window(0, SCOPE_REGION + 30'h700, 64);
@@ -567,8 +609,13 @@
     for (int s = 2; s < NSM; s++) aggressor_answers -= agents[s].answered;
     window_start = cycle;
     worst = 0;
+    foreach (sys_walk_steps[sl]) sys_walk_steps[sl] = 0;
+    sys_trace = 1;
     for (int k = 0; k < ACQUIRES; k++) begin
+      sys_trace_start = cycle;
+      $display("TRACE 0 acquire %0d offered", k);
       timed_req(0, stim.rq_fence(0, 1, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, answered);
+      $display("TRACE %0d acquire %0d answered", answered - sys_trace_start, k);
       expect_okay(rsp, "system acquire under load");
       latency = answered - offered;
       $display("INFO system acquire %0d under load: %0d cycles from offer, %0d from handshake", k,
@@ -585,6 +632,23 @@
     assert (worst <= bound)
     else fail($sformatf("system acquire latency %0d above the bound %0d", worst, bound));
     wait_idle();
+
+    // every slice walked once per acquire, and the lines loaded before the acquires miss
+    repeat (2 * bound) @(posedge clk);
+    sys_trace = 0;
+    for (int sl = 0; sl < NSLICE; sl++) begin
+      if (sys_walk_steps[sl] < ACQUIRES * WALK_STEPS)
+        fail($sformatf("slice %0d took %0d walk steps for %0d acquires", sl, sys_walk_steps[sl],
+                       ACQUIRES));
+    end
+    apb_read(treg(0, TREG_MISS_LO), value);
+    misses = longint'(value);
+    for (int k = 0; k < 16; k++)
+      do_req(0, stim.rq_load(0, 2, stim.ln(3, SCOPE_REGION + 30'h700 + 30'(k)), 4'hf, SEM_ACQUIRE,
+                             SCOPE_GPU), rsp);
+    apb_read(treg(0, TREG_MISS_LO), value);
+    if (longint'(value) - misses != 16)
+      fail($sformatf("%0d of 16 lines from before the acquires missed", longint'(value) - misses));
   endtask
 
   // reset while system release and acquire markers are in flight, an access in the first cycle
@@ -831,6 +895,98 @@
     for (int k = 0; k < 16; k++) expect_in_memory(lines[k], "after the last reset");
   endtask
 
+  // Tenant 7 shares lines of tenant 6's system window. Its dirty data survives tenant 6's system
+  // acquire, walk and stale mshr, and tenant 6's system acquire load returns it. After its acquire,
+  // tenant 6 never takes tenant 7's older fill of a line in its window.
+  function automatic void expect_line(input wbl_rsp_t rsp, input logic [3:0] sectors,
+                                      input logic [1023:0] want, input string what);
+    if (rsp.status != ST_OKAY) begin
+      fail($sformatf("%s: status %0d", what, rsp.status));
+      return;
+    end
+    for (int q = 0; q < 4; q++) begin
+      if (sectors[q] && rsp.data[256*q+:256] !== want[256*q+:256])
+        fail($sformatf("%s: sector %0d lost its data", what, q));
+    end
+  endfunction
+
+  task automatic t_sys_shared_line();
+    logic [32:0] x;
+    logic [1023:0] data;
+    logic [1023:0] host;
+    wbl_rsp_t rsp;
+    set_sys_window(6, SCOPE_REGION + 30'hD00, 64);
+
+    // a system line of tenant 6 written whole by tenant 7, then tenant 6's walk
+    for (int k = 0; k < 4; k++) begin
+      x = stim.ln(2 * k, SCOPE_REGION + 30'hD00 + 30'(k));
+      do_req(0, stim.rq_load(6, 0, x), rsp);
+      data = stim.random_line();
+      do_req(1, stim.rq_store(7, 0, x, '1, data), rsp);
+      expect_okay(rsp, "store of tenant 7");
+      do_req(0, stim.rq_fence(6, 1, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      expect_okay(rsp, "system acquire of tenant 6");
+      repeat (800) @(posedge clk);
+      do_req(1, stim.rq_load(7, 1, x), rsp);
+      expect_line(rsp, 4'hf, data, "load of tenant 7 after the walk of tenant 6");
+      do_req(0, stim.rq_load(6, 2, x), rsp);
+      expect_line(rsp, 4'hf, data, "load of tenant 6 after its walk");
+    end
+
+    // tenant 7 writes sector 0 of an absent line, tenant 6 misses on sector 1 and its system
+    // acquire makes that mshr stale
+    mem_set_latency(600, 600, 600);
+    for (int k = 0; k < 4; k++) begin
+      x = stim.ln(2 * k + 1, SCOPE_REGION + 30'hD10 + 30'(k));
+      data = stim.random_line();
+      do_req(1, stim.rq_store(7, 2, x, stim.sector_be(4'b0001), data), rsp);
+      expect_okay(rsp, "sector store of tenant 7");
+      push(0, stim.rq_load(6, 3, x, 4'b0010));
+      repeat (100) @(posedge clk);
+      do_req(2, stim.rq_fence(6, 1, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      expect_okay(rsp, "system acquire of tenant 6 with its mshr pending");
+      wait_idle();
+      do_req(1, stim.rq_load(7, 3, x, 4'b0001), rsp);
+      expect_line(rsp, 4'b0001, data, "load of tenant 7 after the stale mshr of tenant 6");
+    end
+
+    // a line of tenant 7 missing with its read on the way, the host writes it, tenant 6 acquires
+    // and loads it
+    for (int k = 0; k < 4; k++) begin
+      x = stim.ln(k + 3, SCOPE_REGION + 30'hD20 + 30'(k));
+      push(1, stim.rq_load(7, 4, x));
+      repeat (100) @(posedge clk);
+      host = stim.random_line();
+      host_write(x, '1, host);
+      do_req(0, stim.rq_fence(6, 1, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      expect_okay(rsp, "system acquire of tenant 6 beside the fill of tenant 7");
+      do_req(0, stim.rq_load(6, 4, x), rsp);
+      expect_line(rsp, 4'hf, host, "load of tenant 6 after its acquire, beside the fill of tenant 7");
+      wait_idle();
+    end
+    mem_set_latency(150, 400, 0);
+
+    // a system acquire load of tenant 6 on a line that tenant 7 holds dirty
+    for (int k = 0; k < 4; k++) begin
+      x = stim.ln(k + 4, SCOPE_REGION + 30'hD30 + 30'(k));
+      data = stim.random_line();
+      do_req(1, stim.rq_store(7, 5, x, '1, data), rsp);
+      expect_okay(rsp, "store of tenant 7");
+      do_req(0, stim.rq_load(6, 5, x, 4'hf, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      expect_line(rsp, 4'hf, data, "system acquire load of tenant 6 on a dirty line of tenant 7");
+      do_req(1, stim.rq_load(7, 6, x), rsp);
+      expect_line(rsp, 4'hf, data, "load of tenant 7 after the system acquire load");
+    end
+    wait_idle();
+
+    // every line written by tenant 7 reaches memory when probed
+    for (int k = 0; k < 4; k++) begin
+      probe_line(8'(k), stim.ln(2 * k, SCOPE_REGION + 30'hD00 + 30'(k)), ST_OKAY);
+      probe_line(8'(k + 4), stim.ln(2 * k + 1, SCOPE_REGION + 30'hD10 + 30'(k)), ST_OKAY);
+      probe_line(8'(k + 8), stim.ln(k + 4, SCOPE_REGION + 30'hD30 + 30'(k)), ST_OKAY);
+    end
+  endtask
+
   task automatic scope_test(input string name, output bit found);
     found = 1;
     case (name)
@@ -847,6 +1003,7 @@
       "sys_msg_pass_to_host": t_sys_msg_pass_to_host();
       "sys_msg_pass_from_host": t_sys_msg_pass_from_host();
       "cc_tag_store_vs_sys_acquire": t_cc_tag_store_vs_sys_acquire();
+      "sys_shared_line": t_sys_shared_line();
       default: found = 0;
     endcase
   endtask

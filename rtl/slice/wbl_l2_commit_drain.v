@@ -117,6 +117,10 @@ module wbl_l2_commit_drain (
   wire amo_last = query_has_amo && query_alloc && !query_error && (query_count == 3'd1);
   // the way of a stale line is dropped after its last answer, so an atomic on it goes to memory too
   wire amo_out = head_wbb || query_stale;
+  // a dropped way keeps the sectors that another tenant wrote into the line before the miss
+  wire [3:0] query_written = query_entry[ENTRY_DIRTY+:4] & query_entry[ENTRY_VALID+:4];
+  wire [`L2E_W-1:0] stale_entry = (query_written == 4'd0) ? {`L2E_W{1'b0}} :
+      {1'b0, query_entry[28:ENTRY_VALID+4], query_written, query_entry[ENTRY_VALID-1:0], line_tag};
 
   always @(*) begin
     reserve_flits = 2'd1;
@@ -208,7 +212,7 @@ module wbl_l2_commit_drain (
       if (query_stale && mshr_install_ok) begin
         tag_write = query_alloc &&
             (query_error || (query_count == 3'd0) || ((query_count == 3'd1) && mshr_pop_valid));
-        tag_write_entry = {`L2E_W{1'b0}};
+        tag_write_entry = stale_entry;
       end
     end else if (kind == `L2K_ANSWER) begin
       rsp_tenant = head_tenant;
@@ -251,7 +255,7 @@ module wbl_l2_commit_drain (
         end
         tag_write = amo_last || (query_stale && query_alloc && !query_error && (query_count == 3'd1));
         if (query_stale) begin
-          tag_write_entry = {`L2E_W{1'b0}};
+          tag_write_entry = stale_entry;
         end
       end
     end

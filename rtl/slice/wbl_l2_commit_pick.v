@@ -196,7 +196,14 @@ module wbl_l2_commit_pick (
 
   // loads
   wire sys_acquire = (sem == `WBL_SEM_ACQUIRE) && (scope == `WBL_SCOPE_SYS) && s4_sys;
-  wire [3:0] effective_valid = (s4_present && !sys_acquire) ? entry_valid : 4'd0;
+  // Only the tenant's own clean system lines follow its epoch. Another tenant's copy of a line in
+  // its window may predate its last system acquire, so only the dirty sectors of such a line are
+  // served and the rest are read again. Dirty sectors are the newest data and are never refetched.
+  wire own_sys_line = (entry_owner == tenant) && s4_entry[`L2E_SYS] && (entry_written == 4'd0);
+  wire foreign_sys = s4_sys && !own_sys_line;
+  wire foreign_mshr = s4_sys && (query_tenant != tenant);
+  wire [3:0] effective_valid = !s4_present ? 4'd0 :
+      (sys_acquire || foreign_sys) ? entry_written : entry_valid;
   wire load_hit = s4_present && !entry_pending && ((sect & ~effective_valid) == 4'd0);
   wire [3:0] load_mismatch = tag_mismatch(entry_atags, ptag) & sect;
   wire [3:0] fetch = s4_present ? ~effective_valid : 4'hf;
@@ -218,7 +225,8 @@ module wbl_l2_commit_pick (
   wire store_need_wbb = (|store_write_around) || store_write_through || store_victim_writeback;
 
   // atomics hit only on a valid sector of an allocated line
-  wire amo_hit = s4_present && !entry_pending && ((sect & ~entry_valid) == 4'd0);
+  wire [3:0] amo_valid_sectors = foreign_sys ? entry_written : entry_valid;
+  wire amo_hit = s4_present && !entry_pending && ((sect & ~amo_valid_sectors) == 4'd0);
   wire [3:0] amo_mismatch = tag_mismatch(store_atags, ptag) & sect;
   wire amo_fault = check_on && store_tags_known && (|amo_mismatch);
 
@@ -332,11 +340,11 @@ module wbl_l2_commit_pick (
       reason[`L2W_LINE] = 1'b1;
     end else if (is_lined && line_busy) begin
       // ordered behind the line's mshr; a system acquire never parks, so it reads memory itself
-      if (is_load && load_park_ok && !sys_acquire) begin
+      if (is_load && load_park_ok && !sys_acquire && !foreign_mshr) begin
         commit = 1'b1;
         mshr_park_valid = 1'b1;
         miss = 1'b1;
-      end else if (is_atomic && amo_park_ok) begin
+      end else if (is_atomic && amo_park_ok && !foreign_mshr) begin
         commit = 1'b1;
         mshr_park_valid = 1'b1;
       end else begin

@@ -395,9 +395,11 @@ module wbl_l2_pipe_front (
   integer v;
   always @(*) begin
     for (w = 0; w < WAYS; w = w + 1) begin
-      // a system line installed before its owner's last epoch flip is invalid
+      // A system line installed before its owner's last epoch flip is invalid. One that another
+      // tenant has written since stays, so its data is never dropped.
       s2_old[w] = (|tag_rd_entries[w*EW+`L2E_VALID_LSB+:4]) && !tag_rd_entries[w*EW+`L2E_PEND] &&
                   tag_rd_entries[w*EW+`L2E_SYS] &&
+                  !(|(tag_rd_entries[w*EW+`L2E_DIRTY_LSB+:4] & tag_rd_entries[w*EW+`L2E_VALID_LSB+:4])) &&
                   (tag_rd_entries[w*EW+`L2E_EPOCH] != epoch[tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3]]);
       s2_old_ways[w] = s2_old[w] && (tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3] == s2_tenant);
       s2_match[w] = (|tag_rd_entries[w*EW+`L2E_VALID_LSB+:4] || tag_rd_entries[w*EW+`L2E_PEND]) &&
