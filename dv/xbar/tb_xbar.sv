@@ -123,6 +123,7 @@ module tb_xbar;
         .s_charge_valid (charge_valid[s]),
         .s_charge_tenant(charge_tenant[s]),
         .s_walk_request ('0),
+        .s_walk_again   ('0),
         .cfg_maint_weight(8'd16),
         .s_maint_req    (1'b0),
         .m_maint_grant  (),

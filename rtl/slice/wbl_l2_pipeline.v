@@ -44,6 +44,7 @@ module wbl_l2_pipeline (
     output wire                        maint_result_valid,
     output wire [          `L2R_W-1:0] maint_result,
     output wire [ `WBL_NUM_TENANT-1:0] m_walk_request,
+    output wire [ `WBL_NUM_TENANT-1:0] m_walk_again,
 
     // egress
     input  wire [`WBL_NUM_TENANT-1:0] egress_space_ok,
@@ -721,6 +722,7 @@ module wbl_l2_pipeline (
       .epoch             (epoch),
       .walk_busy         (walk_busy),
       .walk_request      (m_walk_request),
+      .walk_again        (m_walk_again),
       .walk_set          (walk_set),
       .s_walk_take       (walk_take),
       .s_walk_take_tenant(s_pick_tenant),

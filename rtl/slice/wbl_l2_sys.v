@@ -38,6 +38,7 @@ module wbl_l2_sys (
 
     // walk steps
     output wire [  `WBL_NUM_TENANT-1:0] walk_request,
+    output wire [  `WBL_NUM_TENANT-1:0] walk_again,
     output wire [`WBL_NUM_TENANT*8-1:0] walk_set,
     input  wire                         s_walk_take,
     input  wire [    `WBL_TENANT_W-1:0] s_walk_take_tenant,
@@ -138,6 +139,9 @@ module wbl_l2_sys (
       assign walk_inflight[g] = (walk_count_reg[g] != {WALK_COUNT_W{1'b0}});
       assign walk_full[g] = (walk_count_reg[g] == WALK_DEPTH);
       assign walk_request[g] = walk_busy_reg[g] && !walk_next_reg[g][8] && !walk_full[g];
+      // room for a second step behind one that has been granted and not yet taken
+      assign walk_again[g] = walk_busy_reg[g] && (walk_next_reg[g] < 9'd255) &&
+          (walk_count_reg[g] < WALK_DEPTH - 3'd1);
       assign walk_set[g*8+:8] = walk_next_reg[g][7:0];
     end
   endgenerate

@@ -189,6 +189,7 @@ module wbl_slice (
   wire                        mark_writes;
   wire                        marked_busy;
   wire [      NUM_TENANT-1:0] walk_request;
+  wire [      NUM_TENANT-1:0] walk_again;
 
   // status
   wire                        tag_ready;
@@ -225,6 +226,7 @@ module wbl_slice (
       .s_charge_valid  (charge_valid),
       .s_charge_tenant (charge_tenant),
       .s_walk_request  (walk_request),
+      .s_walk_again    (walk_again),
       .cfg_maint_weight(cfg_maint_weight),
       .s_maint_req     (maint_req),
       .m_maint_grant   (maint_grant),
@@ -296,6 +298,7 @@ module wbl_slice (
       .maint_result_valid   (maint_result_valid),
       .maint_result         (maint_result),
       .m_walk_request       (walk_request),
+      .m_walk_again         (walk_again),
       .egress_space_ok      (egress_space_ok),
       .m_reserve_valid      (reserve_valid),
       .m_reserve_tenant     (reserve_tenant),

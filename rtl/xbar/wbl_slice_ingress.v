@@ -28,6 +28,7 @@ module wbl_slice_ingress (
     input  wire                                     s_charge_valid,
     input  wire [                `WBL_TENANT_W-1:0] s_charge_tenant,
     input  wire [              `WBL_NUM_TENANT-1:0] s_walk_request,
+    input  wire [              `WBL_NUM_TENANT-1:0] s_walk_again,
     input  wire [                 `WBL_WEIGHT_W-1:0] cfg_maint_weight,
     input  wire                                     s_maint_req,
     output wire                                     m_maint_grant,
@@ -199,9 +200,12 @@ module wbl_slice_ingress (
         eligible[c] = 1'b0;
       end
 
-      // a walk step is a pick of its tenant that reads no bank, taking turns with the channel
+      // A walk step is a pick of its tenant that reads no bank, taking turns with the channel. A
+      // second step may follow one still in the pick register, because a tenant left out of the
+      // request in that cycle ends the round early and gets one step per round of every tenant.
       walk_ok[c] = s_walk_request[c] &&
-          !(pick_valid_reg && pick_walk_reg && (pick_tenant_reg == c[`WBL_TENANT_W-1:0]));
+          (!(pick_valid_reg && pick_walk_reg && (pick_tenant_reg == c[`WBL_TENANT_W-1:0])) ||
+           s_walk_again[c]);
       walk_sel[c] = walk_ok[c] && (!eligible[c] || walk_turn_reg[c]);
     end
   end
