@@ -428,8 +428,8 @@ open.
        of warm lines. Tenant 0 issues six SYS acquire fences back to back.
      - Every acquire is answered OKAY within the bound below. The worst
        latency is printed as ``sys_acquire_loaded_latency_cycles``, with the
-       time of every marker, acknowledgment, flip, walk end and flash
-       invalidate as ``TRACE`` lines. Every slice takes at least 256 walk
+       time of every marker arrival, squash, flip and walk end in the slices
+       as ``TRACE`` lines. Every slice takes at least 256 walk
        steps of tenant 0 per acquire, and the sixteen lines loaded before the
        acquires all miss afterwards.
    * - ``sys_shared_line``

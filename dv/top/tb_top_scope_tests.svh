@@ -210,7 +210,8 @@
     answered = accepted + agents[s].last_latency;
   endtask
 
-  // phases of the system acquires of tenant 0 from sm 0, printed while sys_trace is set
+  // phases of the system acquires of tenant 0 in the slices, printed while sys_trace is set; the l1
+  // is a separate verilated block, so its side is seen only in the answer time
   bit sys_trace = 0;
   longint sys_trace_start = 0;
   bit [7:0] sys_trace_walking = 8'h00;
@@ -236,18 +237,6 @@
           sys_walk_steps[sl]++;
       end
       sys_trace_walking[sl] <= u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.walk_busy[0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sys_trace && rst_n) begin
-      if (u_dut.g_l1[0].u_l1.u_scope.mark_want && u_dut.g_l1[0].u_l1.u_scope.mark_go)
-        $display("TRACE %0d l1 marker to slice %0d", cycle - sys_trace_start,
-                 u_dut.g_l1[0].u_l1.u_scope.mark_slice);
-      if (u_dut.g_l1[0].u_l1.u_scope.u_port_marks.ack)
-        $display("TRACE %0d l1 acknowledgment of slice %0d", cycle - sys_trace_start,
-                 u_dut.g_l1[0].u_l1.u_scope.u_port_marks.ack_slice);
-      if (u_dut.g_l1[0].u_l1.flash) $display("TRACE %0d l1 flash invalidate", cycle - sys_trace_start);
     end
   end
 
