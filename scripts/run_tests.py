@@ -121,6 +121,16 @@ def reuse_objects(base, build_dir):
     for twin in base.iterdir():
         if twin.suffix in (".o", ".d", ".gch", ".a") and not (build_dir / twin.name).exists():
             shutil.copy2(twin, build_dir / twin.name)
+
+    # an object whose dependency list names a file this build no longer has is dropped with
+    # its list, or make stops on the missing header instead of compiling it again
+    for listing in list(build_dir.glob("*.d")):
+        words = listing.read_text(errors="replace").replace("\\\n", " ").split()
+        needed = [w for w in words if not w.endswith(":") and w.endswith((".h", ".cpp"))]
+        if any(not (build_dir / w).exists() and not pathlib.Path(w).exists() for w in needed):
+            listing.unlink()
+            for product in (listing.with_suffix(".o"), listing.with_suffix(".gch")):
+                product.unlink(missing_ok=True)
     return kept
 
 
