@@ -222,8 +222,11 @@ Acquire loads
 A load with ``sem`` ACQUIRE and scope GPU or SYS bypasses the L1. It allocates
 an entry that is stale from the start, requests every sector it names with
 ``sem`` ACQUIRE in the flit, and is checked by the slice. When its response is
-OKAY, the L1 flash-invalidates in the cycle the response is placed in the
-response register. Every valid bit is cleared and every entry is made stale. A
+OKAY, the L1 flash-invalidates in the cycle after the response is placed in
+the response register. Every valid bit is cleared and every entry is made
+stale. The clear is one cycle late so that the response arbiter does not drive
+the 2048 valid bits, and it still lands before the third stage of any request
+that the SM sends after seeing the response. A
 TAG_FAULT or BUS_ERROR acquire invalidates nothing and sends no marker.
 
 A SYS-scope acquire load or atomic whose slice answer is OKAY is held on offer

@@ -70,6 +70,7 @@ module wbl_l1 (
 
   reg [`WBL_TENANT_W-1:0] tenant_reg;
   reg starve_reg;
+  reg acquire_flash_reg;
 
   // pipeline
   wire stall;
@@ -262,7 +263,7 @@ module wbl_l1 (
   wire drained = !pipe_busy && !entry_any && !ack_any && queue_empty && !outstanding &&
       !m_fault_valid && scope_idle;
   wire switch_tenant = rst_n && enable && s_req_valid && !tenant_match && drained;
-  wire flash = switch_tenant || flash_acquire || fence_flash;
+  wire flash = switch_tenant || acquire_flash_reg || fence_flash;
   wire inst_go = rst_n && inst_cand && !stall && !block_p1;
   wire accept;
 
@@ -278,7 +279,11 @@ module wbl_l1 (
     if (!rst_n) begin
       tenant_reg <= {`WBL_TENANT_W{1'b0}};
       starve_reg <= 1'b0;
+      acquire_flash_reg <= 1'b0;
     end else begin
+      // an answered acquire clears the array a cycle late, which keeps the response arbiter
+      // off the valid bits, and is still ahead of any request sent after the answer
+      acquire_flash_reg <= flash_acquire;
       if (switch_tenant) begin
         tenant_reg <= s_req_tenant;
       end
