@@ -23,7 +23,9 @@ module wbl_l1_chk (
     input wire                        stall,
     input wire                        flash,
     input wire                        tag_rd_en,
-    input wire                        ins_valid,
+    input wire                        tag_wr_en,
+    input wire                        commit_valid,
+    input wire [                 3:0] commit_present,
     input wire                        data_rd_en,
     input wire                        data_wr_en,
     input wire [                31:0] ent_valid,
@@ -211,8 +213,14 @@ module wbl_l1_chk (
 
   // array ports
   a_tag_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tag_rd_en && ins_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) !(tag_rd_en && tag_wr_en))
   else $error("tag array read and written in one cycle");
+
+  // installs write their tag word ahead of their valid row, so check that a line never shows
+  // in two ways
+  a_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> $onehot0(commit_present))
+  else $error("line present in two ways");
 
   a_data_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(data_rd_en && data_wr_en))
@@ -263,7 +271,9 @@ bind wbl_l1 wbl_l1_chk u_wbl_l1_chk (
     .stall          (stall),
     .flash          (flash),
     .tag_rd_en      (tag_rd_en),
-    .ins_valid      (ins_valid),
+    .tag_wr_en      (tag_wr_en),
+    .commit_valid   (u_pipe.p3_valid_reg && !u_pipe.is_install),
+    .commit_present (u_pipe.present),
     .data_rd_en     (data_rd_en),
     .data_wr_en     (data_wr_en),
     .ent_valid      (ent_valid),

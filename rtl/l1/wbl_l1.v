@@ -74,14 +74,20 @@ module wbl_l1 (
 
   // pipeline
   wire stall;
-  wire block_p1;
+  wire inst_clash;
   wire pipe_busy;
   wire tag_rd_en;
   wire [6:0] tag_rd_set;
   wire [4*WORD_W-1:0] tag_rd_word;
   wire [6:0] row_set;
   wire [15:0] row_valid;
-  wire [1:0] row_victim;
+  wire tag_wr_en;
+  wire [6:0] tag_wr_set;
+  wire [1:0] tag_wr_way;
+  wire [WORD_W-1:0] tag_wr_word;
+  wire [6:0] look_set;
+  wire [15:0] look_valid;
+  wire [1:0] look_victim;
   wire inv_valid;
   wire [6:0] inv_set;
   wire [3:0] inv_ways;
@@ -89,7 +95,6 @@ module wbl_l1 (
   wire ins_valid;
   wire [6:0] ins_set;
   wire [1:0] ins_way;
-  wire [WORD_W-1:0] ins_word;
   wire [3:0] ins_row;
   wire data_rd_en;
   wire data_wr_en;
@@ -118,15 +123,22 @@ module wbl_l1 (
   wire inst_cand;
   wire [ENT_W-1:0] inst_cand_entry;
   wire [LINE_W-1:0] inst_cand_line;
+  wire inst_cand_present;
+  wire [1:0] inst_cand_way;
+  wire [ATAG_W-1:0] inst_cand_keep_atags;
+  wire [ATAG_W-1:0] inst_cand_atags;
+  wire [3:0] inst_cand_sectors;
   wire [ENT_W-1:0] buf_entry;
   wire [`WBL_LINE_BITS-1:0] buf_data;
-  wire [ATAG_W-1:0] buf_atags;
   wire alloc_valid;
   wire [ENT_W-1:0] alloc_entry;
   wire [LINE_W-1:0] alloc_line;
   wire [3:0] alloc_sectors;
   wire alloc_bypass;
   wire [3:0] claim_sectors;
+  wire alloc_present;
+  wire [1:0] alloc_way;
+  wire [ATAG_W-1:0] alloc_atags;
   wire merge_valid;
   wire [ENT_W-1:0] merge_entry;
   wire [3:0] merge_sectors;
@@ -264,15 +276,16 @@ module wbl_l1 (
       !m_fault_valid && scope_idle;
   wire switch_tenant = rst_n && enable && s_req_valid && !tenant_match && drained;
   wire flash = switch_tenant || acquire_flash_reg || fence_flash;
-  wire inst_go = rst_n && inst_cand && !stall && !block_p1;
+  wire inst_want = inst_cand && !inst_clash;
+  wire inst_go = rst_n && inst_want && !stall;
   wire accept;
 
   // markers go out while their release waits at the port, or ahead of the port for an acquire
-  assign mark_go = rst_n && mark_want && !inst_cand && !stall && !block_p1 && queue_room;
+  assign mark_go = rst_n && mark_want && !inst_want && !stall && queue_room;
 
   // installs go first, and a response left waiting takes the next free slot
-  assign s_req_ready = rst_n && enable && tenant_match && room && !stall && !block_p1 &&
-      !inst_cand && !mark_want && !starve_reg && (!scope_need || scope_go);
+  assign s_req_ready = rst_n && enable && tenant_match && room && !stall && !inst_want &&
+      !mark_want && !starve_reg && (!scope_need || scope_go);
   assign accept = s_req_valid && s_req_ready;
 
   always @(posedge clk) begin
@@ -327,6 +340,12 @@ module wbl_l1 (
       .inst_go        (inst_go),
       .inst_entry     (inst_cand_entry),
       .inst_line      (inst_cand_line),
+      .inst_present   (inst_cand_present),
+      .inst_way       (inst_cand_way),
+      .inst_keep_atags(inst_cand_keep_atags),
+      .inst_atags     (inst_cand_atags),
+      .inst_sectors   (inst_cand_sectors),
+      .inst_clash     (inst_clash),
       .mark_go        (mark_go),
       .mark_slice     (mark_slice),
       .mark_warp      (mark_warp),
@@ -336,16 +355,21 @@ module wbl_l1 (
       .tenant         (tenant_reg),
       .fault_busy     (fault_busy),
       .stall          (stall),
-      .block_p1       (block_p1),
       .busy           (pipe_busy),
       .front_empty    (front_empty),
       .fence_flash    (fence_flash),
       .tag_rd_en      (tag_rd_en),
       .tag_rd_set     (tag_rd_set),
       .tag_rd_word    (tag_rd_word),
+      .tag_wr_en      (tag_wr_en),
+      .tag_wr_set     (tag_wr_set),
+      .tag_wr_way     (tag_wr_way),
+      .tag_wr_word    (tag_wr_word),
       .row_set        (row_set),
       .row_valid      (row_valid),
-      .row_victim     (row_victim),
+      .look_set       (look_set),
+      .look_valid     (look_valid),
+      .look_victim    (look_victim),
       .inv_valid      (inv_valid),
       .inv_set        (inv_set),
       .inv_ways       (inv_ways),
@@ -353,7 +377,6 @@ module wbl_l1 (
       .ins_valid      (ins_valid),
       .ins_set        (ins_set),
       .ins_way        (ins_way),
-      .ins_word       (ins_word),
       .ins_row        (ins_row),
       .data_rd_en     (data_rd_en),
       .data_wr_en     (data_wr_en),
@@ -371,13 +394,15 @@ module wbl_l1 (
       .free_entry     (free_entry),
       .buf_entry      (buf_entry),
       .buf_data       (buf_data),
-      .buf_atags      (buf_atags),
       .alloc_valid    (alloc_valid),
       .alloc_entry    (alloc_entry),
       .alloc_line     (alloc_line),
       .alloc_sectors  (alloc_sectors),
       .alloc_bypass   (alloc_bypass),
       .claim_sectors  (claim_sectors),
+      .alloc_present  (alloc_present),
+      .alloc_way      (alloc_way),
+      .alloc_atags    (alloc_atags),
       .merge_valid    (merge_valid),
       .merge_entry    (merge_entry),
       .merge_sectors  (merge_sectors),
@@ -437,9 +462,15 @@ module wbl_l1 (
       .rd_en      (tag_rd_en),
       .rd_set     (tag_rd_set),
       .rd_word    (tag_rd_word),
+      .wr_en      (tag_wr_en),
+      .wr_set     (tag_wr_set),
+      .wr_way     (tag_wr_way),
+      .wr_word    (tag_wr_word),
       .row_set    (row_set),
       .row_valid  (row_valid),
-      .row_victim (row_victim),
+      .look_set   (look_set),
+      .look_valid (look_valid),
+      .look_victim(look_victim),
       .inv_valid  (inv_valid),
       .inv_set    (inv_set),
       .inv_ways   (inv_ways),
@@ -447,7 +478,6 @@ module wbl_l1 (
       .ins_valid  (ins_valid),
       .ins_set    (ins_set),
       .ins_way    (ins_way),
-      .ins_word   (ins_word),
       .ins_row    (ins_row),
       .flash      (flash)
   );
@@ -476,6 +506,9 @@ module wbl_l1 (
       .alloc_sectors    (alloc_sectors),
       .alloc_bypass     (alloc_bypass),
       .claim_sectors    (claim_sectors),
+      .alloc_present    (alloc_present),
+      .alloc_way        (alloc_way),
+      .alloc_atags      (alloc_atags),
       .merge_valid      (merge_valid),
       .merge_entry      (merge_entry),
       .merge_sectors    (merge_sectors),
@@ -486,6 +519,9 @@ module wbl_l1 (
       .inst_done        (inst_done),
       .inst_done_entry  (inst_done_entry),
       .inst_done_ok     (inst_done_ok),
+      .tag_wr_valid     (tag_wr_en),
+      .tag_wr_set       (tag_wr_set),
+      .tag_wr_way       (tag_wr_way),
       .tgt_add          (tgt_valid),
       .tgt_add_entry    (tgt_entry),
       .tgt_done         (tgt_take),
@@ -515,9 +551,13 @@ module wbl_l1 (
       .inst_cand        (inst_cand),
       .inst_cand_entry  (inst_cand_entry),
       .inst_cand_line   (inst_cand_line),
+      .inst_cand_present(inst_cand_present),
+      .inst_cand_way    (inst_cand_way),
+      .inst_cand_keep_atags(inst_cand_keep_atags),
+      .inst_cand_atags  (inst_cand_atags),
+      .inst_cand_sectors(inst_cand_sectors),
       .ibuf_entry       (buf_entry),
       .ibuf_data        (buf_data),
-      .ibuf_atags       (buf_atags),
       .rbuf_valid       (offer_valid),
       .rbuf_entry       (offer_entry),
       .rbuf_sectors     (offer_sectors),

@@ -14,6 +14,9 @@ module wbl_l1_miss #(
     input wire [            3:0] alloc_sectors,
     input wire                   alloc_bypass,
     input wire [            3:0] claim_sectors,
+    input wire                   alloc_present,
+    input wire [            1:0] alloc_way,
+    input wire [`WBL_LINE_ATAG_W-1:0] alloc_atags,
     input wire                   merge_valid,
     input wire [      ENT_W-1:0] merge_entry,
     input wire [            3:0] merge_sectors,
@@ -24,6 +27,11 @@ module wbl_l1_miss #(
     input wire                   inst_done,
     input wire [      ENT_W-1:0] inst_done_entry,
     input wire                   inst_done_ok,
+
+    // tag word written by an install
+    input wire       tag_wr_valid,
+    input wire [6:0] tag_wr_set,
+    input wire [1:0] tag_wr_way,
 
     // target count
     input wire             tgt_add,
@@ -64,11 +72,15 @@ module wbl_l1_miss #(
     output wire                              inst_cand,
     output wire [                 ENT_W-1:0] inst_cand_entry,
     output wire [           `WBL_LINE_W-1:0] inst_cand_line,
+    output wire                              inst_cand_present,
+    output wire [                       1:0] inst_cand_way,
+    output wire [      `WBL_LINE_ATAG_W-1:0] inst_cand_keep_atags,
+    output wire [      `WBL_LINE_ATAG_W-1:0] inst_cand_atags,
+    output wire [                       3:0] inst_cand_sectors,
 
     // line buffer read ports
     input  wire [           ENT_W-1:0] ibuf_entry,
     output wire [  `WBL_LINE_BITS-1:0] ibuf_data,
-    output wire [`WBL_LINE_ATAG_W-1:0] ibuf_atags,
     input  wire                        rbuf_valid,
     input  wire [           ENT_W-1:0] rbuf_entry,
     input  wire [                 3:0] rbuf_sectors,
@@ -121,6 +133,9 @@ module wbl_l1_miss #(
   reg [1:0] fault_sector_reg[0:ENT_N-1];
   reg [`WBL_ATAG_W-1:0] fault_atag_reg[0:ENT_N-1];
   reg [ATAG_W-1:0] atags_reg[0:ENT_N-1];
+  reg [ENT_N-1:0] present_reg;
+  reg [1:0] present_way_reg[0:ENT_N-1];
+  reg [ATAG_W-1:0] present_atags_reg[0:ENT_N-1];
 
   // fill flit fields
   wire fill_entry_flit = fill_valid && (fill_flit[`WBL_RS_RID_MSB-:2] == 2'b00);
@@ -262,6 +277,37 @@ module wbl_l1_miss #(
         end else if (copy_valid && (copy_entry == i[ENT_W-1:0]) && copy_sectors[s]) begin
           atags_reg[i][s*4+:4] <= copy_atags[s*4+:4];
         end
+      end
+    end
+  end
+
+  // where the line sits in the array
+  // The way and tags are taken from the lookup that allocated the entry. Only installs rewrite tag
+  // words, so the record holds until an install writes the same set and way.
+  always @(posedge clk) begin : b_present
+    integer i;
+
+    if (!rst_n) begin
+      present_reg <= {ENT_N{1'b0}};
+    end else begin
+      for (i = 0; i < ENT_N; i = i + 1) begin
+        if (alloc_valid && (alloc_entry == i[ENT_W-1:0])) begin
+          present_reg[i] <= alloc_present;
+        end else if (tag_wr_valid && (line_reg[i][6:0] == tag_wr_set) &&
+                     (present_way_reg[i] == tag_wr_way)) begin
+          present_reg[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_present_way
+    integer i;
+
+    for (i = 0; i < ENT_N; i = i + 1) begin
+      if (alloc_valid && (alloc_entry == i[ENT_W-1:0])) begin
+        present_way_reg[i]   <= alloc_way;
+        present_atags_reg[i] <= alloc_atags;
       end
     end
   end
@@ -564,8 +610,12 @@ module wbl_l1_miss #(
   end
 
   assign ibuf_data = ibuf_line_data;
-  assign ibuf_atags = atags_reg[ibuf_entry];
   assign inst_cand_line = line_reg[inst_cand_entry];
+  assign inst_cand_present = present_reg[inst_cand_entry];
+  assign inst_cand_way = present_way_reg[inst_cand_entry];
+  assign inst_cand_keep_atags = present_atags_reg[inst_cand_entry];
+  assign inst_cand_atags = atags_reg[inst_cand_entry];
+  assign inst_cand_sectors = arrived_reg[inst_cand_entry];
   assign rbuf_line = line_reg[rbuf_entry];
   assign rbuf_atags = atags_reg[rbuf_entry];
   assign rbuf_errors = errors_reg[rbuf_entry];

@@ -31,6 +31,12 @@ module wbl_l1_pipe #(
     input  wire                       inst_go,
     input  wire [          ENT_W-1:0] inst_entry,
     input  wire [    `WBL_LINE_W-1:0] inst_line,
+    input  wire                       inst_present,
+    input  wire [                1:0] inst_way,
+    input  wire [ `WBL_LINE_ATAG_W-1:0] inst_keep_atags,
+    input  wire [ `WBL_LINE_ATAG_W-1:0] inst_atags,
+    input  wire [                3:0] inst_sectors,
+    output wire                       inst_clash,
     input  wire                       mark_go,
     input  wire [   `WBL_SLICE_W-1:0] mark_slice,
     input  wire [    `WBL_WARP_W-1:0] mark_warp,
@@ -40,7 +46,6 @@ module wbl_l1_pipe #(
     input  wire [  `WBL_TENANT_W-1:0] tenant,
     input  wire                       fault_busy,
     output wire                       stall,
-    output wire                       block_p1,
     output wire                       busy,
     output wire                       front_empty,
     output wire                       fence_flash,
@@ -49,9 +54,15 @@ module wbl_l1_pipe #(
     output wire                tag_rd_en,
     output wire [         6:0] tag_rd_set,
     input  wire [4*WORD_W-1:0] tag_rd_word,
+    output wire                tag_wr_en,
+    output wire [         6:0] tag_wr_set,
+    output wire [         1:0] tag_wr_way,
+    output wire [  WORD_W-1:0] tag_wr_word,
     output wire [         6:0] row_set,
     input  wire [        15:0] row_valid,
-    input  wire [         1:0] row_victim,
+    output wire [         6:0] look_set,
+    input  wire [        15:0] look_valid,
+    input  wire [         1:0] look_victim,
     output wire                inv_valid,
     output wire [         6:0] inv_set,
     output wire [         3:0] inv_ways,
@@ -59,7 +70,6 @@ module wbl_l1_pipe #(
     output wire                ins_valid,
     output wire [         6:0] ins_set,
     output wire [         1:0] ins_way,
-    output wire [  WORD_W-1:0] ins_word,
     output wire [         3:0] ins_row,
 
     // data array
@@ -81,13 +91,15 @@ module wbl_l1_pipe #(
     input  wire [            ENT_W-1:0] free_entry,
     output wire [            ENT_W-1:0] buf_entry,
     input  wire [   `WBL_LINE_BITS-1:0] buf_data,
-    input  wire [ `WBL_LINE_ATAG_W-1:0] buf_atags,
     output wire                         alloc_valid,
     output wire [            ENT_W-1:0] alloc_entry,
     output wire [      `WBL_LINE_W-1:0] alloc_line,
     output wire [                  3:0] alloc_sectors,
     output wire                         alloc_bypass,
     output wire [                  3:0] claim_sectors,
+    output wire                         alloc_present,
+    output wire [                  1:0] alloc_way,
+    output wire [ `WBL_LINE_ATAG_W-1:0] alloc_atags,
     output wire                         merge_valid,
     output wire [            ENT_W-1:0] merge_entry,
     output wire [                  3:0] merge_sectors,
@@ -181,6 +193,10 @@ module wbl_l1_pipe #(
   reg  [    `WBL_ATAG_W-1:0] p1_ptag_reg;
   reg  [    `WBL_MODE_W-1:0] p1_mode_reg;
   reg  [  `WBL_STATUS_W-1:0] p1_status_reg;
+  reg                        p1_present_reg;
+  reg  [                1:0] p1_present_way_reg;
+  reg  [         ATAG_W-1:0] p1_keep_atags_reg;
+  reg  [         ATAG_W-1:0] p1_fill_atags_reg;
 
   // p2
   reg                        p2_valid_reg;
@@ -200,6 +216,8 @@ module wbl_l1_pipe #(
   reg  [ `WBL_LINE_BITS-1:0] p2_data_reg;
   reg  [    `WBL_ATAG_W-1:0] p2_ptag_reg;
   reg  [    `WBL_MODE_W-1:0] p2_mode_reg;
+  reg                        p2_present_reg;
+  reg  [                1:0] p2_way_reg;
 
   // p3
   reg                        p3_valid_reg;
@@ -219,6 +237,8 @@ module wbl_l1_pipe #(
   reg  [ `WBL_LINE_BITS-1:0] p3_data_reg;
   reg  [    `WBL_ATAG_W-1:0] p3_ptag_reg;
   reg  [    `WBL_MODE_W-1:0] p3_mode_reg;
+  reg                        p3_present_reg;
+  reg  [                1:0] p3_way_reg;
   reg  [                3:0] p3_match_reg;
   reg  [               15:0] p3_check_reg;
   reg  [       4*ATAG_W-1:0] p3_atags_reg;
@@ -251,7 +271,6 @@ module wbl_l1_pipe #(
   assign stall = p3_valid_reg && p3_rec_need && fault_busy;
   assign advance = !stall;
   assign p3_go = p3_valid_reg && advance;
-  assign block_p1 = p2_valid_reg && (p2_kind_reg == KIND_INSTALL);
   assign front_empty = !p1_valid_reg && !p2_valid_reg && !p3_valid_reg;
   assign busy = p1_valid_reg || p2_valid_reg || p3_valid_reg || hit_busy;
 
@@ -285,8 +304,13 @@ module wbl_l1_pipe #(
       p1_mode_reg     <= in_mode;
       p1_status_reg   <= in_status;
     end else if (advance && inst_go) begin
-      p1_entry_reg <= inst_entry;
-      p1_line_reg  <= inst_line;
+      p1_entry_reg       <= inst_entry;
+      p1_line_reg        <= inst_line;
+      p1_sectors_reg     <= inst_sectors;
+      p1_present_reg     <= inst_present;
+      p1_present_way_reg <= inst_way;
+      p1_keep_atags_reg  <= inst_keep_atags;
+      p1_fill_atags_reg  <= inst_atags;
     end else if (advance && mark_go) begin
       // the line hashes to the marker's slice
       p1_entry_reg   <= mark_tag;
@@ -299,8 +323,41 @@ module wbl_l1_pipe #(
     end
   end
 
-  assign tag_rd_en  = p1_valid_reg && advance;
+  assign tag_rd_en  = p1_valid_reg && !p1_install_reg && advance;
   assign tag_rd_set = p1_line_reg[6:0];
+
+  // p1 install
+  // An install writes its tag word here instead of reading the set, so it needs no slot of its
+  // own for the write. The way is the one its entry recorded when the line is still there,
+  // otherwise the victim of the valid bits as they are now.
+  wire       p1_present = p1_present_reg && (|look_valid[{p1_present_way_reg, 2'b00}+:4]);
+  wire [1:0] p1_way = p1_present ? p1_present_way_reg : look_victim;
+  reg  [ATAG_W-1:0] p1_atags;
+
+  always @(*) begin : b_p1_atags
+    integer i;
+
+    for (i = 0; i < 4; i = i + 1) begin
+      if (p1_sectors_reg[i] || !p1_present) begin
+        p1_atags[i*4+:4] = p1_fill_atags_reg[i*4+:4];
+      end else begin
+        p1_atags[i*4+:4] = p1_keep_atags_reg[i*4+:4];
+      end
+    end
+  end
+
+  assign look_set    = p1_line_reg[6:0];
+  assign tag_wr_en   = p1_valid_reg && p1_install_reg && advance;
+  assign tag_wr_set  = p1_line_reg[6:0];
+  assign tag_wr_way  = p1_way;
+  assign tag_wr_word = {p1_line_reg[LINE_W-1:7], p1_atags};
+
+  // installs in p1 and p2 have not yet written their valid rows, so a second install of the
+  // same set waits for them
+  wire p2_install = p2_valid_reg && (p2_kind_reg == KIND_INSTALL);
+
+  assign inst_clash = (p1_valid_reg && p1_install_reg && (p1_line_reg[6:0] == inst_line[6:0])) ||
+      (p2_install && (p2_line_reg[6:0] == inst_line[6:0]));
 
   // acquires are checked as in sync mode
   wire [`WBL_MODE_W-1:0] p1_mode = ((p1_sem_reg == `WBL_SEM_ACQUIRE) &&
@@ -342,6 +399,8 @@ module wbl_l1_pipe #(
       p2_data_reg     <= p1_data_reg;
       p2_ptag_reg     <= p1_ptag_reg;
       p2_mode_reg     <= p1_mode;
+      p2_present_reg  <= p1_present;
+      p2_way_reg      <= p1_way;
     end
   end
 
@@ -351,10 +410,6 @@ module wbl_l1_pipe #(
   wire [4*ATAG_W-1:0] p2_atags;
   wire [   ENT_N-1:0] p2_cam;
 
-  // commit stage results used for forwarding
-  wire                p3_ins_fire;
-  wire [         1:0] p3_ins_way;
-  wire [  ATAG_W-1:0] p3_ins_atags;
   wire                p3_alloc_fire;
 
   wbl_l1_tag_check #(
@@ -366,9 +421,6 @@ module wbl_l1_pipe #(
       .s_ptag       (p2_ptag_reg),
       .s_words      (tag_rd_word),
       .s_commit_line(p3_line_reg),
-      .s_ins_valid  (p3_ins_fire),
-      .s_ins_way    (p3_ins_way),
-      .s_ins_atags  (p3_ins_atags),
       .s_alloc_valid(p3_alloc_fire),
       .s_alloc_entry(alloc_entry),
       .s_ent_line   (ent_line),
@@ -405,6 +457,8 @@ module wbl_l1_pipe #(
       p3_data_reg     <= p2_data_reg;
       p3_ptag_reg     <= p2_ptag_reg;
       p3_mode_reg     <= p2_mode_reg;
+      p3_present_reg  <= p2_present_reg;
+      p3_way_reg      <= p2_way_reg;
       p3_match_reg    <= p2_match;
       p3_check_reg    <= p2_check;
       p3_atags_reg    <= p2_atags;
@@ -511,6 +565,16 @@ module wbl_l1_pipe #(
   assign alloc_bypass = is_bypass;
   assign claim_sectors = hit_sectors;
 
+  // installs behind this request that have already rewritten a way of its set
+  wire p1_rewrite = tag_wr_en && (p1_line_reg[6:0] == p3_line_reg[6:0]) &&
+      (p1_way == present_way);
+  wire p2_rewrite = p2_install && (p2_line_reg[6:0] == p3_line_reg[6:0]) &&
+      (p2_way_reg == present_way);
+
+  assign alloc_present = present_any && !p1_rewrite && !p2_rewrite;
+  assign alloc_way = present_way;
+  assign alloc_atags = present_atags;
+
   assign merge_valid = p3_go && load_merge;
   assign merge_entry = merge_index;
   assign merge_sectors = merge_new;
@@ -549,34 +613,20 @@ module wbl_l1_pipe #(
   assign inv_sectors = p3_sectors_reg;
 
   // p3 install
-  wire [ ENT_W-1:0] inst_index = p3_entry_reg;
-  wire              inst_ok = ent_installable[inst_index];
-  wire [       3:0] inst_sectors = ent_arrived[inst_index*4+:4];
-  wire [       1:0] inst_way = present_any ? present_way : row_victim;
-  reg  [ATAG_W-1:0] inst_atags;
-
-  always @(*) begin : b_inst_atags
-    integer i;
-
-    for (i = 0; i < 4; i = i + 1) begin
-      if (inst_sectors[i] || !present_any) begin
-        inst_atags[i*4+:4] = buf_atags[i*4+:4];
-      end else begin
-        inst_atags[i*4+:4] = present_atags[i*4+:4];
-      end
-    end
-  end
+  // The tag word was rewritten in p1, so a failed install clears the whole way to keep the word
+  // from naming sectors of another line, and to keep its own line in one way only.
+  wire [ENT_W-1:0] inst_index = p3_entry_reg;
+  wire             inst_ok = ent_installable[inst_index];
+  wire [      3:0] inst_arrived = ent_arrived[inst_index*4+:4];
+  wire [      3:0] inst_kept = p3_present_reg ? row_valid[{p3_way_reg, 2'b00}+:4] : 4'd0;
+  wire             inst_fire = p3_go && is_install && inst_ok;
 
   assign buf_entry = inst_index;
-  assign p3_ins_fire = p3_go && is_install && inst_ok;
-  assign p3_ins_way = inst_way;
-  assign p3_ins_atags = inst_atags;
 
-  assign ins_valid = p3_ins_fire;
+  assign ins_valid = p3_go && is_install;
   assign ins_set = p3_line_reg[6:0];
-  assign ins_way = inst_way;
-  assign ins_word = {p3_line_reg[LINE_W-1:7], inst_atags};
-  assign ins_row = present_any ? (present_valid | inst_sectors) : inst_sectors;
+  assign ins_way = p3_way_reg;
+  assign ins_row = inst_ok ? (inst_kept | inst_arrived) : 4'd0;
 
   assign inst_done = p3_go && is_install;
   assign inst_done_entry = inst_index;
@@ -586,10 +636,10 @@ module wbl_l1_pipe #(
   wire read_line = p3_go && ((load_hit && !sync_fault) || (load_miss && (|hit_sectors)));
 
   assign data_rd_en = read_line;
-  assign data_wr_en = p3_ins_fire;
-  assign data_way = is_install ? inst_way : present_way;
+  assign data_wr_en = inst_fire;
+  assign data_way = is_install ? p3_way_reg : present_way;
   assign data_set = p3_line_reg[6:0];
-  assign data_wr_sectors = inst_sectors;
+  assign data_wr_sectors = inst_arrived;
   assign data_wr_data = buf_data;
   assign row_set = p3_line_reg[6:0];
 

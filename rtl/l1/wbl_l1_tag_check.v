@@ -11,12 +11,9 @@ module wbl_l1_tag_check #(
     input wire [   4*WORD_W-1:0] s_words,
 
     // commit stage
-    input wire [     `WBL_LINE_W-1:0] s_commit_line,
-    input wire                        s_ins_valid,
-    input wire [                 1:0] s_ins_way,
-    input wire [`WBL_LINE_ATAG_W-1:0] s_ins_atags,
-    input wire                        s_alloc_valid,
-    input wire [           ENT_W-1:0] s_alloc_entry,
+    input wire [`WBL_LINE_W-1:0] s_commit_line,
+    input wire                   s_alloc_valid,
+    input wire [      ENT_W-1:0] s_alloc_entry,
 
     // miss entry lines
     input wire [ENT_N*`WBL_LINE_W-1:0] s_ent_line,
@@ -31,24 +28,15 @@ module wbl_l1_tag_check #(
   localparam LINE_W = `WBL_LINE_W;
 
   wire              same_line = (s_line == s_commit_line);
-  wire              same_set = (s_line[6:0] == s_commit_line[6:0]);
   reg  [WORD_W-1:0] word;
-  reg               forward;
 
   always @(*) begin : b_compare
     integer i;
 
     for (i = 0; i < 4; i = i + 1) begin
       word = s_words[i*WORD_W+:WORD_W];
-      // an install in the commit stage rewrote this way after the tag read
-      forward = s_ins_valid && same_set && (s_ins_way == i[1:0]);
-      if (forward) begin
-        m_match[i] = same_line;
-        m_atags[i*ATAG_W+:ATAG_W] = s_ins_atags;
-      end else begin
-        m_match[i] = (word[WORD_W-1:ATAG_W] == s_line[LINE_W-1:7]);
-        m_atags[i*ATAG_W+:ATAG_W] = word[ATAG_W-1:0];
-      end
+      m_match[i] = (word[WORD_W-1:ATAG_W] == s_line[LINE_W-1:7]);
+      m_atags[i*ATAG_W+:ATAG_W] = word[ATAG_W-1:0];
     end
     for (i = 0; i < 16; i = i + 1) begin
       m_check[i] = (m_atags[i*4+:4] == s_ptag);

@@ -13,10 +13,20 @@ module wbl_l1_tags #(
     input  wire [      SET_W-1:0] rd_set,
     output wire [WAYS*WORD_W-1:0] rd_word,
 
-    // valid row and victim of the commit stage set
+    // tag word of an install, written in its request register stage
+    input wire              wr_en,
+    input wire [ SET_W-1:0] wr_set,
+    input wire [       1:0] wr_way,
+    input wire [WORD_W-1:0] wr_word,
+
+    // valid row of the commit stage set
     input  wire [ SET_W-1:0] row_set,
     output wire [WAYS*4-1:0] row_valid,
-    output wire [       1:0] row_victim,
+
+    // valid row and victim of the install in the request register stage
+    input  wire [ SET_W-1:0] look_set,
+    output wire [WAYS*4-1:0] look_valid,
+    output wire [       1:0] look_victim,
 
     // sector invalidate by a write
     input wire             inv_valid,
@@ -24,12 +34,11 @@ module wbl_l1_tags #(
     input wire [ WAYS-1:0] inv_ways,
     input wire [      3:0] inv_sectors,
 
-    // line install
-    input wire              ins_valid,
-    input wire [ SET_W-1:0] ins_set,
-    input wire [       1:0] ins_way,
-    input wire [WORD_W-1:0] ins_word,
-    input wire [       3:0] ins_row,
+    // valid row of an install, cleared when the install fails
+    input wire             ins_valid,
+    input wire [SET_W-1:0] ins_set,
+    input wire [      1:0] ins_way,
+    input wire [      3:0] ins_row,
 
     input wire flash
 );
@@ -44,7 +53,7 @@ module wbl_l1_tags #(
   // address and allocation tag arrays, one per way
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_way
-      wire way_write = ins_valid && (ins_way == w);
+      wire way_write = wr_en && (wr_way == w);
 
       wbl_ram_sp #(
           .DEPTH(SETS),
@@ -53,15 +62,18 @@ module wbl_l1_tags #(
           .clk  (clk),
           .en   (rd_en || way_write),
           .we   (way_write),
-          .addr (way_write ? ins_set : rd_set),
-          .wdata(ins_word),
+          .addr (way_write ? wr_set : rd_set),
+          .wdata(wr_word),
           .rdata(rd_word[w*WORD_W+:WORD_W])
       );
     end
   endgenerate
 
   // commit stage view
-  wire [WAYS*4-1:0] row = valid_reg[row_set];
+  assign row_valid = valid_reg[row_set];
+
+  // install way choice
+  wire [WAYS*4-1:0] look = valid_reg[look_set];
   reg  [       1:0] empty_way;
   reg               empty_any;
 
@@ -71,15 +83,15 @@ module wbl_l1_tags #(
     empty_way = 2'd0;
     empty_any = 1'b0;
     for (i = WAYS - 1; i >= 0; i = i - 1) begin
-      if (row[i*4+:4] == 4'b0) begin
+      if (look[i*4+:4] == 4'b0) begin
         empty_way = i[1:0];
         empty_any = 1'b1;
       end
     end
   end
 
-  assign row_valid  = row;
-  assign row_victim = empty_any ? empty_way : rr_reg[row_set];
+  assign look_valid  = look;
+  assign look_victim = empty_any ? empty_way : rr_reg[look_set];
 
   // sector valid bits
   always @(posedge clk) begin : b_valid
