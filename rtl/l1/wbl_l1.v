@@ -277,15 +277,16 @@ module wbl_l1 (
   wire switch_tenant = rst_n && enable && s_req_valid && !tenant_match && drained;
   wire flash = switch_tenant || acquire_flash_reg || fence_flash;
   wire inst_want = inst_cand && !inst_clash;
-  wire inst_go = rst_n && inst_want && !stall;
   wire accept;
+  wire inst_go = rst_n && inst_want && !stall && !accept;
 
   // markers go out while their release waits at the port, or ahead of the port for an acquire
   assign mark_go = rst_n && mark_want && !inst_want && !stall && queue_room;
 
-  // installs go first, and a response left waiting takes the next free slot
-  assign s_req_ready = rst_n && enable && tenant_match && room && !stall && !inst_want &&
-      !mark_want && !starve_reg && (!scope_need || scope_go);
+  // installs take the slots that requests leave free, and a response left waiting takes the next
+  // one
+  assign s_req_ready = rst_n && enable && tenant_match && room && !stall && !mark_want &&
+      !starve_reg && (!scope_need || scope_go);
   assign accept = s_req_valid && s_req_ready;
 
   always @(posedge clk) begin
