@@ -355,6 +355,7 @@ module wbl_l1 (
       .mark_tag       (mark_tag),
       .tenant         (tenant_reg),
       .fault_busy     (fault_busy),
+      .flash          (flash),
       .stall          (stall),
       .busy           (pipe_busy),
       .front_empty    (front_empty),

@@ -150,6 +150,16 @@ module wbl_l1_miss #(
   wire [`WBL_HALF_BITS-1:0] fill_data = fill_flit[`WBL_RS_DATA_MSB:`WBL_RS_DATA_LSB];
   wire fill_bad = (fill_status != `WBL_ST_OKAY);
 
+  reg [6:0] targets_added[0:ENT_N-1];
+
+  always @(*) begin : b_targets_added
+    integer i;
+
+    for (i = 0; i < ENT_N; i = i + 1) begin
+      targets_added[i] = targets_reg[i] + {6'd0, tgt_add && (tgt_add_entry == i[ENT_W-1:0])};
+    end
+  end
+
   // entry control
   always @(posedge clk) begin : b_valid
     integer i;
@@ -214,9 +224,12 @@ module wbl_l1_miss #(
               {2'b0, fill_entry_flit && (fill_entry == i[ENT_W-1:0]) && fill_last};
         end
 
-        // merged loads
-        targets_reg[i] <= targets_reg[i] + {6'd0, tgt_add && (tgt_add_entry == i[ENT_W-1:0])} -
-            {6'd0, tgt_done && (tgt_done_entry == i[ENT_W-1:0])};
+        // merged loads, with the late answer choosing between two sums
+        if (tgt_done && (tgt_done_entry == i[ENT_W-1:0])) begin
+          targets_reg[i] <= targets_added[i] - 7'd1;
+        end else begin
+          targets_reg[i] <= targets_added[i];
+        end
 
         // install
         if (inst_start && (inst_start_entry == i[ENT_W-1:0])) begin

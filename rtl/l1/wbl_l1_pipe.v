@@ -45,6 +45,7 @@ module wbl_l1_pipe #(
     input  wire [                4:0] mark_tag,
     input  wire [  `WBL_TENANT_W-1:0] tenant,
     input  wire                       fault_busy,
+    input  wire                       flash,
     output wire                       stall,
     output wire                       busy,
     output wire                       front_empty,
@@ -243,6 +244,7 @@ module wbl_l1_pipe #(
   reg  [               15:0] p3_check_reg;
   reg  [       4*ATAG_W-1:0] p3_atags_reg;
   reg  [          ENT_N-1:0] p3_cam_reg;
+  reg  [               15:0] p3_row_reg;
 
   wire                       advance;
   wire                       p3_go;
@@ -466,6 +468,15 @@ module wbl_l1_pipe #(
     end
   end
 
+  // valid row of the set, read a stage early and kept current while p3 is held
+  always @(posedge clk) begin
+    if (advance) begin
+      p3_row_reg <= row_valid;
+    end else if (flash) begin
+      p3_row_reg <= 16'd0;
+    end
+  end
+
   // p3 lookup
   wire              is_error = (p3_kind_reg == KIND_ERROR);
   wire              is_load = (p3_kind_reg == KIND_LOAD);
@@ -492,13 +503,13 @@ module wbl_l1_pipe #(
     present_check = 4'd0;
     present_atags = {ATAG_W{1'b0}};
     for (i = 0; i < 4; i = i + 1) begin
-      present[i] = p3_match_reg[i] && (|row_valid[i*4+:4]);
+      present[i] = p3_match_reg[i] && (|p3_row_reg[i*4+:4]);
     end
 
     // a line is present in at most one way, so the selects are and-or
     for (i = 0; i < 4; i = i + 1) begin
       present_way   = present_way | ({2{present[i]}} & i[1:0]);
-      present_valid = present_valid | ({4{present[i]}} & row_valid[i*4+:4]);
+      present_valid = present_valid | ({4{present[i]}} & p3_row_reg[i*4+:4]);
       present_check = present_check | ({4{present[i]}} & p3_check_reg[i*4+:4]);
       present_atags = present_atags | ({ATAG_W{present[i]}} & p3_atags_reg[i*ATAG_W+:ATAG_W]);
     end
@@ -618,7 +629,7 @@ module wbl_l1_pipe #(
   wire [ENT_W-1:0] inst_index = p3_entry_reg;
   wire             inst_ok = ent_installable[inst_index];
   wire [      3:0] inst_arrived = ent_arrived[inst_index*4+:4];
-  wire [      3:0] inst_kept = p3_present_reg ? row_valid[{p3_way_reg, 2'b00}+:4] : 4'd0;
+  wire [      3:0] inst_kept = p3_present_reg ? p3_row_reg[{p3_way_reg, 2'b00}+:4] : 4'd0;
   wire             inst_fire = p3_go && is_install && inst_ok;
 
   assign buf_entry = inst_index;
@@ -641,7 +652,7 @@ module wbl_l1_pipe #(
   assign data_set = p3_line_reg[6:0];
   assign data_wr_sectors = inst_arrived;
   assign data_wr_data = buf_data;
-  assign row_set = p3_line_reg[6:0];
+  assign row_set = p2_line_reg[6:0];
 
   // p3 outgoing request
   wire [`WBL_OP_W-1:0] desc_op = is_store ? `WBL_OP_STORE :

@@ -19,9 +19,9 @@ module wbl_l1_tags #(
     input wire [       1:0] wr_way,
     input wire [WORD_W-1:0] wr_word,
 
-    // valid row of the commit stage set
+    // valid row of the set in the tag read stage, as the commit stage will find it
     input  wire [ SET_W-1:0] row_set,
-    output wire [WAYS*4-1:0] row_valid,
+    output reg  [WAYS*4-1:0] row_valid,
 
     // valid row and victim of the install in the request register stage
     input  wire [ SET_W-1:0] look_set,
@@ -69,8 +69,25 @@ module wbl_l1_tags #(
     end
   endgenerate
 
-  // commit stage view
-  assign row_valid = valid_reg[row_set];
+  // commit stage view, with this cycle's updates applied
+  always @(*) begin : b_row_valid
+    integer i;
+
+    row_valid = valid_reg[row_set];
+    if (inv_valid && (inv_set == row_set)) begin
+      for (i = 0; i < WAYS; i = i + 1) begin
+        if (inv_ways[i]) begin
+          row_valid[i*4+:4] = row_valid[i*4+:4] & ~inv_sectors;
+        end
+      end
+    end
+    if (ins_valid && (ins_set == row_set)) begin
+      row_valid[{ins_way, 2'b00}+:4] = ins_row;
+    end
+    if (flash) begin
+      row_valid = {WAYS * 4{1'b0}};
+    end
+  end
 
   // install way choice
   wire [WAYS*4-1:0] look = valid_reg[look_set];

@@ -230,13 +230,38 @@ module wbl_l1_tgt #(
   wire reload = !offer_valid_reg || offer_take || offer_stuck;
   reg [TGT_W-1:0] pick_slot;
   reg [TGT_N-1:0] pick_above;
+  reg [ENT_W-1:0] pick_entry;
+  reg [`WBL_ID_W-1:0] pick_id;
+  reg [`WBL_WARP_W-1:0] pick_warp;
+  reg [3:0] pick_sectors;
+  reg [`WBL_ATAG_W-1:0] pick_ptag;
+  reg [`WBL_MODE_W-1:0] pick_mode;
+  reg [`WBL_SCOPE_W-1:0] pick_scope;
+  reg pick_bypass;
 
+  // the picked slot is one-hot, so its fields are an and-or select
   always @(*) begin : b_pick_slot
     integer i;
 
     pick_slot = {TGT_W{1'b0}};
+    pick_entry = {ENT_W{1'b0}};
+    pick_id = {`WBL_ID_W{1'b0}};
+    pick_warp = {`WBL_WARP_W{1'b0}};
+    pick_sectors = 4'd0;
+    pick_ptag = {`WBL_ATAG_W{1'b0}};
+    pick_mode = {`WBL_MODE_W{1'b0}};
+    pick_scope = {`WBL_SCOPE_W{1'b0}};
+    pick_bypass = 1'b0;
     for (i = 0; i < TGT_N; i = i + 1) begin
       pick_slot = pick_slot | ({TGT_W{pick[i]}} & i[TGT_W-1:0]);
+      pick_entry = pick_entry | ({ENT_W{pick[i]}} & entry_reg[i]);
+      pick_id = pick_id | ({`WBL_ID_W{pick[i]}} & id_reg[i]);
+      pick_warp = pick_warp | ({`WBL_WARP_W{pick[i]}} & warp_reg[i]);
+      pick_sectors = pick_sectors | ({4{pick[i]}} & sectors_reg[i]);
+      pick_ptag = pick_ptag | ({`WBL_ATAG_W{pick[i]}} & ptag_reg[i]);
+      pick_mode = pick_mode | ({`WBL_MODE_W{pick[i]}} & mode_reg[i]);
+      pick_scope = pick_scope | ({`WBL_SCOPE_W{pick[i]}} & scope_reg[i]);
+      pick_bypass = pick_bypass | (pick[i] & bypass_reg[i]);
     end
     pick_above = below_of(pick);
   end
@@ -255,15 +280,39 @@ module wbl_l1_tgt #(
     end
   end
 
+  // copies of the offered slot's fields, which stay fixed while the slot is valid, so the
+  // response port does not wait on a 64-way select
+  reg [ENT_W-1:0] offer_entry_reg;
+  reg [`WBL_ID_W-1:0] offer_id_reg;
+  reg [`WBL_WARP_W-1:0] offer_warp_reg;
+  reg [3:0] offer_sectors_reg;
+  reg [`WBL_ATAG_W-1:0] offer_ptag_reg;
+  reg [`WBL_MODE_W-1:0] offer_mode_reg;
+  reg [`WBL_SCOPE_W-1:0] offer_scope_reg;
+  reg offer_bypass_reg;
+
+  always @(posedge clk) begin
+    if (reload && (|candidates)) begin
+      offer_entry_reg   <= pick_entry;
+      offer_id_reg      <= pick_id;
+      offer_warp_reg    <= pick_warp;
+      offer_sectors_reg <= pick_sectors;
+      offer_ptag_reg    <= pick_ptag;
+      offer_mode_reg    <= pick_mode;
+      offer_scope_reg   <= pick_scope;
+      offer_bypass_reg  <= pick_bypass;
+    end
+  end
+
   assign offer_valid = offer_valid_reg;
-  assign offer_entry = entry_reg[offer_slot_reg];
-  assign offer_id = id_reg[offer_slot_reg];
-  assign offer_warp = warp_reg[offer_slot_reg];
-  assign offer_sectors = sectors_reg[offer_slot_reg];
-  assign offer_ptag = ptag_reg[offer_slot_reg];
-  assign offer_mode = mode_reg[offer_slot_reg];
-  assign offer_scope = scope_reg[offer_slot_reg];
-  assign offer_bypass = bypass_reg[offer_slot_reg];
+  assign offer_entry = offer_entry_reg;
+  assign offer_id = offer_id_reg;
+  assign offer_warp = offer_warp_reg;
+  assign offer_sectors = offer_sectors_reg;
+  assign offer_ptag = offer_ptag_reg;
+  assign offer_mode = offer_mode_reg;
+  assign offer_scope = offer_scope_reg;
+  assign offer_bypass = offer_bypass_reg;
 
   function automatic [TGT_N-1:0] below_of;
     input [TGT_N-1:0] bits;
