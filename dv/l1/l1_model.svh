@@ -813,10 +813,10 @@ end
 always @(posedge clk) begin
   if (rst_n && dut.flash && s_xrsp_valid && s_xrsp_flit[`WBL_RS_RID_MSB-:2] == 2'b00) coincide++;
   if (rst_n && dut.waiting) contention++;
-  if (rst_n && dut.stall) stalls++;
+  if (rst_n && dut.u_lookup.stall) stalls++;
   if (rst_n && dut.copy_valid) copies++;
   if (rst_n && dut.merge_valid) merges++;
-  if (rst_n && dut.ins_valid) installs++;
+  if (rst_n && dut.u_lookup.ins_valid) installs++;
   if (rst_n && dut.flash) flashes++;
   if (rst_n && m_fault_valid && m_fault_ready) records++;
 end

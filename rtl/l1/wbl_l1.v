@@ -69,39 +69,13 @@ module wbl_l1 (
   localparam ATAG_W = `WBL_LINE_ATAG_W;
 
   reg [`WBL_TENANT_W-1:0] tenant_reg;
-  reg starve_reg;
   reg acquire_flash_reg;
 
-  // pipeline
-  wire stall;
-  wire inst_clash;
+  // lookup
   wire pipe_busy;
-  wire tag_rd_en;
-  wire [6:0] tag_rd_set;
-  wire [4*WORD_W-1:0] tag_rd_word;
-  wire [6:0] row_set;
-  wire [15:0] row_valid;
   wire tag_wr_en;
   wire [6:0] tag_wr_set;
   wire [1:0] tag_wr_way;
-  wire [WORD_W-1:0] tag_wr_word;
-  wire [6:0] look_set;
-  wire [15:0] look_valid;
-  wire [1:0] look_victim;
-  wire inv_valid;
-  wire [6:0] inv_set;
-  wire [3:0] inv_ways;
-  wire [3:0] inv_sectors;
-  wire ins_valid;
-  wire [6:0] ins_set;
-  wire [1:0] ins_way;
-  wire [3:0] ins_row;
-  wire data_rd_en;
-  wire data_wr_en;
-  wire [1:0] data_way;
-  wire [6:0] data_set;
-  wire [3:0] data_wr_sectors;
-  wire [`WBL_LINE_BITS-1:0] data_wr_data;
   wire [`WBL_LINE_BITS-1:0] line_data;
 
   // miss entries
@@ -276,23 +250,12 @@ module wbl_l1 (
       !m_fault_valid && scope_idle;
   wire switch_tenant = rst_n && enable && s_req_valid && !tenant_match && drained;
   wire flash = switch_tenant || acquire_flash_reg || fence_flash;
-  wire inst_want = inst_cand && !inst_clash;
   wire accept;
-  wire inst_go = rst_n && inst_want && !stall && !accept;
-
-  // markers go out while their release waits at the port, or ahead of the port for an acquire
-  assign mark_go = rst_n && mark_want && !inst_want && !stall && queue_room;
-
-  // installs take the slots that requests leave free, and a response left waiting takes the next
-  // one
-  assign s_req_ready = rst_n && enable && tenant_match && room && !stall && !mark_want &&
-      !starve_reg && (!scope_need || scope_go);
-  assign accept = s_req_valid && s_req_ready;
+  wire inst_go;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tenant_reg <= {`WBL_TENANT_W{1'b0}};
-      starve_reg <= 1'b0;
       acquire_flash_reg <= 1'b0;
     end else begin
       // an answered acquire clears the array a cycle late, which keeps the response arbiter
@@ -301,7 +264,6 @@ module wbl_l1 (
       if (switch_tenant) begin
         tenant_reg <= s_req_tenant;
       end
-      starve_reg <= waiting && !starve_reg;
     end
   end
 
@@ -312,33 +274,48 @@ module wbl_l1 (
     end
   endgenerate
 
-  wbl_l1_pipe #(
+  wbl_l1_lookup #(
       .ENT_N (ENT_N),
       .ENT_W (ENT_W),
       .TGT_W (TGT_W),
       .ACK_W (ACK_W),
       .WORD_W(WORD_W),
       .DESC_W(DESC_W)
-  ) u_pipe (
+  ) u_lookup (
       .clk            (clk),
       .rst_n          (rst_n),
+      .enable         (enable),
       .cfg_sm_index   (cfg_sm_index),
-      .in_valid       (accept),
-      .in_id          (s_req_id),
-      .in_warp        (s_req_warp),
-      .in_op          (s_req_op),
-      .in_sem         (s_req_sem),
-      .in_scope       (s_req_scope),
-      .in_amo_op      (s_req_amo_op),
-      .in_amo_wide    (s_req_amo_wide),
-      .in_line        (s_req_line),
-      .in_sectors     (s_req_sectors),
-      .in_be          (s_req_be),
-      .in_data        (s_req_data),
-      .in_ptag        (s_req_ptag),
-      .in_mode        (cfg_check_mode[tenant_reg*2+:2]),
-      .in_status      (scope_go ? scope_status : `WBL_ST_OKAY),
-      .inst_go        (inst_go),
+      .s_req_valid    (s_req_valid),
+      .s_req_ready    (s_req_ready),
+      .s_req_id       (s_req_id),
+      .s_req_warp     (s_req_warp),
+      .s_req_op       (s_req_op),
+      .s_req_sem      (s_req_sem),
+      .s_req_scope    (s_req_scope),
+      .s_req_amo_op   (s_req_amo_op),
+      .s_req_amo_wide (s_req_amo_wide),
+      .s_req_line     (s_req_line),
+      .s_req_sectors  (s_req_sectors),
+      .s_req_be       (s_req_be),
+      .s_req_data     (s_req_data),
+      .s_req_ptag     (s_req_ptag),
+      .tenant_ok      (tenant_match),
+      .tenant         (tenant_reg),
+      .mode           (cfg_check_mode[tenant_reg*2+:2]),
+      .room           (room),
+      .queue_room     (queue_room),
+      .scope_need     (scope_need),
+      .scope_go       (scope_go),
+      .scope_status   (scope_status),
+      .waiting        (waiting),
+      .fault_busy     (fault_busy),
+      .flash          (flash),
+      .accept         (accept),
+      .busy           (pipe_busy),
+      .front_empty    (front_empty),
+      .fence_flash    (fence_flash),
+      .inst_cand      (inst_cand),
       .inst_entry     (inst_cand_entry),
       .inst_line      (inst_cand_line),
       .inst_present   (inst_cand_present),
@@ -346,46 +323,18 @@ module wbl_l1 (
       .inst_keep_atags(inst_cand_keep_atags),
       .inst_atags     (inst_cand_atags),
       .inst_sectors   (inst_cand_sectors),
-      .inst_clash     (inst_clash),
+      .inst_go        (inst_go),
+      .tag_wr_en      (tag_wr_en),
+      .tag_wr_set     (tag_wr_set),
+      .tag_wr_way     (tag_wr_way),
+      .mark_want      (mark_want),
       .mark_go        (mark_go),
       .mark_slice     (mark_slice),
       .mark_warp      (mark_warp),
       .mark_sem       (mark_sem),
       .mark_scope     (mark_scope),
       .mark_tag       (mark_tag),
-      .tenant         (tenant_reg),
-      .fault_busy     (fault_busy),
-      .flash          (flash),
-      .stall          (stall),
-      .busy           (pipe_busy),
-      .front_empty    (front_empty),
-      .fence_flash    (fence_flash),
-      .tag_rd_en      (tag_rd_en),
-      .tag_rd_set     (tag_rd_set),
-      .tag_rd_word    (tag_rd_word),
-      .tag_wr_en      (tag_wr_en),
-      .tag_wr_set     (tag_wr_set),
-      .tag_wr_way     (tag_wr_way),
-      .tag_wr_word    (tag_wr_word),
-      .row_set        (row_set),
-      .row_valid      (row_valid),
-      .look_set       (look_set),
-      .look_valid     (look_valid),
-      .look_victim    (look_victim),
-      .inv_valid      (inv_valid),
-      .inv_set        (inv_set),
-      .inv_ways       (inv_ways),
-      .inv_sectors    (inv_sectors),
-      .ins_valid      (ins_valid),
-      .ins_set        (ins_set),
-      .ins_way        (ins_way),
-      .ins_row        (ins_row),
-      .data_rd_en     (data_rd_en),
-      .data_wr_en     (data_wr_en),
-      .data_way       (data_way),
-      .data_set       (data_set),
-      .data_wr_sectors(data_wr_sectors),
-      .data_wr_data   (data_wr_data),
+      .line_data      (line_data),
       .ent_line       (ent_line),
       .ent_valid      (ent_valid),
       .ent_open       (ent_open),
@@ -453,49 +402,6 @@ module wbl_l1 (
       .p5_copy_sectors(copy_sectors),
       .p5_copy_atags  (copy_atags)
   );
-
-  wbl_l1_tags #(
-      .SET_W (7),
-      .WAYS  (4),
-      .WORD_W(WORD_W)
-  ) u_tags (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (tag_rd_en),
-      .rd_set     (tag_rd_set),
-      .rd_word    (tag_rd_word),
-      .wr_en      (tag_wr_en),
-      .wr_set     (tag_wr_set),
-      .wr_way     (tag_wr_way),
-      .wr_word    (tag_wr_word),
-      .row_set    (row_set),
-      .row_valid  (row_valid),
-      .look_set   (look_set),
-      .look_valid (look_valid),
-      .look_victim(look_victim),
-      .inv_valid  (inv_valid),
-      .inv_set    (inv_set),
-      .inv_ways   (inv_ways),
-      .inv_sectors(inv_sectors),
-      .ins_valid  (ins_valid),
-      .ins_set    (ins_set),
-      .ins_way    (ins_way),
-      .ins_row    (ins_row),
-      .flash      (flash)
-  );
-
-  wbl_l1_data u_data (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rd_en     (data_rd_en),
-      .wr_en     (data_wr_en),
-      .way       (data_way),
-      .set       (data_set),
-      .wr_sectors(data_wr_sectors),
-      .wr_data   (data_wr_data),
-      .line_data (line_data)
-  );
-
   wbl_l1_miss #(
       .ENT_N(ENT_N),
       .ENT_W(ENT_W)

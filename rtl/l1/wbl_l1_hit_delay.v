@@ -44,94 +44,94 @@ module wbl_l1_hit_delay #(
 
   localparam ATAG_W = `WBL_LINE_ATAG_W;
 
-  reg                     p4_rsp_reg;
-  reg [    `WBL_ID_W-1:0] p4_id_reg;
-  reg [  `WBL_WARP_W-1:0] p4_warp_reg;
-  reg [`WBL_STATUS_W-1:0] p4_status_reg;
-  reg [              3:0] p4_sectors_reg;
-  reg [       ATAG_W-1:0] p4_atags_reg;
-  reg [  `WBL_ADDR_W-1:0] p4_fault_addr_reg;
-  reg [ `WBL_SCOPE_W-1:0] p4_fault_scope_reg;
-  reg [  `WBL_ATAG_W-1:0] p4_fault_ptag_reg;
-  reg [  `WBL_ATAG_W-1:0] p4_fault_atag_reg;
-  reg                     p4_copy_reg;
-  reg [        ENT_W-1:0] p4_copy_entry_reg;
-  reg [              3:0] p4_copy_sectors_reg;
-  reg [       ATAG_W-1:0] p4_copy_atags_reg;
+  wire                     p4_rsp;
+  wire                     p4_copy;
+  wire [    `WBL_ID_W-1:0] p4_id;
+  wire [  `WBL_WARP_W-1:0] p4_warp;
+  wire [`WBL_STATUS_W-1:0] p4_status;
+  wire [              3:0] p4_sectors;
+  wire [       ATAG_W-1:0] p4_atags;
+  wire [  `WBL_ADDR_W-1:0] p4_fault_addr;
+  wire [ `WBL_SCOPE_W-1:0] p4_fault_scope;
+  wire [  `WBL_ATAG_W-1:0] p4_fault_ptag;
+  wire [  `WBL_ATAG_W-1:0] p4_fault_atag;
+  wire [        ENT_W-1:0] p4_copy_entry;
+  wire [              3:0] p4_copy_sectors;
+  wire [       ATAG_W-1:0] p4_copy_atags;
 
-  reg                     p5_rsp_reg;
-  reg [    `WBL_ID_W-1:0] p5_id_reg;
-  reg [  `WBL_WARP_W-1:0] p5_warp_reg;
-  reg [`WBL_STATUS_W-1:0] p5_status_reg;
-  reg [              3:0] p5_sectors_reg;
-  reg [       ATAG_W-1:0] p5_atags_reg;
-  reg [  `WBL_ADDR_W-1:0] p5_fault_addr_reg;
-  reg [ `WBL_SCOPE_W-1:0] p5_fault_scope_reg;
-  reg [  `WBL_ATAG_W-1:0] p5_fault_ptag_reg;
-  reg [  `WBL_ATAG_W-1:0] p5_fault_atag_reg;
-  reg                     p5_copy_reg;
-  reg [        ENT_W-1:0] p5_copy_entry_reg;
-  reg [              3:0] p5_copy_sectors_reg;
-  reg [       ATAG_W-1:0] p5_copy_atags_reg;
+  // p4 takes the commit stage's results only when it moves on
+  wbl_l1_hit_stage #(
+      .ENT_W(ENT_W)
+  ) u_p4 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_load        (go),
+      .s_rsp         (rsp),
+      .s_copy        (copy),
+      .s_id          (id),
+      .s_warp        (warp),
+      .s_status      (status),
+      .s_sectors     (sectors),
+      .s_atags       (atags),
+      .s_fault_addr  (fault_addr),
+      .s_fault_scope (fault_scope),
+      .s_fault_ptag  (fault_ptag),
+      .s_fault_atag  (fault_atag),
+      .s_copy_entry  (copy_entry),
+      .s_copy_sectors(copy_sectors),
+      .s_copy_atags  (copy_atags),
+      .m_rsp         (p4_rsp),
+      .m_copy        (p4_copy),
+      .m_id          (p4_id),
+      .m_warp        (p4_warp),
+      .m_status      (p4_status),
+      .m_sectors     (p4_sectors),
+      .m_atags       (p4_atags),
+      .m_fault_addr  (p4_fault_addr),
+      .m_fault_scope (p4_fault_scope),
+      .m_fault_ptag  (p4_fault_ptag),
+      .m_fault_atag  (p4_fault_atag),
+      .m_copy_entry  (p4_copy_entry),
+      .m_copy_sectors(p4_copy_sectors),
+      .m_copy_atags  (p4_copy_atags)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      p4_rsp_reg  <= 1'b0;
-      p4_copy_reg <= 1'b0;
-      p5_rsp_reg  <= 1'b0;
-      p5_copy_reg <= 1'b0;
-    end else begin
-      p4_rsp_reg  <= rsp;
-      p4_copy_reg <= copy;
-      p5_rsp_reg  <= p4_rsp_reg;
-      p5_copy_reg <= p4_copy_reg;
-    end
-  end
+  wbl_l1_hit_stage #(
+      .ENT_W(ENT_W)
+  ) u_p5 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_load        (1'b1),
+      .s_rsp         (p4_rsp),
+      .s_copy        (p4_copy),
+      .s_id          (p4_id),
+      .s_warp        (p4_warp),
+      .s_status      (p4_status),
+      .s_sectors     (p4_sectors),
+      .s_atags       (p4_atags),
+      .s_fault_addr  (p4_fault_addr),
+      .s_fault_scope (p4_fault_scope),
+      .s_fault_ptag  (p4_fault_ptag),
+      .s_fault_atag  (p4_fault_atag),
+      .s_copy_entry  (p4_copy_entry),
+      .s_copy_sectors(p4_copy_sectors),
+      .s_copy_atags  (p4_copy_atags),
+      .m_rsp         (p5_rsp_valid),
+      .m_copy        (p5_copy_valid),
+      .m_id          (p5_id),
+      .m_warp        (p5_warp),
+      .m_status      (p5_status),
+      .m_sectors     (p5_sectors),
+      .m_atags       (p5_atags),
+      .m_fault_addr  (p5_fault_addr),
+      .m_fault_scope (p5_fault_scope),
+      .m_fault_ptag  (p5_fault_ptag),
+      .m_fault_atag  (p5_fault_atag),
+      .m_copy_entry  (p5_copy_entry),
+      .m_copy_sectors(p5_copy_sectors),
+      .m_copy_atags  (p5_copy_atags)
+  );
 
-  always @(posedge clk) begin
-    if (go) begin
-      p4_id_reg           <= id;
-      p4_warp_reg         <= warp;
-      p4_status_reg       <= status;
-      p4_sectors_reg      <= sectors;
-      p4_atags_reg        <= atags;
-      p4_fault_addr_reg   <= fault_addr;
-      p4_fault_scope_reg  <= fault_scope;
-      p4_fault_ptag_reg   <= fault_ptag;
-      p4_fault_atag_reg   <= fault_atag;
-      p4_copy_entry_reg   <= copy_entry;
-      p4_copy_sectors_reg <= copy_sectors;
-      p4_copy_atags_reg   <= copy_atags;
-    end
-    p5_id_reg           <= p4_id_reg;
-    p5_warp_reg         <= p4_warp_reg;
-    p5_status_reg       <= p4_status_reg;
-    p5_sectors_reg      <= p4_sectors_reg;
-    p5_atags_reg        <= p4_atags_reg;
-    p5_fault_addr_reg   <= p4_fault_addr_reg;
-    p5_fault_scope_reg  <= p4_fault_scope_reg;
-    p5_fault_ptag_reg   <= p4_fault_ptag_reg;
-    p5_fault_atag_reg   <= p4_fault_atag_reg;
-    p5_copy_entry_reg   <= p4_copy_entry_reg;
-    p5_copy_sectors_reg <= p4_copy_sectors_reg;
-    p5_copy_atags_reg   <= p4_copy_atags_reg;
-  end
-
-  assign p5_rsp_valid = p5_rsp_reg;
-  assign p5_id = p5_id_reg;
-  assign p5_warp = p5_warp_reg;
-  assign p5_status = p5_status_reg;
-  assign p5_sectors = p5_sectors_reg;
-  assign p5_atags = p5_atags_reg;
-  assign p5_fault_addr = p5_fault_addr_reg;
-  assign p5_fault_scope = p5_fault_scope_reg;
-  assign p5_fault_ptag = p5_fault_ptag_reg;
-  assign p5_fault_atag = p5_fault_atag_reg;
-  assign p5_copy_valid = p5_copy_reg;
-  assign p5_copy_entry = p5_copy_entry_reg;
-  assign p5_copy_sectors = p5_copy_sectors_reg;
-  assign p5_copy_atags = p5_copy_atags_reg;
-
-  assign busy = p4_rsp_reg || p4_copy_reg || p5_rsp_reg || p5_copy_reg;
+  assign busy = p4_rsp || p4_copy || p5_rsp_valid || p5_copy_valid;
 
 endmodule

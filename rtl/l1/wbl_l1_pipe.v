@@ -160,16 +160,8 @@ module wbl_l1_pipe #(
     output wire [`WBL_LINE_ATAG_W-1:0] p5_copy_atags
 );
 
-  // operation kinds in the pipeline
-  localparam [3:0] KIND_ERROR = 4'd0;
-  localparam [3:0] KIND_LOAD = 4'd1;
-  localparam [3:0] KIND_BYPASS = 4'd2;
-  localparam [3:0] KIND_STORE = 4'd3;
-  localparam [3:0] KIND_TAG_STORE = 4'd4;
+  // install kind, as in wbl_l1_decode
   localparam [3:0] KIND_INSTALL = 4'd5;
-  localparam [3:0] KIND_MARKER = 4'd6;
-  localparam [3:0] KIND_FENCE = 4'd7;
-  localparam [3:0] KIND_ATOMIC = 4'd8;
 
   localparam ATAG_W = `WBL_LINE_ATAG_W;
   localparam LINE_W = `WBL_LINE_W;
@@ -247,7 +239,6 @@ module wbl_l1_pipe #(
   reg  [               15:0] p3_row_reg;
 
   wire                       advance;
-  wire                       p3_go;
 
   // p1 decode
   wire [                3:0] p1_kind;
@@ -267,12 +258,9 @@ module wbl_l1_pipe #(
   );
 
   // stall
-  wire p3_rec_need;
   wire hit_busy;
 
-  assign stall = p3_valid_reg && p3_rec_need && fault_busy;
   assign advance = !stall;
-  assign p3_go = p3_valid_reg && advance;
   assign front_empty = !p1_valid_reg && !p2_valid_reg && !p3_valid_reg;
   assign busy = p1_valid_reg || p2_valid_reg || p3_valid_reg || hit_busy;
 
@@ -412,7 +400,6 @@ module wbl_l1_pipe #(
   wire [4*ATAG_W-1:0] p2_atags;
   wire [   ENT_N-1:0] p2_cam;
 
-  wire                p3_alloc_fire;
 
   wbl_l1_tag_check #(
       .ENT_N (ENT_N),
@@ -423,7 +410,7 @@ module wbl_l1_pipe #(
       .s_ptag       (p2_ptag_reg),
       .s_words      (tag_rd_word),
       .s_commit_line(p3_line_reg),
-      .s_alloc_valid(p3_alloc_fire),
+      .s_alloc_valid(alloc_valid),
       .s_alloc_entry(alloc_entry),
       .s_ent_line   (ent_line),
       .m_match      (p2_match),
@@ -477,267 +464,119 @@ module wbl_l1_pipe #(
     end
   end
 
-  // p3 lookup
-  wire              is_error = (p3_kind_reg == KIND_ERROR);
-  wire              is_load = (p3_kind_reg == KIND_LOAD);
-  wire              is_bypass = (p3_kind_reg == KIND_BYPASS);
-  wire              is_store = (p3_kind_reg == KIND_STORE);
-  wire              is_tag_store = (p3_kind_reg == KIND_TAG_STORE);
-  wire              is_atomic = (p3_kind_reg == KIND_ATOMIC);
-  wire              is_write = is_store || is_tag_store || is_atomic;
-  wire              is_install = (p3_kind_reg == KIND_INSTALL);
-  wire              is_marker = (p3_kind_reg == KIND_MARKER);
-  wire              is_fence = (p3_kind_reg == KIND_FENCE);
-
-  reg  [       3:0] present;
-  reg  [       1:0] present_way;
-  reg  [       3:0] present_valid;
-  reg  [       3:0] present_check;
-  reg  [ATAG_W-1:0] present_atags;
-
-  always @(*) begin : b_present_way
-    integer i;
-
-    present_way   = 2'd0;
-    present_valid = 4'd0;
-    present_check = 4'd0;
-    present_atags = {ATAG_W{1'b0}};
-    for (i = 0; i < 4; i = i + 1) begin
-      present[i] = p3_match_reg[i] && (|p3_row_reg[i*4+:4]);
-    end
-
-    // a line is present in at most one way, so the selects are and-or
-    for (i = 0; i < 4; i = i + 1) begin
-      present_way   = present_way | ({2{present[i]}} & i[1:0]);
-      present_valid = present_valid | ({4{present[i]}} & p3_row_reg[i*4+:4]);
-      present_check = present_check | ({4{present[i]}} & p3_check_reg[i*4+:4]);
-      present_atags = present_atags | ({ATAG_W{present[i]}} & p3_atags_reg[i*ATAG_W+:ATAG_W]);
-    end
-  end
-
-  wire       present_any = |present;
-  wire [3:0] hit_sectors = present_valid & p3_sectors_reg;
-  wire [3:0] miss_sectors = p3_sectors_reg & ~hit_sectors;
-  wire       full_hit = (miss_sectors == 4'd0);
-  wire       load_hit = is_load && full_hit;
-  wire       checked = (p3_mode_reg != `WBL_MODE_OFF);
-  wire       async_mode = (p3_mode_reg == `WBL_MODE_ASYNC);
-  wire [3:0] fault_sectors = p3_sectors_reg & ~present_check;
-  wire       hit_fault = load_hit && checked && (|fault_sectors);
-  wire       sync_fault = hit_fault && !async_mode;
-
-  reg  [1:0] fault_sector;
-
-  always @(*) begin : b_fault_sector
-    integer i;
-
-    fault_sector = 2'd0;
-    for (i = 3; i >= 0; i = i - 1) begin
-      if (fault_sectors[i]) begin
-        fault_sector = i[1:0];
-      end
-    end
-  end
-
-  assign p3_rec_need = hit_fault;
-
-  // p3 miss entries
-  wire [ENT_N-1:0] merge_hits = p3_cam_reg & ent_open;
-  wire             merge_any = |merge_hits;
-  reg  [ENT_W-1:0] merge_index;
-  reg  [      3:0] merge_covered;
-  reg  [ENT_N-1:0] write_stale;
-
-  always @(*) begin : b_merge_index
-    integer i;
-
-    merge_index   = {ENT_W{1'b0}};
-    merge_covered = 4'd0;
-    for (i = 0; i < ENT_N; i = i + 1) begin
-      merge_index = merge_index | ({ENT_W{merge_hits[i]}} & i[ENT_W-1:0]);
-      merge_covered = merge_covered | ({4{merge_hits[i]}} & ent_covered[i*4+:4]);
-      write_stale[i] = p3_cam_reg[i] && ent_valid[i] && !ent_stale[i] &&
-          (|(ent_covered[i*4+:4] & p3_sectors_reg));
-    end
-  end
-
-  wire [      3:0] merge_new = miss_sectors & ~merge_covered;
-  wire             load_miss = is_load && !full_hit;
-  wire             load_alloc = load_miss && !merge_any;
-  wire             load_merge = load_miss && merge_any;
-  wire             need_entry = load_alloc || is_bypass;
-  wire [ENT_W-1:0] target_entry = load_merge ? merge_index : free_entry;
-
-  assign p3_alloc_fire = p3_go && need_entry;
-  assign alloc_valid = p3_alloc_fire;
-  assign alloc_entry = free_entry;
-  assign alloc_line = p3_line_reg;
-  assign alloc_sectors = is_bypass ? p3_sectors_reg : miss_sectors;
-  assign alloc_bypass = is_bypass;
-  assign claim_sectors = hit_sectors;
-
-  // installs behind this request that have already rewritten a way of its set
-  wire p1_rewrite = tag_wr_en && (p1_line_reg[6:0] == p3_line_reg[6:0]) &&
-      (p1_way == present_way);
-  wire p2_rewrite = p2_install && (p2_line_reg[6:0] == p3_line_reg[6:0]) &&
-      (p2_way_reg == present_way);
-
-  assign alloc_present = present_any && !p1_rewrite && !p2_rewrite;
-  assign alloc_way = present_way;
-  assign alloc_atags = present_atags;
-
-  assign merge_valid = p3_go && load_merge;
-  assign merge_entry = merge_index;
-  assign merge_sectors = merge_new;
-
-  // a new entry closes every older entry of its line
-  assign stale_mask = !p3_go ? {ENT_N{1'b0}} :
-      load_alloc ? (p3_cam_reg & ent_valid) :
-      is_write ? write_stale : {ENT_N{1'b0}};
-
-  assign tgt_valid = p3_go && (load_miss || is_bypass);
-  assign tgt_slot = free_target;
-  assign tgt_entry = target_entry;
-  assign tgt_id = p3_id_reg;
-  assign tgt_warp = p3_warp_reg;
-  assign tgt_sectors = p3_sectors_reg;
-  assign tgt_ptag = p3_ptag_reg;
-  assign tgt_mode = p3_mode_reg;
-  assign tgt_scope = p3_scope_reg;
-  assign tgt_bypass = is_bypass;
-
-  // p3 writes
-  assign ack_valid = p3_go && is_write;
-  assign ack_slot = free_ack;
-  assign ack_id = p3_id_reg;
-  assign ack_warp = p3_warp_reg;
-  assign ack_op = is_store ? `WBL_OP_STORE : is_atomic ? `WBL_OP_ATOMIC : `WBL_OP_TAG_STORE;
-  assign ack_line = p3_line_reg;
-  assign ack_scope = p3_scope_reg;
-  assign ack_ptag = p3_ptag_reg;
-  assign ack_sectors = is_atomic ? p3_sectors_reg : 4'd0;
-  assign ack_acquire = is_atomic && p3_sem_reg[0] && (p3_scope_reg != `WBL_SCOPE_CTA);
-
-  assign inv_valid = p3_go && is_write;
-  assign inv_set = p3_line_reg[6:0];
-  assign inv_ways = p3_match_reg;
-  assign inv_sectors = p3_sectors_reg;
-
-  // p3 install
-  // The tag word was rewritten in p1, so a failed install clears the whole way to keep the word
-  // from naming sectors of another line, and to keep its own line in one way only.
-  wire [ENT_W-1:0] inst_index = p3_entry_reg;
-  wire             inst_ok = ent_installable[inst_index];
-  wire [      3:0] inst_arrived = ent_arrived[inst_index*4+:4];
-  wire [      3:0] inst_kept = p3_present_reg ? p3_row_reg[{p3_way_reg, 2'b00}+:4] : 4'd0;
-  wire             inst_fire = p3_go && is_install && inst_ok;
-
-  assign buf_entry = inst_index;
-
-  assign ins_valid = p3_go && is_install;
-  assign ins_set = p3_line_reg[6:0];
-  assign ins_way = p3_way_reg;
-  assign ins_row = inst_ok ? (inst_kept | inst_arrived) : 4'd0;
-
-  assign inst_done = p3_go && is_install;
-  assign inst_done_entry = inst_index;
-  assign inst_done_ok = inst_ok;
-
-  // p3 data array
-  wire read_line = p3_go && ((load_hit && !sync_fault) || (load_miss && (|hit_sectors)));
-
-  assign data_rd_en = read_line;
-  assign data_wr_en = inst_fire;
-  assign data_way = is_install ? p3_way_reg : present_way;
-  assign data_set = p3_line_reg[6:0];
-  assign data_wr_sectors = inst_arrived;
-  assign data_wr_data = buf_data;
   assign row_set = p2_line_reg[6:0];
 
-  // p3 outgoing request
-  wire [`WBL_OP_W-1:0] desc_op = is_store ? `WBL_OP_STORE :
-      is_tag_store ? `WBL_OP_TAG_STORE : is_atomic ? `WBL_OP_ATOMIC :
-      is_marker ? `WBL_OP_MARKER : `WBL_OP_LOAD;
-  wire [`WBL_SEM_W-1:0] desc_sem = is_bypass ? `WBL_SEM_ACQUIRE :
-      (is_marker || is_write) ? p3_sem_reg : `WBL_SEM_RELAXED;
-  wire [3:0] desc_sectors = load_merge ? merge_new : load_alloc ? miss_sectors : p3_sectors_reg;
-  wire [`WBL_RID_W-1:0] desc_rid = is_write ? {2'b01, free_ack} :
-      is_marker ? {2'b10, p3_entry_reg} : {2'b00, target_entry};
-  wire [1:0] desc_halves = (is_store || is_atomic) ? {|p3_be_reg[127:64], |p3_be_reg[63:0]} : 2'b01;
-  wire [`WBL_LINE_BYTES-1:0] desc_be = (is_store || is_atomic) ? p3_be_reg :
-      {`WBL_LINE_BYTES{1'b0}};
+  // ways of the p3 set that installs behind it have already rewritten
+  wire p1_rewrite = tag_wr_en && (p1_line_reg[6:0] == p3_line_reg[6:0]);
+  wire p2_rewrite = p2_install && (p2_line_reg[6:0] == p3_line_reg[6:0]);
+  wire [3:0] rewrite_ways = ({4{p1_rewrite}} & (4'b0001 << p1_way)) |
+      ({4{p2_rewrite}} & (4'b0001 << p2_way_reg));
 
-  // atomic operands sit at the bottom of the flit whichever half holds the element
-  wire [`WBL_LINE_BITS-1:0] desc_data = is_store ? p3_data_reg :
-      is_atomic ? {2{p3_data_reg[`WBL_HALF_BITS-1:0]}} : {`WBL_LINE_BITS{1'b0}};
-
-  assign push_valid = p3_go && (need_entry || (load_merge && (|merge_new)) || is_write ||
-      is_marker);
-  assign push_desc = {
-    desc_op,
-    p3_amo_reg,
-    p3_amo_wide_reg,
-    desc_sem,
-    p3_scope_reg,
-    p3_line_reg,
-    desc_sectors,
-    p3_ptag_reg,
-    desc_rid,
-    p3_warp_reg,
-    desc_halves,
-    desc_be,
-    desc_data
-  };
-
-  assign fence_flash = p3_go && is_fence && p3_flash_reg;
-
-  // p3 fault record
-  wire [`WBL_ADDR_W-1:0] fault_addr = {p3_line_reg, fault_sector, 5'b0};
-  wire [`WBL_ATAG_W-1:0] fault_atag = present_atags[{fault_sector, 2'b00}+:4];
-
-  assign rec_valid = p3_go && hit_fault;
-  assign rec = {
-    tenant,
-    cfg_sm_index,
-    p3_warp_reg,
-    fault_addr,
-    p3_scope_reg,
-    p3_ptag_reg,
-    fault_atag,
-    `WBL_OP_LOAD,
-    async_mode
-  };
-
-  // p4, p5
-  wire p3_rsp = p3_go && (is_error || load_hit || is_fence);
-  wire [1:0] p3_status = is_error ? p3_status_reg : sync_fault ? `WBL_ST_TAG_FAULT : `WBL_ST_OKAY;
-  wire p3_okay = (p3_status == `WBL_ST_OKAY);
-  wire p3_hit_okay = p3_okay && load_hit;
-  wire [ATAG_W-1:0] sector_nibbles = {
-    {4{p3_sectors_reg[3]}}, {4{p3_sectors_reg[2]}}, {4{p3_sectors_reg[1]}}, {4{p3_sectors_reg[0]}}
-  };
-
-  wbl_l1_hit_delay #(
-      .ENT_W(ENT_W)
-  ) u_hit_delay (
+  wbl_l1_commit #(
+      .ENT_N (ENT_N),
+      .ENT_W (ENT_W),
+      .TGT_W (TGT_W),
+      .ACK_W (ACK_W),
+      .DESC_W(DESC_W)
+  ) u_commit (
       .clk            (clk),
       .rst_n          (rst_n),
-      .go             (p3_go),
-      .rsp            (p3_rsp),
-      .copy           (p3_go && load_miss && (|hit_sectors)),
-      .id             (p3_id_reg),
-      .warp           (p3_warp_reg),
-      .status         (p3_status),
-      .sectors        (p3_hit_okay ? p3_sectors_reg : 4'd0),
-      .atags          (p3_hit_okay ? (present_atags & sector_nibbles) : {ATAG_W{1'b0}}),
-      .fault_addr     (sync_fault ? fault_addr : {`WBL_ADDR_W{1'b0}}),
-      .fault_scope    (sync_fault ? p3_scope_reg : 2'd0),
-      .fault_ptag     (sync_fault ? p3_ptag_reg : 4'd0),
-      .fault_atag     (sync_fault ? fault_atag : 4'd0),
-      .copy_entry     (target_entry),
-      .copy_sectors   (hit_sectors),
-      .copy_atags     (present_atags),
+      .cfg_sm_index   (cfg_sm_index),
+      .tenant         (tenant),
+      .fault_busy     (fault_busy),
+      .p3_valid       (p3_valid_reg),
+      .p3_kind        (p3_kind_reg),
+      .p3_status      (p3_status_reg),
+      .p3_sem         (p3_sem_reg),
+      .p3_flash       (p3_flash_reg),
+      .p3_entry       (p3_entry_reg),
+      .p3_id          (p3_id_reg),
+      .p3_warp        (p3_warp_reg),
+      .p3_scope       (p3_scope_reg),
+      .p3_amo         (p3_amo_reg),
+      .p3_amo_wide    (p3_amo_wide_reg),
+      .p3_line        (p3_line_reg),
+      .p3_sectors     (p3_sectors_reg),
+      .p3_be          (p3_be_reg),
+      .p3_data        (p3_data_reg),
+      .p3_ptag        (p3_ptag_reg),
+      .p3_mode        (p3_mode_reg),
+      .p3_present     (p3_present_reg),
+      .p3_way         (p3_way_reg),
+      .p3_match       (p3_match_reg),
+      .p3_check       (p3_check_reg),
+      .p3_atags       (p3_atags_reg),
+      .p3_cam         (p3_cam_reg),
+      .p3_row         (p3_row_reg),
+      .rewrite_ways   (rewrite_ways),
+      .stall          (stall),
       .busy           (hit_busy),
+      .fence_flash    (fence_flash),
+      .inv_valid      (inv_valid),
+      .inv_set        (inv_set),
+      .inv_ways       (inv_ways),
+      .inv_sectors    (inv_sectors),
+      .ins_valid      (ins_valid),
+      .ins_set        (ins_set),
+      .ins_way        (ins_way),
+      .ins_row        (ins_row),
+      .data_rd_en     (data_rd_en),
+      .data_wr_en     (data_wr_en),
+      .data_way       (data_way),
+      .data_set       (data_set),
+      .data_wr_sectors(data_wr_sectors),
+      .data_wr_data   (data_wr_data),
+      .ent_valid      (ent_valid),
+      .ent_open       (ent_open),
+      .ent_stale      (ent_stale),
+      .ent_installable(ent_installable),
+      .ent_covered    (ent_covered),
+      .ent_arrived    (ent_arrived),
+      .free_entry     (free_entry),
+      .buf_entry      (buf_entry),
+      .buf_data       (buf_data),
+      .alloc_valid    (alloc_valid),
+      .alloc_entry    (alloc_entry),
+      .alloc_line     (alloc_line),
+      .alloc_sectors  (alloc_sectors),
+      .alloc_bypass   (alloc_bypass),
+      .claim_sectors  (claim_sectors),
+      .alloc_present  (alloc_present),
+      .alloc_way      (alloc_way),
+      .alloc_atags    (alloc_atags),
+      .merge_valid    (merge_valid),
+      .merge_entry    (merge_entry),
+      .merge_sectors  (merge_sectors),
+      .stale_mask     (stale_mask),
+      .inst_done      (inst_done),
+      .inst_done_entry(inst_done_entry),
+      .inst_done_ok   (inst_done_ok),
+      .free_target    (free_target),
+      .tgt_valid      (tgt_valid),
+      .tgt_slot       (tgt_slot),
+      .tgt_entry      (tgt_entry),
+      .tgt_id         (tgt_id),
+      .tgt_warp       (tgt_warp),
+      .tgt_sectors    (tgt_sectors),
+      .tgt_ptag       (tgt_ptag),
+      .tgt_mode       (tgt_mode),
+      .tgt_scope      (tgt_scope),
+      .tgt_bypass     (tgt_bypass),
+      .free_ack       (free_ack),
+      .ack_valid      (ack_valid),
+      .ack_slot       (ack_slot),
+      .ack_id         (ack_id),
+      .ack_warp       (ack_warp),
+      .ack_op         (ack_op),
+      .ack_line       (ack_line),
+      .ack_scope      (ack_scope),
+      .ack_ptag       (ack_ptag),
+      .ack_sectors    (ack_sectors),
+      .ack_acquire    (ack_acquire),
+      .push_valid     (push_valid),
+      .push_desc      (push_desc),
+      .rec_valid      (rec_valid),
+      .rec            (rec),
       .p5_rsp_valid   (p5_rsp_valid),
       .p5_id          (p5_id),
       .p5_warp        (p5_warp),
