@@ -26,9 +26,12 @@ Organization
 ====================  ==========================================================================
 Module                Contents
 ====================  ==========================================================================
-``wbl_l1``            Request intake, current tenant, flash control, wiring
-``wbl_l1_pipe``       Stages P1 to P3: commit decisions, hit response
+``wbl_l1``            Current tenant, tenant switch and flash control, wiring
+``wbl_l1_lookup``     Slot arbitration of requests, installs and markers, pipeline and arrays
+``wbl_l1_pipe``       Stage registers P1 to P3, install tag write and way choice in P1
+``wbl_l1_commit``     P3 decisions: hit or miss, entries, writes, install, descriptor, record
 ``wbl_l1_hit_delay``  Stages P4 and P5, which carry the hit response and the partial-hit copy
+``wbl_l1_hit_stage``  One of those two stages
 ``wbl_l1_decode``     Malformed check and operation kind in P1
 ``wbl_l1_tag_check``  P2 tag compare, allocation-tag check and miss-entry line match
 ``wbl_l1_tags``       Four address-and-allocation-tag RAMs, sector valid flops, victim pointers
@@ -115,10 +118,11 @@ slot has priority over every other response, so the latency is fixed.
 =====  ===================  ==================================================================
 Stage  Name                 Work
 =====  ===================  ==================================================================
-P1     request register     Decode and malformed check; tag RAM read of the set
+P1     request register     Decode and malformed check; tag RAM read of the set, or the tag
+                            word write of an install
 P2     tag read             Address compare of four ways, allocation-tag compare per sector,
-                            miss entry line compare (32 entries)
-P3     compare, tag check   Valid bits of the set, hit or miss, tag check result, miss entry
+                            miss entry line compare (32 entries), valid bits of the set
+P3     compare, tag check   Hit or miss, tag check result, miss entry
                             allocation or merge, stale marking, install, data RAM access,
                             outgoing descriptor, fault record
 P4     data read            Data RAM output
@@ -126,28 +130,41 @@ P5     data select          Bank select, registered line
 P6     response register    ``m_rsp_*`` valid
 =====  ===================  ==================================================================
 
-P3 is the single point at which a request changes L1 state. It reads the
-valid bits and miss entry state as they are in that cycle, so every earlier
-request has already taken effect. The tag words were read two cycles earlier.
-When P3 installs a line in the same set as the request in P2, the P2 result is
-corrected for the way written (match, allocation tags and tag check). When P3
-allocates a miss entry, the P2 line compare of that entry is replaced by a
-compare against the P3 line.
+P3 is the single point at which a request changes L1 state. It sees the
+valid bits and miss entry state as every earlier request has left them. The
+valid bits of the set are read in P2 with the updates of the request in P3
+applied, and they are cleared in P3 by a flash that arrives while P3 is held.
+The tag words were read two cycles earlier. When P3 allocates a miss entry,
+the P2 line compare of that entry is replaced by a compare against the P3
+line.
 
-An install takes a pipeline slot like a request. It reads the set in P1 and
-writes the tag RAM, the data RAM and the valid bits in P3, so the P1 slot two
-cycles after an install is left empty (the request port is not ready in the
-cycle that would fill it). Before an entry is offered for install, one of two
-install slots reads its arrived sectors from the line buffer, which takes at
-least two cycles from the point where the entry becomes installable. The slot
-holds the line until the install leaves P3. An install whose entry receives a
-fill after its line was read is made to fail in P3, and the entry is read and
-offered again.
+An install takes one pipeline slot, which it shares with nothing. In P1 it
+writes the tag word of its line instead of reading the set, and in P3 it
+writes the data RAM and the valid bits. Requests behind the install read the
+new tag word and see its valid bits in their own P3, and requests ahead of it
+see neither, so no result needs correcting. The way is chosen in P1. Each miss
+entry records the way in which its line was present when the entry was
+allocated, with the allocation tags of that way, and loses the record when an
+install writes the same set and way. If the line is still present in that way
+(any sector valid) the install uses it and keeps the tags of the sectors it
+does not fill. Otherwise the victim is taken from the valid bits as they are
+in P1. A second install of the same set waits until the first has left P3.
 
-A load that misses therefore costs three pipeline slots (its own, its install
-and the empty slot), so one SM sustains at most one such load every three
-cycles, or 42.7 B per cycle. A tenant that runs on a single SM and misses its
-L1 cannot reach a one-eighth share of the slices (64 B per cycle).
+An install that fails in P3 (its entry was made stale, or received a fill
+after its line was read) clears the valid bits of its way, because its tag
+word has already been written. The entry is read and offered again if it is
+still installable. Before an entry is offered for install, one of two install
+slots reads its arrived sectors from the line buffer, which takes at least two
+cycles from the point where the entry becomes installable, and holds the line
+until the install leaves P3.
+
+A request presented at the port takes the P1 slot first. Installs take the
+slots that the port leaves free, and markers take the slots left after that.
+A load that misses therefore costs the port one slot while the SM leaves one
+slot in two free, as a single SM at its one-eighth share of the slices does
+(64 B per cycle, half a line). A port that is busy in every cycle lets
+installs wait until the miss entries run short and the port closes, and then
+a missing load costs two slots.
 
 Loads and miss entries
 ----------------------
@@ -403,7 +420,6 @@ Request port
 * each of the miss entries, target slots and acknowledgment slots has at least
   five free, and the outgoing queue has room for five descriptors,
 * P1 to P3 are not held for a fault record,
-* no install is waiting and the slot is not the one left empty after an install,
 * no marker is waiting for injection,
 * no response was left waiting in the previous cycle,
 * the request does not need the scope engine, or the engine has finished its

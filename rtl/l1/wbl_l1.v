@@ -179,23 +179,6 @@ module wbl_l1 (
   wire [`WBL_ATAG_W-1:0] ack_ptag;
   wire [3:0] ack_sectors;
   wire ack_acquire;
-  wire ack_offer_valid;
-  wire [`WBL_ID_W-1:0] ack_offer_id;
-  wire [`WBL_WARP_W-1:0] ack_offer_warp;
-  wire [`WBL_OP_W-1:0] ack_offer_op;
-  wire [LINE_W-1:0] ack_offer_line;
-  wire [`WBL_SCOPE_W-1:0] ack_offer_scope;
-  wire [`WBL_ATAG_W-1:0] ack_offer_ptag;
-  wire [`WBL_STATUS_W-1:0] ack_offer_status;
-  wire ack_offer_record;
-  wire ack_offer_async;
-  wire [1:0] ack_offer_fault_sector;
-  wire [`WBL_ATAG_W-1:0] ack_offer_fault_atag;
-  wire [3:0] ack_offer_sectors;
-  wire [63:0] ack_offer_old;
-  wire [`WBL_ATAG_W-1:0] ack_offer_atag;
-  wire ack_offer_acquire;
-  wire ack_take;
   wire acked;
   wire [`WBL_WARP_W-1:0] acked_warp;
 
@@ -538,50 +521,6 @@ module wbl_l1 (
       .free_ok       (target_room)
   );
 
-  wbl_l1_ack #(
-      .ACK_N(ACK_N),
-      .ACK_W(ACK_W)
-  ) u_ack (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .add_valid         (ack_valid),
-      .add_slot          (ack_slot),
-      .add_id            (ack_id),
-      .add_warp          (ack_warp),
-      .add_op            (ack_op),
-      .add_line          (ack_line),
-      .add_scope         (ack_scope),
-      .add_ptag          (ack_ptag),
-      .add_sectors       (ack_sectors),
-      .add_acquire       (ack_acquire),
-      .async_mode        (cfg_check_mode[tenant_reg*2+:2] == `WBL_MODE_ASYNC),
-      .flit_valid        (s_xrsp_valid),
-      .flit              (s_xrsp_flit),
-      .record_blocked    (record_blocked),
-      .offer_valid       (ack_offer_valid),
-      .offer_id          (ack_offer_id),
-      .offer_warp        (ack_offer_warp),
-      .offer_op          (ack_offer_op),
-      .offer_line        (ack_offer_line),
-      .offer_scope       (ack_offer_scope),
-      .offer_ptag        (ack_offer_ptag),
-      .offer_status      (ack_offer_status),
-      .offer_record      (ack_offer_record),
-      .offer_async       (ack_offer_async),
-      .offer_fault_sector(ack_offer_fault_sector),
-      .offer_fault_atag  (ack_offer_fault_atag),
-      .offer_sectors     (ack_offer_sectors),
-      .offer_old         (ack_offer_old),
-      .offer_atag        (ack_offer_atag),
-      .offer_acquire     (ack_offer_acquire),
-      .offer_take        (ack_take),
-      .acked             (acked),
-      .acked_warp        (acked_warp),
-      .free_slot         (free_ack),
-      .free_ok           (ack_room),
-      .any_busy          (ack_any)
-  );
-
   wbl_l1_scope u_scope (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -640,7 +579,10 @@ module wbl_l1 (
       .outstanding (outstanding)
   );
 
-  wbl_l1_rsp u_rsp (
+  wbl_l1_rsp #(
+      .ACK_N(ACK_N),
+      .ACK_W(ACK_W)
+  ) u_rsp (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_sm_index     (cfg_sm_index),
@@ -673,23 +615,24 @@ module wbl_l1 (
       .buf_fault_sector (rbuf_fault_sector),
       .buf_fault_atag   (rbuf_fault_atag),
       .tgt_take         (tgt_take),
-      .ack_valid        (ack_offer_valid),
-      .ack_id           (ack_offer_id),
-      .ack_warp         (ack_offer_warp),
-      .ack_op           (ack_offer_op),
-      .ack_line         (ack_offer_line),
-      .ack_scope        (ack_offer_scope),
-      .ack_ptag         (ack_offer_ptag),
-      .ack_status       (ack_offer_status),
-      .ack_record       (ack_offer_record),
-      .ack_async        (ack_offer_async),
-      .ack_fault_sector (ack_offer_fault_sector),
-      .ack_fault_atag   (ack_offer_fault_atag),
-      .ack_sectors      (ack_offer_sectors),
-      .ack_old          (ack_offer_old),
-      .ack_atag         (ack_offer_atag),
-      .ack_acquire      (ack_offer_acquire),
-      .ack_take         (ack_take),
+      .add_valid        (ack_valid),
+      .add_slot         (ack_slot),
+      .add_id           (ack_id),
+      .add_warp         (ack_warp),
+      .add_op           (ack_op),
+      .add_line         (ack_line),
+      .add_scope        (ack_scope),
+      .add_ptag         (ack_ptag),
+      .add_sectors      (ack_sectors),
+      .add_acquire      (ack_acquire),
+      .async_mode       (cfg_check_mode[tenant_reg*2+:2] == `WBL_MODE_ASYNC),
+      .flit_valid       (s_xrsp_valid),
+      .flit             (s_xrsp_flit),
+      .acked            (acked),
+      .acked_warp       (acked_warp),
+      .free_ack         (free_ack),
+      .ack_room         (ack_room),
+      .ack_any          (ack_any),
       .pipe_rec_valid   (rec_valid),
       .pipe_rec         (rec),
       .record_blocked   (record_blocked),

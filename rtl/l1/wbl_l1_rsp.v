@@ -1,6 +1,9 @@
 `include "wbl_defs.vh"
 
-module wbl_l1_rsp (
+module wbl_l1_rsp #(
+    parameter ACK_N = 32,
+    parameter ACK_W = 5
+) (
     input wire                     clk,
     input wire                     rst_n,
     input wire [    `WBL_SM_W-1:0] cfg_sm_index,
@@ -38,24 +41,25 @@ module wbl_l1_rsp (
     input  wire [     `WBL_ATAG_W-1:0] buf_fault_atag,
     output wire                        tgt_take,
 
-    // write acknowledgment
-    input  wire                     ack_valid,
-    input  wire [    `WBL_ID_W-1:0] ack_id,
-    input  wire [  `WBL_WARP_W-1:0] ack_warp,
-    input  wire [    `WBL_OP_W-1:0] ack_op,
-    input  wire [  `WBL_LINE_W-1:0] ack_line,
-    input  wire [ `WBL_SCOPE_W-1:0] ack_scope,
-    input  wire [  `WBL_ATAG_W-1:0] ack_ptag,
-    input  wire [`WBL_STATUS_W-1:0] ack_status,
-    input  wire                     ack_record,
-    input  wire                     ack_async,
-    input  wire [              1:0] ack_fault_sector,
-    input  wire [  `WBL_ATAG_W-1:0] ack_fault_atag,
-    input  wire [              3:0] ack_sectors,
-    input  wire [             63:0] ack_old,
-    input  wire [  `WBL_ATAG_W-1:0] ack_atag,
-    input  wire                     ack_acquire,
-    output wire                     ack_take,
+    // write acknowledgment slots, taken in the commit stage
+    input  wire                       add_valid,
+    input  wire [          ACK_W-1:0] add_slot,
+    input  wire [      `WBL_ID_W-1:0] add_id,
+    input  wire [    `WBL_WARP_W-1:0] add_warp,
+    input  wire [      `WBL_OP_W-1:0] add_op,
+    input  wire [    `WBL_LINE_W-1:0] add_line,
+    input  wire [   `WBL_SCOPE_W-1:0] add_scope,
+    input  wire [    `WBL_ATAG_W-1:0] add_ptag,
+    input  wire [                3:0] add_sectors,
+    input  wire                       add_acquire,
+    input  wire                       async_mode,
+    input  wire                       flit_valid,
+    input  wire [`WBL_RSP_FLIT_W-1:0] flit,
+    output wire                       acked,
+    output wire [    `WBL_WARP_W-1:0] acked_warp,
+    output wire [          ACK_W-1:0] free_ack,
+    output wire                       ack_room,
+    output wire                       ack_any,
 
     // fault record of a hit, from the commit stage
     input  wire                        pipe_rec_valid,
@@ -95,6 +99,69 @@ module wbl_l1_rsp (
 
   localparam ATAG_W = `WBL_LINE_ATAG_W;
   localparam SECTOR_BITS = 256;
+
+  // acknowledgment on offer
+  wire                     ack_valid;
+  wire [    `WBL_ID_W-1:0] ack_id;
+  wire [  `WBL_WARP_W-1:0] ack_warp;
+  wire [    `WBL_OP_W-1:0] ack_op;
+  wire [  `WBL_LINE_W-1:0] ack_line;
+  wire [ `WBL_SCOPE_W-1:0] ack_scope;
+  wire [  `WBL_ATAG_W-1:0] ack_ptag;
+  wire [`WBL_STATUS_W-1:0] ack_status;
+  wire                     ack_record;
+  wire                     ack_async;
+  wire [              1:0] ack_fault_sector;
+  wire [  `WBL_ATAG_W-1:0] ack_fault_atag;
+  wire [              3:0] ack_sectors;
+  wire [             63:0] ack_old;
+  wire [  `WBL_ATAG_W-1:0] ack_atag;
+  wire                     ack_acquire;
+  wire                     ack_take;
+
+  wbl_l1_ack #(
+      .ACK_N(ACK_N),
+      .ACK_W(ACK_W)
+  ) u_ack (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .add_valid         (add_valid),
+      .add_slot          (add_slot),
+      .add_id            (add_id),
+      .add_warp          (add_warp),
+      .add_op            (add_op),
+      .add_line          (add_line),
+      .add_scope         (add_scope),
+      .add_ptag          (add_ptag),
+      .add_sectors       (add_sectors),
+      .add_acquire       (add_acquire),
+      .async_mode        (async_mode),
+      .flit_valid        (flit_valid),
+      .flit              (flit),
+      .record_blocked    (record_blocked),
+      .offer_valid       (ack_valid),
+      .offer_id          (ack_id),
+      .offer_warp        (ack_warp),
+      .offer_op          (ack_op),
+      .offer_line        (ack_line),
+      .offer_scope       (ack_scope),
+      .offer_ptag        (ack_ptag),
+      .offer_status      (ack_status),
+      .offer_record      (ack_record),
+      .offer_async       (ack_async),
+      .offer_fault_sector(ack_fault_sector),
+      .offer_fault_atag  (ack_fault_atag),
+      .offer_sectors     (ack_sectors),
+      .offer_old         (ack_old),
+      .offer_atag        (ack_atag),
+      .offer_acquire     (ack_acquire),
+      .offer_take        (ack_take),
+      .acked             (acked),
+      .acked_warp        (acked_warp),
+      .free_slot         (free_ack),
+      .free_ok           (ack_room),
+      .any_busy          (ack_any)
+  );
 
 
   function [`WBL_LINE_BITS-1:0] sector_mask;
