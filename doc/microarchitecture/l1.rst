@@ -528,7 +528,8 @@ acquire responds or the tenant changes. The bound checker ``wbl_l1_chk``
 asserts the handshakes, one response per request ID, back-to-back store
 flits, the tenant hold, tenant idle, reserved landing places for fills and
 acknowledgments, one live entry per line, a stale state for every entry after a
-flash, the single-port rule of the arrays, the queue bound, a bounded stall and
+flash, the single-port rule of the arrays, a line present in at most one way,
+the queue bound, a bounded stall and
 that a held system acquire is answered only after its marker round.
 ``wbl_l1_miss_chk`` keeps a register copy of the line buffers and compares
 every response and install line with it, and ``wbl_l1_tgt_chk`` compares the

@@ -26,6 +26,7 @@ module wbl_l1_chk (
     input wire                        tag_wr_en,
     input wire                        commit_valid,
     input wire [                 3:0] commit_present,
+    input wire                        install_waits,
     input wire                        data_rd_en,
     input wire                        data_wr_en,
     input wire [                31:0] ent_valid,
@@ -239,6 +240,8 @@ module wbl_l1_chk (
   cover property (@(posedge clk) disable iff (!rst_n) flash && s_xrsp_valid && (rsp_rid[6:5] == 2'b00));
   c_stall :
   cover property (@(posedge clk) disable iff (!rst_n) stall);
+  c_install_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) install_waits);
   c_merge_new :
   cover property (@(posedge clk) disable iff (!rst_n) merge_valid && (merge_sectors != 4'd0));
   c_partial_copy :
@@ -274,6 +277,7 @@ bind wbl_l1 wbl_l1_chk u_wbl_l1_chk (
     .tag_wr_en      (tag_wr_en),
     .commit_valid   (u_lookup.u_pipe.p3_valid_reg && !u_lookup.u_pipe.u_commit.is_install),
     .commit_present (u_lookup.u_pipe.u_commit.present),
+    .install_waits  (u_lookup.inst_want && u_lookup.accept),
     .data_rd_en     (u_lookup.data_rd_en),
     .data_wr_en     (u_lookup.data_wr_en),
     .ent_valid      (ent_valid),
