@@ -238,9 +238,9 @@ them.
      - +195.2
      - ``make -C syn synth DESIGN=wbl_l1_miss``
    * - ``wbl_l1``
-     - 217,452
+     - 222,841
      - 24
-     - -209.6
+     - +207.0
      - ``make -C syn synth DESIGN=wbl_l1 NUM_CORES=2``
 
 The first synthesis of ``wbl_xbar_req`` took 24 minutes and was stopped by the
@@ -254,12 +254,17 @@ run again. Earlier runs of the whole ``wbl_l1`` were stopped (flat in ABC after
 25 minutes, hierarchically while mapping, and once after 76 minutes on a shared
 machine), while the miss buffer was still 32 entries of 1024 bits in registers.
 With the line buffers in RAM and the SM number on an input port, the whole L1
-synthesized in about ten minutes with ``NUM_CORES=2``: 217,452 cells and 24
-macros. It fails by 209.6 ps on 2,763 endpoints. The worst path runs from the
-target table's offer slot (``u_tgt/offer_slot_reg``) through 41 levels into the
-valid bits of the tag array (``u_tags/valid_reg``), and every failing path
-starts at that register. Splitting the offer from the tag update by one stage is
-the next step and has not been done.
+synthesizes in about twelve minutes with ``NUM_CORES=2``. An earlier run failed
+by 209.6 ps on 2,763 endpoints, on paths from the target table's offer slot
+(``u_tgt/offer_slot_reg``) through the response arbiter into the valid bits of
+the tag array. The flash of an answered acquire is now applied one cycle after
+the answer, the offered target's fields are held in registers instead of being
+selected from the 64 slots, the commit stage's valid row is read in P2, and the
+entry target counts take the answer as a late select. The run after these
+changes met the clock with 222,841 cells and 24 macros. Its worst path is an
+input path (+207.0 ps, ``s_xrsp_flit`` into the warp write counts), and the
+worst register path has +233.4 ps (``u_rsp/u_ack/offer_slot_reg`` into the
+registered target offer). These figures are from synthesis without wires.
 
 An earlier synthesis of ``wbl_slice`` was stopped during ABC mapping of its
 127th module (``wbl_wbb``). With the slice split into its pipeline and memory
