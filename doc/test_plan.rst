@@ -219,7 +219,7 @@ coverage run reports it. A point that stays at zero fails the coverage target.
        * a tenant switch with a pending fault record
        * a fill and a copy writing one sector in the same cycle
        * a response held for its line buffer read
-       * an install held back by a request taking its slot
+       * a presented request held back by an install taking its slot
    * - crossbar
      - * a channel at zero credits
        * a two-flit store waiting with one credit, and the credit lock

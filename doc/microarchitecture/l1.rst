@@ -158,13 +158,14 @@ slots reads its arrived sectors from the line buffer, which takes at least two
 cycles from the point where the entry becomes installable, and holds the line
 until the install leaves P3.
 
-A request presented at the port takes the P1 slot first. Installs take the
-slots that the port leaves free, and markers take the slots left after that.
-A load that misses therefore costs the port one slot while the SM leaves one
-slot in two free, as a single SM at its one-eighth share of the slices does
-(64 B per cycle, half a line). A port that is busy in every cycle lets
-installs wait until the miss entries run short and the port closes, and then
-a missing load costs two slots.
+An install takes the P1 slot ahead of markers and requests, so a load that
+misses costs two pipeline slots, its own and its install. One SM sustains one
+such load every two cycles, or 64 B per cycle, which equals a one-eighth share
+of the slices with no margin. Letting installs take only the slots that the
+port leaves free was tried. On ``fig_isolation_nine_sm`` it gave a 48.9 %
+share against 61.6 % with three slots per miss, because a port with a backlog
+holds installs until the miss entries run short, and the port then closes for
+several cycles at a time.
 
 Loads and miss entries
 ----------------------
@@ -420,6 +421,7 @@ Request port
 * each of the miss entries, target slots and acknowledgment slots has at least
   five free, and the outgoing queue has room for five descriptors,
 * P1 to P3 are not held for a fault record,
+* no install is waiting,
 * no marker is waiting for injection,
 * no response was left waiting in the previous cycle,
 * the request does not need the scope engine, or the engine has finished its

@@ -277,7 +277,7 @@ bind wbl_l1 wbl_l1_chk u_wbl_l1_chk (
     .tag_wr_en      (tag_wr_en),
     .commit_valid   (u_lookup.u_pipe.p3_valid_reg && !u_lookup.u_pipe.u_commit.is_install),
     .commit_present (u_lookup.u_pipe.u_commit.present),
-    .install_waits  (u_lookup.inst_want && u_lookup.accept),
+    .install_waits  (u_lookup.inst_want && u_lookup.s_req_valid && u_lookup.tenant_ok),
     .data_rd_en     (u_lookup.data_rd_en),
     .data_wr_en     (u_lookup.data_wr_en),
     .ent_valid      (ent_valid),

@@ -181,15 +181,14 @@ module wbl_l1_lookup #(
   wire [`WBL_LINE_BITS-1:0] data_wr_data;
 
   // slot arbitration
-  // Requests come first, installs take the slots the port leaves free, and markers take what
-  // is left. A response left waiting closes the port for one cycle so the pipeline frees a
-  // response slot later.
+  // Installs come first, then markers, then requests. A response left waiting closes the port
+  // for one cycle so the pipeline frees a response slot later.
   wire inst_want = inst_cand && !inst_clash;
 
-  assign s_req_ready = rst_n && enable && tenant_ok && room && !stall && !mark_want &&
-      !starve_reg && (!scope_need || scope_go);
+  assign s_req_ready = rst_n && enable && tenant_ok && room && !stall && !inst_want &&
+      !mark_want && !starve_reg && (!scope_need || scope_go);
   assign accept = s_req_valid && s_req_ready;
-  assign inst_go = rst_n && inst_want && !stall && !accept;
+  assign inst_go = rst_n && inst_want && !stall;
 
   // markers go out while their release waits at the port, or ahead of the port for an acquire
   assign mark_go = rst_n && mark_want && !inst_want && !stall && queue_room;
