@@ -238,9 +238,9 @@ them.
      - +195.2
      - ``make -C syn synth DESIGN=wbl_l1_miss``
    * - ``wbl_l1``
-     - 222,841
+     - 221,737
      - 24
-     - +207.0
+     - +47.2
      - ``make -C syn synth DESIGN=wbl_l1 NUM_CORES=2``
 
 The first synthesis of ``wbl_xbar_req`` took 24 minutes and was stopped by the
@@ -260,11 +260,12 @@ by 209.6 ps on 2,763 endpoints, on paths from the target table's offer slot
 the tag array. The flash of an answered acquire is now applied one cycle after
 the answer, the offered target's fields are held in registers instead of being
 selected from the 64 slots, the commit stage's valid row is read in P2, and the
-entry target counts take the answer as a late select. The run after these
-changes met the clock with 222,841 cells and 24 macros. Its worst path is an
-input path (+207.0 ps, ``s_xrsp_flit`` into the warp write counts), and the
-worst register path has +233.4 ps (``u_rsp/u_ack/offer_slot_reg`` into the
-registered target offer). These figures are from synthesis without wires.
+entry target counts take the answer as a late select. The run of the final L1
+met the clock with 221,737 cells and 24 macros. Its worst path (+47.2 ps) runs
+from an install slot's entry through the install's set compare into
+``s_req_ready``, and the worst register path (+104.0 ps) from the same
+register into the scope engine's request counts. These figures are from
+synthesis without wires.
 
 An earlier synthesis of ``wbl_slice`` was stopped during ABC mapping of its
 127th module (``wbl_wbb``). With the slice split into its pipeline and memory
