@@ -23,7 +23,10 @@ module wbl_l1_chk (
     input wire                        stall,
     input wire                        flash,
     input wire                        tag_rd_en,
-    input wire                        ins_valid,
+    input wire                        tag_wr_en,
+    input wire                        commit_valid,
+    input wire [                 3:0] commit_present,
+    input wire                        install_waits,
     input wire                        data_rd_en,
     input wire                        data_wr_en,
     input wire [                31:0] ent_valid,
@@ -211,8 +214,14 @@ module wbl_l1_chk (
 
   // array ports
   a_tag_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tag_rd_en && ins_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) !(tag_rd_en && tag_wr_en))
   else $error("tag array read and written in one cycle");
+
+  // installs write their tag word ahead of their valid row, so check that a line never shows
+  // in two ways
+  a_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> $onehot0(commit_present))
+  else $error("line present in two ways");
 
   a_data_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(data_rd_en && data_wr_en))
@@ -231,6 +240,8 @@ module wbl_l1_chk (
   cover property (@(posedge clk) disable iff (!rst_n) flash && s_xrsp_valid && (rsp_rid[6:5] == 2'b00));
   c_stall :
   cover property (@(posedge clk) disable iff (!rst_n) stall);
+  c_install_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) install_waits);
   c_merge_new :
   cover property (@(posedge clk) disable iff (!rst_n) merge_valid && (merge_sectors != 4'd0));
   c_partial_copy :
@@ -260,12 +271,15 @@ bind wbl_l1 wbl_l1_chk u_wbl_l1_chk (
     .cfg_tenant_hold(cfg_tenant_hold),
     .tenant_idle    (tenant_idle),
     .tenant_reg     (tenant_reg),
-    .stall          (stall),
+    .stall          (u_lookup.stall),
     .flash          (flash),
-    .tag_rd_en      (tag_rd_en),
-    .ins_valid      (ins_valid),
-    .data_rd_en     (data_rd_en),
-    .data_wr_en     (data_wr_en),
+    .tag_rd_en      (u_lookup.tag_rd_en),
+    .tag_wr_en      (tag_wr_en),
+    .commit_valid   (u_lookup.u_pipe.p3_valid_reg && !u_lookup.u_pipe.u_commit.is_install),
+    .commit_present (u_lookup.u_pipe.u_commit.present),
+    .install_waits  (u_lookup.inst_want && u_lookup.s_req_valid && u_lookup.tenant_ok),
+    .data_rd_en     (u_lookup.data_rd_en),
+    .data_wr_en     (u_lookup.data_wr_en),
     .ent_valid      (ent_valid),
     .ent_open       (ent_open),
     .ent_stale      (ent_stale),
@@ -278,8 +292,8 @@ bind wbl_l1 wbl_l1_chk u_wbl_l1_chk (
     .copy_valid     (copy_valid),
     .push_valid     (push_valid),
     .queue_ready    (u_out.queue_ready),
-    .ack_busy       (u_ack.busy_reg),
-    .ack_done       (u_ack.done_reg),
+    .ack_busy       (u_rsp.u_ack.busy_reg),
+    .ack_done       (u_rsp.u_ack.done_reg),
     .mark_wait      ({u_scope.u_acquire_marks.wait_reg, u_scope.u_port_marks.wait_reg}),
     .mark_go        (mark_go),
     .acquire_taken  (acquire_taken),

@@ -69,33 +69,13 @@ module wbl_l1 (
   localparam ATAG_W = `WBL_LINE_ATAG_W;
 
   reg [`WBL_TENANT_W-1:0] tenant_reg;
-  reg starve_reg;
+  reg acquire_flash_reg;
 
-  // pipeline
-  wire stall;
-  wire block_p1;
+  // lookup
   wire pipe_busy;
-  wire tag_rd_en;
-  wire [6:0] tag_rd_set;
-  wire [4*WORD_W-1:0] tag_rd_word;
-  wire [6:0] row_set;
-  wire [15:0] row_valid;
-  wire [1:0] row_victim;
-  wire inv_valid;
-  wire [6:0] inv_set;
-  wire [3:0] inv_ways;
-  wire [3:0] inv_sectors;
-  wire ins_valid;
-  wire [6:0] ins_set;
-  wire [1:0] ins_way;
-  wire [WORD_W-1:0] ins_word;
-  wire [3:0] ins_row;
-  wire data_rd_en;
-  wire data_wr_en;
-  wire [1:0] data_way;
-  wire [6:0] data_set;
-  wire [3:0] data_wr_sectors;
-  wire [`WBL_LINE_BITS-1:0] data_wr_data;
+  wire tag_wr_en;
+  wire [6:0] tag_wr_set;
+  wire [1:0] tag_wr_way;
   wire [`WBL_LINE_BITS-1:0] line_data;
 
   // miss entries
@@ -117,15 +97,22 @@ module wbl_l1 (
   wire inst_cand;
   wire [ENT_W-1:0] inst_cand_entry;
   wire [LINE_W-1:0] inst_cand_line;
+  wire inst_cand_present;
+  wire [1:0] inst_cand_way;
+  wire [ATAG_W-1:0] inst_cand_keep_atags;
+  wire [ATAG_W-1:0] inst_cand_atags;
+  wire [3:0] inst_cand_sectors;
   wire [ENT_W-1:0] buf_entry;
   wire [`WBL_LINE_BITS-1:0] buf_data;
-  wire [ATAG_W-1:0] buf_atags;
   wire alloc_valid;
   wire [ENT_W-1:0] alloc_entry;
   wire [LINE_W-1:0] alloc_line;
   wire [3:0] alloc_sectors;
   wire alloc_bypass;
   wire [3:0] claim_sectors;
+  wire alloc_present;
+  wire [1:0] alloc_way;
+  wire [ATAG_W-1:0] alloc_atags;
   wire merge_valid;
   wire [ENT_W-1:0] merge_entry;
   wire [3:0] merge_sectors;
@@ -192,23 +179,6 @@ module wbl_l1 (
   wire [`WBL_ATAG_W-1:0] ack_ptag;
   wire [3:0] ack_sectors;
   wire ack_acquire;
-  wire ack_offer_valid;
-  wire [`WBL_ID_W-1:0] ack_offer_id;
-  wire [`WBL_WARP_W-1:0] ack_offer_warp;
-  wire [`WBL_OP_W-1:0] ack_offer_op;
-  wire [LINE_W-1:0] ack_offer_line;
-  wire [`WBL_SCOPE_W-1:0] ack_offer_scope;
-  wire [`WBL_ATAG_W-1:0] ack_offer_ptag;
-  wire [`WBL_STATUS_W-1:0] ack_offer_status;
-  wire ack_offer_record;
-  wire ack_offer_async;
-  wire [1:0] ack_offer_fault_sector;
-  wire [`WBL_ATAG_W-1:0] ack_offer_fault_atag;
-  wire [3:0] ack_offer_sectors;
-  wire [63:0] ack_offer_old;
-  wire [`WBL_ATAG_W-1:0] ack_offer_atag;
-  wire ack_offer_acquire;
-  wire ack_take;
   wire acked;
   wire [`WBL_WARP_W-1:0] acked_warp;
 
@@ -262,27 +232,21 @@ module wbl_l1 (
   wire drained = !pipe_busy && !entry_any && !ack_any && queue_empty && !outstanding &&
       !m_fault_valid && scope_idle;
   wire switch_tenant = rst_n && enable && s_req_valid && !tenant_match && drained;
-  wire flash = switch_tenant || flash_acquire || fence_flash;
-  wire inst_go = rst_n && inst_cand && !stall && !block_p1;
+  wire flash = switch_tenant || acquire_flash_reg || fence_flash;
   wire accept;
-
-  // markers go out while their release waits at the port, or ahead of the port for an acquire
-  assign mark_go = rst_n && mark_want && !inst_cand && !stall && !block_p1 && queue_room;
-
-  // installs go first, and a response left waiting takes the next free slot
-  assign s_req_ready = rst_n && enable && tenant_match && room && !stall && !block_p1 &&
-      !inst_cand && !mark_want && !starve_reg && (!scope_need || scope_go);
-  assign accept = s_req_valid && s_req_ready;
+  wire inst_go;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tenant_reg <= {`WBL_TENANT_W{1'b0}};
-      starve_reg <= 1'b0;
+      acquire_flash_reg <= 1'b0;
     end else begin
+      // an answered acquire clears the array a cycle late, which keeps the response arbiter
+      // off the valid bits, and is still ahead of any request sent after the answer
+      acquire_flash_reg <= flash_acquire;
       if (switch_tenant) begin
         tenant_reg <= s_req_tenant;
       end
-      starve_reg <= waiting && !starve_reg;
     end
   end
 
@@ -293,69 +257,67 @@ module wbl_l1 (
     end
   endgenerate
 
-  wbl_l1_pipe #(
+  wbl_l1_lookup #(
       .ENT_N (ENT_N),
       .ENT_W (ENT_W),
       .TGT_W (TGT_W),
       .ACK_W (ACK_W),
       .WORD_W(WORD_W),
       .DESC_W(DESC_W)
-  ) u_pipe (
+  ) u_lookup (
       .clk            (clk),
       .rst_n          (rst_n),
+      .enable         (enable),
       .cfg_sm_index   (cfg_sm_index),
-      .in_valid       (accept),
-      .in_id          (s_req_id),
-      .in_warp        (s_req_warp),
-      .in_op          (s_req_op),
-      .in_sem         (s_req_sem),
-      .in_scope       (s_req_scope),
-      .in_amo_op      (s_req_amo_op),
-      .in_amo_wide    (s_req_amo_wide),
-      .in_line        (s_req_line),
-      .in_sectors     (s_req_sectors),
-      .in_be          (s_req_be),
-      .in_data        (s_req_data),
-      .in_ptag        (s_req_ptag),
-      .in_mode        (cfg_check_mode[tenant_reg*2+:2]),
-      .in_status      (scope_go ? scope_status : `WBL_ST_OKAY),
-      .inst_go        (inst_go),
+      .s_req_valid    (s_req_valid),
+      .s_req_ready    (s_req_ready),
+      .s_req_id       (s_req_id),
+      .s_req_warp     (s_req_warp),
+      .s_req_op       (s_req_op),
+      .s_req_sem      (s_req_sem),
+      .s_req_scope    (s_req_scope),
+      .s_req_amo_op   (s_req_amo_op),
+      .s_req_amo_wide (s_req_amo_wide),
+      .s_req_line     (s_req_line),
+      .s_req_sectors  (s_req_sectors),
+      .s_req_be       (s_req_be),
+      .s_req_data     (s_req_data),
+      .s_req_ptag     (s_req_ptag),
+      .tenant_ok      (tenant_match),
+      .tenant         (tenant_reg),
+      .mode           (cfg_check_mode[tenant_reg*2+:2]),
+      .room           (room),
+      .queue_room     (queue_room),
+      .scope_need     (scope_need),
+      .scope_go       (scope_go),
+      .scope_status   (scope_status),
+      .waiting        (waiting),
+      .fault_busy     (fault_busy),
+      .flash          (flash),
+      .accept         (accept),
+      .busy           (pipe_busy),
+      .front_empty    (front_empty),
+      .fence_flash    (fence_flash),
+      .inst_cand      (inst_cand),
       .inst_entry     (inst_cand_entry),
       .inst_line      (inst_cand_line),
+      .inst_present   (inst_cand_present),
+      .inst_way       (inst_cand_way),
+      .inst_keep_atags(inst_cand_keep_atags),
+      .inst_atags     (inst_cand_atags),
+      .inst_sectors   (inst_cand_sectors),
+      .inst_go        (inst_go),
+      .tag_wr_en      (tag_wr_en),
+      .tag_wr_set     (tag_wr_set),
+      .tag_wr_way     (tag_wr_way),
+      .mark_want      (mark_want),
       .mark_go        (mark_go),
       .mark_slice     (mark_slice),
       .mark_warp      (mark_warp),
       .mark_sem       (mark_sem),
       .mark_scope     (mark_scope),
       .mark_tag       (mark_tag),
-      .tenant         (tenant_reg),
-      .fault_busy     (fault_busy),
-      .stall          (stall),
-      .block_p1       (block_p1),
-      .busy           (pipe_busy),
-      .front_empty    (front_empty),
-      .fence_flash    (fence_flash),
-      .tag_rd_en      (tag_rd_en),
-      .tag_rd_set     (tag_rd_set),
-      .tag_rd_word    (tag_rd_word),
-      .row_set        (row_set),
-      .row_valid      (row_valid),
-      .row_victim     (row_victim),
-      .inv_valid      (inv_valid),
-      .inv_set        (inv_set),
-      .inv_ways       (inv_ways),
-      .inv_sectors    (inv_sectors),
-      .ins_valid      (ins_valid),
-      .ins_set        (ins_set),
-      .ins_way        (ins_way),
-      .ins_word       (ins_word),
-      .ins_row        (ins_row),
-      .data_rd_en     (data_rd_en),
-      .data_wr_en     (data_wr_en),
-      .data_way       (data_way),
-      .data_set       (data_set),
-      .data_wr_sectors(data_wr_sectors),
-      .data_wr_data   (data_wr_data),
+      .line_data      (line_data),
       .ent_line       (ent_line),
       .ent_valid      (ent_valid),
       .ent_open       (ent_open),
@@ -366,13 +328,15 @@ module wbl_l1 (
       .free_entry     (free_entry),
       .buf_entry      (buf_entry),
       .buf_data       (buf_data),
-      .buf_atags      (buf_atags),
       .alloc_valid    (alloc_valid),
       .alloc_entry    (alloc_entry),
       .alloc_line     (alloc_line),
       .alloc_sectors  (alloc_sectors),
       .alloc_bypass   (alloc_bypass),
       .claim_sectors  (claim_sectors),
+      .alloc_present  (alloc_present),
+      .alloc_way      (alloc_way),
+      .alloc_atags    (alloc_atags),
       .merge_valid    (merge_valid),
       .merge_entry    (merge_entry),
       .merge_sectors  (merge_sectors),
@@ -421,44 +385,6 @@ module wbl_l1 (
       .p5_copy_sectors(copy_sectors),
       .p5_copy_atags  (copy_atags)
   );
-
-  wbl_l1_tags #(
-      .SET_W (7),
-      .WAYS  (4),
-      .WORD_W(WORD_W)
-  ) u_tags (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (tag_rd_en),
-      .rd_set     (tag_rd_set),
-      .rd_word    (tag_rd_word),
-      .row_set    (row_set),
-      .row_valid  (row_valid),
-      .row_victim (row_victim),
-      .inv_valid  (inv_valid),
-      .inv_set    (inv_set),
-      .inv_ways   (inv_ways),
-      .inv_sectors(inv_sectors),
-      .ins_valid  (ins_valid),
-      .ins_set    (ins_set),
-      .ins_way    (ins_way),
-      .ins_word   (ins_word),
-      .ins_row    (ins_row),
-      .flash      (flash)
-  );
-
-  wbl_l1_data u_data (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rd_en     (data_rd_en),
-      .wr_en     (data_wr_en),
-      .way       (data_way),
-      .set       (data_set),
-      .wr_sectors(data_wr_sectors),
-      .wr_data   (data_wr_data),
-      .line_data (line_data)
-  );
-
   wbl_l1_miss #(
       .ENT_N(ENT_N),
       .ENT_W(ENT_W)
@@ -471,6 +397,9 @@ module wbl_l1 (
       .alloc_sectors    (alloc_sectors),
       .alloc_bypass     (alloc_bypass),
       .claim_sectors    (claim_sectors),
+      .alloc_present    (alloc_present),
+      .alloc_way        (alloc_way),
+      .alloc_atags      (alloc_atags),
       .merge_valid      (merge_valid),
       .merge_entry      (merge_entry),
       .merge_sectors    (merge_sectors),
@@ -481,6 +410,9 @@ module wbl_l1 (
       .inst_done        (inst_done),
       .inst_done_entry  (inst_done_entry),
       .inst_done_ok     (inst_done_ok),
+      .tag_wr_valid     (tag_wr_en),
+      .tag_wr_set       (tag_wr_set),
+      .tag_wr_way       (tag_wr_way),
       .tgt_add          (tgt_valid),
       .tgt_add_entry    (tgt_entry),
       .tgt_done         (tgt_take),
@@ -510,9 +442,13 @@ module wbl_l1 (
       .inst_cand        (inst_cand),
       .inst_cand_entry  (inst_cand_entry),
       .inst_cand_line   (inst_cand_line),
+      .inst_cand_present(inst_cand_present),
+      .inst_cand_way    (inst_cand_way),
+      .inst_cand_keep_atags(inst_cand_keep_atags),
+      .inst_cand_atags  (inst_cand_atags),
+      .inst_cand_sectors(inst_cand_sectors),
       .ibuf_entry       (buf_entry),
       .ibuf_data        (buf_data),
-      .ibuf_atags       (buf_atags),
       .rbuf_valid       (offer_valid),
       .rbuf_entry       (offer_entry),
       .rbuf_sectors     (offer_sectors),
@@ -585,50 +521,6 @@ module wbl_l1 (
       .free_ok       (target_room)
   );
 
-  wbl_l1_ack #(
-      .ACK_N(ACK_N),
-      .ACK_W(ACK_W)
-  ) u_ack (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .add_valid         (ack_valid),
-      .add_slot          (ack_slot),
-      .add_id            (ack_id),
-      .add_warp          (ack_warp),
-      .add_op            (ack_op),
-      .add_line          (ack_line),
-      .add_scope         (ack_scope),
-      .add_ptag          (ack_ptag),
-      .add_sectors       (ack_sectors),
-      .add_acquire       (ack_acquire),
-      .async_mode        (cfg_check_mode[tenant_reg*2+:2] == `WBL_MODE_ASYNC),
-      .flit_valid        (s_xrsp_valid),
-      .flit              (s_xrsp_flit),
-      .record_blocked    (record_blocked),
-      .offer_valid       (ack_offer_valid),
-      .offer_id          (ack_offer_id),
-      .offer_warp        (ack_offer_warp),
-      .offer_op          (ack_offer_op),
-      .offer_line        (ack_offer_line),
-      .offer_scope       (ack_offer_scope),
-      .offer_ptag        (ack_offer_ptag),
-      .offer_status      (ack_offer_status),
-      .offer_record      (ack_offer_record),
-      .offer_async       (ack_offer_async),
-      .offer_fault_sector(ack_offer_fault_sector),
-      .offer_fault_atag  (ack_offer_fault_atag),
-      .offer_sectors     (ack_offer_sectors),
-      .offer_old         (ack_offer_old),
-      .offer_atag        (ack_offer_atag),
-      .offer_acquire     (ack_offer_acquire),
-      .offer_take        (ack_take),
-      .acked             (acked),
-      .acked_warp        (acked_warp),
-      .free_slot         (free_ack),
-      .free_ok           (ack_room),
-      .any_busy          (ack_any)
-  );
-
   wbl_l1_scope u_scope (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -687,7 +579,10 @@ module wbl_l1 (
       .outstanding (outstanding)
   );
 
-  wbl_l1_rsp u_rsp (
+  wbl_l1_rsp #(
+      .ACK_N(ACK_N),
+      .ACK_W(ACK_W)
+  ) u_rsp (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_sm_index     (cfg_sm_index),
@@ -720,23 +615,24 @@ module wbl_l1 (
       .buf_fault_sector (rbuf_fault_sector),
       .buf_fault_atag   (rbuf_fault_atag),
       .tgt_take         (tgt_take),
-      .ack_valid        (ack_offer_valid),
-      .ack_id           (ack_offer_id),
-      .ack_warp         (ack_offer_warp),
-      .ack_op           (ack_offer_op),
-      .ack_line         (ack_offer_line),
-      .ack_scope        (ack_offer_scope),
-      .ack_ptag         (ack_offer_ptag),
-      .ack_status       (ack_offer_status),
-      .ack_record       (ack_offer_record),
-      .ack_async        (ack_offer_async),
-      .ack_fault_sector (ack_offer_fault_sector),
-      .ack_fault_atag   (ack_offer_fault_atag),
-      .ack_sectors      (ack_offer_sectors),
-      .ack_old          (ack_offer_old),
-      .ack_atag         (ack_offer_atag),
-      .ack_acquire      (ack_offer_acquire),
-      .ack_take         (ack_take),
+      .add_valid        (ack_valid),
+      .add_slot         (ack_slot),
+      .add_id           (ack_id),
+      .add_warp         (ack_warp),
+      .add_op           (ack_op),
+      .add_line         (ack_line),
+      .add_scope        (ack_scope),
+      .add_ptag         (ack_ptag),
+      .add_sectors      (ack_sectors),
+      .add_acquire      (ack_acquire),
+      .async_mode       (cfg_check_mode[tenant_reg*2+:2] == `WBL_MODE_ASYNC),
+      .flit_valid       (s_xrsp_valid),
+      .flit             (s_xrsp_flit),
+      .acked            (acked),
+      .acked_warp       (acked_warp),
+      .free_ack         (free_ack),
+      .ack_room         (ack_room),
+      .ack_any          (ack_any),
       .pipe_rec_valid   (rec_valid),
       .pipe_rec         (rec),
       .record_blocked   (record_blocked),
