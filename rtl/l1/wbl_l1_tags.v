@@ -13,10 +13,20 @@ module wbl_l1_tags #(
     input  wire [      SET_W-1:0] rd_set,
     output wire [WAYS*WORD_W-1:0] rd_word,
 
-    // valid row and victim of the commit stage set
+    // tag word of an install, written in its request register stage
+    input wire              wr_en,
+    input wire [ SET_W-1:0] wr_set,
+    input wire [       1:0] wr_way,
+    input wire [WORD_W-1:0] wr_word,
+
+    // valid row of the set in the tag read stage, as the commit stage will find it
     input  wire [ SET_W-1:0] row_set,
-    output wire [WAYS*4-1:0] row_valid,
-    output wire [       1:0] row_victim,
+    output reg  [WAYS*4-1:0] row_valid,
+
+    // valid row and victim of the install in the request register stage
+    input  wire [ SET_W-1:0] look_set,
+    output wire [WAYS*4-1:0] look_valid,
+    output wire [       1:0] look_victim,
 
     // sector invalidate by a write
     input wire             inv_valid,
@@ -24,12 +34,11 @@ module wbl_l1_tags #(
     input wire [ WAYS-1:0] inv_ways,
     input wire [      3:0] inv_sectors,
 
-    // line install
-    input wire              ins_valid,
-    input wire [ SET_W-1:0] ins_set,
-    input wire [       1:0] ins_way,
-    input wire [WORD_W-1:0] ins_word,
-    input wire [       3:0] ins_row,
+    // valid row of an install, cleared when the install fails
+    input wire             ins_valid,
+    input wire [SET_W-1:0] ins_set,
+    input wire [      1:0] ins_way,
+    input wire [      3:0] ins_row,
 
     input wire flash
 );
@@ -44,7 +53,7 @@ module wbl_l1_tags #(
   // address and allocation tag arrays, one per way
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_way
-      wire way_write = ins_valid && (ins_way == w);
+      wire way_write = wr_en && (wr_way == w);
 
       wbl_ram_sp #(
           .DEPTH(SETS),
@@ -53,15 +62,35 @@ module wbl_l1_tags #(
           .clk  (clk),
           .en   (rd_en || way_write),
           .we   (way_write),
-          .addr (way_write ? ins_set : rd_set),
-          .wdata(ins_word),
+          .addr (way_write ? wr_set : rd_set),
+          .wdata(wr_word),
           .rdata(rd_word[w*WORD_W+:WORD_W])
       );
     end
   endgenerate
 
-  // commit stage view
-  wire [WAYS*4-1:0] row = valid_reg[row_set];
+  // commit stage view, with this cycle's updates applied
+  always @(*) begin : b_row_valid
+    integer i;
+
+    row_valid = valid_reg[row_set];
+    if (inv_valid && (inv_set == row_set)) begin
+      for (i = 0; i < WAYS; i = i + 1) begin
+        if (inv_ways[i]) begin
+          row_valid[i*4+:4] = row_valid[i*4+:4] & ~inv_sectors;
+        end
+      end
+    end
+    if (ins_valid && (ins_set == row_set)) begin
+      row_valid[{ins_way, 2'b00}+:4] = ins_row;
+    end
+    if (flash) begin
+      row_valid = {WAYS * 4{1'b0}};
+    end
+  end
+
+  // install way choice
+  wire [WAYS*4-1:0] look = valid_reg[look_set];
   reg  [       1:0] empty_way;
   reg               empty_any;
 
@@ -71,15 +100,15 @@ module wbl_l1_tags #(
     empty_way = 2'd0;
     empty_any = 1'b0;
     for (i = WAYS - 1; i >= 0; i = i - 1) begin
-      if (row[i*4+:4] == 4'b0) begin
+      if (look[i*4+:4] == 4'b0) begin
         empty_way = i[1:0];
         empty_any = 1'b1;
       end
     end
   end
 
-  assign row_valid  = row;
-  assign row_victim = empty_any ? empty_way : rr_reg[row_set];
+  assign look_valid  = look;
+  assign look_victim = empty_any ? empty_way : rr_reg[look_set];
 
   // sector valid bits
   always @(posedge clk) begin : b_valid
