@@ -86,8 +86,8 @@ First review
        still tracked.
      - ``dr5_tag_miss``, slice unit test ``tonly_tag_error`` (a tag-line
        read error answers the waiting store and tag store BUS_ERROR once, in
-       bounded time), and an evicted dirty tag line refetched at once (not yet
-       written)
+       bounded time), and ``dv/l2mem`` ``tag_dirty_refetch`` (an evicted dirty
+       tag line refetched at once)
    * - DR6
      - A full-sector store to an absent line allocated a way, evicted the
        victim and set the sector valid before the tag-cache data was read, so
@@ -105,8 +105,7 @@ First review
      - Each tenant may hold one pending tag line per tag-cache set. A tag store
        that meets a pending tag line parks, and is acknowledged once applied
        or answered BUS_ERROR if the read fails.
-     - isolation variant aimed at one tag-cache set, and a tag store with a
-       tag-line read error (not yet written)
+     - ``dr7_isolation_tag_set`` and ``dr7_tag_store_read_error``
    * - DR8
      - When two tenants shared an SM they also shared its outgoing queue, its
        miss entries and its flash invalidates, so a blocked channel or an
@@ -126,7 +125,7 @@ First review
        squashed picks, is charged to the tenant that caused it, and a deficit
        may go below zero. Parked loads are answered in the slots of their
        fill.
-     - ``fig_isolation``, and a duplicate-miss variant (not yet written)
+     - ``fig_isolation`` and ``dr9_duplicate_miss``
    * - DR10
      - With six-flit channel buffers and a credit loop of ten cycles from
        grant to commit, one channel moved at most 0.75 flits per cycle, and a
@@ -158,8 +157,8 @@ First review
      - A parked request reserves egress space only when its answer is
        scheduled. The buffer is sized for the hit loop and split into two
        flit-wide banks.
-     - ``fig_hit_bw_1tenant`` and ``fig_hit_bw_8tenant``, and a fill whose
-       tenant's egress share is full (not yet written)
+     - ``fig_hit_bw_1tenant``, ``fig_hit_bw_8tenant`` and
+       ``dr13_fill_egress_full`` (a fill whose tenant's egress share is full)
 
 Second review
 -------------
@@ -189,7 +188,6 @@ named with their folder.
        pipeline takes its last beat, each tenant has one line of its own, and
        tag-line reads land in a queue of their own, so RREADY never drops.
      - ``dv/l2mem`` ``fill_hang``, and top-level ``sr1_noway_fill_tag_wait``
-       (not yet written)
    * - SR2
      - A tag store to present line 40 whose tag line is being fetched for line
        41 parks on line 41's MSHR. A later load of line 40 finds no MSHR of its
@@ -201,7 +199,6 @@ named with their folder.
        line, which waits for the pending tag line, so later accesses to its
        line queue behind it.
      - message-level model ``BUG`` 5, and ``pm_tag_store_shared_tag_line``
-       (not yet written)
    * - SR3
      - A two-flit store needs two credits at once. While other inputs of the
        same tenant offer one-flit loads to the same slice, every returning
@@ -212,7 +209,7 @@ named with their folder.
        lacking its second credit locks on that input, and returning credits
        are kept for the store until it has two.
      - ``dv/xbar`` ``store_starve`` and ``store_lock``, and top-level
-       ``sr3_two_flit_store_starve`` (not yet written)
+       ``sr3_two_flit_store_starve``
    * - SR4
      - A write-around is acknowledged when it enters the write-back buffer. A
        probe of the line that follows finds no line and no MSHR and responds
@@ -234,8 +231,13 @@ named with their folder.
      - Rule S5. Dirty tag lines are written back through a pool of their own
        (two buffer and four tracking entries), so one miss needs at most one
        entry of its tenant's space. Two reserved entries per tenant in a
-       24-entry buffer would also fix it.
-     - ``sr5_two_writeback_entries`` (not yet written)
+       24-entry buffer would also fix it. The shared pool is claimed in the
+       order of the tag cache's op queue, so a write-back enters it within two
+       write round trips. A tag-line read waits only for write-backs of its
+       own way or tag line, and op-queue room is claimed in rounds that let
+       every refused tenant in once.
+     - ``sr5_two_writeback_entries``, ``dr7_isolation_tag_set``, and
+       ``dv/l2mem`` ``tag_pool_bound`` and ``tag_room_claim``
    * - SR6
      - Crossbar outputs are shared round-robin by input, so when the crossbar
        is the bottleneck (two-flit stores) each tenant gets a share in
@@ -244,5 +246,44 @@ named with their folder.
      - Rule S6. Each crossbar output picks among eligible tenant channels by
        deficit round-robin with the programmed weights, charged per flit.
      - ``dv/xbar`` ``xbar_drr_equal`` and ``xbar_drr_3to1``,
-       ``fig_isolation_nine_sm``, and top-level ``sr6_xbar_weights`` (not yet
-       written)
+       ``fig_isolation_nine_sm``, and top-level ``sr6_xbar_weights``
+
+Cases found during design
+-------------------------
+
+The cases below were found while the design was built, after both reviews.
+Their fixes change the architecture and have not had a review of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DC1
+     - Tenant 7 writes a line that lies in tenant 6's system window but not in
+       its own, so the write is not written through and the line is dirty in
+       the L2. Tenant 6's system acquire makes the line old, its walk clears
+       the way, and tenant 7's data is lost. The same happens when a stale
+       MSHR of tenant 6 drops the way of a line that tenant 7 had written, and
+       a SYS-scope acquire load of tenant 6 overwrote tenant 7's dirty
+       sectors with memory data. A load of tenant 6 after its acquire could
+       also park on tenant 7's MSHR and take a fill read before the acquire.
+     - critical
+     - A line with dirty sectors is never old. A stale MSHR's way keeps the
+       dirty sectors it had before the miss. For a tenant's requests to a line
+       in its window that is not its own clean system line, only dirty sectors
+       count as valid, and such a request never parks on another tenant's
+       MSHR.
+     - ``sys_shared_line``
+   * - DC2
+     - Slice 2 has four probes outstanding, each waiting for a write
+       response. A fifth probe to slice 2 waits in the router, and a probe to
+       slice 5 behind it waits at the host port until slice 2 takes one.
+     - minor
+     - The router holds one probe for each slice, so only a second waiting
+       probe to the same slice holds up the port.
+     - ``probe_outstanding``

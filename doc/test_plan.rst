@@ -175,8 +175,9 @@ The table gives the tests that check each rule.
      - ``sys_window``, ``pm_sys_tags``, ``cc_tag_store_vs_sys_acquire``
    * - M9
      - probe and flush wait for write responses
-     - ``maint_flush_tenant``, ``maint_flush_range``, ``maint_flush_all``;
-       ``pm_probe_write_around``, ``cc_probe_fill_pending``
+     - ``maint_flush_tenant``, ``maint_flush_range``, ``maint_flush_all``,
+       ``maint_flush_tags``; ``pm_probe_write_around``,
+       ``cc_probe_fill_pending``
    * - M10
      - tag-only MSHR for a tag line fetched for another line
      - ``pm_tag_store_shared_tag_line``
@@ -185,26 +186,28 @@ The table gives the tests that check each rule.
      - ``tag_modes``, ``rand_tags``
    * - M12
      - MSHR completion waits for write-back space
-     - slice unit test ``dr4_atomic_no_way``, which fills the write-back space
-       with write-arounds before an atomic miss (the top-level
-       ``pm_atomic_writearound`` is not yet written)
+     - ``pm_atomic_writearound``, and slice unit test ``dr4_atomic_no_way``,
+       which fills the write-back space with write-arounds before an atomic
+       miss
    * - P1 to P4
      - pipeline squash, victim choice, sleep and wake, commit order
      - ``same_line_seq``, ``rand_private``, ``rand_shared``,
        ``pm_same_set_misses`` and ``pm_fill_meets_parking_load``
    * - S1
      - fill-buffer ownership
-     - ``sr1_noway_fill_tag_wait`` (not yet written)
+     - ``sr1_noway_fill_tag_wait``
    * - S3, S6
      - credit lock for two-flit stores, tenant DRR at crossbar outputs
-     - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights`` (not yet written),
-       and crossbar unit tests ``store_lock``, ``store_starve``,
-       ``xbar_drr_equal``, ``xbar_drr_3to1`` and ``drr_first_refill`` (a
-       walker of weight 1 requesting from the first cycle after reset is
-       granted at once and then every eighth cycle)
+     - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights``, and crossbar
+       unit tests ``store_lock``, ``store_starve``, ``xbar_drr_equal``,
+       ``xbar_drr_3to1`` and ``drr_first_refill`` (a walker of weight 1
+       requesting from the first cycle after reset is granted at once and
+       then every eighth cycle)
    * - S5
-     - tag-line write-back pool
-     - ``sr5_two_writeback_entries`` (not yet written)
+     - tag-line write-back pool, its claim order and the room claims of the
+       tag lookups
+     - ``sr5_two_writeback_entries``, ``dr7_isolation_tag_set``, and
+       ``dv/l2mem`` ``tag_pool_bound`` and ``tag_room_claim``
 
 Cover points
 ------------
@@ -227,6 +230,7 @@ coverage run reports it. A point that stays at zero fails the coverage target.
        * a tenant switch with a pending fault record
        * a fill and a copy writing one sector in the same cycle
        * a response held for its line buffer read
+       * a presented request held back by an install taking its slot
    * - crossbar
      - * a channel at zero credits
        * a two-flit store waiting with one credit, and the credit lock
@@ -309,11 +313,15 @@ Further directed tests for the rules
        (or an acquire fence and a relaxed load) from the other SM.
      - The load returns the new tag. No tag-line write appears on AXI because
        of the release.
-   * - ``pm_atomic_writearound`` (not yet written)
-     - A tenant whose way mask is empty fills its write-back space with
-       write-arounds, then issues an atomic that misses.
-     - The atomic is answered with the old value once an entry frees, and
-       memory holds its result.
+   * - ``pm_atomic_writearound``
+     - Tenant 4 has an empty way mask and a quota of 4, and write responses
+       are delayed by 1,500 cycles. Four partial stores to absent lines of
+       one slice are written around and take the tenant's four tracking
+       entries there. An atomic add then misses in the same slice, followed
+       by a load of its line, on four slices at both widths.
+     - The atomic returns the model's old value and is answered only after
+       a write response of that slice has come back. Memory holds the
+       atomic's result and every write-around.
 
 Maintenance commands
 --------------------
@@ -347,6 +355,16 @@ memory holds. Every line written is then loaded again and checked by the model.
      - Selected lines read as memory, which still holds the data from before
        the stores, and at least one dirty line was discarded. Lines not
        selected keep their data.
+   * - ``maint_flush_tags``
+     - Tenant 3 stores a tag to 64 lines in eight tag lines per slice, each
+       changing the memory value. Flushes follow by range (three tag lines per
+       slice), an invalidate of everything, a flush by a tenant that owns no
+       line, new tag stores to half of the lines and a flush of everything.
+     - No tag line is in memory before the first flush. When each flush is
+       done no tag-line write is outstanding, the range flush has written
+       exactly the 24 tag lines of its range, the invalidate none, and the
+       later flushes every dirty tag line. Acquire loads then read the model's
+       tags.
    * - ``maint_reset_mid_flush``
      - A flush of everything is reset 600 cycles after its start, with an SM
        load and an APB read of ``MAINT_START`` in the first cycle after reset.
@@ -433,7 +451,22 @@ open.
      - Tenants 1 to 7 (two SMs each) keep slice 3 busy with GPU acquire loads
        of warm lines. Tenant 0 issues six SYS acquire fences back to back.
      - Every acquire is answered OKAY within the bound below. The worst
-       latency is printed as ``sys_acquire_loaded_latency_cycles``.
+       latency is printed as ``sys_acquire_loaded_latency_cycles``, with the
+       time of every marker arrival, squash, flip and walk end in the slices
+       as ``TRACE`` lines. Every slice takes at least 256 walk
+       steps of tenant 0 per acquire, and the sixteen lines loaded before the
+       acquires all miss afterwards.
+   * - ``sys_shared_line``
+     - Tenant 7 shares lines of tenant 6's system window. Four rounds each of:
+       tenant 7 writes a system line of tenant 6 and tenant 6 acquires at SYS
+       scope; tenant 7 writes sector 0 of an absent line and tenant 6's miss on
+       sector 1 is made stale by its acquire; tenant 7's miss is in flight when
+       the host writes the line and tenant 6 acquires and loads it; tenant 6
+       issues a SYS acquire load of a line that tenant 7 holds dirty. The
+       lines are probed at the end.
+     - Every load of either tenant returns tenant 7's data, or the host's data
+       after the host write, and memory holds tenant 7's data once the lines
+       are probed.
    * - ``sys_reset_walk``
      - A reset 100 cycles into the tag RAM walk. Then three resets in the
        middle of SYS acquire fences and SYS acquire loads of four SMs, while
@@ -600,11 +633,14 @@ comes from ``probe_expected_status``.
        the line succeeds.
    * - ``probe_outstanding``
      - Six probes to one slice (four entries) and three to one dirty line,
-       back to back. Then 96 probes with random gaps of lines that sixteen
-       SMs of four tenants load and store at random, while the host takes
-       only 30% of the probe responses offered.
+       back to back. Then five probes of dirty lines of slice 2, with write
+       responses delayed by 1,500 cycles, and a probe of an absent line of
+       slice 5. Then 96 probes with random gaps of lines that sixteen SMs of
+       four tenants load and store at random, while the host takes only 30%
+       of the probe responses offered.
      - Every probe is answered OKAY, and every SM request passes the
-       reference model.
+       reference model. The probe to slice 5 is answered within 1,000
+       cycles and before any of the five probes to slice 2.
    * - ``probe_reset``
      - A probe waits for a write-back whose response is delayed by 1,500
        cycles when the block is reset. A probe is presented in the last
@@ -638,36 +674,89 @@ lock every load would take a credit ahead of it.
    * - test
      - stimulus
      - expected outcome
-   * - ``sr1_noway_fill_tag_wait`` (not yet written)
-     - Several tenants with empty way masks miss on lines whose tag lines must
-       be read back after a dirty tag-line write-back, with data reads
-       returned before tag reads. A victim tenant streams L2 hits.
-     - Every miss is answered with correct data and tags, RREADY never stays
-       low for more than the fill-buffer drain time, and the victim keeps its
-       hit rate.
+   * - ``sr1_noway_fill_tag_wait``
+     - The tenants are placed as in ``fig_isolation``, but tenants 1 to 4 have
+       empty way masks and a quota of 68. Their eight SMs tag-store 320 new
+       tag lines of slice 3, so dirty tag lines are evicted. With write
+       responses delayed by 300 cycles and tag-line reads by 300 cycles more
+       than data reads, each SM then loads 24 of its tag-stored lines, oldest
+       first, between tag stores to new tag lines. The victim runs as in
+       ``fig_isolation`` meanwhile.
+     - Every load returns the model's data and tags, no R beat is held back
+       by a low RREADY, a dirty tag line is written back while the loads
+       run, the no-way streams still run at the end of the window, and the
+       victim meets the ``fig_isolation`` pass condition.
    * - ``pm_tag_store_shared_tag_line``
      - As listed with the model results (SR2).
      - No false TAG_FAULT, and the L1 installs the new tag.
-   * - ``sr3_two_flit_store_starve`` (not yet written)
-     - SM 0 sends a full-line store to slice 3 while SMs 1 to 15, all of the
-       same tenant, stream one-flit loads to slice 3.
-     - The store is acknowledged within 200 cycles and the loads keep
-       flowing.
+   * - ``sr3_two_flit_store_starve``
+     - SMs 1 to 15 of tenant 1 stream GPU-scope acquire loads of warm lines
+       of slice 3, which bypass their L1s. SM 0 of the same tenant loads a line of the
+       stores' tag line, then sends 24 full-line stores to slice 3, one at a
+       time, 20 cycles apart.
+     - Every store is acknowledged within 200 cycles of its handshake, and
+       the loads are answered at no less than half the rate measured over
+       2,000 cycles before the stores.
    * - ``pm_probe_write_around``
      - As listed with the model results (SR4). The flush by range of the line
-       is not yet written, because maintenance commands are not built.
+       is not yet written.
      - The probe completes only after the write response, and memory holds the
        write.
-   * - ``sr5_two_writeback_entries`` (not yet written)
-     - Seven tenants stream dirty evictions and write-arounds. The victim
-       misses on lines whose set holds its dirty line and whose tag-cache set
-       holds a dirty tag line.
-     - The victim's misses complete within the isolation latency bound.
-   * - ``sr6_xbar_weights`` (not yet written)
+   * - ``sr5_two_writeback_entries``
+     - Setup as ``fig_isolation``. Tenants 1 and 2 stream full-line stores
+       that evict dirty lines, tenants 3 and 4 write-arounds and tenants 5 to
+       7 tag stores that each need a new tag line and evict dirty tag lines.
+       The victim runs eight rounds of 16 loads that miss and evict its own
+       dirty lines, each in a tag line of its own, and then stores to the
+       loaded lines.
+     - Every victim miss is answered within 2,000 cycles: two write round
+       trips for its tag write-back to enter the pool and one tag read, at
+       500 cycles each for 400-cycle memory with queueing, and 500 cycles for
+       the rest of the path. The aggressors must still have requests queued
+       at the end.
+   * - ``dr7_isolation_tag_set``
+     - As ``sr5_two_writeback_entries``, but every aggressor sends tag stores
+       to new tag lines of one tag-cache set in each slice, and the victim's
+       lines have their tag lines in the same set.
+     - As ``sr5_two_writeback_entries``.
+   * - ``sr6_xbar_weights``
      - Tenant 1 on two SMs with weight 48 and tenant 2 on fourteen SMs with
-       weight 16 stream full-line stores to one slice.
+       weight 16 stream full-line stores to one slice. Each SM stores to 16
+       lines of its own, which stay in the L2, so memory does not limit the
+       stream. Acknowledgments are counted over 3,000 cycles after a lead of
+       1,000, at two flits each, and every SM must still have stores queued
+       at the end.
      - Tenant 1 receives at least 90% of three quarters of the slice input
-       bandwidth in flits.
+       bandwidth in flits (67.5% of the flits of both tenants).
+   * - ``dr7_tag_store_read_error``
+     - On slices 1 and 5, line A is present in the L2 and its tag line has
+       been pushed out of the tag cache by sixteen tag lines of the same
+       tag-cache set. The tag line's read is delayed by 1,200 cycles and
+       fails. A load of line B, which shares the tag line, misses, and 100
+       cycles later a tag store to A and a store to the absent line D of the
+       same tag line follow. A second tag store to A then fetches the tag
+       line itself and fails again. The error is removed, and A, B and D are
+       loaded and A is tag-stored once more.
+     - The load of B and both tag stores are answered BUS_ERROR, the first
+       tag store no earlier than the failing R beat. A keeps its old tags in
+       GPU acquire and relaxed loads, and the last tag store takes effect.
+   * - ``dr9_duplicate_miss``
+     - As ``fig_isolation``, but each aggressor tenant's two SMs load the
+       same new lines one sector at a time, so that up to eight loads of a
+       line reach its slice while the line is missing.
+     - As ``fig_isolation``.
+   * - ``dr13_fill_egress_full``
+     - Six SMs of tenant 1 stream full-line GPU acquire loads of warm lines of
+       slice 3. Two flits are answered per pick and the egress sends one flit
+       per cycle, so the tenant's egress share should stay full, although the
+       ports do not show it. Every 60 cycles
+       SMs 6 and 7 of tenant 1 load one new line of slice 3 together, so the
+       second load parks on the first one's MSHR. Tenant 2 on SMs 8 and 9
+       offers a GPU acquire load of a warm line of slice 3 every 8 cycles
+       for 3,000 cycles.
+     - Every parked load is answered once with the model's data, and tenant
+       2 has at least 90% of its loads answered within the window and a 99th
+       percentile latency of at most 120 cycles.
 
 Performance figures
 -------------------

@@ -193,8 +193,9 @@ Tag RAM entry
      - pending (an MSHR is filling this way)
 
 A way matches when its tag equals the request's and it has a valid sector or is
-pending. A valid way that is not pending, has the system bit set and whose epoch bit
-differs from its owner's current system epoch is an old line. It never matches and
+pending. A valid way that is not pending, has the system bit set, holds no dirty
+sector and whose epoch bit differs from its owner's current system epoch is an old
+line. It never matches and
 counts as an invalid way for the victim choice. A tag write carries a 16-bit way
 mask, so a walk step can clear several ways of a set at once. After reset the tags module writes zero entries into all 256 sets, one set
 per cycle, and holds ``ready`` low until the walk ends. The pipeline takes no slot
@@ -215,8 +216,16 @@ Loads
 
 A load hits when the line is present, not pending, and every requested sector is
 valid. It reads those sectors and is answered with the line's allocation tags. A
-system-scope acquire load of a system-attribute line never hits and never parks, so
-it always reads memory through an MSHR of its own. Like every GPU- or system-scope
+system-scope acquire load of a system-attribute line never parks and counts only the
+line's dirty sectors as valid, so it reads every other sector from memory through an
+MSHR of its own.
+
+A line in the window of the request's tenant that is not that tenant's own clean
+system line (another tenant filled it, or another tenant has written it since) may
+be older than the tenant's last system acquire. For loads and atomics of that tenant
+only its dirty sectors count as valid, and such a request never parks on another
+tenant's MSHR of the line. Another tenant's dirty data is therefore always seen
+and never read again from memory. Like every GPU- or system-scope
 acquire load it is tag-checked at the slice.
 
 A load to a line with a live MSHR parks in one of the MSHR's four target slots. It
@@ -484,7 +493,9 @@ is freed. Its fill is written into the pending way as usual, so the fill buffer 
 is released at the install slot and never holds up the read data channel. The way
 stays pending while parked targets read it. The commit that answers the last
 target, or the install when none is left, writes the way invalid instead of
-installing it. With a read error the way is written invalid at the install. An
+installing it. With a read error the way is written invalid at the install. When the
+line held dirty sectors before the miss (written by another tenant), the way keeps
+those sectors, valid and dirty, instead of being cleared. An
 atomic answered from a stale MSHR also writes its result to memory, because the way
 it updates is dropped.
 
@@ -502,6 +513,12 @@ read once more. The walk ends when the step of set 255 has been taken and no ste
 in flight. A further system-acquire marker of the tenant squashes with the walk
 reason until the walk has ended, because a second flip would make the lines left
 from two epochs ago match again.
+
+A system line of the tenant that another tenant has written (outside that tenant's
+own window, so not written through) holds dirty sectors and is never old. The walk
+and the victim choice leave it, and it keeps its data until it is evicted with a
+write-back, flushed or probed. Because it never stops matching, no second copy of
+the line is allocated, and a later flip cannot make a stale copy match again.
 
 Miss handling
 -------------
@@ -688,6 +705,13 @@ paths have not been timed.
 Host probes
 -----------
 
+The probe router (``wbl_probe_router``) registers a probe at the host port and
+moves it into a place of its own for the line's slice, which offers it to that
+slice with a handshake of its own. A probe waits in the port register only while
+the place of its slice is taken, so a slice with four probes outstanding holds
+back the port only when a second probe for it arrives. Answers are taken from
+the slices round-robin into one response register.
+
 The probe engine (``wbl_slice_probe``) holds four probe entries. A probe from the
 router is accepted while an entry is free and the reset walk has ended. Each entry
 holds the probe's ID, its local line and an error flag, and moves through the
@@ -837,7 +861,20 @@ pushed in S6. The tag write marks younger slots of the set stale through the usu
 broadcast, so a request behind the slot replays against the new entry. An
 invalidate writes the entry invalid and reads nothing.
 
-After set 255 the walker waits three cycles for the last push, then marks every
+While the walker works on a set, a request of that set whose own line the command
+selects (any line, a line of the selected tenant, or a line address inside the range)
+takes no new way. S2 clears its victim candidates, so a miss is served without a way
+like any other miss that finds no candidate. The only selected pending ways in the set
+are then those that were pending when the walker arrived, and each completes with its
+fill. A set is therefore left after at most the longest fill of a way pending at
+arrival, plus one walk slot for each of the 16 ways and one slot after every retry for
+write-back space or a stale set. Retries for a stale set are not bounded, because a
+stream of tag writes to the set (fills and stores to its other lines) can make every
+slot stale before it commits.
+
+After set 255 a flush has the tag cache write back its dirty tag lines (see
+``memory_side.rst``) and waits until every such write-back is in the write-back
+buffer. The walker then waits three cycles for the last push and marks every
 valid entry of the write tracking table. Each mark clears when that entry's write
 response arrives, and the slice reports done to the tenant manager once no mark is
 left. The mark covers the command's own write-backs and every write accepted before
@@ -851,7 +888,6 @@ its queue entry.
 Not built
 ---------
 
-The following are not yet in the slice: the flush of dirty tag lines in the tag cache.
 A stale MSHR is marked only for the flipping tenant's own system-attribute MSHRs, as
 the design review requires, so a load of another tenant parked on it before the flip
 is still answered from its fill.

@@ -127,6 +127,7 @@ module tb_xbar;
         .s_charge_valid (charge_valid[s]),
         .s_charge_tenant(charge_tenant[s]),
         .s_walk_request ('0),
+        .s_walk_again   ('0),
         .cfg_maint_weight(maint_weight),
         .s_maint_req    (maint_req[s]),
         .m_maint_grant  (maint_grant[s]),

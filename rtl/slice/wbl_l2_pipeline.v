@@ -41,9 +41,11 @@ module wbl_l2_pipeline (
     input  wire [     `WBL_LINE_W-1:0] maint_base,
     input  wire [     `WBL_LINE_W-1:0] maint_limit,
     input  wire [                 7:0] maint_set,
+    input  wire                        maint_active,
     output wire                        maint_result_valid,
     output wire [          `L2R_W-1:0] maint_result,
     output wire [ `WBL_NUM_TENANT-1:0] m_walk_request,
+    output wire [ `WBL_NUM_TENANT-1:0] m_walk_again,
 
     // egress
     input  wire [`WBL_NUM_TENANT-1:0] egress_space_ok,
@@ -354,6 +356,7 @@ module wbl_l2_pipeline (
       .m_charge_tenant(m_charge_tenant),
       .slice_id       (cfg_slice_index),
       .maint_set      (maint_set),
+      .maint_active   (maint_active),
       .maint_select   (maint_select),
       .maint_tenant   (maint_tenant),
       .maint_base     (maint_base),
@@ -727,6 +730,7 @@ module wbl_l2_pipeline (
       .epoch             (epoch),
       .walk_busy         (walk_busy),
       .walk_request      (m_walk_request),
+      .walk_again        (m_walk_again),
       .walk_set          (walk_set),
       .s_walk_take       (walk_take),
       .s_walk_take_tenant(s_pick_tenant),
