@@ -142,12 +142,13 @@ The blocks finished so far:
      - +397.4
      - 0
 
-The whole table (``wbl_whole.txt``) and the design totals have not been
-produced yet and are not given here. The first run of ``wbl_top`` failed when
-the flow loaded its netlist, because Yosys writes the black-box instances with
-their parameters and the Verilog reader of OpenROAD refuses them (STA-0171).
-``syn/strip_params.py`` now removes those parameter lists, and with it the top
-loaded; its timing report had not finished when this was written. ``wbl_xbar_rsp`` had +10 ps on an earlier
+The top itself has 4 cells, no register and no constrained path
+(``wbl_top`` row of ``wbl_whole.txt``). The whole design totals 8,558,333
+cells and 1,602 macros, and its worst setup slack is -1,266.7 ps (``wbl_slice``).
+The first run of ``wbl_top`` failed when the flow loaded its netlist, because
+Yosys writes the black-box instances with their parameters and the Verilog
+reader of OpenROAD refuses them (STA-0171), so ``syn/strip_params.py`` removes
+those parameter lists. ``wbl_xbar_rsp`` had +10 ps on an earlier
 main and now fails by 198.2 ps. Its path was not examined.
 
 Configuration
