@@ -39,15 +39,37 @@ module wbl_wbb_space (
 
   genvar gi;
 
+  // The reservation from commit is counted one cycle late, so it never reaches the shared sums
+  // in the cycle it is made. The flags are registered for the counts without it, for the counts
+  // with one more entry of another tenant and for one more entry of the tenant itself, and the
+  // registered reservation selects among them. The flags therefore stay exact.
+  reg                     reserve_valid_reg;
+  reg [`WBL_TENANT_W-1:0] reserve_tenant_reg;
+
   reg [BUF_CNT_W-1:0] buf_count_reg  [0:POOLS-1];
   reg [BUF_CNT_W-1:0] buf_count_next [0:POOLS-1];
   reg [ TT_CNT_W-1:0] tt_count_reg   [0:POOLS-1];
   reg [ TT_CNT_W-1:0] tt_count_next  [0:POOLS-1];
   reg [BUF_CNT_W-1:0] buf_shared_next;
   reg [ TT_CNT_W-1:0] tt_shared_next;
-  reg [  TENANTS-1:0] space_ok_reg;
-  reg [  TENANTS-1:0] space_ok_next;
   reg [ TT_CNT_W-1:0] quota;
+
+  // flags for the next cycle
+  reg [TENANTS-1:0] buf_ok_next;
+  reg [TENANTS-1:0] buf_ok_after_other_next;
+  reg [TENANTS-1:0] track_ok_next;
+  reg [TENANTS-1:0] track_ok_after_other_next;
+  reg [TENANTS-1:0] ok_after_own_next;
+  reg [TENANTS-1:0] buf_shares_next;
+  reg [TENANTS-1:0] track_shares_next;
+
+  reg [TENANTS-1:0] buf_ok_reg;
+  reg [TENANTS-1:0] buf_ok_after_other_reg;
+  reg [TENANTS-1:0] track_ok_reg;
+  reg [TENANTS-1:0] track_ok_after_other_reg;
+  reg [TENANTS-1:0] ok_after_own_reg;
+  reg [TENANTS-1:0] buf_shares_reg;
+  reg [TENANTS-1:0] track_shares_reg;
 
   always @(*) begin : b_count
     integer i;
@@ -55,7 +77,7 @@ module wbl_wbb_space (
     for (i = 0; i < POOLS; i = i + 1) begin
       buf_count_next[i] = buf_count_reg[i];
       tt_count_next[i]  = tt_count_reg[i];
-      if (s_reserve_valid && ({1'b0, s_reserve_tenant} == i[POOL_W-1:0])) begin
+      if (reserve_valid_reg && ({1'b0, reserve_tenant_reg} == i[POOL_W-1:0])) begin
         buf_count_next[i] = buf_count_next[i] + 1'b1;
         tt_count_next[i]  = tt_count_next[i] + 1'b1;
       end
@@ -83,10 +105,20 @@ module wbl_wbb_space (
     end
     for (i = 0; i < TENANTS; i = i + 1) begin
       quota = cfg_quota[i*`WBL_QUOTA_W+:`WBL_QUOTA_W];
-      space_ok_next[i] = ((buf_count_next[i] == {BUF_CNT_W{1'b0}})
-                          || (buf_shared_next < BUF_SHARED))
-          && (tt_count_next[i] < quota)
-          && ((tt_count_next[i] < TT_RESERVED) || (tt_shared_next < TT_SHARED));
+      // a further entry of this tenant comes from the shared pool
+      buf_shares_next[i] = (buf_count_next[i] != {BUF_CNT_W{1'b0}});
+      track_shares_next[i] = (tt_count_next[i] >= TT_RESERVED);
+      buf_ok_next[i] = !buf_shares_next[i] || (buf_shared_next < BUF_SHARED);
+      buf_ok_after_other_next[i] = !buf_shares_next[i] || (buf_shared_next < BUF_SHARED - 5'd1);
+      track_ok_next[i] = (tt_count_next[i] < quota) &&
+          ((tt_count_next[i] < TT_RESERVED) || (tt_shared_next < TT_SHARED));
+      track_ok_after_other_next[i] = (tt_count_next[i] < quota) &&
+          ((tt_count_next[i] < TT_RESERVED) || (tt_shared_next < TT_SHARED - 7'd1));
+      ok_after_own_next[i] =
+          ((buf_shared_next + {{(BUF_CNT_W - 1) {1'b0}}, buf_shares_next[i]}) < BUF_SHARED) &&
+          ((tt_count_next[i] + 7'd1) < quota) &&
+          (((tt_count_next[i] + 7'd1) < TT_RESERVED) ||
+           ((tt_shared_next + {{(TT_CNT_W - 1) {1'b0}}, track_shares_next[i]}) < TT_SHARED));
     end
   end
 
@@ -98,23 +130,49 @@ module wbl_wbb_space (
         buf_count_reg[i] <= {BUF_CNT_W{1'b0}};
         tt_count_reg[i]  <= {TT_CNT_W{1'b0}};
       end
-      space_ok_reg <= {TENANTS{1'b0}};
+      reserve_valid_reg <= 1'b0;
+      reserve_tenant_reg <= {`WBL_TENANT_W{1'b0}};
+      buf_ok_reg <= {TENANTS{1'b0}};
+      buf_ok_after_other_reg <= {TENANTS{1'b0}};
+      track_ok_reg <= {TENANTS{1'b0}};
+      track_ok_after_other_reg <= {TENANTS{1'b0}};
+      ok_after_own_reg <= {TENANTS{1'b0}};
+      buf_shares_reg <= {TENANTS{1'b0}};
+      track_shares_reg <= {TENANTS{1'b0}};
     end else begin
       for (i = 0; i < POOLS; i = i + 1) begin
         buf_count_reg[i] <= buf_count_next[i];
         tt_count_reg[i]  <= tt_count_next[i];
       end
-      space_ok_reg <= space_ok_next;
+      reserve_valid_reg <= s_reserve_valid;
+      reserve_tenant_reg <= s_reserve_tenant;
+      buf_ok_reg <= buf_ok_next;
+      buf_ok_after_other_reg <= buf_ok_after_other_next;
+      track_ok_reg <= track_ok_next;
+      track_ok_after_other_reg <= track_ok_after_other_next;
+      ok_after_own_reg <= ok_after_own_next;
+      buf_shares_reg <= buf_shares_next;
+      track_shares_reg <= track_shares_next;
     end
   end
 
+  // space with the reservation in flight
+  wire in_flight_buf_shared = buf_shares_reg[reserve_tenant_reg];
+  wire in_flight_track_shared = track_shares_reg[reserve_tenant_reg];
+
   generate
-    for (gi = 0; gi < TENANTS; gi = gi + 1) begin : g_busy
-      assign m_tenant_busy[gi] = (tt_count_reg[gi] != {TT_CNT_W{1'b0}});
+    for (gi = 0; gi < TENANTS; gi = gi + 1) begin : g_space
+      wire own = reserve_valid_reg && (reserve_tenant_reg == gi);
+      wire other = reserve_valid_reg && (reserve_tenant_reg != gi);
+      wire buf_ok = (other && in_flight_buf_shared) ? buf_ok_after_other_reg[gi] : buf_ok_reg[gi];
+      wire track_ok = (other && in_flight_track_shared) ? track_ok_after_other_reg[gi] :
+                                                          track_ok_reg[gi];
+
+      assign m_space_ok[gi] = own ? ok_after_own_reg[gi] : (buf_ok && track_ok);
+      assign m_tenant_busy[gi] = (tt_count_reg[gi] != {TT_CNT_W{1'b0}}) || own;
     end
   endgenerate
 
-  assign m_space_ok = space_ok_reg;
   assign m_tag_room = (buf_count_reg[TAG_POOL] < BUF_TAG) && (tt_count_reg[TAG_POOL] < TT_TAG);
 
 endmodule
