@@ -270,10 +270,21 @@ endpoints. The worst path runs from the MSHR index of stage S4
 (``u_front/s4_mid``) through the commit decision, 73 levels deep, into
 ``m_space_ok`` of the write-back buffer, and the worst input path from
 ``cfg_quota`` into the same register (-1,415.3 ps). Further failing paths start
-at the AXI manager's read ID register and the atomics ALU's write output. The
-commit decision and the write-back space check must be separated by a register
-stage, which has not been done. Its array list is given under
-`Register arrays`_.
+at the AXI manager's read ID register and the atomics ALU's write output. Its
+array list is given under `Register arrays`_.
+
+Since that run the write-back reservation is counted one cycle late in
+``wbl_wbb_space``, and the space flags are selected from registered cases by the
+registered reservation (see the memory-side description). The shared use is kept
+as a running count instead of a sum over the tenants, and the quota comparisons
+are registered with the flags. On its own ``wbl_wbb_space`` went from -409.6 ps
+(input ``s_track_free_pool`` through the shared sums, depth 34, with 84.8 ps
+register-to-register slack) to +553.3 ps, with 702.7 ps on the flag outputs
+(depth 11). The whole slice has not been synthesized again with this change.
+The same structure, a reservation at commit that reaches a registered space flag
+through a sum over the tenants, is still present in the egress buffer
+(``wbl_slice_egress``), and the MSHR query from ``u_front/s4_mid`` still ends in
+the commit decision in the same cycle.
 
 The ``pnr`` target was run on ``wbl_slice_ingress`` with ``NUM_CORES=3``.
 Floorplan, macro placement, pin placement and placement finished in 14 minutes.
@@ -517,23 +528,29 @@ run.
      - Slack (ps)
      - Measured by
    * - ``wbl_l2_commit``
-     - 9,700
+     - 9,961
      - 0
-     - -67.3
+     - -46.7
      - ``make -C syn synth DESIGN=wbl_l2_commit NUM_CORES=2``
+   * - ``wbl_wbb_space``
+     - 2,104
+     - 0
+     - +553.3
+     - ``make -C syn synth DESIGN=wbl_wbb_space NUM_CORES=2``
    * - ``wbl_l2_mshr``
      - 210,688
      - 0
      - -313.7
      - ``make -C syn synth DESIGN=wbl_l2_mshr NUM_CORES=2``
 
-Every failing path of ``wbl_l2_commit`` (63 endpoints) runs from an input to an
-output, from the slot fields at commit (``s4_present``, ``s4_be``,
-``s4_hdr``) to the tag write request (``tw_entry``), and is timed against 40
-percent of the period. Inside the slice the slot fields come from registers of
+Every failing path of ``wbl_l2_commit`` (44 endpoints, 63 before it was split
+into its pick and drain decisions) runs from an input to an output, from the slot
+fields at commit (``s4_present``, ``s4_be``, ``s4_header``) to the tag write
+request (``tag_write_entry``) or the channel wake (``m_wake``), and is timed
+against 40 percent of the period. Inside the slice the slot fields come from registers of
 ``wbl_l2_pipe_front`` and the tag write is registered there, so whether the
 path fails depends on how much of the remaining 60 percent the front uses, and
-this has not been measured. The register paths of the module have 981 ps of
+this has not been measured. The register paths of the module have 915.7 ps of
 slack.
 
 ``wbl_l2_mshr`` fails on 1,223 endpoints. Its register paths have 402 ps of

@@ -206,10 +206,18 @@ Reservation and push
 ~~~~~~~~~~~~~~~~~~~~
 
 The pipeline reserves space at commit and pushes the data later, exactly one push per
-reservation. ``m_wbb_space_ok`` is registered and already accounts for every
-reservation up to the previous cycle, so a reservation is legal in any cycle in which
-the tenant's bit is high. A push has no ready. An eviction is reserved and pushed
-under the tenant whose fill caused it.
+reservation. ``m_wbb_space_ok`` accounts for every reservation up to the previous
+cycle, so a reservation is legal in any cycle in which the tenant's bit is high. A push
+has no ready. An eviction is reserved and pushed under the tenant whose fill caused it.
+
+The reservation itself is registered in ``wbl_wbb_space`` and enters the counts one
+cycle later, to keep the commit decision off the shared-pool sums. Three sets of flags
+are registered from the counts without it: the flags as they are, the flags after one
+more entry of another tenant that uses the shared pool, and the flag of each tenant
+after one more entry of its own. The registered reservation selects among them, so
+``m_space_ok`` is exactly the value the counts with the reservation would give. The
+flags are driven through that selection and not straight from a register. The quota
+comparisons are part of the registered flags.
 
 =========================  =======  ==================================================
 Pool                       Entries  Use
@@ -388,7 +396,8 @@ Every control register is reset. RAM contents are never used before they are wri
 From the second cycle of reset every valid output is low, and ``s_rd_ready``,
 ``m_rd_space_ok`` and the internal tag-read ready are gated by ``rst_n``, so no read is
 accepted during reset. A read presented in the first cycle after reset is accepted in
-that cycle. ``m_wbb_space_ok`` is registered and rises in the second cycle after reset.
+that cycle. ``m_wbb_space_ok`` comes from reset registers and rises in the second cycle
+after reset.
 Requests in flight at reset are dropped, and the memory must drop its own bursts too.
 
 Assertions
@@ -409,6 +418,9 @@ Checker                   Properties
 ``wbl_wbb_chk``           A push always finds a free buffer and tracking entry. A line
                           has one chain tail. Every response matches a tracked write.
                           No queue overflows and no staged half is lost.
+``wbl_wbb_space_chk``     A reservation comes only with space, and the shared buffer
+                          and tracking pools are never overdrawn although the
+                          reservation is counted a cycle late.
 ``wbl_axi_mgr_chk``       Every R beat lands in a line its read owns. The tag fill
                           queue never overflows. No beat is read in a refused cycle. A
                           refusal moves the beat behind it up unless it belongs to the

@@ -8,6 +8,7 @@ dv/checkers/wbl_axi_mgr_chk.sv
 dv/checkers/wbl_axi_issue_chk.sv
 dv/checkers/wbl_tag_cache_chk.sv
 dv/checkers/wbl_wbb_chk.sv
+dv/checkers/wbl_wbb_space_chk.sv
 dv/common/wbl_axi_mem.sv
 dv/common/wbl_ref_model.sv
 dv/slice/tb_slice.sv

@@ -7,5 +7,6 @@ dv/checkers/wbl_axi_mgr_chk.sv
 dv/checkers/wbl_axi_issue_chk.sv
 dv/checkers/wbl_tag_cache_chk.sv
 dv/checkers/wbl_wbb_chk.sv
+dv/checkers/wbl_wbb_space_chk.sv
 dv/common/wbl_axi_mem.sv
 dv/slice_smoke/tb_slice_smoke.sv

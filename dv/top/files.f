@@ -16,6 +16,7 @@ dv/checkers/wbl_axi_mgr_chk.sv
 dv/checkers/wbl_axi_issue_chk.sv
 dv/checkers/wbl_tag_cache_chk.sv
 dv/checkers/wbl_wbb_chk.sv
+dv/checkers/wbl_wbb_space_chk.sv
 dv/checkers/wbl_one_response_chk.sv
 dv/checkers/wbl_probe_router_chk.sv
 dv/common/wbl_ref_model.sv

@@ -71,6 +71,31 @@ module wbl_wbb_space (
   reg [TENANTS-1:0] buf_shares_reg;
   reg [TENANTS-1:0] track_shares_reg;
 
+  // changes of the shared use
+  reg  [TENANTS-1:0] buf_over;
+  reg  [TENANTS-1:0] track_over;
+  reg  [BUF_CNT_W-1:0] buf_shared_reg;
+  reg  [ TT_CNT_W-1:0] tt_shared_reg;
+  wire buf_free_tenant = s_buf_free && !s_buf_free_pool[POOL_W-1];
+  wire track_free_tenant = s_track_free && !s_track_free_pool[POOL_W-1];
+  wire buf_same = buf_free_tenant && (s_buf_free_pool[`WBL_TENANT_W-1:0] == reserve_tenant_reg);
+  wire track_same = track_free_tenant && (s_track_free_pool[`WBL_TENANT_W-1:0] == reserve_tenant_reg);
+  wire buf_shared_up = reserve_valid_reg && buf_shares_reg[reserve_tenant_reg] && !buf_same;
+  wire track_shared_up = reserve_valid_reg && track_shares_reg[reserve_tenant_reg] && !track_same;
+  wire buf_shared_down = buf_free_tenant && buf_over[s_buf_free_pool[`WBL_TENANT_W-1:0]] &&
+      !(reserve_valid_reg && buf_same);
+  wire track_shared_down = track_free_tenant && track_over[s_track_free_pool[`WBL_TENANT_W-1:0]] &&
+      !(reserve_valid_reg && track_same);
+
+  always @(*) begin : b_over
+    integer i;
+
+    for (i = 0; i < TENANTS; i = i + 1) begin
+      buf_over[i]   = (buf_count_reg[i] > 5'd1);
+      track_over[i] = (tt_count_reg[i] > TT_RESERVED);
+    end
+  end
+
   always @(*) begin : b_count
     integer i;
 
@@ -92,17 +117,11 @@ module wbl_wbb_space (
         tt_count_next[i] = tt_count_next[i] - 1'b1;
       end
     end
-    // shared use is every entry a tenant holds beyond its reserved ones
-    buf_shared_next = {BUF_CNT_W{1'b0}};
-    tt_shared_next  = {TT_CNT_W{1'b0}};
-    for (i = 0; i < TENANTS; i = i + 1) begin
-      if (buf_count_next[i] > 5'd1) begin
-        buf_shared_next = buf_shared_next + buf_count_next[i] - 5'd1;
-      end
-      if (tt_count_next[i] > TT_RESERVED) begin
-        tt_shared_next = tt_shared_next + tt_count_next[i] - TT_RESERVED;
-      end
-    end
+    // shared use is every entry a tenant holds beyond its reserved ones, kept as a running count
+    buf_shared_next = buf_shared_reg + {{(BUF_CNT_W - 1) {1'b0}}, buf_shared_up} -
+        {{(BUF_CNT_W - 1) {1'b0}}, buf_shared_down};
+    tt_shared_next = tt_shared_reg + {{(TT_CNT_W - 1) {1'b0}}, track_shared_up} -
+        {{(TT_CNT_W - 1) {1'b0}}, track_shared_down};
     for (i = 0; i < TENANTS; i = i + 1) begin
       quota = cfg_quota[i*`WBL_QUOTA_W+:`WBL_QUOTA_W];
       // a further entry of this tenant comes from the shared pool
@@ -132,6 +151,8 @@ module wbl_wbb_space (
       end
       reserve_valid_reg <= 1'b0;
       reserve_tenant_reg <= {`WBL_TENANT_W{1'b0}};
+      buf_shared_reg <= {BUF_CNT_W{1'b0}};
+      tt_shared_reg <= {TT_CNT_W{1'b0}};
       buf_ok_reg <= {TENANTS{1'b0}};
       buf_ok_after_other_reg <= {TENANTS{1'b0}};
       track_ok_reg <= {TENANTS{1'b0}};
@@ -146,6 +167,8 @@ module wbl_wbb_space (
       end
       reserve_valid_reg <= s_reserve_valid;
       reserve_tenant_reg <= s_reserve_tenant;
+      buf_shared_reg <= buf_shared_next;
+      tt_shared_reg <= tt_shared_next;
       buf_ok_reg <= buf_ok_next;
       buf_ok_after_other_reg <= buf_ok_after_other_next;
       track_ok_reg <= track_ok_next;
