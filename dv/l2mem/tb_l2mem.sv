@@ -1,4 +1,5 @@
 `timescale 1ns / 1ps
+`include "wbl_axi_mem_ports.svh"
 
 module tb_l2mem;
 
@@ -33,6 +34,11 @@ module tb_l2mem;
   logic [   6:0] m_tcf_id;
   logic          m_tcf_error;
   logic [  29:0] s_wt_check_local;
+  logic          s_tag_clean_start = 1'b0;
+  logic          s_tag_clean_range = 1'b0;
+  logic [  24:0] s_tag_clean_first = '0;
+  logic [  24:0] s_tag_clean_last = '0;
+  logic          m_tag_clean_done;
   logic          m_wt_busy;
   logic [   7:0] m_wbb_space_ok;
   logic          s_wbb_reserve_valid;
@@ -123,6 +129,11 @@ module tb_l2mem;
       .m_tcf_valid         (m_tcf_valid),
       .m_tcf_id            (m_tcf_id),
       .m_tcf_error         (m_tcf_error),
+      .s_tag_clean_start   (s_tag_clean_start),
+      .s_tag_clean_range   (s_tag_clean_range),
+      .s_tag_clean_first   (s_tag_clean_first),
+      .s_tag_clean_last    (s_tag_clean_last),
+      .m_tag_clean_done    (m_tag_clean_done),
       .s_wt_check_local    (s_wt_check_local),
       .m_wt_busy           (m_wt_busy),
       .m_wbb_space_ok      (m_wbb_space_ok),
@@ -195,41 +206,7 @@ module tb_l2mem;
   wbl_axi_mem #(
       .MAX_LEN(1)
   ) u_mem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axi_awvalid(awvalid),
-      .s_axi_awready(awready),
-      .s_axi_awid   (awid),
-      .s_axi_awaddr (awaddr),
-      .s_axi_awlen  (awlen),
-      .s_axi_awsize (awsize),
-      .s_axi_awburst(awburst),
-      .s_axi_awcache(awcache),
-      .s_axi_awprot (awprot),
-      .s_axi_wvalid (wvalid),
-      .s_axi_wready (wready),
-      .s_axi_wdata  (wdata),
-      .s_axi_wstrb  (wstrb),
-      .s_axi_wlast  (wlast),
-      .s_axi_bvalid (bvalid),
-      .s_axi_bready (bready),
-      .s_axi_bid    (bid),
-      .s_axi_bresp  (bresp),
-      .s_axi_arvalid(arvalid),
-      .s_axi_arready(arready),
-      .s_axi_arid   (arid),
-      .s_axi_araddr (araddr),
-      .s_axi_arlen  (arlen),
-      .s_axi_arsize (arsize),
-      .s_axi_arburst(arburst),
-      .s_axi_arcache(arcache),
-      .s_axi_arprot (arprot),
-      .s_axi_rvalid (rvalid),
-      .s_axi_rready (rready),
-      .s_axi_rid    (rid),
-      .s_axi_rdata  (rdata),
-      .s_axi_rresp  (rresp),
-      .s_axi_rlast  (rlast)
+      `WBL_AXI_MEM_PORTS()
   );
 
   `include "l2mem_env.svh"
