@@ -586,7 +586,7 @@ keeps ``xbar/req_rate`` at 1.000 flit per cycle with a measured loop of 12.00
 cycles. A request now reaches the slice pipeline two cycles later than before.
 
 The changed units were then synthesized again, one at a time on a copy of the
-branch with ``NUM_CORES=2``. ``wbl_xbar_req_output`` meets timing, and its worst
+sources with ``NUM_CORES=2``. ``wbl_xbar_req_output`` meets timing, and its worst
 path now runs from ``s_request`` to a credit counter. The ingress still failed,
 from ``s_squash_valid`` through the channel eligibility, the pick and the enable
 of a buffer RAM, on 1,824 endpoints. The squash comes from the commit decision
@@ -772,10 +772,9 @@ kept in registers for the reasons given:
      - 4,160
      - FIFO pushed and popped in the same cycle.
 
-The two MSHR rows are from ``make synth DESIGN=wbl_l2_mshr`` on this branch,
-where the target slots have grown to 28 bits. The other slice rows were taken
-from the synthesis of ``wbl_slice`` started on a copy of the main branch in an
-earlier run and have not been listed again.
+The two MSHR rows are from ``make synth DESIGN=wbl_l2_mshr`` after the target
+slots grew to 28 bits. The other slice rows were taken from an earlier
+synthesis of ``wbl_slice`` and have not been listed again.
 
 The target table of ``wbl_l1_tgt`` stays in registers. Its 64 slots hold 31
 bits of payload each (1,984 bits) and 14 bits of state that are matched or

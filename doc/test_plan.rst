@@ -64,8 +64,8 @@ Invariants
      - The head is registered a cycle ahead of its use. ``wbl_l2_mshr_chk``
        asserts that it equals the head slot of the queried MSHR's target list
        whenever that list is not empty.
-     - every slice and top-level test (mutant row 32, killed by
-       ``slice/random_1``)
+     - every slice and top-level test; a copy whose early head update ignored
+       the query's own allocation failed ``slice/random_1`` on this assertion
 
 Required corner cases
 ---------------------
