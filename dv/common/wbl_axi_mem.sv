@@ -165,6 +165,7 @@ module wbl_axi_mem #(
   endfunction
 
   function automatic logic [511:0] init_beat(input logic [ADDR_W-1:0] addr);
+    /*verilator no_inline_task*/
     logic [511:0] beat;
     logic [ADDR_W-1:0] base;
     base = {addr[ADDR_W-1:6], 6'b0};
