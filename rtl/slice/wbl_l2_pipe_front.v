@@ -130,6 +130,8 @@ module wbl_l2_pipe_front (
     output reg [                15:0] s4_old_ways
 );
 
+  `include "wbl_functions.vh"
+
   localparam WAYS = `WBL_WAYS_L2;
   localparam EW = `L2E_W;
   localparam HW = `L2H_W;
@@ -389,9 +391,7 @@ module wbl_l2_pipe_front (
 
   // s2: a request in the set under the maintenance walk takes no new way when the command selects
   // its line, so the walk meets no new pending way there and leaves the set in bounded time
-  wire [`WBL_LINE_W-1:0] s2_rline = {
-    s2_local, slice_id ^ s2_local[2:0] ^ s2_local[5:3] ^ s2_local[8:6] ^ s2_local[11:9]
-  };
+  wire [`WBL_LINE_W-1:0] s2_rline = wbl_line_of(slice_id, s2_local);
   reg s2_mblock;
   always @(*) begin
     s2_mblock = maint_active && (s2_local[7:0] == maint_set);
