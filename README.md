@@ -46,9 +46,9 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   clears the old lines one set per step, each step a pick of that tenant in the
   round-robin. A further marker of the tenant waits for its walk. SYS-scope acquire
   loads of system lines always read memory and are tag-checked at the slice.
-- Host probe: `wbl_probe_router` routes each probe by the address hash to its slice,
-  several outstanding with one waiting probe per slice, so a full slice does not
-  hold probes to the others, answers in any order. The slice's probe engine orders the
+- Host probe: `wbl_probe_router` routes each probe by the address hash to its slice
+  and answers in any order, with several outstanding. It holds one waiting probe per
+  slice, so a full slice does not hold up probes to the others. The slice's probe engine orders the
   probe behind the line's pending fill, writes a dirty line back, and answers once
   every earlier write of the line has its AXI response (BUS_ERROR on a write error).
 - Maintenance: flush and invalidate by tenant, by address range or of the whole
@@ -81,10 +81,10 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
 | folder | contents |
 |---|---|
 | `rtl/` | RTL by unit, one `.f` list per unit, `rtl/wbl.f` for the whole block |
-| `dv/` | unit testbenches, top-level testbench, bound checkers, reference model, mutant table |
+| `dv/` | unit testbenches, top-level testbench, bound checkers, reference model, mutant table, equivalence proof |
 | `doc/` | interface specification, microarchitecture, protocol models, review, test plan |
 | `model/` | Murphi models of the scope protocol and of the slice pipeline |
-| `syn/` | elaboration checks and the unit-by-unit OpenROAD flow (one config, one SDC) |
+| `syn/` | the OpenROAD flow by unit and for the whole design (one config, one SDC) |
 | `sw/include/` | C register header |
 
 ## Running
