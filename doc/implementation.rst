@@ -151,6 +151,14 @@ reader of OpenROAD refuses them (STA-0171), so ``syn/strip_params.py`` removes
 those parameter lists. ``wbl_xbar_rsp`` had +10 ps on an earlier
 main and now fails by 198.2 ps. Its path was not examined.
 
+After the write-back space flag, the MSHR head and the AXI manager changes,
+``make -C syn synth DESIGN=wbl_slice NUM_CORES=2`` on a copy of main gave 603,386
+cells and 152 macros, and a worst setup slack of -977.6 ps on 24,082 endpoints. The
+worst path runs from the AXI manager's offer slot (``out0_slot_reg``) into its
+shared count (``shared_reg``) through 55 levels. The atomic ALU's result into the
+data RAMs, and ``cfg_quota`` and ``cfg_check_mode`` into the egress space flag
+(-517.6 ps), also fail.
+
 Configuration
 -------------
 

@@ -153,8 +153,11 @@ block by block rather than run once uninterrupted:
 | whole design | | 8,558,333 | 1,602 | -1,266.7 ps |
 
 Later single-block runs of `make -C syn synth DESIGN=<block> NUM_CORES=2`: the whole
-`wbl_l1` after its timing changes meets 575 MHz with +47.2 ps (221,737 cells, 24
-macros); `wbl_wbb_space` +553.3 ps (was -409.6), `wbl_l2_commit` -46.7 ps (was -67.3),
+`wbl_slice` of the current RTL has 603,386 cells and 152 macros and fails by 977.6 ps
+(from the AXI manager's offer slot into its shared count, 55 levels; the ALU result
+into the data RAMs, and `cfg_quota` and `cfg_check_mode` into the egress space flag,
+also fail); the whole `wbl_l1` after its timing changes meets 575 MHz with +47.2 ps
+(221,737 cells, 24 macros); `wbl_wbb_space` +553.3 ps (was -409.6), `wbl_l2_commit` -46.7 ps (was -67.3),
 `wbl_slice_ingress` +91.6 ps, `wbl_xbar_req_output` +185.8 ps, `wbl_l2_mshr` -313.7 ps
 (before its second change). No block has been placed and routed.
 
@@ -179,12 +182,11 @@ counted as failures):
   full of dirty tag lines took 3,262 cycles against the test's bound of 2,000.
 
 Other weaknesses:
-- Timing misses, listed above: the whole slice and the crossbars. In the slice the
-  path from the AXI manager's read identifier (-1,001.6 ps on the earlier netlist) and
-  the MSHR head path were changed but not synthesized again, one gate in
-  `wbl_l2_resp` drives the address pins of all 64 data RAMs (-737.6 ps), and
-  `wbl_slice_egress` still forms its space flag from the commit decision in the same
-  cycle. The `wbl_xbar_req` path from the registered pop through another output's
+- Timing misses, listed above: the whole slice (-977.6 ps) and the crossbars. In the
+  slice the AXI manager's offer-slot path into its shared count fails after two
+  changes, one gate in `wbl_l2_resp` drives the address pins of all 64 data RAMs, and
+  `wbl_slice_egress` still forms its space flag from the commit decision and the
+  configuration in the same cycle. The `wbl_xbar_req` path from the registered pop through another output's
   arbitration failed after three attempts, and the `wbl_xbar_rsp` path was not
   examined.
 - The top testbench builds the L1 as a hierarchical block with the internal options
