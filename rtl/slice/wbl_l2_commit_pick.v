@@ -237,6 +237,41 @@ module wbl_l2_commit_pick (
   wire [1:0] load_flits = sector_flits(sect);
   wire space = egress_space_ok[tenant];
 
+  // new mshr for a missing load or atomic, on the present way or the victim, with its write-back
+  task allocate_miss;
+    begin
+      mshr_alloc_valid = 1'b1;
+      mshr_alloc_target_valid = 1'b1;
+      mshr_alloc_fetched = fetch;
+      mshr_alloc_halves = {|fetch[3:2], |fetch[1:0]};
+      mshr_alloc_tag_state = s4_tag_cache_hit ? `L2TS_OK : tag_path;
+      tag_alloc = !s4_tag_cache_hit && (tag_path == `L2TS_OWN);
+      if (s4_present) begin
+        mshr_alloc_way_valid = 1'b1;
+        mshr_alloc_way = s4_way;
+        tag_write = 1'b1;
+        tag_write_entry[`L2E_PEND] = 1'b1;
+        touch_valid = 1'b1;
+      end else if (s4_victim_ok) begin
+        mshr_alloc_way_valid = 1'b1;
+        mshr_alloc_way = s4_victim_way;
+        tag_write = 1'b1;
+        tag_write_way = s4_victim_way;
+        tag_write_entry = {1'b1, s4_sys && epoch[tenant], s4_sys, 16'd0, 4'd0, 4'd0, tenant, line_tag};
+        touch_valid = 1'b1;
+        touch_way = s4_victim_way;
+        if (victim_writeback) begin
+          wbb_valid = 1'b1;
+          wbb_victim = 1'b1;
+          wbb_local = victim_local;
+          wbb_mask = victim_dirty & victim_valid;
+          data_way = s4_victim_way;
+          read_mask = victim_dirty & victim_valid;
+        end
+      end
+    end
+  endtask
+
   always @(*) begin
     j = 0;
     commit = 1'b0;
@@ -404,35 +439,7 @@ module wbl_l2_commit_pick (
       end else begin
         commit = 1'b1;
         miss = 1'b1;
-        mshr_alloc_valid = 1'b1;
-        mshr_alloc_target_valid = 1'b1;
-        mshr_alloc_fetched = fetch;
-        mshr_alloc_halves = {|fetch[3:2], |fetch[1:0]};
-        mshr_alloc_tag_state = s4_tag_cache_hit ? `L2TS_OK : tag_path;
-        tag_alloc = !s4_tag_cache_hit && (tag_path == `L2TS_OWN);
-        if (s4_present) begin
-          mshr_alloc_way_valid = 1'b1;
-          mshr_alloc_way = s4_way;
-          tag_write = 1'b1;
-          tag_write_entry[`L2E_PEND] = 1'b1;
-          touch_valid = 1'b1;
-        end else if (s4_victim_ok) begin
-          mshr_alloc_way_valid = 1'b1;
-          mshr_alloc_way = s4_victim_way;
-          tag_write = 1'b1;
-          tag_write_way = s4_victim_way;
-          tag_write_entry = {1'b1, s4_sys && epoch[tenant], s4_sys, 16'd0, 4'd0, 4'd0, tenant, line_tag};
-          touch_valid = 1'b1;
-          touch_way = s4_victim_way;
-          if (victim_writeback) begin
-            wbb_valid = 1'b1;
-            wbb_victim = 1'b1;
-            wbb_local = victim_local;
-            wbb_mask = victim_dirty & victim_valid;
-            data_way = s4_victim_way;
-            read_mask = victim_dirty & victim_valid;
-          end
-        end
+        allocate_miss;
       end
     end else if (is_store || is_tstore) begin
       if ((is_store && store_need_tags && !store_tags_known) || (is_tstore && !s4_tag_cache_hit)) begin
@@ -561,34 +568,7 @@ module wbl_l2_commit_pick (
       end else begin
         // a miss parks its operands on a new mshr and is performed when the fill arrives
         commit = 1'b1;
-        mshr_alloc_valid = 1'b1;
-        mshr_alloc_target_valid = 1'b1;
-        mshr_alloc_fetched = fetch;
-        mshr_alloc_halves = {|fetch[3:2], |fetch[1:0]};
-        mshr_alloc_tag_state = s4_tag_cache_hit ? `L2TS_OK : tag_path;
-        tag_alloc = !s4_tag_cache_hit && (tag_path == `L2TS_OWN);
-        if (s4_present) begin
-          mshr_alloc_way_valid = 1'b1;
-          tag_write = 1'b1;
-          tag_write_entry[`L2E_PEND] = 1'b1;
-          touch_valid = 1'b1;
-        end else if (s4_victim_ok) begin
-          mshr_alloc_way_valid = 1'b1;
-          mshr_alloc_way = s4_victim_way;
-          tag_write = 1'b1;
-          tag_write_way = s4_victim_way;
-          tag_write_entry = {1'b1, s4_sys && epoch[tenant], s4_sys, 16'd0, 4'd0, 4'd0, tenant, line_tag};
-          touch_valid = 1'b1;
-          touch_way = s4_victim_way;
-          if (victim_writeback) begin
-            wbb_valid = 1'b1;
-            wbb_victim = 1'b1;
-            wbb_local = victim_local;
-            wbb_mask = victim_dirty & victim_valid;
-            data_way = s4_victim_way;
-            read_mask = victim_dirty & victim_valid;
-          end
-        end
+        allocate_miss;
       end
     end else if (is_probe) begin
       // a probe waits for the line's data mshr, then invalidates and writes back dirty sectors
