@@ -224,15 +224,6 @@ task automatic ref_accept(req_t r);
   end
   if (malformed(r)) begin
     e.status = `WBL_ST_REQ_ERROR;
-    // the scope engine judges a release by its op, sem and scope alone, so a malformed release
-    // still sent its markers before it was answered
-    if (r.scope == `WBL_SCOPE_GPU || r.scope == `WBL_SCOPE_SYS) begin
-      if (((r.op == `WBL_OP_STORE || r.op == `WBL_OP_TAG_STORE) && r.sem == `WBL_SEM_RELEASE) ||
-          (r.op == `WBL_OP_ATOMIC && r.sem[1])) begin
-        mark_seen[r.warp] = 8'd0;
-        mark_acked[r.warp] = 8'd0;
-      end
-    end
   end else if (r.op == `WBL_OP_FENCE) begin
     e.status = `WBL_ST_OKAY;
     e.fence = 1;

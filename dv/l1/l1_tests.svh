@@ -410,6 +410,51 @@ task automatic t_malformed();
   wait_quiet();
 endtask
 
+// malformed releases of a warp with a store outstanding are answered REQ_ERROR at once, with no
+// marker and no change to the warp's write count
+task automatic t_malformed_release();
+  line_t a = mkline(52, 81);
+  line_t x = mkline(53, 82);
+  req_t bad[4];
+  int base_markers;
+  int base_acq;
+  int writes;
+  bad[0] = st(x, 128'hff, rand_data(), 5);
+  bad[0].sectors = 4'b0010;
+  bad[0].sem = `WBL_SEM_RELEASE;
+  bad[0].scope = `WBL_SCOPE_GPU;
+  bad[1] = tst(x, 4'b0000, 4'h3, 5);
+  bad[1].sem = `WBL_SEM_RELEASE;
+  bad[1].scope = `WBL_SCOPE_SYS;
+  bad[2] = amo(x, 8, `WBL_AMO_ADD, 0, 64'd1, 64'd0);
+  bad[2].warp = 5;
+  bad[2].be = 128'h7 << 8;
+  bad[2].sem = `WBL_SEM_RELEASE;
+  bad[2].scope = `WBL_SCOPE_GPU;
+  bad[3] = amo(x, 8, 4'd11, 0, 64'd1, 64'd0);
+  bad[3].warp = 5;
+  bad[3].sem = `WBL_SEM_ACQ_REL;
+  bad[3].scope = `WBL_SCOPE_SYS;
+  forced_delay.push_back(600);
+  send(st(a, {96'd0, 32'hffff_ffff}, rand_data(), 5));
+  while (warp_writes[5] == 0) @(posedge clk);
+  base_markers = markers;
+  base_acq = acq_markers;
+  writes = int'(dut.u_scope.writes_reg[5]);
+  if (writes != 1) fail($sformatf("warp 5 counts %0d writes with one store outstanding", writes));
+  foreach (bad[k]) begin
+    send(bad[k]);
+    while (warp_blocked[5]) @(posedge clk);
+    if (warp_writes[5] == 0) fail($sformatf("malformed release %0d waited for the earlier store", k));
+    if (int'(dut.u_scope.writes_reg[5]) != writes)
+      fail($sformatf("malformed release %0d changed the warp's write count", k));
+  end
+  wait_quiet();
+  if (markers != base_markers || acq_markers != base_acq)
+    fail($sformatf("%0d markers sent for malformed requests", markers - base_markers + acq_markers - base_acq));
+  if (int'(dut.u_scope.writes_reg[5]) != 0) fail("warp 5 write count not zero when quiet");
+endtask
+
 // tag checks in sync and async mode, on hits and at fill time
 task automatic t_tag_check(int mode);
   line_t x = mkline(60, 90);
@@ -1137,6 +1182,7 @@ initial begin
     "contention": t_contention();
     "tenant_switch": t_tenant_switch();
     "malformed": t_malformed();
+    "malformed_release": t_malformed_release();
     "tag_sync": t_tag_check(`WBL_MODE_SYNC);
     "tag_async": t_tag_check(`WBL_MODE_ASYNC);
     "acquire_fault": t_acquire_fault();

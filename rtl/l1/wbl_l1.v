@@ -163,6 +163,8 @@ module wbl_l1 (
   wire [`WBL_MODE_W-1:0] offer_mode;
   wire [`WBL_SCOPE_W-1:0] offer_scope;
   wire offer_bypass;
+  wire [TGT_W-1:0] offer_slot;
+  wire offer_hold;
   wire tgt_take;
 
   // acknowledgments
@@ -516,9 +518,30 @@ module wbl_l1 (
       .offer_mode    (offer_mode),
       .offer_scope   (offer_scope),
       .offer_bypass  (offer_bypass),
+      .offer_slot    (offer_slot),
+      .offer_hold    (offer_hold),
       .offer_take    (tgt_take),
       .free_slot     (free_target),
       .free_ok       (target_room)
+  );
+
+  // port check, so a malformed request never reaches the scope engine
+  wire       port_malformed;
+  wire [3:0] unused_port_kind;
+
+  wbl_l1_decode u_port_decode (
+      .install  (1'b0),
+      .marker   (1'b0),
+      .failed   (1'b0),
+      .op       (s_req_op),
+      .sem      (s_req_sem),
+      .scope    (s_req_scope),
+      .amo_op   (s_req_amo_op),
+      .amo_wide (s_req_amo_wide),
+      .sectors  (s_req_sectors),
+      .be       (s_req_be),
+      .kind     (unused_port_kind),
+      .malformed(port_malformed)
   );
 
   wbl_l1_scope u_scope (
@@ -529,6 +552,7 @@ module wbl_l1 (
       .req_op         (s_req_op),
       .req_sem        (s_req_sem),
       .req_scope      (s_req_scope),
+      .req_malformed  (port_malformed),
       .need           (scope_need),
       .go             (scope_go),
       .go_status      (scope_status),
@@ -581,7 +605,8 @@ module wbl_l1 (
 
   wbl_l1_rsp #(
       .ACK_N(ACK_N),
-      .ACK_W(ACK_W)
+      .ACK_W(ACK_W),
+      .TGT_W(TGT_W)
   ) u_rsp (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -606,6 +631,8 @@ module wbl_l1 (
       .tgt_mode         (offer_mode),
       .tgt_scope        (offer_scope),
       .tgt_bypass       (offer_bypass),
+      .tgt_slot         (offer_slot),
+      .tgt_hold         (offer_hold),
       .buf_ready        (rbuf_ready),
       .buf_data         (rbuf_data),
       .buf_line         (rbuf_line),

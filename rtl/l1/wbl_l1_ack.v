@@ -45,6 +45,8 @@ module wbl_l1_ack #(
     output wire [             63:0] offer_old,
     output wire [  `WBL_ATAG_W-1:0] offer_atag,
     output wire                     offer_acquire,
+    output wire [        ACK_W-1:0] offer_slot,
+    input  wire                     offer_hold,
     input  wire                     offer_take,
 
     // write acknowledged this cycle, for the warp counts
@@ -169,7 +171,9 @@ module wbl_l1_ack #(
   ) : lowest_one(
       candidates
   );
-  wire offer_stuck = offer_valid_reg && faulted[offer_slot_reg] && record_blocked;
+  // an offer held for a system acquire steps aside while others are ready
+  wire offer_stuck = offer_valid_reg && ((faulted[offer_slot_reg] && record_blocked) ||
+      (offer_hold && (|candidates)));
   wire reload = !offer_valid_reg || offer_take || offer_stuck;
   reg [ACK_W-1:0] pick_slot;
   reg [ACK_N-1:0] pick_above;
@@ -214,6 +218,7 @@ module wbl_l1_ack #(
   assign offer_old = old_reg[offer_slot_reg];
   assign offer_atag = atag_reg[offer_slot_reg];
   assign offer_acquire = acquire_reg[offer_slot_reg];
+  assign offer_slot = offer_slot_reg;
   assign any_busy = |busy_reg;
   assign acked = ack_flit;
   assign acked_warp = warp_reg[ack_slot];

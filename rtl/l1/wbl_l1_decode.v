@@ -11,7 +11,8 @@ module wbl_l1_decode (
     input  wire                       amo_wide,
     input  wire [                3:0] sectors,
     input  wire [`WBL_LINE_BYTES-1:0] be,
-    output reg  [                3:0] kind
+    output reg  [                3:0] kind,
+    output reg                        malformed
 );
 
   // operation kinds, as in wbl_l1_pipe
@@ -32,7 +33,6 @@ module wbl_l1_decode (
   wire                       be_outside;
   wire                       be_none;
   wire                       sectors_none;
-  reg                        malformed;
 
   assign sector_bytes = {{32{sectors[3]}}, {32{sectors[2]}}, {32{sectors[1]}}, {32{sectors[0]}}};
   assign be_outside = |(be & ~sector_bytes);

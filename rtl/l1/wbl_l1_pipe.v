@@ -242,19 +242,21 @@ module wbl_l1_pipe #(
 
   // p1 decode
   wire [                3:0] p1_kind;
+  wire                       unused_p1_malformed;
 
   wbl_l1_decode u_decode (
-      .install (p1_install_reg),
-      .marker  (p1_marker_reg),
-      .failed  (p1_status_reg != `WBL_ST_OKAY),
-      .op      (p1_op_reg),
-      .sem     (p1_sem_reg),
-      .scope   (p1_scope_reg),
-      .amo_op  (p1_amo_reg),
-      .amo_wide(p1_amo_wide_reg),
-      .sectors (p1_sectors_reg),
-      .be      (p1_be_reg),
-      .kind    (p1_kind)
+      .install  (p1_install_reg),
+      .marker   (p1_marker_reg),
+      .failed   (p1_status_reg != `WBL_ST_OKAY),
+      .op       (p1_op_reg),
+      .sem      (p1_sem_reg),
+      .scope    (p1_scope_reg),
+      .amo_op   (p1_amo_reg),
+      .amo_wide (p1_amo_wide_reg),
+      .sectors  (p1_sectors_reg),
+      .be       (p1_be_reg),
+      .kind     (p1_kind),
+      .malformed(unused_p1_malformed)
   );
 
   // stall

@@ -2,7 +2,8 @@
 
 module wbl_l1_rsp #(
     parameter ACK_N = 32,
-    parameter ACK_W = 5
+    parameter ACK_W = 5,
+    parameter TGT_W = 6
 ) (
     input wire                     clk,
     input wire                     rst_n,
@@ -31,6 +32,8 @@ module wbl_l1_rsp #(
     input  wire [     `WBL_MODE_W-1:0] tgt_mode,
     input  wire [    `WBL_SCOPE_W-1:0] tgt_scope,
     input  wire                        tgt_bypass,
+    input  wire [           TGT_W-1:0] tgt_slot,
+    output wire                        tgt_hold,
     input  wire                        buf_ready,
     input  wire [  `WBL_LINE_BITS-1:0] buf_data,
     input  wire [     `WBL_LINE_W-1:0] buf_line,
@@ -117,6 +120,8 @@ module wbl_l1_rsp #(
   wire [             63:0] ack_old;
   wire [  `WBL_ATAG_W-1:0] ack_atag;
   wire                     ack_acquire;
+  wire [        ACK_W-1:0] ack_slot;
+  wire                     ack_hold;
   wire                     ack_take;
 
   wbl_l1_ack #(
@@ -155,6 +160,8 @@ module wbl_l1_rsp #(
       .offer_old         (ack_old),
       .offer_atag        (ack_atag),
       .offer_acquire     (ack_acquire),
+      .offer_slot        (ack_slot),
+      .offer_hold        (ack_hold),
       .offer_take        (ack_take),
       .acked             (acked),
       .acked_warp        (acked_warp),
@@ -238,23 +245,31 @@ module wbl_l1_rsp #(
   assign record_blocked = m_fault_valid;
   assign fault_busy = m_fault_valid;
 
-  // a system acquire that succeeded is held on offer until its markers are acknowledged
-  reg  acquire_ack_reg;
+  // A system acquire that succeeded is held until its markers are acknowledged. The slot is
+  // kept with the round, because a held answer steps off the offer for others and comes back.
+  // There are more targets than acknowledgment slots, so the slot register is target-wide.
+  reg              acquire_ack_reg;
+  reg [TGT_W-1:0]  acquire_slot_reg;
+  wire [TGT_W-1:0] ack_slot_wide = {{(TGT_W - ACK_W) {1'b0}}, ack_slot};
   wire tgt_system = tgt_valid && tgt_bypass && (tgt_scope == `WBL_SCOPE_SYS) &&
       (tgt_status == `WBL_ST_OKAY);
   wire ack_system = ack_valid && ack_acquire && (ack_scope == `WBL_SCOPE_SYS) &&
       (ack_status == `WBL_ST_OKAY);
-  wire tgt_hold = tgt_system && !(acquire_done && !acquire_ack_reg);
-  wire ack_hold = ack_system && !(acquire_done && acquire_ack_reg);
+  wire tgt_round = acquire_done && !acquire_ack_reg && (acquire_slot_reg == tgt_slot);
+  wire ack_round = acquire_done && acquire_ack_reg && (acquire_slot_reg == ack_slot_wide);
 
+  assign tgt_hold = tgt_system && !tgt_round;
+  assign ack_hold = ack_system && !ack_round;
   assign acquire_start = !acquire_busy && (tgt_system || ack_system);
   assign acquire_warp = tgt_system ? tgt_warp : ack_warp;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acquire_ack_reg <= 1'b0;
+      acquire_ack_reg  <= 1'b0;
+      acquire_slot_reg <= {TGT_W{1'b0}};
     end else if (acquire_start) begin
-      acquire_ack_reg <= !tgt_system;
+      acquire_ack_reg  <= !tgt_system;
+      acquire_slot_reg <= tgt_system ? tgt_slot : ack_slot_wide;
     end
   end
 

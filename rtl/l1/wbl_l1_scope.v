@@ -10,6 +10,7 @@ module wbl_l1_scope (
     input  wire [    `WBL_OP_W-1:0] req_op,
     input  wire [   `WBL_SEM_W-1:0] req_sem,
     input  wire [ `WBL_SCOPE_W-1:0] req_scope,
+    input  wire                     req_malformed,
     output wire                     need,
     output wire                     go,
     output wire [`WBL_STATUS_W-1:0] go_status,
@@ -87,7 +88,9 @@ module wbl_l1_scope (
   wire is_release = write_release || (wide_scope && is_fence && req_sem[1]);
   wire is_acquire = is_fence && (req_scope == `WBL_SCOPE_SYS) && req_sem[0];
 
-  assign need = req_valid && (is_fence || write_release);
+  // a malformed request goes straight to the pipeline, which answers it REQ_ERROR, so it sends
+  // no marker and waits for no earlier write
+  assign need = req_valid && !req_malformed && (is_fence || write_release);
 
   // per-warp counts
   always @(posedge clk) begin : b_counts

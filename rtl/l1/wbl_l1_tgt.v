@@ -54,6 +54,8 @@ module wbl_l1_tgt #(
     output wire [ `WBL_MODE_W-1:0] offer_mode,
     output wire [`WBL_SCOPE_W-1:0] offer_scope,
     output wire                    offer_bypass,
+    output wire [       TGT_W-1:0] offer_slot,
+    input  wire                    offer_hold,
     input  wire                    offer_take,
 
     output wire [TGT_W-1:0] free_slot,
@@ -226,7 +228,9 @@ module wbl_l1_tgt #(
   ) : lowest_one(
       candidates
   );
-  wire offer_stuck = offer_valid_reg && record[offer_slot_reg] && record_blocked;
+  // an offer held for a system acquire steps aside while others are ready
+  wire offer_stuck = offer_valid_reg && ((record[offer_slot_reg] && record_blocked) ||
+      (offer_hold && (|candidates)));
   wire reload = !offer_valid_reg || offer_take || offer_stuck;
   reg [TGT_W-1:0] pick_slot;
   reg [TGT_N-1:0] pick_above;
@@ -313,6 +317,7 @@ module wbl_l1_tgt #(
   assign offer_mode = offer_mode_reg;
   assign offer_scope = offer_scope_reg;
   assign offer_bypass = offer_bypass_reg;
+  assign offer_slot = offer_slot_reg;
 
   function automatic [TGT_N-1:0] below_of;
     input [TGT_N-1:0] bits;
