@@ -13,7 +13,8 @@ module wbl_probe_router_chk (
     input wire [63:0] m_slice_id,
     input wire [239:0] m_slice_local,
     input wire [7:0] s_done_valid,
-    input wire [7:0] m_done_ready
+    input wire [7:0] m_done_ready,
+    input wire       port_held
 );
 
   wbl_handshake_chk #(
@@ -38,8 +39,13 @@ module wbl_probe_router_chk (
   end
 
   a_open :
-  assert property (@(posedge clk) disable iff (!rst_n) open_probes >= 0 && open_probes <= 41)
+  assert property (@(posedge clk) disable iff (!rst_n) open_probes >= 0 && open_probes <= 65)
   else $error("probe responses out of balance (%0d open)", open_probes);
+
+  // the port stops only for a probe whose slice has all four router places taken
+  a_port_stops_for_full_slice :
+  assert property (@(posedge clk) disable iff (!rst_n) enable && !s_probe_req_ready |-> port_held)
+  else $error("probe port stopped while the waiting probe's slice has a free place");
 
   a_ready_needs_enable :
   assert property (@(posedge clk) disable iff (!rst_n) s_probe_req_ready |-> enable)
@@ -86,5 +92,6 @@ bind wbl_probe_router wbl_probe_router_chk u_wbl_probe_router_chk (
     .m_slice_id        (m_slice_id),
     .m_slice_local     (m_slice_local),
     .s_done_valid      (s_done_valid),
-    .m_done_ready      (m_done_ready)
+    .m_done_ready      (m_done_ready),
+    .port_held         (req_valid_reg && !place_ready[req_slice_reg])
 );

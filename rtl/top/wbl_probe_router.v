@@ -31,20 +31,18 @@ module wbl_probe_router (
   localparam NS = `WBL_NUM_SLICE;
   localparam IDW = `WBL_PROBE_ID_W;
 
-  // request register
-  reg                          req_valid_reg;
-  reg [      `WBL_SLICE_W-1:0] req_slice_reg;
-  reg [               IDW-1:0] req_id_reg;
-  reg [`WBL_LOCAL_LINE_W-1:0]  req_local_reg;
+  localparam LLW = `WBL_LOCAL_LINE_W;
+  localparam DEPTH = 4;
 
-  // one place per slice, so a slice with all its probes outstanding holds up only its own
-  reg [                NS-1:0] place_valid_reg;
-  reg [               IDW-1:0] place_id_reg    [0:NS-1];
-  reg [`WBL_LOCAL_LINE_W-1:0]  place_local_reg [0:NS-1];
+  // port register
+  reg                    req_valid_reg;
+  reg [`WBL_SLICE_W-1:0] req_slice_reg;
+  reg [         IDW-1:0] req_id_reg;
+  reg [         LLW-1:0] req_local_reg;
 
-  wire [NS-1:0] place_sent = place_valid_reg & s_slice_ready;
-  wire place_free = !place_valid_reg[req_slice_reg] || place_sent[req_slice_reg];
-  wire req_move = req_valid_reg && place_free;
+  // four places per slice behind the slice's own four probe entries
+  wire [NS-1:0] place_ready;
+  wire req_move = req_valid_reg && place_ready[req_slice_reg];
   wire req_take = s_probe_req_valid && s_probe_req_ready;
 
   assign s_probe_req_ready = enable && (!req_valid_reg || req_move);
@@ -70,28 +68,22 @@ module wbl_probe_router (
   genvar s;
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_place
-      wire fill = req_move && (req_slice_reg == s);
+      wire [$clog2(DEPTH+1)-1:0] unused_count;
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          place_valid_reg[s] <= 1'b0;
-        end else if (fill) begin
-          place_valid_reg[s] <= 1'b1;
-        end else if (place_sent[s]) begin
-          place_valid_reg[s] <= 1'b0;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (fill) begin
-          place_id_reg[s]    <= req_id_reg;
-          place_local_reg[s] <= req_local_reg;
-        end
-      end
-
-      assign m_slice_valid[s] = place_valid_reg[s];
-      assign m_slice_id[s*IDW+:IDW] = place_id_reg[s];
-      assign m_slice_local[s*`WBL_LOCAL_LINE_W+:`WBL_LOCAL_LINE_W] = place_local_reg[s];
+      wbl_fifo #(
+          .DEPTH(DEPTH),
+          .WIDTH(IDW + LLW)
+      ) u_places (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(req_move && (req_slice_reg == s)),
+          .s_ready(place_ready[s]),
+          .s_data ({req_id_reg, req_local_reg}),
+          .m_valid(m_slice_valid[s]),
+          .m_ready(s_slice_ready[s]),
+          .m_data ({m_slice_id[s*IDW+:IDW], m_slice_local[s*LLW+:LLW]}),
+          .count  (unused_count)
+      );
     end
   endgenerate
 
