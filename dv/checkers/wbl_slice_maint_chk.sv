@@ -12,7 +12,10 @@ module wbl_slice_maint_chk (
     input wire       outstanding_reg,
     input wire       op_reg,
     input wire       m_tag_clean_start,
-    input wire       s_tag_clean_done
+    input wire       s_tag_clean_done,
+    input wire [1:0] s_result,
+    input wire [2:0] stale_count_reg,
+    input wire       hold_reg
 );
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -20,6 +23,30 @@ module wbl_slice_maint_chk (
   localparam [2:0] ST_SETTLE = 3'd2;
   localparam [2:0] ST_WAIT = 3'd4;
   localparam [2:0] ST_TAGS = 3'd5;
+
+  // Stale slots of one set in a row. Four come before the hold, and while it is held only writes
+  // that are not picks can make the set stale again: the installs of its sixteen ways, four
+  // queued tag writes, one step of each tenant's system walk and four probes.
+  localparam int STALE_LIMIT = 4 + 16 + 4 + 8 + 4;
+  localparam [1:0] RESULT_STALE = 2'd3;
+
+  int stale_run;
+  always @(posedge clk) begin
+    if (!rst_n || state_reg != ST_WALK) begin
+      stale_run <= 0;
+    end else if (s_result_valid) begin
+      stale_run <= (s_result == RESULT_STALE) ? stale_run + 1 : 0;
+    end
+  end
+
+  a_stale_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_run <= STALE_LIMIT)
+  else $error("maint: %0d stale slots in a row at one set", stale_run);
+
+  a_hold_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg == ST_WALK && stale_count_reg == 3'd4 |-> hold_reg)
+  else $error("maint: four stale slots without a hold");
 
   // one walk slot at a time
   a_grant_requested :
@@ -93,5 +120,8 @@ bind wbl_slice_maint wbl_slice_maint_chk u_wbl_slice_maint_chk (
     .outstanding_reg  (outstanding_reg),
     .op_reg           (op_reg),
     .m_tag_clean_start(m_tag_clean_start),
-    .s_tag_clean_done (s_tag_clean_done)
+    .s_tag_clean_done (s_tag_clean_done),
+    .s_result         (s_result),
+    .stale_count_reg  (stale_count_reg),
+    .hold_reg         (hold_reg)
 );

@@ -327,7 +327,7 @@ module wbl_l2_commit_pick (
       if (!s4_present) begin
         maint_result = `L2R_CLEAN;
       end else if (s4_stale || entry_pending || (maint_wb && !wbb_space_ok[tenant])) begin
-        maint_result = `L2R_RETRY;
+        maint_result = s4_stale ? `L2R_STALE : `L2R_RETRY;
       end else begin
         maint_result = `L2R_DONE;
         tag_write = 1'b1;

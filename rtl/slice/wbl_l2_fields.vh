@@ -90,5 +90,6 @@
 `define L2R_CLEAN         2'd0
 `define L2R_DONE          2'd1
 `define L2R_RETRY         2'd2
+`define L2R_STALE         2'd3
 
 `endif

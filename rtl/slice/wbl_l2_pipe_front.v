@@ -34,6 +34,9 @@ module wbl_l2_pipe_front (
     input wire [   `WBL_TENANT_W-1:0] maint_tenant,
     input wire [     `WBL_LINE_W-1:0] maint_base,
     input wire [     `WBL_LINE_W-1:0] maint_limit,
+    input wire                        maint_hold,
+    input wire                        walk_hold_valid,
+    input wire [                 7:0] walk_hold_set,
 
     // system epochs and walk steps
     input  wire [  `WBL_NUM_TENANT-1:0] epoch,
@@ -495,6 +498,11 @@ module wbl_l2_pipe_front (
   wire [3:0] s3_vway = (|(s3_cand & s3_inval)) ? s3_iway : s3_lru_way;
   wire s3_maint = (s3_kind == `L2K_MAINT);
 
+  // a pick in a set that a walk holds is squashed as stale, so it writes no tags there
+  wire s3_held = (s3_kind == `L2K_PICK) &&
+      ((maint_hold && (s3_local[7:0] == maint_set)) ||
+       (walk_hold_valid && (s3_local[7:0] == walk_hold_set)));
+
   // next mshr index, ahead of the allocation broadcast, for the head select
   wire s3_looks_up = (s3_kind == `L2K_PICK) || (s3_kind == `L2K_PROBE);
   assign s4_mid_early = s3_looks_up ? s3_mid : s3_hdr[`L2H_MID_LSB+:`L2M_ID_W];
@@ -548,7 +556,7 @@ module wbl_l2_pipe_front (
           s3_entries[s3_mpick*EW+`L2E_TAG_LSB+:`L2E_TAG_W], s3_local[7:0]
         };
       end
-      s4_stale  <= s3_stale || s3_bset || b_flip;
+      s4_stale  <= s3_stale || s3_bset || b_flip || s3_held;
       s4_mstale <= s3_mstale || s3_bfree;
       s4_mhit   <= s3_mhit || s3_balloc;
     end

@@ -42,6 +42,7 @@ module wbl_l2_pipeline (
     input  wire [     `WBL_LINE_W-1:0] maint_limit,
     input  wire [                 7:0] maint_set,
     input  wire                        maint_active,
+    input  wire                        maint_hold,
     output wire                        maint_result_valid,
     output wire [          `L2R_W-1:0] maint_result,
     output wire [ `WBL_NUM_TENANT-1:0] m_walk_request,
@@ -154,6 +155,8 @@ module wbl_l2_pipeline (
 
   // maintenance walk
   wire [             NUM_TENANT*8-1:0] walk_set;
+  wire                                 walk_hold_valid;
+  wire [                          7:0] walk_hold_set;
   wire                                 walk_take;
   wire [                         15:0] s4_old_ways;
   wire                                 clear_valid;
@@ -361,6 +364,9 @@ module wbl_l2_pipeline (
       .maint_tenant   (maint_tenant),
       .maint_base     (maint_base),
       .maint_limit    (maint_limit),
+      .maint_hold     (maint_hold),
+      .walk_hold_valid(walk_hold_valid),
+      .walk_hold_set  (walk_hold_set),
       .epoch          (epoch),
       .walk_set       (walk_set),
       .m_walk_take    (walk_take),
@@ -735,7 +741,9 @@ module wbl_l2_pipeline (
       .s_walk_take       (walk_take),
       .s_walk_take_tenant(s_pick_tenant),
       .m_clear_valid     (clear_valid),
-      .m_clear_ways      (clear_ways)
+      .m_clear_ways      (clear_ways),
+      .m_hold_valid      (walk_hold_valid),
+      .m_hold_set        (walk_hold_set)
   );
 
   wbl_l2_resp u_resp (

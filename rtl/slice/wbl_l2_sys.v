@@ -43,13 +43,18 @@ module wbl_l2_sys (
     input  wire                         s_walk_take,
     input  wire [    `WBL_TENANT_W-1:0] s_walk_take_tenant,
     output wire                         m_clear_valid,
-    output wire [                 15:0] m_clear_ways
+    output wire [                 15:0] m_clear_ways,
+
+    // set whose picks are held for a walk
+    output wire       m_hold_valid,
+    output wire [7:0] m_hold_set
 );
 
   localparam TN = `WBL_NUM_TENANT;
   localparam SEQ_W = 8;
   localparam WALK_COUNT_W = 3;
   localparam [WALK_COUNT_W-1:0] WALK_DEPTH = 3'd4;
+  localparam [2:0] STALE_LIMIT = 3'd4;
 
   wire release_marker = (s4_kind == `L2K_PICK) && (s4_op == `WBL_OP_MARKER) &&
       (s4_sem == `WBL_SEM_RELEASE) && (s4_scope == `WBL_SCOPE_SYS);
@@ -63,6 +68,13 @@ module wbl_l2_sys (
   reg [8:0] walk_next_reg[0:TN-1];
   wire [TN-1:0] walk_inflight;
   wire [TN-1:0] walk_full;
+  reg [2:0] stale_count_reg[0:TN-1];
+  reg [7:0] stale_set_reg[0:TN-1];
+  wire [TN-1:0] hold_want;
+  wire [TN-1:0] rewinding;
+  reg hold_valid_reg;
+  reg [`WBL_TENANT_W-1:0] hold_tenant_reg;
+  reg [7:0] hold_set_reg;
 
   // a step that met a newer tag write of its set reads the set again
   wire step_done = walk_step && !s4_stale;
@@ -143,8 +155,70 @@ module wbl_l2_sys (
       assign walk_again[g] = walk_busy_reg[g] && (walk_next_reg[g] < 9'd255) &&
           (walk_count_reg[g] < WALK_DEPTH - 3'd1);
       assign walk_set[g*8+:8] = walk_next_reg[g][7:0];
+
+      // rewinds of one set in a row
+      wire restart = s_flip_valid && mine;
+      wire same_set = (s4_set == stale_set_reg[g]);
+
+      always @(posedge clk) begin
+        if (!rst_n || restart) begin
+          stale_count_reg[g] <= 3'd0;
+          stale_set_reg[g]   <= 8'd0;
+        end else if (rewinding[g]) begin
+          stale_set_reg[g] <= s4_set;
+          if (!same_set) begin
+            stale_count_reg[g] <= 3'd1;
+          end else if (stale_count_reg[g] != STALE_LIMIT) begin
+            stale_count_reg[g] <= stale_count_reg[g] + 3'd1;
+          end
+        end else if (back && !s4_stale && same_set) begin
+          stale_count_reg[g] <= 3'd0;
+        end
+      end
+
+      assign hold_want[g] = walk_busy_reg[g] && (stale_count_reg[g] == STALE_LIMIT);
+      assign rewinding[g] = rewind;
     end
   endgenerate
+
+  // One set is held at a time. The tenant whose walk rewound four times in a row at a set holds
+  // the picks to it until its step there finds no newer tag write, and a second tenant waits.
+  reg hold_claim;
+  reg [`WBL_TENANT_W-1:0] hold_claim_tenant;
+  integer t;
+
+  always @(*) begin
+    hold_claim = 1'b0;
+    hold_claim_tenant = {`WBL_TENANT_W{1'b0}};
+    for (t = TN - 1; t >= 0; t = t - 1) begin
+      if (hold_want[t]) begin
+        hold_claim = 1'b1;
+        hold_claim_tenant = t[`WBL_TENANT_W-1:0];
+      end
+    end
+  end
+
+  wire hold_end = (walk_step && (s4_tenant == hold_tenant_reg) && !s4_stale &&
+      (s4_set == hold_set_reg)) || !walk_busy_reg[hold_tenant_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg  <= 1'b0;
+      hold_tenant_reg <= {`WBL_TENANT_W{1'b0}};
+      hold_set_reg    <= 8'd0;
+    end else if (hold_valid_reg) begin
+      if (hold_end) begin
+        hold_valid_reg <= 1'b0;
+      end
+    end else if (hold_claim) begin
+      hold_valid_reg  <= 1'b1;
+      hold_tenant_reg <= hold_claim_tenant;
+      hold_set_reg    <= stale_set_reg[hold_claim_tenant];
+    end
+  end
+
+  assign m_hold_valid = hold_valid_reg;
+  assign m_hold_set = hold_set_reg;
 
   assign epoch = epoch_reg;
   assign walk_busy = walk_busy_reg;

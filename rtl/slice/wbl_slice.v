@@ -180,6 +180,7 @@ module wbl_slice (
   wire                        maint_grant;
   wire [                 7:0] maint_set;
   wire                        maint_active;
+  wire                        maint_hold;
   wire                        tag_clean_start;
   wire                        tag_clean_range;
   wire [                24:0] tag_clean_first;
@@ -258,6 +259,7 @@ module wbl_slice (
       .s_walk_grant     (maint_grant),
       .m_walk_set       (maint_set),
       .m_walk_active    (maint_active),
+      .m_hold           (maint_hold),
       .s_result_valid   (maint_result_valid),
       .s_result         (maint_result),
       .m_tag_clean_start(tag_clean_start),
@@ -308,6 +310,7 @@ module wbl_slice (
       .maint_limit          (maint_limit),
       .maint_set            (maint_set),
       .maint_active         (maint_active),
+      .maint_hold           (maint_hold),
       .maint_result_valid   (maint_result_valid),
       .maint_result         (maint_result),
       .m_walk_request       (walk_request),

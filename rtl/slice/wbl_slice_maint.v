@@ -26,6 +26,7 @@ module wbl_slice_maint (
     input  wire       s_walk_grant,
     output wire [7:0] m_walk_set,
     output wire       m_walk_active,
+    output wire       m_hold,
 
     // result of each slot at commit
     input wire              s_result_valid,
@@ -51,6 +52,7 @@ module wbl_slice_maint (
   localparam [2:0] ST_TAGS = 3'd5;
   localparam [1:0] SETTLE_CYCLES = 2'd3;
   localparam [7:0] LAST_SET = 8'd255;
+  localparam [2:0] STALE_LIMIT = 3'd4;
 
   reg [                 2:0] state_reg;
   reg [                 7:0] set_reg;
@@ -63,6 +65,8 @@ module wbl_slice_maint (
   reg [   `WBL_TENANT_W-1:0] tenant_reg;
   reg [     `WBL_LINE_W-1:0] base_reg;
   reg [     `WBL_LINE_W-1:0] limit_reg;
+  reg [                 2:0] stale_count_reg;
+  reg                        hold_reg;
 
   always @(posedge clk) begin
     if (s_cmd_start && (state_reg == ST_IDLE)) begin
@@ -141,6 +145,28 @@ module wbl_slice_maint (
     end
   end
 
+  // A set that stays stale for four slots in a row holds the picks to it until a slot reads it
+  // without a newer tag write, so a stream of tag writes cannot keep the walk there.
+  wire result_stale = s_result_valid && (s_result == `L2R_STALE);
+
+  always @(posedge clk) begin
+    if (!rst_n || (state_reg != ST_WALK)) begin
+      stale_count_reg <= 3'd0;
+      hold_reg        <= 1'b0;
+    end else if (result_stale) begin
+      if (stale_count_reg != STALE_LIMIT) begin
+        stale_count_reg <= stale_count_reg + 3'd1;
+      end
+      if (stale_count_reg == STALE_LIMIT - 3'd1) begin
+        hold_reg <= 1'b1;
+      end
+    end else if (s_result_valid) begin
+      stale_count_reg <= 3'd0;
+      hold_reg        <= 1'b0;
+    end
+  end
+
+  assign m_hold            = hold_reg;
   assign m_walk_req        = (state_reg == ST_WALK) && !outstanding_reg;
   assign m_walk_set        = set_reg;
   assign m_walk_active     = (state_reg == ST_WALK);
