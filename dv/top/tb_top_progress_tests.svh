@@ -1,0 +1,245 @@
+  // slice 2 holds four probes of dirty lines under slow writes and the router holds four more;
+  // a probe to every other slice sent behind them is answered within the bound
+  localparam int PROBE_OTHER_BOUND = 400;
+
+  task automatic t_probe_busy_slice();
+    wbl_rsp_t rsp;
+    longint start;
+    longint worst;
+    int id;
+    for (int k = 0; k < 8; k++)
+      do_req(0, stim.rq_store(0, 0, stim.ln(2, REGION + 30'hFA00 + 30'(k)), '1, stim.random_line()), rsp);
+    wait_idle();
+    mem_set_write_delay(1500);
+
+    start = cycle;
+    for (int k = 0; k < 8; k++) probe_send(8'(100 + k), stim.ln(2, REGION + 30'hFA00 + 30'(k)), 1);
+    id = 110;
+    for (int sl = 0; sl < NSLICE; sl++) begin
+      if (sl == 2) continue;
+      probe_send(8'(id), stim.ln(sl, REGION + 30'hFA80 + 30'(sl)), 1);
+      id++;
+    end
+    for (int k = 110; k < id; k++) probe_expect(8'(k), ST_OKAY, 3000);
+    worst = 0;
+    for (int k = 110; k < id; k++) begin
+      if (probe_answered_at[k] - start > worst) worst = probe_answered_at[k] - start;
+    end
+    for (int k = 0; k < 8; k++) begin
+      if (probe_answered_at[100 + k] >= 0 && probe_answered_at[100 + k] < start + 1000)
+        fail($sformatf("probe %0d to the busy slice answered before its write-back", 100 + k));
+    end
+    $display("FIGURE probe_beside_busy_slice_cycles %0d", worst);
+    if (worst > PROBE_OTHER_BOUND)
+      fail($sformatf("probes to free slices answered %0d cycles after the burst, above %0d", worst,
+                     PROBE_OTHER_BOUND));
+    for (int k = 0; k < 8; k++) probe_expect(8'(100 + k), ST_OKAY);
+    mem_set_write_delay(0);
+    wait_idle();
+  endtask
+
+  // warp 1 of sm 0 waits for the acknowledgments of a system acquire load while slice 3 is
+  // saturated and still walking for an earlier acquire; warp 2 of the same sm loads lines that
+  // hit in other slices, and each of those loads keeps the bound
+  localparam int OTHER_WARP_BOUND = 150;
+
+  task automatic t_sys_acquire_other_warps();
+    wbl_rsp_t rsp;
+    longint offered;
+    longint answered;
+    longint worst;
+    longint t0;
+    int during;
+    bit acquire_done;
+    logic [32:0] lines[48];
+    for (int k = 0; k < 48; k++) begin
+      automatic int sl = (k % 7 < 3) ? k % 7 : k % 7 + 1;
+      lines[k] = stim.ln(sl, SCOPE_REGION + 30'h2400 + 30'(k));
+      do_req(1, stim.rq_load(0, 0, lines[k]), rsp);
+    end
+    wait_idle();
+
+    aggressors_start(2, 1, 3, SCOPE_REGION + 30'h1200);
+    repeat (500) @(posedge clk);
+    timed_req(1, stim.rq_fence(0, 0, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, answered);
+    expect_okay(rsp, "system acquire fence on sm 1");
+
+    worst = 0;
+    during = 0;
+    acquire_done = 0;
+    fork
+      begin
+        timed_req(0, stim.rq_load(0, 1, stim.ln(1, SCOPE_REGION + 30'h2480), 4'hf, SEM_ACQUIRE,
+                                  SCOPE_SYS), rsp, offered, answered);
+        acquire_done = 1;
+        expect_okay(rsp, "system acquire load on sm 0");
+        $display("INFO system acquire load answered after %0d cycles", answered - offered);
+      end
+      begin
+        repeat (100) @(posedge clk);
+        for (int k = 0; k < 48 && !acquire_done; k++) begin
+          wbl_rsp_t other;
+          t0 = cycle;
+          do_req(0, stim.rq_load(0, 2, lines[k]), other);
+          if (acquire_done) break;
+          during++;
+          if (cycle - t0 > worst) worst = cycle - t0;
+        end
+      end
+    join
+    aggressors_stop();
+    $display("FIGURE sys_acquire_other_warp_cycles %0d", worst);
+    $display("INFO %0d loads of another warp answered while the acquire waited", during);
+    if (during < 8) fail($sformatf("only %0d loads answered while the acquire waited", during));
+    if (worst > OTHER_WARP_BOUND)
+      fail($sformatf("a load of another warp took %0d cycles beside a waiting acquire, above %0d",
+                     worst, OTHER_WARP_BOUND));
+    wait_idle();
+  endtask
+
+  // tenant 1 streams tag stores to eight lines it holds in one set of slice 0, from sms 4 to 11,
+  // until told to stop
+  localparam logic [7:0] STREAM_SET = 8'h5A;
+  localparam logic [29:0] STREAM_REGION = REGION + 30'h70_0000;
+  bit tag_stream_on = 0;
+  longint tag_stream_count = 0;
+
+  function automatic logic [32:0] stream_line(input int k);
+    return stim.ln(0, STREAM_REGION + 30'(k * 256) + 30'(STREAM_SET));
+  endfunction
+
+  task automatic tag_stream_start();
+    wbl_rsp_t rsp;
+    for (int k = 0; k < 8; k++) begin
+      do_req(4, stim.rq_load(1, 0, stream_line(k)), rsp);
+      do_req(4, stim.rq_tag_store(1, 0, stream_line(k), 4'hf, 4'h1), rsp);
+    end
+    wait_idle();
+    tag_stream_on = 1;
+    tag_stream_count = 0;
+    fork
+      begin
+        int next[NSM];
+        foreach (next[s]) next[s] = 0;
+        while (tag_stream_on) begin
+          for (int s = 4; s < 12; s++) begin
+            while (agents[s].queued < 32) begin
+              push(s, stim.rq_tag_store(1, next[s] % 48, stream_line((s + next[s]) % 8),
+                                        4'(1 << (next[s] % 4)), 4'(next[s] % 16)));
+              next[s]++;
+              tag_stream_count++;
+            end
+          end
+          @(posedge clk);
+        end
+      end
+    join_none
+  endtask
+
+  task automatic tag_stream_stop();
+    tag_stream_on = 0;
+    @(posedge clk);
+    for (int s = 4; s < 12; s++) drop_queued(s);
+  endtask
+
+  // commit results of the maintenance walk of slice 0 at the streamed set
+  int maint_stale_run = 0;
+  int maint_stale_worst = 0;
+  int maint_holds = 0;
+  bit maint_hold_seen = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.g_slice[0].u_slice.u_maint.s_result_valid) begin
+      if (u_dut.g_slice[0].u_slice.u_maint.s_result == 2'd3) begin
+        maint_stale_run++;
+        if (maint_stale_run > maint_stale_worst) maint_stale_worst = maint_stale_run;
+      end else begin
+        maint_stale_run = 0;
+      end
+    end
+    if (rst_n && u_dut.g_slice[0].u_slice.u_maint.m_hold && !maint_hold_seen) maint_holds++;
+    maint_hold_seen = u_dut.g_slice[0].u_slice.u_maint.m_hold;
+  end
+
+  // a flush of tenant 0 walks the set that tenant 1 keeps writing; tenant 0 has a dirty line there
+  localparam int MAINT_STREAM_BOUND = 30_000;
+
+  task automatic t_maint_walk_tag_stream();
+    wbl_rsp_t rsp;
+    longint quiet_cycles;
+    longint cycles;
+    logic [32:0] own;
+    own = stim.ln(0, STREAM_REGION + 30'(8 * 256) + 30'(STREAM_SET));
+    do_req(0, stim.rq_store(0, 0, own, '1, stim.random_line()), rsp);
+    wait_idle();
+    maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, 16);
+    maint_run(20_000, quiet_cycles);
+    $display("INFO flush of tenant 0 without the stream: %0d cycles", quiet_cycles);
+
+    do_req(0, stim.rq_store(0, 0, own, '1, stim.random_line()), rsp);
+    wait_idle();
+    tag_stream_start();
+    repeat (300) @(posedge clk);
+    maint_stale_worst = 0;
+    maint_holds = 0;
+    maint_run(MAINT_STREAM_BOUND / 4, cycles);
+    tag_stream_stop();
+    $display("FIGURE maint_walk_tag_stream_cycles %0d", cycles);
+    $display("INFO %0d tag stores streamed, %0d stale walk slots in a row at worst, %0d holds",
+             tag_stream_count, maint_stale_worst, maint_holds);
+    if (cycles > MAINT_STREAM_BOUND)
+      fail($sformatf("flush beside a tag-store stream took %0d cycles, above %0d", cycles,
+                     MAINT_STREAM_BOUND));
+    wait_idle();
+  endtask
+
+  // the second of two system acquires of tenant 0 waits for the walk of the first, which passes
+  // the set that tenant 1 keeps writing in slice 0
+  localparam int SYS_STREAM_BOUND = 6_000;
+
+  task automatic t_sys_walk_tag_stream();
+    wbl_rsp_t rsp;
+    longint offered;
+    longint answered;
+    longint quiet_latency;
+    longint latency;
+    longint start;
+    timed_req(0, stim.rq_fence(0, 0, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, answered);
+    timed_req(0, stim.rq_fence(0, 0, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, answered);
+    quiet_latency = answered - offered;
+    $display("INFO second system acquire without the stream: %0d cycles", quiet_latency);
+
+    tag_stream_start();
+    repeat (300) @(posedge clk);
+    timed_req(0, stim.rq_fence(0, 0, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, answered);
+    expect_okay(rsp, "first system acquire beside the stream");
+    start = cycle;
+    fork
+      begin
+        timed_req(0, stim.rq_fence(0, 0, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, answered);
+      end
+      begin
+        repeat (4 * SYS_STREAM_BOUND) @(posedge clk);
+      end
+    join_any
+    latency = cycle - start;
+    tag_stream_stop();
+    wait fork;
+    expect_okay(rsp, "second system acquire beside the stream");
+    $display("FIGURE sys_walk_tag_stream_cycles %0d", latency);
+    $display("INFO %0d tag stores streamed", tag_stream_count);
+    if (latency > SYS_STREAM_BOUND)
+      fail($sformatf("system acquire behind a walk beside a tag-store stream took %0d cycles, above %0d",
+                     latency, SYS_STREAM_BOUND));
+    wait_idle();
+  endtask
+
+  task automatic progress_test(input string name, output bit found);
+    found = 1;
+    case (name)
+      "probe_busy_slice": t_probe_busy_slice();
+      "sys_acquire_other_warps": t_sys_acquire_other_warps();
+      "maint_walk_tag_stream": t_maint_walk_tag_stream();
+      "sys_walk_tag_stream": t_sys_walk_tag_stream();
+      default: found = 0;
+    endcase
+  endtask
