@@ -117,7 +117,7 @@
   endfunction
 
   // one run: aggressors stream, the victim offers 0.5 full-line loads per cycle
-  task automatic iso_run(input string name, input int kind);
+  task automatic iso_run(input string name, input int kind, input bit alone = 0);
     longint start;
     longint bytes;
     longint misses0;
@@ -136,7 +136,7 @@
     for (int s = 0; s < NSM; s++) if (iso_tenant_of[s] == 0) victim_sms++;
     for (int s = 0; s < NSM; s++) begin
       set_gap(s, 0);
-      if (iso_tenant_of[s] != 0)
+      if (iso_tenant_of[s] != 0 && !alone)
         for (int n = 0; n < 1200; n++) push(s, iso_aggressor_req(kind, s, n));
     end
 
@@ -209,10 +209,13 @@
     iso_run("tag_evict", 3);
   endtask
 
-  // one aggressor on nine sms and the victim on one; crossbar outputs share by weight, not by sm
+  // one aggressor on nine sms and the victim on one; crossbar outputs share by weight, not by sm.
+  // The same victim then runs with every other sm quiet, which separates its own limit from the
+  // aggressors' effect.
   task automatic t_fig_isolation_nine_sm();
     iso_setup(1);
     iso_run("nine_sm", 0);
+    iso_run("nine_sm_alone", 0, 1);
   endtask
 
   // gpu-scope acquire loads that hit the l2, tenant 2 unchecked on sm 4 and tenant 3 in sync mode
