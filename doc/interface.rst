@@ -354,7 +354,9 @@ Malformed requests
 ~~~~~~~~~~~~~~~~~~
 
 A malformed request is answered REQ_ERROR by the L1 and has no other effect.
-A request is malformed when any of these holds:
+A malformed request with release semantics sends no release marker, does not
+wait for the earlier writes of its warp and is not counted as a write of the
+warp. A request is malformed when any of these holds:
 
 * ``op`` is 5, 6 or 7, or ``scope`` is 3.
 * LOAD with an empty sector mask, or with semantics RELEASE or ACQ_REL.
@@ -487,7 +489,10 @@ Acquire
   `Lines shared by tenants`_. The slice then clears those
   lines in 256 steps of one set each, every step taking a pipeline slot from
   the tenant's own share, and acknowledges a further system-acquire marker of
-  the tenant only after the last step. A SYS-scope acquire load of a
+  the tenant only after the last step. A step that finds its set changed by a
+  tag write is repeated. After four repeats of one set in a row, the requests
+  of every tenant to that set are replayed without effect until the step
+  reads the set unchanged. A SYS-scope acquire load of a
   system-attribute line always reads its data from memory. Its allocation
   tags, both those it is checked against and those it returns, are the
   slice's, as for every GPU- or SYS-scope acquire load. The slice keeps them
@@ -501,6 +506,13 @@ Acquire
   is answered with the highest status among the eight answers, with zero data,
   and the L1 is not invalidated. An acquire load or atomic has still been
   performed. At CTA scope an acquire needs no action.
+
+  An L1 runs one round of system-acquire markers at a time. While a SYS-scope
+  acquire load or atomic of one warp waits for its acknowledgments, the other
+  warps of the SM are answered as usual, and only a SYS-scope acquire of
+  another warp waits for the round to end. A load of another warp that misses
+  in the L1 and hits in a slice that is not saturated is answered within 150
+  cycles of being offered, whatever the state of the waiting acquire.
 
 A write is visible to other SMs only through this mechanism. A write of SM
 ``A`` released at GPU scope is seen by any GPU- or SYS-scope acquire of SM
@@ -666,11 +678,13 @@ not written back. A probe does not act on L1 copies, which follow the acquire
 rules, so host data reaches an SM through a system-scope acquire.
 
 Several probes may be outstanding, their IDs should be distinct, and responses
-can return in any order. Each slice holds four probes, and one more probe can
-wait for each slice, so a slice with all its probes outstanding does not delay
-probes to other slices. A probe to a slice that holds four probes and already
-has one waiting waits at the port, and the port takes nothing else until it
-is accepted. A reset discards every probe in flight without a response.
+can return in any order. Each slice holds four probes, and the router holds up
+to four more for each slice, so eight probes can be outstanding to one slice.
+A host that keeps at most eight probes outstanding to each slice is never held
+at the port by the probes of another slice. A ninth probe to a slice with eight
+outstanding waits at the port, and the port takes nothing else until that
+slice accepts a probe. A reset discards every probe in flight without a
+response.
 
 Registers
 ---------
@@ -1104,7 +1118,11 @@ set to a selected line allocates no way and is served as a miss without
 installing the line, so no new fill of a selected line holds the walk. A slice
 leaves a set after the fills pending at its arrival have completed and at most
 one walk slot per way, plus one slot for each retry when the set changed under
-the slot or the owner had no write-back space. A line that a request fills or
+the slot or the owner had no write-back space. When four slots in a row find
+the set changed by a tag write, the requests of every tenant to that set are
+replayed without effect until a slot reads the set unchanged, so a stream of
+tag writes to the set (for example tag stores of another tenant) cannot hold
+the walk there. A line that a request fills or
 writes while the command runs may or may not be flushed or invalidated, depending on whether
 the walk has passed its set. Software that needs a line to be written back, or
 its contents dropped, stops writing it before the start. Loads of a flushed

@@ -365,6 +365,14 @@ memory holds. Every line written is then loaded again and checked by the model.
        exactly the 24 tag lines of its range, the invalidate none, and the
        later flushes every dirty tag line. Acquire loads then read the model's
        tags.
+   * - ``maint_walk_tag_stream``
+     - Tenant 0 has one dirty line in set 0x5A of slice 0, and tenant 1 holds
+       eight lines of that set. A flush of tenant 0 runs alone, then again
+       with a new dirty line while SMs 4 to 11 stream tenant 1's tag stores to
+       its eight lines, each a tag write of the set.
+     - The flush beside the stream completes within 30,000 cycles. Its
+       length is printed as ``maint_walk_tag_stream_cycles``, with the longest
+       run of stale walk slots at the set and the number of holds.
    * - ``maint_reset_mid_flush``
      - A flush of everything is reset 600 cycles after its start, with an SM
        load and an APB read of ``MAINT_START`` in the first cycle after reset.
@@ -456,6 +464,23 @@ open.
        as ``TRACE`` lines. Every slice takes at least 256 walk
        steps of tenant 0 per acquire, and the sixteen lines loaded before the
        acquires all miss afterwards.
+   * - ``sys_acquire_other_warps``
+     - SM 1 warms 48 lines of tenant 0 in the slices other than slice 3, and
+       tenants 1 to 7 keep slice 3 busy as in ``fig_sys_acquire_loaded``. SM 1
+       issues a SYS acquire fence, which starts the walk of tenant 0, and warp
+       1 of SM 0 then issues a SYS acquire load of a line of slice 1, whose
+       marker to slice 3 waits for that walk. From 100 cycles on, warp 2 of SM
+       0 loads the warm lines one after another until the acquire is answered.
+     - At least eight loads of warp 2 are answered while the acquire waits,
+       each within 150 cycles of being offered. The worst is printed as
+       ``sys_acquire_other_warp_cycles``.
+   * - ``sys_walk_tag_stream``
+     - Tenant 0 issues two SYS acquire fences alone, then two more while SMs 4
+       to 11 stream tenant 1's tag stores to eight lines it holds in set 0x5A
+       of slice 0, so the walk of the first acquire meets a set that tag
+       writes keep stale.
+     - The second acquire beside the stream is answered OKAY within 6,000
+       cycles. Its latency is printed as ``sys_walk_tag_stream_cycles``.
    * - ``sys_shared_line``
      - Tenant 7 shares lines of tenant 6's system window. Four rounds each of:
        tenant 7 writes a system line of tenant 6 and tenant 6 acquires at SYS
@@ -641,6 +666,15 @@ comes from ``probe_expected_status``.
      - Every probe is answered OKAY, and every SM request passes the
        reference model. The probe to slice 5 is answered within 1,000
        cycles and before any of the five probes to slice 2.
+   * - ``probe_busy_slice``
+     - Eight dirty lines of slice 2, with write responses delayed by 1,500
+       cycles, are probed back to back (four held by the slice and four by
+       the router), followed by one probe of an absent line in each other
+       slice.
+     - Every probe is answered OKAY. Each probe to another slice is answered
+       within 400 cycles of the first probe of the burst, which is printed as
+       ``probe_beside_busy_slice_cycles``, and no probe to slice 2 is
+       answered within 1,000 cycles.
    * - ``probe_reset``
      - A probe waits for a write-back whose response is delayed by 1,500
        cycles when the block is reset. A probe is presented in the last
@@ -822,5 +856,7 @@ and 400 cycles unless a fixed value is given.
        percentile of its L2-hit latency is at most 120 cycles, in every run
    * - ``fig_isolation_nine_sm``
      - As ``fig_isolation`` with aggressor loads, but the victim runs on SM 0
-       alone, tenant 1 on SMs 1 to 9 and tenants 2 to 7 on one SM each.
-     - as ``fig_isolation``
+       alone, tenant 1 on SMs 1 to 9 and tenants 2 to 7 on one SM each. A
+       second run offers the same victim load with every other SM quiet
+       (``isolation_nine_sm_alone``), which gives the victim's own limit.
+     - as ``fig_isolation``, in both runs

@@ -333,6 +333,12 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
      - Host probes of absent, clean, dirty and written-around lines, probes
        meeting pending fills and failing writes, several outstanding, and
        reset, as given in the verification plan.
+   * - probe_busy_slice, sys_acquire_other_warps, maint_walk_tag_stream,
+       sys_walk_tag_stream
+     - Progress of one tenant or slice beside another that is held up: probes
+       beside a busy slice, loads of other warps beside a waiting system
+       acquire, and both walks beside a stream of tag stores to the walked
+       set, as given in the verification plan.
    * - sys_msg_pass, pm_dr2_stale_mshr, pm_dr3_marker_ack, pm_dr3_walk_wait,
        pm_sys_tags, cc_tag_store_vs_acquire, sys_reset_marker, sys_shared_line
      - System scope, tag coherence through system release and acquire, and

@@ -251,11 +251,14 @@ A SYS-scope acquire load or atomic whose slice answer is OKAY is held on offer
 in its target or acknowledgment slot while the scope engine sends one
 system-acquire marker to each slice and waits for the eight acknowledgments.
 It is then answered and flash-invalidates as above. One such acquire is served
-at a time, and another one that becomes ready waits on offer behind it. The
-response arbiter skips a held offer, so other responses of the same kind wait
-behind it while responses of the other kind go on. The held acquire depends
-only on the outgoing queue and the slices, so it cannot wait on the responses it
-holds up.
+at a time. The response port keeps the slot of the acquire whose round runs,
+and a held offer steps aside whenever another slot of its kind is ready, in the
+same way as an offer that waits for the fault record register. Fills and
+acknowledgments of other warps therefore go on while the round runs, and the
+held slot is offered again in its round-robin turn. Another SYS-scope acquire
+that becomes ready is held the same way until the running round has been
+answered. The held acquire depends only on the outgoing queue and the slices,
+so it cannot wait on the responses that pass it.
 
 When any of the eight markers is answered with a status other than OKAY, the
 acquire is answered with the highest of the eight statuses, with zero data, and
@@ -273,7 +276,10 @@ incremented when a request of the warp is accepted and decremented when its
 response leaves on ``m_rsp``.
 
 The engine acts on the request presented at the port, before it is accepted.
-A request that needs it is held (``s_req_ready`` low) while the engine works,
+A malformed request never needs it. A second copy of the P1 decode checks the
+request at the port, and a malformed request goes straight to the pipeline,
+which answers it REQ_ERROR from P5 without a marker or a write count.
+A request that needs the engine is held (``s_req_ready`` low) while it works,
 and is accepted in the usual way once the engine is done. The engine handles
 one request at a time, and a held request also holds the requests of other
 warps behind it, because the port is in order.
@@ -553,6 +559,9 @@ contention          Hits, fills and acknowledgments competing for the response p
 tenant_switch       Switch waits for the drain, no hit across tenants, tenant idle
 malformed           Every malformed request, atomic element and opcode rules, nothing
                     issued
+malformed_release   Malformed release store, tag store and atomics of a warp with a slow
+                    store outstanding: answered REQ_ERROR before the store's
+                    acknowledgment, no marker, write count unchanged
 tag_sync            Hit and fill tag faults in sync mode, record register full
 tag_async           The same in async mode
 acquire_fault       Acquire TAG_FAULT leaves lines valid, BUS_ERROR lines

@@ -509,10 +509,23 @@ are ready. It reads its set in S1. At commit ``wbl_l2_sys`` writes a zero entry 
 every old way of the walking tenant with one masked tag write, which is charged to
 the same tenant. A step that is stale at commit writes nothing and the walk restarts
 at its set, so the later steps already in flight clear their sets and those sets are
-read once more. The walk ends when the step of set 255 has been taken and no step is
-in flight. A further system-acquire marker of the tenant squashes with the walk
-reason until the walk has ended, because a second flip would make the lines left
-from two epochs ago match again.
+read once more.
+
+Each tenant counts the restarts of its walk at one set in a row. When the count
+reaches four, the tenant claims the slice's single walk hold for that set, and a
+second tenant at its limit waits for the hold to be released. S3 marks every pick
+of the held set stale, so it squashes at commit, writes no tag and replays. The
+hold ends when a step of the holding tenant at that set commits without a stale
+mark, or when that walk ends. During the hold the set can still be made stale by
+writes that are not picks: the installs of its sixteen ways, the four tag writes
+that may be queued when the hold starts, one step of each other walk and the four
+probe entries. A walk therefore restarts at most 36 times in a row at one set, which
+``wbl_l2_sys_chk`` asserts.
+
+The walk ends when the step of set 255 has been taken and no step is in flight. A
+further system-acquire marker of the tenant squashes with the walk reason until the
+walk has ended, because a second flip would make the lines left from two epochs ago
+match again.
 
 A system line of the tenant that another tenant has written (outside that tenant's
 own window, so not written through) holds dirty sectors and is never old. The walk
@@ -706,11 +719,12 @@ Host probes
 -----------
 
 The probe router (``wbl_probe_router``) registers a probe at the host port and
-moves it into a place of its own for the line's slice, which offers it to that
-slice with a handshake of its own. A probe waits in the port register only while
-the place of its slice is taken, so a slice with four probes outstanding holds
-back the port only when a second probe for it arrives. Answers are taken from
-the slices round-robin into one response register.
+moves it into a four-place FIFO (``wbl_fifo``) for the line's slice, which offers
+its head to that slice with a handshake of its own. A probe waits in the port
+register only while the FIFO of its slice is full, so a slice with four probes of
+its own holds back the port only when a fifth probe for it arrives behind the four
+in its FIFO. Answers are taken from the slices round-robin into one response
+register.
 
 The probe engine (``wbl_slice_probe``) holds four probe entries. A probe from the
 router is accepted while an entry is free and the reset walk has ended. Each entry
@@ -834,7 +848,7 @@ that is valid or pending, and not an old-epoch system line, and matches the sele
 line address inside the range, rebuilt from the way's tag, the set and the slice
 number. S3 picks the lowest marked way that is not pending, or the lowest marked way
 when all are pending, and places its owner and line address in the slot header, so
-commit handles it as a line of that tenant. Commit returns one of three results to
+commit handles it as a line of that tenant. Commit returns one of four results to
 the walker.
 
 .. list-table::
@@ -851,9 +865,11 @@ the walker.
      - the way is written back (flush of a dirty line) and invalidated
      - reads the same set again
    * - retry
-     - the set went stale, the way is pending, or a flush lacks write-back space for
-       the owner
+     - the way is pending, or a flush lacks write-back space for the owner
      - reads the same set again
+   * - stale
+     - the set went stale, as for a pick
+     - reads the same set again, and holds the set after the fourth in a row
 
 A flushed line leaves like a dirty victim. Its entry is written invalid, a
 write-back entry is reserved for its owner, and its dirty sectors are read in S5 and
@@ -868,9 +884,12 @@ like any other miss that finds no candidate. The only selected pending ways in t
 are then those that were pending when the walker arrived, and each completes with its
 fill. A set is therefore left after at most the longest fill of a way pending at
 arrival, plus one walk slot for each of the 16 ways and one slot after every retry for
-write-back space or a stale set. Retries for a stale set are not bounded, because a
-stream of tag writes to the set (fills and stores to its other lines) can make every
-slot stale before it commits.
+write-back space or a stale set. A stream of tag writes to the set (fills, stores and
+tag stores to its other lines) could make every slot stale before it commits, so
+after four stale results in a row the walker raises ``m_hold`` until a result that is
+not stale. While it is raised, S3 marks every pick of the walker's set stale, as for
+the system walk hold above, and the same count of other tag writes bounds the stale
+slots in a row at 36, which ``wbl_slice_maint_chk`` asserts.
 
 After set 255 a flush has the tag cache write back its dirty tag lines (see
 ``memory_side.rst``) and waits until every such write-back is in the write-back

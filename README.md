@@ -47,8 +47,9 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   round-robin. A further marker of the tenant waits for its walk. SYS-scope acquire
   loads of system lines always read memory and are tag-checked at the slice.
 - Host probe: `wbl_probe_router` routes each probe by the address hash to its slice
-  and answers in any order, with several outstanding. It holds one waiting probe per
-  slice, so a full slice does not hold up probes to the others. The slice's probe engine orders the
+  and answers in any order, with several outstanding. It holds four waiting probes per
+  slice, so a host with at most eight probes outstanding to each slice is not held up by a
+  full slice. The slice's probe engine orders the
   probe behind the line's pending fill, writes a dirty line back, and answers once
   every earlier write of the line has its AXI response (BUS_ERROR on a write error).
 - Maintenance: flush and invalidate by tenant, by address range or of the whole
