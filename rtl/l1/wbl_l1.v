@@ -632,7 +632,7 @@ module wbl_l1 (
       .tgt_scope        (offer_scope),
       .tgt_bypass       (offer_bypass),
       .tgt_slot         (offer_slot),
-      .tgt_hold         (offer_hold),
+      .tgt_aside        (offer_hold),
       .buf_ready        (rbuf_ready),
       .buf_data         (rbuf_data),
       .buf_line         (rbuf_line),

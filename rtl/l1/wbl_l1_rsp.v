@@ -33,7 +33,7 @@ module wbl_l1_rsp #(
     input  wire [    `WBL_SCOPE_W-1:0] tgt_scope,
     input  wire                        tgt_bypass,
     input  wire [           TGT_W-1:0] tgt_slot,
-    output wire                        tgt_hold,
+    output wire                        tgt_aside,
     input  wire                        buf_ready,
     input  wire [  `WBL_LINE_BITS-1:0] buf_data,
     input  wire [     `WBL_LINE_W-1:0] buf_line,
@@ -258,7 +258,7 @@ module wbl_l1_rsp #(
   wire tgt_round = acquire_done && !acquire_ack_reg && (acquire_slot_reg == tgt_slot);
   wire ack_round = acquire_done && acquire_ack_reg && (acquire_slot_reg == ack_slot_wide);
 
-  assign tgt_hold = tgt_system && !tgt_round;
+  wire tgt_hold = tgt_system && !tgt_round;
   assign ack_hold = ack_system && !ack_round;
   assign acquire_start = !acquire_busy && (tgt_system || ack_system);
   assign acquire_warp = tgt_system ? tgt_warp : ack_warp;
@@ -281,6 +281,11 @@ module wbl_l1_rsp #(
   reg  prefer_ack_reg;
   // a target waits for its line buffer read before it competes for the port
   wire tgt_here = tgt_valid && buf_ready;
+
+  // A held target steps aside only once its line buffer read is done. Held offers that
+  // rotated at once would restart the read every cycle, and a ready target behind them
+  // would wait on a read that never finishes.
+  assign tgt_aside = tgt_here && tgt_hold;
   wire tgt_ok = tgt_here && !tgt_hold && (!tgt_record || record_free);
   wire ack_ok = ack_valid && !ack_hold && (!ack_record || record_free);
   wire slot_free = !pipe_valid;
