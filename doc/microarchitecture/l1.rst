@@ -253,7 +253,9 @@ system-acquire marker to each slice and waits for the eight acknowledgments.
 It is then answered and flash-invalidates as above. One such acquire is served
 at a time. The response port keeps the slot of the acquire whose round runs,
 and a held offer steps aside whenever another slot of its kind is ready, in the
-same way as an offer that waits for the fault record register. Fills and
+same way as an offer that waits for the fault record register. A held target
+steps aside only after its line buffer read has finished, so a row of held
+targets does not restart the read in every cycle. Fills and
 acknowledgments of other warps therefore go on while the round runs, and the
 held slot is offered again in its round-robin turn. Another SYS-scope acquire
 that becomes ready is held the same way until the running round has been
