@@ -249,14 +249,35 @@ Space
 ~~~~~
 
 Space is counted in flits per tenant. Each tenant owns a minimum of two flits
-and the other sixteen are shared, so one tenant can hold at most eighteen.
+and the other sixteen are shared. A tenant's use of the shared pool is limited
+by its cap (see below), so one tenant can hold at most two flits plus its cap.
 ``space_ok[t]`` is registered and is high when tenant *t* can reserve two more
-flits from its own minimum and the shared pool, and the pending write queue
-(below) holds at most three flits. The second condition bounds the queue, and
-it can hold a reservation back for a few cycles while writes catch up. A
-reserve is counted at once. A flit is released when it is read out, and
-``m_space_freed[t]`` pulses in the next cycle for each released flit of tenant
-*t*.
+flits from its own minimum and from the shared pool within its cap, and the
+pending write queue (below) holds at most three flits. The second condition
+bounds the queue, and it can hold a reservation back for a few cycles while
+writes catch up. A reserve is counted at once. A flit is released when it is
+read out, and ``m_space_freed[t]`` pulses in the next cycle for each released
+flit of tenant *t*.
+
+The reservation comes late in the cycle from the commit decision of the slice.
+The next value of every flag is therefore formed from registers for each case
+(no reserve, a reserve of one or two flits by the tenant itself, a reserve by
+another tenant that takes zero, one or two shared flits), and the reservation
+only selects among them.
+
+The cap keeps a tenant whose responses cannot leave from starving the others.
+While one tenant holds everything it may, every other tenant *j* must keep the
+flits that its weight share needs over a release loop of 16 cycles, which is
+``ceil(16 * w_j / W)`` flits with ``w_j`` its weight and ``W`` the sum of the
+eight weights. Two of those are its own minimum. The cap of tenant *t* is
+therefore the sixteen shared flits less the sum over the other tenants of
+``max(0, ceil(16 * w_j / W) - 2)``, and zero if that sum exceeds sixteen.
+It is computed without a divide, by counting the multiples ``n * W``
+(``n`` = 2 to 15) below ``16 * w_j``, in three register stages from
+``cfg_weight``. The weights change only at an apply, so the three cycles of
+delay are not visible. With the reset weights (sixteen for every tenant) every
+need is two flits and the cap is the whole pool. A cap lowered while a tenant
+holds more than it allows only stops that tenant's new reservations.
 
 Writes
 ~~~~~~

@@ -18,12 +18,15 @@ module wbl_slice_egress_chk (
     input wire [                1:0] bank_read,
     input wire [                1:0] bank_write,
     input wire [                3:0] pending_count_next,
-    input wire [                5:0] shared_reg
+    input wire [                5:0] shared_reg,
+    input wire [                5:0] used_reg          [`WBL_NUM_TENANT],
+    input wire [                5:0] cap_reg           [`WBL_NUM_TENANT]
 );
 
   localparam int TENANTS = `WBL_NUM_TENANT;
   localparam int PENDING = 8;
   localparam int SHARED = 16;
+  localparam int MIN_SHARE = 2;
 
   int unreserved[TENANTS];
   logic [`WBL_SM_W-1:0] grant_dst_d1;
@@ -60,6 +63,17 @@ module wbl_slice_egress_chk (
   a_shared_bound :
   assert property (@(posedge clk) disable iff (!rst_n) shared_reg <= SHARED)
   else $error("egress: shared pool over-used");
+
+  for (genvar t = 0; t < TENANTS; t++) begin : g_cap
+    wire [5:0] used = used_reg[t];
+    wire [5:0] cap = cap_reg[t];
+
+    // a cap lowered by a weight change is only kept from growing
+    a_share_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        used > MIN_SHARE + cap |-> used <= $past(used))
+    else $error("egress: tenant %0d grew to %0d flits, above its cap", t, used);
+  end
 
   a_grant_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) s_grant_valid |-> m_nonempty[s_grant_dst])
@@ -106,5 +120,7 @@ bind wbl_slice_egress wbl_slice_egress_chk u_wbl_slice_egress_chk (
     .bank_read         (bank_read),
     .bank_write        (bank_write),
     .pending_count_next(pending_count_next),
-    .shared_reg        (shared_reg)
+    .shared_reg        (shared_reg),
+    .used_reg          (used_reg),
+    .cap_reg           (cap_reg)
 );

@@ -1436,6 +1436,51 @@ task automatic t_perf_hit_tput();
   if (rate < 0.85) fail($sformatf("hit throughput %0.3f flits per cycle, below 0.85", rate));
 endtask
 
+// tenant 0 fills the egress toward two SMs that take no flits while tenant 1, with the
+// largest weight share, streams hits beside it
+task automatic t_egress_share();
+  longint first = -1;
+  longint last = 0;
+  int base;
+  int flits;
+  int held;
+  int sum;
+  real rate;
+  real share;
+  cfg_weight <= {{6{8'd1}}, 8'd16, 8'd16};
+  for (int i = 0; i < 8; i++) begin
+    load(0, ll(200 + i, 5));
+    load(1, ll(210 + i, 5));
+  end
+  drain();
+
+  grant_block = 16'h0003;
+  for (int i = 0; i < 16; i++) load(0, ll(200 + (i % 8), 5));
+  wait_cycles(400);
+  held = int'(u_slice.u_egress.used_reg[0]);
+  $display("FIGURE slice_egress_aggressor_flits %0d", held);
+
+  base  = env.done_log.size();
+  flits = env.rsp_flits;
+  for (int n = 0; n < 400; n++) load(1, ll(210 + (n % 8), 5));
+  while (env.done_log.size() - base < 400) @(posedge clk);
+  for (int i = base; i < env.done_log.size(); i++) begin
+    if (first < 0 || env.done_log[i].t_done < first) first = env.done_log[i].t_done;
+    if (env.done_log[i].t_done > last) last = env.done_log[i].t_done;
+  end
+  rate = real'(env.rsp_flits - flits - 2) / real'(last - first);
+  sum  = 0;
+  for (int t = 0; t < NT; t++) sum += int'(cfg_weight[t*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]);
+  share = real'(cfg_weight[1*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]) / real'(sum);
+  $display("FIGURE slice_egress_victim_flits_per_cycle %0.3f (weight share %0.3f)", rate, share);
+  grant_block = '0;
+  drain();
+  cfg_weight <= {8{8'd16}};
+  if (rate < share)
+    fail($sformatf("tenant 1 receives %0.3f flits per cycle beside a full egress, below its weight share %0.3f",
+                   rate, share));
+endtask
+
 task automatic t_perf_miss_bw();
   longint first = -1;
   longint last = 0;
@@ -1511,6 +1556,7 @@ task automatic run_test(input string name);
     "perf_hit_latency": t_perf_hit_latency();
     "perf_hit_tput": t_perf_hit_tput();
     "perf_miss_bw": t_perf_miss_bw();
+    "egress_share": t_egress_share();
     default: $fatal(1, "TEST FAILED: unknown test %s", name);
   endcase
   if (name != "reset_mid" && name != "reset_mid_walk") check_event_counts();

@@ -209,6 +209,8 @@ slice_model model;
   int grant_pct = 100;
   bit grant_hold = 0;
   bit grant_hold_q = 0;
+  logic [15:0] grant_block = '0;
+  logic [15:0] grant_block_q = '0;
   int grant_rr = 0;
   logic [3:0] grant_dst_pipe[2];
   bit grant_valid_pipe[2];
@@ -332,7 +334,7 @@ slice_model model;
     s_egress_grant_dst   = 0;
     if (rst_n && grant_allow && !grant_hold_q) begin
       for (int k = 15; k >= 0; k--) begin
-        if (m_egress_nonempty[(grant_rr+k)%16] === 1'b1) begin
+        if (m_egress_nonempty[(grant_rr+k)%16] === 1'b1 && !grant_block_q[(grant_rr+k)%16]) begin
           s_egress_grant_valid = 1;
           s_egress_grant_dst   = 4'((grant_rr + k) % 16);
         end
@@ -348,6 +350,7 @@ slice_model model;
     end else begin
       grant_allow <= ($urandom_range(99) < grant_pct);
       grant_hold_q <= grant_hold;
+      grant_block_q <= grant_block;
       if (env.trace && s_egress_grant_valid)
         $display("[%0d] grant dst %0d nonempty %b", cycle + 1, s_egress_grant_dst, m_egress_nonempty);
       if (s_egress_grant_valid) grant_rr <= (int'(s_egress_grant_dst) + 1) % 16;

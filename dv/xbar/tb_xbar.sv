@@ -137,6 +137,7 @@ module tb_xbar;
     wbl_slice_egress u_egress (
         .clk             (clk),
         .rst_n           (rst_n),
+        .cfg_weight      (cfg_weight),
         .space_ok        (space_ok[s]),
         .s_reserve_valid (reserve_valid[s]),
         .s_reserve_tenant(reserve_tenant[s]),

@@ -387,6 +387,7 @@ module wbl_slice (
   wbl_slice_egress u_egress (
       .clk             (clk),
       .rst_n           (rst_n),
+      .cfg_weight      (cfg_weight),
       .space_ok        (egress_space_ok),
       .s_reserve_valid (reserve_valid),
       .s_reserve_tenant(reserve_tenant),

@@ -3,6 +3,7 @@
 module wbl_slice_egress (
     input  wire                       clk,
     input  wire                       rst_n,
+    input  wire [`WBL_NUM_TENANT*`WBL_WEIGHT_W-1:0] cfg_weight,
     output wire [`WBL_NUM_TENANT-1:0] space_ok,
     input  wire                       s_reserve_valid,
     input  wire [  `WBL_TENANT_W-1:0] s_reserve_tenant,
@@ -30,6 +31,10 @@ module wbl_slice_egress (
   localparam COUNT_W = ENTRY_W + 1;
   localparam [COUNT_W-1:0] MIN_SHARE = 6'd2;
   localparam [COUNT_W-1:0] SHARED = 6'd16;
+  localparam WEIGHT_W = `WBL_WEIGHT_W;
+  localparam SUM_W = WEIGHT_W + 3;
+  localparam PRODUCT_W = SUM_W + 5;
+  localparam EXTRA_W = 4;
   localparam PENDING = 8;
   localparam PENDING_PTR_W = 3;
   localparam PENDING_COUNT_W = 4;
@@ -44,6 +49,15 @@ module wbl_slice_egress (
   reg     [        TENANTS-1:0] space_ok_reg;
   reg     [        TENANTS-1:0] space_ok_next;
   reg     [        TENANTS-1:0] freed_reg;
+
+  // share cap, from the weights
+  reg     [       WEIGHT_W-1:0] weight_reg         [0:TENANTS-1];
+  reg     [          SUM_W-1:0] weight_sum_reg;
+  reg     [        EXTRA_W-1:0] extra_reg          [0:TENANTS-1];
+  reg     [        COUNT_W-1:0] cap_reg            [0:TENANTS-1];
+  reg     [          SUM_W-1:0] weight_sum;
+  reg     [        EXTRA_W-1:0] extra_next         [0:TENANTS-1];
+  reg     [        COUNT_W:0] kept               [0:TENANTS-1];
 
   // free rows and destination queues
   reg     [           ROWS-1:0] free_reg           [        0:1];
@@ -99,9 +113,14 @@ module wbl_slice_egress (
   wire    [  PENDING_PTR_W-1:0] pending_second;
   wire    [  PENDING_PTR_W-1:0] pending_write;
   reg     [        TENANTS-1:0] freed_next;
-  reg     [        COUNT_W-1:0] own_left;
-  reg     [        COUNT_W-1:0] over_now;
-  reg     [        COUNT_W-1:0] over_new;
+  reg     [        COUNT_W-1:0] used_left          [0:TENANTS-1];
+  reg     [        COUNT_W-1:0] over_left          [0:TENANTS-1];
+  reg     [        COUNT_W-1:0] shared_left;
+  reg     [                1:0] grow               [0:TENANTS-1][1:2];
+  reg     [                1:0] grow_other;
+  reg                           ok_none            [0:TENANTS-1];
+  reg                           ok_self            [0:TENANTS-1][1:2];
+  reg                           ok_other           [0:TENANTS-1][0:2];
   reg     [           DSTS-1:0] nonempty;
   reg     [      `WBL_SM_W-1:0] dst;
 
@@ -254,28 +273,137 @@ module wbl_slice_egress (
     end
   end
 
+  // A tenant's hold on the shared pool is capped so that, while it holds all it may, every
+  // other tenant keeps the flits that its weight share needs over a 16-cycle release loop, that
+  // is ceil(16 * weight / sum of weights) flits, of which two are its own.
+  always @(*) begin : b_step_cap
+    integer j;
+    integer n;
+    reg [PRODUCT_W-1:0] scaled;
+
+    weight_sum = {SUM_W{1'b0}};
+    for (j = 0; j < TENANTS; j = j + 1) begin
+      weight_sum = weight_sum + {3'd0, cfg_weight[j*WEIGHT_W+:WEIGHT_W]};
+    end
+    for (j = 0; j < TENANTS; j = j + 1) begin
+      scaled = {{(PRODUCT_W - WEIGHT_W - 4) {1'b0}}, weight_reg[j], 4'd0};
+      extra_next[j] = {EXTRA_W{1'b0}};
+      for (n = 2; n < 16; n = n + 1) begin
+        if (scaled > weight_sum_reg * n[4:0]) begin
+          extra_next[j] = extra_next[j] + 1'b1;
+        end
+      end
+    end
+    for (j = 0; j < TENANTS; j = j + 1) begin
+      kept[j] = {(COUNT_W + 1) {1'b0}};
+      for (n = 0; n < TENANTS; n = n + 1) begin
+        if (n != j) begin
+          kept[j] = kept[j] + {3'd0, extra_reg[n]};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_step_cap_reg
+    integer j;
+
+    if (!rst_n) begin
+      weight_sum_reg <= {SUM_W{1'b0}};
+      for (j = 0; j < TENANTS; j = j + 1) begin
+        weight_reg[j] <= {WEIGHT_W{1'b0}};
+        extra_reg[j]  <= {EXTRA_W{1'b0}};
+        cap_reg[j]    <= SHARED;
+      end
+    end else begin
+      weight_sum_reg <= weight_sum;
+      for (j = 0; j < TENANTS; j = j + 1) begin
+        weight_reg[j] <= cfg_weight[j*WEIGHT_W+:WEIGHT_W];
+        extra_reg[j]  <= extra_next[j];
+        cap_reg[j]    <= (kept[j] < {1'b0, SHARED}) ? SHARED - kept[j][COUNT_W-1:0] : {COUNT_W{1'b0}};
+      end
+    end
+  end
+
   // tenant space: own minimum first, then the shared pool
+  function space_fits;
+    input [COUNT_W-1:0] used;
+    input [COUNT_W-1:0] over;
+    input [COUNT_W-1:0] shared;
+    input [COUNT_W-1:0] cap;
+    reg [COUNT_W-1:0] own;
+    reg [COUNT_W-1:0] pool;
+    reg [COUNT_W-1:0] room;
+    begin
+      own = (used < MIN_SHARE) ? MIN_SHARE - used : {COUNT_W{1'b0}};
+      pool = SHARED - shared;
+      room = (over < cap) ? cap - over : {COUNT_W{1'b0}};
+      space_fits = (own + ((room < pool) ? room : pool)) >= 6'd2;
+    end
+  endfunction
+
+  function [COUNT_W-1:0] over_of;
+    input [COUNT_W-1:0] used;
+    begin
+      over_of = (used > MIN_SHARE) ? used - MIN_SHARE : {COUNT_W{1'b0}};
+    end
+  endfunction
+
+  // every outcome of this cycle's reserve is formed from registers, and the reserve only
+  // selects one, because it comes late from the commit decision
   always @(*) begin : b_step_4
     integer k;
+    integer g;
 
-    shared_next = shared_reg;
+    shared_left = shared_reg;
     freed_next  = {TENANTS{1'b0}};
     for (k = 0; k < TENANTS; k = k + 1) begin
-      used_next[k] = used_reg[k];
-      if (s_reserve_valid && (s_reserve_tenant == k[`WBL_TENANT_W-1:0])) begin
-        used_next[k] = used_next[k] + {4'd0, s_reserve_flits};
-      end
+      used_left[k] = used_reg[k];
       if (read_now && (read_owner == k[`WBL_TENANT_W-1:0])) begin
-        used_next[k]  = used_next[k] - 1'b1;
+        used_left[k]  = used_reg[k] - 1'b1;
         freed_next[k] = 1'b1;
+        if (used_reg[k] > MIN_SHARE) begin
+          shared_left = shared_reg - 1'b1;
+        end
       end
-      over_now = (used_reg[k] > MIN_SHARE) ? used_reg[k] - MIN_SHARE : {COUNT_W{1'b0}};
-      over_new = (used_next[k] > MIN_SHARE) ? used_next[k] - MIN_SHARE : {COUNT_W{1'b0}};
-      shared_next = shared_next + over_new - over_now;
+      over_left[k] = over_of(used_left[k]);
+      grow[k][1] = (used_left[k] >= MIN_SHARE) ? 2'd1 : 2'd0;
+      grow[k][2] = (used_left[k] >= MIN_SHARE) ? 2'd2 : (used_left[k] == MIN_SHARE - 1'b1) ? 2'd1 : 2'd0;
     end
+
     for (k = 0; k < TENANTS; k = k + 1) begin
-      own_left = (used_next[k] < MIN_SHARE) ? MIN_SHARE - used_next[k] : {COUNT_W{1'b0}};
-      space_ok_next[k] = ((own_left + SHARED - shared_next) >= 6'd2) && (pending_count_next <= PENDING_OPEN);
+      ok_none[k] = space_fits(used_left[k], over_left[k], shared_left, cap_reg[k]);
+      ok_self[k][1] = space_fits(used_left[k] + 6'd1, over_left[k] + {4'd0, grow[k][1]},
+                                 shared_left + {4'd0, grow[k][1]}, cap_reg[k]);
+      ok_self[k][2] = space_fits(used_left[k] + 6'd2, over_left[k] + {4'd0, grow[k][2]},
+                                 shared_left + {4'd0, grow[k][2]}, cap_reg[k]);
+      for (g = 0; g < 3; g = g + 1) begin
+        ok_other[k][g] = space_fits(used_left[k], over_left[k], shared_left + g[COUNT_W-1:0],
+                                    cap_reg[k]);
+      end
+    end
+
+    // reserve
+    grow_other = s_reserve_flits[1] ? grow[s_reserve_tenant][2] : grow[s_reserve_tenant][1];
+    shared_next = shared_left;
+    for (k = 0; k < TENANTS; k = k + 1) begin
+      used_next[k] = used_left[k];
+      if (s_reserve_valid && (s_reserve_tenant == k[`WBL_TENANT_W-1:0])) begin
+        used_next[k] = used_left[k] + {4'd0, s_reserve_flits};
+      end
+    end
+    if (s_reserve_valid) begin
+      shared_next = shared_left + {4'd0, grow_other};
+    end
+
+    for (k = 0; k < TENANTS; k = k + 1) begin
+      if (!s_reserve_valid) begin
+        space_ok_next[k] = ok_none[k];
+      end else if (s_reserve_tenant == k[`WBL_TENANT_W-1:0]) begin
+        space_ok_next[k] = s_reserve_flits[1] ? ok_self[k][2] : ok_self[k][1];
+      end else begin
+        space_ok_next[k] = ok_other[k][grow_other];
+      end
+      space_ok_next[k] = space_ok_next[k] && (pending_count_next <= PENDING_OPEN);
     end
   end
 
