@@ -1,7 +1,7 @@
 module wbl_l2_resp_chk (
     input wire       clk,
     input wire       rst_n,
-    input wire       s6_write,
+    input wire [3:0] s5_w6_mask,
     input wire [3:0] s5_rd_mask,
     input wire [3:0] s5_wr_mask,
     input wire       m_push_valid,
@@ -13,8 +13,20 @@ module wbl_l2_resp_chk (
     input wire       s6_rsp_valid,
     input wire       s6_amo_valid,
     input wire       amo_write,
-    input wire       amo_rsp_valid
+    input wire       amo_rsp_valid,
+    input wire       amo_ram,
+    input wire [7:0] amo_write_set,
+    input wire [3:0] amo_write_way,
+    input wire [1:0] amo_write_sector,
+    input wire       port_amo,
+    input wire [7:0] port_addr,
+    input wire [15:0] sector_way,
+    input wire [3:0] sector_on
 );
+
+  logic s6_write;
+
+  always @(posedge clk) s6_write <= rst_n && (|s5_w6_mask);
 
   // a store's write in s6 has the data rams alone
   a_store_write_alone :
@@ -30,6 +42,17 @@ module wbl_l2_resp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       amo_write |-> !s6_write && (s5_rd_mask == 4'd0) && (s5_wr_mask == 4'd0))
   else $error("data ram access beside an atomic write-back");
+
+  // the registered ram port foresees the atomic's write slot and its place
+  a_port_amo_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) port_amo == (amo_rsp_valid && amo_ram))
+  else $error("registered ram port missed the atomic write slot");
+
+  a_port_amo_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_write |-> (port_addr == amo_write_set) && (sector_on == (4'd1 << amo_write_sector)) &&
+          (sector_way[4*amo_write_sector+:4] == amo_write_way))
+  else $error("registered ram port names another place than the atomic write");
 
   a_amo_push_alone :
   assert property (@(posedge clk) disable iff (!rst_n) amo_rsp_valid |-> !s6_rsp_valid)
@@ -54,7 +77,7 @@ endmodule
 bind wbl_l2_resp wbl_l2_resp_chk u_wbl_l2_resp_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .s6_write    (s6_write),
+    .s5_w6_mask  (s5_w6_mask),
     .s5_rd_mask  (s5_rd_mask),
     .s5_wr_mask  (s5_wr_mask),
     .m_push_valid(m_push_valid),
@@ -66,5 +89,13 @@ bind wbl_l2_resp wbl_l2_resp_chk u_wbl_l2_resp_chk (
     .s6_rsp_valid (s6_rsp_valid),
     .s6_amo_valid (s6_amo_valid),
     .amo_write    (amo_write),
-    .amo_rsp_valid(amo_rsp_valid)
+    .amo_rsp_valid(amo_rsp_valid),
+    .amo_ram      (u_amo.ram_reg),
+    .amo_write_set(amo_write_set),
+    .amo_write_way(amo_write_way),
+    .amo_write_sector(amo_write_sector),
+    .port_amo     (sector_amo_reg[0]),
+    .port_addr    (port_addr_reg[0]),
+    .sector_way   (sector_way_reg),
+    .sector_on    (sector_on_reg)
 );

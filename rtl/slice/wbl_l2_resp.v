@@ -1,6 +1,8 @@
 `include "wbl_defs.vh"
 
-module wbl_l2_resp (
+module wbl_l2_resp #(
+    parameter RAM_GROUPS = 16
+) (
     input wire clk,
     input wire rst_n,
 
@@ -41,7 +43,7 @@ module wbl_l2_resp (
     // data rams
     output wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_en,
     output wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_we,
-    output wire [                          7:0] ram_addr,
+    output wire [ RAM_GROUPS*8-1:0] ram_addr,
     output wire [           `WBL_LINE_BITS-1:0] ram_wdata,
     output wire [                          3:0] ram_rd_way,
     input  wire [           `WBL_LINE_BITS-1:0] ram_rdata,
@@ -64,11 +66,11 @@ module wbl_l2_resp (
 
   localparam WAYS = `WBL_WAYS_L2;
   localparam HB = `WBL_HALF_BITS;
+  localparam GROUPS = RAM_GROUPS;
 
   // s6 registers
   reg [                  7:0] s6_set;
   reg [                  3:0] s6_way;
-  reg [                  3:0] s6_w6_mask;
   reg [                  3:0] s6_pipe_mask;
   reg [  `WBL_LINE_BYTES-1:0] s6_be;
   reg [   `WBL_LINE_BITS-1:0] s6_data;
@@ -190,22 +192,76 @@ module wbl_l2_resp (
   );
 
   // ram port: the slot after a store never uses the rams, so the s6 write has them alone, and
-  // the five slots after an atomic stay off them, so its write-back has them alone too
-  wire s6_write = |s6_w6_mask;
+  // the five slots after an atomic stay off them, so its write-back has them alone too.
+  // The atomic's sector write comes three cycles after the alu takes its operands, and its
+  // place is held in the atomic unit from then on
+  reg [2:0] amo_slot_pipe;
+  wire amo_slot_next = amo_slot_pipe[2];
+  wire s6_write_next = |s5_w6_mask;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      amo_slot_pipe <= 3'd0;
+    end else begin
+      amo_slot_pipe <= {amo_slot_pipe[1:0], s6_amo_valid && s6_amo_ram};
+    end
+  end
+
+  // the atomic and s6 writes are known a cycle ahead, so their address is registered per group
+  // of macros and their enables per sector. The copies are kept apart, because one shared net to
+  // every macro pin is the path that this register breaks.
+  (* keep *) reg [GROUPS-1:0] port_alt_reg;
+  (* keep *) reg [7:0] port_addr_reg[0:GROUPS-1];
+  (* keep *) reg [`WBL_SECTORS-1:0] sector_alt_reg;
+  (* keep *) reg [`WBL_SECTORS-1:0] sector_amo_reg;
+  (* keep *) reg [`WBL_SECTORS-1:0] sector_on_reg;
+  (* keep *) reg [`WBL_SECTORS*4-1:0] sector_way_reg;
+  (* keep *) reg [`WBL_SECTORS-1:0] data_amo_reg;
+  (* keep *) reg [`WBL_SECTORS-1:0] data_s6_reg;
+
+  integer g;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_alt_reg   <= {GROUPS{1'b0}};
+      sector_alt_reg <= {`WBL_SECTORS{1'b0}};
+      sector_amo_reg <= {`WBL_SECTORS{1'b0}};
+      data_amo_reg   <= {`WBL_SECTORS{1'b0}};
+      data_s6_reg    <= {`WBL_SECTORS{1'b0}};
+    end else begin
+      port_alt_reg   <= {GROUPS{amo_slot_next || s6_write_next}};
+      sector_alt_reg <= {`WBL_SECTORS{amo_slot_next || s6_write_next}};
+      sector_amo_reg <= {`WBL_SECTORS{amo_slot_next}};
+      data_amo_reg   <= {`WBL_SECTORS{amo_slot_next}};
+      data_s6_reg    <= {`WBL_SECTORS{!amo_slot_next && s6_write_next}};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      port_addr_reg[g] <= amo_slot_next ? amo_write_set : s5_set;
+    end
+    for (g = 0; g < `WBL_SECTORS; g = g + 1) begin
+      sector_on_reg[g] <= amo_slot_next ? (amo_write_sector == g[1:0]) : s5_w6_mask[g];
+      sector_way_reg[g*4+:4] <= amo_slot_next ? amo_write_way : s5_way;
+    end
+  end
+
   genvar s, w;
   generate
     for (s = 0; s < `WBL_SECTORS; s = s + 1) begin : g_sector
       for (w = 0; w < WAYS; w = w + 1) begin : g_way
         wire s5_hit = (s5_way == w) && (s5_rd_mask[s] || s5_wr_mask[s]);
-        wire s6_hit = (s6_way == w) && s6_w6_mask[s];
-        wire amo_hit = (amo_write_way == w) && (amo_write_sector == s);
-        assign ram_en[s*WAYS+w] = amo_write ? amo_hit : s6_write ? s6_hit : s5_hit;
-        assign ram_we[s*WAYS+w] = amo_write ? amo_hit : s6_write ? s6_hit : (s5_hit && s5_wr_mask[s]);
+        wire alt_hit = sector_on_reg[s] && (sector_way_reg[s*4+:4] == w) && (!sector_amo_reg[s] || amo_write);
+        assign ram_en[s*WAYS+w] = sector_alt_reg[s] ? alt_hit : s5_hit;
+        assign ram_we[s*WAYS+w] = sector_alt_reg[s] ? alt_hit : (s5_hit && s5_wr_mask[s]);
       end
+      assign ram_wdata[s*256+:256] = data_amo_reg[s] ? amo_write_data :
+                                     data_s6_reg[s] ? merged[s*256+:256] : s5_data[s*256+:256];
+    end
+    for (w = 0; w < GROUPS; w = w + 1) begin : g_group
+      assign ram_addr[w*8+:8] = port_alt_reg[w] ? port_addr_reg[w] : s5_set;
     end
   endgenerate
-  assign ram_addr = amo_write ? amo_write_set : s6_write ? s6_set : s5_set;
-  assign ram_wdata = amo_write ? {`WBL_SECTORS{amo_write_data}} : s6_write ? merged : s5_data;
   assign ram_rd_way = s6_way;
 
   // write-back push in s6, or an atomic's result in a slot its gap left free
@@ -244,13 +300,11 @@ module wbl_l2_resp (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s6_w6_mask <= 4'd0;
       s6_wbb_valid <= 1'b0;
       s6_rsp_valid <= 1'b0;
       s6_amo_valid <= 1'b0;
       s7_valid <= 1'b0;
     end else begin
-      s6_w6_mask <= s5_w6_mask;
       s6_wbb_valid <= s5_wbb_valid;
       s6_rsp_valid <= s5_rsp_valid;
       s6_amo_valid <= s5_amo_valid;
