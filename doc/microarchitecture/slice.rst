@@ -89,7 +89,7 @@ instead of waiting in place.
    * - S3
      - tag-cache data
      - Selects the matching way and its entry. Chooses the victim. Registers the
-       tag-cache tags.
+       tag-cache tags and the check mode of the slot's tenant.
    * - S4
      - commit
      - Decides the outcome and issues every state change (see below).
@@ -633,6 +633,18 @@ Every store pick is followed by a slot that does not touch the data RAMs (a stor
 gap or a tag write slot). The store reads its line in S5 and writes the merged sectors in S6, so the following slot must
 leave the RAMs free in that cycle. A load behind a store to the same line therefore
 reads the stored data.
+
+The data RAM port takes, in priority order, the atomic write-back, the store write
+of S6 and the access of S5. The first two are known a cycle ahead (the atomic's
+write comes three cycles after its operands enter the ALU, and the S6 write is the
+S5 write mask of the cycle before), so their address, way and sector are registered
+in ``wbl_l2_resp`` before the cycle that uses them. The address is registered once
+for each group of four macros (one sector, four ways) and the way and enables once
+per sector, so that no net drives more than four address pins. The S5 address
+comes from the commit stage's own register, and only the select of each group's
+address multiplexer is late. The ALU's write flag now gates the enables of the
+write slot alone, because a compare-swap that fails must not write. No cycle is
+added to any access.
 
 Squash and wake
 ~~~~~~~~~~~~~~~

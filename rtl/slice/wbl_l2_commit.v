@@ -4,7 +4,6 @@
 module wbl_l2_commit (
     input wire                                   clk,
     input wire                                   rst_n,
-    input wire [`WBL_NUM_TENANT*`WBL_MODE_W-1:0] cfg_check_mode,
     input wire                                   maint_op,
     output wire                                  m_maint_result_valid,
     output wire [                    `L2R_W-1:0] m_maint_result,
@@ -28,6 +27,7 @@ module wbl_l2_commit (
     input wire                        s4_tag_cache_alloc_ok,
     input wire [`WBL_LINE_ATAG_W-1:0] s4_tag_cache_tags,
     input wire                        s4_sys,
+    input wire [     `WBL_MODE_W-1:0] s4_mode,
     input wire                        s4_tag_cache_stale,
     input wire                        s4_tag_cache_same,
 
@@ -303,8 +303,9 @@ module wbl_l2_commit (
   wire [`L2M_ID_W-1:0] drain_tag_alloc_id;
   wire drain_rearm_valid;
 
+  // the mode was selected for the slot's tenant in s3, so every tenant's copy carries it
   wbl_l2_commit_pick u_pick (
-      .cfg_check_mode         (cfg_check_mode),
+      .cfg_check_mode         ({TN{s4_mode}}),
       .maint_op               (maint_op),
       .s4_header              (s4_header),
       .s4_be                  (s4_be),

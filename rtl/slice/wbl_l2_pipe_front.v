@@ -10,6 +10,7 @@ module wbl_l2_pipe_front (
     input wire [`WBL_NUM_TENANT*`WBL_WAYS_L2-1:0] cfg_way_mask,
     input wire [ `WBL_NUM_TENANT*`WBL_LINE_W-1:0] cfg_sys_base,
     input wire [ `WBL_NUM_TENANT*`WBL_LINE_W-1:0] cfg_sys_limit,
+    input wire [ `WBL_NUM_TENANT*`WBL_MODE_W-1:0] cfg_check_mode,
 
     // ingress pick
     input  wire                       s_pick_valid,
@@ -125,6 +126,7 @@ module wbl_l2_pipe_front (
     output reg                        s4_tc_alloc_ok,
     output reg [`WBL_LINE_ATAG_W-1:0] s4_tc_tags,
     output reg                        s4_sys,
+    output reg [       `WBL_MODE_W-1:0] s4_mode,
     output reg                        s4_tc_stale,
     output reg                        s4_tc_same,
     output reg [                15:0] s4_old_ways
@@ -503,6 +505,10 @@ module wbl_l2_pipe_front (
   wire [3:0] s3_mpick = (|(s3_msel & ~s3_mpend)) ? s3_mfree : s3_mway;
   wire [3:0] s3_way = s3_maint ? s3_mpick : s3_hway;
 
+  // check mode of the tenant that the slot carries into s4
+  wire [2:0] s3_owner = s3_entries[s3_mpick*EW+`L2E_OWNER_LSB+:3];
+  wire [2:0] s4_tenant_next = s3_maint ? s3_owner : s3_tenant;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_hdr <= {HW{1'b0}};
@@ -543,7 +549,7 @@ module wbl_l2_pipe_front (
       end
       // a maintenance slot takes the owner and address of the way it works on
       if (s3_maint) begin
-        s4_hdr[`L2H_TENANT_LSB+:3] <= s3_entries[s3_mpick*EW+`L2E_OWNER_LSB+:3];
+        s4_hdr[`L2H_TENANT_LSB+:3] <= s3_owner;
         s4_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W] <= {
           s3_entries[s3_mpick*EW+`L2E_TAG_LSB+:`L2E_TAG_W], s3_local[7:0]
         };
@@ -579,6 +585,7 @@ module wbl_l2_pipe_front (
     s4_data <= s3_data;
     s4_mid <= s4_mid_alloc ? b_alloc_id : s4_mid_early;
     s4_sys <= s3_sys;
+    s4_mode <= cfg_check_mode[s4_tenant_next*`WBL_MODE_W+:`WBL_MODE_W];
     s4_tc_stale <= s3_tc_stale || s3_tcmark;
     s3_tc_stale <= s2_tcmark;
     s3_tc_same <= s2_tcsame;

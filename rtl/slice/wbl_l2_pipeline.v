@@ -133,6 +133,7 @@ module wbl_l2_pipeline (
   localparam NUM_TENANT = `WBL_NUM_TENANT;
   localparam LOCAL_LINE_W = `WBL_LOCAL_LINE_W;
   localparam MSHR_ID_W = `L2M_ID_W;
+  localparam RAM_GROUPS = 16;
 
   // host probe
   wire                                 probe_slot_valid;
@@ -272,6 +273,7 @@ module wbl_l2_pipeline (
   wire                                 s4_tag_cache_alloc_ok;
   wire [                         15:0] s4_tag_cache_tags;
   wire                                 s4_sys;
+  wire [                  `WBL_MODE_W-1:0] s4_mode;
   wire                                 s4_tag_cache_stale;
   wire                                 s4_tag_cache_same;
 
@@ -312,7 +314,7 @@ module wbl_l2_pipeline (
   // data rams
   wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_en;
   wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_we;
-  wire [                          7:0] ram_addr;
+  wire [     RAM_GROUPS*8-1:0] ram_addr;
   wire [           `WBL_LINE_BITS-1:0] ram_wdata;
   wire [                          3:0] ram_rd_way;
   wire [           `WBL_LINE_BITS-1:0] ram_rdata;
@@ -342,6 +344,7 @@ module wbl_l2_pipeline (
       .cfg_way_mask   (cfg_way_mask),
       .cfg_sys_base   (cfg_sys_base),
       .cfg_sys_limit  (cfg_sys_limit),
+      .cfg_check_mode (cfg_check_mode),
       .s_pick_valid   (s_pick_valid),
       .s_pick_ready   (s_pick_ready),
       .s_pick_tenant  (s_pick_tenant),
@@ -434,15 +437,23 @@ module wbl_l2_pipeline (
       .s4_tc_alloc_ok (s4_tag_cache_alloc_ok),
       .s4_tc_tags     (s4_tag_cache_tags),
       .s4_sys         (s4_sys),
+      .s4_mode        (s4_mode),
       .s4_tc_stale    (s4_tag_cache_stale),
       .s4_tc_same     (s4_tag_cache_same),
       .s4_old_ways    (s4_old_ways)
   );
 
+  // quotas change only at an apply, so the mshr takes them from a register
+  reg [`WBL_NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota_reg;
+
+  always @(posedge clk) begin
+    cfg_quota_reg <= cfg_quota;
+  end
+
   wbl_l2_mshr u_mshr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg_quota        (cfg_quota),
+      .cfg_quota        (cfg_quota_reg),
       .lookup_valid     (lookup_valid),
       .lookup_local     (lookup_local),
       .match_hit        (match_hit),
@@ -545,7 +556,6 @@ module wbl_l2_pipeline (
   wbl_l2_commit u_commit (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .cfg_check_mode         (cfg_check_mode),
       .maint_op               (maint_op),
       .m_maint_result_valid   (maint_result_valid),
       .m_maint_result         (maint_result),
@@ -567,6 +577,7 @@ module wbl_l2_pipeline (
       .s4_tag_cache_alloc_ok  (s4_tag_cache_alloc_ok),
       .s4_tag_cache_tags      (s4_tag_cache_tags),
       .s4_sys                 (s4_sys),
+      .s4_mode                (s4_mode),
       .s4_tag_cache_stale     (s4_tag_cache_stale),
       .s4_tag_cache_same      (s4_tag_cache_same),
       .query_id               (query_id),
@@ -738,7 +749,9 @@ module wbl_l2_pipeline (
       .m_clear_ways      (clear_ways)
   );
 
-  wbl_l2_resp u_resp (
+  wbl_l2_resp #(
+      .RAM_GROUPS(RAM_GROUPS)
+  ) u_resp (
       .clk              (clk),
       .rst_n            (rst_n),
       .s5_set           (s5_set),
@@ -792,7 +805,9 @@ module wbl_l2_pipeline (
       .m_push_flit1     (m_push_flit1)
   );
 
-  wbl_l2_data u_data (
+  wbl_l2_data #(
+      .RAM_GROUPS(RAM_GROUPS)
+  ) u_data (
       .clk   (clk),
       .en    (ram_en),
       .we    (ram_we),
