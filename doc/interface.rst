@@ -422,6 +422,26 @@ An unloaded load that hits in the L1 is answered six cycles after its
 handshake. An unloaded GPU-scope load that misses the L1 and hits the L2 is
 answered within 36 cycles.
 
+Response share
+~~~~~~~~~~~~~~
+
+Each slice holds up to 32 response flits that wait for the response crossbar.
+Every tenant owns two of them, and the other sixteen are shared. A tenant whose
+responses are not taken can fill the shared pool, and every other tenant then
+keeps only its own two flits. A slice answers such a tenant at about 0.15 flit
+per cycle, which is below the weight share of any tenant whose weight is more
+than about a seventh of the sum of the eight weights.
+
+The shared use of each tenant is therefore capped. With ``w`` the weight of a
+tenant and ``W`` the sum of the eight weights, a tenant needs
+``ceil(16 * w / W)`` flits to be answered at its weight share of one flit per
+cycle, and the cap of tenant ``t`` is sixteen less the sum, over the other
+tenants, of ``max(0, ceil(16 * w / W) - 2)``, but not below zero. While one
+tenant holds all it may, every other tenant keeps at least its own need and is
+answered at its weight share or more. With equal weights every need is two
+flits, and the cap is the whole pool. The cap follows a weight change within
+three cycles of the apply.
+
 Tag checks
 ----------
 

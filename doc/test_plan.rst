@@ -60,6 +60,17 @@ Invariants
        size.
      - slice unit test ``mshr_reserved``, ``inv_mshr_reserved`` and the
        pipeline model
+   * - A tenant whose responses are not taken leaves every other tenant the
+       egress flits of its weight share.
+     - ``wbl_slice_egress_chk`` asserts that no tenant's flits grow beyond its
+       two own flits and its cap. In ``egress_share`` tenants 0 and 1 have
+       weight 16 and the others weight 1. Tenant 0 fills the egress of the
+       slice toward its two SMs, whose grants are withheld, and tenant 1 then
+       streams 400 full-line hits. Tenant 1 must receive at least its weight
+       share (16/38 = 0.421 flit per cycle), and received 1.000 with tenant 0
+       holding 12 flits.
+     - slice unit test ``egress_share``; a copy without the cap failed it
+       with tenant 0 holding 18 flits and tenant 1 at 0.154 flit per cycle
    * - The target head that commit reads is the head of the queried MSHR.
      - The head is registered a cycle ahead of its use. ``wbl_l2_mshr_chk``
        asserts that it equals the head slot of the queried MSHR's target list
