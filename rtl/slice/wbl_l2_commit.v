@@ -11,6 +11,8 @@ module wbl_l2_commit (
     // slot at commit
     input wire [          `L2H_W-1:0] s4_header,
     input wire [ `WBL_LINE_BYTES-1:0] s4_be,
+    input wire [                 3:0] s4_be_sectors,
+    input wire [                 3:0] s4_full_sectors,
     input wire [  `WBL_LINE_BITS-1:0] s4_data,
     input wire                        s4_stale,
     input wire                        s4_mshr_stale,
@@ -308,7 +310,8 @@ module wbl_l2_commit (
       .cfg_check_mode         ({TN{s4_mode}}),
       .maint_op               (maint_op),
       .s4_header              (s4_header),
-      .s4_be                  (s4_be),
+      .s4_be_sectors          (s4_be_sectors),
+      .s4_full_sectors        (s4_full_sectors),
       .s4_stale               (s4_stale),
       .s4_mshr_stale          (s4_mshr_stale),
       .s4_present             (s4_present),

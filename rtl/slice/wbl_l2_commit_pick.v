@@ -9,7 +9,8 @@ module wbl_l2_commit_pick (
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [          `L2H_W-1:0] s4_header,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ `WBL_LINE_BYTES-1:0] s4_be,
+    input wire [                 3:0] s4_be_sectors,
+    input wire [                 3:0] s4_full_sectors,
     input wire                        s4_stale,
     input wire                        s4_mshr_stale,
     input wire                        s4_present,
@@ -152,17 +153,10 @@ module wbl_l2_commit_pick (
   wire [3:0] victim_dirty = s4_victim_entry[`L2E_DIRTY_LSB+:4];
   wire [`WBL_LOCAL_LINE_W-1:0] victim_local = {s4_victim_entry[`L2E_TAG_LSB+:`L2E_TAG_W], set};
 
-  // byte enables per sector
-  reg [3:0] be_sectors;
-  reg [3:0] full_sectors;
-  integer k;
+  // byte enables per sector, reduced in s3
+  wire [3:0] be_sectors = s4_be_sectors;
+  wire [3:0] full_sectors = s4_full_sectors;
   integer j;
-  always @(*) begin
-    for (k = 0; k < 4; k = k + 1) begin
-      be_sectors[k]   = |s4_be[32*k+:32];
-      full_sectors[k] = &s4_be[32*k+:32];
-    end
-  end
 
   // line and mshr conditions
   wire acquire_check = (sem == `WBL_SEM_ACQUIRE) && (scope != `WBL_SCOPE_CTA) && check_on;

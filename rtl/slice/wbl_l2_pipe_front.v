@@ -108,6 +108,8 @@ module wbl_l2_pipe_front (
     // slot at commit
     output reg [          `L2H_W-1:0] s4_hdr,
     output reg [ `WBL_LINE_BYTES-1:0] s4_be,
+    output reg [                 3:0] s4_be_sectors,
+    output reg [                 3:0] s4_full_sectors,
     output reg [  `WBL_LINE_BITS-1:0] s4_data,
     output reg                        s4_stale,
     output reg                        s4_mstale,
@@ -203,6 +205,17 @@ module wbl_l2_pipe_front (
   wire [2:0] tq_next_tenant[0:1];
 
   genvar bk;
+
+  // byte enables per sector, for the commit decision
+  generate
+    for (bk = 0; bk < 4; bk = bk + 1) begin : g_be_sector
+      always @(posedge clk) begin
+        s4_be_sectors[bk]   <= |s3_be[32*bk+:32];
+        s4_full_sectors[bk] <= &s3_be[32*bk+:32];
+      end
+    end
+  endgenerate
+
   generate
     for (bk = 0; bk < 2; bk = bk + 1) begin : g_tq
       localparam [0:0] BANK = bk;

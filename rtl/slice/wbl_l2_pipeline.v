@@ -274,6 +274,8 @@ module wbl_l2_pipeline (
   wire [                         15:0] s4_tag_cache_tags;
   wire                                 s4_sys;
   wire [                  `WBL_MODE_W-1:0] s4_mode;
+  wire [                                3:0] s4_be_sectors;
+  wire [                                3:0] s4_full_sectors;
   wire                                 s4_tag_cache_stale;
   wire                                 s4_tag_cache_same;
 
@@ -419,6 +421,8 @@ module wbl_l2_pipeline (
       .s_tcl_tags     (s_tag_lookup_tags),
       .s4_hdr         (s4_header),
       .s4_be          (s4_be),
+      .s4_be_sectors  (s4_be_sectors),
+      .s4_full_sectors(s4_full_sectors),
       .s4_data        (s4_data),
       .s4_stale       (s4_stale),
       .s4_mstale      (s4_mshr_stale),
@@ -561,6 +565,8 @@ module wbl_l2_pipeline (
       .m_maint_result         (maint_result),
       .s4_header              (s4_header),
       .s4_be                  (s4_be),
+      .s4_be_sectors          (s4_be_sectors),
+      .s4_full_sectors        (s4_full_sectors),
       .s4_data                (s4_data),
       .s4_stale               (s4_stale),
       .s4_mshr_stale          (s4_mshr_stale),
