@@ -400,9 +400,10 @@ are registered with the flags. On its own ``wbl_wbb_space`` went from -409.6 ps
 register-to-register slack) to +553.3 ps, with 702.7 ps on the flag outputs
 (depth 11). The whole slice has not been synthesized again with this change.
 The same structure, a reservation at commit that reaches a registered space flag
-through a sum over the tenants, is still present in the egress buffer
-(``wbl_slice_egress``), and the MSHR query from ``u_front/s4_mid`` still ends in
-the commit decision in the same cycle.
+through a sum over the tenants, was present in the egress buffer
+(``wbl_slice_egress``) and has been changed in the same way (see `Slice pipeline
+paths`_). The MSHR query from ``u_front/s4_mid`` still ends in the commit decision
+in the same cycle.
 
 The same target on a later main, run as the first step of ``make synth``, gave
 589,664 cells and 152 macros, failing by 1,266.7 ps on 24,065 endpoints with the
@@ -426,8 +427,8 @@ then queried for the paths from the other two failing start points:
 The AXI manager now registers the fill flag and the bank it writes with the R
 beat, turns the slot number of the read and offer grants into an or of the
 granted numbers, and takes the offer half and the slot updates from the one-hot
-grant. Nothing was changed for the ALU path. Neither has been synthesized
-again.
+grant. The ALU path is described under `Slice pipeline paths`_. Neither has been
+synthesized again as part of the whole slice.
 
 The ``pnr`` target was run on ``wbl_slice_ingress`` with ``NUM_CORES=3``.
 Floorplan, macro placement, pin placement and placement finished in 14 minutes.
@@ -667,9 +668,9 @@ each with the 30 percent port budget, hide the paths between its modules.
      - Slack (ps)
      - Measured by
    * - ``wbl_l2_commit``
-     - 9,961
+     - 8,889
      - 0
-     - -46.7
+     - -40.0
      - ``make -C syn synth DESIGN=wbl_l2_commit NUM_CORES=2``
    * - ``wbl_wbb_space``
      - 2,104
@@ -682,9 +683,9 @@ each with the 30 percent port budget, hide the paths between its modules.
      - -313.7
      - ``make -C syn synth DESIGN=wbl_l2_mshr NUM_CORES=2``
 
-Every failing path of ``wbl_l2_commit`` (44 endpoints, 63 before it was split
+Every failing path of ``wbl_l2_commit`` (42 endpoints, 63 before it was split
 into its pick and drain decisions) runs from an input to an output, from the slot
-fields at commit (``s4_present``, ``s4_be``, ``s4_header``) to the tag write
+fields at commit (``s4_present``, ``s4_header``) to the tag write
 request (``tag_write_entry``) or the channel wake (``m_wake``), and is timed
 against 40 percent of the period. Inside the slice the slot fields come from registers of
 ``wbl_l2_pipe_front`` and the tag write is registered there, so whether the
@@ -713,6 +714,125 @@ per entry, so the drain offer (``d_amo``, ``d_tenant``) and the answered
 tenant's ``parked_reg`` count take one 96-way selection instead of two. This
 version has not been synthesized, so the figure of the path is still the
 -313.7 ps of the first attempt.
+
+Slice pipeline paths
+~~~~~~~~~~~~~~~~~~~~
+
+Three paths of the whole-slice run were changed in the RTL of the pipeline and the
+egress, and each changed module was synthesized alone before and after. Before is
+the main of that day, after is the branch head. Each row was measured by
+``make -C syn synth DESIGN=<module> NUM_CORES=2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 10 12 36
+
+   * - Module
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Worst path
+   * - ``wbl_slice_egress``, before
+     - 45,068
+     - 6
+     - +2.3
+     - ``s_grant_dst`` to ``queued_reg`` (depth 27)
+   * - ``wbl_slice_egress``, space flags split
+     - 45,814
+     - 6
+     - +127.6
+     - ``s_grant_dst`` to ``head_reg`` (depth 24)
+   * - ``wbl_slice_egress``, with the share cap
+     - 51,138
+     - 6
+     - -37.9
+     - ``s_grant_dst`` to ``link_reg`` (depth 26)
+   * - ``wbl_l2_commit``, before
+     - 10,073
+     - 0
+     - -54.7
+     - ``s4_header`` (tenant) to ``tag_write_entry`` (depth 15)
+   * - ``wbl_l2_commit``, mode selected in S3
+     - 10,235
+     - 0
+     - -88.1
+     - ``s4_be`` to ``tag_write_entry`` (depth 17)
+   * - ``wbl_l2_commit``, sector enables reduced in S3
+     - 8,889
+     - 0
+     - -40.0
+     - ``s4_header`` (tenant) to ``tag_write_ways`` (depth 16)
+   * - ``wbl_l2_pipe_front``, before
+     - 19,519
+     - 0
+     - +305.5
+     - ``b_local`` to ``s4_mid_alloc`` (depth 9)
+   * - ``wbl_l2_pipe_front``, after
+     - 19,064
+     - 0
+     - +305.5
+     - ``b_local`` to ``s4_mid_alloc`` (depth 9)
+   * - ``wbl_l2_resp``, before
+     - 32,154
+     - 0
+     - +439.3
+     - ``s5_way`` to ``ram_en`` (depth 7)
+   * - ``wbl_l2_resp``, after
+     - 32,900
+     - 0
+     - +462.1
+     - ``s5_way`` to ``ram_en`` (depth 6)
+   * - ``wbl_l2_data``, before
+     - 30,902
+     - 64
+     - +141.4
+     - ``addr`` to the address pins of the macros (depth 0)
+
+Egress space flag
+  In the whole slice ``cfg_quota`` and ``cfg_check_mode`` reached
+  ``space_ok_reg`` of the egress through the commit decision and the reservation
+  (-517.6 ps). The egress now forms every outcome of the cycle's reservation from
+  registers and lets the reservation select one (Crossbar, Slice egress),
+  so a reservation passes a few multiplexers before the flag register. The
+  configuration terms on the way are registered: the check mode is selected for
+  the slot's tenant in S3 and registered into S4 (``s4_mode``), the quotas enter
+  the MSHRs through a register of ``wbl_l2_pipeline``, and the share cap comes
+  from the weights through three registers. Alone the unit did not fail on the
+  reservation, because its inputs carry only the port budget. With the cap it
+  fails by 37.9 ps on 200 endpoints, all from the grant input through the head
+  and link registers of the destination queues. That path was not changed and
+  had +2.3 ps before, so it is marginal against the input budget, and the 5,300
+  cells of the cap moved its mapping. It was not worked on further.
+
+Data RAM address
+  The ALU's write flag selected the address of the one multiplexer that drove all
+  64 data macros (-737.6 ps in the whole slice). The address of the atomic and S6
+  writes is now registered a cycle ahead, once for each group of four macros, and
+  the way and enables once per sector (L2 slice, Hazards, squashes and
+  bypasses). Every address
+  net drives four macro pins, and the write flag only gates the enables of its
+  sector. The unit figures of ``wbl_l2_resp`` and ``wbl_l2_data`` do not show the
+  gain, because alone their RAM pins are ports with the output budget. The whole
+  slice has not been synthesized again.
+
+Commit decision
+  ``wbl_l2_commit`` fails alone on paths from the slot fields to the tag write
+  request, timed against 40 percent of the period. The first attempt selected the
+  check mode in S3, which moved the worst path to the byte enables and made it
+  worse after mapping. The second reduces the byte enables to the sector masks
+  ``s4_be_sectors`` and ``s4_full_sectors`` in S3, which gives -40.0 ps on 42
+  endpoints, the worst again from the tenant field, now to the tag write ways.
+  After these two attempts the path is left failing with this figure. Inside the
+  slice the slot fields come from registers and the tag write is registered
+  after the port, so the 40 percent budget of the unit run is the only reason
+  it fails, and whether it fails in the slice has not been measured.
+
+  The MSHR query from ``u_front/s4_mid`` through the commit decision into the
+  write-back space flag was not changed. Its flag end was already registered in
+  ``wbl_wbb_space``, and the query itself is a combinational read of the MSHR
+  entry that S4 names. Registering it a stage earlier needs the MSHR to correct
+  the read for the commit of the same cycle, as was done for the target head, in
+  ``wbl_l2_mshr``.
 
 Register arrays
 ~~~~~~~~~~~~~~~

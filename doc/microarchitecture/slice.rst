@@ -89,7 +89,8 @@ instead of waiting in place.
    * - S3
      - tag-cache data
      - Selects the matching way and its entry. Chooses the victim. Registers the
-       tag-cache tags and the check mode of the slot's tenant.
+       tag-cache tags, the check mode of the slot's tenant and the byte enables
+       reduced per sector.
    * - S4
      - commit
      - Decides the outcome and issues every state change (see below).
