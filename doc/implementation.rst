@@ -787,6 +787,11 @@ the main of that day, after is the branch head. Each row was measured by
      - 64
      - +141.4
      - ``addr`` to the address pins of the macros (depth 0)
+   * - ``wbl_l2_data``, after
+     - 30,902
+     - 64
+     - +360.9
+     - ``rd_way`` to ``rdata`` (depth 9), the address pins +909.1 or more
 
 Egress space flag
   In the whole slice ``cfg_quota`` and ``cfg_check_mode`` reached
@@ -811,9 +816,11 @@ Data RAM address
   the way and enables once per sector (L2 slice, Hazards, squashes and
   bypasses). Every address
   net drives four macro pins, and the write flag only gates the enables of its
-  sector. The unit figures of ``wbl_l2_resp`` and ``wbl_l2_data`` do not show the
-  gain, because alone their RAM pins are ports with the output budget. The whole
-  slice has not been synthesized again.
+  sector. Alone, ``wbl_l2_data`` had its worst path from one address input to the
+  64 macros it drove (+141.4 ps), and no address path is among its worst after
+  the change. ``wbl_l2_resp`` alone does not show the gain, because its RAM pins
+  are ports with the output budget. The whole slice has not been synthesized
+  again.
 
 Commit decision
   ``wbl_l2_commit`` fails alone on paths from the slot fields to the tag write
