@@ -52,7 +52,7 @@ ifneq ($(filter $(DESIGN_NAME),$(WBL_HIER_UNITS)),)
   export SYNTH_HIERARCHICAL ?= 1
 endif
 
-# memory macros behind wbl_ram_sp, per unit; a unit not listed gets all four
+# memory macros behind wbl_ram_sp and wbl_rf_1r1w, per unit; a unit not listed gets them all
 WBL_MACROS_wbl_slice_ingress   = fakeram7_64x256
 WBL_MACROS_wbl_l1              = fakeram7_256x256 fakeram7_256x32 fakeram7_64x256
 WBL_MACROS_wbl_l1_tags         = fakeram7_256x32
@@ -70,7 +70,9 @@ WBL_MACROS_wbl_l1_ack          =
 WBL_MACROS_wbl_l1_out          =
 WBL_MACROS_wbl_l1_rsp          =
 WBL_MACROS_wbl_tenant_mgr      =
-WBL_ALL_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39
+WBL_MACROS_wbl_l2_mshr         = fakeregfile_64x64
+WBL_ALL_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
+                 fakeregfile_64x64
 ifeq ($(origin WBL_MACROS_$(DESIGN_NAME)),undefined)
   WBL_MACROS ?= $(WBL_ALL_MACROS)
 else

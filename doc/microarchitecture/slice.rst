@@ -558,6 +558,15 @@ without allocation, because such a line stays in the buffer until its last targe
 answered and would otherwise hold up the fills of other tenants. When a line is
 complete its MSHR offers an install slot.
 
+The fill buffer data is kept in a register file with one read and one write port
+(``wbl_rf_1r1w``, eight rows of 1,024 bits with a write enable per half). A beat
+writes its half while another line is read. The read port follows the line of the
+drain slot being offered, and it returns the line one cycle later. A drain slot
+that carries fill data is therefore offered only when its line was read in the
+cycle before while it was already complete, which costs one cycle each time the
+offered line changes. A complete line is never written, so the data read stays
+valid while the slot waits.
+
 Line reads are offered on ``s_rd`` from a register that is chosen again every
 cycle: the lowest MSHR with a read pending whose tenant has fill-buffer space in
 the memory side (``m_rd_space_ok``). A read that is refused is therefore not held,

@@ -1,7 +1,9 @@
 `include "wbl_defs.vh"
 `include "wbl_l2_fields.vh"
 
-module wbl_l2_mshr (
+module wbl_l2_mshr #(
+    parameter N = `L2M_N
+) (
     input wire                                    clk,
     input wire                                    rst_n,
     input wire [`WBL_NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota,
@@ -120,7 +122,6 @@ module wbl_l2_mshr (
     output wire                       tag_done_event
 );
 
-  localparam N = `L2M_N;
   localparam IDW = `L2M_ID_W;
   localparam TN = `WBL_NUM_TENANT;
   localparam LLW = `WBL_LOCAL_LINE_W;
@@ -161,21 +162,20 @@ module wbl_l2_mshr (
   localparam FB = 8;
   localparam FB_W = 3;
   localparam FB_NOALLOC = 2;
-  reg     [            FB-1:0] fb_collect_reg;
-  reg     [            FB-1:0] fb_full_reg;
-  reg     [           IDW-1:0] fb_id_reg      [0:FB-1];
-  reg     [            FB-1:0] fb_err_reg;
-  reg     [`WBL_LINE_BITS-1:0] fb_data_reg    [0:FB-1];
+  reg     [ FB-1:0] fb_collect_reg;
+  reg     [ FB-1:0] fb_full_reg;
+  reg     [IDW-1:0] fb_id_reg      [0:FB-1];
+  reg     [ FB-1:0] fb_err_reg;
 
   // line match
-  reg     [             N-1:0] match_reg;
-  integer                      i;
-  integer                      i0;
-  integer                      i1;
-  integer                      i2;
-  integer                      i3;
-  integer                      i4;
-  integer                      i5;
+  reg     [  N-1:0] match_reg;
+  integer           i;
+  integer           i0;
+  integer           i1;
+  integer           i2;
+  integer           i3;
+  integer           i4;
+  integer           i5;
   always @(posedge clk) begin
     if (!rst_n) begin
       match_reg <= {N{1'b0}};
@@ -379,14 +379,30 @@ module wbl_l2_mshr (
       end
     end
   end
-  assign d_valid = d_is_inst || (|ans_live);
+
+  // a line is offered once its buffer was read in the cycle before, while it was already full
+  reg  [          FB_W-1:0] fb_rd_entry_reg;
+  reg                       fb_rd_full_reg;
+  wire [`WBL_LINE_BITS-1:0] fb_rd_data;
+  wire                      d_data_ready = fb_rd_full_reg && (fb_rd_entry_reg == d_fb_entry);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fb_rd_full_reg <= 1'b0;
+    end else begin
+      fb_rd_full_reg <= fb_full_reg[d_fb_entry];
+    end
+    fb_rd_entry_reg <= d_fb_entry;
+  end
+
+  assign d_valid = (d_is_inst || (|ans_live)) && (!d_fb_owner || d_data_ready);
   assign d_kind = d_is_inst ? `L2K_INSTALL : `L2K_ANSWER;
   assign d_amo = !d_is_inst && head_amo[d_sel];
   assign d_id = d_sel;
   assign d_tenant = (d_is_inst || (count_reg[d_sel] == 3'd0)) ? tenant_reg[d_sel] : d_head_tenant;
   assign d_local = local_reg[d_sel];
   assign d_with_data = d_fb_owner;
-  assign d_data = fb_data_reg[d_fb_entry];
+  assign d_data = fb_rd_data;
 
   // a drain slot that will likely free its entry at commit, four cycles ahead
   assign free_soon = d_take && (d_is_inst ? (count_reg[d_sel] <= 3'd1) : (count_reg[d_sel] == 3'd1));
@@ -493,14 +509,33 @@ module wbl_l2_mshr (
     for (e3 = 0; e3 < FB; e3 = e3 + 1) begin
       if (fill_fire && fb_take[e3]) begin
         fb_id_reg[e3] <= s_fill_id;
-        if (s_fill_half) begin
-          fb_data_reg[e3][`WBL_HALF_BITS+:`WBL_HALF_BITS] <= s_fill_data;
-        end else begin
-          fb_data_reg[e3][0+:`WBL_HALF_BITS] <= s_fill_data;
-        end
       end
     end
   end
+
+  // fill buffer data, written by half lines and read as whole lines
+  reg [FB_W-1:0] fb_wr_entry;
+  integer e5;
+  always @(*) begin
+    fb_wr_entry = {FB_W{1'b0}};
+    for (e5 = 0; e5 < FB; e5 = e5 + 1) begin
+      fb_wr_entry = fb_wr_entry | ({FB_W{fb_take[e5]}} & e5[FB_W-1:0]);
+    end
+  end
+
+  wbl_rf_1r1w #(
+      .DEPTH (FB),
+      .WIDTH (`WBL_LINE_BITS),
+      .GROUPS(2)
+  ) u_fb_data (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(d_fb_entry),
+      .rd_data(fb_rd_data),
+      .wr_en  ({fill_fire && s_fill_half, fill_fire && !s_fill_half}),
+      .wr_addr(fb_wr_entry),
+      .wr_data({s_fill_data, s_fill_data})
+  );
 
   assign tag_done_event = s_tcf_valid;
 
