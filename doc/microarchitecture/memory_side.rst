@@ -175,6 +175,11 @@ on ``s_rd_tenant`` and registered state only. ``m_rd_space_ok`` gives the same
 condition per tenant, so that the pipeline can present a read of a tenant that can
 take one. The pipeline may change the read it presents while ``s_rd_ready`` is low.
 
+The counts are kept per tenant, and the shared use is a running count that changes
+by at most one in a cycle. A line freed by the last taken beat of its read is counted
+in the cycle after the take. The counts therefore never show less use than the
+buffer has, and a read that they accept always finds a free line.
+
 The data is kept in two ``wbl_ram_sp`` banks of 76 words of 512 bits. A line lives in
 the bank given by its index parity, half *h* at word ``{index[6:1], h}``. Lines are
 given out alternately from the two banks, and a beat is read for the pipeline only
@@ -203,6 +208,11 @@ The arbiter chooses in three priority classes:
 #. Half 1 of a read whose half 0 has been taken.
 #. Beats of lines whose last offer was not refused.
 #. Beats of lines whose last offer was refused.
+
+The requests of the three classes are formed from the next state of every line and
+registered, so the arbiter starts from flops and the request it sees in a cycle is
+the request of that cycle's state. The slot number of the grant is an OR tree per
+bit over the one-hot grant.
 
 The first class keeps a line that the pipeline has started moving, because the
 pipeline can refuse every other first beat until that line is complete. A buffered

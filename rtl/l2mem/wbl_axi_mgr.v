@@ -187,13 +187,18 @@ module wbl_axi_mgr (
       .grant  (read_grant)
   );
 
-  // slot number of the one-hot grant, as an or of the granted numbers rather than a priority chain
+  // slot number of a one-hot grant, one or-tree per bit over the slots with that bit set
+  reg [SLOTS-1:0] slot_bit_mask[0:SLOT_W-1];
+
   always @(*) begin : b_step_2
     integer i;
+    integer b;
 
-    read_slot = {SLOT_W{1'b0}};
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      read_slot = read_slot | ({SLOT_W{read_grant[i]}} & i[SLOT_W-1:0]);
+    for (b = 0; b < SLOT_W; b = b + 1) begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_bit_mask[b][i] = i[b];
+      end
+      read_slot[b] = |(read_grant & slot_bit_mask[b]);
     end
   end
 
@@ -224,6 +229,8 @@ module wbl_axi_mgr (
   // offer selection at the head of its longest path
   wire r_beat_fill = m_axi_rvalid && m_axi_rready && !m_axi_rid[`WBL_AXI_ID_W-1];
   wire r_beat_odd = slot_of_id_reg[m_axi_rid[ID_W-1:0]][0];
+  wire r_write_even_next = rst_n && r_beat_fill && !r_beat_odd;
+  wire r_write_odd_next = rst_n && r_beat_fill && r_beat_odd;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -236,8 +243,8 @@ module wbl_axi_mgr (
       rready_reg       <= 1'b1;
       r_valid_reg      <= m_axi_rvalid && m_axi_rready;
       r_fill_reg       <= r_beat_fill;
-      r_write_even_reg <= r_beat_fill && !r_beat_odd;
-      r_write_odd_reg  <= r_beat_fill && r_beat_odd;
+      r_write_even_reg <= r_write_even_next;
+      r_write_odd_reg  <= r_write_odd_next;
     end
   end
 
@@ -287,6 +294,11 @@ module wbl_axi_mgr (
   reg  [ SLOTS-1:0] first_waiting;
   wire [ SLOTS-1:0] preferred;
   wire [ SLOTS-1:0] offer_req;
+  reg  [ SLOTS-1:0] offer_req_reg;
+  reg  [ SLOTS-1:0] first_waiting_reg;
+  reg               selectable_any_reg;
+  reg               preferred_any_reg;
+  reg               continuing_any_reg;
   reg  [ SLOTS-1:0] refused_reg;
   reg  [ SLOTS-1:0] refused_next;
   wire [ SLOTS-1:0] offer_grant;
@@ -307,28 +319,47 @@ module wbl_axi_mgr (
   assign take   = out0_valid_reg && m_fill_ready;
   assign refuse = out0_valid_reg && !m_fill_ready;
 
+  // The requests are formed from the next state of every slot and registered, so the
+  // round robin starts from a flop. They equal the requests of the current state.
   always @(*) begin : b_step_3
     integer i;
 
     for (i = 0; i < SLOTS; i = i + 1) begin
-      first_waiting[i] = slot_arrived_reg[i][0] && !slot_queued_reg[i][0] && !slot_done_reg[i][0];
-      selectable[i] = slot_busy_reg[i]
-          && !(i[0] ? r_write_odd_reg : r_write_even_reg)
+      first_waiting[i] = slot_arrived_next[i][0] && !slot_queued_next[i][0]
+          && !slot_done_next[i][0];
+      selectable[i] = slot_busy_next[i]
+          && !(i[0] ? r_write_odd_next : r_write_even_next)
           && (first_waiting[i]
-              || (slot_arrived_reg[i][1] && !slot_queued_reg[i][1] && !slot_done_reg[i][1]
-                  && (!slot_halves_reg[i][0] || slot_queued_reg[i][0]
-                      || slot_done_reg[i][0])));
-      continuing[i] = selectable[i] && slot_done_reg[i][0] && slot_halves_reg[i][1];
+              || (slot_arrived_next[i][1] && !slot_queued_next[i][1] && !slot_done_next[i][1]
+                  && (!slot_halves_reg[i][0] || slot_queued_next[i][0]
+                      || slot_done_next[i][0])));
+      continuing[i] = selectable[i] && slot_done_next[i][0] && slot_halves_reg[i][1];
     end
   end
 
   // the second beat of a half-taken read goes first, because the pipeline may refuse every
   // other first beat until that line is complete; a slot whose fill was refused is offered
   // again only when no other fill is waiting
-  assign preferred = selectable & ~refused_reg;
+  assign preferred = selectable & ~refused_next;
   assign offer_req = (|continuing) ? continuing : ((|preferred) ? preferred : selectable);
 
-  assign offer_read = (|selectable) && !refuse && !direct
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_req_reg      <= {SLOTS{1'b0}};
+      first_waiting_reg  <= {SLOTS{1'b0}};
+      selectable_any_reg <= 1'b0;
+      preferred_any_reg  <= 1'b0;
+      continuing_any_reg <= 1'b0;
+    end else begin
+      offer_req_reg      <= offer_req;
+      first_waiting_reg  <= first_waiting;
+      selectable_any_reg <= |selectable;
+      preferred_any_reg  <= |preferred;
+      continuing_any_reg <= |continuing;
+    end
+  end
+
+  assign offer_read = selectable_any_reg && !refuse && !direct
       && ({1'b0, out0_valid_reg} + {1'b0, read_valid_reg} - {1'b0, take} < 2'd2);
 
   wbl_rr_arb #(
@@ -336,21 +367,20 @@ module wbl_axi_mgr (
   ) u_offer_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (offer_req),
+      .req    (offer_req_reg),
       .advance(offer_read),
       .grant  (offer_grant)
   );
 
   always @(*) begin : b_step_4
-    integer i;
+    integer b;
 
-    offer_slot = {SLOT_W{1'b0}};
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      offer_slot = offer_slot | ({SLOT_W{offer_grant[i]}} & i[SLOT_W-1:0]);
+    for (b = 0; b < SLOT_W; b = b + 1) begin
+      offer_slot[b] = |(offer_grant & slot_bit_mask[b]);
     end
   end
 
-  assign offer_half = !(|(offer_grant & first_waiting));
+  assign offer_half = !(|(offer_grant & first_waiting_reg));
 
   // fill buffer banks, bank = slot parity, word = {slot / 2, half}
   wire [DATA_W-1:0] bank_rdata[0:1];
@@ -383,8 +413,8 @@ module wbl_axi_mgr (
 
   assign in_order = !r_half || !slot_halves_reg[r_slot][0] || slot_queued_reg[r_slot][0]
       || slot_done_reg[r_slot][0];
-  assign direct = r_fill && in_order && !(|preferred) && !(|continuing) && !read_valid_reg
-      && (!out0_valid_reg || take);
+  assign direct = r_fill && in_order && !preferred_any_reg && !continuing_any_reg
+      && !read_valid_reg && (!out0_valid_reg || take);
 
   // a refused offer moves out and the read behind it moves up, unless that read is the
   // second beat of the same line
@@ -540,20 +570,37 @@ module wbl_axi_mgr (
   end
 
   // space accounting, shared use is every line a tenant holds beyond its reserved one
+  // A freed line is counted a cycle late, which only holds space back, so the count stays off
+  // the slot lookup of the taken offer.
+  reg                     release_valid_reg;
+  reg [`WBL_TENANT_W-1:0] release_tenant_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid_reg <= 1'b0;
+    end else begin
+      release_valid_reg <= slot_free;
+    end
+    release_tenant_reg <= free_tenant;
+  end
+
+  wire release_same = rd_take && release_valid_reg && (s_rd_tenant == release_tenant_reg);
+  wire shared_up = rd_take && !release_same && (fill_count_reg[s_rd_tenant] != {CNT_W{1'b0}});
+  wire shared_down = release_valid_reg && !release_same
+      && (fill_count_reg[release_tenant_reg] > 7'd1);
+
   always @(*) begin : b_step_7
     integer i;
 
-    shared_next = {CNT_W{1'b0}};
+    shared_next = shared_reg + {{(CNT_W - 1) {1'b0}}, shared_up}
+        - {{(CNT_W - 1) {1'b0}}, shared_down};
     for (i = 0; i < TENANTS; i = i + 1) begin
       fill_count_next[i] = fill_count_reg[i];
       if (rd_take && (s_rd_tenant == i[`WBL_TENANT_W-1:0])) begin
         fill_count_next[i] = fill_count_next[i] + 1'b1;
       end
-      if (slot_free && (free_tenant == i[`WBL_TENANT_W-1:0])) begin
+      if (release_valid_reg && (release_tenant_reg == i[`WBL_TENANT_W-1:0])) begin
         fill_count_next[i] = fill_count_next[i] - 1'b1;
-      end
-      if (fill_count_next[i] > 7'd1) begin
-        shared_next = shared_next + fill_count_next[i] - 7'd1;
       end
     end
   end
