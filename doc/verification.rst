@@ -733,6 +733,46 @@ assertion, ``a_quiet_after_reset`` in ``wbl_l2_wake_chk``, bound into every
 slice of the slice, smoke and top-level simulations. It holds because the
 pipeline takes no slot until the 256-cycle tag walk after reset has ended.
 
+MSHR proofs
+~~~~~~~~~~~
+
+Two properties of the MSHR file are proved on ``wbl_l2_mshr`` alone with 34
+entries (``N``), the 32 reserved entries and two shared ones. Each has its own
+harness in ``dv/formal/`` and runs with ``sby -f`` from that folder. Every
+input is free in every cycle except for the assumptions listed, and reset is
+asserted in the first cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Proof
+     - Assumption
+     - Result
+   * - ``mshr_line.sby``: no two valid MSHRs hold the same line
+     - An allocation comes with ``a_ok``, for the line that the lookup of the
+       cycle before missed, and not for the line allocated in the cycle before.
+       Lines take 64 values, more than there are entries. Entries are freed
+       only by ``c_free``, which may name any entry in any cycle and so gives
+       every sequence of frees that answers and installs can make.
+     - Unbounded, by k-induction at depth 4, for a pair of entries chosen
+       freely at reset, in 262 s (37 s CPU). With the line match removed on a
+       copy of the module, the proof fails.
+   * - ``mshr_reserve.sby``: a tenant that holds fewer than its four reserved
+       MSHRs gets one when it asks, unless its quota is used up
+     - An allocation comes with ``a_ok``.
+     - Unbounded, by k-induction at depth 4, with the helper assertion that a
+       valid reserved MSHR belongs to its own tenant. With ``a_ok`` made to
+       ignore the reserved entries on a copy of the module, the base case fails
+       at step 7.
+
+The line proof observes the harness's own record of lookups and allocations,
+so it covers the match logic as well as the allocation. Both properties are
+also concurrent assertions run in every simulation that contains the slice:
+``a_line_unique`` in ``wbl_l2_mshr_chk`` and ``a_reserve_held`` in
+``wbl_mshr_reserve_chk``, which counts the valid MSHRs of the asking tenant
+rather than its ``owned_reg``.
+
 CI time
 ~~~~~~~
 

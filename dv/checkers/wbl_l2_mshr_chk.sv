@@ -52,6 +52,23 @@ module wbl_l2_mshr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) c_alloc_valid && !free_now |-> same_line == 96'd0)
   else $error("second mshr for line %h", c_alloc_local);
 
+  // no two live entries hold one line
+  logic line_twice;
+  always_comb begin
+    line_twice = 1'b0;
+    for (int i = 0; i < 96; i++) begin
+      for (int j = i + 1; j < 96; j++) begin
+        if (valid_reg[i] && valid_reg[j] && (local_reg[i] == local_reg[j])) begin
+          line_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_line_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_twice)
+  else $error("two live mshrs hold one line");
+
   // target slots
   a_park_room :
   assert property (@(posedge clk) disable iff (!rst_n)

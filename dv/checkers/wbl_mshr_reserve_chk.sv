@@ -20,6 +20,22 @@ module wbl_mshr_reserve_chk #(
       (owned_reg[a_tenant] < 7'd4) && (owned_reg[a_tenant] < a_quota) |-> a_ok)
   else $error("tenant %0d holds %0d mshrs and cannot allocate", a_tenant, owned_reg[a_tenant]);
 
+  // the same, counted over the live entries rather than the tenant's own count
+  logic [6:0] held;
+  always_comb begin
+    held = 7'd0;
+    for (int i = 0; i < N; i++) begin
+      if (valid_reg[i] && (tenant_reg[i] == a_tenant)) begin
+        held = held + 7'd1;
+      end
+    end
+  end
+
+  a_reserve_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held < 7'd4) && (owned_reg[a_tenant] < a_quota) |-> a_ok)
+  else $error("tenant %0d holds %0d live mshrs and cannot allocate", a_tenant, held);
+
   // a reserved entry only ever belongs to its own tenant
   for (genvar i = 0; i < 32; i++) begin : g_reserved
     a_reserved_owner :
