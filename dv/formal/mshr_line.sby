@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -I . wbl_rf_1r1w.v wbl_l2_mshr.v wbl_l2_mshr_line_harness.sv --top wbl_l2_mshr_line_harness
+read_slang -I . wbl_rf_1r1w.v wbl_first_set.v wbl_l2_mshr.v wbl_l2_mshr_line_harness.sv --top wbl_l2_mshr_line_harness
 prep -flatten -top wbl_l2_mshr_line_harness
 memory_map
 opt -fast
@@ -15,5 +15,6 @@ opt -fast
 ../../rtl/include/wbl_defs.vh
 ../../rtl/slice/wbl_l2_fields.vh
 ../../rtl/lib/wbl_rf_1r1w.v
+../../rtl/lib/wbl_first_set.v
 ../../rtl/slice/wbl_l2_mshr.v
 wbl_l2_mshr_line_harness.sv

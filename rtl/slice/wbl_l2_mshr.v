@@ -171,10 +171,7 @@ module wbl_l2_mshr #(
   reg     [  N-1:0] match_reg;
   integer           i;
   integer           i0;
-  integer           i1;
-  integer           i2;
   integer           i3;
-  integer           i4;
   integer           i5;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -186,17 +183,14 @@ module wbl_l2_mshr #(
     end
   end
 
-  reg [IDW-1:0] match_enc;
-  always @(*) begin
-    match_enc = {IDW{1'b0}};
-    for (i1 = N - 1; i1 >= 0; i1 = i1 - 1) begin
-      if (match_reg[i1]) begin
-        match_enc = i1[IDW-1:0];
-      end
-    end
-  end
-  assign match_hit = |match_reg;
-  assign match_id = match_enc;
+  wbl_first_set #(
+      .N(N),
+      .W(IDW)
+  ) u_match_enc (
+      .bits (match_reg),
+      .any  (match_hit),
+      .index(match_id)
+  );
 
   // live query
   assign q_valid = valid_reg[q_id];
@@ -270,18 +264,18 @@ module wbl_l2_mshr #(
     end
   endgenerate
 
-  reg [IDW-1:0] shared_enc;
-  reg           shared_any;
-  always @(*) begin
-    shared_enc = {IDW{1'b0}};
-    shared_any = 1'b0;
-    for (i2 = N - 1; i2 >= `L2M_RSV; i2 = i2 - 1) begin
-      if (!valid_reg[i2]) begin
-        shared_enc = i2[IDW-1:0];
-        shared_any = 1'b1;
-      end
-    end
-  end
+  wire [IDW-1:0] shared_offset;
+  wire           shared_any;
+  wire [IDW-1:0] shared_enc = shared_any ? shared_offset + `L2M_RSV : {IDW{1'b0}};
+
+  wbl_first_set #(
+      .N(N - `L2M_RSV),
+      .W(IDW)
+  ) u_shared_enc (
+      .bits (~valid_reg[N-1:`L2M_RSV]),
+      .any  (shared_any),
+      .index(shared_offset)
+  );
 
   reg [1:0] rsv_enc;
   always @(*) begin
@@ -348,22 +342,29 @@ module wbl_l2_mshr #(
 
   wire [  N-1:0] inst_live = inst_cand_reg & ~inflight_reg & valid_reg & ~installed_reg;
   wire [  N-1:0] ans_live = ans_cand_reg & ~inflight_reg & valid_reg;
-  reg  [IDW-1:0] inst_enc;
-  reg  [IDW-1:0] ans_enc;
-  always @(*) begin
-    inst_enc = {IDW{1'b0}};
-    ans_enc  = {IDW{1'b0}};
-    for (i4 = N - 1; i4 >= 0; i4 = i4 - 1) begin
-      if (inst_live[i4]) begin
-        inst_enc = i4[IDW-1:0];
-      end
-      if (ans_live[i4]) begin
-        ans_enc = i4[IDW-1:0];
-      end
-    end
-  end
+  wire [IDW-1:0] inst_enc;
+  wire [IDW-1:0] ans_enc;
+  wire           d_is_inst;
+  wire           ans_any;
 
-  wire               d_is_inst = |inst_live;
+  wbl_first_set #(
+      .N(N),
+      .W(IDW)
+  ) u_inst_enc (
+      .bits (inst_live),
+      .any  (d_is_inst),
+      .index(inst_enc)
+  );
+
+  wbl_first_set #(
+      .N(N),
+      .W(IDW)
+  ) u_ans_enc (
+      .bits (ans_live),
+      .any  (ans_any),
+      .index(ans_enc)
+  );
+
   wire    [ IDW-1:0] d_sel = d_is_inst ? inst_enc : ans_enc;
   wire    [     2:0] d_head_tenant = head_tenant[d_sel];
   reg                d_fb_owner;
@@ -395,7 +396,7 @@ module wbl_l2_mshr #(
     fb_rd_entry_reg <= d_fb_entry;
   end
 
-  assign d_valid = (d_is_inst || (|ans_live)) && (!d_fb_owner || d_data_ready);
+  assign d_valid = (d_is_inst || ans_any) && (!d_fb_owner || d_data_ready);
   assign d_kind = d_is_inst ? `L2K_INSTALL : `L2K_ANSWER;
   assign d_amo = !d_is_inst && head_amo[d_sel];
   assign d_id = d_sel;
@@ -418,25 +419,29 @@ module wbl_l2_mshr #(
   reg [IDW-1:0] rd_id_reg;
   wire rd_fire = rd_valid_reg && m_rd_ready;
   reg [N-1:0] rd_cand;
-  reg [IDW-1:0] rd_enc;
+  wire [IDW-1:0] rd_enc;
+  wire rd_any;
   always @(*) begin
     for (i5 = 0; i5 < N; i5 = i5 + 1) begin
       rd_cand[i5] = rd_pend_reg[i5] && rd_space_ok[tenant_reg[i5]] && !(rd_fire && (rd_id_reg == i5[IDW-1:0]));
     end
-    rd_enc = {IDW{1'b0}};
-    for (i5 = N - 1; i5 >= 0; i5 = i5 - 1) begin
-      if (rd_cand[i5]) begin
-        rd_enc = i5[IDW-1:0];
-      end
-    end
   end
+
+  wbl_first_set #(
+      .N(N),
+      .W(IDW)
+  ) u_rd_enc (
+      .bits (rd_cand),
+      .any  (rd_any),
+      .index(rd_enc)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_valid_reg <= 1'b0;
       rd_id_reg <= {IDW{1'b0}};
     end else begin
-      rd_valid_reg <= |rd_cand;
+      rd_valid_reg <= rd_any;
       rd_id_reg <= rd_enc;
     end
   end
