@@ -570,6 +570,19 @@ follows the fills and copies of its own entry. Its 2,048 bits of slot fields
 stay in registers, because they are below the RAM limit and the table is
 written by the pipeline and read by the response arbiter in the same cycle.
 
+MSHR fill buffers
+~~~~~~~~~~~~~~~~~
+
+The eight fill buffers of ``wbl_l2_mshr`` were 8,192 bits of flops, written by
+half lines while another line is read. They are now one ``wbl_rf_1r1w``
+register file of 8 x 1,024 bits with a write enable per half, which maps to
+sixteen ``fakeregfile_64x64`` macros (one read and one write port, eight of
+their 64 rows used). ``make -C syn synth-arrays DESIGN=wbl_l2_mshr`` then lists
+only ``tgt_reg``. The read port follows the line of the offered drain slot, so
+a slot with fill data is offered one cycle after its line is chosen (L2 slice,
+Miss handling). With this change
+``slice/perf_miss_bw`` gave 26.31 GB/s.
+
 Crossbar stages
 ~~~~~~~~~~~~~~~
 
@@ -681,6 +694,16 @@ each with the 30 percent port budget, hide the paths between its modules.
      - 0
      - -313.7
      - ``make -C syn synth DESIGN=wbl_l2_mshr NUM_CORES=2``
+   * - ``wbl_axi_mgr``, before
+     - 59,040
+     - 4
+     - -416.6
+     - ``make -C syn synth DESIGN=wbl_axi_mgr NUM_CORES=2``
+   * - ``wbl_axi_mgr``, requests registered
+     - 60,387
+     - 4
+     - +156.5
+     - ``make -C syn synth DESIGN=wbl_axi_mgr NUM_CORES=2``
 
 Every failing path of ``wbl_l2_commit`` (44 endpoints, 63 before it was split
 into its pick and drain decisions) runs from an input to an output, from the slot
@@ -713,6 +736,31 @@ per entry, so the drain offer (``d_amo``, ``d_tenant``) and the answered
 tenant's ``parked_reg`` count take one 96-way selection instead of two. This
 version has not been synthesized, so the figure of the path is still the
 -313.7 ps of the first attempt.
+
+``wbl_axi_mgr`` failed on 58 endpoints before its change. The worst path
+(depth 34) ran from ``s_rd_tenant`` through the space counts to ``shared_reg``,
+the worst register path (-97.2 ps, depth 37) from ``out0_slot_reg`` through the
+slot lookup of the taken offer to the same register, and the offer round-robin
+failed into its own pointer (-15.4 ps) and into ``slot_queued_reg`` (-8.2 ps).
+The shared use is now a running count, a freed line enters the counts a cycle
+after the take, and the offer requests are registered from the next slot state
+(Memory side, Offering fills). The unit then meets timing with
++156.5 ps, worst from ``m_axi_rid`` through the bank of the arriving beat into
+``offer_req_reg`` (depth 21). Its register paths have +492.2 ps. The whole
+slice has not been synthesized with this change. With it, ``l2mem/miss_bw``
+gave 26.45 GB/s and ``l2mem/wb_bw`` 26.99 GB/s, and every l2mem test passed.
+``wbl_l2_mem`` was not synthesized before or after.
+
+The lowest-entry choices of ``wbl_l2_mshr`` (the line match, the shared entry for an
+allocation, the install and answer drain slots and the line read) were priority
+loops over 96 entries, which synthesis keeps as chains. They now go through
+``wbl_first_set``, a tree of pairwise merges of depth seven, which gives the same
+entry. The drain offer ``d_valid`` also waits for the fill buffer read (see
+`MSHR fill buffers`_). ``make -C syn synth DESIGN=wbl_l2_mshr NUM_CORES=2`` was
+started on this version and on the version before it, on a machine loaded with
+other syntheses. Both were stopped in ABC mapping, the earlier version after 64
+minutes there and this one after 25, so no figure was measured for either and
+the module's row keeps the earlier -313.7 ps.
 
 Register arrays
 ~~~~~~~~~~~~~~~
@@ -760,13 +808,6 @@ kept in registers for the reasons given:
      - 10,752
      - The heads of all MSHR target lists are read in parallel every cycle.
    * - ``wbl_slice``
-     - ``u_pipeline.u_mshr.fb_data_reg``
-     - 8
-     - 1024
-     - 8,192
-     - Fill buffers, written by half lines while another buffer is read in the
-       same cycle. Not converted yet.
-   * - ``wbl_slice``
      - ``u_egress.pending_flit_reg``
      - 8
      - 553
@@ -780,8 +821,9 @@ kept in registers for the reasons given:
      - 4,160
      - FIFO pushed and popped in the same cycle.
 
-The two MSHR rows are from ``make synth DESIGN=wbl_l2_mshr`` after the target
-slots grew to 28 bits. The other slice rows were taken from an earlier
+The MSHR row is from ``make synth DESIGN=wbl_l2_mshr`` after the target slots
+grew to 28 bits. The MSHR fill buffers were listed here until they moved into a
+register file (see `MSHR fill buffers`_). The other slice rows were taken from an earlier
 synthesis of ``wbl_slice`` and have not been listed again.
 
 The target table of ``wbl_l1_tgt`` stays in registers. Its 64 slots hold 31

@@ -756,8 +756,8 @@ asserted in the first cycle.
        only by ``c_free``, which may name any entry in any cycle and so gives
        every sequence of frees that answers and installs can make.
      - Unbounded, by k-induction at depth 4, for a pair of entries chosen
-       freely at reset, in 262 s (37 s CPU). With the line match removed on a
-       copy of the module, the proof fails.
+       freely at reset, in 122 s (47 s CPU). With the line match removed on a
+       copy of the module, the base case fails at step 4 (depth 8).
    * - ``mshr_reserve.sby``: a tenant that holds fewer than its four reserved
        MSHRs gets one when it asks, unless its quota is used up
      - An allocation comes with ``a_ok``.
