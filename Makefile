@@ -9,7 +9,7 @@ BUILD        := build
 JOBS         ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all check ci lint test elab model mutants formal synth pnr clean
+.PHONY: all check ci lint test elab model mutants formal synth pnr gates clean
 
 # one unit at a time through the OpenROAD flow (outside CI)
 DESIGN       ?= wbl_slice_ingress
@@ -84,7 +84,7 @@ model: $(addprefix $(BUILD)/model/,$(MODELS))
 
 $(BUILD)/model/%: model/%.m
 	mkdir -p $(BUILD)/model
-	rumur --threads 4 --deadlock-detection stuck --output $@.c $<
+	rumur --threads 2 --deadlock-detection stuck --output $@.c $<
 	cc -O2 -mcx16 -o $@ $@.c -lpthread
 
 mutants:
@@ -108,6 +108,23 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr DESIGN=$(DESIGN)
+
+# reset of a unit's netlist from unknown state in Icarus, with the platform's cell models
+FLOW_HOME    ?= /opt/orfs/flow
+GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_RESULTS  = $(BUILD)/syn/results/asap7/$(DESIGN)/base
+NETLIST      ?= $(GATE_RESULTS)/1_2_yosys.v
+GATE_DIR      = $(BUILD)/gates/$(DESIGN)
+
+gates:
+	@mkdir -p $(GATE_DIR)
+	python3 dv/gates/reset_tb.py --netlist $(NETLIST) --design $(DESIGN) --out $(GATE_DIR)/tb_gates.v
+	@# the cell models use edge paths with ifnone, which Icarus reports and skips
+	iverilog -o $(GATE_DIR)/sim $(GATE_DIR)/tb_gates.v $(NETLIST) $(GATE_CELLS) \
+	  -f rtl/lib/asap7.f 2> $(GATE_DIR)/iverilog.log || { cat $(GATE_DIR)/iverilog.log; exit 1; }
+	vvp -n $(GATE_DIR)/sim | tee $(GATE_DIR)/sim.log
+	@grep -q '^gates: pass' $(GATE_DIR)/sim.log
 
 clean:
 	rm -rf $(BUILD)

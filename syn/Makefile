@@ -60,10 +60,10 @@ whole:
 	$(ORFS) DESIGN=wbl_top run RUN_SCRIPT=$(SYN_DIR)/whole.tcl RUN_LOG_NAME_STEM=1_5_wbl_whole
 	@cat $(BUILD_DIR)/reports/asap7/wbl_top/base/wbl_whole.txt
 
-# through detailed route, for runs outside CI
+# through detailed route, extraction and the final report, for runs outside CI
 pnr:
 	@mkdir -p $(BUILD_DIR)
-	$(ORFS) route
+	$(ORFS) finish
 
 clean-design:
 	rm -rf $(BUILD_DIR)/*/asap7/$(DESIGN)

@@ -109,3 +109,6 @@ export MACRO_PLACE_HALO = 2 2
 
 # the reset exception is lifted once placement has buffered rst_n
 export PRE_CTS_TCL = $(WBL_SYN)/pre_cts.tcl
+
+# per-corner sign-off figures after extraction
+export POST_FINAL_REPORT_TCL = $(WBL_SYN)/signoff.tcl
