@@ -19,12 +19,12 @@ Running the models
 ------------------
 
 Each model is translated and compiled as follows (shown for the message-level
-model, the pipeline model is built the same way with two threads).
+model, the pipeline model is built the same way).
 
 .. code-block:: sh
 
    mkdir -p build/model
-   rumur --threads 4 --deadlock-detection stuck \
+   rumur --threads 2 --deadlock-detection stuck \
      --output build/model/scope_protocol.c model/scope_protocol.m
    cc -O2 -mcx16 -o build/model/scope_protocol build/model/scope_protocol.c -lpthread
    build/model/scope_protocol
@@ -50,7 +50,34 @@ exercised cannot pass unnoticed. With ``BUG`` 0 every cover is reached.
 Results
 -------
 
-Run times are wall-clock on the shared eight-core build machine, which other
+The last run of ``make model`` (rumur 2025.02.02, two threads per model)
+gave the following. Both models found no error and reached every cover.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 18 18
+
+   * - model
+     - states
+     - rules fired
+     - time (s)
+   * - ``scope_protocol.m``
+     - 10,048,503
+     - 37,710,895
+     - 1,298
+   * - ``slice_pipeline.m``
+     - 1,227,969
+     - 2,984,734
+     - 199
+
+The times are the verifiers' own wall-clock figures on the shared eight-core
+machine, whose load average was between 27 and 58 during the run. The whole
+target, both translations and compilations included, used 5 min 34 s of CPU
+time, which is under three minutes of wall-clock time on two free cores, so
+neither model was cut down.
+
+The earlier runs below used four threads for the message-level model. Their
+run times are wall-clock on the shared eight-core build machine, which other
 jobs loaded to between 16 and 27 runnable processes during the runs, so the
 ranges are the lightest and heaviest load seen.
 
@@ -213,6 +240,9 @@ What it leaves out
 
 To finish in under five minutes the model leaves out the following.
 
+* Tenants. Every request belongs to one tenant, so nothing in this model
+  depends on the tenant, and two tenants never share the line.
+
 * Sectors and partial-sector merging. A store at an absent line either
   allocates or is written around, chosen freely.
 * Tag mismatches, check modes, faults and the fault queue. Tags are checked
@@ -294,7 +324,10 @@ What it leaves out
 
 The model leaves out sectors, tags and the tag cache, atomics, markers, egress
 space, the data RAM stages after commit, the tag write queue and store gaps,
-errors and maintenance. The slice design gives a younger pick of the same line
+errors and maintenance. No line is shared between tenants: lines A and B
+belong to tenant 0 and line C to tenant 1, so two tenants only meet in a set
+and in its ways, and never park on each other's MSHR or wait for each other's
+write of one line. The slice design gives a younger pick of the same line
 the MSHR that an older commit allocated (a bypass), where the model squashes
 that pick instead. Both are safe, and the model checks the squash.
 
