@@ -9,7 +9,7 @@ BUILD        := build
 JOBS         ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all check ci lint test elab model mutants formal synth pnr gates clean
+.PHONY: all check ci lint test elab model mutants formal synth pnr gates gates-unit clean
 
 # one unit at a time through the OpenROAD flow (outside CI)
 DESIGN       ?= wbl_slice_ingress
@@ -125,6 +125,11 @@ gates:
 	  -f rtl/lib/asap7.f 2> $(GATE_DIR)/iverilog.log || { cat $(GATE_DIR)/iverilog.log; exit 1; }
 	vvp -n $(GATE_DIR)/sim | tee $(GATE_DIR)/sim.log
 	@grep -q '^gates: pass' $(GATE_DIR)/sim.log
+
+# the unit's own testbench with the netlist in place of its RTL, in Verilator
+gates-unit:
+	python3 dv/gates/unit_test.py --design $(DESIGN) --netlist $(NETLIST) \
+	  --out $(GATE_DIR)/unit --cells $(GATE_CELLS) --jobs 2
 
 clean:
 	rm -rf $(BUILD)

@@ -29,7 +29,8 @@ Target               Action
 ``synth-abstract``   Abstract LEF view of ``DESIGN`` (see `Whole design`_)
 ``whole``            Every block of ``wbl_top``, then the top over their
                      abstracts, then the table of the whole design
-``pnr``              The stock flow through detailed route (``route`` target)
+``pnr``              The stock flow through detailed route and the final
+                     report (``finish`` target), see `Layout`_
 ``clean-design``     Removes the build folders of ``DESIGN``
 ===================  ===========================================================
 
@@ -194,6 +195,9 @@ Setting                     Value and reason
 ``GDS_ALLOW_EMPTY``         ``fake.*``
 ``CORE_UTILIZATION``        40 percent, overridable on the command line
 ``PRE_CTS_TCL``             ``syn/pre_cts.tcl`` (see `Reset`_)
+``POST_FINAL_REPORT_TCL``   ``syn/signoff.tcl``, which writes the routed nets
+                            and the worst setup and hold slack of each corner
+                            after extraction (see `Layout`_)
 ==========================  =====================================================
 
 The macro views are used where they lie in ``$FLOW_HOME/platforms/asap7``. The
@@ -232,27 +236,223 @@ Constraints
 -----------
 
 ``syn/constraints.sdc`` serves every unit, because every unit has ``clk`` and
-``rst_n`` and times its ports in the same way.
+``rst_n`` and times its ports in the same way. Only the maximum port delays
+differ between units, and they are listed by module name in the file.
 
-======================  ============================================  ==============
-Constraint              Value                                         Ports
-======================  ============================================  ==============
-Clock ``clk``           1739 ps (575 MHz)                             ``clk``
-Input delay max / min   522 ps (30 percent of the period) / 20 ps     all but ``clk``
-Output delay max / min  522 ps / 20 ps                                all outputs
-Driving cell            ``BUFx2_ASAP7_75t_R``                         all but ``clk``
-Load                    2 fF                                          all outputs
-False path              from ``rst_n``, until CTS                     ``rst_n``
-======================  ============================================  ==============
+======================  ==============================================  ==================
+Constraint              Value                                           Ports
+======================  ==============================================  ==================
+Clock ``clk``           1739 ps (575 MHz)                               ``clk``
+Input delay, max        522 ps (30 percent), or 1217 ps (70 percent)    all but ``clk``
+                        on a registered end
+Input delay, min        20 ps                                           all but ``clk``
+Output delay, max       522 ps, or 1217 ps on a registered end          all outputs
+Output delay, min       -20 ps                                          all outputs
+Delay reference         clock pin of the unit's first register          all but ``clk``
+                        (by name), macros excepted
+Driving cell            ``BUFx2_ASAP7_75t_R``                           all but ``clk``
+Load                    2 fF                                            all outputs
+False path              from ``rst_n``, until CTS                       ``rst_n``
+======================  ==============================================  ==================
 
-Each port of a unit faces another unit, so a path between two units is given
-70 percent of the period on each side, with 30 percent left for the
-neighbour's logic and the wire between them. A port path that fails here is a
-real budget failure only if the neighbour spends its own 30 percent, and an
-``in2out`` path (combinational from an input to an output) is given only 40
-percent of the period. The minimum delay of 20 ps stands for a neighbour flop
-on the same clock edge. It is measured from the clock source, so after CTS it
-falls short by the insertion delay of the clock tree (see `Results`_).
+Insertion delay
+~~~~~~~~~~~~~~~
+
+Every port delay is given with ``-reference_pin`` at the clock pin of a
+register inside the unit, so it is counted from the edge as that register sees
+it. Before CTS the clock is ideal and the reference adds nothing. After CTS
+the propagated insertion delay of that pin is added to every port delay, in
+each corner with that corner's own value, so an input launched by a
+neighbouring register arrives with the neighbour's insertion delay, as it
+will in the assembled design, and an output is required by the time the
+neighbour's delayed clock edge captures it. The minimum delays are then a
+real hold budget: a sending register holds its output for at least its
+clock-to-output delay (33 ps for ``DFFHQNx1`` at BC), so every output must stay
+stable for 20 ps after its own unit's delayed edge, and every input may change
+20 ps after it. The two minimum delays of a boundary add up to zero.
+
+The first layout attempt, with a 20 ps minimum input delay counted from the
+clock source, stopped in CTS with 2,379 input paths failing hold by up to
+331 ps at BC, because the capturing registers saw the insertion delay of the
+new tree and the ports did not.
+
+The reference is a single register, so a unit's ports see its insertion delay
+and not the skew between its registers. This assumes that the top-level clock
+tree gives the leaves of neighbouring blocks the same insertion delay to
+within the 20 ps hold budget.
+
+Port budgets
+~~~~~~~~~~~~
+
+The two ends of a path between blocks share one period, so the output delay
+of the sending block and the input delay of the receiving block add up to
+1739 ps. The end that is registered (its port is driven by a register, or is
+captured by one, through at most a few gates) keeps 30 percent of the period
+and leaves 70 percent to the other end. Where both ends are registered, the
+sending block keeps 30 percent. A port that is not listed in the SDC keeps
+70 percent on its own side, because it faces a registered end.
+
+The boundaries between the blocks of ``wbl_top`` are as follows. The last two
+columns give the share that each end keeps of the period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 22 14 9 9
+
+   * - Signals
+     - Sending end
+     - Receiving end
+     - Registered
+     - Sender
+     - Receiver
+   * - ``m_xreq_valid``, ``m_xreq_flit``, L1 to request crossbar
+     - Output registers of ``wbl_l1_out``
+     - Input FIFO write of ``wbl_xbar_req_input``
+     - both
+     - 30
+     - 70
+   * - ``s_flit_ready``, request crossbar to L1 (``m_xreq_ready``)
+     - ``active_reg`` and ``valid_reg`` of the input FIFO and the registered
+       pops of the outputs
+     - Load enable of the 651-bit flit register in ``wbl_l1_out``
+     - sender
+     - 30
+     - 70
+   * - ``m_flit_valid``, ``m_flit``, request crossbar to slice
+     - ``flit_reg`` of ``wbl_xbar_req_output``
+     - Arrival register of ``wbl_slice_ingress``
+     - both
+     - 30
+     - 70
+   * - ``m_req_credit_*``, slice to request crossbar
+     - Credit registers of ``wbl_slice_ingress``
+     - Credit counters of ``wbl_xbar_req_output``
+     - sender
+     - 30
+     - 70
+   * - ``m_egress_nonempty``, slice to response crossbar
+     - Queue count compare of ``wbl_slice_egress``
+     - Grant arbitration of ``wbl_xbar_rsp``
+     - neither
+     - 30
+     - 70
+   * - ``m_egress_grant_valid``, ``m_egress_grant_dst``, response crossbar
+       to slice
+     - Grant arbitration of ``wbl_xbar_rsp``
+     - Queue head update of ``wbl_slice_egress``
+     - neither
+     - 70
+     - 30
+   * - ``m_egress_flit_valid``, ``m_egress_flit``, slice to response crossbar
+     - Read data of the egress buffer RAM
+     - ``in_flit_reg`` of ``wbl_xbar_rsp``
+     - receiver
+     - 70
+     - 30
+   * - ``m_flit_valid``, ``m_flit``, response crossbar to L1
+     - ``out_flit_reg`` of ``wbl_xbar_rsp``
+     - Fill, scope and response logic of the L1
+     - sender
+     - 30
+     - 70
+   * - ``cfg_*``, ``cfg_tenant_hold``, control to L1, slice and request
+       crossbar
+     - Configuration registers and ``busy_reg`` of ``wbl_ctrl``
+     - Weight registers of ``wbl_drr_arb``, logic elsewhere
+     - sender
+     - 30
+     - 70
+   * - ``m_maint_*``, ``cfg_maint_weight``, control to slice
+     - Registers of ``wbl_maint_regs``
+     - ``wbl_slice_maint`` and ``wbl_slice_ingress``
+     - sender
+     - 30
+     - 70
+   * - ``tenant_idle``, L1 and slice to control
+     - Compare of the tenant and outstanding counts
+     - Idle registers of ``wbl_tenant_apply``
+     - receiver
+     - 70
+     - 30
+   * - ``hit_event``, ``miss_event``, slice to control
+     - Commit decision of ``wbl_l2_commit``
+     - Event registers of ``wbl_tenant_counters``
+     - receiver
+     - 70
+     - 30
+   * - ``m_maint_done``, slice to control
+     - ``done_reg`` of ``wbl_slice_maint``
+     - ``slice_done_reg`` of ``wbl_maint_regs``
+     - both
+     - 30
+     - 70
+   * - ``m_error_valid``, ``m_error_addr``, slice to control
+     - Error registers of ``wbl_wbb_track``
+     - Error pick of ``wbl_tenant_mgr``
+     - sender
+     - 30
+     - 70
+   * - ``m_fault_valid``, ``m_fault_rec``, L1 to control
+     - Fault record register of ``wbl_l1_rsp``
+     - Round-robin arbiter of ``wbl_fault_unit``
+     - sender
+     - 30
+     - 70
+   * - ``s_fault_ready``, control to L1 (``m_fault_ready``)
+     - Arbiter grant of ``wbl_fault_unit``
+     - Clear of ``m_fault_valid`` in ``wbl_l1_rsp``
+     - receiver
+     - 70
+     - 30
+   * - ``m_slice_*``, probe router to slice
+     - Placement registers of ``wbl_probe_router``
+     - Probe accept of ``wbl_slice_probe``
+     - sender
+     - 30
+     - 70
+   * - ``s_probe_ready``, slice to probe router (``s_slice_ready``)
+     - Or of the idle probe slots of ``wbl_slice_probe``
+     - Placement logic of ``wbl_probe_router``
+     - sender
+     - 30
+     - 70
+   * - ``m_probe_done_*``, slice to probe router (``s_done_*``)
+     - ``out_valid_reg`` and the slot select of ``wbl_slice_probe``
+     - Response arbitration of ``wbl_probe_router``
+     - sender
+     - 30
+     - 70
+   * - ``m_done_ready``, probe router to slice
+     - Response arbitration of ``wbl_probe_router``
+     - ``out_take`` of ``wbl_slice_probe``
+     - receiver
+     - 70
+     - 30
+
+Three paths run through a block from an input to an output, and their budget
+is what the two ends leave: the egress request and grant through
+``wbl_xbar_rsp``, the fault request and ready through ``wbl_fault_unit``, and
+the probe completion and its ready through ``wbl_probe_router``. Each end in
+the neighbouring block keeps 30 percent, so the block in the middle gets 40
+percent of the period (696 ps) from input to output. The egress loop has logic
+at both of its slice ends (a count compare and a head update), which are held
+to 30 percent each so that the arbitration keeps the 40 percent it had before.
+
+The ports of ``wbl_top`` itself (the SM ports of the L1s, the AXI ports of the
+slices, the APB and interrupt ports of the control block and the probe ports)
+follow the same rule, with the environment taken as a registered end. Their
+registered outputs (the APB read data and ready, the interrupts and the probe
+response) keep 30 percent.
+
+Inside a block, the ports of a unit face sibling units. The SDC lists the
+registered ports of the units that have been laid out (``wbl_slice_ingress``
+and ``wbl_xbar_req_output``), and their other ports keep 70 percent, which
+assumes a registered sibling. The sibling ends inside the blocks have not been
+traced.
+
+Before these budgets, every port had 30 percent on both sides, so the two ends
+of a boundary added up to 140 percent of the period. No port now has a
+smaller external delay than that 522 ps, so no unit's budget was relaxed.
 
 Reset
 ~~~~~
@@ -263,6 +463,87 @@ delay means nothing until placement has buffered it. The SDC therefore declares
 every path from ``rst_n`` false. At the start of CTS, ``syn/pre_cts.tcl`` removes
 the exception, and from then on ``rst_n`` is timed like any other input with
 the port budget above.
+
+Layout
+------
+
+Units are placed and routed one at a time by ``make -C syn pnr
+DESIGN=<unit>``, which runs the stock flow from synthesis to its final report
+(``finish``), with the configuration and constraints above. The blocks over
+40,000 cells (``wbl_slice``, ``wbl_l1``, ``wbl_xbar_req`` and ``wbl_xbar_rsp``)
+are not laid out whole. About 30,000 cells route in an hour on two cores, and
+60,000 need about 18 GB, so their units are laid out instead, starting with the
+units that meet timing in synthesis.
+
+A unit signs off when every signal net is routed, the detailed router reports
+no DRC violation, and the worst setup and hold slack after extraction are not
+negative at WC and at BC. ``syn/signoff.tcl`` runs at the end of the final
+report, after the parasitics of the routed design have been extracted with the
+platform's RC rules, and writes ``wbl_signoff.txt`` to the reports folder: the
+signal nets with two or more pins, how many of them have wires, and the worst
+setup and hold slack of each corner. ``syn/pnr_table.py`` collects those
+figures, the cell and macro counts of the final report and the DRC count of
+the detailed router (``5_2_route.json``) into the table below. It fails when a
+report or one of its figures is missing.
+
+.. code-block:: sh
+
+   make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2
+   python3 syn/pnr_table.py wbl_probe_router wbl_l1_rsp
+
+Routed units
+~~~~~~~~~~~~
+
+All runs used ``NUM_CORES=2`` at 575 MHz on a shared machine. The slack is in
+picoseconds, and a negative value fails.
+
+.. pnr table start
+.. pnr table end
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make gates DESIGN=<unit>`` simulates a unit's netlist in Icarus Verilog with
+the platform's RVT cell models and the simulation models of the RAM macros.
+``dv/gates/reset_tb.py`` writes a testbench from the netlist's port list. It
+starts every register at an unknown value, holds ``rst_n`` low for 64 cycles
+with every input at zero, and then checks for 32 cycles that every control
+output (valid, ready, grant, credit, done, idle, event and interrupt ports) is
+known. The netlist is the synthesized one (``1_2_yosys.v``) unless ``NETLIST``
+names another, for example the routed ``6_final.v``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 12 50
+
+   * - Unit
+     - Netlist
+     - Result
+     - Measured by
+   * - ``wbl_probe_router``
+     - synthesized
+     - 4 outputs known
+     - ``make gates DESIGN=wbl_probe_router``
+   * - ``wbl_slice_ingress``
+     - synthesized
+     - 5 outputs known
+     - ``make gates DESIGN=wbl_slice_ingress``
+
+The check was also run once on a copy of the probe router's testbench that
+never asserts ``rst_n``, and it failed with ``m_slice_valid`` unknown in every
+cycle.
+
+``make gates-unit DESIGN=wbl_slice_ingress`` runs ``dv/gates/unit_test.py``,
+which builds the unit's own testbench (``tb_xbar``) with Verilator and the
+unit's synthesized netlist in place of its RTL, without the checker bound to
+the unit, and runs its test list. The deficit floor of
+``ingress_drr_charge`` reads a register inside the ingress, which the flat
+netlist does not have, so that probe is taken out of a copy of the test file
+and the test is expected to fail on it. The first build was stopped after 45
+minutes in Verilator's front end, on a machine whose load average was over
+40, and no test has run on a netlist. ``wbl_ctrl`` has no such target,
+because its testbench forces registers inside the unit, and the probe router
+and the L1 units have no testbench of their own.
 
 Results
 -------
@@ -429,17 +710,11 @@ granted numbers, and takes the offer half and the slot updates from the one-hot
 grant. Nothing was changed for the ALU path. Neither has been synthesized
 again.
 
-The ``pnr`` target was run on ``wbl_slice_ingress`` with ``NUM_CORES=3``.
-Floorplan, macro placement, pin placement and placement finished in 14 minutes.
-After detailed placement the worst register path had 4 ps of slack (308 ps
-before placement), and the worst port path, from ``s_flit[637]`` to the
-``wd_in`` pins of a channel buffer macro, had -500 ps. The run stopped in CTS
-(RSZ-0060, buffer limit) while repairing hold on 2,379 endpoints with a worst
-hold slack of -331 ps at BC. These are the input paths: their 20 ps minimum
-input delay is measured from the clock source, while the capturing flops see
-the insertion delay of the new clock tree. The input and output delays must
-include the expected insertion delay after CTS before any unit can be routed,
-and this has not been done. No unit has been routed.
+The first ``pnr`` run on ``wbl_slice_ingress`` (``NUM_CORES=3``, before the
+budgets of `Port budgets`_) reached detailed placement in 14 minutes. There the
+worst register path had 4 ps of slack (308 ps before placement), and the worst
+port path, from ``s_flit[637]`` to the ``wd_in`` pins of a channel buffer
+macro, had -500 ps. It stopped in CTS on hold repair (see `Insertion delay`_).
 
 ``syn/pre_cts.tcl`` ran at the start of that CTS step. Its effect was also
 checked on the ``wbl_ctrl`` netlist: no path from ``rst_n`` is reported before

@@ -101,7 +101,12 @@ ifeq ($(DESIGN_NAME),wbl_top)
 endif
 
 # floorplan and placement
-export CORE_UTILIZATION ?= 40
+# A unit with many pins and few cells gets a lower utilization, because a core sized by its
+# cell area is too short around the edge for its pins. At 40 percent the probe router had 474
+# pins on a 25 um core, and the detailed router took half an hour for 40 percent of its
+# first pass.
+WBL_UTILIZATION_wbl_probe_router = 10
+export CORE_UTILIZATION ?= $(or $(WBL_UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60

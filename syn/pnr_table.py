@@ -41,9 +41,11 @@ def read_metric(path, key):
     return metrics[key]
 
 
-def unit_row(build, unit, cores):
-    reports = build / "reports" / "asap7" / unit / "base"
-    logs = build / "logs" / "asap7" / unit / "base"
+def unit_row(build, name, cores):
+    unit, _, variant = name.partition(":")
+    variant = variant or "base"
+    reports = build / "reports" / "asap7" / unit / variant
+    logs = build / "logs" / "asap7" / unit / variant
     signoff = read_signoff(reports / "wbl_signoff.txt")
     cells = read_metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
     macros = read_metric(logs / "6_report.json", "finish__design__instance__count__macros")
@@ -55,7 +57,8 @@ def unit_row(build, unit, cores):
         f"{int(signoff['signal_nets']):,} / {int(signoff['routed_nets']):,}",
         str(drc),
         *[signoff[f"{check}_{corner}"] for corner in CORNERS for check in ("setup", "hold")],
-        f"``make -C syn pnr DESIGN={unit} NUM_CORES={cores}``",
+        f"``make -C syn pnr DESIGN={unit} NUM_CORES={cores}"
+        + ("``" if variant == "base" else f" FLOW_VARIANT={variant}``"),
     ]
 
 
@@ -73,7 +76,9 @@ def render(rows):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("units", nargs="+", help="module names, in table order")
+    parser.add_argument("units", nargs="+",
+                        help="module names in table order, each with :variant where the run "
+                             "used another FLOW_VARIANT than base")
     parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "syn")
     parser.add_argument("--cores", type=int, default=2, help="NUM_CORES of the runs")
     parser.add_argument("--print", action="store_true", help="print the table only")
