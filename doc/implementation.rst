@@ -193,7 +193,10 @@ Setting                     Value and reason
 ``BC_LIB_FILES``            Platform BC cells and ``ADDITIONAL_LIBS``
 ``MACRO_PLACE_HALO``        ``2 2``
 ``GDS_ALLOW_EMPTY``         ``fake.*``
-``CORE_UTILIZATION``        40 percent, overridable on the command line
+``CORE_UTILIZATION``        40 percent, overridable on the command line. A
+                            unit whose pins do not fit around a core of that
+                            size has its own value in ``WBL_UTILIZATION_<unit>``
+                            (10 percent for ``wbl_probe_router``)
 ``PRE_CTS_TCL``             ``syn/pre_cts.tcl`` (see `Reset`_)
 ``POST_FINAL_REPORT_TCL``   ``syn/signoff.tcl``, which writes the routed nets
                             and the worst setup and hold slack of each corner
@@ -499,6 +502,22 @@ picoseconds, and a negative value fails.
 
 .. pnr table start
 .. pnr table end
+
+The machine was shared with seven other jobs and a long synthesis, with a load
+average between 27 and 58 on eight cores and at times no free memory, so every
+step ran several times slower than the sizes above suggest.
+
+* ``wbl_probe_router`` (433 cells after synthesis) was first run at 40 percent
+  utilization. CTS and global routing found no setup or hold violation. Its 474
+  pins crowd the edges of a 25 um core, and the detailed router's first pass
+  took 32 minutes and left 564 violations. The unit now has its own
+  utilization of 10 percent (see `Configuration`_), and was run again with
+  ``FLOW_VARIANT=util10`` beside the first run.
+* ``wbl_slice_ingress`` (27,687 instances in placement, six macros) was
+  stopped in timing-driven global placement after 78 minutes, to leave the
+  cores to the probe router. CTS was not reached, so the hold budget of
+  `Insertion delay`_ has not been tried on the unit that failed before.
+* ``wbl_xbar_req_output``, ``wbl_ctrl`` and the L1 units were not started.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~

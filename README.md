@@ -159,7 +159,18 @@ into the data RAMs, and `cfg_quota` and `cfg_check_mode` into the egress space f
 also fail); the whole `wbl_l1` after its timing changes meets 575 MHz with +47.2 ps
 (221,737 cells, 24 macros); `wbl_wbb_space` +553.3 ps (was -409.6), `wbl_l2_commit` -46.7 ps (was -67.3),
 `wbl_slice_ingress` +91.6 ps, `wbl_xbar_req_output` +185.8 ps, `wbl_l2_mshr` -313.7 ps
-(before its second change). No block has been placed and routed.
+(before its second change).
+
+Layout runs one unit at a time through `make -C syn pnr DESIGN=<unit> NUM_CORES=2`,
+with port delays counted from a register's clock pin so that they carry the clock
+tree's insertion delay, and with the port budgets of `doc/implementation.rst`, whose
+two ends add up to one period at every boundary between blocks. No unit has been
+routed to sign-off yet. `wbl_probe_router` passed CTS and global routing without a
+setup or hold violation, and its detailed routing had not finished at the time of
+writing. `wbl_slice_ingress` was stopped in global placement before CTS. No other
+unit, and none of the four blocks over 40,000 cells, has been placed. The
+synthesized netlists of `wbl_probe_router` and `wbl_slice_ingress` leave reset from
+unknown state with every control output known (`make gates DESIGN=<unit>`).
 
 ## Known issues
 
