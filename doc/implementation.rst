@@ -500,6 +500,9 @@ Routed units
 All runs used ``NUM_CORES=2`` at 575 MHz on a shared machine. The slack is in
 picoseconds, and a negative value fails.
 
+No unit has been routed, so ``syn/pnr_table.py`` has no run to list yet and
+the table below is empty.
+
 .. pnr table start
 .. pnr table end
 
@@ -508,11 +511,17 @@ average between 27 and 58 on eight cores and at times no free memory, so every
 step ran several times slower than the sizes above suggest.
 
 * ``wbl_probe_router`` (433 cells after synthesis) was first run at 40 percent
-  utilization. CTS and global routing found no setup or hold violation. Its 474
+  utilization (``make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2
+  CORE_UTILIZATION=40``). CTS inserted no hold buffer. Its skew report gave
+  clock latencies of 125 to 143 ps and 16.8 ps of skew. The worst slack over
+  both corners was +245.3 ps for setup and +32.2 ps for hold after CTS, and
+  +223.9 ps and +32.9 ps after global routing (``4_1_cts.json`` and
+  ``5_1_grt.json`` of the flow's logs, with estimated parasitics). The 474
   pins crowd the edges of a 25 um core, and the detailed router's first pass
-  took 32 minutes and left 564 violations. The unit now has its own
-  utilization of 10 percent (see `Configuration`_), and was run again with
-  ``FLOW_VARIANT=util10`` beside the first run.
+  took 32 minutes and left 564 violations. The run was stopped in the second
+  pass after two hours. The unit now has its own utilization of 10 percent
+  (see `Configuration`_). That run (``FLOW_VARIANT=util10``) was stopped in
+  detailed placement at the deadline.
 * ``wbl_slice_ingress`` (27,687 instances in placement, six macros) was
   stopped in timing-driven global placement after 78 minutes, to leave the
   cores to the probe router. CTS was not reached, so the hold budget of

@@ -165,10 +165,13 @@ Layout runs one unit at a time through `make -C syn pnr DESIGN=<unit> NUM_CORES=
 with port delays counted from a register's clock pin so that they carry the clock
 tree's insertion delay, and with the port budgets of `doc/implementation.rst`, whose
 two ends add up to one period at every boundary between blocks. No unit has been
-routed to sign-off yet. `wbl_probe_router` passed CTS and global routing without a
-setup or hold violation, and its detailed routing had not finished at the time of
-writing. `wbl_slice_ingress` was stopped in global placement before CTS. No other
-unit, and none of the four blocks over 40,000 cells, has been placed. The
+routed to sign-off. `wbl_probe_router` passed CTS with no hold buffer and after
+global routing had +223.9 ps setup and +32.9 ps hold slack over both corners
+(`make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2 CORE_UTILIZATION=40`), but its
+474 pins crowd a 25 um core and detailed routing was stopped with 564 violations
+after its first pass. The unit now takes 10 percent utilization, and that run was
+stopped in placement. `wbl_slice_ingress` was stopped in global placement before
+CTS. No other unit, and none of the four blocks over 40,000 cells, has been placed. The
 synthesized netlists of `wbl_probe_router` and `wbl_slice_ingress` leave reset from
 unknown state with every control output known (`make gates DESIGN=<unit>`).
 
