@@ -90,17 +90,15 @@ $(BUILD)/model/%: model/%.m
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
 
-# mutant row 30 against the original under its reset assumption, by unbounded PDR; the short
-# task narrows the assumption by one cycle and must fail
+# every proof of dv/formal, each in its own folder; row 30's proof reads the mutated copy
 FORMAL_DIR   := $(abspath $(BUILD))/formal
+FORMAL_JOBS  ?= 2
 
 formal:
 	@rm -rf $(FORMAL_DIR)
 	@python3 dv/formal/mutant_copy.py --id 30 --out $(FORMAL_DIR)/wbl_l2_wake_mutant.v
-	@cd dv/formal && sby -f wake_reset.sby --prefix $(FORMAL_DIR)/wake_reset > $(FORMAL_DIR)/sby.log 2>&1; \
-	  code=$$?; grep -E 'DONE|summary: engine' $(FORMAL_DIR)/sby.log; \
-	  [ $$code -eq 0 ] || { echo "formal: failed"; exit 1; }
-	@echo "formal: clean"
+	@start=$$(date +%s); python3 dv/formal/run.py --out $(FORMAL_DIR) --jobs $(FORMAL_JOBS) || exit 1; \
+	  echo "formal: $$(( $$(date +%s) - start )) s"
 
 # without DESIGN, the whole design: each block of wbl_top once, then the top over their abstracts
 synth:

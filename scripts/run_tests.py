@@ -19,6 +19,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 SECONDS_PATH = ROOT / "scripts" / "test_seconds.json"
 UNITS = ["top", "slice", "slice_smoke", "l2mem", "l1", "xbar", "ctrl", "amo"]
 WATCH_SECONDS = 900
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # c++ optimisation of each testbench build
 # Testbenches whose tests are all short are compiled at -O0, the rest at -O1
@@ -134,7 +135,7 @@ def reuse_objects(base, build_dir):
     return kept
 
 
-def verilate(unit, build_dir, jobs, define=None, optimise=None, reuse=None):
+def verilate(unit, build_dir, jobs, define=None, optimise=None, reuse=None, coverage=False):
     """Verilate a testbench into a fresh build_dir; return what compile() needs."""
     level = optimise or OPTIMISE.get(unit, "-O1")
 
@@ -143,6 +144,8 @@ def verilate(unit, build_dir, jobs, define=None, optimise=None, reuse=None):
     options = ["--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
                "-fno-gate", "-j", str(jobs), "+incdir+rtl/include", "--x-assign", "unique",
                "--x-initial", "unique", "--output-groups", "0"]
+    if coverage:
+        options += COVERAGE_FLAGS
     sources = ["-f", "rtl/wbl.f"]
     if define:
         sources.append(f"+define+{define}")
@@ -239,11 +242,16 @@ def prepare(unit, build_root):
     return result.returncode == 0
 
 
-def run_one(unit, build_dir, name, args, seed, seconds):
+def run_one(unit, build_dir, name, args, seed, seconds, coverage=False):
     exe = build_dir / f"Vtb_{unit}"
     args = [a.replace("{build}", str(build_dir.parent)) for a in args]
     cmd = [str(exe), f"+test={name}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
            *args]
+    if coverage:
+        data = build_dir.parent / "coverage" / f"{unit}_{name}.dat"
+        data.parent.mkdir(exist_ok=True)
+        data.unlink(missing_ok=True)
+        cmd.append(f"+verilator+coverage+file+{data}")
     log = build_dir.parent / f"{unit}_{name}.log"
     code, wall, cpu = timed(cmd, log, seconds)
     text = log.read_text(errors="replace")
@@ -316,7 +324,14 @@ def main():
                         help="another check run on the same slots, name:slots=command")
     parser.add_argument("--mutants", action="store_true",
                         help="also run the CI rows of the mutant table, each once its unit is built")
+    parser.add_argument("--coverage", action="store_true",
+                        default=os.environ.get("WBL_COVERAGE") == "1",
+                        help="build with line and user coverage and report it after the tests")
     opts = parser.parse_args()
+
+    # the mutant rows' runs inherit the coverage build, or they could not keep its objects
+    if opts.coverage:
+        os.environ["WBL_COVERAGE"] = "1"
     started = time.monotonic()
 
     known = read_known(ROOT / "dv" / "known_failures.txt")
@@ -337,6 +352,7 @@ def main():
     pool = Pool(jobs)
     tally = {"passed": 0, "failed": 0, "known": 0, "killed": 0}
     problems = []
+    passed = []
     figures = []
     test_cpu = [0.0]
     cpu_total = {"build": 0.0, "test": 0.0, "step": 0.0, "mutant": 0.0}
@@ -360,6 +376,7 @@ def main():
                 print(f"TIMEOUT {key} after {wall:.0f} s (see {log})", flush=True)
             if ok:
                 tally["passed"] += 1
+                passed.append(key)
                 note = " (listed as known failure: remove it from the list)" if key in known else ""
                 print(f"PASS {key} {stamp}{note}", flush=True)
             elif key in known:
@@ -373,7 +390,7 @@ def main():
     def build_unit(rank, unit, slots):
         build_dir = build_root / unit
         reuse = pathlib.Path(opts.reuse).resolve() / unit if opts.reuse else None
-        state = verilate(unit, build_dir, slots, opts.define, opts.optimise, reuse)
+        state = verilate(unit, build_dir, slots, opts.define, opts.optimise, reuse, opts.coverage)
         ok, log, times = compile_build(build_dir, slots, state)
         ok = ok and prepare(unit, build_root)
         tests = read_tests(unit)
@@ -408,7 +425,8 @@ def main():
             priority = (1, -durations.get(key, 0.0), rank, order)
 
             def work(name=name, args=args, key=key):
-                record(key, *run_one(unit, build_dir, name, args, opts.seed, opts.timeout))
+                record(key, *run_one(unit, build_dir, name, args, opts.seed, opts.timeout,
+                                     opts.coverage))
 
             pool.submit(priority, 1, work)
 
@@ -456,7 +474,14 @@ def main():
         name, _, slots = name.partition(":")
         priority = (0, 0.5 + order / len(opts.step))
         pool.submit(priority, int(slots or 1), lambda n=name, c=command: run_step(n, c))
+    if opts.coverage and not opts.only:
+        shutil.rmtree(build_root / "coverage", ignore_errors=True)
     pool.wait()
+
+    # coverage is merged once every test has written its data, and every passed test must have
+    if opts.coverage and not opts.only:
+        data = [str(build_root / "coverage" / (key.replace("/", "_") + ".dat")) for key in passed]
+        run_step("coverage", " ".join([sys.executable, "scripts/coverage.py", *sorted(data)]))
 
     build_root.mkdir(parents=True, exist_ok=True)
     if not opts.only:

@@ -8,7 +8,8 @@ module wbl_axi_issue_chk (
     input wire [ 7:0] m_axi_arid,
     input wire [36:0] m_axi_araddr,
     input wire [ 7:0] m_axi_arlen,
-    input wire        recirc
+    input wire        recirc,
+    input wire        d_tag
 );
 
   // the tag read queue keeps room for its own recirculated reads
@@ -28,6 +29,11 @@ module wbl_axi_issue_chk (
   c_ar_stall :
   cover property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready);
 
+  cp_read_held_by_write :
+  cover property (@(posedge clk) disable iff (!rst_n) recirc && !d_tag);
+  cp_tag_read_held_by_write :
+  cover property (@(posedge clk) disable iff (!rst_n) recirc && d_tag);
+
 endmodule
 
 bind wbl_axi_issue wbl_axi_issue_chk u_wbl_axi_issue_chk (
@@ -40,5 +46,6 @@ bind wbl_axi_issue wbl_axi_issue_chk u_wbl_axi_issue_chk (
     .m_axi_arid      (m_axi_arid),
     .m_axi_araddr    (m_axi_araddr),
     .m_axi_arlen     (m_axi_arlen),
-    .recirc          (recirc)
+    .recirc          (recirc),
+    .d_tag           (d_tag)
 );

@@ -59,7 +59,7 @@ module wbl_axi_mgr_chk (
       refuse && read_valid_reg && (read_slot_reg != out0_slot_reg));
   c_direct :
   cover property (@(posedge clk) disable iff (!rst_n) direct);
-  c_fill_buffer_full :
+  cp_fill_buffer_full :
   cover property (@(posedge clk) disable iff (!rst_n) &slot_busy_reg);
 
 endmodule

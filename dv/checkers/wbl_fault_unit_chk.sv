@@ -8,6 +8,7 @@ module wbl_fault_unit_chk (
     input wire             s_read_ready,
     input wire             m_data_valid,
     input wire [  8*6-1:0] queue_count,
+    input wire [ 8*16-1:0] overflow_count,
     input wire [      7:0] fault_event,
     input wire [      7:0] irq_fault,
     input wire [      5:0] count_reg     [0:7],
@@ -84,6 +85,9 @@ module wbl_fault_unit_chk (
     end
   endgenerate
 
+  cp_fault_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) overflow_count != '0);
+
 endmodule
 
 bind wbl_fault_unit wbl_fault_unit_chk u_wbl_fault_unit_chk (
@@ -96,6 +100,7 @@ bind wbl_fault_unit wbl_fault_unit_chk u_wbl_fault_unit_chk (
     .s_read_ready  (s_read_ready),
     .m_data_valid  (m_data_valid),
     .queue_count   (queue_count),
+    .overflow_count(overflow_count),
     .fault_event   (fault_event),
     .irq_fault     (irq_fault),
     .count_reg     (count_reg),

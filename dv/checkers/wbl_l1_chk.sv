@@ -7,6 +7,7 @@ module wbl_l1_chk (
     input wire                        s_req_valid,
     input wire                        s_req_ready,
     input wire [       `WBL_ID_W-1:0] s_req_id,
+    input wire [   `WBL_TENANT_W-1:0] s_req_tenant,
     input wire                        m_rsp_valid,
     input wire [       `WBL_ID_W-1:0] m_rsp_id,
     input wire                        m_xreq_valid,
@@ -240,10 +241,26 @@ module wbl_l1_chk (
   cover property (@(posedge clk) disable iff (!rst_n) flash && s_xrsp_valid && (rsp_rid[6:5] == 2'b00));
   c_stall :
   cover property (@(posedge clk) disable iff (!rst_n) stall);
-  c_install_waits :
+  cp_install_holds_request :
   cover property (@(posedge clk) disable iff (!rst_n) install_waits);
-  c_merge_new :
+  cp_merge_new_sectors :
   cover property (@(posedge clk) disable iff (!rst_n) merge_valid && (merge_sectors != 4'd0));
+  cp_write_stales_live_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (ent_valid & $past(ent_valid) & ent_stale & ~$past(ent_stale) & ~ent_idle) != 32'd0);
+  cp_flash_live_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) flash && (ent_valid != 32'd0));
+  cp_fill_stale_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_xrsp_valid && (rsp_rid[6:5] == 2'b00) && ent_stale[rsp_rid[4:0]]);
+  cp_entries_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ent_valid == 32'hffff_ffff);
+  cp_switch_waits_fault :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_req_valid && (s_req_tenant != tenant_reg) && m_fault_valid);
+  cp_apply_holds_request :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (cfg_tenant_hold != '0) && s_req_valid && !s_req_ready);
   c_partial_copy :
   cover property (@(posedge clk) disable iff (!rst_n) copy_valid);
   c_switch :
@@ -258,6 +275,7 @@ bind wbl_l1 wbl_l1_chk u_wbl_l1_chk (
     .s_req_valid    (s_req_valid),
     .s_req_ready    (s_req_ready),
     .s_req_id       (s_req_id),
+    .s_req_tenant   (s_req_tenant),
     .m_rsp_valid    (m_rsp_valid),
     .m_rsp_id       (m_rsp_id),
     .m_xreq_valid   (m_xreq_valid),

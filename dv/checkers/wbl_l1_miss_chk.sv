@@ -85,9 +85,9 @@ module wbl_l1_miss_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rbuf_valid && !rbuf_ready |-> ##[1:64] (!rbuf_valid || rbuf_ready));
 
-  c_rbuf_wait :
+  cp_response_waits_rbuf :
   cover property (@(posedge clk) disable iff (!rst_n) rbuf_valid && !rbuf_ready ##1 rbuf_valid && !rbuf_ready);
-  c_both_write :
+  cp_fill_and_copy :
   cover property (@(posedge clk) disable iff (!rst_n) both_write);
 
 endmodule

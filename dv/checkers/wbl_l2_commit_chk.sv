@@ -1,3 +1,5 @@
+`include "wbl_defs.vh"
+
 module wbl_l2_commit_chk (
     input wire       clk,
     input wire       rst_n,
@@ -22,7 +24,10 @@ module wbl_l2_commit_chk (
     input wire       tag_write_valid,
     input wire       m_tag_alloc_valid,
     input wire       m_tag_update_valid,
-    input wire       s4_tag_cache_hit
+    input wire       s4_tag_cache_hit,
+    input wire       m_commit_valid,
+    input wire [1:0] m_commit_flits,
+    input wire [4:0] pick_slot
 );
 
   localparam [2:0] PICK = 3'd1;
@@ -96,6 +101,29 @@ module wbl_l2_commit_chk (
       m_tag_alloc_valid |-> mshr_alloc_valid || mshr_install_valid || (kind == PICK && squash))
   else $error("tag-line allocation without an mshr to fetch it for");
 
+  // A channel's requests commit in the order of their flit positions, whatever squashes and
+  // replays came between, so a later request of a line never commits ahead of an earlier one.
+  localparam int DEPTH = `WBL_CHANNEL_FLITS;
+
+  logic [4:0] oldest[8];
+
+  function automatic logic [4:0] advance(input logic [4:0] pos, input logic [1:0] step);
+    int index = int'(pos[3:0]) + int'(step);
+    return (index >= DEPTH) ? {!pos[4], 4'(index - DEPTH)} : {pos[4], 4'(index)};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 8; t++) oldest[t] <= 5'd0;
+    end else if (m_commit_valid) begin
+      oldest[tenant] <= advance(oldest[tenant], m_commit_flits);
+    end
+  end
+
+  a_commit_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_commit_valid |-> pick_slot == oldest[tenant])
+  else $error("tenant %0d committed slot %0d ahead of slot %0d", tenant, pick_slot, oldest[tenant]);
+
   a_drain_effects :
   assert property (@(posedge clk) disable iff (!rst_n) mshr_pop_valid |-> m_reserve_valid)
   else $error("target answered without an egress reservation");
@@ -126,5 +154,8 @@ bind wbl_l2_commit wbl_l2_commit_chk u_wbl_l2_commit_chk (
     .tag_write_valid     (tag_write_valid),
     .m_tag_alloc_valid   (m_tag_alloc_valid),
     .m_tag_update_valid  (m_tag_update_valid),
-    .s4_tag_cache_hit    (s4_tag_cache_hit)
+    .s4_tag_cache_hit    (s4_tag_cache_hit),
+    .m_commit_valid      (m_commit_valid),
+    .m_commit_flits      (m_commit_flits),
+    .pick_slot           (m_squash_slot)
 );

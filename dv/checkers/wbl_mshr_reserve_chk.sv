@@ -28,9 +28,12 @@ module wbl_mshr_reserve_chk #(
   end
 
   // the shared entries are all taken while a tenant still allocates
-  c_reserved_under_full :
+  cp_reserved_under_full :
   cover property (@(posedge clk) disable iff (!rst_n)
       c_alloc_valid && (&valid_reg[N-1:32]) && (a_id < 7'd32));
+
+  cp_tenant_at_quota :
+  cover property (@(posedge clk) disable iff (!rst_n) !a_ok && (owned_reg[a_tenant] >= a_quota));
 
 endmodule
 

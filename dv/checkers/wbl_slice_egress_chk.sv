@@ -10,6 +10,8 @@ module wbl_slice_egress_chk (
     input wire                       s_push_valid,
     input wire [  `WBL_TENANT_W-1:0] s_push_tenant,
     input wire                       s_push_two,
+    input wire [`WBL_RSP_FLIT_W-1:0] s_push_flit0,
+    input wire [`WBL_RSP_FLIT_W-1:0] s_push_flit1,
     input wire [    `WBL_NUM_SM-1:0] m_nonempty,
     input wire                       s_grant_valid,
     input wire [      `WBL_SM_W-1:0] s_grant_dst,
@@ -82,6 +84,36 @@ module wbl_slice_egress_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pending_count_next <= PENDING)
   else $error("egress: pending write queue overflow");
 
+  // Each destination gets its flits in push order, each exactly once.
+  logic [`WBL_RSP_FLIT_W-1:0] queued[`WBL_NUM_SM][$];
+  wire [`WBL_SM_W-1:0] flit_dst = m_flit[`WBL_RS_DST_MSB:`WBL_RS_DST_LSB];
+  logic flit_known;
+
+  always_comb begin
+    flit_known = (queued[flit_dst].size() != 0) && (queued[flit_dst][0] == m_flit);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (queued[d]) queued[d].delete();
+    end else begin
+      if (m_flit_valid && (queued[flit_dst].size() != 0)) begin
+        void'(queued[flit_dst].pop_front());
+      end
+      if (s_push_valid) begin
+        queued[s_push_flit0[`WBL_RS_DST_MSB:`WBL_RS_DST_LSB]].push_back(s_push_flit0);
+        if (s_push_two) begin
+          queued[s_push_flit1[`WBL_RS_DST_MSB:`WBL_RS_DST_LSB]].push_back(s_push_flit1);
+        end
+      end
+    end
+  end
+
+  a_flit_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_flit_valid |-> flit_known)
+  else $error("egress: flit for destination %0d lost, repeated or out of order",
+              flit_dst);
+
   a_no_space_in_reset :
   assert property (@(posedge clk) !rst_n |=> (space_ok == '0) && (m_nonempty == '0))
   else $error("egress: space or data offered right after reset");
@@ -98,6 +130,8 @@ bind wbl_slice_egress wbl_slice_egress_chk u_wbl_slice_egress_chk (
     .s_push_valid      (s_push_valid),
     .s_push_tenant     (s_push_tenant),
     .s_push_two        (s_push_two),
+    .s_push_flit0      (s_push_flit0),
+    .s_push_flit1      (s_push_flit1),
     .m_nonempty        (m_nonempty),
     .s_grant_valid     (s_grant_valid),
     .s_grant_dst       (s_grant_dst),

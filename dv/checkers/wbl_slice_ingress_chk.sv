@@ -20,7 +20,16 @@ module wbl_slice_ingress_chk (
     input wire                       stage_valid_reg,
     input wire                       stage_waited_reg,
     input wire                       arrival_to_stage,
-    input wire                       stage_written
+    input wire                       stage_written,
+    input wire                       s_charge_valid,
+    input wire                       m_pick_walk,
+    input wire                       m_pick_maint,
+    input wire [               74:0] m_pick_hdr,
+    input wire [                4:0] s_squash_slot,
+    input wire                       m_credit_valid,
+    input wire [  `WBL_TENANT_W-1:0] m_credit_tenant,
+    input wire [                1:0] m_credit_count,
+    input wire [`WBL_NUM_TENANT:0]   deficit_sign
 );
 
   localparam int CHANNELS = `WBL_NUM_TENANT;
@@ -89,6 +98,64 @@ module wbl_slice_ingress_chk (
   assert property (@(posedge clk) !rst_n |=> !m_pick_valid)
   else $error("ingress: pick offered right after reset");
 
+  // Every flit is offered at the pick in arrival order, once, and again only after a squash
+  // of its tenant. The source and request ID of each arrival are kept by position.
+  localparam int ID_LSB = `WBL_RQ_RID_LSB - `WBL_RQ_PTAG_LSB;
+
+  logic [4:0] arrival_pos[CHANNELS];
+  logic [4:0] read_pos[CHANNELS];
+  logic [10:0] arrived_id[CHANNELS][DEPTH];
+  wire pick_taken = m_pick_valid && m_pick_ready && !m_pick_walk && !m_pick_maint;
+
+  function automatic logic [4:0] advance(input logic [4:0] pos, input logic [1:0] step);
+    int index = int'(pos[3:0]) + int'(step);
+    return (index >= DEPTH) ? {!pos[4], 4'(index - DEPTH)} : {pos[4], 4'(index)};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        arrival_pos[c] <= 5'd0;
+        read_pos[c]    <= 5'd0;
+      end
+    end else begin
+      if (s_flit_valid) begin
+        arrived_id[arrival_tenant][arrival_pos[arrival_tenant][3:0]] <=
+            s_flit[`WBL_RQ_SRC_MSB:`WBL_RQ_RID_LSB];
+        arrival_pos[arrival_tenant] <= advance(arrival_pos[arrival_tenant], 2'd1);
+      end
+      if (pick_taken) begin
+        read_pos[m_pick_tenant] <= advance(m_pick_slot, m_pick_flits);
+      end
+      if (s_squash_valid) begin
+        read_pos[s_squash_tenant] <= s_squash_slot;
+      end
+    end
+  end
+
+  a_pick_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_taken |-> m_pick_slot == read_pos[m_pick_tenant])
+  else $error("ingress: tenant %0d picked slot %0d, expected %0d", m_pick_tenant, m_pick_slot,
+              read_pos[m_pick_tenant]);
+
+  a_pick_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_taken |-> m_pick_hdr[ID_LSB+:11] == arrived_id[m_pick_tenant][m_pick_slot[3:0]])
+  else $error("ingress: tenant %0d slot %0d offered another flit", m_pick_tenant, m_pick_slot);
+
+  // each commit returns exactly its flits as credits, one cycle later
+  a_credit_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 m_credit_valid == $past(s_commit_valid) &&
+      (!m_credit_valid || (m_credit_tenant == $past(s_commit_tenant) &&
+                           m_credit_count == $past(s_commit_flits))))
+  else $error("ingress: credits returned do not match the commit");
+
+  cp_walk_charged :
+  cover property (@(posedge clk) disable iff (!rst_n) s_charge_valid);
+  cp_negative_deficit :
+  cover property (@(posedge clk) disable iff (!rst_n) deficit_sign != '0);
+
 endmodule
 
 bind wbl_slice_ingress wbl_slice_ingress_chk u_wbl_slice_ingress_chk (
@@ -111,5 +178,24 @@ bind wbl_slice_ingress wbl_slice_ingress_chk u_wbl_slice_ingress_chk (
     .stage_valid_reg (stage_valid_reg),
     .stage_waited_reg(stage_waited_reg),
     .arrival_to_stage(arrival_to_stage),
-    .stage_written   (stage_written)
+    .stage_written   (stage_written),
+    .s_charge_valid  (s_charge_valid),
+    .m_pick_walk     (m_pick_walk),
+    .m_pick_maint    (m_pick_maint),
+    .m_pick_hdr      (m_pick_hdr),
+    .s_squash_slot   (s_squash_slot),
+    .m_credit_valid  (m_credit_valid),
+    .m_credit_tenant (m_credit_tenant),
+    .m_credit_count  (m_credit_count),
+    .deficit_sign    ({
+      u_drr.deficit_reg[8][11],
+      u_drr.deficit_reg[7][11],
+      u_drr.deficit_reg[6][11],
+      u_drr.deficit_reg[5][11],
+      u_drr.deficit_reg[4][11],
+      u_drr.deficit_reg[3][11],
+      u_drr.deficit_reg[2][11],
+      u_drr.deficit_reg[1][11],
+      u_drr.deficit_reg[0][11]
+    })
 );

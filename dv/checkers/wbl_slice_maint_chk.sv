@@ -1,3 +1,6 @@
+`include "wbl_defs.vh"
+`include "wbl_l2_fields.vh"
+
 module wbl_slice_maint_chk (
     input wire       clk,
     input wire       rst_n,
@@ -12,7 +15,9 @@ module wbl_slice_maint_chk (
     input wire       outstanding_reg,
     input wire       op_reg,
     input wire       m_tag_clean_start,
-    input wire       s_tag_clean_done
+    input wire       s_tag_clean_done,
+    input wire [1:0] select_reg,
+    input wire [1:0] s_result
 );
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -77,6 +82,16 @@ module wbl_slice_maint_chk (
   ) == ST_TAGS)
   else $error("maint: flush settled without its tag clean");
 
+  // a flush of each kind meets a line it must retry
+  wire flush_retry = s_result_valid && (s_result == `L2R_RETRY) && (op_reg == `WBL_MAINT_OP_FLUSH);
+
+  cp_flush_all_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_retry && (select_reg == `WBL_MAINT_SEL_ALL));
+  cp_flush_tenant_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_retry && (select_reg == `WBL_MAINT_SEL_TENANT));
+  cp_flush_range_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_retry && (select_reg == `WBL_MAINT_SEL_RANGE));
+
 endmodule
 
 bind wbl_slice_maint wbl_slice_maint_chk u_wbl_slice_maint_chk (
@@ -93,5 +108,7 @@ bind wbl_slice_maint wbl_slice_maint_chk u_wbl_slice_maint_chk (
     .outstanding_reg  (outstanding_reg),
     .op_reg           (op_reg),
     .m_tag_clean_start(m_tag_clean_start),
-    .s_tag_clean_done (s_tag_clean_done)
+    .s_tag_clean_done (s_tag_clean_done),
+    .select_reg       (select_reg),
+    .s_result         (s_result)
 );

@@ -17,7 +17,8 @@ module wbl_slice_probe_chk (
     input wire [2:0] state_0,
     input wire [2:0] state_1,
     input wire [2:0] state_2,
-    input wire [2:0] state_3
+    input wire [2:0] state_3,
+    input wire       s_check_busy
 );
 
   localparam [3:0] PROBE = 4'd8;
@@ -86,6 +87,11 @@ module wbl_slice_probe_chk (
                      state_3 == ST_DRAIN))
   else $error("probe released with no entry draining");
 
+  cp_probe_waits_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_check_busy && (state_0 == ST_DRAIN || state_1 == ST_DRAIN || state_2 == ST_DRAIN ||
+                       state_3 == ST_DRAIN));
+
 endmodule
 
 bind wbl_slice_probe wbl_slice_probe_chk u_wbl_slice_probe_chk (
@@ -107,5 +113,6 @@ bind wbl_slice_probe wbl_slice_probe_chk u_wbl_slice_probe_chk (
     .state_0            (state_reg[0]),
     .state_1            (state_reg[1]),
     .state_2            (state_reg[2]),
-    .state_3            (state_reg[3])
+    .state_3            (state_reg[3]),
+    .s_check_busy       (s_check_busy)
 );

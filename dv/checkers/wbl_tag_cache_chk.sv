@@ -62,7 +62,7 @@ module wbl_tag_cache_chk (
   cover property (@(posedge clk) disable iff (!rst_n) tcf_imm);
   c_redirect :
   cover property (@(posedge clk) disable iff (!rst_n) u_redirect);
-  c_dirty_victim :
+  cp_dirty_tag_evicted :
   cover property (@(posedge clk) disable iff (!rst_n) a_alloc && a_dirty_victim);
 
 endmodule

@@ -18,6 +18,9 @@ module wbl_way_owner_chk (
   bit                    present[256][16];
   bit                    system [256][16];
   bit                    era    [256][16];
+  bit                    dirty  [256][16];
+  bit                    shrink_dirty;
+  logic [      8*16-1:0] mask_before;
   logic [          31:0] evicts;
   logic [          31:0] violation;
 
@@ -54,6 +57,7 @@ module wbl_way_owner_chk (
             tag[set][way] = e[`L2E_TAG_LSB+:`L2E_TAG_W];
             system[set][way] = e[`L2E_SYS];
             era[set][way] = e[`L2E_EPOCH];
+            dirty[set][way] = |(e[`L2E_DIRTY_LSB+:4] & e[`L2E_VALID_LSB+:4]);
           end
         end
       end
@@ -65,6 +69,25 @@ module wbl_way_owner_chk (
   a_fill_keeps_owned_ways :
   assert property (@(posedge clk) disable iff (!rst_n) violation == 32'd0)
   else $error("a fill evicted another tenant's line from a way that tenant owns");
+
+  // a way taken from a tenant's mask while it holds a dirty line of that tenant
+  always @(posedge clk) begin
+    mask_before  <= cfg_way_mask;
+    shrink_dirty <= 1'b0;
+    if (rst_n && tag_ready && ((mask_before & ~cfg_way_mask) != '0)) begin
+      for (int set = 0; set < 256; set++) begin
+        for (int way = 0; way < 16; way++) begin
+          if (present[set][way] && dirty[set][way] && mask_before[owner[set][way]*16+way] &&
+              !cfg_way_mask[owner[set][way]*16+way]) begin
+            shrink_dirty <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  cp_way_shrink_dirty :
+  cover property (@(posedge clk) disable iff (!rst_n) shrink_dirty);
 
   c_eviction :
   cover property (@(posedge clk) disable iff (!rst_n) evicts != 32'd0);

@@ -57,6 +57,9 @@ module wbl_wbb_chk (
   c_blocked_chain :
   cover property (@(posedge clk) disable iff (!rst_n) eligible == 16'd0 && wb_valid_reg != 16'd0);
 
+  cp_wbb_full :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_valid_reg == 16'hffff);
+
 endmodule
 
 bind wbl_wbb wbl_wbb_chk u_wbl_wbb_chk (

@@ -85,6 +85,10 @@ module wbl_xbar_req_chk (
     else $error("xbar_req: second flit of a store did not follow at output %0d", o);
   end
 
+  cp_blocked_beside_receiver :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ((s_flit_valid & ~s_flit_ready) != '0) && (m_flit_valid != '0));
+
 endmodule
 
 bind wbl_xbar_req wbl_xbar_req_chk u_wbl_xbar_req_chk (

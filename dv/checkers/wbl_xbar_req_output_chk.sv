@@ -10,7 +10,10 @@ module wbl_xbar_req_output_chk (
     input wire [            `WBL_NUM_TENANT-1:0] tenant_grant,
     input wire [            `WBL_NUM_TENANT-1:0] lock_reg,
     input wire [`WBL_NUM_TENANT*`WBL_NUM_SM-1:0] lock_inputs,
-    input wire [`WBL_NUM_TENANT*`WBL_NUM_SM-1:0] candidates
+    input wire [`WBL_NUM_TENANT*`WBL_NUM_SM-1:0] candidates,
+    input wire [            `WBL_NUM_TENANT-1:0] channel_busy,
+    input wire [            `WBL_NUM_TENANT-1:0] channel_ok,
+    input wire [            `WBL_NUM_TENANT-1:0] starved_store
 );
 
   localparam int SM = `WBL_NUM_SM;
@@ -39,6 +42,13 @@ module wbl_xbar_req_output_chk (
         lock_reg[t] |-> (candidates[t*SM+:SM] == lock_inputs[t*SM+:SM]))
     else $error("xbar_req output: tenant %0d lock bypassed", t);
   end
+
+
+  // credits
+  cp_channel_no_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) (channel_busy & ~channel_ok & ~starved_store) != '0);
+  cp_store_one_credit_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) (starved_store & lock_reg) != '0);
 
 endmodule
 
@@ -70,5 +80,8 @@ bind wbl_xbar_req_output wbl_xbar_req_output_chk u_wbl_xbar_req_output_chk (
       candidate[2],
       candidate[1],
       candidate[0]
-    })
+    }),
+    .channel_busy(channel_busy),
+    .channel_ok(channel_ok),
+    .starved_store(starved_store)
 );
