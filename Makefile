@@ -9,7 +9,7 @@ BUILD        := build
 JOBS         ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all check ci lint test elab model mutants formal synth pnr clean
+.PHONY: all check ci lint test elab model mutants formal coverage synth pnr clean
 
 # one unit at a time through the OpenROAD flow (outside CI)
 DESIGN       ?= wbl_slice_ingress
@@ -63,19 +63,23 @@ $(BUILD)/elab/%.log:
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS)
 
-# lint, elaboration and the tests on one pool of slots
+# every testbench built with coverage on, its tests, then the merged report
+coverage:
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage
+
+# lint, elaboration, the proofs and the tests on one pool of slots, with coverage
 LINT_SLOTS   ?= 2
 CHECK_STEPS  := --step "lint:$(LINT_SLOTS)=$(MAKE) --no-print-directory lint JOBS=$(LINT_SLOTS)" \
                 --step "elab:1=$(MAKE) --no-print-directory elab" \
-                --step "formal:1=$(MAKE) --no-print-directory formal"
+                --step "formal:2=$(MAKE) --no-print-directory formal"
 
 check:
-	python3 scripts/run_tests.py --jobs $(JOBS) $(CHECK_STEPS)
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(CHECK_STEPS)
 
 # the check and the mutant rows on the same pool, as CI runs them; each row starts once its
 # unit is built and keeps that build's objects
 ci:
-	python3 scripts/run_tests.py --jobs $(JOBS) --mutants $(CHECK_STEPS)
+	python3 scripts/run_tests.py --jobs $(JOBS) --mutants --coverage $(CHECK_STEPS)
 
 MODELS := scope_protocol slice_pipeline
 

@@ -554,8 +554,9 @@ It sets ``HOME`` to ``/tmp`` when it is unset, so it runs with an empty or
 missing home directory. It prints the time taken by the package step, by
 ``make ci`` and in total (``ci: make ci took <n> s``).
 
-``make ci`` runs lint, elaboration, the equivalence proofs, every test and the
-mutant rows marked ``ci`` on one pool of job slots. ``make check`` runs the same without the
+``make ci`` runs lint, elaboration, the formal proofs, every test with coverage
+on, the coverage report and the mutant rows marked ``ci`` on one pool of job
+slots. ``make check`` runs the same without the
 mutant rows, and ``make lint``, ``make elab``, ``make test`` and ``make
 mutants`` run each part on its own. ``make mutants`` expects the builds of
 ``make check`` or ``make test`` in ``build/test`` and otherwise builds each
@@ -709,7 +710,7 @@ Equivalence proofs
 
 A mutant that no stimulus can tell apart from the design is waived only with a
 proof, and its row names the proof in the test column. ``make formal`` runs
-them with SymbiYosys, and ``make check`` runs it as one of its steps.
+them with the other proofs described under Formal proofs.
 
 .. list-table::
    :header-rows: 1
@@ -801,3 +802,224 @@ start before the top-level build (about 100 s of verilation and 900 s of C++ on
 four slots) ends, so the ten-minute aim is probably still missed by a little.
 The 32 MB testbench coroutine compiled at ``-O0`` and the eight copies of the
 slice's code are the largest parts of the top-level build that remain.
+
+Coverage
+--------
+
+Every testbench is built once, with Verilator's line and user coverage on
+(``--coverage-line --coverage-user``), and the tests run on that build. Each
+test writes its own data file, ``build/test/coverage/<unit>_<test>.dat``. Once
+every test has ended, ``scripts/coverage.py`` merges the files of all passed
+tests with ``verilator_coverage --write`` into ``merged.dat`` and reports from
+that file. ``make coverage`` runs the builds, the tests and the report, and
+``make check`` and ``make ci`` run the report as their ``coverage`` step. The
+report can be rerun on its own with ``python3 scripts/coverage.py
+build/test/coverage/*.dat``.
+
+Only points in files under ``rtl/`` count. The testbenches, the models and the
+checkers are left out. Verilator gives two kinds of points with line coverage:
+line points (one per block of statements) and branch points (each arm of an
+``if``, ``case`` or conditional operator). Both are counted per source position
+over every instance and every test, so a point is hit when any instance hit it
+in any test. The figures are given per unit (the folder under ``rtl/``) and over
+the whole design. Functions in ``rtl/include`` count only towards the design.
+
+The target is 90% of line points and 90% of branch points over the whole
+design, and every cover point of the test plan hit at least once. The step fails
+when a target is missed, when a passed test left no data file, when a line of a
+data file or of the exclusion list cannot be read, or when ``verilator_coverage``
+fails. A missed target is printed as ``coverage: target missed`` after one line
+per reason.
+
+Exclusions
+~~~~~~~~~~
+
+Every point left out of the figures is listed in ``dv/coverage_exclusions.txt``,
+one entry a line: a file under ``rtl/``, optionally ``:<line>`` or
+``:<first>-<last>``, and the reason. A file in the design's file lists that has
+no coverage points at all (a module of continuous assignments, or one that no
+testbench builds) must be listed with its reason as well, so that no unmeasured
+file drops out of the figures unnoticed. An entry that no longer matches a point
+fails the step.
+
+Cost of the coverage build
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Building with coverage once, in place of a second set of builds, was measured
+on the crossbar testbench (``python3 scripts/run_tests.py --units xbar``, with
+and without ``--coverage``, on a machine at a load of about 40 on eight
+cores):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Part
+     - Without coverage
+     - With coverage
+   * - build CPU time
+     - 111 s
+     - 118 s
+   * - CPU time of the 15 tests
+     - 80 s
+     - 107 s
+
+The counters cost about a third more simulation time. A second set of builds
+would cost the whole build time again, most of it the top-level build.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements named
+``cp_<name>`` in the bound checkers. Verilator writes each one into the data
+file as a user point with its name and count. The report lists every ``cp_``
+point by checker and name with its count summed over instances and tests, and
+a point at zero fails the target. Other, unnamed cover statements in the
+checkers are not reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Checker
+     - Cover points
+   * - ``wbl_l1_chk``
+     - ``cp_write_stales_live_entry``, ``cp_flash_live_entry``,
+       ``cp_fill_stale_entry``, ``cp_merge_new_sectors``, ``cp_entries_full``,
+       ``cp_switch_waits_fault``, ``cp_install_holds_request``,
+       ``cp_apply_holds_request``
+   * - ``wbl_l1_miss_chk``
+     - ``cp_fill_and_copy``, ``cp_response_waits_rbuf``
+   * - ``wbl_xbar_req_chk``, ``wbl_xbar_req_output_chk``
+     - ``cp_blocked_beside_receiver``, ``cp_channel_no_credit``,
+       ``cp_store_one_credit_locked``
+   * - ``wbl_slice_ingress_chk``
+     - ``cp_negative_deficit``, ``cp_walk_charged``
+   * - ``wbl_l2_commit_cover_chk``
+     - squashes for each wait reason (``cp_squash_now`` to
+       ``cp_squash_walk``), ``cp_squash_and_wake``,
+       ``cp_stale_pick_replayed``, ``cp_install_meets_younger_pick``,
+       ``cp_targets_full``, ``cp_miss_without_way``, ``cp_set_all_owned``,
+       ``cp_stale_mshr_parked``, ``cp_wait_on_stale_mshr``,
+       ``cp_tag_only_waits``, ``cp_read_error_parked``,
+       ``cp_atomic_behind_load``, ``cp_load_behind_atomic``,
+       ``cp_atomic_fill_around``, ``cp_atomic_mismatch_sync``,
+       ``cp_atomic_mismatch_async``, ``cp_atomic_mismatch_off``,
+       ``cp_cas_mismatch_async``, ``cp_tag_store_meets_acquire``,
+       ``cp_hit_meets_tag_cache_miss``, ``cp_sys_acquire_during_walk``,
+       ``cp_sys_marker_waits_walk``, ``cp_sys_release_waits_writes``,
+       ``cp_gpu_release_waits_writes``, ``cp_probe_fill_pending``,
+       ``cp_probe_dirty_line``
+   * - ``wbl_mshr_reserve_chk``
+     - ``cp_reserved_under_full``, ``cp_tenant_at_quota``
+   * - ``wbl_way_owner_chk``
+     - ``cp_way_shrink_dirty``
+   * - ``wbl_slice_probe_chk``, ``wbl_slice_maint_chk``
+     - ``cp_probe_waits_write``, ``cp_flush_all_pending``,
+       ``cp_flush_tenant_pending``, ``cp_flush_range_pending``
+   * - ``wbl_tag_cache_chk``, ``wbl_wbb_chk``, ``wbl_axi_issue_chk``,
+       ``wbl_axi_mgr_chk``
+     - ``cp_dirty_tag_evicted``, ``cp_wbb_full``, ``cp_read_held_by_write``,
+       ``cp_tag_read_held_by_write``, ``cp_fill_buffer_full``
+   * - ``wbl_fault_unit_chk``
+     - ``cp_fault_overflow``
+
+The five corner cases of the requirements are ``cp_tag_store_meets_acquire``
+(an acquire load committed within four cycles of a tag store to the same line
+and sector), ``cp_hit_meets_tag_cache_miss``, ``cp_way_shrink_dirty`` (a way
+leaves a tenant's mask while a dirty line of that tenant is in it, found from
+the checker's shadow of the tag RAM writes), ``cp_probe_fill_pending`` and
+``cp_cas_mismatch_async``. Note that the wait reasons and the release points
+are counted in each slice on its own, so ``cp_gpu_release_waits_writes`` shows
+a GPU release waiting for writes in one slice, not at every slice at once. The
+test plan's point for a dirty data victim and a dirty tag line evicted by one
+miss has no cover statement yet.
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*.sby`` with ``dv/formal/run.py``, two
+proofs at a time, each in its own folder under ``build/formal``. It prints the
+status of each task and the time of each proof. A task that ends FAIL (unless
+the script expects it), UNKNOWN, ERROR or TIMEOUT, or a proof whose SymbiYosys
+run exits with an error, fails the step, and the last lines of its log are
+printed. ``python3 dv/formal/run.py --out <folder> <name>`` runs one proof.
+
+Yosys reads immediate assertions and single-expression clocked assertions only,
+so each proof has a harness module in ``dv/formal`` that drives the unit, keeps
+the scoreboards and counters and states the properties as immediate
+assertions. The same property is also a concurrent assertion in the unit's
+bound checker, which every simulation of the unit runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 42 38
+
+   * - Proof
+     - Property and size
+     - Method and result
+   * - ``wake_reset``
+     - Mutant row 30, described under Equivalence proofs.
+     - Unbounded (PDR), about 4 s.
+   * - ``slice_ingress_flits``
+     - ``wbl_slice_ingress`` with two tenants of four flit positions
+       (``wbl_small_tenants.vh``). A credited source sends one- and two-flit
+       requests, each flit carrying its arrival number and a written mark,
+       and a one-deep pipeline commits or squashes each pick. Every pick of a
+       channel must start at the channel's next position, carry the flits that
+       arrived there in order and with the right pairing, and never run ahead
+       of the arrivals. For each tenant, the source's credits, the flits held
+       in the channel and the credits on their way back must add up to the
+       four positions.
+     - Bounded, 10 cycles from reset (``abc bmc3``), about 60 s on an idle
+       machine. A cover shows a squashed two-flit request replayed on the
+       second lap of its channel at step 9.
+   * - ``slice_egress_flits``
+     - ``wbl_slice_egress`` with two tenants and two destinations. The commit
+       stage reserves space before it pushes one or two flits, each numbered
+       in its destination's push order and marked, and the crossbar grants
+       only destinations that are not empty. Each destination must receive its
+       flits in push order, each once, two cycles after its grant, and space
+       may be freed only for flits pushed and not yet freed.
+     - Bounded, 10 cycles from reset (``abc bmc3``), about 60 s. A cover shows
+       the fourth flit of one destination leaving at step 9.
+
+Both proofs read ``wbl_small_tenants.vh`` first, which redefines the tenant
+count, the channel depth, the SM count and the widths of the tenant and
+destination fields. The ingress proof replaces ``wbl_drr_arb`` by ``wbl_drr_arb_free.v``, which may
+grant any one request while the pick stage has room. Every order that the
+weighted round robin can give is among these, and the solver is spared the
+deficit arithmetic. The banks start at zero, so a read of a position that was
+never written shows as a missing mark. Three faults, each tried once on a copy
+of ``wbl_slice_ingress.v``, made the proof fail within its depth: a two-flit
+pick advancing the read position by one, every commit returning one credit, and
+an arriving flit that finds its bank busy being dropped instead of staged. Two
+faults tried the same way on ``wbl_slice_egress.v`` also failed the egress
+proof: a grant that leaves its destination's head in place, and a push arriving
+behind one pending flit that takes its second flit in place of its first.
+
+The concurrent assertions that go with the proofs are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``a_pick_in_order``, ``a_pick_flit`` (``wbl_slice_ingress_chk``)
+     - An accepted pick starts at its channel's next position (the position
+       after the last accepted pick, or the slot of the last squash), and its
+       header carries the source and request ID of the flit that arrived at
+       that position.
+   * - ``a_credit_return`` (``wbl_slice_ingress_chk``)
+     - Each commit returns exactly its flits as credits in the next cycle,
+       and no credit is returned without a commit.
+   * - ``a_flit_in_order`` (``wbl_slice_egress_chk``)
+     - Each destination receives the pushed flits in push order, each one
+       once and unchanged.
+   * - ``a_commit_in_order`` (``wbl_l2_commit_chk``)
+     - A request commits only at its channel's oldest uncommitted position,
+       so a later request of a line never commits ahead of an earlier one of
+       the same channel.
+
+``a_commit_in_order`` has no SymbiYosys proof yet.

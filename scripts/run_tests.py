@@ -449,19 +449,25 @@ def main():
                 tally["failed"] += 1
                 problems.append(key)
 
-    def run_step(name, command):
+    def run_step(name, command, echo=False):
         log = build_root / f"step_{name}.log"
         build_root.mkdir(parents=True, exist_ok=True)
         code, wall, cpu = timed(["bash", "-c", command], log)
         with lock:
             cpu_total["step"] += cpu
+            if echo:
+                print(log.read_text(errors="replace"), end="", flush=True)
             if code == 0:
                 print(f"step {name}: {wall:.0f} s, cpu {cpu:.0f} s", flush=True)
+            elif name in known:
+                tally["known"] += 1
+                print(f"KNOWN-FAIL {name} (exit {code}, see {log}) [{wall:.0f} s]: {known[name]}",
+                      flush=True)
             else:
                 tally["failed"] += 1
                 problems.append(name)
                 tail = log.read_text(errors="replace").splitlines()[-20:]
-                print("\n".join(tail))
+                print("" if echo else "\n".join(tail))
                 print(f"STEP FAILED {name} (exit {code}, see {log}) [{wall:.0f} s, cpu {cpu:.0f} s]",
                       flush=True)
 
@@ -481,7 +487,7 @@ def main():
     # coverage is merged once every test has written its data, and every passed test must have
     if opts.coverage and not opts.only:
         data = [str(build_root / "coverage" / (key.replace("/", "_") + ".dat")) for key in passed]
-        run_step("coverage", " ".join([sys.executable, "scripts/coverage.py", *sorted(data)]))
+        run_step("coverage", " ".join([sys.executable, "scripts/coverage.py", *sorted(data)]), True)
 
     build_root.mkdir(parents=True, exist_ok=True)
     if not opts.only:

@@ -21,6 +21,7 @@ read_verilog -formal -sv -I. wbl_slice_ingress_flits.sv
 prep -top wbl_slice_ingress_flits
 flatten
 memory_map
+setundef -zero -init
 opt -full
 techmap
 opt -fast

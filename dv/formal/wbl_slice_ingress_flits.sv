@@ -1,8 +1,8 @@
 `include "wbl_defs.vh"
 
 // The ingress between a credited source and a one-deep pipeline that commits or squashes each
-// pick. Every flit carries its arrival number in its data, so a lost, repeated or reordered flit
-// shows at the pick.
+// pick. Every flit carries its arrival number and a written mark in its data, so a lost, repeated
+// or reordered flit shows at the pick. The banks start at zero, without the mark.
 module wbl_slice_ingress_flits (
     input wire                                     clk,
     input wire                                     rst_n,
@@ -80,8 +80,8 @@ module wbl_slice_ingress_flits (
   assign two_first = !two_second && send_two && !send_half;
   assign flit = {{(`WBL_REQ_FLIT_W - `WBL_RQ_TENANT_MSB - 1) {1'b0}}, send_tenant,
                  {(`WBL_RQ_TENANT_LSB - `WBL_RQ_HALF - 1) {1'b0}}, two_second || (!two_first && send_half),
-                 two_first || two_second, {(`WBL_RQ_TWO - `WBL_RQ_DATA_LSB - SEQ_W) {1'b0}},
-                 sent_reg[send_tenant], {`WBL_RQ_DATA_LSB{1'b0}}};
+                 two_first || two_second, {(`WBL_RQ_TWO - `WBL_RQ_DATA_LSB - SEQ_W - 1) {1'b0}},
+                 1'b1, sent_reg[send_tenant], {`WBL_RQ_DATA_LSB{1'b0}}};
 
   assign pick_ready = !busy_reg && pipe_ready;
   assign accept = pick_valid && pick_ready;
@@ -185,13 +185,13 @@ module wbl_slice_ingress_flits (
   always @(*) begin
     if (reset_seen_reg && rst_n && accept && !pick_walk && !pick_maint) begin
       assert (pick_slot == read_pos_reg[pick_tenant]);
-      assert (pick_data[SEQ_W-1:0] == read_reg[pick_tenant]);
+      assert (pick_data[SEQ_W:0] == {1'b1, read_reg[pick_tenant]});
       assert (pick_hdr[`WBL_RQ_TENANT_LSB-`WBL_RQ_PTAG_LSB] == pick_tenant);
       assert ((pick_flits == 2'd2) == (pick_hdr[`WBL_RQ_TWO-`WBL_RQ_PTAG_LSB] &&
                                        !pick_hdr[`WBL_RQ_HALF-`WBL_RQ_PTAG_LSB]));
       assert ((sent_reg[pick_tenant] - read_reg[pick_tenant]) >= {4'd0, pick_flits});
       if (pick_flits == 2'd2) begin
-        assert (pick_data[`WBL_HALF_BITS+:SEQ_W] == read_reg[pick_tenant] + 1'b1);
+        assert (pick_data[`WBL_HALF_BITS+:SEQ_W+1] == {1'b1, read_reg[pick_tenant] + 1'b1});
       end
     end
   end
