@@ -983,6 +983,17 @@ bound checker, which every simulation of the unit runs.
        may be freed only for flits pushed and not yet freed.
      - Bounded, 10 cycles from reset (``abc bmc3``), about 60 s. A cover shows
        the fourth flit of one destination leaving at step 9.
+   * - ``l2_pipe_order``
+     - ``wbl_l2_pipe_front`` at full size. A model of the ingress offers each
+       tenant's requests from its read position and rewinds to the slot of a
+       squash, and the commit stage commits or squashes every pick that
+       reaches stage 4 at will. Every other input of the front is free,
+       except that the drain sends only installs and answers. A pick that
+       reaches stage 4 must be its tenant's oldest uncommitted request, so a
+       later request of a line never commits ahead of an earlier one.
+     - Bounded, 12 cycles from reset (``abc bmc3``), under 2 minutes, most of
+       it reading the design. A cover shows a pick committed after a squash
+       and replay at step 8 or earlier.
 
 Both proofs read ``wbl_small_tenants.vh`` first, which redefines the tenant
 count, the channel depth, the SM count and the widths of the tenant and
@@ -996,7 +1007,9 @@ pick advancing the read position by one, every commit returning one credit, and
 an arriving flit that finds its bank busy being dropped instead of staged. Two
 faults tried the same way on ``wbl_slice_egress.v`` also failed the egress
 proof: a grant that leaves its destination's head in place, and a push arriving
-behind one pending flit that takes its second flit in place of its first.
+behind one pending flit that takes its second flit in place of its first. With
+the kill of stage 3 removed from a copy of ``wbl_l2_pipe_front.v``, the pipeline
+proof failed at step 6.
 
 The concurrent assertions that go with the proofs are:
 
@@ -1022,4 +1035,7 @@ The concurrent assertions that go with the proofs are:
        so a later request of a line never commits ahead of an earlier one of
        the same channel.
 
-``a_commit_in_order`` has no SymbiYosys proof yet.
+The pipeline proof uses the front's own stages and leaves the commit decision
+free, so it shows that the front drops every younger pick of a squashed tenant
+in stages 0 to 3. Which picks the commit stage commits and which it squashes is
+not part of it.
