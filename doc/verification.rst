@@ -846,9 +846,9 @@ Cost of the coverage build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Building with coverage once, in place of a second set of builds, was measured
-on the crossbar testbench (``python3 scripts/run_tests.py --units xbar``, with
-and without ``--coverage``, on a machine at a load of about 40 on eight
-cores):
+on the crossbar testbench with ``python3 scripts/run_tests.py --units xbar``,
+with and without ``--coverage``. The machine was shared and its load changed
+between the two runs, so CPU times are given.
 
 .. list-table::
    :header-rows: 1
@@ -874,8 +874,8 @@ The cover points of the test plan are ``cover property`` statements named
 ``cp_<name>`` in the bound checkers. Verilator writes each one into the data
 file as a user point with its name and count. The report lists every ``cp_``
 point by checker and name with its count summed over instances and tests, and
-a point at zero fails the target. Other, unnamed cover statements in the
-checkers are not reported.
+a point at zero fails the target. Cover statements without the ``cp_`` prefix
+are not reported.
 
 .. list-table::
    :header-rows: 1
@@ -993,7 +993,7 @@ bound checker, which every simulation of the unit runs.
        later request of a line never commits ahead of an earlier one.
      - Bounded, 12 cycles from reset (``abc bmc3``), under 2 minutes, most of
        it reading the design. A cover shows a pick committed after a squash
-       and replay at step 8 or earlier.
+       and replay at step 8.
 
 Both proofs read ``wbl_small_tenants.vh`` first, which redefines the tenant
 count, the channel depth, the SM count and the widths of the tenant and
