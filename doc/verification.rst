@@ -817,7 +817,9 @@ report can be rerun on its own with ``python3 scripts/coverage.py
 build/test/coverage/*.dat``.
 
 Only points in files under ``rtl/`` count. The testbenches, the models and the
-checkers are left out. Verilator gives two kinds of points with line coverage:
+checkers get no line counters (``dv/common/coverage.vlt``), which keeps the
+top-level testbench's large test coroutine from growing, and they keep their
+cover properties. Verilator gives two kinds of points with line coverage:
 line points (one per block of statements) and branch points (each arm of an
 ``if``, ``case`` or conditional operator). Both are counted per source position
 over every instance and every test, so a point is hit when any instance hit it

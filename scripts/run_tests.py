@@ -19,7 +19,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 SECONDS_PATH = ROOT / "scripts" / "test_seconds.json"
 UNITS = ["top", "slice", "slice_smoke", "l2mem", "l1", "xbar", "ctrl", "amo"]
 WATCH_SECONDS = 900
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/common/coverage.vlt"]
 
 # c++ optimisation of each testbench build
 # Testbenches whose tests are all short are compiled at -O0, the rest at -O1
