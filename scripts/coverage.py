@@ -83,6 +83,15 @@ def main():
         return 1
     merged = pathlib.Path(opts.merged) if opts.merged else data[0].parent / "merged.dat"
 
+    # the merge skips lines it cannot read, so every file is read here first
+    try:
+        for path in data:
+            for _ in read_points(path):
+                pass
+    except (Unreadable, UnicodeDecodeError, ValueError) as error:
+        print(f"coverage: {error}")
+        return 1
+
     # merge with the standard tool, then read the one file it writes
     result = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)],
                             capture_output=True, text=True)
