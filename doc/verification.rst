@@ -973,8 +973,7 @@ bound checker, which every simulation of the unit runs.
        of the arrivals. For each tenant, the source's credits, the flits held
        in the channel and the credits on their way back must add up to the
        four positions.
-     - Bounded, 10 cycles from reset (``abc bmc3``), about 60 s on an idle
-       machine. A cover shows a squashed two-flit request replayed on the
+     - Bounded, 10 cycles from reset (``abc bmc3``), 65 s. A cover shows a squashed two-flit request replayed on the
        second lap of its channel at step 9.
    * - ``slice_egress_flits``
      - ``wbl_slice_egress`` with two tenants and two destinations. The commit
@@ -983,7 +982,7 @@ bound checker, which every simulation of the unit runs.
        only destinations that are not empty. Each destination must receive its
        flits in push order, each once, two cycles after its grant, and space
        may be freed only for flits pushed and not yet freed.
-     - Bounded, 10 cycles from reset (``abc bmc3``), about 60 s. A cover shows
+     - Bounded, 10 cycles from reset (``abc bmc3``), 275 s. A cover shows
        the fourth flit of one destination leaving at step 9.
    * - ``l2_pipe_order``
      - ``wbl_l2_pipe_front`` at full size. A model of the ingress offers each
@@ -993,13 +992,18 @@ bound checker, which every simulation of the unit runs.
        except that the drain sends only installs and answers. A pick that
        reaches stage 4 must be its tenant's oldest uncommitted request, so a
        later request of a line never commits ahead of an earlier one.
-     - Bounded, 12 cycles from reset (``abc bmc3``), under 2 minutes, most of
-       it reading the design. A cover shows a pick committed after a squash
+     - Bounded, 12 cycles from reset (``abc bmc3``), 187 s, most of it
+       reading the design. A cover shows a pick committed after a squash
        and replay at step 8.
 
-Both proofs read ``wbl_small_tenants.vh`` first, which redefines the tenant
-count, the channel depth, the SM count and the widths of the tenant and
-destination fields. The ingress proof replaces ``wbl_drr_arb`` by ``wbl_drr_arb_free.v``, which may
+The times are those of one ``make formal`` on a machine shared with other jobs
+(load about 40 on eight cores). The step took 277 s of wall time and about
+130 s of CPU time. A deeper bound was not used because the ingress proof's
+solver time grows about threefold with each cycle past the tenth.
+
+The ingress and egress proofs read ``wbl_small_tenants.vh`` first, which
+redefines the tenant count, the channel depth, the SM count and the widths of
+the tenant and destination fields. The ingress proof replaces ``wbl_drr_arb`` by ``wbl_drr_arb_free.v``, which may
 grant any one request while the pick stage has room. Every order that the
 weighted round robin can give is among these, and the solver is spared the
 deficit arithmetic. The banks start at zero, so a read of a position that was
