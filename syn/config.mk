@@ -52,7 +52,7 @@ ifneq ($(filter $(DESIGN_NAME),$(WBL_HIER_UNITS)),)
   export SYNTH_HIERARCHICAL ?= 1
 endif
 
-# memory macros behind wbl_ram_sp, per unit; a unit not listed gets all four
+# memory macros behind wbl_ram_sp and wbl_rf_1r1w, per unit; a unit not listed gets them all
 WBL_MACROS_wbl_slice_ingress   = fakeram7_64x256
 WBL_MACROS_wbl_l1              = fakeram7_256x256 fakeram7_256x32 fakeram7_64x256
 WBL_MACROS_wbl_l1_tags         = fakeram7_256x32
@@ -70,7 +70,9 @@ WBL_MACROS_wbl_l1_ack          =
 WBL_MACROS_wbl_l1_out          =
 WBL_MACROS_wbl_l1_rsp          =
 WBL_MACROS_wbl_tenant_mgr      =
-WBL_ALL_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39
+WBL_MACROS_wbl_l2_mshr         = fakeregfile_64x64
+WBL_ALL_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
+                 fakeregfile_64x64
 ifeq ($(origin WBL_MACROS_$(DESIGN_NAME)),undefined)
   WBL_MACROS ?= $(WBL_ALL_MACROS)
 else
@@ -101,7 +103,12 @@ ifeq ($(DESIGN_NAME),wbl_top)
 endif
 
 # floorplan and placement
-export CORE_UTILIZATION ?= 40
+# A unit with many pins and few cells gets a lower utilization, because a core sized by its
+# cell area is too short around the edge for its pins. At 40 percent the probe router had 474
+# pins on a 25 um core, and the detailed router took half an hour for 40 percent of its
+# first pass.
+WBL_UTILIZATION_wbl_probe_router = 10
+export CORE_UTILIZATION ?= $(or $(WBL_UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
@@ -109,3 +116,6 @@ export MACRO_PLACE_HALO = 2 2
 
 # the reset exception is lifted once placement has buffered rst_n
 export PRE_CTS_TCL = $(WBL_SYN)/pre_cts.tcl
+
+# per-corner sign-off figures after extraction
+export POST_FINAL_REPORT_TCL = $(WBL_SYN)/signoff.tcl
