@@ -1,25 +1,27 @@
 `include "wbl_defs.vh"
 
-module wbl_xbar_req_output (
-    input  wire                                     clk,
-    input  wire                                     rst_n,
-    input  wire [                  `WBL_NUM_SM-1:0] s_request,
-    input  wire [  `WBL_NUM_SM*`WBL_NUM_TENANT-1:0] s_tenant,
-    input  wire [                  `WBL_NUM_SM-1:0] s_two,
-    input  wire [  `WBL_NUM_SM*`WBL_REQ_FLIT_W-1:0] s_head,
-    output wire [                  `WBL_NUM_SM-1:0] m_pop,
-    output wire                                     m_flit_valid,
-    output wire [              `WBL_REQ_FLIT_W-1:0] m_flit,
-    input  wire                                     s_credit_valid,
-    input  wire [                `WBL_TENANT_W-1:0] s_credit_tenant,
-    input  wire [                              1:0] s_credit_count,
-    input  wire [`WBL_NUM_TENANT*`WBL_WEIGHT_W-1:0] cfg_weight
+module wbl_xbar_req_output #(
+    parameter SM      = `WBL_NUM_SM,
+    parameter TENANTS = `WBL_NUM_TENANT,
+    parameter CREDITS = `WBL_CHANNEL_FLITS
+) (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire [                   SM-1:0] s_request,
+    input  wire [           SM*TENANTS-1:0] s_tenant,
+    input  wire [                   SM-1:0] s_two,
+    input  wire [   SM*`WBL_REQ_FLIT_W-1:0] s_head,
+    output wire [                   SM-1:0] m_grant,
+    output wire [                   SM-1:0] m_pop,
+    output wire                             m_flit_valid,
+    output wire [      `WBL_REQ_FLIT_W-1:0] m_flit,
+    input  wire                             s_credit_valid,
+    input  wire [        `WBL_TENANT_W-1:0] s_credit_tenant,
+    input  wire [                      1:0] s_credit_count,
+    input  wire [TENANTS*`WBL_WEIGHT_W-1:0] cfg_weight
 );
 
-  localparam SM = `WBL_NUM_SM;
-  localparam TENANTS = `WBL_NUM_TENANT;
   localparam CREDIT_W = 4;
-  localparam CREDITS = `WBL_CHANNEL_FLITS;
 
   reg                        hold_reg;
   reg  [             SM-1:0] hold_input_reg;
@@ -106,7 +108,7 @@ module wbl_xbar_req_output (
       .advance     (granted),
       .cost        (selected_two ? 2'd2 : 2'd1),
       .charge_valid(1'b0),
-      .charge_index(3'd0),
+      .charge_index({$clog2(TENANTS) {1'b0}}),
       .cfg_weight  (cfg_weight),
       .grant       (tenant_grant)
   );
@@ -127,8 +129,9 @@ module wbl_xbar_req_output (
   end
 
   // second flit of a store follows on the next cycle
-  assign pop   = hold_reg ? hold_input_reg : selected;
-  assign m_pop = pop_reg;
+  assign pop     = hold_reg ? hold_input_reg : selected;
+  assign m_grant = selected;
+  assign m_pop   = pop_reg;
 
   // The grant is registered and the flit is selected in the next cycle, while its input pops,
   // which keeps the select lines of the 651-bit multiplexer off the arbitration path.
