@@ -16,18 +16,17 @@ module wbl_xbar_rsp (
   localparam SLICES = `WBL_NUM_SLICE;
   localparam FLIT_W = `WBL_RSP_FLIT_W;
 
-  wire [       SM-1:0] accept         [0:SLICES-1];
-  reg  [`WBL_SM_W-1:0] accept_dst     [0:SLICES-1];
+  reg [`WBL_SM_W-1:0] accept_dst     [0:SLICES-1];
 
-  reg  [   SLICES-1:0] grant_valid_reg[       0:1];
-  reg  [`WBL_SM_W-1:0] grant_dst_reg  [       0:1] [0:SLICES-1];
-  reg  [   SLICES-1:0] in_valid_reg;
-  reg  [`WBL_SM_W-1:0] in_dst_reg     [0:SLICES-1];
-  reg  [   FLIT_W-1:0] in_flit_reg    [0:SLICES-1];
-  reg  [       SM-1:0] out_valid_reg;
-  reg  [   FLIT_W-1:0] out_flit_reg   [    0:SM-1];
-  reg  [       SM-1:0] out_valid_next;
-  reg  [   FLIT_W-1:0] out_flit_next  [    0:SM-1];
+  reg [   SLICES-1:0] grant_valid_reg[       0:1];
+  reg [`WBL_SM_W-1:0] grant_dst_reg  [       0:1] [0:SLICES-1];
+  reg [   SLICES-1:0] in_valid_reg;
+  reg [`WBL_SM_W-1:0] in_dst_reg     [0:SLICES-1];
+  reg [   FLIT_W-1:0] in_flit_reg    [0:SLICES-1];
+  reg [       SM-1:0] out_valid_reg;
+  reg [   FLIT_W-1:0] out_flit_reg   [    0:SM-1];
+  reg [       SM-1:0] out_valid_next;
+  reg [   FLIT_W-1:0] out_flit_next  [    0:SM-1];
 
   genvar s, d;
 
@@ -37,15 +36,12 @@ module wbl_xbar_rsp (
     input [SLICES-1:0] mask;
     reg [SLICES-1:0] masked;
     reg [SLICES-1:0] source;
-    reg seen;
     integer n;
     begin
       masked = req & mask;
       source = (|masked) ? masked : req;
-      seen   = 1'b0;
       for (n = 0; n < SLICES; n = n + 1) begin
-        pick_slice[n] = source[n] && !seen;
-        seen = seen || source[n];
+        pick_slice[n] = source[n] && !(|(source & ((1 << n) - 1)));
       end
     end
   endfunction
@@ -55,15 +51,12 @@ module wbl_xbar_rsp (
     input [SM-1:0] mask;
     reg [SM-1:0] masked;
     reg [SM-1:0] source;
-    reg seen;
     integer n;
     begin
       masked = req & mask;
       source = (|masked) ? masked : req;
-      seen   = 1'b0;
       for (n = 0; n < SM; n = n + 1) begin
-        pick_dst[n] = source[n] && !seen;
-        seen = seen || source[n];
+        pick_dst[n] = source[n] && !(|(source & ((1 << n) - 1)));
       end
     end
   endfunction
@@ -71,26 +64,32 @@ module wbl_xbar_rsp (
   // fixed priority from the top index, for the spare match
   function [SLICES-1:0] last_slice;
     input [SLICES-1:0] req;
-    reg seen;
     integer n;
     begin
-      seen = 1'b0;
-      for (n = SLICES - 1; n >= 0; n = n - 1) begin
-        last_slice[n] = req[n] && !seen;
-        seen = seen || req[n];
+      for (n = 0; n < SLICES; n = n + 1) begin
+        last_slice[n] = req[n] && !(|(req >> (n + 1)));
       end
     end
   endfunction
 
   function [SM-1:0] last_dst;
     input [SM-1:0] req;
-    reg seen;
     integer n;
     begin
-      seen = 1'b0;
-      for (n = SM - 1; n >= 0; n = n - 1) begin
-        last_dst[n] = req[n] && !seen;
-        seen = seen || req[n];
+      for (n = 0; n < SM; n = n + 1) begin
+        last_dst[n] = req[n] && !(|(req >> (n + 1)));
+      end
+    end
+  endfunction
+
+  // number of a one-hot destination
+  function [`WBL_SM_W-1:0] dst_number;
+    input [SM-1:0] onehot;
+    integer n;
+    begin
+      dst_number = {`WBL_SM_W{1'b0}};
+      for (n = 0; n < SM; n = n + 1) begin
+        dst_number = dst_number | ({`WBL_SM_W{onehot[n]}} & n[`WBL_SM_W-1:0]);
       end
     end
   endfunction
@@ -100,10 +99,11 @@ module wbl_xbar_rsp (
   reg [SLICES-1:0] first_offer    [    0:SM-1];
   reg [    SM-1:0] first_take     [0:SLICES-1];
   reg [SLICES-1:0] spare_offer    [    0:SM-1];
-  reg [    SM-1:0] spare_take     [0:SLICES-1];
+  reg [    SM-1:0] spare_dst      [0:SLICES-1];
   reg [    SM-1:0] first_taken;
 
   reg [SLICES-1:0] first_matched;
+  reg [SLICES-1:0] spare_valid;
   reg [SLICES-1:0] column;
   reg [    SM-1:0] row;
 
@@ -125,7 +125,7 @@ module wbl_xbar_rsp (
       end
       first_take[i] = pick_dst(row, accept_mask_reg[i]);
       first_taken = first_taken | first_take[i];
-      first_matched[i] = |first_take[i];
+      first_matched[i] = |row;
     end
     for (j = 0; j < SM; j = j + 1) begin
       for (i = 0; i < SLICES; i = i + 1) begin
@@ -137,14 +137,16 @@ module wbl_xbar_rsp (
       for (j = 0; j < SM; j = j + 1) begin
         row[j] = spare_offer[j][i];
       end
-      spare_take[i] = last_dst(row) & ~first_taken & {SM{!first_matched[i]}};
+      spare_dst[i]   = last_dst(row);
+      spare_valid[i] = (|row) && !first_matched[i] && !(|(spare_dst[i] & first_taken));
     end
   end
 
+  // A slice is matched in the first iteration as soon as any destination offers to it, so the
+  // grant valid waits only for the spare check, and the numbers are encoded before the select.
   generate
     for (s = 0; s < SLICES; s = s + 1) begin : g_slice
-      assign accept[s] = first_take[s] | spare_take[s];
-      assign m_egress_grant_valid[s] = |accept[s];
+      assign m_egress_grant_valid[s] = first_matched[s] || spare_valid[s];
       assign m_egress_grant_dst[s*`WBL_SM_W+:`WBL_SM_W] = accept_dst[s];
     end
   endgenerate
@@ -169,14 +171,13 @@ module wbl_xbar_rsp (
   end
 
   always @(*) begin : b_step_3
-    integer i, j;
+    integer i;
 
     for (i = 0; i < SLICES; i = i + 1) begin
-      accept_dst[i] = {`WBL_SM_W{1'b0}};
-      for (j = 0; j < SM; j = j + 1) begin
-        if (accept[i][j]) begin
-          accept_dst[i] = j[`WBL_SM_W-1:0];
-        end
+      if (first_matched[i]) begin
+        accept_dst[i] = dst_number(first_take[i]);
+      end else begin
+        accept_dst[i] = dst_number(spare_dst[i]) & {`WBL_SM_W{spare_valid[i]}};
       end
     end
   end
