@@ -15,6 +15,10 @@ module wbl_xbar_req_chk (
   localparam int SLICES = `WBL_NUM_SLICE;
   localparam int W = `WBL_REQ_FLIT_W;
 
+  function automatic int slice_of(input logic [`WBL_LINE_W-1:0] line);
+    return int'(line[2:0] ^ line[5:3] ^ line[8:6] ^ line[11:9] ^ line[14:12]);
+  endfunction
+
   int unsigned accepted;
   int unsigned delivered;
   int unsigned buffered;
@@ -40,6 +44,50 @@ module wbl_xbar_req_chk (
       m_flit_valid
   ))
   else $error("xbar_req: %0d accepted, %0d delivered, %0d buffered", accepted, delivered, buffered);
+
+  // Every delivered flit is the oldest one accepted at some input for that slice and not yet
+  // delivered, so no flit is duplicated, altered or reordered. With a_conserved none is lost.
+  logic [W-1:0] sent[SM][SLICES][$];
+  logic [SLICES-1:0] matched;
+
+  always_comb begin
+    for (int o = 0; o < SLICES; o++) begin
+      matched[o] = 1'b0;
+      for (int i = 0; i < SM; i++) begin
+        if ((sent[i][o].size() != 0) && (sent[i][o][0] == m_flit[o*W+:W])) matched[o] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < SM; i++) begin
+        for (int o = 0; o < SLICES; o++) sent[i][o].delete();
+      end
+    end else begin
+      for (int o = 0; o < SLICES; o++) begin
+        if (m_flit_valid[o]) begin
+          for (int i = 0; i < SM; i++) begin
+            if ((sent[i][o].size() != 0) && (sent[i][o][0] == m_flit[o*W+:W])) begin
+              void'(sent[i][o].pop_front());
+              break;
+            end
+          end
+        end
+      end
+      for (int i = 0; i < SM; i++) begin
+        if (s_flit_valid[i] && s_flit_ready[i]) begin
+          sent[i][slice_of(s_flit[i*W+`WBL_RQ_LINE_LSB+:`WBL_LINE_W])].push_back(s_flit[i*W+:W]);
+        end
+      end
+    end
+  end
+
+  for (genvar o = 0; o < SLICES; o++) begin : g_match
+    a_delivered_once :
+    assert property (@(posedge clk) disable iff (!rst_n) m_flit_valid[o] |-> matched[o])
+    else $error("xbar_req: flit at output %0d was not accepted or was already delivered", o);
+  end
 
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> (s_flit_ready == '0))

@@ -1,20 +1,33 @@
 `include "wbl_defs.vh"
 
-module wbl_xbar_req_output_chk (
-    input wire                                   clk,
-    input wire                                   rst_n,
-    input wire [                `WBL_NUM_SM-1:0] s_request,
-    input wire [                `WBL_NUM_SM-1:0] m_pop,
-    input wire                                   hold_reg,
-    input wire [                `WBL_NUM_SM-1:0] hold_input_reg,
-    input wire [            `WBL_NUM_TENANT-1:0] tenant_grant,
-    input wire [            `WBL_NUM_TENANT-1:0] lock_reg,
-    input wire [`WBL_NUM_TENANT*`WBL_NUM_SM-1:0] lock_inputs,
-    input wire [`WBL_NUM_TENANT*`WBL_NUM_SM-1:0] candidates
+module wbl_xbar_req_output_chk #(
+    parameter int SM      = `WBL_NUM_SM,
+    parameter int TENANTS = `WBL_NUM_TENANT,
+    parameter int CREDITS = `WBL_CHANNEL_FLITS
+) (
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire [                   SM-1:0] s_request,
+    input wire [   SM*`WBL_REQ_FLIT_W-1:0] s_head,
+    input wire [                   SM-1:0] m_pop,
+    input wire [                   SM-1:0] pop_reg,
+    input wire                             hold_reg,
+    input wire [                   SM-1:0] hold_input_reg,
+    input wire [              TENANTS-1:0] tenant_grant,
+    input wire [              TENANTS-1:0] channel_ok,
+    input wire [              TENANTS-1:0] lock_reg,
+    input wire [                   SM-1:0] lock_inputs    [0:TENANTS-1],
+    input wire [                   SM-1:0] candidates     [0:TENANTS-1],
+    input wire [                      3:0] credits        [0:TENANTS-1],
+    input wire                             m_flit_valid,
+    input wire [      `WBL_REQ_FLIT_W-1:0] m_flit,
+    input wire                             s_credit_valid,
+    input wire [        `WBL_TENANT_W-1:0] s_credit_tenant,
+    input wire [                      1:0] s_credit_count,
+    input wire [TENANTS*`WBL_WEIGHT_W-1:0] weights
 );
 
-  localparam int SM = `WBL_NUM_SM;
-  localparam int TENANTS = `WBL_NUM_TENANT;
+  localparam int W = `WBL_REQ_FLIT_W;
 
   a_pop_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_pop))
@@ -32,43 +45,106 @@ module wbl_xbar_req_output_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !hold_reg |-> ((m_pop & ~s_request) == '0))
   else $error("xbar_req output: input granted without a request");
 
-  // while a starved store holds its channel, nobody else of that channel is granted
-  for (genvar t = 0; t < TENANTS; t++) begin : g_lock
+  // tenant of the flit being popped
+  logic [W-1:0] popped;
+
+  always_comb begin
+    popped = '0;
+    for (int i = 0; i < SM; i++) begin
+      if (pop_reg[i]) popped |= s_head[i*W+:W];
+    end
+  end
+
+  for (genvar t = 0; t < TENANTS; t++) begin : g_tenant
+    // while a starved store holds its channel, nobody else of that channel is granted
     a_lock :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        lock_reg[t] |-> (candidates[t*SM+:SM] == lock_inputs[t*SM+:SM]))
+    assert property (@(posedge clk) disable iff (!rst_n) lock_reg[t] |-> (candidates[t] == lock_inputs[t]))
     else $error("xbar_req output: tenant %0d lock bypassed", t);
+
+    // flits the slice holds for this channel, from the flits sent and the credits returned
+    int held;
+    int flying;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        held <= 0;
+      end else begin
+        held <= held + int'(m_flit_valid && (m_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB] == t)) -
+            ((s_credit_valid && (s_credit_tenant == t)) ? int'(s_credit_count) : 0);
+      end
+    end
+
+    assign flying = int'(m_flit_valid && (m_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB] == t)) +
+        (((|pop_reg) && (popped[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB] == t)) ? (hold_reg ? 2 : 1) : 0);
+
+    a_credits :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(credits[t]) + flying + held == CREDITS)
+    else
+      $error(
+          "xbar_req output: tenant %0d has %0d credits, %0d flits in flight, %0d at the slice",
+          t,
+          credits[t],
+          flying,
+          held
+      );
+
+    // Pick bound of an eligible tenant. Its deficit is at least -23 and one refill adds its weight,
+    // so it is positive after ceil(24 / weight) refills. Every other tenant uses at most
+    // 2 * weight / 8 + 3 cycles per round, and the round-robin then reaches it within N - 1 picks.
+    int weight;
+    int refills;
+    int round;
+    int bound;
+    int waited;
+
+    always_comb begin
+      weight  = int'(weights[t*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]);
+      refills = (weight == 0) ? 0 : (24 + weight - 1) / weight;
+      round   = 1;
+      for (int u = 0; u < TENANTS; u++) begin
+        if (u != t) round += 2 * int'(weights[u*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]) / 8 + 3;
+      end
+      bound = (refills + 1) * round + 2 * TENANTS;
+    end
+
+    always @(posedge clk) begin
+      if (!rst_n || !channel_ok[t] || tenant_grant[t]) begin
+        waited <= 0;
+      end else begin
+        waited <= waited + 1;
+      end
+    end
+
+    a_pick_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) (weight == 0) || (waited < bound))
+    else $error("xbar_req output: tenant %0d eligible for %0d cycles without a pick", t, waited);
   end
 
 endmodule
 
-bind wbl_xbar_req_output wbl_xbar_req_output_chk u_wbl_xbar_req_output_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .s_request(s_request),
-    .m_pop(pop),
-    .hold_reg(hold_reg),
-    .hold_input_reg(hold_input_reg),
-    .tenant_grant(tenant_grant),
-    .lock_reg(lock_reg),
-    .lock_inputs({
-      lock_input_reg[7],
-      lock_input_reg[6],
-      lock_input_reg[5],
-      lock_input_reg[4],
-      lock_input_reg[3],
-      lock_input_reg[2],
-      lock_input_reg[1],
-      lock_input_reg[0]
-    }),
-    .candidates({
-      candidate[7],
-      candidate[6],
-      candidate[5],
-      candidate[4],
-      candidate[3],
-      candidate[2],
-      candidate[1],
-      candidate[0]
-    })
+bind wbl_xbar_req_output wbl_xbar_req_output_chk #(
+    .SM     (SM),
+    .TENANTS(TENANTS),
+    .CREDITS(CREDITS)
+) u_wbl_xbar_req_output_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_request      (s_request),
+    .s_head         (s_head),
+    .m_pop          (pop),
+    .pop_reg        (pop_reg),
+    .hold_reg       (hold_reg),
+    .hold_input_reg (hold_input_reg),
+    .tenant_grant   (tenant_grant),
+    .channel_ok     (channel_ok),
+    .lock_reg       (lock_reg),
+    .lock_inputs    (lock_input_reg),
+    .candidates     (candidate),
+    .credits        (credits),
+    .m_flit_valid   (m_flit_valid),
+    .m_flit         (m_flit),
+    .s_credit_valid (s_credit_valid),
+    .s_credit_tenant(s_credit_tenant),
+    .s_credit_count (s_credit_count),
+    .weights        (u_drr.weight_reg)
 );
