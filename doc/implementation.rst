@@ -149,7 +149,8 @@ The first run of ``wbl_top`` failed when the flow loaded its netlist, because
 Yosys writes the black-box instances with their parameters and the Verilog
 reader of OpenROAD refuses them (STA-0171), so ``syn/strip_params.py`` removes
 those parameter lists. ``wbl_xbar_rsp`` had +10 ps on an earlier
-main and now fails by 198.2 ps. Its path was not examined.
+main and now fails by 198.2 ps. Its path is described in
+`Registered offer and response match`_.
 
 After the write-back space flag, the MSHR head and the AXI manager changes,
 ``make -C syn synth DESIGN=wbl_slice NUM_CORES=2`` on a copy of main gave 603,386
@@ -272,8 +273,9 @@ before placement. The slack is the worst setup slack over every path group, in
 picoseconds, and a negative value fails. The runs used ``NUM_CORES=3`` on a
 shared machine unless the table gives another value. The rows of
 ``wbl_xbar_req``, ``wbl_xbar_req_output`` and ``wbl_slice_ingress`` are from
-after the changes in `Crossbar stages`_, and the other rows are from before
-them.
+after the changes in `Crossbar stages`_, the row of ``wbl_xbar_rsp`` is from
+before the change in `Registered offer and response match`_, and the other
+rows are from before them.
 
 .. list-table::
    :header-rows: 1
@@ -295,10 +297,10 @@ them.
      - +91.6
      - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
    * - ``wbl_xbar_rsp``
-     - 96,061
+     - 96,024
      - 0
-     - +10.2
-     - ``make -C syn synth DESIGN=wbl_xbar_rsp``
+     - -198.2
+     - ``make -C syn synth DESIGN=wbl_xbar_rsp NUM_CORES=2``
    * - ``wbl_ctrl``
      - 22,715
      - 2
@@ -492,9 +494,9 @@ capturing pin.
      - ``visible_reg[36]`` to the same macro address.
    * - ``wbl_xbar_rsp``
      - in2out
-     - +10.2
-     - 13
-     - ``s_egress_nonempty[29]`` to ``m_egress_grant_valid[4]``.
+     - -198.2
+     - 19
+     - ``s_egress_nonempty[49]`` to ``m_egress_grant_valid[2]``. Offers and accepts of the iSLIP iteration, merge of the accepted destinations, spare check, or of the accept bits.
    * - ``wbl_ctrl``
      - in2out
      - +194.9
@@ -650,6 +652,62 @@ third figure for this path (-577.7, -310.3 and -214.4 ps), so it is listed as
 failing with its best figure. Closing it needs either a cheaper
 arbitration in the output or one more cycle between the pop and the next
 request, and the latter lengthens the credit loop again.
+
+Registered offer and response match
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The path above is removed from the request crossbar instead of being made
+shorter. An input no longer changes what it shows the outputs when its
+registered pop arrives. It shows a registered offer (request, slice, tenant and
+flit count of the oldest entry not yet granted) and prepares the offer of the
+next cycle both with and without a grant, so the grant of the outputs, merged
+over the eight outputs, only selects one of the two cases in front of the offer
+registers. Every output then arbitrates from flops, and the path that
+crosses from one output to another is the arbitration of the first, the merge
+of the grants and the select of about twenty flops at the input. The grant,
+the pop and the flit leave in the same cycles as before, so the credit loop
+stays at twelve cycles and the unloaded hit latency is unchanged. Because
+``wbl_xbar_req_output`` now drives its grant (``m_grant``) combinationally from
+its request ports, its stand-alone run has a port-to-port path again. That
+path is timed between flops inside ``wbl_xbar_req``, which is the figure that
+counts.
+
+``wbl_xbar_rsp`` failed by 198.2 ps on 35 endpoints, all from
+``s_egress_nonempty`` to ``m_egress_grant_valid`` (depth 19, 894 ps of logic
+against the 695.6 ps left by the two port budgets). The path ran through the
+offers of the iSLIP iteration, the accepts, the merge of the accepted
+destinations of all slices, the spare check and the or of the slice's sixteen
+accept bits. A slice is matched in the iteration exactly when a destination
+offers to it, so its grant valid is now the or of its offers and of the spare
+check, the destination numbers are encoded before the select, and the round-robin
+picks use a prefix or instead of a chain. The allocation is unchanged, and
+``xbar/rsp_rate`` still gives 0.884 flit per cycle per slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 10 50
+
+   * - Unit
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Measured by
+   * - ``wbl_xbar_rsp``, before
+     - 96,024
+     - 0
+     - -198.2
+     - ``make -C syn synth DESIGN=wbl_xbar_rsp NUM_CORES=2``
+
+Both units were synthesized again with these changes, with
+``make -C syn synth DESIGN=wbl_xbar_rsp NUM_CORES=2`` and
+``make -C syn synth DESIGN=wbl_xbar_req NUM_CORES=2``, on a machine running
+about thirty other jobs on eight cores. Neither run had reached its timing
+report two hours later (the request crossbar was mapping its fourth output,
+the response crossbar was still in ABC), and both were stopped, so neither
+change has a slack figure yet. The last figures are -214.4 ps for
+``wbl_xbar_req`` (before the registered offer) and -198.2 ps for
+``wbl_xbar_rsp`` (before its change), and both units are listed as failing
+until the runs are repeated.
 
 Slice modules
 ~~~~~~~~~~~~~

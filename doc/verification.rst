@@ -733,6 +733,69 @@ assertion, ``a_quiet_after_reset`` in ``wbl_l2_wake_chk``, bound into every
 slice of the slice, smoke and top-level simulations. It holds because the
 pipeline takes no slot until the 256-cycle tag walk after reset has ended.
 
+Request crossbar proofs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/xbar_req.sby`` checks three properties of ``wbl_xbar_req`` at two
+inputs, two slices and two tenants, with three credits per channel and both
+weights at 16. The harness ``dv/formal/wbl_xbar_req_formal.sv`` asserts reset in
+the first cycle only and gives every flit a slice and tenant in range, with the
+two flits of a store accepted one after the other at the same input. The slices
+are modelled by their credit returns, which never return more credits for a
+channel than the flits it has received. Flits carry only their line, tenant,
+flit count and a mark bit, so the solver is not given the data bits.
+The credit property is proved for every
+reachable state, and the other two are bounded proofs to the depth given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Task
+     - Property
+     - Result
+   * - ``credits``
+     - For every slice and tenant, the output's credit count, the flits granted
+       and not yet at the slice, and the flits the slice holds add up to the
+       credits after reset.
+     - Proved unbounded by ABC's PDR engine (18 minutes on a shared machine).
+   * - ``flits``
+     - One flit chosen by the solver carries the mark. It is accepted at most
+       once, it is in one input entry, in one output register or delivered, and
+       it is delivered at most once, at its own slice, with its line, tenant and
+       flit count unchanged.
+     - Bounded: no violation in the first 14 cycles after reset
+       (``smtbmc`` with Yices). PDR did not finish within 45 minutes.
+   * - ``bound``
+     - A tenant whose channel at an output is eligible (a candidate input and
+       enough credits for its flit count) is picked by the deficit round-robin
+       within 16 cycles of continuous eligibility.
+     - Bounded: no violation in the first 30 cycles after reset
+       (``smtbmc`` with Yices). PDR did not finish within 45 minutes.
+
+Each property is also a concurrent assertion that runs in every simulation of
+the crossbar. ``wbl_xbar_req_output_chk`` has ``a_credits`` and
+``a_pick_bound`` for every tenant of every output, and ``wbl_xbar_req_chk`` has
+``a_delivered_once``, which keeps the accepted flits per input and slice and
+requires every delivered flit to be the oldest of one of them. With the count
+``a_conserved`` this shows that no flit is lost, duplicated or altered. The
+simulation bound depends on the weights (in eighths of a flit). For a tenant of
+weight *w* among *N* tenants of weights *w*\ :sub:`u` it is
+(⌈24/*w*⌉ + 1) · (1 + Σ\ :sub:`u≠t` (2 *w*\ :sub:`u`/8 + 3)) + 2 *N* cycles,
+because a deficit is never below -23 and one refill adds the weight, and every
+other tenant uses at most 2 *w*\ :sub:`u`/8 + 3 cycles of a round. It is 28
+cycles at the size of the proof, so the proof is the tighter of the two. A
+tenant of weight 0 is never refilled and is not checked.
+
+Each check was run once against a copy of the RTL with its mechanism broken.
+A store that takes one credit instead of two fails ``a_credits`` in
+``xbar/req_random`` and the ``credits`` task at step 5. An offer that does not
+move past a granted entry fails ``a_route`` in ``xbar/req_random`` and the
+``flits`` task at step 7. An output register that keeps its valid after the flit has left fails
+``a_delivered_once`` in ``xbar/req_random`` and the ``flits`` task at step 6. A refill that does not add the weight fails
+``a_pick_bound`` in ``xbar/xbar_drr_equal`` after 166 cycles and the ``bound``
+task at step 19.
+
 CI time
 ~~~~~~~
 

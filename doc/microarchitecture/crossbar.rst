@@ -38,15 +38,18 @@ buffer has a free entry or its head is being popped. Both depend on registered
 state only, and ``s_flit_ready`` is low in reset and in the first cycle after
 reset. On entry the flit's slice
 (``wbl_slice_of`` of its line), its tenant and its flit count are decoded into
-one-hot fields. The fields of the head (request, slice, tenant and flit count)
-are kept in their own registers, which are loaded with the next head on every
-push and pop, so the arbitration stage starts from flops and not from the
-buffer read multiplexer. A grant reaches its input as a pop from the output's
-registers in the next cycle, while the output takes the flit from the head.
-In that cycle the input shows the outputs the fields of the entry behind the
-head, so that entry can be granted at once and one input still sends one flit
-per cycle. The head of the buffer requests an output when it is the first flit
-of a request. A two-flit
+one-hot fields. The outputs see only the offer of the input, the request,
+slice, tenant and flit count of the oldest entry not yet granted, held in
+registers. An entry leaves the offer when it is granted and leaves the buffer
+one or two cycles later, when the output's registered pop takes its flit. The
+offer of the next cycle is prepared both with and without a grant of the
+current one, from the buffer, the push and the pop of this cycle, and the
+grant of the outputs (merged over the eight outputs) only selects between the
+two. The arbitration therefore starts from flops, the late grant drives the
+select of about twenty offer flops, and the entry behind a granted one can be
+granted in the next cycle, so one input still sends one flit per cycle. The
+offered entry requests an output when it is the first flit of a request. A
+two-flit
 store requests only when both flits are in the buffer, so the pair can leave
 back to back. An L1 that streams two-flit stores alone therefore reaches two
 thirds of a flit per cycle on its own port.
@@ -298,7 +301,10 @@ spare raises this to 0.884. Two full iterations reached 0.980, at about twice
 the logic depth of one, and were not kept.
 
 The grant is combinational from ``s_egress_nonempty`` and goes back to the
-slices in the same cycle. Each slice keeps the destination of its grant for two
+slices in the same cycle. A slice is matched in the iteration exactly when some
+destination offers to it, so its grant valid is taken from the offers and does
+not wait for the accept. Only the spare pair waits for the accepts of every
+slice, to see whether its destination is still free. Each slice keeps the destination of its grant for two
 cycles. The flit that arrives then is registered with that destination,
 switched to the destination's output register in the next cycle and presented
 to the L1 with ``m_flit_valid``. No two slices are granted the same

@@ -1,15 +1,21 @@
 # Request crossbar at reduced size: credit conservation, no lost or duplicated flit, and the
-# bound on the tenant pick. Every task is an unbounded proof by PDR.
+# bound on the tenant pick. The credits are proved unbounded by PDR. PDR did not finish on the
+# other two, so they are bounded proofs: flits to 14 cycles and the pick bound to 30 cycles
+# after reset.
 [tasks]
-credits
-flits
-bound
+credits prove
+flits bmc
+bound bmc
 
 [options]
-mode prove
+prove: mode prove
+bmc: mode bmc
+flits: depth 14
+bound: depth 30
 
 [engines]
-abc pdr
+prove: abc pdr
+bmc: smtbmc yices
 
 [script]
 credits: read_slang -I. -G CHECK=0 wbl_rr_arb.v wbl_credit_counter.v wbl_drr_arb.v wbl_xbar_req_input.v wbl_xbar_req_output.v wbl_xbar_req.v wbl_xbar_req_formal.sv --top wbl_xbar_req_formal
