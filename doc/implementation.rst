@@ -665,8 +665,11 @@ over the eight outputs, only selects one of the two cases in front of the offer
 registers. Every output then arbitrates from flops, and the path that
 crosses from one output to another is the arbitration of the first, the merge
 of the grants and the select of about twenty flops at the input. The grant,
-the pop and the flit leave in the same cycles as before, so the credit loop
-stays at twelve cycles and the unloaded hit latency is unchanged. Because
+the pop and the flit leave in the same cycles as before, and ``xbar/req_rate``
+still measures a credit loop of twelve cycles at one flit per cycle. The
+top-level figures (``top/fig_l2_hit``, ``top/fig_hit_bw_1tenant``,
+``top/fig_hit_bw_8tenant`` and ``top/fig_isolation``) have not been run with
+this change. Because
 ``wbl_xbar_req_output`` now drives its grant (``m_grant``) combinationally from
 its request ports, its stand-alone run has a port-to-port path again. That
 path is timed between flops inside ``wbl_xbar_req``, which is the figure that
@@ -702,9 +705,9 @@ Both units were synthesized again with these changes, with
 ``make -C syn synth DESIGN=wbl_xbar_rsp NUM_CORES=2`` and
 ``make -C syn synth DESIGN=wbl_xbar_req NUM_CORES=2``, on a machine running
 about thirty other jobs on eight cores. Neither run had reached its timing
-report two hours later (the request crossbar was mapping its fourth output,
-the response crossbar was still in ABC), and both were stopped, so neither
-change has a slack figure yet. The last figures are -214.4 ps for
+report when they were stopped, after about 110 and 75 minutes (the request
+crossbar was mapping its fourth output, the response crossbar was still in
+ABC), so neither change has a slack figure yet. The last figures are -214.4 ps for
 ``wbl_xbar_req`` (before the registered offer) and -198.2 ps for
 ``wbl_xbar_rsp`` (before its change), and both units are listed as failing
 until the runs are repeated.
