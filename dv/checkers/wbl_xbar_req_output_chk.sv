@@ -15,6 +15,8 @@ module wbl_xbar_req_output_chk #(
     input wire [                   SM-1:0] hold_input_reg,
     input wire [              TENANTS-1:0] tenant_grant,
     input wire [              TENANTS-1:0] channel_ok,
+    input wire [              TENANTS-1:0] channel_busy,
+    input wire [              TENANTS-1:0] starved_store,
     input wire [              TENANTS-1:0] lock_reg,
     input wire [                   SM-1:0] lock_inputs    [0:TENANTS-1],
     input wire [                   SM-1:0] candidates     [0:TENANTS-1],
@@ -44,6 +46,12 @@ module wbl_xbar_req_output_chk #(
   a_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) !hold_reg |-> ((m_pop & ~s_request) == '0))
   else $error("xbar_req output: input granted without a request");
+
+  // credits
+  cp_channel_no_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) (channel_busy & ~channel_ok & ~starved_store) != '0);
+  cp_store_one_credit_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) (starved_store & lock_reg) != '0);
 
   // tenant of the flit being popped
   logic [W-1:0] popped;
@@ -137,6 +145,8 @@ bind wbl_xbar_req_output wbl_xbar_req_output_chk #(
     .hold_input_reg (hold_input_reg),
     .tenant_grant   (tenant_grant),
     .channel_ok     (channel_ok),
+    .channel_busy   (channel_busy),
+    .starved_store  (starved_store),
     .lock_reg       (lock_reg),
     .lock_inputs    (lock_input_reg),
     .candidates     (candidate),
