@@ -4,7 +4,6 @@
 module wbl_l2_commit (
     input wire                                   clk,
     input wire                                   rst_n,
-    input wire [`WBL_NUM_TENANT*`WBL_MODE_W-1:0] cfg_check_mode,
     input wire                                   maint_op,
     output wire                                  m_maint_result_valid,
     output wire [                    `L2R_W-1:0] m_maint_result,
@@ -12,6 +11,8 @@ module wbl_l2_commit (
     // slot at commit
     input wire [          `L2H_W-1:0] s4_header,
     input wire [ `WBL_LINE_BYTES-1:0] s4_be,
+    input wire [                 3:0] s4_be_sectors,
+    input wire [                 3:0] s4_full_sectors,
     input wire [  `WBL_LINE_BITS-1:0] s4_data,
     input wire                        s4_stale,
     input wire                        s4_mshr_stale,
@@ -28,6 +29,7 @@ module wbl_l2_commit (
     input wire                        s4_tag_cache_alloc_ok,
     input wire [`WBL_LINE_ATAG_W-1:0] s4_tag_cache_tags,
     input wire                        s4_sys,
+    input wire [     `WBL_MODE_W-1:0] s4_mode,
     input wire                        s4_tag_cache_stale,
     input wire                        s4_tag_cache_same,
 
@@ -303,11 +305,13 @@ module wbl_l2_commit (
   wire [`L2M_ID_W-1:0] drain_tag_alloc_id;
   wire drain_rearm_valid;
 
+  // the mode was selected for the slot's tenant in s3, so every tenant's copy carries it
   wbl_l2_commit_pick u_pick (
-      .cfg_check_mode         (cfg_check_mode),
+      .cfg_check_mode         ({TN{s4_mode}}),
       .maint_op               (maint_op),
       .s4_header              (s4_header),
-      .s4_be                  (s4_be),
+      .s4_be_sectors          (s4_be_sectors),
+      .s4_full_sectors        (s4_full_sectors),
       .s4_stale               (s4_stale),
       .s4_mshr_stale          (s4_mshr_stale),
       .s4_present             (s4_present),

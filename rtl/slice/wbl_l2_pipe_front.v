@@ -10,6 +10,7 @@ module wbl_l2_pipe_front (
     input wire [`WBL_NUM_TENANT*`WBL_WAYS_L2-1:0] cfg_way_mask,
     input wire [ `WBL_NUM_TENANT*`WBL_LINE_W-1:0] cfg_sys_base,
     input wire [ `WBL_NUM_TENANT*`WBL_LINE_W-1:0] cfg_sys_limit,
+    input wire [ `WBL_NUM_TENANT*`WBL_MODE_W-1:0] cfg_check_mode,
 
     // ingress pick
     input  wire                       s_pick_valid,
@@ -110,6 +111,8 @@ module wbl_l2_pipe_front (
     // slot at commit
     output reg [          `L2H_W-1:0] s4_hdr,
     output reg [ `WBL_LINE_BYTES-1:0] s4_be,
+    output reg [                 3:0] s4_be_sectors,
+    output reg [                 3:0] s4_full_sectors,
     output reg [  `WBL_LINE_BITS-1:0] s4_data,
     output reg                        s4_stale,
     output reg                        s4_mstale,
@@ -128,6 +131,7 @@ module wbl_l2_pipe_front (
     output reg                        s4_tc_alloc_ok,
     output reg [`WBL_LINE_ATAG_W-1:0] s4_tc_tags,
     output reg                        s4_sys,
+    output reg [       `WBL_MODE_W-1:0] s4_mode,
     output reg                        s4_tc_stale,
     output reg                        s4_tc_same,
     output reg [                15:0] s4_old_ways
@@ -204,6 +208,17 @@ module wbl_l2_pipe_front (
   wire [2:0] tq_next_tenant[0:1];
 
   genvar bk;
+
+  // byte enables per sector, for the commit decision
+  generate
+    for (bk = 0; bk < 4; bk = bk + 1) begin : g_be_sector
+      always @(posedge clk) begin
+        s4_be_sectors[bk]   <= |s3_be[32*bk+:32];
+        s4_full_sectors[bk] <= &s3_be[32*bk+:32];
+      end
+    end
+  endgenerate
+
   generate
     for (bk = 0; bk < 2; bk = bk + 1) begin : g_tq
       localparam [0:0] BANK = bk;
@@ -511,6 +526,10 @@ module wbl_l2_pipe_front (
   wire [3:0] s3_mpick = (|(s3_msel & ~s3_mpend)) ? s3_mfree : s3_mway;
   wire [3:0] s3_way = s3_maint ? s3_mpick : s3_hway;
 
+  // check mode of the tenant that the slot carries into s4
+  wire [2:0] s3_owner = s3_entries[s3_mpick*EW+`L2E_OWNER_LSB+:3];
+  wire [2:0] s4_tenant_next = s3_maint ? s3_owner : s3_tenant;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_hdr <= {HW{1'b0}};
@@ -551,7 +570,7 @@ module wbl_l2_pipe_front (
       end
       // a maintenance slot takes the owner and address of the way it works on
       if (s3_maint) begin
-        s4_hdr[`L2H_TENANT_LSB+:3] <= s3_entries[s3_mpick*EW+`L2E_OWNER_LSB+:3];
+        s4_hdr[`L2H_TENANT_LSB+:3] <= s3_owner;
         s4_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W] <= {
           s3_entries[s3_mpick*EW+`L2E_TAG_LSB+:`L2E_TAG_W], s3_local[7:0]
         };
@@ -587,6 +606,7 @@ module wbl_l2_pipe_front (
     s4_data <= s3_data;
     s4_mid <= s4_mid_alloc ? b_alloc_id : s4_mid_early;
     s4_sys <= s3_sys;
+    s4_mode <= cfg_check_mode[s4_tenant_next*`WBL_MODE_W+:`WBL_MODE_W];
     s4_tc_stale <= s3_tc_stale || s3_tcmark;
     s3_tc_stale <= s2_tcmark;
     s3_tc_same <= s2_tcsame;

@@ -134,6 +134,7 @@ module wbl_l2_pipeline (
   localparam NUM_TENANT = `WBL_NUM_TENANT;
   localparam LOCAL_LINE_W = `WBL_LOCAL_LINE_W;
   localparam MSHR_ID_W = `L2M_ID_W;
+  localparam RAM_GROUPS = 16;
 
   // host probe
   wire                                 probe_slot_valid;
@@ -275,6 +276,9 @@ module wbl_l2_pipeline (
   wire                                 s4_tag_cache_alloc_ok;
   wire [                         15:0] s4_tag_cache_tags;
   wire                                 s4_sys;
+  wire [                  `WBL_MODE_W-1:0] s4_mode;
+  wire [                                3:0] s4_be_sectors;
+  wire [                                3:0] s4_full_sectors;
   wire                                 s4_tag_cache_stale;
   wire                                 s4_tag_cache_same;
 
@@ -315,7 +319,7 @@ module wbl_l2_pipeline (
   // data rams
   wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_en;
   wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_we;
-  wire [                          7:0] ram_addr;
+  wire [     RAM_GROUPS*8-1:0] ram_addr;
   wire [           `WBL_LINE_BITS-1:0] ram_wdata;
   wire [                          3:0] ram_rd_way;
   wire [           `WBL_LINE_BITS-1:0] ram_rdata;
@@ -345,6 +349,7 @@ module wbl_l2_pipeline (
       .cfg_way_mask   (cfg_way_mask),
       .cfg_sys_base   (cfg_sys_base),
       .cfg_sys_limit  (cfg_sys_limit),
+      .cfg_check_mode (cfg_check_mode),
       .s_pick_valid   (s_pick_valid),
       .s_pick_ready   (s_pick_ready),
       .s_pick_tenant  (s_pick_tenant),
@@ -422,6 +427,8 @@ module wbl_l2_pipeline (
       .s_tcl_tags     (s_tag_lookup_tags),
       .s4_hdr         (s4_header),
       .s4_be          (s4_be),
+      .s4_be_sectors  (s4_be_sectors),
+      .s4_full_sectors(s4_full_sectors),
       .s4_data        (s4_data),
       .s4_stale       (s4_stale),
       .s4_mstale      (s4_mshr_stale),
@@ -440,15 +447,23 @@ module wbl_l2_pipeline (
       .s4_tc_alloc_ok (s4_tag_cache_alloc_ok),
       .s4_tc_tags     (s4_tag_cache_tags),
       .s4_sys         (s4_sys),
+      .s4_mode        (s4_mode),
       .s4_tc_stale    (s4_tag_cache_stale),
       .s4_tc_same     (s4_tag_cache_same),
       .s4_old_ways    (s4_old_ways)
   );
 
+  // quotas change only at an apply, so the mshr takes them from a register
+  reg [`WBL_NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota_reg;
+
+  always @(posedge clk) begin
+    cfg_quota_reg <= cfg_quota;
+  end
+
   wbl_l2_mshr u_mshr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg_quota        (cfg_quota),
+      .cfg_quota        (cfg_quota_reg),
       .lookup_valid     (lookup_valid),
       .lookup_local     (lookup_local),
       .match_hit        (match_hit),
@@ -551,12 +566,13 @@ module wbl_l2_pipeline (
   wbl_l2_commit u_commit (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .cfg_check_mode         (cfg_check_mode),
       .maint_op               (maint_op),
       .m_maint_result_valid   (maint_result_valid),
       .m_maint_result         (maint_result),
       .s4_header              (s4_header),
       .s4_be                  (s4_be),
+      .s4_be_sectors          (s4_be_sectors),
+      .s4_full_sectors        (s4_full_sectors),
       .s4_data                (s4_data),
       .s4_stale               (s4_stale),
       .s4_mshr_stale          (s4_mshr_stale),
@@ -573,6 +589,7 @@ module wbl_l2_pipeline (
       .s4_tag_cache_alloc_ok  (s4_tag_cache_alloc_ok),
       .s4_tag_cache_tags      (s4_tag_cache_tags),
       .s4_sys                 (s4_sys),
+      .s4_mode                (s4_mode),
       .s4_tag_cache_stale     (s4_tag_cache_stale),
       .s4_tag_cache_same      (s4_tag_cache_same),
       .query_id               (query_id),
@@ -746,7 +763,9 @@ module wbl_l2_pipeline (
       .m_hold_set        (walk_hold_set)
   );
 
-  wbl_l2_resp u_resp (
+  wbl_l2_resp #(
+      .RAM_GROUPS(RAM_GROUPS)
+  ) u_resp (
       .clk              (clk),
       .rst_n            (rst_n),
       .s5_set           (s5_set),
@@ -800,7 +819,9 @@ module wbl_l2_pipeline (
       .m_push_flit1     (m_push_flit1)
   );
 
-  wbl_l2_data u_data (
+  wbl_l2_data #(
+      .RAM_GROUPS(RAM_GROUPS)
+  ) u_data (
       .clk   (clk),
       .en    (ram_en),
       .we    (ram_we),
