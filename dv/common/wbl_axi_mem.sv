@@ -62,6 +62,7 @@ module wbl_axi_mem #(
     int                sent;
     longint            due;
     bit                error;
+    longint            first_beat;
   } burst_t;
 
   typedef struct {
@@ -72,6 +73,10 @@ module wbl_axi_mem #(
 
   // storage, one entry per written 64 B beat
   logic   [     511:0] store           [logic [ADDR_W-7:0]];
+
+  // data of writes waiting for their response, by beat number
+  wbeat_t              pending_beats   [longint];
+  longint              beats_taken;
 
   burst_t              read_queue      [$];
   burst_t              aw_queue        [$];
@@ -153,6 +158,7 @@ module wbl_axi_mem #(
     r_active = 0;
     b_head_valid = 0;
     tokens = 0;
+    beats_taken = 0;
   end
 
   // initial content of a never-written 64-bit word at byte address a (a[2:0] = 0)
@@ -185,6 +191,17 @@ module wbl_axi_mem #(
     beat = peek(addr);
     for (int b = 0; b < BEAT_BYTES; b++) if (strb[b]) beat[8*b+:8] = data[8*b+:8];
     store[addr[ADDR_W-1:6]] = beat;
+  endfunction
+
+  // a write reaches the store when its response is sent, so no reader sees it earlier
+  function automatic void apply_write(input burst_t b);
+    logic [ADDR_W-1:0] base = {b.addr[ADDR_W-1:6], 6'b0};
+    for (int i = 0; i <= b.len; i++) begin
+      if (!b.error)
+        poke(base + ADDR_W'(BEAT_BYTES * i), pending_beats[b.first_beat+longint'(i)].data,
+             pending_beats[b.first_beat+longint'(i)].strb);
+      pending_beats.delete(b.first_beat + longint'(i));
+    end
   endfunction
 
   function automatic void set_latency(input int min_cycles, input int max_cycles,
@@ -344,7 +361,11 @@ module wbl_axi_mem #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      // written data is kept, everything in flight is dropped
+      // written data is kept, and so is every write whose data was all accepted, because the
+      // memory completes it and only the response is lost; everything else in flight is dropped
+      if (b_head_valid) apply_write(b_head);
+      foreach (b_queue[i]) apply_write(b_queue[i]);
+      pending_beats.delete();
       read_queue.delete();
       aw_queue.delete();
       b_queue.delete();
@@ -383,6 +404,7 @@ module wbl_axi_mem #(
         aw.sent = 0;
         aw.due = 0;
         aw.error = 0;
+        aw.first_beat = 0;
         if (check_hazards && write_outstanding(aw.addr, aw.len))
           $error("wbl_axi_mem%0d: AW 0x%h overlaps an outstanding write", CHANNEL, aw.addr);
         if (check_hazards && read_outstanding(aw.addr, aw.len))
@@ -408,6 +430,7 @@ module wbl_axi_mem #(
         ar.addr = s_axi_araddr;
         ar.len = int'(s_axi_arlen);
         ar.sent = 0;
+        ar.first_beat = 0;
         ar.due = cycle + longint'(draw_latency());
         if (s_axi_arid[ID_W-1]) ar.due += longint'(tag_read_delay);
         if (slow_lo <= slow_hi && ar.addr <= slow_hi &&
@@ -430,11 +453,12 @@ module wbl_axi_mem #(
           );
       end
 
-      // match write data to addresses in order; the write is applied once all its data is in
+      // match write data to addresses in order; the data waits for the response
       while (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].len + 1) begin
         automatic burst_t aw = aw_queue.pop_front();
         automatic logic [ADDR_W-1:0] base = {aw.addr[ADDR_W-1:6], 6'b0};
         aw.error = burst_error(base, aw.len, 1);
+        aw.first_beat = beats_taken;
         for (int i = 0; i <= aw.len; i++) begin
           automatic wbeat_t beat = w_queue.pop_front();
           assert (beat.last == (i == aw.len))
@@ -447,7 +471,8 @@ module wbl_axi_mem #(
                 aw.len + 1,
                 aw.addr
             );
-          if (!aw.error) poke(base + ADDR_W'(BEAT_BYTES * i), beat.data, beat.strb);
+          pending_beats[beats_taken] = beat;
+          beats_taken++;
         end
         aw.due = cycle + longint'(draw_latency()) + longint'(write_delay);
         b_queue.push_back(aw);
@@ -458,7 +483,10 @@ module wbl_axi_mem #(
       // write response
       if (b_fire || !s_axi_bvalid) begin
         automatic int pick = pick_due(b_queue);
-        if (b_fire) b_head_valid <= 0;
+        if (b_fire) begin
+          b_head_valid <= 0;
+          apply_write(b_head);
+        end
         if (b_fire && trace)
           $display("[%0d] axi%0d B id %0d resp %0d", cycle, CHANNEL, s_axi_bid, s_axi_bresp);
         if (pick >= 0) begin
