@@ -679,12 +679,12 @@ package wbl_ref_model_pkg;
     endfunction
 
     function bit covers_byte(input wbl_write w, input int b);
-      if (w.kind == KIND_UNKNOWN) return 1;
+      if (w.kind == KIND_UNKNOWN) return w.be[b];
       return w.kind == KIND_DATA && w.be[b];
     endfunction
 
     function bit covers_sector(input wbl_write w, input int s);
-      if (w.kind == KIND_UNKNOWN) return 1;
+      if (w.kind == KIND_UNKNOWN) return w.tag_sectors[s];
       return w.kind == KIND_TAG && w.tag_sectors[s];
     endfunction
 
@@ -768,6 +768,70 @@ package wbl_ref_model_pkg;
         for (int b = 0; b < 128; b++) if (w.be[b]) d[8*b+:8] = w.data[8*b+:8];
       end
       return d;
+    endfunction
+
+    // failing write range: a dirty copy of the line may be lost from t on, so its data is unknown
+    // to every read answered after t until writes ordered after the window replace it
+    function wbl_write lost_data_open(input logic [32:0] line, input longint t);
+      wbl_line_state ls;
+      wbl_write w;
+      ls = line_state(line);
+      w = new(KIND_UNKNOWN, -1, 0, t, 1);
+      w.value_known = 0;
+      w.be = '1;
+      w.answered = NEVER;
+      w.done = 0;
+      ls.history.push_back(w);
+      return w;
+    endfunction
+
+    function void lost_data_close(input wbl_write w, input longint t);
+      w.answered = t;
+      w.done = 1;
+    endfunction
+
+    // memory of a quiet line: byte b (or the tag of sector b) holds a performed write that no
+    // other performed write follows, or the initial value when none was performed
+    function bit final_allowed(input wbl_line_state ls, input bit tags, input int b,
+                               input logic [7:0] value);
+      wbl_write covering[$];
+      foreach (ls.history[i]) begin
+        wbl_write w = ls.history[i];
+        if (w.dead || !w.done) continue;
+        if (tags ? covers_sector(w, b) : covers_byte(w, b)) covering.push_back(w);
+      end
+      if (covering.size() == 0)
+        return value == (tags ? {4'b0, ls.init_tags[4*b+:4]} : ls.init_data[8*b+:8]);
+      foreach (covering[i]) begin
+        bit last;
+        last = 1;
+        foreach (covering[j]) if (j != i && ordered_after(covering[i], covering[j])) last = 0;
+        if (!last) continue;
+        if (covering[i].kind == KIND_UNKNOWN || !covering[i].value_known) return 1;
+        if (tags ? ({4'b0, covering[i].tag} == value) : (covering[i].data[8*b+:8] == value)) return 1;
+      end
+      return 0;
+    endfunction
+
+    // data and tags read behind the axi port once the line is quiet and written back
+    function void check_memory(input logic [32:0] line, input logic [1023:0] data,
+                               input logic [15:0] tags, input bit with_tags, input string what);
+      wbl_line_state ls;
+      ls = line_state(line);
+      for (int b = 0; b < 128; b++) begin
+        if (!final_allowed(ls, 0, b, data[8*b+:8])) begin
+          report($sformatf("%s: line 0x%h byte %0d in memory is %h, expected %h", what, line, b,
+                           data[8*b+:8], expected_data(line)[8*b+:8]));
+          dump_history(ls, b);
+          break;
+        end
+      end
+      if (!with_tags) return;
+      for (int s = 0; s < 4; s++) begin
+        if (!final_allowed(ls, 1, s, {4'b0, tags[4*s+:4]}))
+          report($sformatf("%s: line 0x%h tag of sector %0d in memory is %h, expected %h", what,
+                           line, s, tags[4*s+:4], expected_tags(line)[4*s+:4]));
+      end
     endfunction
 
     // maintenance: an invalidate discards the cached copy of a line, so its value becomes the
