@@ -1309,6 +1309,7 @@
         if (!found) memside_test(test_name, found);
         if (!found) amo_test(test_name, found);
         if (!found) review_test(test_name, found);
+        if (!found) random_test(test_name, found);
         if (!found && probe_test_known(test_name)) begin
           run_probe_test(test_name);
           found = 1;
