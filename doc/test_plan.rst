@@ -758,6 +758,50 @@ lock every load would take a credit ahead of it.
        2 has at least 90% of its loads answered within the window and a 99th
        percentile latency of at most 120 cycles.
 
+Constrained-random test
+-----------------------
+
+``rand_full_mix_a`` to ``rand_full_mix_d`` run every operation of the SM port
+together, on four fixed seeds, and ``long_rand_full_mix`` runs ten times as
+long outside the regression. The stimulus, its shares and the events of each
+phase are given in the verification manual. The test aims at the interactions
+that the directed tests take one at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Interaction
+     - How the test produces it
+   * - Scope rules across SMs and tenants
+     - Relaxed, acquire and release requests at CTA, GPU and SYS scope on
+       private, shared and system lines of eight tenants at once.
+   * - Tag checks
+     - OFF, SYNC and ASYNC tenants, pointer tags wrong in about one request
+       in seven, tag stores that change a line's colour.
+   * - Atomics
+     - Every operation at both widths on every kind of line, mixed with
+       stores and tag stores to the same lines.
+   * - Host side
+     - Host writes to system lines, loads of lines only the host writes, and
+       probes of random lines while the SMs run.
+   * - Maintenance and applies
+     - Flushes of every selection under traffic, invalidates of every
+       selection on a quiet block, and applies of random way masks (some
+       empty), weights and quotas under traffic.
+   * - Memory
+     - Latency random or fixed from 150 to 400 cycles, ready stalls, failing
+       read and write ranges for one phase.
+   * - Reset
+     - One reset in mid-traffic with a request at every SM in the first
+       cycle after it.
+
+Every response is checked by the reference model. Memory is checked after the
+probes of every line and at the end, after a flush of every line, where each
+byte and tag must hold a write that no other performed write is ordered
+after. A seed that fails stays in ``dv/top/tests.txt`` and is listed in
+``dv/known_failures.txt``.
+
 Performance figures
 -------------------
 

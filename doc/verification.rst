@@ -102,6 +102,16 @@ rules that the interface specification gives (INCR bursts of 64 B beats within
 overlapping outstanding accesses). The ``MAX_LEN`` parameter limits the burst
 length, and the memory-side testbench sets it to one (two beats).
 
+A write becomes visible in the model's storage when its write response is
+accepted (the B handshake), not when its data is, so later reads, ``peek``
+and the host side see it only from then on. The response follows the last W
+beat after a delay drawn like a read latency, plus the extra write delay. A
+failing write is dropped at the same point. At a reset the model keeps every
+write whose data it has received in full, because the memory completes it and
+only the response is lost, and drops every other access in flight. A system
+release that is acknowledged before the write responses of the system lines it
+covers is therefore seen by a host that polls memory.
+
 With interleaving on, the model sends each beat from a burst picked at random
 among the oldest due burst of every ID, so the beats of different IDs mix while
 each burst's own beats stay in order.
@@ -181,6 +191,22 @@ contents are allowed when no visible write covers the byte. A load of a line
 that no other SM writes is therefore checked exactly, a relaxed load may return
 any value not hidden by a visible write, and a GPU-scope acquire load sees every
 write answered before it was accepted.
+
+Memory contents
+~~~~~~~~~~~~~~~
+
+Memory is checked once a line is quiet and written back (``check_memory``).
+Each byte, and each sector's tag, must hold the value of a performed write
+that no other performed write of the line is ordered after, or the initial
+contents when no write was performed. Where the slice was free to order two
+writes, either result is accepted, and nothing else is.
+
+A failing write range can lose the dirty data of its lines. For such a line
+the test opens a window in the model (``lost_data_open``) before the range is
+set and closes it after the range is removed. The window counts as a write
+of unknown data that is ordered after every write answered before it opened
+and before every write accepted after it closed, so reads answered in or after
+the window, and memory, may hold any value until a later write replaces it.
 
 Status and fields
 ~~~~~~~~~~~~~~~~~
@@ -350,11 +376,126 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
        registers. A second apply of both tenants follows under traffic. A
        monitor fails the test when an active value of a tenant changes while
        any L1 or slice reports that tenant busy.
+   * - rand_full_mix_a to rand_full_mix_d, long_rand_full_mix
+     - Every SM operation at random over eight tenants, with probes,
+       maintenance, applies, memory errors and a reset, as described in
+       `Random mix`_.
    * - reset_mid_apply
      - Reset while an apply waits for a tenant with memory reads in flight,
        with an SM request and an APB read of ``APPLY`` in the first cycle
        after reset. The hold, the shadows and ``APPLY_DONE`` return to their
        reset values, and a later apply completes.
+
+Random mix
+~~~~~~~~~~
+
+``rand_full_mix_*`` (``tb_top_random_tests.svh``) places the eight tenants
+on the sixteen SMs at random, two SMs each, and gives them the check modes
+OFF, SYNC and ASYNC in turn from a random start. Each SM has six private
+lines, each tenant eight lines shared by its two SMs and eight lines of its
+system window, two of which only the host writes. Every line first gets a tag
+store of its own random colour, and later pointer tags and tag stores use that
+colour with a probability of 85% and 90%, so tag mismatches stay a minority.
+
+The requests of each SM are drawn from one stream. Every request is sent on
+a random warp.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Request
+     - Share
+     - Choices
+   * - LOAD
+     - 40%
+     - any sector mask; relaxed or acquire at a random scope, and 5% of all
+       requests are SYS-scope acquire loads
+   * - STORE
+     - 24%
+     - half whole sectors and half a random run of 1 to 40 bytes; relaxed or
+       release at a random scope
+   * - TAG_STORE
+     - 6%
+     - any sector mask; relaxed or release at a random scope
+   * - ATOMIC
+     - 24%
+     - every operation, 32 and 64 bits (FP32 add at 32 bits only), any
+       semantics and scope; half the compare-swaps compare with the line's
+       initial contents
+   * - FENCE
+     - 6%
+     - acquire, release or acq_rel at a random scope
+   * - line
+     -
+     - private 40%, shared 35%, system 25% (loads only on the host's lines)
+
+The requests are pushed in phases (``+phases``, default 10, sharing
+``+ops`` requests per SM, default 200). Each phase draws the memory latency,
+either random from 150 to 400 cycles or fixed in that range, and a ready
+stall rate of up to 24%, and then one of the events below. One phase, drawn at
+random after the first, is the reset phase instead: the block is reset 300 to
+3,300 cycles after the phase's requests were pushed, with a request presented
+at every SM in the first cycle after reset, and the registers are programmed
+again once those requests are answered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Event
+     - Stimulus
+   * - read errors
+     - On a quiet block, a range of one to four times 64 lines of one channel
+       starting at one of the test's lines fails every read for one phase of
+       traffic with host probes.
+   * - write errors
+     - The same for writes, with a flush during the phase. The reference
+       model treats the data of the lines in the range as lost from the
+       start of the window to its end, and ``ERR_STATUS`` is cleared after it.
+   * - invalidate
+     - A phase with probes and an apply, then an invalidate on a quiet block
+       of every line, of a tenant or of a range between two of the test's
+       lines. Each selected line becomes a host write of the memory contents
+       in the model.
+   * - host writes
+     - The host writes random sectors of one system line per tenant on a
+       quiet block, then a phase with an apply and a flush runs, every line
+       is probed, and memory must hold data that the model allows.
+   * - traffic
+     - A phase with host probes, an apply and a flush of a random selection
+       (two chances in five).
+
+Host probes go to random lines at random gaps and must be answered OKAY, or
+BUS_ERROR while a write range fails. An apply writes random shadow way masks
+(an empty one in one case of eight), weights and quotas of one or two tenants,
+and the active registers must show them with the clamps applied once
+``APPLY_DONE`` is set. The test ends with a flush of every line, after which
+the data and tags of every line of the test in memory are checked against
+the model, and prints how many requests and events of each kind it ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Test
+     - Arguments
+     - Use
+   * - rand_full_mix_a
+     - ``+seed=11 +ops=240``
+     - regression
+   * - rand_full_mix_b
+     - ``+seed=23 +ops=240``
+     - regression
+   * - rand_full_mix_c
+     - ``+seed=37 +ops=240``
+     - regression
+   * - rand_full_mix_d
+     - ``+seed=53 +ops=240``
+     - regression
+   * - long_rand_full_mix
+     - ``+seed=71 +ops=2400 +phases=40 +max_cycles=30000000``
+     - ``tests_long.txt``, outside the regression
 
 Figures
 -------
