@@ -131,6 +131,7 @@ module wbl_l2_commit (
     output wire [    `WBL_TENANT_W-1:0] m_wbb_reserve_tenant,
     input  wire [  `WBL_NUM_TENANT-1:0] release_ready,
     input  wire [  `WBL_NUM_TENANT-1:0] release_wake,
+    output wire [  `WBL_NUM_TENANT-1:0] m_through_busy,
     input  wire [  `WBL_NUM_TENANT-1:0] epoch,
     input  wire [  `WBL_NUM_TENANT-1:0] walk_busy,
     input  wire                         walk_clear_valid,
@@ -242,6 +243,7 @@ module wbl_l2_commit (
   wire [63:0] slot_compare;
   wire [TN-1:0] through_busy;
   wire amo_through;
+  assign m_through_busy = through_busy;
   wire head_amo;
 
   // pick, maintenance and probe decision

@@ -150,6 +150,7 @@ module wbl_l2_pipeline (
   // system scope
   wire [               NUM_TENANT-1:0] release_ready;
   wire [               NUM_TENANT-1:0] release_wake;
+  wire [               NUM_TENANT-1:0] through_busy;
   wire                                 flip_valid;
   wire [               NUM_TENANT-1:0] epoch;
   wire [               NUM_TENANT-1:0] walk_busy;
@@ -677,6 +678,7 @@ module wbl_l2_pipeline (
       .m_wbb_reserve_tenant   (m_wbb_reserve_tenant),
       .release_ready          (release_ready),
       .release_wake           (release_wake),
+      .m_through_busy         (through_busy),
       .epoch                  (epoch),
       .walk_busy              (walk_busy),
       .walk_clear_valid       (clear_valid),
@@ -749,6 +751,7 @@ module wbl_l2_pipeline (
       .s6_wbb_tenant     (m_wbb_push_tenant),
       .release_ready     (release_ready),
       .release_wake      (release_wake),
+      .through_busy      (through_busy),
       .s_flip_valid      (flip_valid),
       .epoch             (epoch),
       .walk_busy         (walk_busy),

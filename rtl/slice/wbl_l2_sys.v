@@ -30,6 +30,7 @@ module wbl_l2_sys (
     // release markers
     output wire [`WBL_NUM_TENANT-1:0] release_ready,
     output wire [`WBL_NUM_TENANT-1:0] release_wake,
+    input  wire [`WBL_NUM_TENANT-1:0] through_busy,
 
     // epoch flip from commit
     input  wire                       s_flip_valid,
@@ -61,6 +62,8 @@ module wbl_l2_sys (
   wire walk_step = (s4_kind == `L2K_WALK);
 
   reg [TN-1:0] release_wait_reg;
+  reg [TN-1:0] through_busy_d1_reg;
+  reg [TN-1:0] through_busy_d2_reg;
   reg [SEQ_W-1:0] release_target_reg[0:TN-1];
   reg [TN-1:0] epoch_reg;
   reg [TN-1:0] walk_busy_reg;
@@ -95,7 +98,13 @@ module wbl_l2_sys (
       wire [SEQ_W-1:0] behind = target - done;
       wire mine = (s4_tenant == g);
 
-      assign release_ready[g] = (behind == {SEQ_W{1'b0}}) || behind[SEQ_W-1];
+      // A parked atomic whose result goes to memory was accepted before the marker but takes
+      // its place in the write order only when it is performed. Its write reaches the
+      // write-back buffer two cycles after its slot frees, so the marker's target follows the
+      // write order until then.
+      wire through_open = through_busy[g] || through_busy_d1_reg[g] || through_busy_d2_reg[g];
+
+      assign release_ready[g] = !through_open && ((behind == {SEQ_W{1'b0}}) || behind[SEQ_W-1]);
       assign release_wake[g] = release_wait_reg[g] && release_ready[g];
 
       // the target is taken at the marker's first squash
@@ -108,6 +117,18 @@ module wbl_l2_sys (
         end else if (release_marker && mine && s_squash_valid && !release_wait_reg[g]) begin
           release_wait_reg[g] <= 1'b1;
           release_target_reg[g] <= target;
+        end else if (release_wait_reg[g] && through_open) begin
+          release_target_reg[g] <= accepted + in_flight;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          through_busy_d1_reg[g] <= 1'b0;
+          through_busy_d2_reg[g] <= 1'b0;
+        end else begin
+          through_busy_d1_reg[g] <= through_busy[g];
+          through_busy_d2_reg[g] <= through_busy_d1_reg[g];
         end
       end
 
