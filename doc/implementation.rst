@@ -1253,6 +1253,164 @@ Commit decision
   the read for the commit of the same cycle, as was done for the target head, in
   ``wbl_l2_mshr``.
 
+Slice area by module
+~~~~~~~~~~~~~~~~~~~~
+
+The whole-design ``make synth`` started on main at commit
+``2231da9`` before any of the timing changes listed above, synthesized
+``wbl_slice`` hierarchically with 603,086 cells, of which 81,175 are flops.
+The figures below are each module's own cells and flops from that run's
+``synth_stat.txt`` (reports folder of ``wbl_slice``), without its children.
+RAM macros are not included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 14 14
+
+   * - Module
+     - Instance
+     - Cells
+     - Flops
+   * - ``wbl_l2_mshr``
+     - u_pipeline.u_mshr
+     - 210,864
+     - 29,924
+   * - ``wbl_tag_cache``
+     - u_mem.u_tag_cache
+     - 55,651
+     - 4,825
+   * - ``wbl_slice_egress``
+     - u_egress
+     - 44,852
+     - 5,079
+   * - ``wbl_wbb_track``
+     - u_mem.u_wbb.u_track
+     - 38,064
+     - 4,872
+   * - ``wbl_axi_mgr``
+     - u_mem.u_axi_mgr
+     - 34,087
+     - 6,049
+   * - ``wbl_l2_data``
+     - u_pipeline.u_data
+     - 30,838
+     - 0
+   * - ``wbl_l2_tags``
+     - u_pipeline.u_tags
+     - 29,364
+     - 3,850
+   * - ``wbl_fifo``
+     - u_mem.u_axi_mgr.u_tag_fifo
+     - 22,457
+     - 4,170
+   * - ``wbl_slice_ingress``
+     - u_ingress
+     - 21,141
+     - 2,834
+   * - ``wbl_l2_pipe_front``
+     - u_pipeline.u_front
+     - 20,185
+     - 6,071
+   * - ``wbl_l2_resp``
+     - u_pipeline.u_resp
+     - 16,494
+     - 2,504
+   * - ``wbl_wbb``
+     - u_mem.u_wbb
+     - 13,746
+     - 2,313
+   * - ``wbl_l2_amo``
+     - u_pipeline.u_resp.u_amo
+     - 11,068
+     - 522
+   * - ``wbl_tag_ops``
+     - u_mem.u_tag_cache.u_ops
+     - 9,035
+     - 940
+   * - ``wbl_fifo``
+     - u_mem.u_wbb.u_beat_fifo
+     - 7,664
+     - 1,749
+   * - ``wbl_l2_amo_slots``
+     - u_pipeline.u_commit.u_slots
+     - 6,200
+     - 1,152
+   * - ``wbl_tag_fetch``
+     - u_mem.u_tag_cache.u_fetch
+     - 3,344
+     - 545
+   * - ``wbl_atomic_alu``
+     - u_pipeline.u_resp.u_amo.u_alu
+     - 3,149
+     - 487
+   * - ``wbl_l2_commit``
+     - u_pipeline.u_commit
+     - 2,997
+     - 1,511
+   * - ``wbl_drr_arb``
+     - u_ingress.u_drr
+     - 2,821
+     - 189
+   * - ``wbl_fp32_add``
+     - u_pipeline.u_resp.u_amo.u_alu.u_fp32_add
+     - 2,432
+     - 174
+   * - ``wbl_rr_arb``
+     - u_mem.u_tag_cache.u_fetch.u_arb
+     - 2,398
+     - 128
+   * - ``wbl_wbb_space``
+     - u_mem.u_wbb.u_space
+     - 2,080
+     - 180
+   * - ``wbl_l2_sys``
+     - u_pipeline.u_sys
+     - 2,023
+     - 184
+   * - ``wbl_slice_probe``
+     - u_pipeline.u_probe
+     - 1,807
+     - 200
+   * - ``wbl_l2_commit_pick``
+     - u_pipeline.u_commit.u_pick
+     - 1,597
+     - 0
+   * - ``wbl_rr_arb``
+     - u_mem.u_axi_mgr.u_read_arb and u_offer_arb, each
+     - 1,337
+     - 76
+   * - ``wbl_axi_issue``
+     - u_mem.u_axi_mgr.u_issue
+     - 1,094
+     - 225
+   * - ``wbl_tag_lookup``
+     - u_mem.u_tag_cache.u_lookup
+     - 741
+     - 116
+   * - ``wbl_tag_history``
+     - u_mem.u_tag_cache.u_history
+     - 667
+     - 99
+   * - ``wbl_l2_commit_drain``
+     - u_pipeline.u_commit.u_drain
+     - 564
+     - 0
+   * - ``wbl_slice``
+     - glue of the top module
+     - 795
+     - 131
+
+The MSHR file takes a third of the slice. Each of its 96 entries is matched against
+the line of the request being looked up, and it held the eight fill buffers of
+1,024 bits in flops at that commit. The fill buffers have since moved into a
+register file (see `MSHR fill buffers`_), which removes 8,192 of its flops and
+their multiplexers. The remaining entry state, the 384 target slots of 28 bits
+and the match logic are kept, because every entry is matched in one cycle.
+The write tracking table and the egress follow. The tag FIFO of the AXI manager
+(eight rows of 520 bits) is in flops because it is pushed and popped in one
+cycle. The per-module breakdown of ``wbl_l1`` is not given, because that block
+had not finished in the same run.
+
 Register arrays
 ~~~~~~~~~~~~~~~
 
