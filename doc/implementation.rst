@@ -501,10 +501,42 @@ Routed units
 All runs used ``NUM_CORES=2`` at 575 MHz on a shared machine. The slack is in
 picoseconds, and a negative value fails.
 
-No unit has been routed, so ``syn/pnr_table.py`` has no run to list yet and
-the table below is empty.
+The table is written by ``python3 syn/pnr_table.py wbl_probe_router`` from the
+reports of ``make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2``, run on a
+copy of main with the constraints of `Insertion delay`_ and the 10 percent
+utilization of that unit. The run took 21 minutes, 12 of them in detailed
+routing. Its routed netlist (``6_final.v``) leaves reset from unknown state with
+every control output known (``make gates DESIGN=wbl_probe_router
+NETLIST=build/syn/results/asap7/wbl_probe_router/base/6_final.v``). No top-level
+test has been run on it.
 
 .. pnr table start
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 6 12 5 8 8 8 8 30
+
+   * - Unit
+     - Cells
+     - Macros
+     - Nets / routed
+     - DRC
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Measured by
+   * - ``wbl_probe_router``
+     - 2,378
+     - 0
+     - 2,044 / 2,044
+     - 0
+     - 244.2
+     - 55.2
+     - 447.3
+     - 35.4
+     - ``make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2``
+
 .. pnr table end
 
 The machine was shared with seven other jobs and a long synthesis, with a load
