@@ -21,25 +21,33 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   without allocation, stale marking of miss entries on writes and acquires, 6-cycle
   hits, tag checks against the L1's tag copy in OFF, SYNC and ASYNC modes, one tenant
   per SM with drain and flash invalidate on a switch. A missing load takes two L1
-  pipeline slots, its request and its install.
+  pipeline slots, its request and its install. A malformed request is caught at the
+  port and answered REQ_ERROR with no marker, drain or write count.
 - Scope engine in the L1: per-warp write counters, release stores, tag stores,
   atomics and fences at CTA, GPU and SYS scope with one release marker per slice,
   GPU-scope acquire loads checked at the slice with a flash invalidate, and the
   system-acquire marker round that a SYS-scope acquire sends before its invalidate.
+  While one warp's acquire waits for its markers, other warps' fills and
+  acknowledgments pass it.
 - Atomics at the SM port: forwarded to the slice on the tenant's channel, with
   invalidation of the touched sector, stale marking, the warp's write count, release
   and acquire semantics, and REQ_ERROR for a malformed atomic.
 - Request crossbar with credits per (slice, tenant) channel, 12-flit channel buffers,
   per-tenant deficit round-robin at every output, the flit selected one cycle after
-  the grant, and a lock that keeps a two-flit store from starving. Response crossbar
-  with a separable allocator.
+  the grant, and a lock that keeps a two-flit store from starving. Each input shows the
+  outputs a registered offer, so every output arbitrates from registers. Response
+  crossbar with a separable allocator. The slice egress caps each tenant's use of its
+  shared pool from the weights, so a tenant holding the pool leaves every other tenant
+  its weight share of response flits.
 - L2 slice: ingress buffers in RAM with deficit round-robin over tenants and a charge
   for every pipeline cycle, an eight-stage pipeline with commit as the single point of
   state change, squash and replay, 96 MSHRs (four reserved per tenant, 64 shared under
   quota), way masks and ownership on every fill, write-around of partial stores,
   store tag checks before commit, tag-only MSHRs, system-attribute lines written
   through, and system release markers acknowledged from per-tenant sequence counters
-  of the system write-throughs.
+  of the system write-throughs. A marker also waits for the write response of every
+  system atomic of its tenant parked before it. The MSHR fill buffers are a
+  one-read one-write register file.
 - System scope in the slice: the system-acquire marker flips the tenant's system
   epoch, so its older system lines miss, marks its pending system MSHRs stale (they
   answer what is parked and are not installed), and starts a per-tenant walk that
@@ -57,7 +65,9 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   the walker, done when all eight slices have finished and every write they caused
   has its AXI response. A flush also writes back the dirty tag lines that cover its
   selection. While the walker is on a set, requests to selected lines there get no
-  new way, which bounds the walk.
+  new way, which bounds the walk. After four stale tries in a row at one set, by the
+  maintenance walk or a system-acquire walk, new requests to that set are replayed
+  until a step reads it current.
 - Far atomics in the slice (integer and FP32 add): hits through the ALU, misses parked
   on the line's MSHR with their operands (eight operand slots per slice) and performed
   in park order on the fill, a fill without a way performed on the fill data and
@@ -82,7 +92,7 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
 | folder | contents |
 |---|---|
 | `rtl/` | RTL by unit, one `.f` list per unit, `rtl/wbl.f` for the whole block |
-| `dv/` | unit testbenches, top-level testbench, bound checkers, reference model, mutant table, equivalence proof |
+| `dv/` | unit testbenches, top-level testbench, bound checkers with cover points, reference model, mutant table, proofs, coverage exclusions, gate-level testbenches |
 | `doc/` | interface specification, microarchitecture, protocol models, review, test plan |
 | `model/` | Murphi models of the scope protocol and of the slice pipeline |
 | `syn/` | the OpenROAD flow by unit and for the whole design (one config, one SDC) |
@@ -93,15 +103,18 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
 | command | what it does |
 |---|---|
 | `make ci` | `make check` and the mutant rows marked `ci` on one pool of job slots; each row starts once its testbench is built and reuses its objects |
-| `make check` | `make lint`, `make elab`, `make formal` and `make test` on one pool of job slots |
+| `make check` | `make lint`, `make elab`, `make formal` and `make test` with coverage on one pool of job slots, then the coverage report |
 | `make lint` | Verilator `-Wall` and slang on the behavioural and the ASAP7-macro builds |
 | `make elab` | Yosys on `wbl_top` (L1 and slice as black boxes), `wbl_l1` and `wbl_slice`, in parallel; fails on a latch, loop, undriven or multiply driven net |
 | `make test` | builds every unit testbench and the top level with Verilator and runs the test lists |
+| `make coverage` | the tests with line, branch and cover-point coverage, merged by `verilator_coverage` and reported per unit by `scripts/coverage.py` against 90% (exclusions in `dv/coverage_exclusions.txt`) |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/mutants.tsv` marked `ci` on their own |
-| `make formal` | SymbiYosys equivalence proof of mutant row 30 under its reset assumption (`dv/formal/`) |
+| `make formal` | every SymbiYosys proof of `dv/formal/*.sby`, two at a time; fails on a failed or undecided proof |
 | `make model` | rumur on both Murphi models (Debian package `rumur`; not run in CI) |
 | `make synth DESIGN=<module>` | OpenROAD flow synthesis and timing of one unit (not run in CI) |
 | `make synth` | every distinct block of `wbl_top` through the same synthesis once, then `wbl_top` over their abstract views, with a table of the whole design (not run in CI) |
+| `make pnr DESIGN=<unit>` | the stock OpenROAD flow through its final report, with the sign-off figures of `syn/signoff.tcl` (not run in CI) |
+| `make gates DESIGN=<unit>` | the unit's netlist from unknown state in Icarus with the ASAP7 cell models; every control output must be known after reset (not run in CI) |
 
 The test command is `make ci`, which CI (`.ci/run`) calls after installing
 `softfloatpy` from PyPI for the FP32 vectors; `make check` is the same without the
