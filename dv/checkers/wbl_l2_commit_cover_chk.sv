@@ -188,7 +188,7 @@ bind wbl_l2_commit wbl_l2_commit_cover_chk u_wbl_l2_commit_cover_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .s4_header           (s4_header),
-    .cfg_check_mode      (cfg_check_mode),
+    .cfg_check_mode      ({`WBL_NUM_TENANT{s4_mode}}),
     .commit              (commit),
     .squash              (squash),
     .reason              (reason),
