@@ -1440,8 +1440,89 @@ their multiplexers. The remaining entry state, the 384 target slots of 28 bits
 and the match logic are kept, because every entry is matched in one cycle.
 The write tracking table and the egress follow. The tag FIFO of the AXI manager
 (eight rows of 520 bits) is in flops because it is pushed and popped in one
-cycle. The per-module breakdown of ``wbl_l1`` is not given, because that block
-had not finished in the same run.
+cycle. The breakdown of ``wbl_l1`` follows.
+
+L1 area by module
+~~~~~~~~~~~~~~~~~
+
+The same run synthesized ``wbl_l1`` with 221,737 cells, of which 34,045 are
+flops, and met 575 MHz with +47.2 ps. Each module's own cells and flops:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 14 14
+
+   * - Module
+     - Instance
+     - Cells
+     - Flops
+   * - ``wbl_fifo``
+     - u_out.u_queue
+     - 52,554
+     - 9,770
+   * - ``wbl_l1_miss``
+     - u_miss
+     - 30,256
+     - 3,627
+   * - ``wbl_l1_ack``
+     - u_rsp.u_ack
+     - 26,439
+     - 4,519
+   * - ``wbl_l1_tags``
+     - u_lookup.u_tags
+     - 26,004
+     - 2,304
+   * - ``wbl_l1_lbuf``
+     - u_miss.u_lbuf
+     - 24,666
+     - 3,224
+   * - ``wbl_l1_tgt``
+     - u_tgt
+     - 22,768
+     - 2,919
+   * - ``wbl_l1_pipe``
+     - u_lookup.u_pipe
+     - 13,049
+     - 3,866
+   * - ``wbl_l1_data``
+     - u_lookup.u_data
+     - 6,631
+     - 1,026
+   * - ``wbl_l1_scope``
+     - u_scope
+     - 5,434
+     - 725
+   * - ``wbl_l1_commit``
+     - u_lookup.u_pipe.u_commit
+     - 4,159
+     - 216
+   * - ``wbl_l1_rsp``
+     - u_rsp
+     - 3,489
+     - 1,181
+   * - ``wbl_l1_out``
+     - u_out
+     - 3,460
+     - 662
+   * - ``wbl_l1_tag_check``
+     - u_lookup.u_pipe.u_tag_check
+     - 1,931
+     - 0
+   * - ``wbl_l1_free``
+     - u_tgt.u_free
+     - 438
+     - 1
+   * - ``wbl_l1_decode``
+     - u_lookup.u_pipe.u_decode
+     - 310
+     - 0
+
+The outgoing descriptor queue takes a quarter of the L1. Its eight rows of
+1,220 bits are flops because a row is pushed in P3 and popped by the
+serializer in the same cycle (see `Register arrays`_), and the read
+multiplexer of every bit adds to them. A queue of descriptors that point into
+the line buffers, or a one-read one-write register file, would remove most of
+it. This has not been done.
 
 Register arrays
 ~~~~~~~~~~~~~~~
