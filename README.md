@@ -46,7 +46,7 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   store tag checks before commit, tag-only MSHRs, system-attribute lines written
   through, and system release markers acknowledged from per-tenant sequence counters
   of the system write-throughs. A marker also waits for the write response of every
-  system atomic of its tenant parked before it. The MSHR fill buffers are a
+  system atomic of its tenant accepted before it, parked or in the atomic unit. The MSHR fill buffers are a
   one-read one-write register file.
 - System scope in the slice: the system-acquire marker flips the tenant's system
   epoch, so its older system lines miss, marks its pending system MSHRs stale (they
@@ -125,139 +125,152 @@ Yices and Python 3 must be on the path.
 ## Measured results
 
 Each figure is printed by `make check` (or `make ci`) as a `FIGURE` line of the
-named test.
+named test. The figures below are from the last `.ci/run` on a clean clone.
 
 | figure | target | measured | test |
 |---|---|---|---|
 | L1 hit latency | 6 cycles | 6 cycles | `top/fig_l1_hit`, `l1/hit_latency` |
 | Unloaded L2 hit at the SM port | at most 36 cycles | 28 cycles | `top/fig_l2_hit` |
 | Tag-check cost of an L2 hit (SYNC acquire against unchecked) | at most 2 cycles | 0 cycles | `top/fig_tag_check_cost` |
-| Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 94.6% | `top/fig_hit_bw_1tenant` |
-| Hit throughput, eight tenants of two SMs | at least 85% | 95.3% | `top/fig_hit_bw_8tenant` |
+| Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 93.2% | `top/fig_hit_bw_1tenant` |
+| Hit throughput, eight tenants of two SMs | at least 85% | 95.1% | `top/fig_hit_bw_8tenant` |
 | Hit throughput of one slice, eight tenants | at least 0.85 flit/cycle | 0.998 | `slice/perf_hit_tput` |
-| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.7% to 99.9%, p99 at most 69 cycles; a victim on one SM 64.0% (missed) | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
-| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.8%, p99 41 cycles | `top/dr9_duplicate_miss` |
-| Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.20 GB/s | `slice/perf_miss_bw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 22.08 GB/s (missed) | `top/fig_miss_bw` |
+| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.9% to 100.5%, p99 at most 115 cycles; a victim on one SM 64.0% (missed), 64.9% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
+| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 41 cycles | `top/dr9_duplicate_miss` |
+| Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
+| Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.31 GB/s | `slice/perf_miss_bw` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 22.98 GB/s (missed) | `top/fig_miss_bw` |
+| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.70 GB/s (missed; the test does not yet fail on it) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
 | Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 8.12 GB/s (8.05 the lowest slice) | `top/fig_wb_bw` |
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
 | System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,062 cycles | `top/fig_sys_acquire_loaded` |
+| Other warps' loads while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 30 cycles | `top/sys_acquire_other_warps` |
+| Probe to a free slice while another slice is held busy | at most 400 cycles | 54 cycles | `top/probe_busy_slice` |
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.884 | `xbar/rsp_rate` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
+| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.2% and 99.2% | `make coverage` |
 
-Synthesis at 575 MHz (ASAP7 slow corner, before placement, no wire load), as listed
-in `doc/implementation.rst`. `make synth` ran every distinct block of `wbl_top` once
-through the synthesis of `make -C syn synth DESIGN=<block> NUM_CORES=2` and then
-`wbl_top` over abstract views of the blocks. The blocks have no timing model at the
-top, so a path between two blocks is timed only against the port budgets of each.
-That run was made on an earlier main, before the slice's write-back space flag,
-MSHR head and AXI manager changes and the L1 timing changes, and was restarted
-block by block rather than run once uninterrupted:
+## Synthesis and layout
 
-| block | instances | cells | macros | worst slack |
-|---|---|---|---|---|
-| `wbl_slice` | 8 | 589,664 | 152 | -1,266.7 ps |
-| `wbl_l1` | 16 | 218,576 | 24 | -223.4 ps |
-| `wbl_xbar_req` | 1 | 220,654 | 0 | -214.4 ps |
-| `wbl_xbar_rsp` | 1 | 96,024 | 0 | -198.2 ps |
-| `wbl_ctrl` | 1 | 26,690 | 2 | +202.3 ps |
-| `wbl_probe_router` | 1 | 433 | 0 | +397.4 ps |
-| whole design | | 8,558,333 | 1,602 | -1,266.7 ps |
+All figures are at 575 MHz (1,739 ps) at the ASAP7 slow corner and are listed with
+their commands in `doc/implementation.rst`. Synthesis timing is taken before
+placement, with ideal clocks and no wire load.
 
-Later single-block runs of `make -C syn synth DESIGN=<block> NUM_CORES=2`: the whole
-`wbl_slice` of the current RTL has 603,386 cells and 152 macros and fails by 977.6 ps
-(from the AXI manager's offer slot into its shared count, 55 levels; the ALU result
-into the data RAMs, and `cfg_quota` and `cfg_check_mode` into the egress space flag,
-also fail); the whole `wbl_l1` after its timing changes meets 575 MHz with +47.2 ps
-(221,737 cells, 24 macros); `wbl_wbb_space` +553.3 ps (was -409.6), `wbl_l2_commit` -46.7 ps (was -67.3),
-`wbl_slice_ingress` +91.6 ps, `wbl_xbar_req_output` +185.8 ps, `wbl_l2_mshr` -313.7 ps
-(before its second change).
+`make synth` of the whole design was started once on main before the timing changes
+below and ran uninterrupted. It finished `wbl_slice` (603,086 cells, 152 macros,
+-977.6 ps on 24,463 endpoints, the worst from the AXI manager's offer slot into its
+shared count) and `wbl_l1` (221,737 cells, 24 macros, +47.2 ps), and had not finished
+`wbl_xbar_req`, `wbl_xbar_rsp`, `wbl_ctrl`, `wbl_probe_router` and the top when this
+README was written, so there is no whole-design total of the current RTL. The table
+of an earlier main (8,558,333 cells, 1,602 macros) stays in `doc/implementation.rst`.
+The cells and flops of every module of the slice and the L1 are listed there too.
 
-Layout runs one unit at a time through `make -C syn pnr DESIGN=<unit> NUM_CORES=2`,
-with port delays counted from a register's clock pin so that they carry the clock
-tree's insertion delay, and with the port budgets of `doc/implementation.rst`, whose
-two ends add up to one period at every boundary between blocks. No unit has been
-routed to sign-off. `wbl_probe_router` passed CTS with no hold buffer and after
-global routing had +223.9 ps setup and +32.9 ps hold slack over both corners
-(`make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2 CORE_UTILIZATION=40`), but its
-474 pins crowd a 25 um core and detailed routing was stopped with 564 violations
-after its first pass. The unit now takes 10 percent utilization, and that run was
-stopped in placement. `wbl_slice_ingress` was stopped in global placement before
-CTS. No other unit, and none of the four blocks over 40,000 cells, has been placed. The
-synthesized netlists of `wbl_probe_router` and `wbl_slice_ingress` leave reset from
-unknown state with every control output known (`make gates DESIGN=<unit>`).
+Single-unit runs of `make -C syn synth DESIGN=<unit> NUM_CORES=2` after the timing
+changes:
+
+| unit | before | after | change |
+|---|---|---|---|
+| `wbl_axi_mgr` | -416.6 ps | +156.5 ps | offer requests registered from the next slot state, grant numbers from OR trees, freed lines counted a cycle late |
+| `wbl_l2_data` | +141.4 ps (one address net on all 64 macros) | +360.9 ps | address and control registered per group of four macros |
+| `wbl_l2_resp` | +439.3 ps | +462.1 ps | as above |
+| `wbl_slice_egress` | +2.3 ps, -517.6 ps inside the slice | -37.9 ps | space flags formed from registers; the share cap moved the grant path |
+| `wbl_l2_commit` | -54.7 ps | -40.0 ps | two attempts, input to output from the slot fields to the tag write |
+| `wbl_l2_mshr` | -313.7 ps | not measured | tree encoders in place of the 96-deep priority chains; both runs were stopped in ABC |
+| `wbl_xbar_req` | -214.4 ps | not measured | registered offer per input, every output arbitrates from registers; the run was stopped |
+| `wbl_xbar_rsp` | -198.2 ps | not measured | shallower match; the run was stopped |
+
+Layout runs one unit at a time through `make -C syn pnr DESIGN=<unit> NUM_CORES=2`
+from one `syn/config.mk` and one `syn/constraints.sdc`, whose port delays are counted
+from a register's clock pin so that they carry the clock tree's insertion delay, with
+separate minimum and maximum delays and the port budgets of `doc/implementation.rst`.
+`wbl_probe_router` (2,378 cells after layout) is routed with all 2,044 nets routed, no
+DRC violation, and setup and hold slack of +244.2 and +55.2 ps at WC and +447.3 and
++35.4 ps at BC; its routed netlist leaves reset from unknown state with every control
+output known in Icarus (`make gates`). No other unit has been routed: the blocks over
+40,000 cells (`wbl_slice`, `wbl_l1`, `wbl_xbar_req`, `wbl_xbar_rsp`) are to be laid
+out unit by unit, and the runs of `wbl_slice_ingress` and `wbl_l1_ack` did not finish.
 
 ## Known issues
 
 Features not built:
-- The coverage target, and the formal target beyond the one equivalence proof of
-  `make formal`.
+- A load or atomic whose tag line is refused still puts its channel to sleep for a
+  tag fetch, and tag RAM writes still take pipeline slots. The parking of such a
+  request on its MSHR, the tag RAM write port with forwarding, and the clean-first
+  tag-cache victims with the reserved write-back slot (the fixes of `fig_miss_bw` and
+  `dr7_isolation_tag_set`) are not in the RTL.
+- The cover-point target: five cover points are never hit (see below).
+- Gate-level unit tests: no netlist has run a unit or top-level test.
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
 counted as failures):
-- `top/fig_miss_bw`: 22.08 GB/s against 25.6 from the SM ports. The limit is in the
-  slice, not upstream (11.7 of 12 channel credits in use, the L1s at 13 of 32 miss
-  entries): a load whose tag line is refused because its tenant already has one
-  pending in that tag-cache set puts the whole channel to sleep for a tag fetch, and
-  tag-RAM write slots and line gaps take 12% and 14% of the pipeline slots.
-- `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 64.0% of its share.
-  A missing load takes two L1 pipeline slots (its request and its install), which at
-  best equals the victim's offered half line per cycle. One slot would need a tag
-  array that an install can write while a request reads it.
+- `top/fig_miss_bw`: 22.98 GB/s against 25.6 from the SM ports. A load whose tag line
+  is refused (its tenant already has one pending in that tag-cache set) puts its
+  channel to sleep for a tag fetch, and tag-RAM writes and line gaps take 12% and 14%
+  of the pipeline slots.
+- `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 64.0% of its share
+  beside the aggressors and 64.9% alone, so the limit is its own L1, not isolation.
+  Its SM port is stalled about two thirds of the time, because a missing load takes
+  two L1 pipeline slots (its request and its install).
 - `top/dr7_isolation_tag_set`: a victim miss in a tag-cache set that aggressors keep
   full of dirty tag lines took 3,262 cycles against the test's bound of 2,000.
+- `top/rand_full_mix_a`: the full random mix on seed 11 runs past the test runner's
+  900 s limit without printing. A hang is not ruled out. Seeds 23, 37 and 53 pass.
+- `coverage`: five cover points of the test plan are never hit (an atomic and a
+  compare-swap with a tag mismatch under async mode, which are one of the required
+  corner cases, a GPU release marker waiting for writes, a tenant flush meeting a
+  pending line, and a full write-back buffer).
 
 Other weaknesses:
-- Timing misses, listed above: the whole slice (-977.6 ps) and the crossbars. In the
-  slice the AXI manager's offer-slot path into its shared count fails after two
-  changes, one gate in `wbl_l2_resp` drives the address pins of all 64 data RAMs, and
-  `wbl_slice_egress` still forms its space flag from the commit decision and the
-  configuration in the same cycle. The `wbl_xbar_req` path from the registered pop through another output's
-  arbitration failed after three attempts, and the `wbl_xbar_rsp` path was not
-  examined.
-- The top testbench builds the L1 as a hierarchical block with the internal options
-  that Verilator 5.052's own hierarchical mode uses, so it is tied to that version.
-  The slice cannot be built the same way while `top/inv_mshr_reserved` reads the
-  slice's MSHR valid bits.
-- The split of the commit stage was compared with the old module by a bounded
-  Yosys check of six cycles after reset, and by the tests; the inductive proof did
-  not close.
+- Timing: the whole slice fails by 977.6 ps in the last whole-slice run, which
+  predates the changes above; the slice, `wbl_l2_mshr` and both crossbars have no
+  figure after them, the MSHR query from S4 into the commit decision and the
+  write-back space flag (65 to 73 levels) is not changed, `wbl_l2_commit` fails by
+  40.0 ps alone after two attempts and `wbl_slice_egress` by 37.9 ps.
+- The blocks have no timing model at the top, so a path between two blocks is timed
+  only against the port budgets of each. The ports between units inside a block use
+  the default budget, which assumes a registered far end; they were not traced.
+- The egress share cap guarantees each other tenant its weight share against one
+  tenant that holds the shared pool, not against two, and assumes a release loop of
+  16 cycles.
+- `top/maint_walk_tag_stream` saw no stale walk step, so it does not reach the walk
+  bound; the tests of the SYS acquire pass-by, the probe router buffering and the walk
+  bound were not run against a copy with the mechanism removed.
+- The system release marker is held while a system atomic of its tenant is parked or
+  in the atomic unit, so a stream of such atomics from other SMs of the tenant can
+  delay it without bound. `slice/atomic_sys_lines` failed before that change, once
+  the memory model made writes visible only at their write response.
+- `top/sys_msg_pass_to_host` has not been run against a copy whose system release no
+  longer waits for write responses, so it is not shown to catch that fault.
+- Proofs: the MSHR line and reserve properties and the request crossbar's credit
+  conservation are proved unbounded. The crossbar's flit delivery (depth 14) and pick
+  bound (depth 30), the ingress and egress flit proofs (depth 10) and the pipeline
+  order proof (depth 12) are bounded, and the pipeline order proof leaves the choice
+  between commit and squash free.
 - The tag write-back pool bound is counted in write round trips, so it depends on
-  memory latency and on the data write-backs on the W channel. Retries of the
-  maintenance walk on a set kept stale by a stream of tag writes are not bounded,
-  and the walk bound has no directed test.
+  memory latency and on the data write-backs on the W channel.
 - A tenant's requests to another tenant's copy of a line in its system window read
   the clean sectors from memory every time. The message-level model has one tenant,
-  so shared lines are not model-checked, and `top/sys_shared_line` was not run
-  against the RTL from before the fix.
+  so shared lines are not model-checked.
 - On a line without a way nothing parks behind an atomic, because the fill buffer is
   not updated with its result; later requests wait at commit until the result is in
   the write-back buffer, then miss again and read memory behind the write-around.
-- A malformed request with release semantics sends its release markers before it is
-  answered REQ_ERROR. While a SYS-scope acquire waits for its markers, other answers of
-  the same kind (fills, or acknowledgments) wait behind it.
-- The egress rule (two flits per tenant and 16 shared) lets one tenant take the
-  shared pool, and the specification does not state the rate another tenant then
-  keeps. `top/dr13_fill_egress_full` cannot see at the ports that the share is full.
-  `top/sr3_two_flit_store_starve` may pass without the credit lock, because the
+- `top/sr3_two_flit_store_starve` may pass without the credit lock, because the
   round-robin pointer stays on the waiting store (the unit test `xbar/store_lock`
   fails without it).
-- `sys_msg_pass_to_host` cannot see a release that skips the wait for write
-  responses, because the AXI memory model writes data when W is accepted.
+- The top testbench builds the L1 as a hierarchical block with the internal options
+  that Verilator 5.052's own hierarchical mode uses, so it is tied to that version.
 - Mutants: 30 rows, 27 run in CI and all killed. Row 30 is proved equivalent under
-  its reset assumption by `make formal` (unbounded, SymbiYosys rather than eqy or
-  mcy), and rows 18 and 23 are waived as equivalent, with the reason in the table.
-- `make model` was not run on the current protocol; the message-level model takes
-  close to the five-minute limit on a loaded machine.
+  its reset assumption by `make formal`, and rows 18 and 23 are waived as equivalent,
+  with the reason in the table.
+- `make model` ran both models to completion (10,048,503 and 1,227,969 states) with no
+  error and found no new counterexample.
 - Files past the house limit of about 600 lines, counting their port lists:
-  `wbl_l2_pipeline` (836, nearly all wiring), `wbl_l2_mshr` (677), `wbl_l2_commit`
-  (665, mostly wiring), `wbl_l1` (664, nearly all wiring), `wbl_tag_cache` (654),
-  `wbl_l1_miss` (639), `wbl_l2_commit_pick` (621) and `wbl_tenant_mgr` (605).
-- CI time: the last `.ci/run` on a clean clone took 989 s (16.5 minutes) on eight
-  cores here, while a synthesis shared the machine, with 5,154 CPU seconds in all
-  (builds 1,685, tests 1,596, lint, elaboration and the proof 223, mutant rows
-  1,651), so the ten-minute aim is missed and a two-core machine would take about
-  43 minutes at best. The top-level build takes about 990 CPU seconds, and mutant
-  row 25 alone about 570, because its fault hangs its test until the watchdog.
+  `wbl_l2_pipeline`, `wbl_l2_mshr`, `wbl_l2_commit`, `wbl_l1`, `wbl_tag_cache`,
+  `wbl_l1_miss`, `wbl_l2_commit_pick` and `wbl_tenant_mgr`.
+- CI time: the last `.ci/run` on a clean clone took about 41 minutes on eight cores
+  with the layout and synthesis runs sharing the machine, against the aim of half an
+  hour. The top-level build with coverage takes about 2,000 CPU seconds, mutant row
+  25 about 1,600 (its fault hangs its test until the watchdog), and the seed-11 random
+  mix 900.
