@@ -110,7 +110,11 @@ failing write is dropped at the same point. At a reset the model keeps every
 write whose data it has received in full, because the memory completes it and
 only the response is lost, and drops every other access in flight. A system
 release that is acknowledged before the write responses of the system lines it
-covers is therefore seen by a host that polls memory.
+covers is therefore seen by a host that polls memory. On a copy of the RTL whose
+system release marker waits only until its write-throughs are accepted by the
+write-back buffer (``behind = target - accepted`` in ``wbl_l2_sys``),
+``top/sys_msg_pass_to_host`` fails in its first round: when the flag reached
+memory, two data bytes there still held their old values.
 
 With interleaving on, the model sends each beat from a burst picked at random
 among the oldest due burst of every ID, so the beats of different IDs mix while

@@ -241,8 +241,6 @@ Other weaknesses:
   in the atomic unit, so a stream of such atomics from other SMs of the tenant can
   delay it without bound. `slice/atomic_sys_lines` failed before that change, once
   the memory model made writes visible only at their write response.
-- `top/sys_msg_pass_to_host` has not been run against a copy whose system release no
-  longer waits for write responses, so it is not shown to catch that fault.
 - Proofs: the MSHR line and reserve properties and the request crossbar's credit
   conservation are proved unbounded. The crossbar's flit delivery (depth 14) and pick
   bound (depth 30), the ingress and egress flit proofs (depth 10) and the pipeline
