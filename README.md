@@ -215,8 +215,11 @@ counted as failures):
   two L1 pipeline slots (its request and its install).
 - `top/dr7_isolation_tag_set`: a victim miss in a tag-cache set that aggressors keep
   full of dirty tag lines took 3,262 cycles against the test's bound of 2,000.
-- `top/rand_full_mix_a`: the full random mix on seed 11 runs past the test runner's
-  900 s limit without printing. A hang is not ruled out. Seeds 23, 37 and 53 pass.
+- `top/rand_full_mix_a`: the full random mix on seed 11 stops making progress in its
+  last phase, an AXI write-error window with a tenant flush and host probes, with no SM
+  request outstanding, so the stall watchdog does not fire and the test runs past the
+  runner's 900 s limit. A hang of the flush or of a probe under write errors is
+  suspected and has not been found. Seeds 23, 37 and 53 pass.
 - `coverage`: five cover points of the test plan are never hit (an atomic and a
   compare-swap with a tag mismatch under async mode, which are one of the required
   corner cases, a GPU release marker waiting for writes, a tenant flush meeting a
