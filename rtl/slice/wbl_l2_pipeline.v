@@ -744,7 +744,6 @@ module wbl_l2_pipeline (
       .sys_accepted_seq  (sys_accepted_sequence),
       .sys_done_seq      (sys_done_sequence),
       .s5_wbb_valid      (s5_wbb_valid),
-      .s5_amo_wbb        (s5_amo_wbb),
       .s5_wbb_sys        (s5_wbb_sys),
       .s5_wbb_tenant     (s5_wbb_tenant),
       .s6_wbb_valid      (m_wbb_push_valid),

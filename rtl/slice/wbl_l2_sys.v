@@ -21,7 +21,6 @@ module wbl_l2_sys (
     input wire [`WBL_NUM_TENANT*8-1:0] sys_accepted_seq,
     input wire [`WBL_NUM_TENANT*8-1:0] sys_done_seq,
     input wire                         s5_wbb_valid,
-    input wire                         s5_amo_wbb,
     input wire                         s5_wbb_sys,
     input wire [    `WBL_TENANT_W-1:0] s5_wbb_tenant,
     input wire                         s6_wbb_valid,
@@ -57,15 +56,14 @@ module wbl_l2_sys (
   localparam WALK_COUNT_W = 3;
   localparam [WALK_COUNT_W-1:0] WALK_DEPTH = 3'd4;
   localparam [2:0] STALE_LIMIT = 3'd4;
-  localparam AMO_DEPTH = 7;
 
   wire release_marker = (s4_kind == `L2K_PICK) && (s4_op == `WBL_OP_MARKER) &&
       (s4_sem == `WBL_SEM_RELEASE) && (s4_scope == `WBL_SCOPE_SYS);
   wire walk_step = (s4_kind == `L2K_WALK);
 
   reg [TN-1:0] release_wait_reg;
-  reg [AMO_DEPTH-1:0] amo_valid_reg;
-  reg [`WBL_TENANT_W-1:0] amo_tenant_reg[0:AMO_DEPTH-1];
+  reg [TN-1:0] through_busy_d1_reg;
+  reg [TN-1:0] through_busy_d2_reg;
   reg [SEQ_W-1:0] release_target_reg[0:TN-1];
   reg [TN-1:0] epoch_reg;
   reg [TN-1:0] walk_busy_reg;
@@ -100,19 +98,11 @@ module wbl_l2_sys (
       wire [SEQ_W-1:0] behind = target - done;
       wire mine = (s4_tenant == g);
 
-      // An atomic whose result goes to memory was accepted before the marker but takes its
-      // place in the write order only when the atomic unit pushes its result, about six cycles
-      // after S5, or later when it is parked. The marker's target follows the write order while
-      // such an atomic of its tenant is parked or in the atomic unit.
-      reg amo_open;
-      integer k;
-      always @(*) begin
-        amo_open = s5_amo_wbb && s5_wbb_sys && (s5_wbb_tenant == g);
-        for (k = 0; k < AMO_DEPTH; k = k + 1) begin
-          amo_open = amo_open || (amo_valid_reg[k] && (amo_tenant_reg[k] == g));
-        end
-      end
-      wire through_open = through_busy[g] || amo_open;
+      // A parked atomic whose result goes to memory was accepted before the marker but takes
+      // its place in the write order only when it is performed. Its write reaches the
+      // write-back buffer two cycles after its slot frees, so the marker's target follows the
+      // write order until then.
+      wire through_open = through_busy[g] || through_busy_d1_reg[g] || through_busy_d2_reg[g];
 
       assign release_ready[g] = !through_open && ((behind == {SEQ_W{1'b0}}) || behind[SEQ_W-1]);
       assign release_wake[g] = release_wait_reg[g] && release_ready[g];
@@ -132,6 +122,15 @@ module wbl_l2_sys (
         end
       end
 
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          through_busy_d1_reg[g] <= 1'b0;
+          through_busy_d2_reg[g] <= 1'b0;
+        end else begin
+          through_busy_d1_reg[g] <= through_busy[g];
+          through_busy_d2_reg[g] <= through_busy_d1_reg[g];
+        end
+      end
 
       // epoch and walk
       wire take = s_walk_take && (s_walk_take_tenant == g);
@@ -202,23 +201,6 @@ module wbl_l2_sys (
       assign rewinding[g] = rewind;
     end
   endgenerate
-
-  // system atomics between S5 and the write-back buffer
-  integer stage;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      amo_valid_reg <= {AMO_DEPTH{1'b0}};
-    end else begin
-      amo_valid_reg <= {amo_valid_reg[AMO_DEPTH-2:0], s5_amo_wbb && s5_wbb_sys};
-    end
-  end
-
-  always @(posedge clk) begin
-    amo_tenant_reg[0] <= s5_wbb_tenant;
-    for (stage = 1; stage < AMO_DEPTH; stage = stage + 1) begin
-      amo_tenant_reg[stage] <= amo_tenant_reg[stage-1];
-    end
-  end
 
   // One set is held at a time. The tenant whose walk rewound four times in a row at a set holds
   // the picks to it until its step there finds no newer tag write, and a second tenant waits.

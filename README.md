@@ -45,8 +45,8 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   quota), way masks and ownership on every fill, write-around of partial stores,
   store tag checks before commit, tag-only MSHRs, system-attribute lines written
   through, and system release markers acknowledged from per-tenant sequence counters
-  of the system write-throughs. A marker also waits for the write response of every
-  system atomic of its tenant accepted before it, parked or in the atomic unit. The MSHR fill buffers are a
+  of the system write-throughs. A marker also waits while a system atomic of its tenant
+  is parked, but not for the write response of that atomic (see the known issues). The MSHR fill buffers are a
   one-read one-write register file.
 - System scope in the slice: the system-acquire marker flips the tenant's system
   epoch, so its older system lines miss, marks its pending system MSHRs stale (they
@@ -240,10 +240,11 @@ Other weaknesses:
 - `top/maint_walk_tag_stream` saw no stale walk step, so it does not reach the walk
   bound; the tests of the SYS acquire pass-by, the probe router buffering and the walk
   bound were not run against a copy with the mechanism removed.
-- The system release marker is held while a system atomic of its tenant is parked or
-  in the atomic unit, so a stream of such atomics from other SMs of the tenant can
-  delay it without bound. `slice/atomic_sys_lines` failed before that change, once
-  the memory model made writes visible only at their write response.
+- `slice/atomic_sys_lines`: a system release marker is answered before the write
+  response of a system atomic accepted before it, because the atomic's result takes
+  its place in the write order only when the atomic unit pushes it. A fix that held
+  the marker while such an atomic is in the atomic unit made `top/rand_full_mix_b`
+  run past the time limit and was withdrawn.
 - Proofs: the MSHR line and reserve properties and the request crossbar's credit
   conservation are proved unbounded. The crossbar's flit delivery (depth 14) and pick
   bound (depth 30), the ingress and egress flit proofs (depth 10) and the pipeline
