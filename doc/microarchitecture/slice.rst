@@ -470,12 +470,12 @@ Markers and other operations
    * - MARKER, RELEASE, SYS
      - OKAY at commit once every system write-through of the tenant accepted
        before the marker has its write response (per-tenant sequence counters,
-       ``wbl_l2_sys``) and no atomic of the tenant holds a result for memory,
-       parked or in the atomic unit, else the channel sleeps. An atomic's result
-       takes its place in the write order only when the atomic unit pushes it,
-       about six cycles after S5, so while such an atomic is parked or between
-       S5 and the push the marker's target is taken again from the counters in
-       every cycle
+       ``wbl_l2_sys``) and no parked atomic holds a result for memory, else the
+       channel sleeps. While such an atomic is parked, or for two cycles after
+       its slot frees, the marker's target is taken again from the counters in
+       every cycle. An atomic's result takes its place in the write order only
+       when the atomic unit pushes it, about six cycles after S5, so a marker
+       can still be answered before that write's response (a known failure)
    * - MARKER, ACQUIRE, SYS
      - OKAY at commit, which flips the tenant's system epoch and starts its walk.
        While the tenant's walk runs, the marker squashes and the channel sleeps.
