@@ -200,7 +200,7 @@ Features not built:
   request on its MSHR, the tag RAM write port with forwarding, and the clean-first
   tag-cache victims with the reserved write-back slot (the fixes of `fig_miss_bw` and
   `dr7_isolation_tag_set`) are not in the RTL.
-- The cover-point target: five cover points are never hit (see below).
+- The cover-point target: three cover points are never hit (see below).
 - Gate-level unit tests: no netlist has run a unit or top-level test.
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
@@ -220,10 +220,9 @@ counted as failures):
   request outstanding, so the stall watchdog does not fire and the test runs past the
   runner's 900 s limit. A hang of the flush or of a probe under write errors is
   suspected and has not been found. Seeds 23, 37 and 53 pass.
-- `coverage`: five cover points of the test plan are never hit (an atomic and a
-  compare-swap with a tag mismatch under async mode, which are one of the required
-  corner cases, a GPU release marker waiting for writes, a tenant flush meeting a
-  pending line, and a full write-back buffer).
+- `coverage`: three cover points of the test plan are never hit (a GPU release marker
+  waiting for writes, a tenant flush meeting a pending line, and a full write-back
+  buffer). The five required corner cases are hit.
 
 Other weaknesses:
 - Timing: the whole slice fails by 977.6 ps in the last whole-slice run, which
