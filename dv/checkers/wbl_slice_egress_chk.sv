@@ -22,7 +22,8 @@ module wbl_slice_egress_chk (
     input wire [                3:0] pending_count_next,
     input wire [                5:0] shared_reg,
     input wire [                5:0] used_reg          [`WBL_NUM_TENANT],
-    input wire [                5:0] cap_reg           [`WBL_NUM_TENANT]
+    input wire [                5:0] cap_reg           [`WBL_NUM_TENANT],
+    input wire [                5:0] queued_reg        [`WBL_NUM_SM]
 );
 
   localparam int TENANTS = `WBL_NUM_TENANT;
@@ -77,8 +78,10 @@ module wbl_slice_egress_chk (
     else $error("egress: tenant %0d grew to %0d flits, above its cap", t, used);
   end
 
-  a_grant_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) s_grant_valid |-> m_nonempty[s_grant_dst])
+  // The crossbar's grant answers the flags of the cycle before, while the bank mask may have
+  // changed, so the grant is checked against the queue itself.
+  a_grant_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) s_grant_valid |-> (queued_reg[s_grant_dst] != '0))
   else $error("egress: grant of an empty destination");
 
   a_flit_timing :
@@ -156,5 +159,6 @@ bind wbl_slice_egress wbl_slice_egress_chk u_wbl_slice_egress_chk (
     .pending_count_next(pending_count_next),
     .shared_reg        (shared_reg),
     .used_reg          (used_reg),
-    .cap_reg           (cap_reg)
+    .cap_reg           (cap_reg),
+    .queued_reg        (queued_reg)
 );

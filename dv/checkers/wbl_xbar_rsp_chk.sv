@@ -47,16 +47,25 @@ module wbl_xbar_rsp_chk (
     wire  [W-1:0] flit = s_egress_flit[s*W+:W];
     logic [  3:0] dst_d1;
     logic [  3:0] dst_d2;
+    logic [ SM-1:0] nonempty_d1;
 
     always @(posedge clk) begin
       dst_d1 <= dst;
       dst_d2 <= dst_d1;
+      nonempty_d1 <= s_egress_nonempty[s*SM+:SM];
     end
 
+    // the grant is registered, so it answers the flags of the cycle before
     a_grant_nonempty :
     assert property (@(posedge clk) disable iff (!rst_n)
-        m_egress_grant_valid[s] |-> s_egress_nonempty[s*SM+dst])
+        m_egress_grant_valid[s] |-> nonempty_d1[dst])
     else $error("xbar_rsp: slice %0d granted an empty destination", s);
+
+    // a queue seen with one flit may be emptied by the grant already on its way
+    a_grant_spaced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_egress_grant_valid[s] && $past(m_egress_grant_valid[s]) |-> (dst != dst_d1))
+    else $error("xbar_rsp: slice %0d granted destination %0d in two cycles in a row", s, dst);
 
     a_flit_timing :
     assert property (@(posedge clk) disable iff (!rst_n) ##2 s_egress_flit_valid[s] == $past(

@@ -42,11 +42,30 @@ module wbl_drr_arb #(
   reg signed [         WIDE_W-1:0] debit;
   reg signed [         WIDE_W-1:0] late_debit;
 
-  wire       [              N-1:0] rr_req;
+  reg        [              N-1:0] pointer_reg;
+  wire       [              N-1:0] positive_req;
+  wire       [              N-1:0] refill_req;
+  wire       [              N-1:0] positive_grant;
+  wire       [              N-1:0] refill_grant;
   wire       [              N-1:0] rr_grant;
   wire                             any_positive;
   wire                             refill;
 
+  // lowest request at or above the pointer, else the lowest request
+  function [N-1:0] rr_pick;
+    input [N-1:0] req;
+    input [N-1:0] mask;
+    reg [N-1:0] masked;
+    reg [N-1:0] source;
+    integer n;
+    begin
+      masked = req & mask;
+      source = (|masked) ? masked : req;
+      for (n = 0; n < N; n = n + 1) begin
+        rr_pick[n] = source[n] && !(|(source & ((1 << n) - 1)));
+      end
+    end
+  endfunction
 
   // local copy of the weights, so the refill starts from flops
   always @(posedge clk) begin
@@ -68,21 +87,25 @@ module wbl_drr_arb #(
     end
   end
 
-  // a new round starts when no requester has quantum left
+  // A new round starts when no requester has quantum left. Both rounds are picked at once and
+  // the late request only selects one, to keep the round decision off the pick.
+  assign positive_req = {N{enable}} & req & positive;
+  assign refill_req = {N{enable}} & req & refill_positive;
   assign any_positive = |(req & positive);
   assign refill = enable && !any_positive;
-  assign rr_req = !enable ? {N{1'b0}} : any_positive ? (req & positive) : (req & refill_positive);
+  assign positive_grant = rr_pick(positive_req, pointer_reg);
+  assign refill_grant = rr_pick(refill_req, pointer_reg);
+  assign rr_grant = any_positive ? positive_grant : refill_grant;
   assign grant = rr_grant;
 
-  wbl_rr_arb #(
-      .N(N)
-  ) u_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rr_req),
-      .advance(advance),
-      .grant  (rr_grant)
-  );
+  // pointer moves past the granted requester
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pointer_reg <= {N{1'b1}};
+    end else if (advance && (|rr_grant)) begin
+      pointer_reg <= ~((rr_grant << 1) - 1'b1);
+    end
+  end
 
   // debit of this cycle's grant and charge
   always @(*) begin : b_debit

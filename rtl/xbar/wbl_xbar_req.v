@@ -20,10 +20,9 @@ module wbl_xbar_req #(
 );
 
   wire [SM*`WBL_REQ_FLIT_W-1:0] head;
-  wire [                SM-1:0] request;
+  wire [         SM*SLICES-1:0] request;
   wire [                SM-1:0] two;
   wire [        SM*TENANTS-1:0] tenant;
-  wire [         SM*SLICES-1:0] dest;
   wire [         SM*SLICES-1:0] grant_by_output;
   wire [         SM*SLICES-1:0] pop_by_output;
   reg  [                SM-1:0] grant;
@@ -45,8 +44,7 @@ module wbl_xbar_req #(
           .s_flit_ready(s_flit_ready[i]),
           .s_flit      (s_flit[i*`WBL_REQ_FLIT_W+:`WBL_REQ_FLIT_W]),
           .m_head      (head[i*`WBL_REQ_FLIT_W+:`WBL_REQ_FLIT_W]),
-          .m_request   (request[i]),
-          .m_dest      (dest[i*SLICES+:SLICES]),
+          .m_request   (request[i*SLICES+:SLICES]),
           .m_tenant    (tenant[i*TENANTS+:TENANTS]),
           .m_two       (two[i]),
           .s_grant     (grant[i]),
@@ -61,7 +59,7 @@ module wbl_xbar_req #(
       wire [SM-1:0] output_request;
 
       for (i = 0; i < SM; i = i + 1) begin : g_route
-        assign output_request[i] = request[i] && dest[i*SLICES+o];
+        assign output_request[i] = request[i*SLICES+o];
       end
 
       wbl_xbar_req_output #(

@@ -10,8 +10,7 @@ module wbl_xbar_req_input #(
     output wire                       s_flit_ready,
     input  wire [`WBL_REQ_FLIT_W-1:0] s_flit,
     output wire [`WBL_REQ_FLIT_W-1:0] m_head,
-    output wire                       m_request,
-    output wire [         SLICES-1:0] m_dest,
+    output wire [         SLICES-1:0] m_request,
     output wire [        TENANTS-1:0] m_tenant,
     output wire                       m_two,
     input  wire                       s_grant,
@@ -35,8 +34,7 @@ module wbl_xbar_req_input #(
   reg                           wr_ptr_reg;
   reg                           offer_ptr_reg;
   reg                           active_reg;
-  reg                           offer_request_reg;
-  reg     [         SLICES-1:0] offer_dest_reg;
+  reg     [         SLICES-1:0] offer_request_reg;
   reg     [        TENANTS-1:0] offer_tenant_reg;
   reg                           offer_two_reg;
 
@@ -108,7 +106,6 @@ module wbl_xbar_req_input #(
 
   assign m_head = flit_reg[rd_ptr_reg];
   assign m_request = offer_request_reg;
-  assign m_dest = offer_dest_reg;
   assign m_tenant = offer_tenant_reg;
   assign m_two = offer_two_reg;
 
@@ -120,14 +117,14 @@ module wbl_xbar_req_input #(
       wr_ptr_reg        <= 1'b0;
       offer_ptr_reg     <= 1'b0;
       active_reg        <= 1'b0;
-      offer_request_reg <= 1'b0;
+      offer_request_reg <= {SLICES{1'b0}};
     end else begin
       valid_reg         <= valid_next;
       granted_reg       <= case_granted[s_grant];
       active_reg        <= 1'b1;
       rd_ptr_reg        <= rd_ptr_reg ^ s_pop;
       offer_ptr_reg     <= case_ptr[s_grant];
-      offer_request_reg <= case_request[s_grant];
+      offer_request_reg <= case_dest[s_grant] & {SLICES{case_request[s_grant]}};
       if (push) begin
         wr_ptr_reg <= !wr_ptr_reg;
       end
@@ -135,7 +132,6 @@ module wbl_xbar_req_input #(
   end
 
   always @(posedge clk) begin
-    offer_dest_reg   <= case_dest[s_grant];
     offer_tenant_reg <= case_tenant[s_grant];
     offer_two_reg    <= case_two[s_grant];
     if (push) begin

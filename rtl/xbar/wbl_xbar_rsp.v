@@ -16,17 +16,21 @@ module wbl_xbar_rsp (
   localparam SLICES = `WBL_NUM_SLICE;
   localparam FLIT_W = `WBL_RSP_FLIT_W;
 
-  reg [`WBL_SM_W-1:0] accept_dst     [0:SLICES-1];
+  reg [`WBL_SM_W-1:0] accept_dst      [0:SLICES-1];
+  reg [   SLICES-1:0] match_valid;
+  reg [   SLICES-1:0] match_valid_reg;
+  reg [`WBL_SM_W-1:0] match_dst_reg   [0:SLICES-1];
+  reg [       SM-1:0] match_held_reg  [0:SLICES-1];
 
-  reg [   SLICES-1:0] grant_valid_reg[       0:1];
-  reg [`WBL_SM_W-1:0] grant_dst_reg  [       0:1] [0:SLICES-1];
+  reg [   SLICES-1:0] grant_valid_reg [       0:1];
+  reg [`WBL_SM_W-1:0] grant_dst_reg   [       0:1] [0:SLICES-1];
   reg [   SLICES-1:0] in_valid_reg;
-  reg [`WBL_SM_W-1:0] in_dst_reg     [0:SLICES-1];
-  reg [   FLIT_W-1:0] in_flit_reg    [0:SLICES-1];
+  reg [`WBL_SM_W-1:0] in_dst_reg      [0:SLICES-1];
+  reg [   FLIT_W-1:0] in_flit_reg     [0:SLICES-1];
   reg [       SM-1:0] out_valid_reg;
-  reg [   FLIT_W-1:0] out_flit_reg   [    0:SM-1];
+  reg [   FLIT_W-1:0] out_flit_reg    [    0:SM-1];
   reg [       SM-1:0] out_valid_next;
-  reg [   FLIT_W-1:0] out_flit_next  [    0:SM-1];
+  reg [   FLIT_W-1:0] out_flit_next   [    0:SM-1];
 
   genvar s, d;
 
@@ -113,7 +117,7 @@ module wbl_xbar_rsp (
 
     for (j = 0; j < SM; j = j + 1) begin
       for (i = 0; i < SLICES; i = i + 1) begin
-        column[i] = s_egress_nonempty[i*SM+j];
+        column[i] = s_egress_nonempty[i*SM+j] && !match_held_reg[i][j];
       end
       first_offer[j] = pick_slice(column, grant_mask_reg[j]);
     end
@@ -129,7 +133,7 @@ module wbl_xbar_rsp (
     end
     for (j = 0; j < SM; j = j + 1) begin
       for (i = 0; i < SLICES; i = i + 1) begin
-        column[i] = s_egress_nonempty[i*SM+j];
+        column[i] = s_egress_nonempty[i*SM+j] && !match_held_reg[i][j];
       end
       spare_offer[j] = last_slice(column);
     end
@@ -143,11 +147,38 @@ module wbl_xbar_rsp (
   end
 
   // A slice is matched in the first iteration as soon as any destination offers to it, so the
-  // grant valid waits only for the spare check, and the numbers are encoded before the select.
+  // match valid waits only for the spare check, and the numbers are encoded before the select.
+  always @(*) begin
+    match_valid = first_matched | spare_valid;
+  end
+
+  // The match is registered before it leaves as the grant, so the slice's nonempty flags are
+  // a cycle old when they meet it. A destination queue granted now may hold its last flit, so
+  // it is not matched again in the next cycle.
+  always @(posedge clk) begin : b_match
+    integer i, j;
+
+    for (i = 0; i < SLICES; i = i + 1) begin
+      match_dst_reg[i] <= accept_dst[i];
+      if (!rst_n) begin
+        match_held_reg[i] <= {SM{1'b0}};
+      end else begin
+        for (j = 0; j < SM; j = j + 1) begin
+          match_held_reg[i][j] <= match_valid[i] && (accept_dst[i] == j[`WBL_SM_W-1:0]);
+        end
+      end
+    end
+    if (!rst_n) begin
+      match_valid_reg <= {SLICES{1'b0}};
+    end else begin
+      match_valid_reg <= match_valid;
+    end
+  end
+
   generate
     for (s = 0; s < SLICES; s = s + 1) begin : g_slice
-      assign m_egress_grant_valid[s] = first_matched[s] || spare_valid[s];
-      assign m_egress_grant_dst[s*`WBL_SM_W+:`WBL_SM_W] = accept_dst[s];
+      assign m_egress_grant_valid[s] = match_valid_reg[s];
+      assign m_egress_grant_dst[s*`WBL_SM_W+:`WBL_SM_W] = match_dst_reg[s];
     end
   endgenerate
 
@@ -201,7 +232,7 @@ module wbl_xbar_rsp (
     integer i, j;
 
     for (i = 0; i < SLICES; i = i + 1) begin
-      grant_dst_reg[0][i] <= accept_dst[i];
+      grant_dst_reg[0][i] <= match_dst_reg[i];
       grant_dst_reg[1][i] <= grant_dst_reg[0][i];
       if (grant_valid_reg[1][i]) begin
         in_dst_reg[i]  <= grant_dst_reg[1][i];
