@@ -303,9 +303,10 @@ module wbl_l2_mshr #(
   wire inst_frees = c_inst_valid && c_inst_ok && !c_pop_valid && (count_reg[c_inst_id] == 3'd0);
   wire [IDW-1:0] auto_free_id = c_pop_valid ? c_pop_id : c_inst_id;
   wire auto_free = pop_frees || inst_frees;
+  wire [IDW-1:0] freed_id = c_free_valid ? c_free_id : auto_free_id;
   assign free_now = auto_free || c_free_valid;
-  assign free_local = c_free_valid ? local_reg[c_free_id] : local_reg[auto_free_id];
-  assign free_tenant = c_free_valid ? tenant_reg[c_free_id] : tenant_reg[auto_free_id];
+  assign free_local = local_reg[freed_id];
+  assign free_tenant = tenant_reg[freed_id];
 
   // fill buffer lookup
   function fb_holds;
@@ -381,19 +382,21 @@ module wbl_l2_mshr #(
     end
   end
 
-  // a line is offered once its buffer was read in the cycle before, while it was already full
-  reg  [          FB_W-1:0] fb_rd_entry_reg;
+  // A line is offered once its buffer was read in the cycle before, while it was already full.
+  // The read is matched by the entry it was made for, because the buffer number also drives the
+  // address pins of every buffer macro.
+  reg  [           IDW-1:0] fb_rd_id_reg;
   reg                       fb_rd_full_reg;
   wire [`WBL_LINE_BITS-1:0] fb_rd_data;
-  wire                      d_data_ready = fb_rd_full_reg && (fb_rd_entry_reg == d_fb_entry);
+  wire                      d_data_ready = fb_rd_full_reg && (fb_rd_id_reg == d_sel);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fb_rd_full_reg <= 1'b0;
     end else begin
-      fb_rd_full_reg <= fb_full_reg[d_fb_entry];
+      fb_rd_full_reg <= d_fb_owner;
     end
-    fb_rd_entry_reg <= d_fb_entry;
+    fb_rd_id_reg <= d_sel;
   end
 
   assign d_valid = (d_is_inst || ans_any) && (!d_fb_owner || d_data_ready);
@@ -412,7 +415,6 @@ module wbl_l2_mshr #(
   // the buffer is released once an allocating or failed fill carries its data into the pipe
   wire fb_release_take = d_take && d_is_inst && d_fb_owner &&
                          (alloc_reg[d_sel] || data_err_reg[d_sel]);
-  wire [IDW-1:0] freed_id = c_free_valid ? c_free_id : auto_free_id;
 
   // read issue: the offer is chosen again every cycle among tenants with fill-buffer space
   reg rd_valid_reg;
