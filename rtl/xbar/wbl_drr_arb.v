@@ -53,14 +53,14 @@ module wbl_drr_arb #(
 
   // lowest request at or above the pointer, else the lowest request
   function [N-1:0] rr_pick;
-    input [N-1:0] req;
+    input [N-1:0] requests;
     input [N-1:0] mask;
     reg [N-1:0] masked;
     reg [N-1:0] source;
     integer n;
     begin
-      masked = req & mask;
-      source = (|masked) ? masked : req;
+      masked = requests & mask;
+      source = (|masked) ? masked : requests;
       for (n = 0; n < N; n = n + 1) begin
         rr_pick[n] = source[n] && !(|(source & ((1 << n) - 1)));
       end
