@@ -41,7 +41,10 @@ module wbl_rf_1r1w #(
     if (USE_MACRO) begin : g_macro
 `ifdef WBL_ASAP7_MACROS
       wire [COLUMNS*MACRO_WIDTH-1:0] wr_data_pad;
+      // the bit mask is read only by columns that straddle two write groups
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [COLUMNS*MACRO_WIDTH-1:0] wr_mask_pad;
+      /* verilator lint_on UNUSEDSIGNAL */
       // padding columns are never written or read
       /* verilator lint_off UNUSEDSIGNAL */
       wire [COLUMNS*MACRO_WIDTH-1:0] rd_data_pad;
@@ -70,18 +73,32 @@ module wbl_rf_1r1w #(
         assign macro_wr_addr = wr_addr;
       end
 
+      // Where every column lies inside one write group, the group's enable goes to the
+      // column's write enable alone and the bit mask is tied high, so that an enable drives
+      // one pin per macro instead of 65.
       genvar c;
       for (c = 0; c < COLUMNS; c = c + 1) begin : g_col
+        wire                   column_wen;
+        wire [MACRO_WIDTH-1:0] column_mask;
+
+        if (GROUP_W % MACRO_WIDTH == 0) begin : g_whole
+          assign column_wen  = wr_en[(c*MACRO_WIDTH)/GROUP_W];
+          assign column_mask = {MACRO_WIDTH{1'b1}};
+        end else begin : g_part
+          assign column_wen  = |wr_mask_pad[c*MACRO_WIDTH+:MACRO_WIDTH];
+          assign column_mask = wr_mask_pad[c*MACRO_WIDTH+:MACRO_WIDTH];
+        end
+
         fakeregfile_64x64 u_macro (
             .rclk     (clk),
             .ren_in   (rd_en),
             .raddr_in (macro_rd_addr),
             .rdata_out(rd_data_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .wclk     (clk),
-            .wen_in   (|wr_mask_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wen_in   (column_wen),
             .waddr_in (macro_wr_addr),
             .wdata_in (wr_data_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in (wr_mask_pad[c*MACRO_WIDTH+:MACRO_WIDTH])
+            .wmask_in (column_mask)
         );
       end
 
