@@ -41,7 +41,7 @@ module wbl_rf_1r1w #(
     if (USE_MACRO) begin : g_macro
 `ifdef WBL_ASAP7_MACROS
       wire [COLUMNS*MACRO_WIDTH-1:0] wr_data_pad;
-      // unread when every column lies inside one write group
+      // the bit mask is read only by columns that straddle two write groups
       /* verilator lint_off UNUSEDSIGNAL */
       wire [COLUMNS*MACRO_WIDTH-1:0] wr_mask_pad;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -73,17 +73,18 @@ module wbl_rf_1r1w #(
         assign macro_wr_addr = wr_addr;
       end
 
-      // A column inside one write group takes the group's enable and a constant mask, so that
-      // an enable does not drive the mask pin of every bit.
+      // Where every column lies inside one write group, the group's enable goes to the
+      // column's write enable alone and the bit mask is tied high, so that an enable drives
+      // one pin per macro instead of 65.
       genvar c;
       for (c = 0; c < COLUMNS; c = c + 1) begin : g_col
         wire                   column_wen;
         wire [MACRO_WIDTH-1:0] column_mask;
 
         if (GROUP_W % MACRO_WIDTH == 0) begin : g_whole
-          assign column_wen  = wr_en[c*MACRO_WIDTH/GROUP_W];
+          assign column_wen  = wr_en[(c*MACRO_WIDTH)/GROUP_W];
           assign column_mask = {MACRO_WIDTH{1'b1}};
-        end else begin : g_split
+        end else begin : g_part
           assign column_wen  = |wr_mask_pad[c*MACRO_WIDTH+:MACRO_WIDTH];
           assign column_mask = wr_mask_pad[c*MACRO_WIDTH+:MACRO_WIDTH];
         end
