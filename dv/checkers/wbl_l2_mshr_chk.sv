@@ -27,7 +27,9 @@ module wbl_l2_mshr_chk (
     input wire          s_fill_ready,
     input wire [ 6:0]   s_fill_id,
     input wire          d_take,
-    input wire          d_valid
+    input wire          d_valid,
+    input wire [ 6:0]   freed_id,
+    input wire [29:0]   free_local
 );
 
   // allocation within quota, into a free entry, reserved entries to their own tenant
@@ -104,6 +106,12 @@ module wbl_l2_mshr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) d_take |-> d_valid)
   else $error("drain slot taken while none offered");
 
+  // the freed line is the copy selected with the head, so it must be the queried entry's
+  a_free_queried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_now |-> (freed_id == q_id) && (free_local == local_reg[q_id]))
+  else $error("mshr %0d freed while %0d is queried", freed_id, q_id);
+
 endmodule
 
 bind wbl_l2_mshr wbl_l2_mshr_chk u_wbl_l2_mshr_chk (
@@ -135,5 +143,7 @@ bind wbl_l2_mshr wbl_l2_mshr_chk u_wbl_l2_mshr_chk (
     .s_fill_ready (s_fill_ready),
     .s_fill_id    (s_fill_id),
     .d_take       (d_take),
-    .d_valid      (d_valid)
+    .d_valid      (d_valid),
+    .freed_id     (freed_id),
+    .free_local   (free_local)
 );

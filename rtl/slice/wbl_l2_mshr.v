@@ -243,7 +243,16 @@ module wbl_l2_mshr #(
   wire next_park = c_park_valid && (c_park_id == q_next_id) && (next_count == {1'b0, next_pop});
   wire next_new = q_next_alloc || (c_alloc_valid && (a_id == q_next_id));
   reg [TGW-1:0] q_head_reg;
+  reg [LLW-1:0] q_local_reg;
+  reg [2:0] q_tenant_reg;
   always @(posedge clk) begin
+    if (next_new) begin
+      q_local_reg  <= c_alloc_local;
+      q_tenant_reg <= a_tenant;
+    end else begin
+      q_local_reg  <= local_reg[q_next_id];
+      q_tenant_reg <= tenant_reg[q_next_id];
+    end
     if (next_new) begin
       q_head_reg <= c_alloc_tgt;
     end else if (next_park) begin
@@ -305,8 +314,10 @@ module wbl_l2_mshr #(
   wire auto_free = pop_frees || inst_frees;
   wire [IDW-1:0] freed_id = c_free_valid ? c_free_id : auto_free_id;
   assign free_now = auto_free || c_free_valid;
-  assign free_local = local_reg[freed_id];
-  assign free_tenant = tenant_reg[freed_id];
+  // Every commit action names the queried entry, so a freed entry's line and tenant are
+  // taken from the copies selected a cycle early with the head.
+  assign free_local = q_local_reg;
+  assign free_tenant = q_tenant_reg;
 
   // fill buffer lookup
   function fb_holds;
@@ -366,11 +377,47 @@ module wbl_l2_mshr #(
       .index(ans_enc)
   );
 
-  wire    [ IDW-1:0] d_sel = d_is_inst ? inst_enc : ans_enc;
-  wire    [     2:0] d_head_tenant = head_tenant[d_sel];
-  reg                d_fb_owner;
-  reg     [FB_W-1:0] d_fb_entry;
-  integer            e0;
+  wire    [IDW-1:0] d_sel = d_is_inst ? inst_enc : ans_enc;
+
+  // Whether the offered entry holds a full buffer line is found by a second encoder over the
+  // candidates that do, so the offer does not wait for the buffer number, whose net also
+  // reaches the address pins of every buffer macro.
+  reg     [  N-1:0] fb_owned;
+  wire    [IDW-1:0] inst_owned_enc;
+  wire    [IDW-1:0] ans_owned_enc;
+  wire              inst_owned_any;
+  wire              ans_owned_any;
+  integer           i6;
+  always @(*) begin
+    for (i6 = 0; i6 < N; i6 = i6 + 1) begin
+      fb_owned[i6] = fb_holds(i6[IDW-1:0]);
+    end
+  end
+
+  wbl_first_set #(
+      .N(N),
+      .W(IDW)
+  ) u_inst_owned_enc (
+      .bits (inst_live & fb_owned),
+      .any  (inst_owned_any),
+      .index(inst_owned_enc)
+  );
+
+  wbl_first_set #(
+      .N(N),
+      .W(IDW)
+  ) u_ans_owned_enc (
+      .bits (ans_live & fb_owned),
+      .any  (ans_owned_any),
+      .index(ans_owned_enc)
+  );
+
+  wire d_owned = d_is_inst ? (inst_owned_any && (inst_owned_enc == inst_enc)) :
+                             (ans_owned_any && (ans_owned_enc == ans_enc));
+  wire [2:0] d_head_tenant = head_tenant[d_sel];
+  reg d_fb_owner;
+  reg [FB_W-1:0] d_fb_entry;
+  integer e0;
   always @(*) begin
     d_fb_owner = 1'b0;
     d_fb_entry = {FB_W{1'b0}};
@@ -399,13 +446,13 @@ module wbl_l2_mshr #(
     fb_rd_id_reg <= d_sel;
   end
 
-  assign d_valid = (d_is_inst || ans_any) && (!d_fb_owner || d_data_ready);
+  assign d_valid = (d_is_inst || ans_any) && (!d_owned || d_data_ready);
   assign d_kind = d_is_inst ? `L2K_INSTALL : `L2K_ANSWER;
   assign d_amo = !d_is_inst && head_amo[d_sel];
   assign d_id = d_sel;
   assign d_tenant = (d_is_inst || (count_reg[d_sel] == 3'd0)) ? tenant_reg[d_sel] : d_head_tenant;
   assign d_local = local_reg[d_sel];
-  assign d_with_data = d_fb_owner;
+  assign d_with_data = d_owned;
   assign d_data = fb_rd_data;
 
   // a drain slot that will likely free its entry at commit, four cycles ahead
@@ -520,13 +567,15 @@ module wbl_l2_mshr #(
     end
   end
 
-  // fill buffer data, written by half lines and read as whole lines
+  // Fill buffer data, written by half lines and read as whole lines. The write address leaves
+  // out the open check, which only gates the enable.
+  wire [FB-1:0] fb_wr_line = (|fb_join) ? fb_join : fb_open;
   reg [FB_W-1:0] fb_wr_entry;
   integer e5;
   always @(*) begin
     fb_wr_entry = {FB_W{1'b0}};
     for (e5 = 0; e5 < FB; e5 = e5 + 1) begin
-      fb_wr_entry = fb_wr_entry | ({FB_W{fb_take[e5]}} & e5[FB_W-1:0]);
+      fb_wr_entry = fb_wr_entry | ({FB_W{fb_wr_line[e5]}} & e5[FB_W-1:0]);
     end
   end
 
