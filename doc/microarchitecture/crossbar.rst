@@ -38,9 +38,9 @@ buffer has a free entry or its head is being popped. Both depend on registered
 state only, and ``s_flit_ready`` is low in reset and in the first cycle after
 reset. On entry the flit's slice
 (``wbl_slice_of`` of its line), its tenant and its flit count are decoded into
-one-hot fields. The outputs see only the offer of the input, the request,
-slice, tenant and flit count of the oldest entry not yet granted, held in
-registers. An entry leaves the offer when it is granted and leaves the buffer
+one-hot fields. The outputs see only the offer of the input, the request to
+each slice, the tenant and the flit count of the oldest entry not yet granted,
+held in registers. An entry leaves the offer when it is granted and leaves the buffer
 one or two cycles later, when the output's registered pop takes its flit. The
 offer of the next cycle is prepared both with and without a grant of the
 current one, from the buffer, the push and the pop of this cycle, and the
@@ -305,6 +305,14 @@ A grant in cycle *n* pops the head of the destination queue at once, so
 *n+1*, its row and space are released at the end of that cycle, and the flit
 is on ``m_flit`` in cycle *n+2*, straight from the bank output.
 
+The response crossbar registers its grant, so a grant in cycle *n* was decided
+from the flags of cycle *n-1*. The queue may have been popped by the grant of
+cycle *n-1* in between, and the crossbar never grants the same queue in two
+cycles in a row for that reason. The bank mask may also have changed. A read
+from a bank that was masked in the meantime is made anyway and only delays the
+pending writes by one cycle, because the mask is set again before the next
+decision.
+
 Response crossbar
 -----------------
 
@@ -321,16 +329,20 @@ offered a full line every other cycle delivered 0.851 flit per cycle. The
 spare raises this to 0.884. Two full iterations reached 0.980, at about twice
 the logic depth of one, and were not kept.
 
-The grant is combinational from ``s_egress_nonempty`` and goes back to the
-slices in the same cycle. A slice is matched in the iteration exactly when some
-destination offers to it, so its grant valid is taken from the offers and does
-not wait for the accept. Only the spare pair waits for the accepts of every
-slice, to see whether its destination is still free. Each slice keeps the destination of its grant for two
-cycles. The flit that arrives then is registered with that destination,
-switched to the destination's output register in the next cycle and presented
-to the L1 with ``m_flit_valid``. No two slices are granted the same
-destination in a cycle, so the switch never has a collision, and a busy
-destination never holds up a flit to another one.
+The match is made from ``s_egress_nonempty`` and registered, and the registers
+drive ``m_egress_grant_valid`` and ``m_egress_grant_dst`` in the next cycle. A
+slice is matched in the iteration exactly when some destination offers to it,
+so its match valid is taken from the offers and does not wait for the accept.
+Only the spare pair waits for the accepts of every slice, to see whether its
+destination is still free. A queue matched in one cycle may hold its last flit,
+and that flit is already on its way when the next match is made, so the pair is
+left out of the requests of the next cycle. A slice with flits for one
+destination alone therefore sends at most one flit every two cycles. Each
+slice keeps the destination of its grant for two cycles. The flit that arrives
+then is registered with that destination, switched to the destination's output
+register in the next cycle and presented to the L1 with ``m_flit_valid``. No
+two slices are granted the same destination in a cycle, so the switch never
+has a collision, and a busy destination never holds up a flit to another one.
 
 Timing
 ------
@@ -425,9 +437,25 @@ its squash decision. The squash now reaches the eligibility and the arbiter
 through a register (see `Commit, squash and wake`_), and the unit has +157.0 ps
 of slack, from ``m_pick_ready`` to the enable of a buffer RAM.
 
-The response allocator runs from the egress count registers through two
+The response allocator ran from the egress count registers through two
 round-robin selections and the spare merge to the egress queue pointers, the
-read entry register and ``m_nonempty`` of the next cycle. It was not changed.
+read entry register and ``m_nonempty`` of the next cycle, which is a path from
+``s_egress_nonempty`` to ``m_egress_grant_dst`` inside the crossbar. The match
+is now registered there (see `Response crossbar`_), which adds one cycle to
+every response.
+
+With the registered offer of the inputs, the worst request crossbar path ran
+from the offer of one input through an output's channel round-robin, credit
+check and tenant pick, the merge of the outputs' grants and the case select of
+another input's offer. Two cuts shorten it without a new stage. Each input
+registers its request per slice, so an output reads its requests without the
+slice compare. The deficit arbiter picks among the tenants with quantum left
+and among those that would have quantum after a refill at the same time, and
+whether any requester has quantum left only selects the pick. Its pointer is
+kept inside ``wbl_drr_arb`` in place of a ``wbl_rr_arb`` instance. After
+these changes ``wbl_xbar_rsp`` meets the clock with +157.2 ps and
+``wbl_xbar_req`` fails by 55.8 ps (Implementation, Registered offer and
+response match).
 
 Verification
 ------------
