@@ -336,15 +336,15 @@ columns give the share that each end keeps of the period.
      - 70
    * - ``m_egress_nonempty``, slice to response crossbar
      - Queue count compare of ``wbl_slice_egress``
-     - Grant arbitration of ``wbl_xbar_rsp``
+     - Match and match registers of ``wbl_xbar_rsp``
      - neither
      - 30
      - 70
    * - ``m_egress_grant_valid``, ``m_egress_grant_dst``, response crossbar
        to slice
-     - Grant arbitration of ``wbl_xbar_rsp``
+     - Match registers of ``wbl_xbar_rsp``
      - Queue head update of ``wbl_slice_egress``
-     - neither
+     - sender
      - 70
      - 30
    * - ``m_egress_flit_valid``, ``m_egress_flit``, slice to response crossbar
@@ -433,14 +433,20 @@ columns give the share that each end keeps of the period.
      - 70
      - 30
 
-Three paths run through a block from an input to an output, and their budget
-is what the two ends leave: the egress request and grant through
-``wbl_xbar_rsp``, the fault request and ready through ``wbl_fault_unit``, and
-the probe completion and its ready through ``wbl_probe_router``. Each end in
-the neighbouring block keeps 30 percent, so the block in the middle gets 40
-percent of the period (696 ps) from input to output. The egress loop has logic
-at both of its slice ends (a count compare and a head update), which are held
-to 30 percent each so that the arbitration keeps the 40 percent it had before.
+Two paths run through a block from an input to an output, and their budget is
+what the two ends leave: the fault request and ready through
+``wbl_fault_unit``, and the probe completion and its ready through
+``wbl_probe_router``. Each end in the neighbouring block keeps 30 percent, so
+the block in the middle gets 40 percent of the period (696 ps) from input to
+output.
+
+The egress request and grant ran through ``wbl_xbar_rsp`` in the same way
+until the crossbar registered its match. The budgets of that boundary were set
+for the combinational grant and were kept. The crossbar now drives the grant
+from a flop within its 70 percent, and its match from ``s_egress_nonempty``
+ends at that flop within the 70 percent that the slice leaves it. The slice
+ends (a count compare and a head update) are held to 30 percent each, as
+before.
 
 The ports of ``wbl_top`` itself (the SM ports of the L1s, the AXI ports of the
 slices, the APB and interrupt ports of the control block and the probe ports)
@@ -613,10 +619,10 @@ Synthesis and timing at the WC corner (0.63 V, 100 C, RVT cells) and 575 MHz,
 before placement. The slack is the worst setup slack over every path group, in
 picoseconds, and a negative value fails. The runs used ``NUM_CORES=3`` on a
 shared machine unless the table gives another value. The rows of
-``wbl_xbar_req``, ``wbl_xbar_req_output`` and ``wbl_slice_ingress`` are from
-after the changes in `Crossbar stages`_, the row of ``wbl_xbar_rsp`` is from
-before the change in `Registered offer and response match`_, and the other
-rows are from before them.
+``wbl_xbar_req_output`` and ``wbl_slice_ingress`` are from after the changes
+in `Crossbar stages`_, the rows of ``wbl_xbar_req`` and ``wbl_xbar_rsp`` are
+from after `Registered offer and response match`_, and the other rows are from
+before them.
 
 .. list-table::
    :header-rows: 1
@@ -638,9 +644,9 @@ rows are from before them.
      - +91.6
      - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
    * - ``wbl_xbar_rsp``
-     - 96,024
+     - 96,435
      - 0
-     - -198.2
+     - +157.2
      - ``make -C syn synth DESIGN=wbl_xbar_rsp NUM_CORES=2``
    * - ``wbl_ctrl``
      - 22,715
@@ -648,9 +654,9 @@ rows are from before them.
      - +194.9
      - ``make -C syn synth DESIGN=wbl_ctrl``
    * - ``wbl_xbar_req``
-     - 220,654
+     - 221,151
      - 0
-     - -214.4
+     - -55.8
      - ``make -C syn synth DESIGN=wbl_xbar_req NUM_CORES=2``
    * - ``wbl_l1_pipe``
      - 18,872
@@ -1050,16 +1056,81 @@ picks use a prefix or instead of a chain. The allocation is unchanged, and
      - -198.2
      - ``make -C syn synth DESIGN=wbl_xbar_rsp NUM_CORES=2``
 
-Both units were synthesized again with these changes, with
-``make -C syn synth DESIGN=wbl_xbar_rsp NUM_CORES=2`` and
-``make -C syn synth DESIGN=wbl_xbar_req NUM_CORES=2``, on a machine running
-about thirty other jobs on eight cores. Neither run had reached its timing
-report when they were stopped, after about 110 and 75 minutes (the request
-crossbar was mapping its fourth output, the response crossbar was still in
-ABC), so neither change has a slack figure yet. The last figures are -214.4 ps for
-``wbl_xbar_req`` (before the registered offer) and -198.2 ps for
-``wbl_xbar_rsp`` (before its change), and both units are listed as failing
-until the runs are repeated.
+The first runs of both units with these changes stopped before their timing
+reports on a loaded machine. Both were then run to the end with
+``make -C syn synth DESIGN=wbl_xbar_req NUM_CORES=2`` and
+``make -C syn synth DESIGN=wbl_xbar_rsp NUM_CORES=2``. Neither met the clock.
+
+* ``wbl_xbar_req`` failed by 71.0 ps on 148 endpoints, all from the offer
+  registers of one input to the offer registers of another (depth 36). The path
+  runs through the AND of the offer with its slice, the channel round-robin and
+  credit check of an output (686 ps), the tenant pick of ``wbl_drr_arb``
+  (460 ps), the grant select, the merge of the eight outputs' grants and the
+  case select in front of the input's offer registers.
+* ``wbl_xbar_rsp`` failed by 238.7 ps on 35 endpoints, from
+  ``s_egress_nonempty`` to ``m_egress_grant_dst`` (depth 21), so the shallower
+  match had not shortened the path.
+
+Two cuts followed:
+
+* Each input of the request crossbar registers its offer per slice
+  (``m_request``, one bit per output, the request and its slice merged before
+  the register), so an output reads its requests straight from flops. The
+  deficit arbiter picks the tenant among the requesters with quantum left and
+  among those that would have quantum after a refill at the same time, and the
+  check whether any requester has quantum left only selects one of the two
+  picks. Both are the same decisions as before.
+* The response crossbar registers its match and drives the grant from those
+  registers in the next cycle (see the crossbar description), so no path runs
+  from an input port to an output port. A slice and destination pair matched in
+  one cycle is left out of the next cycle's match, because its queue may hold
+  only the flit that is already granted. ``xbar/rsp_rate`` gives 0.886 flit per
+  cycle per slice with it (0.884 before), ``xbar/rsp_saturate`` 0.895 (0.895),
+  and the egress pending queue held at most seven flits in both tests. Every
+  response reaches its L1 one cycle later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 10 10 46
+
+   * - Unit
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Worst path
+   * - ``wbl_xbar_req``, registered offer
+     - 219,994
+     - 0
+     - -71.0
+     - offer register of an input to the offer pointer of another, depth 36
+   * - ``wbl_xbar_req``, offer per slice and parallel picks
+     - 221,151
+     - 0
+     - -55.8
+     - ``lock_reg`` of an output to the per-slice request register of an input, depth 36
+   * - ``wbl_xbar_rsp``, shallower match
+     - 96,032
+     - 0
+     - -238.7
+     - ``s_egress_nonempty[54]`` to ``m_egress_grant_dst[11]``, depth 21
+   * - ``wbl_xbar_rsp``, registered match
+     - 96,435
+     - 0
+     - +157.2
+     - ``s_egress_nonempty[96]`` to ``match_held_reg[37]``, depth 25
+
+Every row was measured by ``make -C syn synth DESIGN=<unit> NUM_CORES=2``.
+
+The request crossbar still fails by 55.8 ps on 113 endpoints. The worst path
+starts at the store lock of an output (``lock_reg``), runs through the channel
+round-robin and credit check (635 ps), the tenant pick (to 1,146 ps), the grant
+select and its buffers (to 1,421 ps) and the merge of the eight outputs' grants
+(to 1,557 ps), and ends at the case select in front of an input's per-slice
+request register. The parallel picks took less from the tenant pick than
+expected, and the request register now has an AND behind its select. The next
+cuts would be to form both cases of the request register before the select and
+to register the channel eligibility a cycle ahead. They were not made, because
+a run of this unit takes about 30 minutes and no slot was left for it.
 
 Slice modules
 ~~~~~~~~~~~~~
@@ -1087,9 +1158,9 @@ each with the 30 percent port budget, hide the paths between its modules.
      - +553.3
      - ``make -C syn synth DESIGN=wbl_wbb_space NUM_CORES=2``
    * - ``wbl_l2_mshr``
-     - 210,688
-     - 0
-     - -313.7
+     - 159,173
+     - 16
+     - -67.0
      - ``make -C syn synth DESIGN=wbl_l2_mshr NUM_CORES=2``
    * - ``wbl_axi_mgr``, before
      - 59,040
@@ -1112,8 +1183,8 @@ path fails depends on how much of the remaining 60 percent the front uses, and
 this has not been measured. The register paths of the module have 915.7 ps of
 slack.
 
-``wbl_l2_mshr`` fails on 1,223 endpoints. Its register paths have 402 ps of
-slack, and every failing path touches a port. The worst (depth 24) runs from
+In its first run ``wbl_l2_mshr`` failed on 1,223 endpoints. Its register paths had
+402 ps of slack, and every failing path touched a port. The worst (depth 24) runs from
 the entry number that the commit stage asks about (``q_id``) through the
 96-way selection of the target list heads to ``q_head``, which the commit stage
 reads in the same cycle. Inside the slice this path starts and ends at
@@ -1156,8 +1227,74 @@ entry. The drain offer ``d_valid`` also waits for the fill buffer read (see
 `MSHR fill buffers`_). ``make -C syn synth DESIGN=wbl_l2_mshr NUM_CORES=2`` was
 started on this version and on the version before it, on a machine loaded with
 other syntheses. Both were stopped in ABC mapping, the earlier version after 64
-minutes there and this one after 25, so no figure was measured for either and
-the module's row keeps the earlier -313.7 ps.
+minutes there and this one after 25, so no figure was measured for either.
+
+The version with the tree encoders was then run to the end with the same
+command. It failed by 16,123.4 ps on 1,073 endpoints, none of them on the
+paths above. Every write enable of the fill buffer macros drove the bit mask
+pins of every column (520 pins on one gate, which synthesis does not buffer),
+so the paths from ``s_fill_id`` and ``fb_id_reg`` into ``wen_in`` and
+``wmask_in`` took about 17 ns. The other failures were the drain offer
+(``valid_reg`` through the drain encoder, the fill buffer lookup and the read
+entry compare to ``d_valid``, -117.3 ps, depth 19) and the freed line
+(``c_free_id`` through the selection of ``local_reg`` to ``free_local``,
+-66.1 ps, depth 18). Three rounds of changes followed, each measured by
+``make -C syn synth DESIGN=wbl_l2_mshr NUM_CORES=2``:
+
+#. ``wbl_rf_1r1w`` gives a column that lies inside one write group the group's
+   enable and a constant mask. The drain offer matches the fill buffer read by
+   the MSHR entry it was made for instead of the buffer number, and the freed
+   line and tenant go through one selection by the freed entry.
+#. The freed line and tenant are taken from copies selected a cycle early with
+   the head of the queried entry (``q_next_id``), because every commit action
+   names the queried entry (checked by ``a_free_queried``). Whether the offered
+   drain slot carries buffer data is found by a second encoder over the
+   candidates that own a full buffer line, compared with the first, so the
+   offer no longer waits for the buffer number. The fill buffer write address
+   leaves out the check whether a new line may open, which only gates the
+   enable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 10 50
+
+   * - Version
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Worst path
+   * - tree encoders
+     - 164,941
+     - 16
+     - -16,123.4
+     - ``s_fill_id[0]`` to ``wen_in`` of a buffer macro, depth 15
+   * - first round
+     - 154,927
+     - 16
+     - -384.0
+     - ``inflight_reg[60]`` to ``d_valid``, depth 19
+   * - second round
+     - 159,173
+     - 16
+     - -67.0
+     - ``a_tenant[1]`` to ``a_ok``, depth 18
+
+After the first round the drain offer was worse (-384.0 ps, ``d_with_data``
+-328.1 ps), because synthesis built the ownership check from the same gates as
+the buffer number, and one of them drove the read address pins of all sixteen
+macros (534 ps). The freed line failed by 80.5 ps from ``c_pop_valid`` and the
+fill write address by 23.9 ps, where the last gate drove the write address pins
+of the sixteen macros (533 ps).
+
+After the second round one endpoint fails: the allocation answer from
+``a_tenant`` to ``a_ok`` (-67.0 ps, depth 18, through the tenant's quota and
+owned count and the reserved entries of the tenant). It was left alone, because
+the allocation and tag-line admission logic was being changed at the same time.
+The drain offer has +194.9 ps (``d_local``), the freed entry +58.1 ps
+(``free_now``), the fill write address +126.8 ps and the register paths
++108.8 ps. ``slice/*`` and ``slice_smoke/*`` pass on this version, except the
+known failure ``slice/atomic_sys_lines``, with the same hit latency (14
+cycles), hit throughput (0.998) and miss bandwidth (26.31 GB/s) as before.
 
 Slice pipeline paths
 ~~~~~~~~~~~~~~~~~~~~

@@ -148,7 +148,7 @@ named test. The figures below are from the last `.ci/run` on a clean clone.
 | System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,062 cycles | `top/fig_sys_acquire_loaded` |
 | Other warps' loads while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 30 cycles | `top/sys_acquire_other_warps` |
 | Probe to a free slice while another slice is held busy | at most 400 cycles | 54 cycles | `top/probe_busy_slice` |
-| Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.884 | `xbar/rsp_rate` |
+| Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.886 | `xbar/rsp_rate` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
 | Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.2% and 99.2% | `make coverage` |
 
@@ -177,9 +177,9 @@ changes:
 | `wbl_l2_resp` | +439.3 ps | +462.1 ps | as above |
 | `wbl_slice_egress` | +2.3 ps, -517.6 ps inside the slice | -37.9 ps | space flags formed from registers; the share cap moved the grant path |
 | `wbl_l2_commit` | -54.7 ps | -40.0 ps | two attempts, input to output from the slot fields to the tag write |
-| `wbl_l2_mshr` | -313.7 ps | not measured | tree encoders in place of the 96-deep priority chains; both runs were stopped in ABC |
-| `wbl_xbar_req` | -214.4 ps | not measured | registered offer per input, every output arbitrates from registers; the run was stopped |
-| `wbl_xbar_rsp` | -198.2 ps | not measured | shallower match; the run was stopped |
+| `wbl_l2_mshr` | -313.7 ps, -16,123.4 ps with tree encoders | -67.0 ps | fill buffer macro enables per column, drain ownership by a second encoder, freed line selected a cycle early |
+| `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer | -55.8 ps | offer registered per slice, both deficit rounds picked at once |
+| `wbl_xbar_rsp` | -198.2 ps, -238.7 ps with the shallower match | +157.2 ps | registered match, one cycle more on every response |
 
 Layout runs one unit at a time through `make -C syn pnr DESIGN=<unit> NUM_CORES=2`
 from one `syn/config.mk` and one `syn/constraints.sdc`, whose port delays are counted
@@ -226,10 +226,18 @@ counted as failures):
 
 Other weaknesses:
 - Timing: the whole slice fails by 977.6 ps in the last whole-slice run, which
-  predates the changes above; the slice, `wbl_l2_mshr` and both crossbars have no
-  figure after them, the MSHR query from S4 into the commit decision and the
-  write-back space flag (65 to 73 levels) is not changed, `wbl_l2_commit` fails by
-  40.0 ps alone after two attempts and `wbl_slice_egress` by 37.9 ps.
+  predates the changes above, and has not been run since. The MSHR query from S4
+  into the commit decision and the write-back space flag (65 to 73 levels) is not
+  changed, `wbl_l2_commit` fails by 40.0 ps alone after two attempts and
+  `wbl_slice_egress` by 37.9 ps. `wbl_xbar_req` fails by 55.8 ps alone, from the
+  store lock of an output through its channel and tenant picks and the merge of the
+  outputs' grants into an input's offer register. `wbl_l2_mshr` fails by 67.0 ps alone on
+  one path, from `a_tenant` to `a_ok` through the allocation choice, which was left
+  to the rework of the allocation and tag-line admission.
+- The response crossbar registers its match, which adds one cycle to every
+  response. `top/fig_l2_hit`, `top/fig_hit_bw_1tenant`, `top/fig_hit_bw_8tenant`,
+  `top/fig_isolation` and the random mixes have not been run with it, so their
+  figures above are from before the change.
 - The blocks have no timing model at the top, so a path between two blocks is timed
   only against the port budgets of each. The ports between units inside a block use
   the default budget, which assumes a registered far end; they were not traced.
