@@ -238,6 +238,10 @@ Other weaknesses:
   response. `top/fig_l2_hit`, `top/fig_hit_bw_1tenant`, `top/fig_hit_bw_8tenant`,
   `top/fig_isolation` and the random mixes have not been run with it, so their
   figures above are from before the change.
+- Mutant row 25 (the rearm of `done_reg` in `wbl_l2_mshr`, caught by
+  `slice/random_sync_1`) timed out at the 1,800 s limit on a loaded machine after
+  its line moved, without reaching the testbench's watchdog. It has not been run
+  again.
 - The blocks have no timing model at the top, so a path between two blocks is timed
   only against the port budgets of each. The ports between units inside a block use
   the default budget, which assumes a registered far end; they were not traced.
