@@ -18,7 +18,14 @@ module wbl_l2_sys_chk (
     input wire                       s4_stale,
     input wire [`WBL_NUM_TENANT-1:0] rewinding,
     input wire [`WBL_NUM_TENANT-1:0] hold_want,
-    input wire                       hold_valid_reg
+    input wire                       hold_valid_reg,
+    input wire                       s5_amo_wbb,
+    input wire                       s5_wbb_sys,
+    input wire                       s6_wbb_valid,
+    input wire                       s6_wbb_amo,
+    input wire                       s6_wbb_sys,
+    input wire [                2:0] s6_wbb_tenant,
+    input wire [`WBL_NUM_TENANT-1:0] amo_pending_reg
 );
 
   // Rewinds of one tenant's walk at one set in a row. Four come before the hold, and while it
@@ -78,6 +85,17 @@ module wbl_l2_sys_chk (
       m_clear_valid |-> (s4_kind == `L2K_WALK) && (m_clear_ways != 16'd0))
   else $error("sys: tag clear outside a walk step");
 
+  // a system atomic's write is counted by one flag from S5 to its push
+  a_amo_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s5_amo_wbb && s5_wbb_sys |-> (amo_pending_reg == '0))
+  else $error("sys: system atomic in S5 while another is counted, %b", amo_pending_reg);
+
+  a_amo_push_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s6_wbb_valid && s6_wbb_amo && s6_wbb_sys |-> amo_pending_reg[s6_wbb_tenant])
+  else $error("sys: system atomic of tenant %0d pushed without being counted", s6_wbb_tenant);
+
 endmodule
 
 bind wbl_l2_sys wbl_l2_sys_chk u_wbl_l2_sys_chk (
@@ -97,5 +115,12 @@ bind wbl_l2_sys wbl_l2_sys_chk u_wbl_l2_sys_chk (
     .s4_stale          (s4_stale),
     .rewinding         (rewinding),
     .hold_want         (hold_want),
-    .hold_valid_reg    (hold_valid_reg)
+    .hold_valid_reg    (hold_valid_reg),
+    .s5_amo_wbb        (s5_amo_wbb),
+    .s5_wbb_sys        (s5_wbb_sys),
+    .s6_wbb_valid      (s6_wbb_valid),
+    .s6_wbb_amo        (s6_wbb_amo),
+    .s6_wbb_sys        (s6_wbb_sys),
+    .s6_wbb_tenant     (s6_wbb_tenant),
+    .amo_pending_reg   (amo_pending_reg)
 );

@@ -151,6 +151,7 @@ module wbl_l2_pipeline (
   wire [               NUM_TENANT-1:0] release_ready;
   wire [               NUM_TENANT-1:0] release_wake;
   wire [               NUM_TENANT-1:0] through_busy;
+  wire                                 wbb_push_amo;
   wire                                 flip_valid;
   wire [               NUM_TENANT-1:0] epoch;
   wire [               NUM_TENANT-1:0] walk_busy;
@@ -746,7 +747,10 @@ module wbl_l2_pipeline (
       .s5_wbb_valid      (s5_wbb_valid),
       .s5_wbb_sys        (s5_wbb_sys),
       .s5_wbb_tenant     (s5_wbb_tenant),
+      .s5_amo_wbb        (s5_amo_wbb),
+      .s5_amo_tenant     (s5_rsp_tenant),
       .s6_wbb_valid      (m_wbb_push_valid),
+      .s6_wbb_amo        (wbb_push_amo),
       .s6_wbb_sys        (m_wbb_push_sys),
       .s6_wbb_tenant     (m_wbb_push_tenant),
       .release_ready     (release_ready),
@@ -815,6 +819,7 @@ module wbl_l2_pipeline (
       .m_wbb_push_data  (m_wbb_push_data),
       .m_wbb_push_strb  (m_wbb_push_strb),
       .m_wbb_push_sys   (m_wbb_push_sys),
+      .m_wbb_push_amo   (wbb_push_amo),
       .m_push_valid     (m_push_valid),
       .m_push_tenant    (m_push_tenant),
       .m_push_two       (m_push_two),

@@ -55,6 +55,7 @@ module wbl_l2_resp #(
     output wire [   `WBL_LINE_BITS-1:0] m_wbb_push_data,
     output wire [  `WBL_LINE_BYTES-1:0] m_wbb_push_strb,
     output wire                         m_wbb_push_sys,
+    output wire                         m_wbb_push_amo,
 
     // egress
     output wire                       m_push_valid,
@@ -275,6 +276,7 @@ module wbl_l2_resp #(
       s6_wbb_mask
   ));
   assign m_wbb_push_sys = amo_wbb_valid ? amo_wbb_sys : s6_wbb_sys;
+  assign m_wbb_push_amo = amo_wbb_valid;
 
   // response flits
   wire h0 = |s6_rsp_sect[1:0];

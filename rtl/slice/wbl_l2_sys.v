@@ -23,7 +23,10 @@ module wbl_l2_sys (
     input wire                         s5_wbb_valid,
     input wire                         s5_wbb_sys,
     input wire [    `WBL_TENANT_W-1:0] s5_wbb_tenant,
+    input wire                         s5_amo_wbb,
+    input wire [    `WBL_TENANT_W-1:0] s5_amo_tenant,
     input wire                         s6_wbb_valid,
+    input wire                         s6_wbb_amo,
     input wire                         s6_wbb_sys,
     input wire [    `WBL_TENANT_W-1:0] s6_wbb_tenant,
 
@@ -62,8 +65,8 @@ module wbl_l2_sys (
   wire walk_step = (s4_kind == `L2K_WALK);
 
   reg [TN-1:0] release_wait_reg;
-  reg [TN-1:0] through_busy_d1_reg;
-  reg [TN-1:0] through_busy_d2_reg;
+  reg [TN-1:0] through_last_reg;
+  reg [TN-1:0] amo_pending_reg;
   reg [SEQ_W-1:0] release_target_reg[0:TN-1];
   reg [TN-1:0] epoch_reg;
   reg [TN-1:0] walk_busy_reg;
@@ -91,20 +94,26 @@ module wbl_l2_sys (
       wire [SEQ_W-1:0] accepted = sys_accepted_seq[g*SEQ_W+:SEQ_W];
       wire [SEQ_W-1:0] done = sys_done_seq[g*SEQ_W+:SEQ_W];
 
-      // write-throughs committed but not yet pushed are counted with the accepted ones
-      wire [SEQ_W-1:0] in_flight = {7'd0, s5_wbb_valid && s5_wbb_sys && (s5_wbb_tenant == g)} +
-          {7'd0, s6_wbb_valid && s6_wbb_sys && (s6_wbb_tenant == g)};
-      wire [SEQ_W-1:0] target = release_wait_reg[g] ? release_target_reg[g] : accepted + in_flight;
+      // system writes performed but not yet pushed
+      wire store_s5 = s5_wbb_valid && s5_wbb_sys && (s5_wbb_tenant == g);
+      wire store_push = s6_wbb_valid && !s6_wbb_amo && s6_wbb_sys && (s6_wbb_tenant == g);
+      wire amo_s5 = s5_amo_wbb && s5_wbb_sys && (s5_amo_tenant == g);
+      wire amo_push = s6_wbb_valid && s6_wbb_amo && s6_wbb_sys && (s6_wbb_tenant == g);
+      wire [SEQ_W-1:0] in_flight = {{(SEQ_W - 1) {1'b0}}, store_s5} +
+          {{(SEQ_W - 1) {1'b0}}, store_push} + {{(SEQ_W - 1) {1'b0}}, amo_s5} +
+          {{(SEQ_W - 1) {1'b0}}, amo_pending_reg[g]};
+      wire [SEQ_W-1:0] live = accepted + in_flight;
+
+      // A parked atomic takes its place in the write order only when it is performed, so the
+      // target follows the counters while one of the tenant is parked. Its slot frees at the
+      // commit of its answer slot, a cycle before the atomic counts in S5, so the target also
+      // follows them in the cycle after the last slot frees.
+      wire follow = through_busy[g] || through_last_reg[g];
+      wire [SEQ_W-1:0] target = (release_wait_reg[g] && !follow) ? release_target_reg[g] : live;
       wire [SEQ_W-1:0] behind = target - done;
       wire mine = (s4_tenant == g);
 
-      // A parked atomic whose result goes to memory was accepted before the marker but takes
-      // its place in the write order only when it is performed. Its write reaches the
-      // write-back buffer two cycles after its slot frees, so the marker's target follows the
-      // write order until then.
-      wire through_open = through_busy[g] || through_busy_d1_reg[g] || through_busy_d2_reg[g];
-
-      assign release_ready[g] = !through_open && ((behind == {SEQ_W{1'b0}}) || behind[SEQ_W-1]);
+      assign release_ready[g] = !through_busy[g] && ((behind == {SEQ_W{1'b0}}) || behind[SEQ_W-1]);
       assign release_wake[g] = release_wait_reg[g] && release_ready[g];
 
       // the target is taken at the marker's first squash
@@ -116,19 +125,24 @@ module wbl_l2_sys (
           release_wait_reg[g] <= 1'b0;
         end else if (release_marker && mine && s_squash_valid && !release_wait_reg[g]) begin
           release_wait_reg[g] <= 1'b1;
-          release_target_reg[g] <= target;
-        end else if (release_wait_reg[g] && through_open) begin
-          release_target_reg[g] <= accepted + in_flight;
+          release_target_reg[g] <= live;
+        end else if (release_wait_reg[g] && follow) begin
+          release_target_reg[g] <= live;
         end
       end
 
+      // one atomic at a time runs from S5 to its push
       always @(posedge clk) begin
         if (!rst_n) begin
-          through_busy_d1_reg[g] <= 1'b0;
-          through_busy_d2_reg[g] <= 1'b0;
+          amo_pending_reg[g] <= 1'b0;
+          through_last_reg[g] <= 1'b0;
         end else begin
-          through_busy_d1_reg[g] <= through_busy[g];
-          through_busy_d2_reg[g] <= through_busy_d1_reg[g];
+          if (amo_s5) begin
+            amo_pending_reg[g] <= 1'b1;
+          end else if (amo_push) begin
+            amo_pending_reg[g] <= 1'b0;
+          end
+          through_last_reg[g] <= through_busy[g];
         end
       end
 
