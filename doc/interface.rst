@@ -495,6 +495,10 @@ Release
   ordered, and a SYS-scope marker once, in addition, every system-attribute
   write of that tenant accepted before the marker has its AXI write response.
   Only then is the release's own store or atomic issued, or the fence answered.
+  The result of an atomic on a system-attribute line counts as such a write
+  from the moment the slice accepts the atomic, whether it hits or waits for
+  its line. While an atomic of the tenant waits for its line and has a result
+  for memory, the slice also holds back the tenant's SYS-scope markers.
   When a slice answers a marker with a status other than OKAY, the release is
   answered with the highest status among the eight answers and its own store
   or atomic is not issued. At CTA scope a release needs no action.

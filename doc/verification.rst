@@ -116,6 +116,13 @@ write-back buffer (``behind = target - accepted`` in ``wbl_l2_sys``),
 ``top/sys_msg_pass_to_host`` fails in its first round: when the flag reached
 memory, two data bytes there still held their old values.
 
+``slice/atomic_sys_lines`` sends a system release marker behind atomics on system
+lines, among them an AND parked on the MSHR of local line 0x2b66. It fails on a copy
+of the RTL whose ``wbl_l2_sys`` does not count a system atomic from S5 to its push,
+and on a copy whose marker target stops following the counters as soon as the last
+parked atomic's slot frees. In both, the memory check after the marker's answer
+(cycle 1376) finds the line without the AND's result.
+
 With interleaving on, the model sends each beat from a burst picked at random
 among the oldest due burst of every ID, so the beats of different IDs mix while
 each burst's own beats stay in order.

@@ -46,8 +46,8 @@ its sector state.
      - 96 miss status holding registers, target slots, fill buffer, line read issue,
        drain slot selection
    * - ``wbl_l2_sys``
-     - per-tenant system scope state: release marker targets, system epoch, walk
-       pointer
+     - per-tenant system scope state: system writes in flight, release marker
+       targets, system epoch, walk pointer
    * - ``wbl_slice_probe``
      - four host probe entries, probe slot offer, line block, write tracking check
 
@@ -468,20 +468,75 @@ Markers and other operations
    * - MARKER, RELEASE, GPU
      - OKAY at commit
    * - MARKER, RELEASE, SYS
-     - OKAY at commit once every system write-through of the tenant accepted
-       before the marker has its write response (per-tenant sequence counters,
-       ``wbl_l2_sys``) and no parked atomic holds a result for memory, else the
-       channel sleeps. While such an atomic is parked, or for two cycles after
-       its slot frees, the marker's target is taken again from the counters in
-       every cycle. An atomic's result takes its place in the write order only
-       when the atomic unit pushes it, about six cycles after S5, so a marker
-       can still be answered before that write's response (a known failure)
+     - OKAY at commit once every system write of the tenant accepted before the
+       marker has its write response and no atomic of the tenant with a result
+       for memory is parked, else the channel sleeps (see `System release`_)
    * - MARKER, ACQUIRE, SYS
      - OKAY at commit, which flips the tenant's system epoch and starts its walk.
        While the tenant's walk runs, the marker squashes and the channel sleeps.
 
 A write or marker answer is one flit with ``sect`` = 0 and ``last`` = 1. A
 TAG_FAULT or BUS_ERROR answer to a load is also a single flit.
+
+System release
+~~~~~~~~~~~~~~
+
+The write-back buffer numbers the system writes of each tenant in push order
+(``sys_accepted_seq``) and counts their write responses (``sys_done_seq``), which
+return in that order because the tenant's system writes share one AXI ID. A write
+that has committed but is not yet pushed is counted in flight by ``wbl_l2_sys``.
+
+.. list-table:: System writes in flight
+   :header-rows: 1
+   :widths: 35 65
+
+   * - write
+     - counted in flight
+   * - write-through of a store
+     - in S5, and in S6 in the cycle of its push
+   * - write-through of an atomic (hit or answer slot)
+     - in S5, then from S6 to the cycle of its push (``amo_pending_reg``)
+   * - parked atomic
+     - not counted, the target follows the counters instead
+
+At the marker's first squash its target is the tenant's accepted count plus its
+writes in flight, and the marker is answered at commit once the response count has
+reached the target. The five free slots after an atomic keep the push order equal to
+the commit order, so a write that commits after the marker is numbered after every
+write in the target and cannot stand in for one of them.
+
+A parked atomic is numbered only when its answer slot performs it, which can be after
+later writes of the tenant. While an atomic of the tenant whose result goes to memory
+is parked (``m_through_busy`` of ``wbl_l2_amo_slots``), the marker squashes at commit
+and its target is taken from the counters again in every cycle. The operand slot
+frees at the commit of the answer slot, one cycle before the atomic is counted in S5,
+so the target is also taken again in the cycle after the tenant's last such slot
+frees. A marker therefore also waits for atomics of its tenant that were parked after
+it.
+
+.. list-table:: Release state of one tenant in ``wbl_l2_sys``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - register
+     - bits
+     - meaning
+   * - ``release_wait_reg``
+     - 1
+     - a system release marker has squashed and waits
+   * - ``release_target_reg``
+     - 8
+     - response count that answers the marker
+   * - ``amo_pending_reg``
+     - 1
+     - a system atomic is between S6 and its write-back push
+   * - ``through_last_reg``
+     - 1
+     - an atomic with a result for memory was parked in the last cycle
+
+Only one atomic is in the atomic unit at a time, so one flag per tenant is enough.
+``wbl_l2_sys_chk`` asserts that no system atomic reaches S5 while a flag is set and
+that every pushed system atomic was counted.
 
 System epoch and walk
 ~~~~~~~~~~~~~~~~~~~~~

@@ -45,9 +45,9 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   quota), way masks and ownership on every fill, write-around of partial stores,
   store tag checks before commit, tag-only MSHRs, system-attribute lines written
   through, and system release markers acknowledged from per-tenant sequence counters
-  of the system write-throughs. A marker also waits while a system atomic of its tenant
-  is parked, but not for the write response of that atomic (see the known issues). The MSHR fill buffers are a
-  one-read one-write register file.
+  of the system write-throughs, which count a system atomic's write from S5 until its
+  write response. A marker also waits while an atomic of its tenant with a result for
+  memory is parked. The MSHR fill buffers are a one-read one-write register file.
 - System scope in the slice: the system-acquire marker flips the tenant's system
   epoch, so its older system lines miss, marks its pending system MSHRs stale (they
   answer what is parked and are not installed), and starts a per-tenant walk that
@@ -239,11 +239,9 @@ Other weaknesses:
 - `top/maint_walk_tag_stream` saw no stale walk step, so it does not reach the walk
   bound; the tests of the SYS acquire pass-by, the probe router buffering and the walk
   bound were not run against a copy with the mechanism removed.
-- `slice/atomic_sys_lines`: a system release marker is answered before the write
-  response of a system atomic accepted before it, because the atomic's result takes
-  its place in the write order only when the atomic unit pushes it. A fix that held
-  the marker while such an atomic is in the atomic unit made `top/rand_full_mix_b`
-  run past the time limit and was withdrawn.
+- A system release marker waits while any atomic of its tenant with a result for
+  memory is parked in the slice, including atomics parked after the marker, so parked
+  atomics from other SMs of the tenant can delay it. No bound is given or tested.
 - Proofs: the MSHR line and reserve properties and the request crossbar's credit
   conservation are proved unbounded. The crossbar's flit delivery (depth 14) and pick
   bound (depth 30), the ingress and egress flit proofs (depth 10) and the pipeline
