@@ -99,21 +99,19 @@ module wbl_l2_sys (
       wire store_push = s6_wbb_valid && !s6_wbb_amo && s6_wbb_sys && (s6_wbb_tenant == g);
       wire amo_s5 = s5_amo_wbb && s5_wbb_sys && (s5_amo_tenant == g);
       wire amo_push = s6_wbb_valid && s6_wbb_amo && s6_wbb_sys && (s6_wbb_tenant == g);
-      wire [2:0] in_flight = {2'd0, store_s5} + {2'd0, store_push} + {2'd0, amo_s5} +
-          {2'd0, amo_pending_reg[g]};
-      wire [SEQ_W-1:0] live = accepted + {{(SEQ_W - 3) {1'b0}}, in_flight};
+      wire [SEQ_W-1:0] in_flight = {{(SEQ_W - 1) {1'b0}}, store_s5} +
+          {{(SEQ_W - 1) {1'b0}}, store_push} + {{(SEQ_W - 1) {1'b0}}, amo_s5} +
+          {{(SEQ_W - 1) {1'b0}}, amo_pending_reg[g]};
+      wire [SEQ_W-1:0] live = accepted + in_flight;
 
       // A parked atomic takes its place in the write order only when it is performed, so the
       // target follows the counters while one of the tenant is parked. Its slot frees at the
       // commit of its answer slot, a cycle before the atomic counts in S5, so the target also
       // follows them in the cycle after the last slot frees.
       wire follow = through_busy[g] || through_last_reg[g];
+      wire [SEQ_W-1:0] target = (release_wait_reg[g] && !follow) ? release_target_reg[g] : live;
+      wire [SEQ_W-1:0] behind = target - done;
       wire mine = (s4_tenant == g);
-
-      // the in-flight count is added last, one short adder before the compare
-      wire [SEQ_W-1:0] owed = accepted - done;
-      wire [SEQ_W-1:0] behind = (release_wait_reg[g] && !follow) ?
-          release_target_reg[g] - done : owed + {{(SEQ_W - 3) {1'b0}}, in_flight};
 
       assign release_ready[g] = !through_busy[g] && ((behind == {SEQ_W{1'b0}}) || behind[SEQ_W-1]);
       assign release_wake[g] = release_wait_reg[g] && release_ready[g];
