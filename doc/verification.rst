@@ -889,10 +889,11 @@ MSHR proofs
 ~~~~~~~~~~~
 
 Two properties of the MSHR file are proved on ``wbl_l2_mshr`` alone with 34
-entries (``N``), the 32 reserved entries and two shared ones. Each has its own
-harness in ``dv/formal/`` and runs with ``sby -f`` from that folder. Every
-input is free in every cycle except for the assumptions listed, and reset is
-asserted in the first cycle.
+entries (``N``), the 32 reserved entries and two shared ones. Both read the
+harness ``dv/formal/wbl_l2_mshr_harness.sv``, whose parameter ``CHECK`` selects
+the property (0 for the line proof, 1 for the reserve proof), and each runs
+with ``sby -f`` from that folder. Every input is free in every cycle except for
+the assumptions listed, and reset is asserted in the first cycle.
 
 .. list-table::
    :header-rows: 1

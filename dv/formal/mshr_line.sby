@@ -6,8 +6,8 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -I . wbl_rf_1r1w.v wbl_first_set.v wbl_l2_mshr.v wbl_l2_mshr_line_harness.sv --top wbl_l2_mshr_line_harness
-prep -flatten -top wbl_l2_mshr_line_harness
+read_slang -I . -G CHECK=0 wbl_rf_1r1w.v wbl_first_set.v wbl_l2_mshr.v wbl_l2_mshr_harness.sv --top wbl_l2_mshr_harness
+prep -flatten -top wbl_l2_mshr_harness
 memory_map
 opt -fast
 
@@ -17,4 +17,4 @@ opt -fast
 ../../rtl/lib/wbl_rf_1r1w.v
 ../../rtl/lib/wbl_first_set.v
 ../../rtl/slice/wbl_l2_mshr.v
-wbl_l2_mshr_line_harness.sv
+wbl_l2_mshr_harness.sv

@@ -1,9 +1,12 @@
 `include "wbl_defs.vh"
 `include "wbl_l2_fields.vh"
 
-module wbl_l2_mshr_reserve_harness #(
-    parameter N = 34
+module wbl_l2_mshr_harness #(
+    parameter N     = 34,
+    parameter CHECK = 0
 ) (
+    input wire [`L2M_ID_W-1:0] pair_first,
+    input wire [`L2M_ID_W-1:0] pair_second,
     input wire clk,
     input wire rst_n,
     input wire [`WBL_NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota,
@@ -63,6 +66,14 @@ module wbl_l2_mshr_reserve_harness #(
     input wire s_tcf_error,
     input wire s_tcl_wake_any
 );
+
+  // properties
+  localparam CHECK_LINE = 0;
+  localparam CHECK_RESERVE = 1;
+
+  // Answers and installs never free an entry in the line proof. The commit frees on c_free, with
+  // any entry in any cycle, already give every sequence of frees.
+  wire installs = (CHECK != CHECK_LINE);
 
   wire match_hit;
   wire [`L2M_ID_W-1:0] match_id;
@@ -160,12 +171,12 @@ module wbl_l2_mshr_reserve_harness #(
       .c_rearm_tstate(c_rearm_tstate),
       .c_free_valid(c_free_valid),
       .c_free_id(c_free_id),
-      .c_inst_valid(c_inst_valid),
+      .c_inst_valid(installs && c_inst_valid),
       .c_inst_id(c_inst_id),
       .c_inst_ok(c_inst_ok),
       .c_inst_written(c_inst_written),
       .c_inst_atags(c_inst_atags),
-      .c_pop_valid(c_pop_valid),
+      .c_pop_valid(installs && c_pop_valid),
       .c_pop_id(c_pop_id),
       .c_end_valid(c_end_valid),
       .c_end_id(c_end_id),
@@ -236,38 +247,93 @@ module wbl_l2_mshr_reserve_harness #(
     end
   end
 
-  localparam RESERVE = `L2M_RSV / `WBL_NUM_TENANT;
-
-  // entries held by the asking tenant
-  reg [6:0] held;
-  integer k;
-
-  always @(*) begin
-    held = 7'd0;
-    for (k = 0; k < N; k = k + 1) begin
-      if (u_mshr.valid_reg[k] && (u_mshr.tenant_reg[k] == a_tenant)) begin
-        held = held + 7'd1;
-      end
-    end
-  end
-
-  wire [6:0] a_quota = cfg_quota[a_tenant*`WBL_QUOTA_W+:`WBL_QUOTA_W];
-
-  // a tenant below its reserve gets an entry whenever its quota allows one
-  always @(*) begin
-    if (reset_seen_reg && (held < RESERVE) && (u_mshr.owned_reg[a_tenant] < a_quota)) begin
-      assert (a_ok);
-    end
-  end
-
-  // a reserved entry is held by its own tenant only
   genvar i;
 
   generate
-    for (i = 0; i < `L2M_RSV; i = i + 1) begin : g_reserved
+    if (CHECK == CHECK_LINE) begin : g_line
+      // Lines are drawn from 64 values, more than the entries, because the MSHR only
+      // compares them.
+      localparam LINE_VALUES_W = 6;
+
       always @(*) begin
-        if (reset_seen_reg && u_mshr.valid_reg[i]) begin
-          assert (u_mshr.tenant_reg[i] == i / RESERVE);
+        assume (lookup_local[`WBL_LOCAL_LINE_W-1:LINE_VALUES_W] == 0);
+        assume (c_alloc_local[`WBL_LOCAL_LINE_W-1:LINE_VALUES_W] == 0);
+      end
+
+      // a line is allocated after its own lookup missed, with no allocation of it in between
+      reg                         last_lookup_valid_reg = 1'b0;
+      reg [`WBL_LOCAL_LINE_W-1:0] last_lookup_local_reg;
+      reg                         last_alloc_valid_reg = 1'b0;
+      reg [`WBL_LOCAL_LINE_W-1:0] last_alloc_local_reg;
+
+      always @(posedge clk) begin
+        last_lookup_valid_reg <= lookup_valid;
+        last_lookup_local_reg <= lookup_local;
+        last_alloc_valid_reg  <= c_alloc_valid;
+        last_alloc_local_reg  <= c_alloc_local;
+      end
+
+      always @(*) begin
+        if (c_alloc_valid) begin
+          assume (last_lookup_valid_reg && (last_lookup_local_reg == c_alloc_local) && !match_hit);
+          assume (!(last_alloc_valid_reg && (last_alloc_local_reg == c_alloc_local)));
+        end
+      end
+
+      // any two entries, chosen once for the whole trace
+      reg [`L2M_ID_W-1:0] last_first_reg;
+      reg [`L2M_ID_W-1:0] last_second_reg;
+
+      always @(posedge clk) begin
+        last_first_reg  <= pair_first;
+        last_second_reg <= pair_second;
+      end
+
+      always @(*) begin
+        assume ((pair_first < pair_second) && (pair_second < N));
+        if (started_reg) begin
+          assume ((pair_first == last_first_reg) && (pair_second == last_second_reg));
+        end
+      end
+
+      // no two valid entries hold one line
+      always @(*) begin
+        if (reset_seen_reg) begin
+          assert (!(u_mshr.valid_reg[pair_first] && u_mshr.valid_reg[pair_second]
+                    && (u_mshr.local_reg[pair_first] == u_mshr.local_reg[pair_second])));
+        end
+      end
+    end else begin : g_reserve
+      localparam RESERVE = `L2M_RSV / `WBL_NUM_TENANT;
+
+      // entries held by the asking tenant
+      reg [6:0] held;
+      integer k;
+
+      always @(*) begin
+        held = 7'd0;
+        for (k = 0; k < N; k = k + 1) begin
+          if (u_mshr.valid_reg[k] && (u_mshr.tenant_reg[k] == a_tenant)) begin
+            held = held + 7'd1;
+          end
+        end
+      end
+
+      wire [6:0] a_quota = cfg_quota[a_tenant*`WBL_QUOTA_W+:`WBL_QUOTA_W];
+
+      // a tenant below its reserve gets an entry whenever its quota allows one
+      always @(*) begin
+        if (reset_seen_reg && (held < RESERVE) && (u_mshr.owned_reg[a_tenant] < a_quota)) begin
+          assert (a_ok);
+        end
+      end
+
+      // a reserved entry is held by its own tenant only
+      for (i = 0; i < `L2M_RSV; i = i + 1) begin : g_reserved
+        always @(*) begin
+          if (reset_seen_reg && u_mshr.valid_reg[i]) begin
+            assert (u_mshr.tenant_reg[i] == i / RESERVE);
+          end
         end
       end
     end
