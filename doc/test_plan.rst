@@ -287,6 +287,57 @@ coverage run reports it. A point that stays at zero fails the coverage target.
        * an apply with requests held in an L1
        * a fault queue overflow
 
+Directed tests for cover points
+-------------------------------
+
+Three cover points are not reached by the random tests or the top-level
+tests, so each has a directed unit test. Each test checks its outcome against
+the reference model or the figures of the specification, whether or not its
+point is hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - test and point
+     - stimulus
+     - expected outcome
+   * - ``dv/l2mem`` ``wbb_full`` (``cp_wbb_full``)
+     - Three tag lines are made dirty. With every AXI ready held low, tenant 0
+       queues eight whole-line writes and tenants 1 to 7 two partial writes
+       each, and a clean of every tag line is started. The ready signals are
+       then raised again.
+     - While the port is held, tenant 0 has reserved seven entries (its own
+       and the six shared ones) and every other tenant one, no tenant has
+       space, all sixteen entries are valid and the clean is not done, because
+       the third tag line finds both tag-line entries taken. After the release
+       the clean completes, every write reaches memory with the reference data
+       and the three tag lines hold the stored tags.
+   * - slice unit test ``flush_tenant_pending``
+       (``cp_flush_tenant_pending``)
+     - Tenants 2 and 3 write eight and four whole lines. A load of tenant 2
+       misses in set 3 with its read delayed by 3,000 cycles, and a flush of
+       tenant 2 is started 40 cycles later.
+     - The flush completes more than 3,000 cycles after its start and after
+       the load is answered. Tenant 2's lines are in memory with the model's
+       data, and they and the loaded line miss afterwards. Tenant 3's lines
+       are not written back and still hit.
+   * - slice unit test ``gpu_release_writes``
+       (``cp_gpu_release_waits_writes``)
+     - With write responses delayed by 1,500 cycles, tenant 1 writes around
+       four absent lines with partial stores and then sends a GPU-scope
+       release marker.
+     - The marker is answered OKAY within 300 cycles, while the writes still
+       wait for their responses. Loads of the four lines then return the
+       stored bytes, and memory holds them.
+
+``cp_gpu_release_waits_writes`` stays at zero in ``gpu_release_writes`` and in
+every other test. The point needs a GPU-scope release marker squashed for
+outstanding writes, but a slice answers a GPU-scope marker once the earlier
+requests of its channel are ordered (interface specification, Memory model),
+and only a SYS-scope marker waits for write responses. The point therefore
+stays in the known failures until its condition is restated.
+
 Directed tests from the protocol models
 ---------------------------------------
 

@@ -965,6 +965,75 @@ task automatic test_tag_room_claim();
   end
 endtask
 
+// every buffer entry taken with the W channel stalled: the eight tenant entries, the six shared
+// ones and both tag-line entries; further writes and the third dirty tag line wait for W beats
+task automatic test_wbb_full();
+  logic [15:0] tags;
+  bit was_hit;
+  bit clean_done;
+  int waited;
+  set_fixed_latency(200);
+
+  // three dirty tag lines
+  for (int n = 0; n < 3; n++) begin
+    tc_get(3'(n), 30'((300 + n) * 32), 7'(n), tags, was_hit);
+    tc_store(30'((300 + n) * 32 + 1), 4'b0101, 4'(n + 3));
+  end
+
+  // tenant 0 is queued first, so it takes its own entry and the six shared ones
+  set_ready_pct(0);
+  for (int k = 0; k < 8; k++) write_line(3'd0, 30'(80000 + k), random_line(), full_strb(), 1'b0);
+  for (int t = 1; t < TENANTS; t++) begin
+    for (int k = 0; k < 2; k++)
+    write_line(3'(t), 30'(81000 + 100 * t + k), random_line(), random_strb(), 1'b0);
+  end
+  repeat (100) @(posedge clk);
+  if (reserves_done[0] != 7)
+    fail($sformatf("tenant 0 reserved %0d entries, expected 7", reserves_done[0]));
+  for (int t = 1; t < TENANTS; t++) begin
+    if (reserves_done[t] != 1)
+      fail($sformatf("tenant %0d reserved %0d entries, expected 1", t, reserves_done[t]));
+  end
+  if (m_wbb_space_ok != 8'h00)
+    fail($sformatf("space_ok %b with every data entry taken", m_wbb_space_ok));
+
+  // the clean fills the two tag-line entries and cannot finish
+  @(posedge clk);
+  s_tag_clean_start <= 1'b1;
+  s_tag_clean_range <= 1'b0;
+  @(posedge clk);
+  s_tag_clean_start <= 1'b0;
+  clean_done = 1'b0;
+  repeat (400) begin
+    @(posedge clk);
+    if (m_tag_clean_done) clean_done = 1'b1;
+  end
+  if (clean_done) fail("tag clean done with a dirty tag line outside the full buffer");
+  if (dut.u_wbb.wb_valid_reg != 16'hffff)
+    fail($sformatf("buffer entries %b, expected all sixteen", dut.u_wbb.wb_valid_reg));
+  if (aw_log_addr.size() != 0) fail("write command accepted while stalled");
+
+  // everything drains once W moves
+  set_ready_pct(100);
+  waited = 0;
+  while (!clean_done && waited < 20000) begin
+    @(posedge clk);
+    if (m_tag_clean_done) clean_done = 1'b1;
+    waited++;
+  end
+  if (!clean_done) fail("tag clean not done after the stall");
+  wait_writes_idle();
+  wait_memory_idle();
+  if (reserves_done[0] != 8) fail("tenant 0 writes lost");
+  for (int t = 1; t < TENANTS; t++) begin
+    if (reserves_done[t] != 2) fail($sformatf("tenant %0d writes lost", t));
+  end
+  check_memory();
+  for (int n = 0; n < 3; n++) begin
+    if (!tag_line_written(300 + n)) fail($sformatf("tag line %0d not in memory", 300 + n));
+  end
+endtask
+
 initial begin
   string name;
   cfg_tag_base = TAG_BASE;
@@ -1000,6 +1069,7 @@ initial begin
     "tag_clean":           test_tag_clean();
     "tag_pool_bound":      test_tag_pool_bound();
     "tag_room_claim":      test_tag_room_claim();
+    "wbb_full":            test_wbb_full();
     default:               fail($sformatf("unknown test %s", name));
   endcase
   repeat (10) @(posedge clk);

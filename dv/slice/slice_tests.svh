@@ -1502,6 +1502,102 @@ task automatic t_perf_miss_bw();
   if (gbps < 25.6) fail($sformatf("miss bandwidth %0.2f GB/s, below 25.6", gbps));
 endtask
 
+// answer time of the last answered request of a tenant and op to one line
+function automatic longint answered_at(input int tenant, input logic [2:0] op,
+                                       input logic [29:0] local_line);
+  longint t_done = -1;
+  foreach (env.done_log[i]) begin
+    if (env.done_log[i].tenant == tenant && env.done_log[i].op == op &&
+        env.done_log[i].local_line == local_line)
+      t_done = env.done_log[i].t_done;
+  end
+  return t_done;
+endfunction
+
+// A tenant flush meets a miss of that tenant still pending in its MSHR. The walk retries the set
+// until the fill is in, and the command ends after the load is answered. Every dirty line of the
+// tenant is then in memory and misses, and another tenant's dirty lines stay in the slice.
+task automatic t_flush_tenant_pending();
+  logic [29:0] dirty[8];
+  logic [29:0] kept[4];
+  logic [29:0] x = ll(3, 50);
+  longint t_start;
+  longint t_load;
+  longint t_done;
+  longint misses;
+  longint hits;
+  for (int i = 0; i < 8; i++) dirty[i] = ll(20 + i, 51);
+  for (int i = 0; i < 4; i++) kept[i] = ll(20 + i, 52);
+
+  // dirty lines of the selected tenant and of another
+  for (int i = 0; i < 8; i++) store(2, dirty[i], sector_be(4'hF));
+  for (int i = 0; i < 4; i++) store(3, kept[i], sector_be(4'hF));
+  store(2, dirty[0], random_partial_be(4'b0110));
+  drain();
+
+  // the fill of x comes 3,000 cycles late
+  u_mem.set_slow_range({x, 7'b0}, {x, 7'h7f}, 3000);
+  load(2, x);
+  wait_cycles(40);
+  t_start = cycle;
+  maint_run(`WBL_MAINT_OP_FLUSH, `WBL_MAINT_SEL_TENANT, 2, '0, '0, t_done);
+  t_load = answered_at(2, `WBL_OP_LOAD, x);
+  if (t_done < 0) fail("tenant flush not done");
+  else if (t_load < 0 || t_load > t_done)
+    fail($sformatf("flush done at cycle %0d, load of the pending line answered at %0d", t_done,
+                   t_load));
+  else if (t_done - t_start < 3000)
+    fail($sformatf("flush done %0d cycles after its start, before the slow fill", t_done - t_start));
+  u_mem.set_slow_range('1, '0, 0);
+  drain();
+  for (int i = 0; i < 8; i++) check_memory_line(dirty[i]);
+  for (int i = 0; i < 4; i++) begin
+    logic [1023:0] mem;
+    mem[511:0] = u_mem.peek({kept[i], 7'b0});
+    mem[1023:512] = u_mem.peek({kept[i], 7'b0} + 37'd64);
+    if (mem == model.get_data(kept[i]))
+      fail($sformatf("line %h of another tenant written back by the flush", kept[i]));
+  end
+
+  // flushed lines are invalid, the other tenant's still hit
+  misses = miss_count[2];
+  hits = hit_count[3];
+  load(2, x);
+  for (int i = 0; i < 8; i++) load(2, dirty[i]);
+  for (int i = 0; i < 4; i++) load(3, kept[i]);
+  drain();
+  if (miss_count[2] - misses != 9)
+    fail($sformatf("%0d of 9 loads of flushed lines missed", miss_count[2] - misses));
+  if (hit_count[3] - hits != 4)
+    fail($sformatf("%0d of 4 loads of the other tenant's lines hit", hit_count[3] - hits));
+endtask
+
+// A GPU release marker is answered once the requests before it are ordered, while the
+// write-arounds before it still wait for their write responses. Loads of those lines then return
+// the stored bytes.
+task automatic t_gpu_release_writes();
+  logic [29:0] around[4];
+  longint t_marker;
+  longint t_done;
+  bit writes_open;
+  for (int i = 0; i < 4; i++) around[i] = ll(150 + i, 40);
+  u_mem.set_write_delay(1500);
+  for (int i = 0; i < 4; i++) store(1, around[i], 128'h0F);
+  wait_cycles(20);
+  t_marker = cycle;
+  marker(1, `WBL_SEM_RELEASE, `WBL_SCOPE_GPU);
+  wait_answer(1, `WBL_OP_MARKER, t_done);
+  writes_open = !u_mem.idle();
+  if (t_done < 0) fail("GPU release marker not answered");
+  else if (t_done - t_marker > 300)
+    fail($sformatf("GPU release marker answered %0d cycles after issue", t_done - t_marker));
+  if (!writes_open) fail("no write outstanding when the GPU release was answered");
+  u_mem.set_write_delay(0);
+  for (int i = 0; i < 4; i++) load(1, around[i]);
+  drain();
+  for (int i = 0; i < 4; i++) check_memory_line(around[i]);
+endtask
+
 // every load commits exactly once, as a hit or a miss of its tenant
 task automatic check_event_counts();
   longint loads[NT];
@@ -1557,6 +1653,8 @@ task automatic run_test(input string name);
     "perf_hit_tput": t_perf_hit_tput();
     "perf_miss_bw": t_perf_miss_bw();
     "egress_share": t_egress_share();
+    "flush_tenant_pending": t_flush_tenant_pending();
+    "gpu_release_writes": t_gpu_release_writes();
     default: $fatal(1, "TEST FAILED: unknown test %s", name);
   endcase
   if (name != "reset_mid" && name != "reset_mid_walk") check_event_counts();

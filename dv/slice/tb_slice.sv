@@ -98,6 +98,13 @@ module tb_slice;
   logic m_probe_done_valid;
   logic [7:0] m_probe_done_id;
   logic [1:0] m_probe_done_status;
+  logic maint_start;
+  logic maint_op;
+  logic [1:0] maint_select;
+  logic [2:0] maint_tenant;
+  logic [32:0] maint_base;
+  logic [32:0] maint_limit;
+  logic maint_done;
 
   wbl_slice u_slice (
       .clk                 (clk),
@@ -155,13 +162,13 @@ module tb_slice;
       .cfg_weight          (cfg_weight),
       .cfg_quota           (cfg_quota),
       .cfg_maint_weight     (8'd16),
-      .s_maint_start       (1'b0),
-      .s_maint_op          (1'b0),
-      .s_maint_select      (2'd0),
-      .s_maint_tenant      (3'd0),
-      .s_maint_base        ('0),
-      .s_maint_limit       ('0),
-      .m_maint_done        (),
+      .s_maint_start       (maint_start),
+      .s_maint_op          (maint_op),
+      .s_maint_select      (maint_select),
+      .s_maint_tenant      (maint_tenant),
+      .s_maint_base        (maint_base),
+      .s_maint_limit       (maint_limit),
+      .m_maint_done        (maint_done),
       .tenant_idle         (tenant_idle),
       .hit_event           (hit_event),
       .miss_event          (miss_event),
@@ -536,6 +543,32 @@ slice_model model;
     else if (!probe_clean_at_done[id]) fail($sformatf("probe %0d answered with a write of its line outstanding", id));
   endtask
 
+  // maintenance commands, one at a time
+  longint maint_done_at = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && maint_done === 1'b1) maint_done_at = cycle;
+  end
+
+  task automatic maint_run(input logic op, input logic [1:0] select, input int tenant,
+                           input logic [32:0] base, input logic [32:0] limit,
+                           output longint t_done, input int max_cycles = 50000);
+    longint start;
+    maint_done_at = -1;
+    @(posedge clk);
+    maint_op <= op;
+    maint_select <= select;
+    maint_tenant <= 3'(tenant);
+    maint_base <= base;
+    maint_limit <= limit;
+    maint_start <= 1'b1;
+    @(posedge clk);
+    maint_start <= 1'b0;
+    start = cycle;
+    while (maint_done_at < 0 && cycle - start < max_cycles) @(posedge clk);
+    t_done = maint_done_at;
+  endtask
+
   `include "slice_tests.svh"
 
   // main
@@ -567,6 +600,12 @@ slice_model model;
     mask_shadow = '1;
     cfg_weight <= {8{8'd16}};
     quota_shadow = {8{7'd68}};
+    maint_start = 1'b0;
+    maint_op = `WBL_MAINT_OP_FLUSH;
+    maint_select = `WBL_MAINT_SEL_ALL;
+    maint_tenant = '0;
+    maint_base = '0;
+    maint_limit = '0;
     clear_state();
     rst_n = 0;
     wait_cycles(8);

@@ -200,7 +200,7 @@ Features not built:
   request on its MSHR, the tag RAM write port with forwarding, and the clean-first
   tag-cache victims with the reserved write-back slot (the fixes of `fig_miss_bw` and
   `dr7_isolation_tag_set`) are not in the RTL.
-- The cover-point target: three cover points are never hit (see below).
+- The cover-point target: one cover point is never hit (see below).
 - Gate-level unit tests: no netlist has run a unit or top-level test.
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
@@ -220,9 +220,13 @@ counted as failures):
   request outstanding, so the stall watchdog does not fire and the test runs past the
   runner's 900 s limit. A hang of the flush or of a probe under write errors is
   suspected and has not been found. Seeds 23, 37 and 53 pass.
-- `coverage`: three cover points of the test plan are never hit (a GPU release marker
-  waiting for writes, a tenant flush meeting a pending line, and a full write-back
-  buffer). The five required corner cases are hit.
+- `coverage`: `cp_gpu_release_waits_writes` is never hit. It needs a GPU-scope release
+  marker squashed for outstanding writes, but a slice answers such a marker once the
+  earlier requests of its channel are ordered, as the interface specification requires;
+  `slice/gpu_release_writes` makes the case and checks that answer. A tenant flush
+  meeting a pending line and a full write-back buffer are hit by
+  `slice/flush_tenant_pending` and `l2mem/wbb_full`. The five required corner cases are
+  hit.
 
 Other weaknesses:
 - Timing: the whole slice fails by 977.6 ps in the last whole-slice run, which
