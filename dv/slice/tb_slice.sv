@@ -579,11 +579,31 @@ slice_model model;
     if (cycle > watchdog_limit) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
   end
 
+  // A slice that stops answering fails the test once no response flit has come for stall_limit
+  // cycles with requests in flight, long before the cycle watchdog. The longest wait that a test
+  // makes on purpose is a few thousand cycles.
+  longint stall_limit = 100000;
+  longint last_progress = 0;
+  int flits_seen = 0;
+
+  always @(posedge clk) begin
+    if (env != null) begin
+      if (!rst_n || env.outstanding.size() == 0 || env.rsp_flits != flits_seen)
+        last_progress = cycle;
+      flits_seen = env.rsp_flits;
+      if (cycle - last_progress > stall_limit) begin
+        env.report_stuck(int'(stall_limit));
+        $fatal(1, "TEST FAILED: no response for %0d cycles", stall_limit);
+      end
+    end
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("case=%s", test_case)) test_case = test_name;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("watchdog=%d", watchdog_limit));
+    void'($value$plusargs("stall=%d", stall_limit));
     void'($urandom(seed));
     foreach (hit_count[t]) begin
       hit_count[t] = 0;
