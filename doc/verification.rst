@@ -136,7 +136,9 @@ request in flight and an ID reused while in flight, so every request must get
 exactly one response. At the end of a test every request must have been
 answered and checked. A test fails on the first reference-model error beyond
 twenty, when any check fails, when no response arrives for 40,000 cycles while
-requests are in flight, or after 3,000,000 cycles in total.
+requests are in flight, or after 3,000,000 cycles in total. The slice unit
+testbench stops a test in the same way after 100,000 cycles without a response
+(``+stall=<cycles>``) or 2,000,000 cycles in total.
 
 Reset and initial state
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -732,18 +734,37 @@ Scheduling
 
 ``scripts/run_tests.py`` schedules every build, test, step and mutant row on
 one pool of ``--jobs`` slots (the number of cores by default). Each testbench is
-built once and all its tests run on that build. The top-level build starts
-first and takes four slots, every other build takes two, and no build takes
-more than half the pool. Lint takes two slots, elaboration one, and each test
-and mutant row one. A build or step that fits the free slots starts even when
-a wider one ahead of it waits, but no test or mutant row passes a waiting build,
-because a stream of one-slot jobs would otherwise hold it back until they all
-end. A testbench's tests and its mutant rows start as soon as
-its own build is done, longest first. The order comes from
-``build/test/durations.json`` when an earlier run left it and otherwise from
-``scripts/test_seconds.json``, which holds the times of a full run. A test that
-runs past 900 s of wall-clock time is stopped and fails with a ``TIMEOUT`` line;
-the cycle watchdog of each testbench normally ends a hung test long before that.
+built once and all its tests run on that build. The top-level build takes four
+slots and every other build one, and no build takes more than half the pool. The
+unit builds kept only 1.2 to 1.9 cores busy on two slots in the last CI run,
+because most of their C++ is one large file. Lint and the proofs take two slots
+each, elaboration one, and each test and mutant row one.
+
+Jobs start in the order of the longest chain of work each one opens. For a
+build this is its own time and that of the longest test or mutant row that
+waits for it, and for any other job its own time. The top-level build always
+starts first, because its tests end the run. No job passes the first one in
+the queue, so a wide job (the top-level build, lint or the proofs) is never
+held back by a stream of one-slot tests, and a slot left free for it is taken
+at the next end of a job. The times come from ``build/test/durations.json``
+when an earlier run left it and otherwise from ``scripts/test_seconds.json``,
+which holds the times of the last CI run. A test that runs past 900 s of
+wall-clock time is stopped and fails with a ``TIMEOUT`` line; the cycle
+watchdog of each testbench normally ends a hung test long before that.
+
+A mutant row starts once its unit is built and keeps that build's unchanged
+objects, including its coverage. Row 25's fault stops every answer of the slice
+in ``slice/random_sync_1`` near cycle 12,600, and the test used to run on to
+the 2,000,000-cycle watchdog: 1,751 s in the last CI run, and 1,478 s on a
+build without coverage. The slice testbench's stall watchdog now stops it at
+cycle 112,613. The whole row then took 340 s on a build without coverage,
+including a rebuild of every testbench file, and that figure stands for row 25
+in ``scripts/test_seconds.json`` until a CI run measures it.
+
+``--dry-run <scale>`` runs the same schedule with every job replaced by a wait
+of its time from the durations, scaled by ``<scale>``, and prints the wall time
+the schedule would take. ``--times <file>`` takes those times from another
+file while the durations still set the order.
 
 Builds
 ~~~~~~

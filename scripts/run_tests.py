@@ -202,11 +202,9 @@ def compile_build(build_dir, jobs, state):
     if code == 0:
         kept = reuse_objects(base, build_dir) if base else 0
 
-        # the largest files start first, so that none of them is left compiling alone at the end
-        largest = sorted(build_dir.glob(f"Vtb_{unit}_*.cpp"), key=lambda p: -p.stat().st_size)
-        first = [p.with_suffix(".o").name for p in largest[:jobs]]
+        largest_first(build_dir / f"Vtb_{unit}_classes.mk")
         make = ["make", "-C", str(build_dir), "-f", f"Vtb_{unit}.mk", "-j", str(jobs),
-                *state["flags"], "-f", str(ROOT / "dv/common/testbench.mk"), *first, f"Vtb_{unit}"]
+                *state["flags"], "-f", str(ROOT / "dv/common/testbench.mk"), f"Vtb_{unit}"]
         with open(log, "a") as out:
             out.write(f"reused {kept} compiled files of {base}\n" if base else "")
         code, make_wall, make_cpu = timed(make, log, append=True)
@@ -215,6 +213,29 @@ def compile_build(build_dir, jobs, state):
         (build_dir / "wbl_build.json").write_text(state["stamp"])
     shutil.rmtree(state["previous"], ignore_errors=True)
     return code == 0, log, times
+
+
+def largest_first(classes):
+    """Sort the class lists of a verilated makefile by the size of their files, largest first.
+
+    make starts the objects in the order of these lists, so no large file is left compiling
+    alone at the end. Naming the largest objects as goals did not do this: make left the goals
+    that waited for the precompiled header until every other object was built.
+    """
+    folder = classes.parent
+
+    def size(name):
+        path = folder / f"{name}.cpp"
+        return path.stat().st_size if path.exists() else 0
+
+    def sort_block(match):
+        names = re.findall(r"^  (\S+) \\$", match.group(2), re.M)
+        names.sort(key=lambda name: -size(name))
+        return match.group(1) + "".join(f"  {name} \\\n" for name in names)
+
+    text = re.sub(r"^(VM_CLASSES_\w+ \+= \\\n)((?:  \S+ \\\n)+)", sort_block,
+                  classes.read_text(), flags=re.M)
+    classes.write_text(text)
 
 
 def write_block_rules(unit, build_dir, blocks):
@@ -261,7 +282,7 @@ def run_one(unit, build_dir, name, args, seed, seconds, coverage=False):
 
 
 class Pool:
-    """Run jobs of a given slot count on at most `slots` slots, highest priority first."""
+    """Run jobs of a given slot count on at most `slots` slots, in priority order."""
 
     def __init__(self, slots):
         self.slots = slots
@@ -290,15 +311,11 @@ class Pool:
     def wait(self):
         with self.cond:
             while self.queue or self.running:
-                # the first job that fits, so that a wide build waiting for slots leaves the
-                # free ones to narrower jobs behind it; only jobs of the waiting job's own class
-                # may pass it, because a stream of one-slot tests would otherwise keep a
-                # two-slot build waiting until they all end
-                head = self.queue[0][0][0] if self.queue else None
-                fits = [i for i, job in enumerate(self.queue)
-                        if job[2] <= self.free and job[0][0] == head]
-                if fits:
-                    _, _, cost, work = self.queue.pop(fits[0])
+                # No job passes the first one, because a stream of one-slot tests would
+                # otherwise keep a two-slot build waiting until they all end. A slot left free
+                # for a wide job is taken again at the next end of a job.
+                if self.queue and self.queue[0][2] <= self.free:
+                    _, _, cost, work = self.queue.pop(0)
                     self.free -= cost
                     self.running += 1
                     threading.Thread(target=self._run, args=(cost, work), daemon=True).start()
@@ -327,12 +344,20 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         default=os.environ.get("WBL_COVERAGE") == "1",
                         help="build with line and user coverage and report it after the tests")
+    parser.add_argument("--dry-run", type=float, default=None, metavar="SCALE",
+                        help="schedule every job with its time from the durations in place of "
+                             "running it, each taking SCALE of its seconds, and print the wall "
+                             "time the schedule would take")
+    parser.add_argument("--times", default=None,
+                        help="seconds of every job for the dry run, as in the durations files; "
+                             "the durations that order the jobs by default")
     opts = parser.parse_args()
 
     # the mutant rows' runs inherit the coverage build, or they could not keep its objects
     if opts.coverage:
         os.environ["WBL_COVERAGE"] = "1"
     started = time.monotonic()
+    dry = opts.dry_run
 
     known = read_known(ROOT / "dv" / "known_failures.txt")
     requested = opts.units.split(",")
@@ -387,12 +412,28 @@ def main():
                 problems.append(key)
                 print(f"FAIL {key} (exit {code}, see {log}) {stamp}", flush=True)
 
+    def now():
+        return (time.monotonic() - started) / (dry or 1.0)
+
+    dry_times = json.loads(pathlib.Path(opts.times).read_text()) if opts.times else durations
+
+    def pretend(key):
+        seconds = dry_times.get(key, 0.0)
+        time.sleep(seconds * dry)
+        return seconds
+
     def build_unit(rank, unit, slots):
         build_dir = build_root / unit
-        reuse = pathlib.Path(opts.reuse).resolve() / unit if opts.reuse else None
-        state = verilate(unit, build_dir, slots, opts.define, opts.optimise, reuse, opts.coverage)
-        ok, log, times = compile_build(build_dir, slots, state)
-        ok = ok and prepare(unit, build_root)
+        key = f"build/{unit}"
+        if dry:
+            ok, log, seconds = True, None, pretend(key)
+            times = {"c++": (seconds, seconds * slots)}
+        else:
+            reuse = pathlib.Path(opts.reuse).resolve() / unit if opts.reuse else None
+            state = verilate(unit, build_dir, slots, opts.define, opts.optimise, reuse,
+                             opts.coverage)
+            ok, log, times = compile_build(build_dir, slots, state)
+            ok = ok and prepare(unit, build_root)
         tests = read_tests(unit)
         if opts.only:
             tests = [t for t in tests if f"{unit}/{t[0]}" == opts.only]
@@ -401,8 +442,10 @@ def main():
         parts = ", ".join(f"{name} {w:.0f} s" for name, (w, _) in times.items())
         with lock:
             cpu_total["build"] += cpu
+            measured[key] = round(wall, 1)
             print(f"build {unit}: {wall:.0f} s ({parts}), cpu {cpu:.0f} s, "
-                  f"done at {time.monotonic() - started:.0f} s", flush=True)
+                  f"done at {now():.0f} s", flush=True)
+        rows = mutant_rows.get(unit, [])
         if not ok:
             with lock:
                 print(f"BUILD FAILED {unit} (see {log})", flush=True)
@@ -414,7 +457,7 @@ def main():
                     else:
                         tally["failed"] += 1
                         problems.append(key)
-                for row in mutant_rows.get(unit, []):
+                for row in rows:
                     tally["failed"] += 1
                     problems.append(f"mutant/{row['id']}")
                     print(f"mutant {row['id']} not run: build failed")
@@ -422,22 +465,31 @@ def main():
         # longest known test first, so that it does not finish last
         for order, (name, args) in enumerate(tests):
             key = f"{unit}/{name}"
-            priority = (1, -durations.get(key, 0.0), rank, order)
+            priority = (-durations.get(key, 0.0), rank, order)
 
             def work(name=name, args=args, key=key):
+                if dry:
+                    seconds = pretend(key)
+                    record(key, True, 0, None, [], seconds, seconds)
+                    return
                 record(key, *run_one(unit, build_dir, name, args, opts.seed, opts.timeout,
                                      opts.coverage))
 
             pool.submit(priority, 1, work)
 
         # a mutant row builds on the objects of its unit's build
-        for row in mutant_rows.get(unit, []):
+        for row in rows:
             key = f"mutant/{row['id']}"
-            priority = (1, -durations.get(key, 0.0), rank, len(tests))
+            priority = (-durations.get(key, 0.0), rank, len(tests))
             pool.submit(priority, 1, lambda row=row, key=key: run_mutant(row, key))
 
     def run_mutant(row, key):
-        verdict, line, wall, cpu = mutants.run_row(row, "auto", mutants.ROW_SECONDS, build_root)
+        if dry:
+            seconds = pretend(key)
+            verdict, line, wall, cpu = "killed", None, seconds, seconds
+        else:
+            verdict, line, wall, cpu = mutants.run_row(row, "auto", mutants.ROW_SECONDS,
+                                                       build_root)
         with lock:
             cpu_total["mutant"] += cpu
             measured[key] = round(wall, 1)
@@ -452,9 +504,15 @@ def main():
     def run_step(name, command, echo=False):
         log = build_root / f"step_{name}.log"
         build_root.mkdir(parents=True, exist_ok=True)
-        code, wall, cpu = timed(["bash", "-c", command], log)
+        if dry:
+            wall = pretend(f"step/{name}")
+            code, cpu = 0, wall
+            log.write_text("")
+        else:
+            code, wall, cpu = timed(["bash", "-c", command], log)
         with lock:
             cpu_total["step"] += cpu
+            measured[f"step/{name}"] = round(wall, 1)
             if echo:
                 print(log.read_text(errors="replace"), end="", flush=True)
             if code == 0:
@@ -471,14 +529,24 @@ def main():
                 print(f"STEP FAILED {name} (exit {code}, see {log}) [{wall:.0f} s, cpu {cpu:.0f} s]",
                       flush=True)
 
-    # the top-level build first, because its tests end the run, then the other checks
+    # Every job goes in order of the longest chain of work it starts: a build with its own time
+    # and that of its longest test or mutant row after it, any other job with its own time. The
+    # top-level build comes first, because its tests end the run.
+    def chain(unit):
+        after = [f"{unit}/{name}" for name, _ in read_tests(unit)]
+        after += [f"mutant/{row['id']}" for row in mutant_rows.get(unit, [])]
+        return durations.get(f"build/{unit}", 0.0) + max([durations.get(key, 0.0)
+                                                         for key in after] or [0.0])
+
     for rank, unit in enumerate(units):
-        slots = max(1, min(jobs // 2, BUILD_SLOTS.get(unit, 2)))
-        pool.submit((0, rank), slots, lambda r=rank, u=unit, s=slots: build_unit(r, u, s))
+        slots = max(1, min(jobs // 2, BUILD_SLOTS.get(unit, 1)))
+        first = (-float("inf"),) if unit == "top" else ()
+        pool.submit((*first, -chain(unit), rank), slots,
+                    lambda r=rank, u=unit, s=slots: build_unit(r, u, s))
     for order, spec in enumerate(opts.step):
         name, _, command = spec.partition("=")
         name, _, slots = name.partition(":")
-        priority = (0, 0.5 + order / len(opts.step))
+        priority = (-durations.get(f"step/{name}", 0.0), len(units), order)
         pool.submit(priority, int(slots or 1), lambda n=name, c=command: run_step(n, c))
     if opts.coverage and not opts.only:
         shutil.rmtree(build_root / "coverage", ignore_errors=True)
@@ -490,7 +558,9 @@ def main():
         run_step("coverage", " ".join([sys.executable, "scripts/coverage.py", *sorted(data)]), True)
 
     build_root.mkdir(parents=True, exist_ok=True)
-    if not opts.only:
+    if dry:
+        print(f"dry run: the schedule takes {now():.0f} s")
+    elif not opts.only:
         durations.update(measured)
         durations_path.write_text(json.dumps(durations, indent=1, sort_keys=True) + "\n")
     with open(build_root / "figures.txt", "w") as out:
@@ -500,7 +570,7 @@ def main():
     for unit in missing:
         print(f"no testbench: {unit}")
     total = sum(cpu_total.values())
-    print(f"tests: {time.monotonic() - started:.0f} s, test cpu {test_cpu[0]:.0f} s")
+    print(f"tests: {now():.0f} s, test cpu {test_cpu[0]:.0f} s")
     print(f"cpu: builds {cpu_total['build']:.0f} s, tests {cpu_total['test']:.0f} s, "
           f"other steps {cpu_total['step']:.0f} s, mutants {cpu_total['mutant']:.0f} s, "
           f"total {total:.0f} s ({total / 2:.0f} s on two cores at best)")
