@@ -1259,64 +1259,70 @@
     @(posedge clk);
     ->mem_apply;
     $display("test %s", test_name);
+    // Every test runs in a fork of its own, because Verilator inlines tasks and makes each fork a
+    // coroutine of its own. Called directly, all the tests became one function of 38 MB of C++,
+    // which one compile job had to build on its own.
     case (test_name)
-      "smoke_one_sm": t_smoke_one_sm();
-      "all_sm_slices": t_all_sm_slices();
-      "rand_private": t_rand_private(ops);
-      "rand_shared": t_rand_shared(ops, 16);
-      "same_line_seq": t_same_line_seq();
-      "msg_pass": t_msg_pass(0, 3);
-      "msg_pass_release": t_msg_pass(1, 2);
-      "evict_wb": t_evict_wb();
-      "write_around": t_write_around();
-      "merge": t_merge();
-      "dr1_stale_entry": begin
-        t_dr1_stale_entry(0);
-        t_dr1_stale_entry(1);
-      end
-      "dr5_tag_miss": t_dr5_tag_miss();
-      "pm_tag_store_shared_tag_line": t_pm_tag_store_shared_tag_line();
-      "pm_same_set_misses": t_pm_same_set_misses();
-      "pm_fill_meets_parking_load": t_pm_fill_meets_parking_load();
-      "dr6_wrong_tag_absent": t_dr6_wrong_tag_absent();
-      "tag_modes": t_tag_modes();
-      "rand_tags": t_rand_tags(ops);
-      "dr8_tenant_switch": t_dr8_tenant_switch();
-      "malformed": t_malformed();
-      "mem_read_error": t_mem_read_error();
-      "mem_write_error": t_mem_write_error();
-      "apb_regs": t_apb_regs();
-      "counters_faults": t_counters_faults();
-      "tag_base": t_tag_base();
-      "sys_window": t_sys_window();
-      "reset_mid_traffic": t_reset_mid_traffic();
-      "atomics": t_atomics();
-      "fences": t_fences();
-      "fig_l1_hit": t_fig_l1_hit();
-      "fig_l2_hit": t_fig_l2_hit();
-      "fig_hit_bw_1tenant": t_fig_hit_bw(1);
-      "fig_hit_bw_8tenant": t_fig_hit_bw(8);
-      "fig_miss_bw": t_fig_miss_bw(1);
-      "fig_miss_bw_all_slices": t_fig_miss_bw(0);
-      "fig_wb_bw": t_fig_wb_bw();
-      "fig_tag_cache": t_fig_tag_cache();
-      "long_rand_shared": t_rand_shared(ops, 64);
-      "long_rand_private": t_rand_private(ops);
+      "smoke_one_sm": fork t_smoke_one_sm(); join
+      "all_sm_slices": fork t_all_sm_slices(); join
+      "rand_private": fork t_rand_private(ops); join
+      "rand_shared": fork t_rand_shared(ops, 16); join
+      "same_line_seq": fork t_same_line_seq(); join
+      "msg_pass": fork t_msg_pass(0, 3); join
+      "msg_pass_release": fork t_msg_pass(1, 2); join
+      "evict_wb": fork t_evict_wb(); join
+      "write_around": fork t_write_around(); join
+      "merge": fork t_merge(); join
+      "dr1_stale_entry":
+      fork
+        begin
+          t_dr1_stale_entry(0);
+          t_dr1_stale_entry(1);
+        end
+      join
+      "dr5_tag_miss": fork t_dr5_tag_miss(); join
+      "pm_tag_store_shared_tag_line": fork t_pm_tag_store_shared_tag_line(); join
+      "pm_same_set_misses": fork t_pm_same_set_misses(); join
+      "pm_fill_meets_parking_load": fork t_pm_fill_meets_parking_load(); join
+      "dr6_wrong_tag_absent": fork t_dr6_wrong_tag_absent(); join
+      "tag_modes": fork t_tag_modes(); join
+      "rand_tags": fork t_rand_tags(ops); join
+      "dr8_tenant_switch": fork t_dr8_tenant_switch(); join
+      "malformed": fork t_malformed(); join
+      "mem_read_error": fork t_mem_read_error(); join
+      "mem_write_error": fork t_mem_write_error(); join
+      "apb_regs": fork t_apb_regs(); join
+      "counters_faults": fork t_counters_faults(); join
+      "tag_base": fork t_tag_base(); join
+      "sys_window": fork t_sys_window(); join
+      "reset_mid_traffic": fork t_reset_mid_traffic(); join
+      "atomics": fork t_atomics(); join
+      "fences": fork t_fences(); join
+      "fig_l1_hit": fork t_fig_l1_hit(); join
+      "fig_l2_hit": fork t_fig_l2_hit(); join
+      "fig_hit_bw_1tenant": fork t_fig_hit_bw(1); join
+      "fig_hit_bw_8tenant": fork t_fig_hit_bw(8); join
+      "fig_miss_bw": fork t_fig_miss_bw(1); join
+      "fig_miss_bw_all_slices": fork t_fig_miss_bw(0); join
+      "fig_wb_bw": fork t_fig_wb_bw(); join
+      "fig_tag_cache": fork t_fig_tag_cache(); join
+      "long_rand_shared": fork t_rand_shared(ops, 64); join
+      "long_rand_private": fork t_rand_private(ops); join
       default: begin
         bit found;
-        scope_test(test_name, found);
-        if (!found) perf_test(test_name, found);
-        if (!found) memside_test(test_name, found);
-        if (!found) amo_test(test_name, found);
-        if (!found) review_test(test_name, found);
-        if (!found) progress_test(test_name, found);
-        if (!found) random_test(test_name, found);
+        fork scope_test(test_name, found); join
+        if (!found) fork perf_test(test_name, found); join
+        if (!found) fork memside_test(test_name, found); join
+        if (!found) fork amo_test(test_name, found); join
+        if (!found) fork review_test(test_name, found); join
+        if (!found) fork progress_test(test_name, found); join
+        if (!found) fork random_test(test_name, found); join
         if (!found && probe_test_known(test_name)) begin
-          run_probe_test(test_name);
+          fork run_probe_test(test_name); join
           found = 1;
         end
         if (!found && maint_test_known(test_name)) begin
-          run_maint_test(test_name);
+          fork run_maint_test(test_name); join
           found = 1;
         end
         if (!found) begin
