@@ -1079,6 +1079,37 @@ four slots) ends, so the ten-minute aim is probably still missed by a little.
 The 32 MB testbench coroutine compiled at ``-O0`` and the eight copies of the
 slice's code are the largest parts of the top-level build that remain.
 
+The last ``make ci`` at ``JOBS=8`` before the changes below took 2,696 s in
+``scripts/run_tests.py``, with 3,243 s of CPU in builds, 7,243 s in tests,
+831 s in lint, elaboration and the proofs, and 3,173 s in mutant rows. Two
+chains set that time. Row 25 ran for 1,751 s and could start only once every
+build had started, at about 650 s. The top-level build took 944 s, its C++
+kept 2.3 of its four slots busy on average, and its testbench object, one
+function of 38 MB, finished 788 s after verilation. The random mixes had no
+recorded time and started last. The changes against those chains are:
+
+* Every top-level test runs in a fork of its own, so each test is a coroutine
+  of its own and the testbench's C++ is spread over 90 files, the largest
+  7.1 MB. The top-level build with coverage took 1,807 s of CPU in place of
+  2,028 s (``top/smoke_one_sm`` at ``--jobs 4``, two compile jobs on a machine
+  at a load of 17).
+* The class lists of each verilated makefile are sorted largest file first,
+  because make starts the objects in that order. Naming the largest objects as
+  goals, as before, left them to the end of the measured two-job build.
+* Unit builds take one slot, jobs go by the longest chain of work, and the
+  times in ``scripts/test_seconds.json`` are those of the last run.
+* The slice testbench's stall watchdog ends row 25 near cycle 112,600.
+
+``--dry-run`` reproduces the last run: the old scheduler with the old order
+and that run's times gives 2,711 s against the 2,696 s measured, with every
+build ending within 10 s of its logged time. The new scheduler with the same
+test times, the unit builds at their CPU times on one slot and row 25 at 340 s
+gives 2,050 s with the top-level build at its old 944 s, and 1,873 s with it
+at 600 s. Rebuilt from the per-file compile times of the
+measured build, the top-level build on four slots comes to about 550 s, so
+``make ci`` is expected to take about 31 minutes on eight cores. These are
+dry runs; ``make ci`` itself was not run on the new scheduler.
+
 Coverage
 --------
 
