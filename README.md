@@ -274,8 +274,9 @@ Other weaknesses:
 - Files past the house limit of about 600 lines, counting their port lists:
   `wbl_l2_pipeline`, `wbl_l2_mshr`, `wbl_l2_commit`, `wbl_l1`, `wbl_tag_cache`,
   `wbl_l1_miss`, `wbl_l2_commit_pick` and `wbl_tenant_mgr`.
-- CI time: the last `.ci/run` on a clean clone took about 41 minutes on eight cores
-  with the layout and synthesis runs sharing the machine, against the aim of half an
-  hour. The top-level build with coverage takes about 2,000 CPU seconds, mutant row
-  25 about 1,600 (its fault hangs its test until the watchdog), and the seed-11 random
-  mix 900.
+- CI time: `make ci` has not been run since the schedule changed. A dry run of the new
+  schedule (`scripts/run_tests.py --dry-run`) with the last run's times gives about 31
+  minutes on eight cores against the aim of half an hour; the same dry run of the old
+  schedule gives 2,711 s against the 2,696 s measured. The top-level build with coverage
+  still takes about 1,800 CPU seconds, and the seed-11 random mix runs to the 900 s
+  limit.
