@@ -1,6 +1,7 @@
 # The testbench module's own code is compiled without optimisation, because its
-# initial block becomes one coroutine of about 450,000 lines that takes over ten
-# minutes at -O1 and a few minutes at -O0. The precompiled header is built at
+# initial block becomes a few large coroutines. The top-level testbench runs each
+# test in a fork, which keeps them below about 110,000 lines; as one coroutine of
+# 450,000 lines it took over ten minutes at -O1. The precompiled header is built at
 # the design's level, so these files include the plain header instead. Both
 # settings are private, so that the header, which these objects also depend on,
 # is never compiled at -O0 when one of them is the first to need it.
