@@ -143,7 +143,9 @@ request in flight and an ID reused while in flight, so every request must get
 exactly one response. At the end of a test every request must have been
 answered and checked. A test fails on the first reference-model error beyond
 twenty, when any check fails, when no response arrives for 40,000 cycles while
-requests are in flight, or after 3,000,000 cycles in total.
+requests are in flight, or after 3,000,000 cycles in total. The slice unit
+testbench stops a test in the same way after 100,000 cycles without a response
+(``+stall=<cycles>``) or 2,000,000 cycles in total.
 
 Reset and initial state
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -739,18 +741,37 @@ Scheduling
 
 ``scripts/run_tests.py`` schedules every build, test, step and mutant row on
 one pool of ``--jobs`` slots (the number of cores by default). Each testbench is
-built once and all its tests run on that build. The top-level build starts
-first and takes four slots, every other build takes two, and no build takes
-more than half the pool. Lint takes two slots, elaboration one, and each test
-and mutant row one. A build or step that fits the free slots starts even when
-a wider one ahead of it waits, but no test or mutant row passes a waiting build,
-because a stream of one-slot jobs would otherwise hold it back until they all
-end. A testbench's tests and its mutant rows start as soon as
-its own build is done, longest first. The order comes from
-``build/test/durations.json`` when an earlier run left it and otherwise from
-``scripts/test_seconds.json``, which holds the times of a full run. A test that
-runs past 900 s of wall-clock time is stopped and fails with a ``TIMEOUT`` line;
-the cycle watchdog of each testbench normally ends a hung test long before that.
+built once and all its tests run on that build. The top-level build takes four
+slots and every other build one, and no build takes more than half the pool. The
+unit builds kept only 1.2 to 1.9 cores busy on two slots in the last CI run,
+because most of their C++ is one large file. Lint and the proofs take two slots
+each, elaboration one, and each test and mutant row one.
+
+Jobs start in the order of the longest chain of work each one opens. For a
+build this is its own time and that of the longest test or mutant row that
+waits for it, and for any other job its own time. The top-level build always
+starts first, because its tests end the run. No job passes the first one in
+the queue, so a wide job (the top-level build, lint or the proofs) is never
+held back by a stream of one-slot tests, and a slot left free for it is taken
+at the next end of a job. The times come from ``build/test/durations.json``
+when an earlier run left it and otherwise from ``scripts/test_seconds.json``,
+which holds the times of the last CI run. A test that runs past 900 s of
+wall-clock time is stopped and fails with a ``TIMEOUT`` line; the cycle
+watchdog of each testbench normally ends a hung test long before that.
+
+A mutant row starts once its unit is built and keeps that build's unchanged
+objects, including its coverage. Row 25's fault stops every answer of the slice
+in ``slice/random_sync_1`` near cycle 12,600, and the test used to run on to
+the 2,000,000-cycle watchdog: 1,751 s in the last CI run, and 1,478 s on a
+build without coverage. The slice testbench's stall watchdog now stops it at
+cycle 112,613. The whole row then took 340 s on a build without coverage,
+including a rebuild of every testbench file, and that figure stands for row 25
+in ``scripts/test_seconds.json`` until a CI run measures it.
+
+``--dry-run <scale>`` runs the same schedule with every job replaced by a wait
+of its time from the durations, scaled by ``<scale>``, and prints the wall time
+the schedule would take. ``--times <file>`` takes those times from another
+file while the durations still set the order.
 
 Builds
 ~~~~~~
@@ -896,10 +917,11 @@ MSHR proofs
 ~~~~~~~~~~~
 
 Two properties of the MSHR file are proved on ``wbl_l2_mshr`` alone with 34
-entries (``N``), the 32 reserved entries and two shared ones. Each has its own
-harness in ``dv/formal/`` and runs with ``sby -f`` from that folder. Every
-input is free in every cycle except for the assumptions listed, and reset is
-asserted in the first cycle.
+entries (``N``), the 32 reserved entries and two shared ones. Both read the
+harness ``dv/formal/wbl_l2_mshr_harness.sv``, whose parameter ``CHECK`` selects
+the property (0 for the line proof, 1 for the reserve proof), and each runs
+with ``sby -f`` from that folder. Every input is free in every cycle except for
+the assumptions listed, and reset is asserted in the first cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1063,6 +1085,37 @@ start before the top-level build (about 100 s of verilation and 900 s of C++ on
 four slots) ends, so the ten-minute aim is probably still missed by a little.
 The 32 MB testbench coroutine compiled at ``-O0`` and the eight copies of the
 slice's code are the largest parts of the top-level build that remain.
+
+The last ``make ci`` at ``JOBS=8`` before the changes below took 2,696 s in
+``scripts/run_tests.py``, with 3,243 s of CPU in builds, 7,243 s in tests,
+831 s in lint, elaboration and the proofs, and 3,173 s in mutant rows. Two
+chains set that time. Row 25 ran for 1,751 s and could start only once every
+build had started, at about 650 s. The top-level build took 944 s, its C++
+kept 2.3 of its four slots busy on average, and its testbench object, one
+function of 38 MB, finished 788 s after verilation. The random mixes had no
+recorded time and started last. The changes against those chains are:
+
+* Every top-level test runs in a fork of its own, so each test is a coroutine
+  of its own and the testbench's C++ is spread over 90 files, the largest
+  7.1 MB. The top-level build with coverage took 1,807 s of CPU in place of
+  2,028 s (``top/smoke_one_sm`` at ``--jobs 4``, two compile jobs on a machine
+  at a load of 17).
+* The class lists of each verilated makefile are sorted largest file first,
+  because make starts the objects in that order. Naming the largest objects as
+  goals, as before, left them to the end of the measured two-job build.
+* Unit builds take one slot, jobs go by the longest chain of work, and the
+  times in ``scripts/test_seconds.json`` are those of the last run.
+* The slice testbench's stall watchdog ends row 25 near cycle 112,600.
+
+``--dry-run`` reproduces the last run: the old scheduler with the old order
+and that run's times gives 2,711 s against the 2,696 s measured, with every
+build ending within 10 s of its logged time. The new scheduler with the same
+test times, the unit builds at their CPU times on one slot and row 25 at 340 s
+gives 2,050 s with the top-level build at its old 944 s, and 1,873 s with it
+at 600 s. Rebuilt from the per-file compile times of the
+measured build, the top-level build on four slots comes to about 550 s, so
+``make ci`` is expected to take about 31 minutes on eight cores. These are
+dry runs; ``make ci`` itself was not run on the new scheduler.
 
 Coverage
 --------

@@ -200,7 +200,7 @@ Features not built:
   request on its MSHR, the tag RAM write port with forwarding, and the clean-first
   tag-cache victims with the reserved write-back slot (the fixes of `fig_miss_bw` and
   `dr7_isolation_tag_set`) are not in the RTL.
-- The cover-point target: three cover points are never hit (see below).
+- The cover-point target: one cover point is never hit (see below).
 - Gate-level unit tests: no netlist has run a unit or top-level test.
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
@@ -220,9 +220,13 @@ counted as failures):
   request outstanding, so the stall watchdog does not fire and the test runs past the
   runner's 900 s limit. A hang of the flush or of a probe under write errors is
   suspected and has not been found. Seeds 23, 37 and 53 pass.
-- `coverage`: three cover points of the test plan are never hit (a GPU release marker
-  waiting for writes, a tenant flush meeting a pending line, and a full write-back
-  buffer). The five required corner cases are hit.
+- `coverage`: `cp_gpu_release_waits_writes` is never hit. It needs a GPU-scope release
+  marker squashed for outstanding writes, but a slice answers such a marker once the
+  earlier requests of its channel are ordered, as the interface specification requires;
+  `slice/gpu_release_writes` makes the case and checks that answer. A tenant flush
+  meeting a pending line and a full write-back buffer are hit by
+  `slice/flush_tenant_pending` and `l2mem/wbb_full`. The five required corner cases are
+  hit.
 
 Other weaknesses:
 - Timing: the whole slice fails by 977.6 ps in the last whole-slice run, which
@@ -280,8 +284,9 @@ Other weaknesses:
 - Files past the house limit of about 600 lines, counting their port lists:
   `wbl_l2_pipeline`, `wbl_l2_mshr`, `wbl_l2_commit`, `wbl_l1`, `wbl_tag_cache`,
   `wbl_l1_miss`, `wbl_l2_commit_pick` and `wbl_tenant_mgr`.
-- CI time: the last `.ci/run` on a clean clone took about 41 minutes on eight cores
-  with the layout and synthesis runs sharing the machine, against the aim of half an
-  hour. The top-level build with coverage takes about 2,000 CPU seconds, mutant row
-  25 about 1,600 (its fault hangs its test until the watchdog), and the seed-11 random
-  mix 900.
+- CI time: `make ci` has not been run since the schedule changed. A dry run of the new
+  schedule (`scripts/run_tests.py --dry-run`) with the last run's times gives about 31
+  minutes on eight cores against the aim of half an hour; the same dry run of the old
+  schedule gives 2,711 s against the 2,696 s measured. The top-level build with coverage
+  still takes about 1,800 CPU seconds, and the seed-11 random mix runs to the 900 s
+  limit.
