@@ -323,7 +323,7 @@ point is hit.
        data, and they and the loaded line miss afterwards. Tenant 3's lines
        are not written back and still hit.
    * - slice unit test ``gpu_release_writes``
-       (``cp_gpu_release_waits_writes``)
+       (``a_gpu_release_no_write_wait``)
      - With write responses delayed by 1,500 cycles, tenant 1 writes around
        four absent lines with partial stores and then sends a GPU-scope
        release marker.
@@ -331,12 +331,12 @@ point is hit.
        wait for their responses. Loads of the four lines then return the
        stored bytes, and memory holds them.
 
-``cp_gpu_release_waits_writes`` stays at zero in ``gpu_release_writes`` and in
-every other test. The point needs a GPU-scope release marker squashed for
-outstanding writes, but a slice answers a GPU-scope marker once the earlier
-requests of its channel are ordered (interface specification, Memory model),
-and only a SYS-scope marker waits for write responses. The point therefore
-stays in the known failures until its condition is restated.
+A GPU-scope release marker is answered once the earlier requests of its
+channel are ordered (interface specification, Memory model), and only a
+SYS-scope marker waits for write responses. The commit cover checker
+therefore asserts that a GPU release marker is never squashed for writes
+(``a_gpu_release_no_write_wait``), and ``gpu_release_writes`` checks the
+answer while the writes are still outstanding.
 
 Directed tests from the protocol models
 ---------------------------------------

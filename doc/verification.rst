@@ -1224,8 +1224,7 @@ are not reported.
        ``cp_cas_mismatch_async``, ``cp_tag_store_meets_acquire``,
        ``cp_hit_meets_tag_cache_miss``, ``cp_sys_acquire_during_walk``,
        ``cp_sys_marker_waits_walk``, ``cp_sys_release_waits_writes``,
-       ``cp_gpu_release_waits_writes``, ``cp_probe_fill_pending``,
-       ``cp_probe_dirty_line``
+       ``cp_probe_fill_pending``, ``cp_probe_dirty_line``
    * - ``wbl_mshr_reserve_chk``
      - ``cp_reserved_under_full``, ``cp_tenant_at_quota``
    * - ``wbl_way_owner_chk``
@@ -1246,8 +1245,11 @@ and sector), ``cp_hit_meets_tag_cache_miss``, ``cp_way_shrink_dirty`` (a way
 leaves a tenant's mask while a dirty line of that tenant is in it, found from
 the checker's shadow of the tag RAM writes), ``cp_probe_fill_pending`` and
 ``cp_cas_mismatch_async``. Note that the wait reasons and the release points
-are counted in each slice on its own, so ``cp_gpu_release_waits_writes`` shows
-a GPU release waiting for writes in one slice, not at every slice at once. The
+are counted in each slice on its own, so ``cp_sys_release_waits_writes`` shows
+a SYS release waiting for writes in one slice, not at every slice at once. A
+GPU-scope release is ordered at the slice and never waits for write
+responses, so the same checker asserts that no GPU release marker is squashed
+for writes (``a_gpu_release_no_write_wait``) instead of covering it. The
 test plan's point for a dirty data victim and a dirty tag line evicted by one
 miss has no cover statement yet.
 

@@ -170,10 +170,11 @@ module wbl_l2_commit_cover_chk (
   cover property (@(posedge clk) disable iff (!rst_n)
       squash && marker && (sem == `WBL_SEM_RELEASE) && (scope == `WBL_SCOPE_SYS) &&
       reason[`L2W_WRITES]);
-  cp_gpu_release_waits_writes :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      squash && marker && (sem == `WBL_SEM_RELEASE) && (scope == `WBL_SCOPE_GPU) &&
-      reason[`L2W_WRITES]);
+  // a GPU-scope release is ordered at the slice and never waits for write responses
+  a_gpu_release_no_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(squash && marker && (sem == `WBL_SEM_RELEASE) && (scope == `WBL_SCOPE_GPU) &&
+        reason[`L2W_WRITES]));
 
   // probes
   cp_probe_fill_pending :
