@@ -3,4 +3,5 @@
 dv/checkers/wbl_l1_chk.sv
 dv/checkers/wbl_l1_miss_chk.sv
 dv/checkers/wbl_l1_tgt_chk.sv
+dv/checkers/wbl_l1_queue_chk.sv
 dv/l1/tb_l1.sv

@@ -14,6 +14,7 @@ rtl/l1/wbl_l1_tgt.v
 rtl/l1/wbl_l1_ack.v
 rtl/l1/wbl_l1_marks.v
 rtl/l1/wbl_l1_scope.v
+rtl/l1/wbl_l1_queue.v
 rtl/l1/wbl_l1_out.v
 rtl/l1/wbl_l1_rsp.v
 rtl/l1/wbl_l1_lookup.v
