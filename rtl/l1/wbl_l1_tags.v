@@ -111,23 +111,25 @@ module wbl_l1_tags #(
   assign look_victim = empty_any ? empty_way : rr_reg[look_set];
 
   // sector valid bits
+  // Each set clears its own bits, because a clear through valid_reg[inv_set] is mapped as a
+  // 128-way read of the set followed by a write back.
   always @(posedge clk) begin : b_valid
-    integer i;
+    integer i, j;
 
     if (!rst_n || flash) begin
       for (i = 0; i < SETS; i = i + 1) begin
         valid_reg[i] <= {WAYS * 4{1'b0}};
       end
     end else begin
-      if (inv_valid) begin
-        for (i = 0; i < WAYS; i = i + 1) begin
-          if (inv_ways[i]) begin
-            valid_reg[inv_set][i*4+:4] <= valid_reg[inv_set][i*4+:4] & ~inv_sectors;
+      for (i = 0; i < SETS; i = i + 1) begin
+        for (j = 0; j < WAYS; j = j + 1) begin
+          if (inv_valid && (inv_set == i[SET_W-1:0]) && inv_ways[j]) begin
+            valid_reg[i][j*4+:4] <= valid_reg[i][j*4+:4] & ~inv_sectors;
           end
         end
-      end
-      if (ins_valid) begin
-        valid_reg[ins_set][{ins_way, 2'b00}+:4] <= ins_row;
+        if (ins_valid && (ins_set == i[SET_W-1:0])) begin
+          valid_reg[i][{ins_way, 2'b00}+:4] <= ins_row;
+        end
       end
     end
   end
