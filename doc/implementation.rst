@@ -213,9 +213,13 @@ listed in ``WBL_MACROS_<unit>``:
 Unit                    Macros
 ======================  ===================================================
 ``wbl_slice_ingress``   ``fakeram7_64x256``
-``wbl_l1``              ``fakeram7_256x256``, ``fakeram7_256x32``
+``wbl_l1``              ``fakeram7_256x256``, ``fakeram7_256x32``,
+                        ``fakeram7_64x256``, ``fakeregfile_64x64``
 ``wbl_l1_data``         ``fakeram7_256x256``
 ``wbl_l1_tags``         ``fakeram7_256x32``
+``wbl_l1_miss``         ``fakeram7_64x256``
+``wbl_l1_out``          ``fakeregfile_64x64``
+``wbl_l1_queue``        ``fakeregfile_64x64``
 ``wbl_ctrl``            ``fakeram7_256x32``
 ``wbl_fault_unit``      ``fakeram7_256x32``
 Other listed units      None
@@ -310,7 +314,8 @@ columns give the share that each end keeps of the period.
      - Sender
      - Receiver
    * - ``m_xreq_valid``, ``m_xreq_flit``, L1 to request crossbar
-     - Output registers of ``wbl_l1_out``
+     - Output registers of ``wbl_l1_out`` (the flit header, and the read
+       register of the payload register file behind a half select)
      - Input FIFO write of ``wbl_xbar_req_input``
      - both
      - 30
@@ -318,7 +323,8 @@ columns give the share that each end keeps of the period.
    * - ``s_flit_ready``, request crossbar to L1 (``m_xreq_ready``)
      - ``active_reg`` and ``valid_reg`` of the input FIFO and the registered
        pops of the outputs
-     - Load enable of the 651-bit flit register in ``wbl_l1_out``
+     - Load enable of the flit header register and read enable of the payload
+       register file in ``wbl_l1_out``
      - sender
      - 30
      - 70
@@ -658,10 +664,10 @@ rows are from before them.
      - +219.9
      - ``make -C syn synth DESIGN=wbl_l1_pipe``
    * - ``wbl_l1_tags``
-     - 22,416
+     - 21,158
      - 8
-     - +34.6
-     - ``make -C syn synth DESIGN=wbl_l1_tags``
+     - +69.8
+     - ``make -C syn synth DESIGN=wbl_l1_tags NUM_CORES=2``
    * - ``wbl_l1_ack``
      - 12,718
      - 0
@@ -678,10 +684,15 @@ rows are from before them.
      - +987.2
      - ``make -C syn synth DESIGN=wbl_l1_data``
    * - ``wbl_l1_out``
-     - 53,596
-     - 0
-     - +872.0
-     - ``make -C syn synth DESIGN=wbl_l1_out``
+     - 4,525
+     - 18
+     - +546.5
+     - ``make -C syn synth DESIGN=wbl_l1_out NUM_CORES=2``
+   * - ``wbl_l1_queue``
+     - 3,059
+     - 18
+     - +617.7
+     - ``make -C syn synth DESIGN=wbl_l1_queue NUM_CORES=2``
    * - ``wbl_l1_tgt``
      - 111,821
      - 0
@@ -705,7 +716,9 @@ about 23 minutes to the netlist and about 11 more for the timing report.
 
 The rows of ``wbl_l1_miss`` and ``wbl_l1_tgt`` were measured before their line
 buffers and slot logic were changed (see `L1 line buffers`_) and have not been
-run again. Earlier runs of the whole ``wbl_l1`` were stopped (flat in ABC after
+run again. The rows of ``wbl_l1_out``, ``wbl_l1_queue`` and ``wbl_l1_tags`` are
+from after the changes in `L1 request queue`_, and the row of ``wbl_l1`` is
+from before them. Earlier runs of the whole ``wbl_l1`` were stopped (flat in ABC after
 25 minutes, hierarchically while mapping, and once after 76 minutes on a shared
 machine), while the miss buffer was still 32 entries of 1024 bits in registers.
 With the line buffers in RAM and the SM number on an input port, the whole L1
@@ -920,6 +933,106 @@ only ``tgt_reg``. The read port follows the line of the offered drain slot, so
 a slot with fill data is offered one cycle after its line is chosen (L2 slice,
 Miss handling). With this change
 ``slice/perf_miss_bw`` gave 26.31 GB/s.
+
+L1 request queue
+~~~~~~~~~~~~~~~~
+
+The outgoing queue of the L1 held eight descriptors of 1,220 bits in a
+``wbl_fifo`` of flops, 9,760 bits with an 8-way read multiplexer on each. It is
+now ``wbl_l1_queue``, which keeps the 68 bits of the descriptor that the
+serializer decodes in flops and the 1,152 bits of byte enables and data in a
+``wbl_rf_1r1w`` of 16 rows, which maps to eighteen ``fakeregfile_64x64``
+macros (one read and one write port, 16 of their 64 rows used). The row of the
+head is read when the serializer loads the flit header, so the macro's read
+register takes the place of the payload half of the old flit register, and a
+flit still leaves two cycles after its push (L1 data cache, Outgoing queue).
+
+The tail row is written in every cycle. With a write enable, the first version
+drove the mask pins of all 1,152 bits from one net, which has no buffers before
+placement, and both units failed by more than 11 ns on that net. The register
+file has twice the rows of the queue, so the tail row is never a row that the
+queue holds. The old queue clocked its 9,760 flops in every cycle. The power of
+the two versions has not been compared.
+
+The valid bits of ``wbl_l1_tags`` were cleared by a write through
+``valid_reg[inv_set]``, which synthesis maps as a 128-way read of the set's 16
+bits and a write back. Each set now clears its own bits, with no change of
+behaviour.
+
+Each row was measured by ``make -C syn synth DESIGN=<module> NUM_CORES=2``, the
+figures before on the main of that day and after on the branch. Flops are
+counted in the unit's ``synth_stat.txt``, and the area is the cell area with
+the macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 8 8 10 10 30
+
+   * - Module
+     - Cells
+     - Flops
+     - Macros
+     - Area (um2)
+     - Slack (ps)
+     - Worst path
+   * - ``wbl_l1_out``, before
+     - 51,852
+     - 10,432
+     - 0
+     - 7,448
+     - +845.5
+     - ``push_valid`` to the queue rows (depth 8)
+   * - ``wbl_l1_out``, after
+     - 4,525
+     - 642
+     - 18
+     - 4,693
+     - +546.5
+     - ``hold`` to ``flit_head_reg`` (depth 8)
+   * - ``wbl_l1_queue``, after
+     - 3,059
+     - 556
+     - 18
+     - 4,553
+     - +617.7
+     - ``rd_ptr_reg`` to ``m_head`` (depth 7)
+   * - ``wbl_l1_tags``, before
+     - 26,179
+     - 2,304
+     - 8
+     - 5,821
+     - +60.5
+     - ``look_set`` to ``look_victim`` (depth 15)
+   * - ``wbl_l1_tags``, after
+     - 21,158
+     - 2,304
+     - 8
+     - 5,332
+     - +69.8
+     - ``look_set`` to ``look_victim`` (depth 15)
+
+The macros account for 4,130 um2 of the area of ``wbl_l1_out``, so its area
+falls by a third while its cells fall by 91 percent. The payload half of
+``m_xreq_flit`` now comes from the macro's read register through the half
+select, with 901.7 ps of slack against the output budget. In the whole L1 the
+queue adds eighteen macros to the 24 of the arrays.
+
+The other large modules of the L1 were read for storage or logic out of
+proportion and left as they are:
+
+* ``wbl_l1_miss`` keeps 32 entries of about 110 bits in flops, because the
+  line compare of P2, the target slots and the response port read every entry
+  in the same cycle.
+* ``wbl_l1_ack`` keeps 32 slots of 138 bits, in arrays of at most 2,048 bits.
+  A slot is written when its write is committed (ID, line, operation) and when
+  its acknowledgment arrives (status, old value), in one cycle for two
+  different slots, which one write port cannot serve.
+* ``wbl_l1_lbuf`` holds one line (1,024 bits) for each of its three readers,
+  because a reader gathers its sectors over several cycles of bank
+  arbitration, the response register keeps an entry's line for its next
+  target, and an install slot must have its line ready in P3.
+* ``wbl_l1_tags`` keeps its 2,048 valid bits in flops for the one-cycle flash
+  and its two reads of a set, in P1 and P2, as before.
 
 Crossbar stages
 ~~~~~~~~~~~~~~~
@@ -1517,12 +1630,12 @@ flops, and met 575 MHz with +47.2 ps. Each module's own cells and flops:
      - 310
      - 0
 
-The outgoing descriptor queue takes a quarter of the L1. Its eight rows of
-1,220 bits are flops because a row is pushed in P3 and popped by the
-serializer in the same cycle (see `Register arrays`_), and the read
-multiplexer of every bit adds to them. A queue of descriptors that point into
-the line buffers, or a one-read one-write register file, would remove most of
-it. This has not been done.
+In that run the outgoing descriptor queue took a quarter of the L1, as eight
+rows of 1,220 bits in flops with a read multiplexer on every bit. Its payload
+has since moved into a register file, and the valid bits of the tag array are
+cleared set by set (see `L1 request queue`_). The figures above have not been
+measured again, because the whole L1 is synthesized only in the whole-design
+run.
 
 Register arrays
 ~~~~~~~~~~~~~~~
@@ -1544,13 +1657,6 @@ kept in registers for the reasons given:
      - Width
      - Bits
      - Reason
-   * - ``wbl_l1``
-     - ``u_out.u_queue.mem``
-     - 8
-     - 1220
-     - 9,760
-     - Descriptor queue pushed in P3 and popped by the serializer in the same
-       cycle, which one single-port macro cannot do.
    * - ``wbl_xbar_rsp``
      - ``out_flit_reg``
      - 16
@@ -1584,8 +1690,10 @@ kept in registers for the reasons given:
      - FIFO pushed and popped in the same cycle.
 
 The MSHR row is from ``make synth DESIGN=wbl_l2_mshr`` after the target slots
-grew to 28 bits. The MSHR fill buffers were listed here until they moved into a
-register file (see `MSHR fill buffers`_). The other slice rows were taken from an earlier
+grew to 28 bits. The MSHR fill buffers and the L1's outgoing request queue
+(``u_out.u_queue.mem``, 8 x 1,220 bits) were listed here until they moved into
+register files (see `MSHR fill buffers`_ and `L1 request queue`_).
+``make -C syn synth-arrays DESIGN=wbl_l1_out`` now lists no array. The other slice rows were taken from an earlier
 synthesis of ``wbl_slice`` and have not been listed again.
 
 The target table of ``wbl_l1_tgt`` stays in registers. Its 64 slots hold 31

@@ -43,7 +43,8 @@ Module                Contents
 ``wbl_l1_free``       Lowest free slot and reserve flag, for the target and acknowledgment slots
 ``wbl_l1_scope``      Scope engine: per-warp counts, fence and release wait, acquire hold
 ``wbl_l1_marks``      One round of eight markers and their acknowledgments
-``wbl_l1_out``        Outgoing request queue and flit serializer
+``wbl_l1_out``        Flit serializer of the outgoing queue
+``wbl_l1_queue``      Outgoing descriptor queue: short fields in flops, payload register file
 ``wbl_l1_rsp``        Response port arbitration, response register, fault record register
 ====================  ==========================================================================
 
@@ -419,6 +420,30 @@ store always follows its first. ``tenant_idle[t]`` is low only for the current
 tenant, while a flit is presented or a request taken by the crossbar has not
 had its last response flit. Requests held in the queue do not count.
 
+A descriptor is split in two parts when it is pushed. The 68 bits of operation,
+line, sectors, IDs and halves are kept in flops, because the serializer decodes
+the head every cycle. The payload (byte enables and data of both halves, 1,152
+bits) is kept in a ``wbl_rf_1r1w`` register file of 16 rows, laid out as the
+two flit payloads side by side. Loads and markers carry a zero payload. The
+row at the tail is written in every cycle and becomes part of the queue when a
+descriptor is pushed, which keeps a write enable off the mask pins of the
+macros. Because the file has twice the rows of the queue, the tail is never a
+held row. The head row is read in the cycle in which the serializer loads the
+flit's header register. The read register of the file then holds the payload
+while the flit is presented, and only the half select lies between it and
+``m_xreq_flit``. A flit therefore still leaves two cycles after its descriptor
+is pushed in P3. Store and atomic data are held nowhere else in the L1, which
+is why the queue does not point into the line buffers for its payload.
+
+=====================  =====  =====  =====================================================
+Storage                Rows   Bits   Implementation
+=====================  =====  =====  =====================================================
+Descriptor fields      8      68     Flops, read by the serializer every cycle
+Descriptor payload     16     1152   ``wbl_rf_1r1w``, read into its output register with
+                                     the flit header
+Flit header            1      75     Flops, the output register of ``m_xreq_flit``
+=====================  =====  =====  =====================================================
+
 Request port
 ------------
 
@@ -544,7 +569,10 @@ that a held system acquire is answered only after its marker round.
 ``wbl_l1_miss_chk`` keeps a register copy of the line buffers and compares
 every response and install line with it, and ``wbl_l1_tgt_chk`` compares the
 readiness and fault need of every valid target slot with the entry state in
-every cycle.
+every cycle. ``wbl_l1_queue_chk`` keeps the pushed descriptors in order and
+checks the head's fields and the payload read for it against them, the count,
+reads and pops only of a held head, and that the register file is never read
+and written in one row.
 
 ==================  ===================================================================
 Test                Covers
