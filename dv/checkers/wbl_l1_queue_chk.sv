@@ -15,8 +15,8 @@ module wbl_l1_queue_chk #(
     input wire                       rd_en,
     input wire [          ROW_W-1:0] rd_row,
     input wire [$clog2(DEPTH+1)-1:0] count,
-    input wire [    $clog2(DEPTH):0] rd_ptr,
-    input wire [    $clog2(DEPTH):0] wr_ptr
+    input wire [  $clog2(DEPTH)-1:0] rd_ptr,
+    input wire [  $clog2(DEPTH)-1:0] wr_ptr
 );
 
   // descriptors in push order
@@ -63,10 +63,10 @@ module wbl_l1_queue_chk #(
       1'b1 |=> count == $past(count) + $past(push) - $past(pop))
   else $error("descriptor queue count step wrong");
 
-  // the tail row is written in every cycle, and a read of the same row returns the old data
+  // the register file returns the old row when both ports name it in one cycle
   a_ports_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_ptr != wr_ptr)
-  else $error("descriptor payload read from the row being written");
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en && push |-> rd_ptr != wr_ptr)
+  else $error("descriptor payload read and written in one row");
 
   // order and contents
   a_valid_order :

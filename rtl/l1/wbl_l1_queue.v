@@ -24,10 +24,11 @@ module wbl_l1_queue #(
     output wire [$clog2(DEPTH+1)-1:0] count
 );
 
-  localparam INDEX_W = $clog2(DEPTH);
-  localparam PTR_W = INDEX_W + 1;
+  localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam integer LAST_INT = DEPTH - 1;
   localparam integer FULL_INT = DEPTH;
+  localparam [PTR_W-1:0] LAST = LAST_INT[PTR_W-1:0];
   localparam [COUNT_W-1:0] FULL = FULL_INT[COUNT_W-1:0];
 
   reg  [ HEAD_W-1:0] head_mem   [0:DEPTH-1];
@@ -40,7 +41,7 @@ module wbl_l1_queue #(
 
   assign s_ready = (count_reg != FULL);
   assign m_valid = (count_reg != {COUNT_W{1'b0}});
-  assign m_head  = head_mem[rd_ptr_reg[INDEX_W-1:0]];
+  assign m_head  = head_mem[rd_ptr_reg];
   assign count   = count_reg;
 
   assign push    = s_valid && s_ready;
@@ -54,10 +55,10 @@ module wbl_l1_queue #(
       count_reg  <= {COUNT_W{1'b0}};
     end else begin
       if (push) begin
-        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+        wr_ptr_reg <= (wr_ptr_reg == LAST) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
       end
       if (pop) begin
-        rd_ptr_reg <= rd_ptr_reg + 1'b1;
+        rd_ptr_reg <= (rd_ptr_reg == LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
       end
       if (push && !pop) begin
         count_reg <= count_reg + 1'b1;
@@ -70,16 +71,14 @@ module wbl_l1_queue #(
   // short fields in flops
   always @(posedge clk) begin
     if (push) begin
-      head_mem[wr_ptr_reg[INDEX_W-1:0]] <= s_head;
+      head_mem[wr_ptr_reg] <= s_head;
     end
   end
 
-  // payload rows
-  // The tail row is written in every cycle, pushed or not, because a write enable would drive
-  // the mask pin of every bit of the macros. The file has twice the rows of the queue, so the
-  // tail never meets a held row, and the head is read only while it is held.
+  // The payload is read only while the queue holds the head, and written only while it is not
+  // full, so the two ports never address the same row in one cycle.
   wbl_rf_1r1w #(
-      .DEPTH (2 * DEPTH),
+      .DEPTH (DEPTH),
       .WIDTH (ROW_W),
       .GROUPS(1)
   ) u_rows (
@@ -87,7 +86,7 @@ module wbl_l1_queue #(
       .rd_en  (rd_en && m_valid),
       .rd_addr(rd_ptr_reg),
       .rd_data(rd_row),
-      .wr_en  (1'b1),
+      .wr_en  (push),
       .wr_addr(wr_ptr_reg),
       .wr_data(s_row)
   );
