@@ -941,18 +941,18 @@ The outgoing queue of the L1 held eight descriptors of 1,220 bits in a
 ``wbl_fifo`` of flops, 9,760 bits with an 8-way read multiplexer on each. It is
 now ``wbl_l1_queue``, which keeps the 68 bits of the descriptor that the
 serializer decodes in flops and the 1,152 bits of byte enables and data in a
-``wbl_rf_1r1w`` of 16 rows, which maps to eighteen ``fakeregfile_64x64``
-macros (one read and one write port, 16 of their 64 rows used). The row of the
+``wbl_rf_1r1w`` of 8 rows, which maps to eighteen ``fakeregfile_64x64``
+macros (one read and one write port, 8 of their 64 rows used). The row of the
 head is read when the serializer loads the flit header, so the macro's read
 register takes the place of the payload half of the old flit register, and a
 flit still leaves two cycles after its push (L1 data cache, Outgoing queue).
 
-The tail row is written in every cycle. With a write enable, the first version
-drove the mask pins of all 1,152 bits from one net, which has no buffers before
-placement, and both units failed by more than 11 ns on that net. The register
-file has twice the rows of the queue, so the tail row is never a row that the
-queue holds. The old queue clocked its 9,760 flops in every cycle. The power of
-the two versions has not been compared.
+The first version was synthesized when ``wbl_rf_1r1w`` still drove the bit
+mask of every column from the write enable. The push then reached the mask
+pins of all 1,152 bits on one net, which has no buffers before placement, and
+``wbl_l1_out`` failed by 11,190 ps and ``wbl_l1_queue`` by 22,175 ps on it.
+The wrapper now drives a write group that fills whole columns through the
+macro's write enable alone, so the push reaches eighteen pins.
 
 The valid bits of ``wbl_l1_tags`` were cleared by a write through
 ``valid_reg[inv_set]``, which synthesis maps as a 128-way read of the set's 16
@@ -962,7 +962,11 @@ behaviour.
 Each row was measured by ``make -C syn synth DESIGN=<module> NUM_CORES=2``, the
 figures before on the main of that day and after on the branch. Flops are
 counted in the unit's ``synth_stat.txt``, and the area is the cell area with
-the macros.
+the macros. The rows of ``wbl_l1_out`` and ``wbl_l1_queue`` after the change
+were measured on an interim version that wrote the tail row of a 16-row
+register file in every cycle, to keep the enable off the mask pins before the
+wrapper was changed. It has the same macros, flops and read path as the
+version described here, which writes on a push and has not been synthesized.
 
 .. list-table::
    :header-rows: 1

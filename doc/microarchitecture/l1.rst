@@ -423,23 +423,22 @@ had its last response flit. Requests held in the queue do not count.
 A descriptor is split in two parts when it is pushed. The 68 bits of operation,
 line, sectors, IDs and halves are kept in flops, because the serializer decodes
 the head every cycle. The payload (byte enables and data of both halves, 1,152
-bits) is kept in a ``wbl_rf_1r1w`` register file of 16 rows, laid out as the
-two flit payloads side by side. Loads and markers carry a zero payload. The
-row at the tail is written in every cycle and becomes part of the queue when a
-descriptor is pushed, which keeps a write enable off the mask pins of the
-macros. Because the file has twice the rows of the queue, the tail is never a
-held row. The head row is read in the cycle in which the serializer loads the
-flit's header register. The read register of the file then holds the payload
+bits) is written with the push into a ``wbl_rf_1r1w`` register file of 8
+rows, laid out as the two flit payloads side by side. Loads and markers write a
+zero payload. The head row is read in the cycle in which the serializer loads
+the flit's header register. The read register of the file then holds the payload
 while the flit is presented, and only the half select lies between it and
 ``m_xreq_flit``. A flit therefore still leaves two cycles after its descriptor
-is pushed in P3. Store and atomic data are held nowhere else in the L1, which
-is why the queue does not point into the line buffers for its payload.
+is pushed in P3. The two ports never name one row in a cycle, because the head
+is read only while the queue holds it and a push needs a free row. Store and
+atomic data are held nowhere else in the L1, which is why the queue does not
+point into the line buffers for its payload.
 
 =====================  =====  =====  =====================================================
 Storage                Rows   Bits   Implementation
 =====================  =====  =====  =====================================================
 Descriptor fields      8      68     Flops, read by the serializer every cycle
-Descriptor payload     16     1152   ``wbl_rf_1r1w``, read into its output register with
+Descriptor payload     8      1152   ``wbl_rf_1r1w``, read into its output register with
                                      the flit header
 Flit header            1      75     Flops, the output register of ``m_xreq_flit``
 =====================  =====  =====  =====================================================
