@@ -965,8 +965,9 @@ counted in the unit's ``synth_stat.txt``, and the area is the cell area with
 the macros. The rows of ``wbl_l1_out`` and ``wbl_l1_queue`` after the change
 were measured on an interim version that wrote the tail row of a 16-row
 register file in every cycle, to keep the enable off the mask pins before the
-wrapper was changed. It has the same macros, flops and read path as the
-version described here, which writes on a push and has not been synthesized.
+wrapper was changed. The version described here writes on a push into 8 rows,
+and differs from it only in the write enable and one bit of each pointer. It
+has not been synthesized.
 
 .. list-table::
    :header-rows: 1
