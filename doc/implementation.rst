@@ -684,14 +684,14 @@ rows are from before them.
      - +987.2
      - ``make -C syn synth DESIGN=wbl_l1_data``
    * - ``wbl_l1_out``
-     - 4,525
+     - 4,518
      - 18
-     - +546.5
+     - +731.8
      - ``make -C syn synth DESIGN=wbl_l1_out NUM_CORES=2``
    * - ``wbl_l1_queue``
-     - 3,059
+     - 2,758
      - 18
-     - +617.7
+     - +604.4
      - ``make -C syn synth DESIGN=wbl_l1_queue NUM_CORES=2``
    * - ``wbl_l1_tgt``
      - 111,821
@@ -962,12 +962,7 @@ behaviour.
 Each row was measured by ``make -C syn synth DESIGN=<module> NUM_CORES=2``, the
 figures before on the main of that day and after on the branch. Flops are
 counted in the unit's ``synth_stat.txt``, and the area is the cell area with
-the macros. The rows of ``wbl_l1_out`` and ``wbl_l1_queue`` after the change
-were measured on an interim version that wrote the tail row of a 16-row
-register file in every cycle, to keep the enable off the mask pins before the
-wrapper was changed. The version described here writes on a push into 8 rows,
-and differs from it only in the write enable and one bit of each pointer. It
-has not been synthesized.
+the macros.
 
 .. list-table::
    :header-rows: 1
@@ -988,19 +983,19 @@ has not been synthesized.
      - +845.5
      - ``push_valid`` to the queue rows (depth 8)
    * - ``wbl_l1_out``, after
-     - 4,525
-     - 642
+     - 4,518
+     - 640
      - 18
-     - 4,693
-     - +546.5
-     - ``hold`` to ``flit_head_reg`` (depth 8)
+     - 4,695
+     - +731.8
+     - ``push_valid`` to the queued fields (depth 7)
    * - ``wbl_l1_queue``, after
-     - 3,059
-     - 556
+     - 2,758
+     - 554
      - 18
-     - 4,553
-     - +617.7
-     - ``rd_ptr_reg`` to ``m_head`` (depth 7)
+     - 4,535
+     - +604.4
+     - ``s_valid`` to the queued fields (depth 6)
    * - ``wbl_l1_tags``, before
      - 26,179
      - 2,304
@@ -1019,7 +1014,7 @@ has not been synthesized.
 The macros account for 4,130 um2 of the area of ``wbl_l1_out``, so its area
 falls by a third while its cells fall by 91 percent. The payload half of
 ``m_xreq_flit`` now comes from the macro's read register through the half
-select, with 901.7 ps of slack against the output budget. In the whole L1 the
+select, with 906.3 ps of slack against the output budget. In the whole L1 the
 queue adds eighteen macros to the 24 of the arrays.
 
 The other large modules of the L1 were read for storage or logic out of
