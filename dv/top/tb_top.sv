@@ -442,6 +442,18 @@ module tb_top;
     model.dump_inflight(20);
   endfunction
 
+  // waits of the testbench other than sm requests, for the progress watchdog below
+  longint maint_since = -1;
+  logic [NUM_TENANT-1:0] apply_waiting = '0;
+  longint last_progress_cycle = 0;
+  longint maint_cycles = 200_000;
+  longint probe_cycles = 40_000;
+
+  initial begin
+    void'($value$plusargs("maint_cycles=%d", maint_cycles));
+    void'($value$plusargs("probe_cycles=%d", probe_cycles));
+  end
+
   `include "tb_top_tests.svh"
   `include "tb_top_scope_tests.svh"
   `include "tb_top_amo_tests.svh"
@@ -452,5 +464,70 @@ module tb_top;
   `include "tb_top_memside_tests.svh"
   `include "tb_top_progress_tests.svh"
   `include "tb_top_random_tests.svh"
+
+  // progress watchdog over everything the testbench can wait for
+  // Any handshake that moves work on counts as progress (an sm response, a probe taken or
+  // answered, an AXI address, beat or response), and so does the end of a maintenance command
+  // or an apply. Waiting with none of them for stall_cycles fails and lists what is outstanding.
+  function automatic bit memory_busy();
+    bit busy_any;
+    busy_any = !(g_mem[0].u_mem.idle() && g_mem[1].u_mem.idle() && g_mem[2].u_mem.idle() &&
+                 g_mem[3].u_mem.idle() && g_mem[4].u_mem.idle() && g_mem[5].u_mem.idle() &&
+                 g_mem[6].u_mem.idle() && g_mem[7].u_mem.idle());
+    return busy_any;
+  endfunction
+
+  function automatic int probes_waiting();
+    return u_probe.queued - u_probe.taken;
+  endfunction
+
+  function automatic string outstanding_list();
+    string what;
+    what = "";
+    if (sb_outstanding() > 0) what = {what, $sformatf(" %0d sm requests;", sb_outstanding())};
+    if (probes_waiting() > 0) what = {what, $sformatf(" %0d probes at the port;", probes_waiting())};
+    for (int i = 0; i < 256; i++)
+      if (u_probe.busy[i])
+        what = {what, $sformatf(" probe %0d of line 0x%h since %0d;", i, probe_line_of[i],
+                                u_probe.start[i])};
+    if (maint_since >= 0) what = {what, $sformatf(" maintenance command since %0d;", maint_since)};
+    if (apply_waiting != 0) what = {what, $sformatf(" apply of tenants 0x%h;", apply_waiting)};
+    if (memory_busy()) what = {what, " memory transactions;"};
+    if (!model.quiet()) what = {what, " reference model checks;"};
+    return what;
+  endfunction
+
+  function automatic bit waiting_on_block();
+    return sb_outstanding() > 0 || probes_waiting() > 0 || u_probe.outstanding > 0 ||
+        maint_since >= 0 || apply_waiting != 0 || memory_busy() || !model.quiet();
+  endfunction
+
+  function automatic void hang(input string why);
+    dump_outstanding();
+    $display("TEST FAILED: %s at cycle %0d, outstanding:%s", why, cycle, outstanding_list());
+    $fflush();
+    $fatal(1, "watchdog: hang");
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || (|sm_rsp_valid) || (probe_req_valid && probe_req_ready) ||
+        (probe_rsp_valid && probe_rsp_ready) || (|(axi_awvalid & axi_awready)) ||
+        (|(axi_wvalid & axi_wready)) || (|(axi_bvalid & axi_bready)) ||
+        (|(axi_arvalid & axi_arready)) || (|(axi_rvalid & axi_rready)))
+      last_progress_cycle = cycle;
+  end
+
+  // the age checks run every 256 cycles to keep the probe scan cheap
+  always @(posedge clk) begin
+    if (rst_n && cycle[7:0] == 8'd0) begin
+      if (cycle - last_progress_cycle > stall_cycles && waiting_on_block())
+        hang($sformatf("no progress for %0d cycles", stall_cycles));
+      if (maint_since >= 0 && cycle - maint_since > maint_cycles)
+        hang($sformatf("maintenance command not done in %0d cycles", maint_cycles));
+      for (int i = 0; i < 256; i++)
+        if (u_probe.busy[i] && u_probe.cycle - u_probe.start[i] > probe_cycles)
+          hang($sformatf("probe %0d not answered in %0d cycles", i, probe_cycles));
+    end
+  end
 
 endmodule

@@ -61,6 +61,7 @@
     longint start;
     int polls;
     start = cycle;
+    maint_since = cycle;
     apb_write(REG_MAINT_START, 32'h1);
     polls = 0;
     do begin
@@ -69,9 +70,12 @@
       if (polls > limit) begin
         fail($sformatf("maintenance command not done after %0d polls", limit));
         cycles = cycle - start;
+        maint_since = -1;
         return;
       end
     end while (v[0]);
+    maint_since = -1;
+    last_progress_cycle = cycle;
     cycles = cycle - start;
     expect_reg(REG_MAINT_DONE, 32'h1, "MAINT_DONE after the command");
     apb_write(REG_MAINT_DONE, 32'h1);

@@ -36,14 +36,18 @@
     logic [31:0] v;
     int polls;
     polls = 0;
+    apply_waiting[t] = 1'b1;
     do begin
       apb_read(REG_APPLY, v);
       polls++;
       if (polls > limit) begin
         fail($sformatf("apply of tenant %0d not done after %0d polls", t, limit));
+        apply_waiting[t] = 1'b0;
         return;
       end
     end while (v[t]);
+    apply_waiting[t] = 1'b0;
+    last_progress_cycle = cycle;
     apb_read(REG_APPLY_DONE, v);
     if (!v[t]) fail($sformatf("APPLY_DONE bit %0d not set", t));
   endtask

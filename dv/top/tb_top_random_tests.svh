@@ -364,6 +364,7 @@
       mem_set_stall(stim.urand(25));
       $display("INFO rand mix: phase %0d at cycle %0d, event %0d%s", p, cycle, event_kind,
                p == reset_phase ? ", reset" : "");
+      $fflush();
 
       if (p == reset_phase) begin
         // reset in the middle of traffic, with a request waiting at every sm
