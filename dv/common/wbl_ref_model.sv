@@ -621,8 +621,14 @@ package wbl_ref_model_pkg;
     // so far become unknown because dirty data in the caches is lost
     function void reset(input longint t);
       horizon_t h;
+      // An answered write whose check was still waiting keeps its place in the history, and its
+      // check goes with the reset. It is marked resolved, or later requests of its line would
+      // wait for that check forever.
       foreach (txns[k]) begin
-        if (txns[k].write != null && !txns[k].answered_flag) txns[k].write.dead = 1;
+        if (txns[k].write != null) begin
+          if (txns[k].answered_flag) txns[k].write.resolved = 1;
+          else txns[k].write.dead = 1;
+        end
       end
       txns.delete();
       waiting.delete();

@@ -278,6 +278,35 @@
           fail($sformatf("line 0x%h not in memory after the flush", maint_line(s, k)));
   endtask
 
+  // A reset while a store of sm 1 is answered but its check still waits. The wait is made by an
+  // l1 hit of sm 1 on a line whose atomic from sm 0 is held by a slow fill.
+  task automatic t_reset_check_waiting();
+    logic [32:0] held;
+    logic [32:0] line;
+    wbl_rsp_t rsp;
+    longint cycles;
+    held = stim.ln(2, REGION + 30'h50_0000);
+    line = stim.ln(3, REGION + 30'h50_0001);
+    do_req(1, stim.rq_load(0, 0, held), rsp);
+    wait_idle();
+    maint_program(MAINT_INVAL, SEL_ALL, 0, '0, '0, 16);
+    maint_run(20000, cycles);
+    model.maint_discard(held, mem_line(held), cycle);
+
+    mem_set_latency(0, 0, 3000);
+    push(0, stim.rq_atomic(0, 0, held, AMO_ADD, 0, 0, 64'd1, 64'd0));
+    repeat (50) @(posedge clk);
+    do_req(1, stim.rq_load(0, 1, held), rsp);
+    do_req(1, stim.rq_store(0, 2, line, '1, stim.random_line()), rsp);
+    repeat (20) @(posedge clk);
+    if (model.quiet()) fail("no check waits at the reset, so the test shows nothing");
+
+    reset_block(8, 0);
+    mem_set_latency(150, 400, 0);
+    do_req(4, stim.rq_load(0, 0, line), rsp);
+    wait_idle();
+  endtask
+
   // a way mask shrinks while the removed ways hold the tenant's dirty lines
   task automatic t_cc_way_mask_shrink();
     logic [32:0] own[16];
@@ -364,7 +393,8 @@
   function automatic bit maint_test_known(input string name);
     return name == "maint_flush_tenant" || name == "maint_flush_range" || name == "maint_flush_all" ||
            name == "maint_inval_tenant" || name == "maint_inval_range" || name == "maint_inval_all" ||
-           name == "maint_reset_mid_flush" || name == "cc_way_mask_shrink";
+           name == "maint_reset_mid_flush" || name == "cc_way_mask_shrink" ||
+           name == "reset_check_waiting";
   endfunction
 
   task automatic run_maint_test(input string name);
@@ -377,6 +407,7 @@
       "maint_inval_all": t_maint_cmd(MAINT_INVAL, SEL_ALL, 0);
       "maint_reset_mid_flush": t_maint_reset_mid_flush();
       "cc_way_mask_shrink": t_cc_way_mask_shrink();
+      "reset_check_waiting": t_reset_check_waiting();
       default: ;
     endcase
   endtask
