@@ -138,6 +138,18 @@ answered and checked. A test fails on the first reference-model error beyond
 twenty, when any check fails, when no response arrives for 40,000 cycles while
 requests are in flight, or after 3,000,000 cycles in total.
 
+A second watchdog covers everything else the testbench can wait for: probes
+waiting at the port or in flight, a maintenance command, an apply, memory
+transactions and reference-model checks still waiting. It counts as progress
+every SM response, probe handshake and AXI handshake (address, data beat or
+response) and the end of a command or an apply. When something is outstanding
+and none of these happens for 40,000 cycles (``+stall_cycles``), the test fails
+with a list of what is outstanding. A probe that is unanswered 40,000 cycles
+after it was taken (``+probe_cycles``) or a command that is not done after
+200,000 cycles (``+maint_cycles``) also fails the test. The top-level
+testbench runs about 330 cycles per second (``top/rand_full_mix_d``, 155,256
+cycles in 465 s), so 40,000 cycles take about two minutes.
+
 Reset and initial state
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -149,7 +161,9 @@ block in the middle of random traffic with every SM presenting a request during
 reset, checks that each SM presents it in the first cycle after reset, and
 continues with new traffic. After a reset the model treats every line written
 before it as unknown, because dirty data in the caches is lost, until it is
-written again.
+written again. A write that was answered before the reset but whose check was
+still waiting for an older write is kept as performed, and its check is dropped
+with the reset, so later requests of its line are checked as usual.
 
 Reference model
 ---------------
@@ -353,6 +367,11 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
    * - reset_mid_traffic
      - Reset during random traffic, an access in the first cycle after reset,
        then traffic to old and new lines.
+   * - reset_check_waiting
+     - Reset while a store of SM 1 is answered and its check still waits. The
+       check waits because SM 1 hit in its L1 on a line whose atomic from
+       SM 0 is held by a 3,000-cycle fill. A load of the stored line after the
+       reset must be checked, so the block goes idle.
    * - atomics
      - Integer, CAS and FP32 atomics and a reload (not built).
    * - fences
