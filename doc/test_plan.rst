@@ -623,6 +623,12 @@ reference model has no host writes.
        responses, with a load queued for the first ready cycle, twice.
      - The load is sent in that cycle, and later markers and loads are
        answered.
+   * - ``model_reset_check``
+     - The reference model alone: a store of one SM answered while an older
+       store of another SM to the same line is not, then a reset and a load
+       of the line.
+     - The load is checked, and the model is quiet. The test fails on a copy
+       of the model whose reset leaves the answered store unresolved.
 
 Host probes
 -----------

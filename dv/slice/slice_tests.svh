@@ -729,6 +729,47 @@ task automatic t_reset_mid();
   drain();
 endtask
 
+// The reference model alone, on requests of SMs that the slice testbench never uses: a store
+// answered before a reset whose check still waits for an older store of its line must not hold
+// the check of a load of that line after the reset.
+task automatic t_model_reset_check();
+  wbl_req_t req;
+  wbl_rsp_t rsp;
+  int newer;
+  int reload;
+  req = '{default: '0};
+  req.tenant = 3'd7;
+  req.line = 33'h1_0000_0040;
+  req.sectors = 4'hF;
+  req.be = '1;
+  req.data = slice_env::random_line();
+  rsp = '{default: '0};
+
+  req.sm = 14;
+  req.op = OP_STORE;
+  void'(ref_model.accept(req, cycle));
+  wait_cycles(2);
+  req.sm = 15;
+  newer = ref_model.accept(req, cycle);
+  wait_cycles(2);
+  ref_model.answer(newer, rsp, cycle);
+  if (ref_model.quiet()) fail("the newer store was checked before the older one was answered");
+
+  ref_model.reset(cycle);
+  wait_cycles(2);
+  req.sm = 14;
+  req.op = OP_LOAD;
+  req.be = '0;
+  reload = ref_model.accept(req, cycle);
+  wait_cycles(2);
+  rsp.sectors = 4'hF;
+  ref_model.answer(reload, rsp, cycle);
+  if (!ref_model.quiet()) begin
+    ref_model.dump_inflight(4);
+    fail("the load after the reset waits for the check of a store answered before it");
+  end
+endtask
+
 task automatic t_random();
   int ops = 3000;
   int modes = 3;
@@ -1552,6 +1593,7 @@ task automatic run_test(input string name);
     "pm_dr3_walk_wait": t_pm_dr3_walk_wait();
     "reset_mid_walk": t_reset_mid_walk();
     "reset_mid": t_reset_mid();
+    "model_reset_check": t_model_reset_check();
     "random": t_random();
     "perf_hit_latency": t_perf_hit_latency();
     "perf_hit_tput": t_perf_hit_tput();
