@@ -215,11 +215,13 @@ counted as failures):
   two L1 pipeline slots (its request and its install).
 - `top/dr7_isolation_tag_set`: a victim miss in a tag-cache set that aggressors keep
   full of dirty tag lines took 3,262 cycles against the test's bound of 2,000.
-- `top/rand_full_mix_a`: the full random mix on seed 11 stops making progress in its
-  last phase, an AXI write-error window with a tenant flush and host probes, with no SM
-  request outstanding, so the stall watchdog does not fire and the test runs past the
-  runner's 900 s limit. A hang of the flush or of a probe under write errors is
-  suspected and has not been found. Seeds 23, 37 and 53 pass.
+- `top/rand_full_mix_a`: the full random mix on seed 11 ran past the runner's 900 s
+  limit in its last phase with no SM request outstanding. The cause found is in the
+  reference model, not the design. A reset dropped the checks of requests that were
+  answered but still waiting for an older write, and left their writes unresolved, so
+  the check of every later request of those lines waited for ever and the testbench's
+  idle wait never ended. The model is fixed and `slice/model_reset_check` covers it,
+  but the seed-11 mix has not been rerun on the fixed testbench, so it stays listed.
 - `coverage`: three cover points of the test plan are never hit (a GPU release marker
   waiting for writes, a tenant flush meeting a pending line, and a full write-back
   buffer). The five required corner cases are hit.
