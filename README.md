@@ -222,6 +222,10 @@ counted as failures):
   the check of every later request of those lines waited for ever and the testbench's
   idle wait never ended. The model is fixed and `slice/model_reset_check` covers it,
   but the seed-11 mix has not been rerun on the fixed testbench, so it stays listed.
+- `top/reset_check_waiting`: written to reach the same case at the top level, it fails
+  its own setup check, because no check of the model waits at the reset. This has not
+  been traced. One possible cause is that the load of SM 1 missed its L1 and waited
+  for the held fill.
 - `coverage`: three cover points of the test plan are never hit (a GPU release marker
   waiting for writes, a tenant flush meeting a pending line, and a full write-back
   buffer). The five required corner cases are hit.
