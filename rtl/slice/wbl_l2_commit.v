@@ -79,6 +79,7 @@ module wbl_l2_commit (
     output wire                        mshr_alloc_target_valid,
     output wire [          `L2T_W-1:0] mshr_target,
     output wire                        mshr_park_valid,
+    output wire                        mshr_tag_try,
     output wire                        mshr_rearm_valid,
     output wire [                 1:0] mshr_rearm_tag_state,
     output wire                        mshr_free_valid,
@@ -198,7 +199,7 @@ module wbl_l2_commit (
   wire is_pick = (kind == `L2K_PICK);
   wire is_maint = (kind == `L2K_MAINT);
   wire is_probe = (kind == `L2K_PROBE);
-  wire is_drain = (kind == `L2K_INSTALL) || (kind == `L2K_ANSWER);
+  wire is_drain = (kind == `L2K_INSTALL) || (kind == `L2K_ANSWER) || (kind == `L2K_TALLOC);
 
   // element of an atomic pick, from its byte enables
   reg [4:0] pick_word;
@@ -214,11 +215,13 @@ module wbl_l2_commit (
 
   // tag line path
   wire tag_event;
-  // a tag line that completed after this lookup is taken as present, and the install checks again
-  wire [1:0] tag_path = (!s4_tag_cache_pending && s4_tag_cache_alloc_ok && !s4_tag_cache_same) ? `L2TS_OWN :
-                        tag_event ? `L2TS_OK : `L2TS_FOREIGN;
+  // A tag line that completed after this lookup is taken as present, and the install checks again.
+  // A refused tag line leaves its mshr waiting for an allocation slot of its own.
   wire tag_refused = !s4_tag_cache_hit && !s4_tag_cache_pending && !s4_tag_cache_alloc_ok &&
       !s4_tag_cache_same;
+  wire [1:0] tag_path = tag_refused ? `L2TS_WAIT :
+                        (!s4_tag_cache_pending && s4_tag_cache_alloc_ok && !s4_tag_cache_same) ? `L2TS_OWN :
+                        tag_event ? `L2TS_OK : `L2TS_FOREIGN;
 
   // a line whose atomic result is on its way around the l2
   reg                         around_hold_reg;
@@ -323,7 +326,6 @@ module wbl_l2_commit (
       .s4_sys                 (s4_sys),
       .s4_tag_cache_stale     (s4_tag_cache_stale),
       .tag_path               (tag_path),
-      .tag_refused            (tag_refused),
       .query_valid            (query_valid),
       .query_tenant           (query_tenant),
       .query_tag_only         (query_tag_only),
@@ -477,6 +479,7 @@ module wbl_l2_commit (
                              is_drain ? drain_flits : pick_flits;
   assign tag_write_entry = is_drain ? drain_tag_write_entry : pick_tag_write_entry;
   assign mshr_rearm_valid = pick_rearm_valid || drain_rearm_valid;
+  assign mshr_tag_try = tag_event;
   assign query_id = s4_mshr_id;
   assign alloc_tenant = tenant;
 

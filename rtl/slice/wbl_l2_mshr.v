@@ -55,6 +55,7 @@ module wbl_l2_mshr (
     input  wire                         c_park_valid,
     input  wire [        `L2M_ID_W-1:0] c_park_id,
     input  wire [           `L2T_W-1:0] c_park_tgt,
+    input  wire                         c_tag_try,
     input  wire                         c_rearm_valid,
     input  wire [        `L2M_ID_W-1:0] c_rearm_id,
     input  wire [                  1:0] c_rearm_tstate,
@@ -113,7 +114,7 @@ module wbl_l2_mshr (
     input  wire                      s_tcf_valid,
     input  wire [     `L2M_ID_W-1:0] s_tcf_id,
     input  wire                      s_tcf_error,
-    input  wire                      s_tcl_wake_any,
+    input  wire [ `WBL_NUM_TENANT-1:0] s_tcl_wake,
 
     // status
     output wire [`WBL_NUM_TENANT-1:0] tenant_busy,
@@ -139,6 +140,8 @@ module wbl_l2_mshr (
   reg [  N-1:0] tag_own_reg;
   reg [  N-1:0] tag_foreign_reg;
   reg [  N-1:0] tag_err_reg;
+  reg [  N-1:0] tag_wait_reg;
+  reg [  N-1:0] tag_try_reg;
   reg [    1:0] halves_reg      [  0:N-1];
   reg [    3:0] fetched_reg     [  0:N-1];
   reg [  N-1:0] rd_pend_reg;
@@ -212,7 +215,7 @@ module wbl_l2_mshr (
   assign q_alloc = alloc_reg[q_id];
   assign q_way = way_reg[q_id];
   assign q_fetched = fetched_reg[q_id];
-  assign q_waiting_tags = tag_own_reg[q_id] || tag_foreign_reg[q_id];
+  assign q_waiting_tags = tag_own_reg[q_id] || tag_foreign_reg[q_id] || tag_wait_reg[q_id];
   assign q_atags = atags_reg[q_id];
   assign q_entry = entry_reg[q_id];
 
@@ -330,12 +333,15 @@ module wbl_l2_mshr (
   // drain candidates, registered, then masked with live state
   reg [N-1:0] inst_cand_reg;
   reg [N-1:0] ans_cand_reg;
+  reg [N-1:0] talloc_cand_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       inst_cand_reg <= {N{1'b0}};
       ans_cand_reg  <= {N{1'b0}};
+      talloc_cand_reg <= {N{1'b0}};
     end else begin
       for (i3 = 0; i3 < N; i3 = i3 + 1) begin
+        talloc_cand_reg[i3] <= valid_reg[i3] && tag_wait_reg[i3] && tag_try_reg[i3];
         inst_cand_reg[i3] <= valid_reg[i3] && !tag_only_reg[i3] && !installed_reg[i3] && ((fb_holds(
             i3[IDW-1:0]
         ) && (alloc_reg[i3] || tag_ok_reg[i3] || tag_err_reg[i3] || data_err_reg[i3])) ||
@@ -348,11 +354,14 @@ module wbl_l2_mshr (
 
   wire [  N-1:0] inst_live = inst_cand_reg & ~inflight_reg & valid_reg & ~installed_reg;
   wire [  N-1:0] ans_live = ans_cand_reg & ~inflight_reg & valid_reg;
+  wire [  N-1:0] talloc_live = talloc_cand_reg & ~inflight_reg & valid_reg & tag_wait_reg;
   reg  [IDW-1:0] inst_enc;
   reg  [IDW-1:0] ans_enc;
+  reg  [IDW-1:0] talloc_enc;
   always @(*) begin
     inst_enc = {IDW{1'b0}};
     ans_enc  = {IDW{1'b0}};
+    talloc_enc = {IDW{1'b0}};
     for (i4 = N - 1; i4 >= 0; i4 = i4 - 1) begin
       if (inst_live[i4]) begin
         inst_enc = i4[IDW-1:0];
@@ -360,11 +369,16 @@ module wbl_l2_mshr (
       if (ans_live[i4]) begin
         ans_enc = i4[IDW-1:0];
       end
+      if (talloc_live[i4]) begin
+        talloc_enc = i4[IDW-1:0];
+      end
     end
   end
 
+  // installs, then tag-line allocations of waiting entries, then answers
   wire               d_is_inst = |inst_live;
-  wire    [ IDW-1:0] d_sel = d_is_inst ? inst_enc : ans_enc;
+  wire               d_is_talloc = !d_is_inst && (|talloc_live);
+  wire    [ IDW-1:0] d_sel = d_is_inst ? inst_enc : (d_is_talloc ? talloc_enc : ans_enc);
   wire    [     2:0] d_head_tenant = head_tenant[d_sel];
   reg                d_fb_owner;
   reg     [FB_W-1:0] d_fb_entry;
@@ -379,17 +393,18 @@ module wbl_l2_mshr (
       end
     end
   end
-  assign d_valid = d_is_inst || (|ans_live);
-  assign d_kind = d_is_inst ? `L2K_INSTALL : `L2K_ANSWER;
-  assign d_amo = !d_is_inst && head_amo[d_sel];
+  assign d_valid = d_is_inst || d_is_talloc || (|ans_live);
+  assign d_kind = d_is_inst ? `L2K_INSTALL : (d_is_talloc ? `L2K_TALLOC : `L2K_ANSWER);
+  assign d_amo = !d_is_inst && !d_is_talloc && head_amo[d_sel];
   assign d_id = d_sel;
-  assign d_tenant = (d_is_inst || (count_reg[d_sel] == 3'd0)) ? tenant_reg[d_sel] : d_head_tenant;
+  assign d_tenant = (d_is_inst || d_is_talloc || (count_reg[d_sel] == 3'd0)) ? tenant_reg[d_sel] : d_head_tenant;
   assign d_local = local_reg[d_sel];
   assign d_with_data = d_fb_owner;
   assign d_data = fb_data_reg[d_fb_entry];
 
   // a drain slot that will likely free its entry at commit, four cycles ahead
-  assign free_soon = d_take && (d_is_inst ? (count_reg[d_sel] <= 3'd1) : (count_reg[d_sel] == 3'd1));
+  assign free_soon = d_take && !d_is_talloc &&
+      (d_is_inst ? (count_reg[d_sel] <= 3'd1) : (count_reg[d_sel] == 3'd1));
   assign free_soon_tenant = tenant_reg[d_sel];
 
   // the buffer is released once an allocating or failed fill carries its data into the pipe
@@ -518,6 +533,8 @@ module wbl_l2_mshr (
       tag_own_reg <= {N{1'b0}};
       tag_foreign_reg <= {N{1'b0}};
       tag_err_reg <= {N{1'b0}};
+      tag_wait_reg <= {N{1'b0}};
+      tag_try_reg <= {N{1'b0}};
       rd_pend_reg <= {N{1'b0}};
       data_err_reg <= {N{1'b0}};
       written_reg <= {N{1'b0}};
@@ -544,8 +561,16 @@ module wbl_l2_mshr (
         end
       end
 
+      // a waiting entry tries its tag-line allocation again after a completion or a refusal of its
+      // tenant, because either can leave room in the set
+      for (i = 0; i < N; i = i + 1) begin
+        if (valid_reg[i] && tag_wait_reg[i] && (s_tcf_valid || s_tcl_wake[tenant_reg[i]])) begin
+          tag_try_reg[i] <= 1'b1;
+        end
+      end
+
       // tag lines
-      if (s_tcf_valid || s_tcl_wake_any) begin
+      if (s_tcf_valid || (|s_tcl_wake)) begin
         for (i = 0; i < N; i = i + 1) begin
           if (valid_reg[i] && tag_foreign_reg[i]) begin
             tag_foreign_reg[i] <= 1'b0;
@@ -580,6 +605,9 @@ module wbl_l2_mshr (
       // drain slot in flight
       if (d_take) begin
         inflight_reg[d_sel] <= 1'b1;
+        if (d_is_talloc) begin
+          tag_try_reg[d_sel] <= 1'b0;
+        end
       end
       if (c_end_valid) begin
         inflight_reg[c_end_id] <= 1'b0;
@@ -625,6 +653,12 @@ module wbl_l2_mshr (
         tag_own_reg[c_rearm_id] <= (c_rearm_tstate == `L2TS_OWN);
         tag_foreign_reg[c_rearm_id] <= (c_rearm_tstate == `L2TS_FOREIGN);
         tag_err_reg[c_rearm_id] <= 1'b0;
+        tag_wait_reg[c_rearm_id] <= (c_rearm_tstate == `L2TS_WAIT);
+        if (c_rearm_tstate == `L2TS_WAIT) begin
+          tag_try_reg[c_rearm_id] <= c_tag_try || s_tcf_valid || s_tcl_wake[tenant_reg[c_rearm_id]];
+        end else if (tag_wait_reg[c_rearm_id]) begin
+          rd_pend_reg[c_rearm_id] <= !tag_only_reg[c_rearm_id];
+        end
       end
 
       // free
@@ -647,10 +681,13 @@ module wbl_l2_mshr (
         tag_own_reg[a_id] <= (c_alloc_tstate == `L2TS_OWN);
         tag_foreign_reg[a_id] <= (c_alloc_tstate == `L2TS_FOREIGN);
         tag_err_reg[a_id] <= 1'b0;
+        tag_wait_reg[a_id] <= (c_alloc_tstate == `L2TS_WAIT);
+        tag_try_reg[a_id] <= c_tag_try || s_tcf_valid || s_tcl_wake[a_tenant];
         halves_reg[a_id] <= c_alloc_halves;
         fetched_reg[a_id] <= c_alloc_fetched;
         entry_reg[a_id] <= c_alloc_entry;
-        rd_pend_reg[a_id] <= !c_alloc_tag_only;
+        // the data read waits until the tag line is allocated or on its way
+        rd_pend_reg[a_id] <= !c_alloc_tag_only && (c_alloc_tstate != `L2TS_WAIT);
         data_err_reg[a_id] <= 1'b0;
         written_reg[a_id] <= 1'b0;
         installed_reg[a_id] <= 1'b0;

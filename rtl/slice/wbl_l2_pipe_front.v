@@ -349,7 +349,7 @@ module wbl_l2_pipe_front (
   assign tag_rd_set = s1_local[7:0];
   assign lookup_valid = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_PROBE);
   assign lookup_local = s1_local;
-  assign m_tcl_valid = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_INSTALL);
+  assign m_tcl_valid = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_INSTALL) || (s1_kind == `L2K_TALLOC);
   assign m_tcl_local = s1_local;
   assign m_tcl_tenant = s1_tenant;
 

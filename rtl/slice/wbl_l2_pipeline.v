@@ -210,6 +210,7 @@ module wbl_l2_pipeline (
   wire                                 mshr_alloc_target_valid;
   wire [                   `L2T_W-1:0] mshr_target;
   wire                                 mshr_park_valid;
+  wire                                 mshr_tag_try;
   wire                                 mshr_rearm_valid;
   wire [                          1:0] mshr_rearm_tag_state;
   wire                                 mshr_free_valid;
@@ -485,6 +486,7 @@ module wbl_l2_pipeline (
       .c_park_valid     (mshr_park_valid),
       .c_park_id        (query_id),
       .c_park_tgt       (mshr_target),
+      .c_tag_try        (mshr_tag_try),
       .c_rearm_valid    (mshr_rearm_valid),
       .c_rearm_id       (query_id),
       .c_rearm_tstate   (mshr_rearm_tag_state),
@@ -537,7 +539,7 @@ module wbl_l2_pipeline (
       .s_tcf_valid      (s_tag_fill_valid),
       .s_tcf_id         (s_tag_fill_id),
       .s_tcf_error      (s_tag_fill_error),
-      .s_tcl_wake_any   (|s_tag_lookup_wake),
+      .s_tcl_wake       (s_tag_lookup_wake),
       .tenant_busy      (tenant_busy),
       .tag_done_event   (tag_done_event)
   );
@@ -612,6 +614,7 @@ module wbl_l2_pipeline (
       .mshr_alloc_target_valid(mshr_alloc_target_valid),
       .mshr_target            (mshr_target),
       .mshr_park_valid        (mshr_park_valid),
+      .mshr_tag_try           (mshr_tag_try),
       .mshr_rearm_valid       (mshr_rearm_valid),
       .mshr_rearm_tag_state   (mshr_rearm_tag_state),
       .mshr_free_valid        (mshr_free_valid),
