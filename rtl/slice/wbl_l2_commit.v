@@ -95,7 +95,6 @@ module wbl_l2_commit (
     // broadcast to younger slots
     output wire                         broadcast_valid,
     output wire [`WBL_LOCAL_LINE_W-1:0] broadcast_local,
-    output wire                         broadcast_tag,
     output wire                         broadcast_alloc,
     output wire [        `L2M_ID_W-1:0] broadcast_alloc_id,
     output wire                         front_squash_valid,
@@ -106,7 +105,6 @@ module wbl_l2_commit (
     output wire [              7:0] tag_write_set,
     output wire [             15:0] tag_write_ways,
     output wire [       `L2E_W-1:0] tag_write_entry,
-    output wire [`WBL_TENANT_W-1:0] tag_write_tenant,
     output wire                     touch_valid,
     output wire [              7:0] touch_set,
     output wire [              3:0] touch_way,
@@ -195,10 +193,8 @@ module wbl_l2_commit (
   wire [7:0] set = local_line[7:0];
   wire [3:0] sect = s4_header[`L2H_SECT_LSB+:4];
   wire [2:0] op = s4_header[`L2H_OP_LSB+:3];
-  wire [2:0] entry_owner = s4_entry[`L2E_OWNER_LSB+:3];
   wire is_pick = (kind == `L2K_PICK);
   wire is_maint = (kind == `L2K_MAINT);
-  wire is_probe = (kind == `L2K_PROBE);
   wire is_drain = (kind == `L2K_INSTALL) || (kind == `L2K_ANSWER) || (kind == `L2K_TALLOC);
 
   // element of an atomic pick, from its byte enables
@@ -499,14 +495,11 @@ module wbl_l2_commit (
 
   assign broadcast_valid = tag_write_valid || mshr_alloc_valid;
   assign broadcast_local = local_line;
-  assign broadcast_tag = tag_write_valid;
   assign broadcast_alloc = mshr_alloc_valid;
   assign broadcast_alloc_id = alloc_id;
   assign front_squash_valid = squash;
   assign front_squash_tenant = tenant;
   assign tag_write_set = set;
-  assign tag_write_tenant = ((kind == `L2K_PICK) || (kind == `L2K_WALK) || is_maint) ? tenant :
-                            (is_probe ? entry_owner : query_tenant);
   assign m_maint_result_valid = is_maint;
   assign touch_set = set;
 

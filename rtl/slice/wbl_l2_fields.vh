@@ -19,7 +19,6 @@
 `define L2K_PICK          4'd1
 `define L2K_INSTALL       4'd2
 `define L2K_ANSWER        4'd3
-`define L2K_TWRITE        4'd4
 `define L2K_BUBBLE        4'd5
 `define L2K_WALK          4'd6
 `define L2K_MAINT         4'd7

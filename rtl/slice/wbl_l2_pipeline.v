@@ -163,10 +163,10 @@ module wbl_l2_pipeline (
   wire                                 tag_rd_en;
   wire [                          7:0] tag_rd_set;
   wire [      `WBL_WAYS_L2*`L2E_W-1:0] tag_rd_entries;
-  wire [                          1:0] tag_wr_en;
-  wire [                         13:0] tag_wr_index;
-  wire [                         31:0] tag_wr_way;
-  wire [                 2*`L2E_W-1:0] tag_wr_entry;
+  wire                                 tag_wr_en;
+  wire [                          7:0] tag_wr_set;
+  wire [                         15:0] tag_wr_ways;
+  wire [                   `L2E_W-1:0] tag_wr_entry;
   wire [                          7:0] plru_set;
   wire [                         14:0] plru_bits;
   wire                                 touch_valid;
@@ -241,7 +241,6 @@ module wbl_l2_pipeline (
   // commit broadcast and tag writes
   wire                                 broadcast_valid;
   wire [             LOCAL_LINE_W-1:0] broadcast_local;
-  wire                                 broadcast_tag;
   wire                                 broadcast_alloc;
   wire [                MSHR_ID_W-1:0] broadcast_alloc_id;
   wire                                 front_squash_valid;
@@ -250,7 +249,6 @@ module wbl_l2_pipeline (
   wire [                          7:0] tag_write_set;
   wire [                         15:0] tag_write_ways;
   wire [                   `L2E_W-1:0] tag_write_entry;
-  wire [                          2:0] tag_write_tenant;
 
   // slot at commit
   wire [                   `L2H_W-1:0] s4_header;
@@ -326,8 +324,8 @@ module wbl_l2_pipeline (
       .rd_set     (tag_rd_set),
       .rd_entries (tag_rd_entries),
       .wr_en      (tag_wr_en),
-      .wr_index   (tag_wr_index),
-      .wr_way     (tag_wr_way),
+      .wr_set     (tag_wr_set),
+      .wr_ways    (tag_wr_ways),
       .wr_entry   (tag_wr_entry),
       .plru_set   (plru_set),
       .plru_bits  (plru_bits),
@@ -381,7 +379,6 @@ module wbl_l2_pipeline (
       .p_take         (probe_slot_take),
       .b_valid        (broadcast_valid),
       .b_local        (broadcast_local),
-      .b_tag          (broadcast_tag),
       .b_alloc        (broadcast_alloc),
       .b_alloc_id     (broadcast_alloc_id),
       .b_free         (free_now),
@@ -394,13 +391,12 @@ module wbl_l2_pipeline (
       .tw_set         (tag_write_set),
       .tw_ways        (tag_write_ways),
       .tw_entry       (tag_write_entry),
-      .tw_tenant      (tag_write_tenant),
       .tag_rd_en      (tag_rd_en),
       .tag_rd_set     (tag_rd_set),
       .tag_rd_entries (tag_rd_entries),
       .tag_wr_en      (tag_wr_en),
-      .tag_wr_index   (tag_wr_index),
-      .tag_wr_way     (tag_wr_way),
+      .tag_wr_set     (tag_wr_set),
+      .tag_wr_ways    (tag_wr_ways),
       .tag_wr_entry   (tag_wr_entry),
       .plru_set       (plru_set),
       .plru_bits      (plru_bits),
@@ -628,7 +624,6 @@ module wbl_l2_pipeline (
       .mshr_entry             (mshr_entry),
       .broadcast_valid        (broadcast_valid),
       .broadcast_local        (broadcast_local),
-      .broadcast_tag          (broadcast_tag),
       .broadcast_alloc        (broadcast_alloc),
       .broadcast_alloc_id     (broadcast_alloc_id),
       .front_squash_valid     (front_squash_valid),
@@ -637,7 +632,6 @@ module wbl_l2_pipeline (
       .tag_write_set          (tag_write_set),
       .tag_write_ways         (tag_write_ways),
       .tag_write_entry        (tag_write_entry),
-      .tag_write_tenant       (tag_write_tenant),
       .touch_valid            (touch_valid),
       .touch_set              (touch_set),
       .touch_way              (touch_way),
