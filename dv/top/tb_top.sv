@@ -450,5 +450,6 @@ module tb_top;
   `include "tb_top_perf_tests.svh"
   `include "tb_top_review_tests.svh"
   `include "tb_top_memside_tests.svh"
+  `include "tb_top_admit_tests.svh"
 
 endmodule

@@ -1307,6 +1307,7 @@
         scope_test(test_name, found);
         if (!found) perf_test(test_name, found);
         if (!found) memside_test(test_name, found);
+        if (!found) admit_test(test_name, found);
         if (!found) amo_test(test_name, found);
         if (!found) review_test(test_name, found);
         if (!found && probe_test_known(test_name)) begin

@@ -98,32 +98,33 @@ module wbl_tag_cache (
   reg [`WBL_TENANT_W-1:0] owner_reg[0:LINES-1];
   reg [ID_W-1:0] mshr_reg[0:LINES-1];
 
-  // way choice for an allocation: invalid first, then not recently used, never pending
+  // way choice for an allocation, never pending: invalid, then clean and not recently used, then
+  // clean, then dirty and not recently used, then any
   function [WAY_W:0] victim_of;
     input [WAYS-1:0] valid_ways;
     input [WAYS-1:0] pending_ways;
     input [WAYS-1:0] used_ways;
+    input [WAYS-1:0] dirty_ways;
     integer k;
+    integer pass;
     reg found;
+    reg [WAYS-1:0] allowed;
     begin
       victim_of = {1'b0, {WAY_W{1'b0}}};
       found = 1'b0;
-      for (k = 0; k < WAYS; k = k + 1) begin
-        if (!found && !pending_ways[k] && !valid_ways[k]) begin
-          victim_of = {1'b1, k[WAY_W-1:0]};
-          found = 1'b1;
-        end
-      end
-      for (k = 0; k < WAYS; k = k + 1) begin
-        if (!found && !pending_ways[k] && !used_ways[k]) begin
-          victim_of = {1'b1, k[WAY_W-1:0]};
-          found = 1'b1;
-        end
-      end
-      for (k = 0; k < WAYS; k = k + 1) begin
-        if (!found && !pending_ways[k]) begin
-          victim_of = {1'b1, k[WAY_W-1:0]};
-          found = 1'b1;
+      for (pass = 0; pass < 5; pass = pass + 1) begin
+        case (pass)
+          0: allowed = ~pending_ways & ~valid_ways;
+          1: allowed = ~pending_ways & ~dirty_ways & ~used_ways;
+          2: allowed = ~pending_ways & ~dirty_ways;
+          3: allowed = ~pending_ways & ~used_ways;
+          default: allowed = ~pending_ways;
+        endcase
+        for (k = 0; k < WAYS; k = k + 1) begin
+          if (!found && allowed[k]) begin
+            victim_of = {1'b1, k[WAY_W-1:0]};
+            found = 1'b1;
+          end
         end
       end
     end
@@ -136,6 +137,10 @@ module wbl_tag_cache (
   wire                          clean_hold;
   wire                          clean_push;
   wire [           INDEX_W-1:0] clean_index;
+  wire [           INDEX_W-1:0] flush_index;
+  wire                          flush_want;
+  wire                          scrub_want;
+  wire [           INDEX_W-1:0] scrub_index;
   wire                          op_push;
   wire [                   1:0] op_kind;
   wire [           INDEX_W-1:0] op_push_index;
@@ -289,6 +294,7 @@ module wbl_tag_cache (
   reg  [   WAYS-1:0] a_valid;
   reg  [   WAYS-1:0] a_pending;
   reg  [   WAYS-1:0] a_used;
+  reg  [   WAYS-1:0] a_dirty;
   reg  [   WAYS-1:0] a_present;
   reg  [   WAYS-1:0] a_waiting;
   reg  [   WAYS-1:0] a_protect;
@@ -318,6 +324,7 @@ module wbl_tag_cache (
       a_valid[i] = valid_reg[{a_set, i[WAY_W-1:0]}];
       a_pending[i] = pending_reg[{a_set, i[WAY_W-1:0]}];
       a_used[i] = used_reg[{a_set, i[WAY_W-1:0]}];
+      a_dirty[i] = valid_reg[{a_set, i[WAY_W-1:0]}] && dirty_reg[{a_set, i[WAY_W-1:0]}];
       a_present[i] = a_valid[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
       a_waiting[i] = a_pending[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
       a_protect[i] = (s_tcl_valid && l_hit && (l_set == a_set) && (l_way == i[WAY_W-1:0]))
@@ -327,8 +334,8 @@ module wbl_tag_cache (
   end
 
   // lines hit by requests still ahead of their commit are kept, because a tag store may follow
-  assign a_victim_free  = victim_of(a_valid, a_pending | a_protect, a_used);
-  assign a_victim_any   = victim_of(a_valid, a_pending, a_used);
+  assign a_victim_free  = victim_of(a_valid, a_pending | a_protect, a_used, a_dirty);
+  assign a_victim_any   = victim_of(a_valid, a_pending, a_used, a_dirty);
   assign a_victim       = a_victim_free[WAY_W] ? a_victim_free : a_victim_any;
   assign a_index        = {a_set, a_victim[WAY_W-1:0]};
   assign tcf_imm        = s_tca_valid && ((|a_present) || (!(|a_waiting) && !a_victim[WAY_W]));
@@ -502,10 +509,12 @@ module wbl_tag_cache (
   // flush clean of dirty lines. A clean op goes in only with room for the ops of every lookup
   // accepted before it, and the lookup in s1 is refused in that cycle.
   wire             clean_want;
+  wire [TLN_W-1:0] flush_tln;
   wire             clean_room;
   wire [TLN_W-1:0] clean_tln;
   wire [      4:0] clean_load;
 
+  assign flush_tln = wbl_tag_number(atag_reg[flush_index], flush_index[INDEX_W-1:WAY_W]);
   assign clean_tln = wbl_tag_number(atag_reg[clean_index], clean_index[INDEX_W-1:WAY_W]);
   assign clean_load = {1'b0, op_count} + {4'd0, s2_valid_reg && !s2_refused_reg}
       + {4'd0, s3_valid_reg && !s3_refused_reg};
@@ -521,14 +530,33 @@ module wbl_tag_cache (
       .s_first (s_clean_first),
       .s_last  (s_clean_last),
       .m_done  (m_clean_done),
-      .m_index (clean_index),
-      .s_dirty (valid_reg[clean_index] && dirty_reg[clean_index]),
-      .s_number(clean_tln),
-      .m_want  (clean_want),
-      .s_take  (clean_push),
+      .m_index (flush_index),
+      .s_dirty (valid_reg[flush_index] && dirty_reg[flush_index]),
+      .s_number(flush_tln),
+      .m_want  (flush_want),
+      .s_take  (clean_push && flush_want),
       .s_count (op_count),
       .s_pop   (op_pop)
   );
+
+  // A set low on clean ways has a dirty way written back ahead of need, so an allocation there
+  // finds a clean victim and its fetch waits for no write-back. A flush comes first.
+  wbl_tag_scrub #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_scrub (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_valid  (valid_reg),
+      .s_pending(pending_reg),
+      .s_dirty  (dirty_reg),
+      .m_want   (scrub_want),
+      .m_index  (scrub_index),
+      .s_take   (clean_push && !flush_want)
+  );
+
+  assign clean_want  = flush_want || scrub_want;
+  assign clean_index = flush_want ? flush_index : scrub_index;
 
   // tag stores and write-backs
   wire [TLN_W-1:0] op_tln;
