@@ -366,17 +366,26 @@ after 127 cycles in which the queue has room and no claiming tenant is accepted,
 tenant that stops looking up cannot block the others.
 
 ``m_tcl_wake[t]`` is pulsed for tenant *t* in the S4 cycle of each of its refused
-lookups, and for all tenants with every ``m_tcf_valid``. A channel that sleeps
-after a refusal or a low ``m_tcl_alloc_ok`` therefore always wakes.
+lookups, and for all tenants with every ``m_tcf_valid``. A channel that sleeps, or an
+MSHR that waits for its tag line, after a refusal or a low ``m_tcl_alloc_ok``
+therefore always tries again.
 
 Allocation and fetch
 ~~~~~~~~~~~~~~~~~~~~
 
-``s_tca`` in S4 allocates the tag line for MSHR ``s_tca_id``. The victim is an invalid
-way, then a way not recently used, then any way, never a pending way. Ways hit by the
+``s_tca`` in S4 allocates the tag line for MSHR ``s_tca_id``. The victim is never a
+pending way. In order of preference it is an invalid way, a clean way not recently
+used, a clean way, a dirty way not recently used, then any way. Ways hit by the
 lookups now in S1, S2 and S3 are avoided while another way exists, because their
 requests may still send a tag store. The line becomes pending and waits for its
 fetch. A dirty victim is queued for write-back.
+
+A set is kept supplied with clean ways. ``wbl_tag_scrub`` visits one set per cycle,
+and when fewer than two of the set's ways are clean and not pending it queues a clean
+op for one of its dirty ways, exactly as a flush does (see below). The way is marked
+clean when the op is queued and stays present. An allocation in the set then finds a
+clean victim whose fetch waits for no write-back, even while other tenants keep
+dirtying the set with tag stores. A flush clean op is queued ahead of a scrub.
 
 A pending way is not fetched while the op queue holds a write-back of its old line
 (a victim, a redirected tag store or a clean op, all of which read the old copy from
