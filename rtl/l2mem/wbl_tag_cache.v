@@ -99,7 +99,7 @@ module wbl_tag_cache (
   reg [ID_W-1:0] mshr_reg[0:LINES-1];
 
   // way choice for an allocation, never pending: invalid, then clean and not recently used, then
-  // clean, then dirty and not recently used, then any
+  // not recently used, then clean, then any
   function [WAY_W:0] victim_of;
     input [WAYS-1:0] valid_ways;
     input [WAYS-1:0] pending_ways;
@@ -116,8 +116,8 @@ module wbl_tag_cache (
         case (pass)
           0: allowed = ~pending_ways & ~valid_ways;
           1: allowed = ~pending_ways & ~dirty_ways & ~used_ways;
-          2: allowed = ~pending_ways & ~dirty_ways;
-          3: allowed = ~pending_ways & ~used_ways;
+          2: allowed = ~pending_ways & ~used_ways;
+          3: allowed = ~pending_ways & ~dirty_ways;
           default: allowed = ~pending_ways;
         endcase
         for (k = 0; k < WAYS; k = k + 1) begin
