@@ -350,10 +350,12 @@ Tag-line allocation
 An MSHR whose tag line was refused at its allocation is marked waiting. It issues no
 line read, so no fill ever waits in the fill buffer for a tag line that is not being
 fetched. A waiting MSHR becomes ready to try again on any tag-line completion
-(``m_tcf_valid``), on a refused lookup of its tenant (``m_tcl_wake``), or when such an
-event falls between the lookup and the commit that made it wait. A ready MSHR is
-offered as a tag-line allocation slot, after installs and before answers, and the slot
-is charged to the MSHR's tenant.
+(``m_tcf_valid``), and when its own lookup was refused (``m_tcl_wake`` in the cycle of
+its commit) or a completion fell between that lookup and the commit. A refusal wakes
+only the MSHR it was made for, because waking every waiting MSHR of the tenant let
+their allocation slots refuse one another without end. A ready MSHR is offered as a
+tag-line allocation slot after installs and answers, and the slot is charged to the
+MSHR's tenant.
 
 The slot looks up the tag cache like a pick and changes state only at commit, so the
 tag cache sees it in pipeline order with every other lookup.

@@ -375,9 +375,9 @@ module wbl_l2_mshr (
     end
   end
 
-  // installs, then tag-line allocations of waiting entries, then answers
+  // installs, then answers, then tag-line allocations of waiting entries
   wire               d_is_inst = |inst_live;
-  wire               d_is_talloc = !d_is_inst && (|talloc_live);
+  wire               d_is_talloc = !d_is_inst && !(|ans_live) && (|talloc_live);
   wire    [ IDW-1:0] d_sel = d_is_inst ? inst_enc : (d_is_talloc ? talloc_enc : ans_enc);
   wire    [     2:0] d_head_tenant = head_tenant[d_sel];
   reg                d_fb_owner;
@@ -561,10 +561,11 @@ module wbl_l2_mshr (
         end
       end
 
-      // a waiting entry tries its tag-line allocation again after a completion or a refusal of its
-      // tenant, because either can leave room in the set
+      // Waiting entries try their tag-line allocation again after any completion, which can leave
+      // room in a set. A refused lookup retries only the entry it was made for, because waking
+      // every entry of the tenant let refusals among its own allocation slots feed each other.
       for (i = 0; i < N; i = i + 1) begin
-        if (valid_reg[i] && tag_wait_reg[i] && (s_tcf_valid || s_tcl_wake[tenant_reg[i]])) begin
+        if (valid_reg[i] && tag_wait_reg[i] && s_tcf_valid) begin
           tag_try_reg[i] <= 1'b1;
         end
       end
