@@ -504,7 +504,9 @@ Checker                   Properties
                           request, and a write-back offer is held until taken.
 ``wbl_tag_cache_chk``     A tag store targets a present or just-evicted line. An
                           allocation always finds a way. Fills arrive only for
-                          pending lines. The data RAM sees one access per cycle.
+                          pending lines. The data RAM sees one access per cycle. A
+                          dirty victim is taken only when no invalid way and no
+                          clean way that is not recently used is free.
 ``wbl_tag_joins_chk``     The join table never overflows.
 ========================  ============================================================
 

@@ -18,7 +18,12 @@ module wbl_tag_cache_chk (
     input wire         op_port,
     input wire         fill_write,
     input wire         tcf_imm,
-    input wire         a_alloc
+    input wire         a_alloc,
+    input wire [  7:0] a_valid,
+    input wire [  7:0] a_pending,
+    input wire [  7:0] a_protect,
+    input wire [  7:0] a_used,
+    input wire [  7:0] a_dirty
 );
 
   // a tag store only goes to a present tag line
@@ -56,6 +61,14 @@ module wbl_tag_cache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({lookup_read, op_port, fill_write}))
   else $error("two tag ram accesses in one cycle");
 
+  // a dirty way is taken only when no invalid way and no clean way that is not recently used is
+  // free, so a fetch waits behind a write-back only when the set offers nothing clean
+  wire [7:0] free_ways = ~a_pending & ~a_protect;
+  a_clean_victim_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_dirty_victim |-> ((free_ways & ~a_valid) == 8'd0) && ((free_ways & ~a_dirty & ~a_used) == 8'd0))
+  else $error("dirty tag-line victim taken beside a free clean way");
+
   c_join :
   cover property (@(posedge clk) disable iff (!rst_n) a_join);
   c_imm :
@@ -87,5 +100,10 @@ bind wbl_tag_cache wbl_tag_cache_chk u_wbl_tag_cache_chk (
     .op_port       (op_port),
     .fill_write    (fill_write),
     .tcf_imm       (tcf_imm),
-    .a_alloc       (a_alloc)
+    .a_alloc       (a_alloc),
+    .a_valid       (a_valid),
+    .a_pending     (a_pending),
+    .a_protect     (a_protect),
+    .a_used        (a_used),
+    .a_dirty       (a_dirty)
 );
