@@ -29,7 +29,8 @@ Target               Action
 ``synth-abstract``   Abstract LEF view of ``DESIGN`` (see `Whole design`_)
 ``whole``            Every block of ``wbl_top``, then the top over their
                      abstracts, then the table of the whole design
-``pnr``              The stock flow through detailed route (``route`` target)
+``pnr``              The stock flow through detailed route and the final
+                     report (``finish`` target), see `Layout`_
 ``clean-design``     Removes the build folders of ``DESIGN``
 ===================  ===========================================================
 
@@ -149,7 +150,8 @@ The first run of ``wbl_top`` failed when the flow loaded its netlist, because
 Yosys writes the black-box instances with their parameters and the Verilog
 reader of OpenROAD refuses them (STA-0171), so ``syn/strip_params.py`` removes
 those parameter lists. ``wbl_xbar_rsp`` had +10 ps on an earlier
-main and now fails by 198.2 ps. Its path was not examined.
+main and now fails by 198.2 ps. Its path is described in
+`Registered offer and response match`_.
 
 After the write-back space flag, the MSHR head and the AXI manager changes,
 ``make -C syn synth DESIGN=wbl_slice NUM_CORES=2`` on a copy of main gave 603,386
@@ -192,8 +194,14 @@ Setting                     Value and reason
 ``BC_LIB_FILES``            Platform BC cells and ``ADDITIONAL_LIBS``
 ``MACRO_PLACE_HALO``        ``2 2``
 ``GDS_ALLOW_EMPTY``         ``fake.*``
-``CORE_UTILIZATION``        40 percent, overridable on the command line
+``CORE_UTILIZATION``        40 percent, overridable on the command line. A
+                            unit whose pins do not fit around a core of that
+                            size has its own value in ``WBL_UTILIZATION_<unit>``
+                            (10 percent for ``wbl_probe_router``)
 ``PRE_CTS_TCL``             ``syn/pre_cts.tcl`` (see `Reset`_)
+``POST_FINAL_REPORT_TCL``   ``syn/signoff.tcl``, which writes the routed nets
+                            and the worst setup and hold slack of each corner
+                            after extraction (see `Layout`_)
 ==========================  =====================================================
 
 The macro views are used where they lie in ``$FLOW_HOME/platforms/asap7``. The
@@ -232,27 +240,223 @@ Constraints
 -----------
 
 ``syn/constraints.sdc`` serves every unit, because every unit has ``clk`` and
-``rst_n`` and times its ports in the same way.
+``rst_n`` and times its ports in the same way. Only the maximum port delays
+differ between units, and they are listed by module name in the file.
 
-======================  ============================================  ==============
-Constraint              Value                                         Ports
-======================  ============================================  ==============
-Clock ``clk``           1739 ps (575 MHz)                             ``clk``
-Input delay max / min   522 ps (30 percent of the period) / 20 ps     all but ``clk``
-Output delay max / min  522 ps / 20 ps                                all outputs
-Driving cell            ``BUFx2_ASAP7_75t_R``                         all but ``clk``
-Load                    2 fF                                          all outputs
-False path              from ``rst_n``, until CTS                     ``rst_n``
-======================  ============================================  ==============
+======================  ==============================================  ==================
+Constraint              Value                                           Ports
+======================  ==============================================  ==================
+Clock ``clk``           1739 ps (575 MHz)                               ``clk``
+Input delay, max        522 ps (30 percent), or 1217 ps (70 percent)    all but ``clk``
+                        on a registered end
+Input delay, min        20 ps                                           all but ``clk``
+Output delay, max       522 ps, or 1217 ps on a registered end          all outputs
+Output delay, min       -20 ps                                          all outputs
+Delay reference         clock pin of the unit's first register          all but ``clk``
+                        (by name), macros excepted
+Driving cell            ``BUFx2_ASAP7_75t_R``                           all but ``clk``
+Load                    2 fF                                            all outputs
+False path              from ``rst_n``, until CTS                       ``rst_n``
+======================  ==============================================  ==================
 
-Each port of a unit faces another unit, so a path between two units is given
-70 percent of the period on each side, with 30 percent left for the
-neighbour's logic and the wire between them. A port path that fails here is a
-real budget failure only if the neighbour spends its own 30 percent, and an
-``in2out`` path (combinational from an input to an output) is given only 40
-percent of the period. The minimum delay of 20 ps stands for a neighbour flop
-on the same clock edge. It is measured from the clock source, so after CTS it
-falls short by the insertion delay of the clock tree (see `Results`_).
+Insertion delay
+~~~~~~~~~~~~~~~
+
+Every port delay is given with ``-reference_pin`` at the clock pin of a
+register inside the unit, so it is counted from the edge as that register sees
+it. Before CTS the clock is ideal and the reference adds nothing. After CTS
+the propagated insertion delay of that pin is added to every port delay, in
+each corner with that corner's own value, so an input launched by a
+neighbouring register arrives with the neighbour's insertion delay, as it
+will in the assembled design, and an output is required by the time the
+neighbour's delayed clock edge captures it. The minimum delays are then a
+real hold budget: a sending register holds its output for at least its
+clock-to-output delay (33 ps for ``DFFHQNx1`` at BC), so every output must stay
+stable for 20 ps after its own unit's delayed edge, and every input may change
+20 ps after it. The two minimum delays of a boundary add up to zero.
+
+The first layout attempt, with a 20 ps minimum input delay counted from the
+clock source, stopped in CTS with 2,379 input paths failing hold by up to
+331 ps at BC, because the capturing registers saw the insertion delay of the
+new tree and the ports did not.
+
+The reference is a single register, so a unit's ports see its insertion delay
+and not the skew between its registers. This assumes that the top-level clock
+tree gives the leaves of neighbouring blocks the same insertion delay to
+within the 20 ps hold budget.
+
+Port budgets
+~~~~~~~~~~~~
+
+The two ends of a path between blocks share one period, so the output delay
+of the sending block and the input delay of the receiving block add up to
+1739 ps. The end that is registered (its port is driven by a register, or is
+captured by one, through at most a few gates) keeps 30 percent of the period
+and leaves 70 percent to the other end. Where both ends are registered, the
+sending block keeps 30 percent. A port that is not listed in the SDC keeps
+70 percent on its own side, because it faces a registered end.
+
+The boundaries between the blocks of ``wbl_top`` are as follows. The last two
+columns give the share that each end keeps of the period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 22 14 9 9
+
+   * - Signals
+     - Sending end
+     - Receiving end
+     - Registered
+     - Sender
+     - Receiver
+   * - ``m_xreq_valid``, ``m_xreq_flit``, L1 to request crossbar
+     - Output registers of ``wbl_l1_out``
+     - Input FIFO write of ``wbl_xbar_req_input``
+     - both
+     - 30
+     - 70
+   * - ``s_flit_ready``, request crossbar to L1 (``m_xreq_ready``)
+     - ``active_reg`` and ``valid_reg`` of the input FIFO and the registered
+       pops of the outputs
+     - Load enable of the 651-bit flit register in ``wbl_l1_out``
+     - sender
+     - 30
+     - 70
+   * - ``m_flit_valid``, ``m_flit``, request crossbar to slice
+     - ``flit_reg`` of ``wbl_xbar_req_output``
+     - Arrival register of ``wbl_slice_ingress``
+     - both
+     - 30
+     - 70
+   * - ``m_req_credit_*``, slice to request crossbar
+     - Credit registers of ``wbl_slice_ingress``
+     - Credit counters of ``wbl_xbar_req_output``
+     - sender
+     - 30
+     - 70
+   * - ``m_egress_nonempty``, slice to response crossbar
+     - Queue count compare of ``wbl_slice_egress``
+     - Grant arbitration of ``wbl_xbar_rsp``
+     - neither
+     - 30
+     - 70
+   * - ``m_egress_grant_valid``, ``m_egress_grant_dst``, response crossbar
+       to slice
+     - Grant arbitration of ``wbl_xbar_rsp``
+     - Queue head update of ``wbl_slice_egress``
+     - neither
+     - 70
+     - 30
+   * - ``m_egress_flit_valid``, ``m_egress_flit``, slice to response crossbar
+     - Read data of the egress buffer RAM
+     - ``in_flit_reg`` of ``wbl_xbar_rsp``
+     - receiver
+     - 70
+     - 30
+   * - ``m_flit_valid``, ``m_flit``, response crossbar to L1
+     - ``out_flit_reg`` of ``wbl_xbar_rsp``
+     - Fill, scope and response logic of the L1
+     - sender
+     - 30
+     - 70
+   * - ``cfg_*``, ``cfg_tenant_hold``, control to L1, slice and request
+       crossbar
+     - Configuration registers and ``busy_reg`` of ``wbl_ctrl``
+     - Weight registers of ``wbl_drr_arb``, logic elsewhere
+     - sender
+     - 30
+     - 70
+   * - ``m_maint_*``, ``cfg_maint_weight``, control to slice
+     - Registers of ``wbl_maint_regs``
+     - ``wbl_slice_maint`` and ``wbl_slice_ingress``
+     - sender
+     - 30
+     - 70
+   * - ``tenant_idle``, L1 and slice to control
+     - Compare of the tenant and outstanding counts
+     - Idle registers of ``wbl_tenant_apply``
+     - receiver
+     - 70
+     - 30
+   * - ``hit_event``, ``miss_event``, slice to control
+     - Commit decision of ``wbl_l2_commit``
+     - Event registers of ``wbl_tenant_counters``
+     - receiver
+     - 70
+     - 30
+   * - ``m_maint_done``, slice to control
+     - ``done_reg`` of ``wbl_slice_maint``
+     - ``slice_done_reg`` of ``wbl_maint_regs``
+     - both
+     - 30
+     - 70
+   * - ``m_error_valid``, ``m_error_addr``, slice to control
+     - Error registers of ``wbl_wbb_track``
+     - Error pick of ``wbl_tenant_mgr``
+     - sender
+     - 30
+     - 70
+   * - ``m_fault_valid``, ``m_fault_rec``, L1 to control
+     - Fault record register of ``wbl_l1_rsp``
+     - Round-robin arbiter of ``wbl_fault_unit``
+     - sender
+     - 30
+     - 70
+   * - ``s_fault_ready``, control to L1 (``m_fault_ready``)
+     - Arbiter grant of ``wbl_fault_unit``
+     - Clear of ``m_fault_valid`` in ``wbl_l1_rsp``
+     - receiver
+     - 70
+     - 30
+   * - ``m_slice_*``, probe router to slice
+     - Placement registers of ``wbl_probe_router``
+     - Probe accept of ``wbl_slice_probe``
+     - sender
+     - 30
+     - 70
+   * - ``s_probe_ready``, slice to probe router (``s_slice_ready``)
+     - Or of the idle probe slots of ``wbl_slice_probe``
+     - Placement logic of ``wbl_probe_router``
+     - sender
+     - 30
+     - 70
+   * - ``m_probe_done_*``, slice to probe router (``s_done_*``)
+     - ``out_valid_reg`` and the slot select of ``wbl_slice_probe``
+     - Response arbitration of ``wbl_probe_router``
+     - sender
+     - 30
+     - 70
+   * - ``m_done_ready``, probe router to slice
+     - Response arbitration of ``wbl_probe_router``
+     - ``out_take`` of ``wbl_slice_probe``
+     - receiver
+     - 70
+     - 30
+
+Three paths run through a block from an input to an output, and their budget
+is what the two ends leave: the egress request and grant through
+``wbl_xbar_rsp``, the fault request and ready through ``wbl_fault_unit``, and
+the probe completion and its ready through ``wbl_probe_router``. Each end in
+the neighbouring block keeps 30 percent, so the block in the middle gets 40
+percent of the period (696 ps) from input to output. The egress loop has logic
+at both of its slice ends (a count compare and a head update), which are held
+to 30 percent each so that the arbitration keeps the 40 percent it had before.
+
+The ports of ``wbl_top`` itself (the SM ports of the L1s, the AXI ports of the
+slices, the APB and interrupt ports of the control block and the probe ports)
+follow the same rule, with the environment taken as a registered end. Their
+registered outputs (the APB read data and ready, the interrupts and the probe
+response) keep 30 percent.
+
+Inside a block, the ports of a unit face sibling units. The SDC lists the
+registered ports of the units that have been laid out (``wbl_slice_ingress``
+and ``wbl_xbar_req_output``), and their other ports keep 70 percent, which
+assumes a registered sibling. The sibling ends inside the blocks have not been
+traced.
+
+Before these budgets, every port had 30 percent on both sides, so the two ends
+of a boundary added up to 140 percent of the period. No port now has a
+smaller external delay than that 522 ps, so no unit's budget was relaxed.
 
 Reset
 ~~~~~
@@ -264,6 +468,144 @@ every path from ``rst_n`` false. At the start of CTS, ``syn/pre_cts.tcl`` remove
 the exception, and from then on ``rst_n`` is timed like any other input with
 the port budget above.
 
+Layout
+------
+
+Units are placed and routed one at a time by ``make -C syn pnr
+DESIGN=<unit>``, which runs the stock flow from synthesis to its final report
+(``finish``), with the configuration and constraints above. The blocks over
+40,000 cells (``wbl_slice``, ``wbl_l1``, ``wbl_xbar_req`` and ``wbl_xbar_rsp``)
+are not laid out whole. About 30,000 cells route in an hour on two cores, and
+60,000 need about 18 GB, so their units are laid out instead, starting with the
+units that meet timing in synthesis.
+
+A unit signs off when every signal net is routed, the detailed router reports
+no DRC violation, and the worst setup and hold slack after extraction are not
+negative at WC and at BC. ``syn/signoff.tcl`` runs at the end of the final
+report, after the parasitics of the routed design have been extracted with the
+platform's RC rules, and writes ``wbl_signoff.txt`` to the reports folder: the
+signal nets with two or more pins, how many of them have wires, and the worst
+setup and hold slack of each corner. ``syn/pnr_table.py`` collects those
+figures, the cell and macro counts of the final report and the DRC count of
+the detailed router (``5_2_route.json``) into the table below. It fails when a
+report or one of its figures is missing.
+
+.. code-block:: sh
+
+   make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2
+   python3 syn/pnr_table.py wbl_probe_router wbl_l1_rsp
+
+Routed units
+~~~~~~~~~~~~
+
+All runs used ``NUM_CORES=2`` at 575 MHz on a shared machine. The slack is in
+picoseconds, and a negative value fails.
+
+The table is written by ``python3 syn/pnr_table.py wbl_probe_router`` from the
+reports of ``make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2``, run on a
+copy of main with the constraints of `Insertion delay`_ and the 10 percent
+utilization of that unit. The run took 21 minutes, 12 of them in detailed
+routing. Its routed netlist (``6_final.v``) leaves reset from unknown state with
+every control output known (``make gates DESIGN=wbl_probe_router
+NETLIST=build/syn/results/asap7/wbl_probe_router/base/6_final.v``). No top-level
+test has been run on it.
+
+.. pnr table start
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 6 12 5 8 8 8 8 30
+
+   * - Unit
+     - Cells
+     - Macros
+     - Nets / routed
+     - DRC
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Measured by
+   * - ``wbl_probe_router``
+     - 2,378
+     - 0
+     - 2,044 / 2,044
+     - 0
+     - 244.2
+     - 55.2
+     - 447.3
+     - 35.4
+     - ``make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2``
+
+.. pnr table end
+
+The machine was shared with seven other jobs and a long synthesis, with a load
+average between 27 and 58 on eight cores and at times no free memory, so every
+step ran several times slower than the sizes above suggest.
+
+* ``wbl_probe_router`` (433 cells after synthesis) was first run at 40 percent
+  utilization (``make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2
+  CORE_UTILIZATION=40``). CTS inserted no hold buffer. Its skew report gave
+  clock latencies of 125 to 143 ps and 16.8 ps of skew. The worst slack over
+  both corners was +245.3 ps for setup and +32.2 ps for hold after CTS, and
+  +223.9 ps and +32.9 ps after global routing (``4_1_cts.json`` and
+  ``5_1_grt.json`` of the flow's logs, with estimated parasitics). The 474
+  pins crowd the edges of a 25 um core, and the detailed router's first pass
+  took 32 minutes and left 564 violations. The run was stopped in the second
+  pass after two hours. The unit now has its own utilization of 10 percent
+  (see `Configuration`_). That run (``FLOW_VARIANT=util10``) was stopped in
+  detailed placement at the deadline.
+* ``wbl_slice_ingress`` (27,687 instances in placement, six macros) was
+  stopped in timing-driven global placement after 78 minutes, to leave the
+  cores to the probe router. CTS was not reached, so the hold budget of
+  `Insertion delay`_ has not been tried on the unit that failed before.
+* ``wbl_xbar_req_output``, ``wbl_ctrl`` and the L1 units were not started.
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make gates DESIGN=<unit>`` simulates a unit's netlist in Icarus Verilog with
+the platform's RVT cell models and the simulation models of the RAM macros.
+``dv/gates/reset_tb.py`` writes a testbench from the netlist's port list. It
+starts every register at an unknown value, holds ``rst_n`` low for 64 cycles
+with every input at zero, and then checks for 32 cycles that every control
+output (valid, ready, grant, credit, done, idle, event and interrupt ports) is
+known. The netlist is the synthesized one (``1_2_yosys.v``) unless ``NETLIST``
+names another, for example the routed ``6_final.v``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 12 50
+
+   * - Unit
+     - Netlist
+     - Result
+     - Measured by
+   * - ``wbl_probe_router``
+     - synthesized
+     - 4 outputs known
+     - ``make gates DESIGN=wbl_probe_router``
+   * - ``wbl_slice_ingress``
+     - synthesized
+     - 5 outputs known
+     - ``make gates DESIGN=wbl_slice_ingress``
+
+The check was also run once on a copy of the probe router's testbench that
+never asserts ``rst_n``, and it failed with ``m_slice_valid`` unknown in every
+cycle.
+
+``make gates-unit DESIGN=wbl_slice_ingress`` runs ``dv/gates/unit_test.py``,
+which builds the unit's own testbench (``tb_xbar``) with Verilator and the
+unit's synthesized netlist in place of its RTL, without the checker bound to
+the unit, and runs its test list. The deficit floor of
+``ingress_drr_charge`` reads a register inside the ingress, which the flat
+netlist does not have, so that probe is taken out of a copy of the test file
+and the test is expected to fail on it. The first build was stopped after 45
+minutes in Verilator's front end, on a machine whose load average was over
+40, and no test has run on a netlist. ``wbl_ctrl`` has no such target,
+because its testbench forces registers inside the unit, and the probe router
+and the L1 units have no testbench of their own.
+
 Results
 -------
 
@@ -272,8 +614,9 @@ before placement. The slack is the worst setup slack over every path group, in
 picoseconds, and a negative value fails. The runs used ``NUM_CORES=3`` on a
 shared machine unless the table gives another value. The rows of
 ``wbl_xbar_req``, ``wbl_xbar_req_output`` and ``wbl_slice_ingress`` are from
-after the changes in `Crossbar stages`_, and the other rows are from before
-them.
+after the changes in `Crossbar stages`_, the row of ``wbl_xbar_rsp`` is from
+before the change in `Registered offer and response match`_, and the other
+rows are from before them.
 
 .. list-table::
    :header-rows: 1
@@ -295,10 +638,10 @@ them.
      - +91.6
      - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
    * - ``wbl_xbar_rsp``
-     - 96,061
+     - 96,024
      - 0
-     - +10.2
-     - ``make -C syn synth DESIGN=wbl_xbar_rsp``
+     - -198.2
+     - ``make -C syn synth DESIGN=wbl_xbar_rsp NUM_CORES=2``
    * - ``wbl_ctrl``
      - 22,715
      - 2
@@ -400,9 +743,10 @@ are registered with the flags. On its own ``wbl_wbb_space`` went from -409.6 ps
 register-to-register slack) to +553.3 ps, with 702.7 ps on the flag outputs
 (depth 11). The whole slice has not been synthesized again with this change.
 The same structure, a reservation at commit that reaches a registered space flag
-through a sum over the tenants, is still present in the egress buffer
-(``wbl_slice_egress``), and the MSHR query from ``u_front/s4_mid`` still ends in
-the commit decision in the same cycle.
+through a sum over the tenants, was present in the egress buffer
+(``wbl_slice_egress``) and has been changed in the same way (see `Slice pipeline
+paths`_). The MSHR query from ``u_front/s4_mid`` still ends in the commit decision
+in the same cycle.
 
 The same target on a later main, run as the first step of ``make synth``, gave
 589,664 cells and 152 macros, failing by 1,266.7 ps on 24,065 endpoints with the
@@ -426,20 +770,14 @@ then queried for the paths from the other two failing start points:
 The AXI manager now registers the fill flag and the bank it writes with the R
 beat, turns the slot number of the read and offer grants into an or of the
 granted numbers, and takes the offer half and the slot updates from the one-hot
-grant. Nothing was changed for the ALU path. Neither has been synthesized
-again.
+grant. The ALU path is described under `Slice pipeline paths`_. Neither has been
+synthesized again as part of the whole slice.
 
-The ``pnr`` target was run on ``wbl_slice_ingress`` with ``NUM_CORES=3``.
-Floorplan, macro placement, pin placement and placement finished in 14 minutes.
-After detailed placement the worst register path had 4 ps of slack (308 ps
-before placement), and the worst port path, from ``s_flit[637]`` to the
-``wd_in`` pins of a channel buffer macro, had -500 ps. The run stopped in CTS
-(RSZ-0060, buffer limit) while repairing hold on 2,379 endpoints with a worst
-hold slack of -331 ps at BC. These are the input paths: their 20 ps minimum
-input delay is measured from the clock source, while the capturing flops see
-the insertion delay of the new clock tree. The input and output delays must
-include the expected insertion delay after CTS before any unit can be routed,
-and this has not been done. No unit has been routed.
+The first ``pnr`` run on ``wbl_slice_ingress`` (``NUM_CORES=3``, before the
+budgets of `Port budgets`_) reached detailed placement in 14 minutes. There the
+worst register path had 4 ps of slack (308 ps before placement), and the worst
+port path, from ``s_flit[637]`` to the ``wd_in`` pins of a channel buffer
+macro, had -500 ps. It stopped in CTS on hold repair (see `Insertion delay`_).
 
 ``syn/pre_cts.tcl`` ran at the start of that CTS step. Its effect was also
 checked on the ``wbl_ctrl`` netlist: no path from ``rst_n`` is reported before
@@ -492,9 +830,9 @@ capturing pin.
      - ``visible_reg[36]`` to the same macro address.
    * - ``wbl_xbar_rsp``
      - in2out
-     - +10.2
-     - 13
-     - ``s_egress_nonempty[29]`` to ``m_egress_grant_valid[4]``.
+     - -198.2
+     - 19
+     - ``s_egress_nonempty[49]`` to ``m_egress_grant_valid[2]``. Offers and accepts of the iSLIP iteration, merge of the accepted destinations, spare check, or of the accept bits.
    * - ``wbl_ctrl``
      - in2out
      - +194.9
@@ -569,6 +907,19 @@ section of ``doc/microarchitecture/l1.rst``). The target table of
 follows the fills and copies of its own entry. Its 2,048 bits of slot fields
 stay in registers, because they are below the RAM limit and the table is
 written by the pipeline and read by the response arbiter in the same cycle.
+
+MSHR fill buffers
+~~~~~~~~~~~~~~~~~
+
+The eight fill buffers of ``wbl_l2_mshr`` were 8,192 bits of flops, written by
+half lines while another line is read. They are now one ``wbl_rf_1r1w``
+register file of 8 x 1,024 bits with a write enable per half, which maps to
+sixteen ``fakeregfile_64x64`` macros (one read and one write port, eight of
+their 64 rows used). ``make -C syn synth-arrays DESIGN=wbl_l2_mshr`` then lists
+only ``tgt_reg``. The read port follows the line of the offered drain slot, so
+a slot with fill data is offered one cycle after its line is chosen (L2 slice,
+Miss handling). With this change
+``slice/perf_miss_bw`` gave 26.31 GB/s.
 
 Crossbar stages
 ~~~~~~~~~~~~~~~
@@ -651,6 +1002,65 @@ failing with its best figure. Closing it needs either a cheaper
 arbitration in the output or one more cycle between the pop and the next
 request, and the latter lengthens the credit loop again.
 
+Registered offer and response match
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The path above is removed from the request crossbar instead of being made
+shorter. An input no longer changes what it shows the outputs when its
+registered pop arrives. It shows a registered offer (request, slice, tenant and
+flit count of the oldest entry not yet granted) and prepares the offer of the
+next cycle both with and without a grant, so the grant of the outputs, merged
+over the eight outputs, only selects one of the two cases in front of the offer
+registers. Every output then arbitrates from flops, and the path that
+crosses from one output to another is the arbitration of the first, the merge
+of the grants and the select of about twenty flops at the input. The grant,
+the pop and the flit leave in the same cycles as before, and ``xbar/req_rate``
+still measures a credit loop of twelve cycles at one flit per cycle. The
+top-level figures (``top/fig_l2_hit``, ``top/fig_hit_bw_1tenant``,
+``top/fig_hit_bw_8tenant`` and ``top/fig_isolation``) have not been run with
+this change. Because
+``wbl_xbar_req_output`` now drives its grant (``m_grant``) combinationally from
+its request ports, its stand-alone run has a port-to-port path again. That
+path is timed between flops inside ``wbl_xbar_req``, which is the figure that
+counts.
+
+``wbl_xbar_rsp`` failed by 198.2 ps on 35 endpoints, all from
+``s_egress_nonempty`` to ``m_egress_grant_valid`` (depth 19, 894 ps of logic
+against the 695.6 ps left by the two port budgets). The path ran through the
+offers of the iSLIP iteration, the accepts, the merge of the accepted
+destinations of all slices, the spare check and the or of the slice's sixteen
+accept bits. A slice is matched in the iteration exactly when a destination
+offers to it, so its grant valid is now the or of its offers and of the spare
+check, the destination numbers are encoded before the select, and the round-robin
+picks use a prefix or instead of a chain. The allocation is unchanged, and
+``xbar/rsp_rate`` still gives 0.884 flit per cycle per slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 10 50
+
+   * - Unit
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Measured by
+   * - ``wbl_xbar_rsp``, before
+     - 96,024
+     - 0
+     - -198.2
+     - ``make -C syn synth DESIGN=wbl_xbar_rsp NUM_CORES=2``
+
+Both units were synthesized again with these changes, with
+``make -C syn synth DESIGN=wbl_xbar_rsp NUM_CORES=2`` and
+``make -C syn synth DESIGN=wbl_xbar_req NUM_CORES=2``, on a machine running
+about thirty other jobs on eight cores. Neither run had reached its timing
+report when they were stopped, after about 110 and 75 minutes (the request
+crossbar was mapping its fourth output, the response crossbar was still in
+ABC), so neither change has a slack figure yet. The last figures are -214.4 ps for
+``wbl_xbar_req`` (before the registered offer) and -198.2 ps for
+``wbl_xbar_rsp`` (before its change), and both units are listed as failing
+until the runs are repeated.
+
 Slice modules
 ~~~~~~~~~~~~~
 
@@ -667,9 +1077,9 @@ each with the 30 percent port budget, hide the paths between its modules.
      - Slack (ps)
      - Measured by
    * - ``wbl_l2_commit``
-     - 9,961
+     - 8,889
      - 0
-     - -46.7
+     - -40.0
      - ``make -C syn synth DESIGN=wbl_l2_commit NUM_CORES=2``
    * - ``wbl_wbb_space``
      - 2,104
@@ -681,10 +1091,20 @@ each with the 30 percent port budget, hide the paths between its modules.
      - 0
      - -313.7
      - ``make -C syn synth DESIGN=wbl_l2_mshr NUM_CORES=2``
+   * - ``wbl_axi_mgr``, before
+     - 59,040
+     - 4
+     - -416.6
+     - ``make -C syn synth DESIGN=wbl_axi_mgr NUM_CORES=2``
+   * - ``wbl_axi_mgr``, requests registered
+     - 60,387
+     - 4
+     - +156.5
+     - ``make -C syn synth DESIGN=wbl_axi_mgr NUM_CORES=2``
 
-Every failing path of ``wbl_l2_commit`` (44 endpoints, 63 before it was split
+Every failing path of ``wbl_l2_commit`` (42 endpoints, 63 before it was split
 into its pick and drain decisions) runs from an input to an output, from the slot
-fields at commit (``s4_present``, ``s4_be``, ``s4_header``) to the tag write
+fields at commit (``s4_present``, ``s4_header``) to the tag write
 request (``tag_write_entry``) or the channel wake (``m_wake``), and is timed
 against 40 percent of the period. Inside the slice the slot fields come from registers of
 ``wbl_l2_pipe_front`` and the tag write is registered there, so whether the
@@ -713,6 +1133,396 @@ per entry, so the drain offer (``d_amo``, ``d_tenant``) and the answered
 tenant's ``parked_reg`` count take one 96-way selection instead of two. This
 version has not been synthesized, so the figure of the path is still the
 -313.7 ps of the first attempt.
+
+``wbl_axi_mgr`` failed on 58 endpoints before its change. The worst path
+(depth 34) ran from ``s_rd_tenant`` through the space counts to ``shared_reg``,
+the worst register path (-97.2 ps, depth 37) from ``out0_slot_reg`` through the
+slot lookup of the taken offer to the same register, and the offer round-robin
+failed into its own pointer (-15.4 ps) and into ``slot_queued_reg`` (-8.2 ps).
+The shared use is now a running count, a freed line enters the counts a cycle
+after the take, and the offer requests are registered from the next slot state
+(Memory side, Offering fills). The unit then meets timing with
++156.5 ps, worst from ``m_axi_rid`` through the bank of the arriving beat into
+``offer_req_reg`` (depth 21). Its register paths have +492.2 ps. The whole
+slice has not been synthesized with this change. With it, ``l2mem/miss_bw``
+gave 26.45 GB/s and ``l2mem/wb_bw`` 26.99 GB/s, and every l2mem test passed.
+``wbl_l2_mem`` was not synthesized before or after.
+
+The lowest-entry choices of ``wbl_l2_mshr`` (the line match, the shared entry for an
+allocation, the install and answer drain slots and the line read) were priority
+loops over 96 entries, which synthesis keeps as chains. They now go through
+``wbl_first_set``, a tree of pairwise merges of depth seven, which gives the same
+entry. The drain offer ``d_valid`` also waits for the fill buffer read (see
+`MSHR fill buffers`_). ``make -C syn synth DESIGN=wbl_l2_mshr NUM_CORES=2`` was
+started on this version and on the version before it, on a machine loaded with
+other syntheses. Both were stopped in ABC mapping, the earlier version after 64
+minutes there and this one after 25, so no figure was measured for either and
+the module's row keeps the earlier -313.7 ps.
+
+Slice pipeline paths
+~~~~~~~~~~~~~~~~~~~~
+
+Three paths of the whole-slice run were changed in the RTL of the pipeline and the
+egress, and each changed module was synthesized alone before and after. Before is
+the main of that day, after is the branch head. Each row was measured by
+``make -C syn synth DESIGN=<module> NUM_CORES=2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 10 12 36
+
+   * - Module
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Worst path
+   * - ``wbl_slice_egress``, before
+     - 45,068
+     - 6
+     - +2.3
+     - ``s_grant_dst`` to ``queued_reg`` (depth 27)
+   * - ``wbl_slice_egress``, space flags split
+     - 45,814
+     - 6
+     - +127.6
+     - ``s_grant_dst`` to ``head_reg`` (depth 24)
+   * - ``wbl_slice_egress``, with the share cap
+     - 51,138
+     - 6
+     - -37.9
+     - ``s_grant_dst`` to ``link_reg`` (depth 26)
+   * - ``wbl_l2_commit``, before
+     - 10,073
+     - 0
+     - -54.7
+     - ``s4_header`` (tenant) to ``tag_write_entry`` (depth 15)
+   * - ``wbl_l2_commit``, mode selected in S3
+     - 10,235
+     - 0
+     - -88.1
+     - ``s4_be`` to ``tag_write_entry`` (depth 17)
+   * - ``wbl_l2_commit``, sector enables reduced in S3
+     - 8,889
+     - 0
+     - -40.0
+     - ``s4_header`` (tenant) to ``tag_write_ways`` (depth 16)
+   * - ``wbl_l2_pipe_front``, before
+     - 19,519
+     - 0
+     - +305.5
+     - ``b_local`` to ``s4_mid_alloc`` (depth 9)
+   * - ``wbl_l2_pipe_front``, after
+     - 19,064
+     - 0
+     - +305.5
+     - ``b_local`` to ``s4_mid_alloc`` (depth 9)
+   * - ``wbl_l2_resp``, before
+     - 32,154
+     - 0
+     - +439.3
+     - ``s5_way`` to ``ram_en`` (depth 7)
+   * - ``wbl_l2_resp``, after
+     - 32,900
+     - 0
+     - +462.1
+     - ``s5_way`` to ``ram_en`` (depth 6)
+   * - ``wbl_l2_data``, before
+     - 30,902
+     - 64
+     - +141.4
+     - ``addr`` to the address pins of the macros (depth 0)
+   * - ``wbl_l2_data``, after
+     - 30,902
+     - 64
+     - +360.9
+     - ``rd_way`` to ``rdata`` (depth 9), the address pins +909.1 or more
+
+Egress space flag
+  In the whole slice ``cfg_quota`` and ``cfg_check_mode`` reached
+  ``space_ok_reg`` of the egress through the commit decision and the reservation
+  (-517.6 ps). The egress now forms every outcome of the cycle's reservation from
+  registers and lets the reservation select one (Crossbar, Slice egress),
+  so a reservation passes a few multiplexers before the flag register. The
+  configuration terms on the way are registered: the check mode is selected for
+  the slot's tenant in S3 and registered into S4 (``s4_mode``), the quotas enter
+  the MSHRs through a register of ``wbl_l2_pipeline``, and the share cap comes
+  from the weights through three registers. Alone the unit did not fail on the
+  reservation, because its inputs carry only the port budget. With the cap it
+  fails by 37.9 ps on 200 endpoints, all from the grant input through the head
+  and link registers of the destination queues. That path was not changed and
+  had +2.3 ps before, so it is marginal against the input budget, and the 5,300
+  cells of the cap moved its mapping. It was not worked on further.
+
+Data RAM address
+  The ALU's write flag selected the address of the one multiplexer that drove all
+  64 data macros (-737.6 ps in the whole slice). The address of the atomic and S6
+  writes is now registered a cycle ahead, once for each group of four macros, and
+  the way and enables once per sector (L2 slice, Hazards, squashes and
+  bypasses). Every address
+  net drives four macro pins, and the write flag only gates the enables of its
+  sector. Alone, ``wbl_l2_data`` had its worst path from one address input to the
+  64 macros it drove (+141.4 ps), and no address path is among its worst after
+  the change. ``wbl_l2_resp`` alone does not show the gain, because its RAM pins
+  are ports with the output budget. The whole slice has not been synthesized
+  again.
+
+Commit decision
+  ``wbl_l2_commit`` fails alone on paths from the slot fields to the tag write
+  request, timed against 40 percent of the period. The first attempt selected the
+  check mode in S3, which moved the worst path to the byte enables and made it
+  worse after mapping. The second reduces the byte enables to the sector masks
+  ``s4_be_sectors`` and ``s4_full_sectors`` in S3, which gives -40.0 ps on 42
+  endpoints, the worst again from the tenant field, now to the tag write ways.
+  After these two attempts the path is left failing with this figure. Inside the
+  slice the slot fields come from registers and the tag write is registered
+  after the port, so the 40 percent budget of the unit run is the only reason
+  it fails, and whether it fails in the slice has not been measured.
+
+  The MSHR query from ``u_front/s4_mid`` through the commit decision into the
+  write-back space flag was not changed. Its flag end was already registered in
+  ``wbl_wbb_space``, and the query itself is a combinational read of the MSHR
+  entry that S4 names. Registering it a stage earlier needs the MSHR to correct
+  the read for the commit of the same cycle, as was done for the target head, in
+  ``wbl_l2_mshr``.
+
+Slice area by module
+~~~~~~~~~~~~~~~~~~~~
+
+The whole-design ``make synth`` started on main at commit
+``2231da9`` before any of the timing changes listed above, synthesized
+``wbl_slice`` hierarchically with 603,086 cells, of which 81,175 are flops.
+The figures below are each module's own cells and flops from that run's
+``synth_stat.txt`` (reports folder of ``wbl_slice``), without its children.
+RAM macros are not included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 14 14
+
+   * - Module
+     - Instance
+     - Cells
+     - Flops
+   * - ``wbl_l2_mshr``
+     - u_pipeline.u_mshr
+     - 210,864
+     - 29,924
+   * - ``wbl_tag_cache``
+     - u_mem.u_tag_cache
+     - 55,651
+     - 4,825
+   * - ``wbl_slice_egress``
+     - u_egress
+     - 44,852
+     - 5,079
+   * - ``wbl_wbb_track``
+     - u_mem.u_wbb.u_track
+     - 38,064
+     - 4,872
+   * - ``wbl_axi_mgr``
+     - u_mem.u_axi_mgr
+     - 34,087
+     - 6,049
+   * - ``wbl_l2_data``
+     - u_pipeline.u_data
+     - 30,838
+     - 0
+   * - ``wbl_l2_tags``
+     - u_pipeline.u_tags
+     - 29,364
+     - 3,850
+   * - ``wbl_fifo``
+     - u_mem.u_axi_mgr.u_tag_fifo
+     - 22,457
+     - 4,170
+   * - ``wbl_slice_ingress``
+     - u_ingress
+     - 21,141
+     - 2,834
+   * - ``wbl_l2_pipe_front``
+     - u_pipeline.u_front
+     - 20,185
+     - 6,071
+   * - ``wbl_l2_resp``
+     - u_pipeline.u_resp
+     - 16,494
+     - 2,504
+   * - ``wbl_wbb``
+     - u_mem.u_wbb
+     - 13,746
+     - 2,313
+   * - ``wbl_l2_amo``
+     - u_pipeline.u_resp.u_amo
+     - 11,068
+     - 522
+   * - ``wbl_tag_ops``
+     - u_mem.u_tag_cache.u_ops
+     - 9,035
+     - 940
+   * - ``wbl_fifo``
+     - u_mem.u_wbb.u_beat_fifo
+     - 7,664
+     - 1,749
+   * - ``wbl_l2_amo_slots``
+     - u_pipeline.u_commit.u_slots
+     - 6,200
+     - 1,152
+   * - ``wbl_tag_fetch``
+     - u_mem.u_tag_cache.u_fetch
+     - 3,344
+     - 545
+   * - ``wbl_atomic_alu``
+     - u_pipeline.u_resp.u_amo.u_alu
+     - 3,149
+     - 487
+   * - ``wbl_l2_commit``
+     - u_pipeline.u_commit
+     - 2,997
+     - 1,511
+   * - ``wbl_drr_arb``
+     - u_ingress.u_drr
+     - 2,821
+     - 189
+   * - ``wbl_fp32_add``
+     - u_pipeline.u_resp.u_amo.u_alu.u_fp32_add
+     - 2,432
+     - 174
+   * - ``wbl_rr_arb``
+     - u_mem.u_tag_cache.u_fetch.u_arb
+     - 2,398
+     - 128
+   * - ``wbl_wbb_space``
+     - u_mem.u_wbb.u_space
+     - 2,080
+     - 180
+   * - ``wbl_l2_sys``
+     - u_pipeline.u_sys
+     - 2,023
+     - 184
+   * - ``wbl_slice_probe``
+     - u_pipeline.u_probe
+     - 1,807
+     - 200
+   * - ``wbl_l2_commit_pick``
+     - u_pipeline.u_commit.u_pick
+     - 1,597
+     - 0
+   * - ``wbl_rr_arb``
+     - u_mem.u_axi_mgr.u_read_arb and u_offer_arb, each
+     - 1,337
+     - 76
+   * - ``wbl_axi_issue``
+     - u_mem.u_axi_mgr.u_issue
+     - 1,094
+     - 225
+   * - ``wbl_tag_lookup``
+     - u_mem.u_tag_cache.u_lookup
+     - 741
+     - 116
+   * - ``wbl_tag_history``
+     - u_mem.u_tag_cache.u_history
+     - 667
+     - 99
+   * - ``wbl_l2_commit_drain``
+     - u_pipeline.u_commit.u_drain
+     - 564
+     - 0
+   * - ``wbl_slice``
+     - glue of the top module
+     - 795
+     - 131
+
+The MSHR file takes a third of the slice. Each of its 96 entries is matched against
+the line of the request being looked up, and it held the eight fill buffers of
+1,024 bits in flops at that commit. The fill buffers have since moved into a
+register file (see `MSHR fill buffers`_), which removes 8,192 of its flops and
+their multiplexers. The remaining entry state, the 384 target slots of 28 bits
+and the match logic are kept, because every entry is matched in one cycle.
+The write tracking table and the egress follow. The tag FIFO of the AXI manager
+(eight rows of 520 bits) is in flops because it is pushed and popped in one
+cycle. The breakdown of ``wbl_l1`` follows.
+
+L1 area by module
+~~~~~~~~~~~~~~~~~
+
+The same run synthesized ``wbl_l1`` with 221,737 cells, of which 34,045 are
+flops, and met 575 MHz with +47.2 ps. Each module's own cells and flops:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 14 14
+
+   * - Module
+     - Instance
+     - Cells
+     - Flops
+   * - ``wbl_fifo``
+     - u_out.u_queue
+     - 52,554
+     - 9,770
+   * - ``wbl_l1_miss``
+     - u_miss
+     - 30,256
+     - 3,627
+   * - ``wbl_l1_ack``
+     - u_rsp.u_ack
+     - 26,439
+     - 4,519
+   * - ``wbl_l1_tags``
+     - u_lookup.u_tags
+     - 26,004
+     - 2,304
+   * - ``wbl_l1_lbuf``
+     - u_miss.u_lbuf
+     - 24,666
+     - 3,224
+   * - ``wbl_l1_tgt``
+     - u_tgt
+     - 22,768
+     - 2,919
+   * - ``wbl_l1_pipe``
+     - u_lookup.u_pipe
+     - 13,049
+     - 3,866
+   * - ``wbl_l1_data``
+     - u_lookup.u_data
+     - 6,631
+     - 1,026
+   * - ``wbl_l1_scope``
+     - u_scope
+     - 5,434
+     - 725
+   * - ``wbl_l1_commit``
+     - u_lookup.u_pipe.u_commit
+     - 4,159
+     - 216
+   * - ``wbl_l1_rsp``
+     - u_rsp
+     - 3,489
+     - 1,181
+   * - ``wbl_l1_out``
+     - u_out
+     - 3,460
+     - 662
+   * - ``wbl_l1_tag_check``
+     - u_lookup.u_pipe.u_tag_check
+     - 1,931
+     - 0
+   * - ``wbl_l1_free``
+     - u_tgt.u_free
+     - 438
+     - 1
+   * - ``wbl_l1_decode``
+     - u_lookup.u_pipe.u_decode
+     - 310
+     - 0
+
+The outgoing descriptor queue takes a quarter of the L1. Its eight rows of
+1,220 bits are flops because a row is pushed in P3 and popped by the
+serializer in the same cycle (see `Register arrays`_), and the read
+multiplexer of every bit adds to them. A queue of descriptors that point into
+the line buffers, or a one-read one-write register file, would remove most of
+it. This has not been done.
 
 Register arrays
 ~~~~~~~~~~~~~~~
@@ -760,13 +1570,6 @@ kept in registers for the reasons given:
      - 10,752
      - The heads of all MSHR target lists are read in parallel every cycle.
    * - ``wbl_slice``
-     - ``u_pipeline.u_mshr.fb_data_reg``
-     - 8
-     - 1024
-     - 8,192
-     - Fill buffers, written by half lines while another buffer is read in the
-       same cycle. Not converted yet.
-   * - ``wbl_slice``
      - ``u_egress.pending_flit_reg``
      - 8
      - 553
@@ -780,8 +1583,9 @@ kept in registers for the reasons given:
      - 4,160
      - FIFO pushed and popped in the same cycle.
 
-The two MSHR rows are from ``make synth DESIGN=wbl_l2_mshr`` after the target
-slots grew to 28 bits. The other slice rows were taken from an earlier
+The MSHR row is from ``make synth DESIGN=wbl_l2_mshr`` after the target slots
+grew to 28 bits. The MSHR fill buffers were listed here until they moved into a
+register file (see `MSHR fill buffers`_). The other slice rows were taken from an earlier
 synthesis of ``wbl_slice`` and have not been listed again.
 
 The target table of ``wbl_l1_tgt`` stays in registers. Its 64 slots hold 31

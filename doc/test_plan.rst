@@ -60,6 +60,17 @@ Invariants
        size.
      - slice unit test ``mshr_reserved``, ``inv_mshr_reserved`` and the
        pipeline model
+   * - A tenant whose responses are not taken leaves every other tenant the
+       egress flits of its weight share.
+     - ``wbl_slice_egress_chk`` asserts that no tenant's flits grow beyond its
+       two own flits and its cap. In ``egress_share`` tenants 0 and 1 have
+       weight 16 and the others weight 1. Tenant 0 fills the egress of the
+       slice toward its two SMs, whose grants are withheld, and tenant 1 then
+       streams 400 full-line hits. Tenant 1 must receive at least its weight
+       share (16/38 = 0.421 flit per cycle), and received 1.000 with tenant 0
+       holding 12 flits.
+     - slice unit test ``egress_share``; a copy without the cap failed it
+       with tenant 0 holding 18 flits and tenant 1 at 0.154 flit per cycle
    * - The target head that commit reads is the head of the queried MSHR.
      - The head is registered a cycle ahead of its use. ``wbl_l2_mshr_chk``
        asserts that it equals the head slot of the queried MSHR's target list
@@ -365,6 +376,14 @@ memory holds. Every line written is then loaded again and checked by the model.
        exactly the 24 tag lines of its range, the invalidate none, and the
        later flushes every dirty tag line. Acquire loads then read the model's
        tags.
+   * - ``maint_walk_tag_stream``
+     - Tenant 0 has one dirty line in set 0x5A of slice 0, and tenant 1 holds
+       eight lines of that set. A flush of tenant 0 runs alone, then again
+       with a new dirty line while SMs 4 to 11 stream tenant 1's tag stores to
+       its eight lines, each a tag write of the set.
+     - The flush beside the stream completes within 30,000 cycles. Its
+       length is printed as ``maint_walk_tag_stream_cycles``, with the longest
+       run of stale walk slots at the set and the number of holds.
    * - ``maint_reset_mid_flush``
      - A flush of everything is reset 600 cycles after its start, with an SM
        load and an APB read of ``MAINT_START`` in the first cycle after reset.
@@ -456,6 +475,23 @@ open.
        as ``TRACE`` lines. Every slice takes at least 256 walk
        steps of tenant 0 per acquire, and the sixteen lines loaded before the
        acquires all miss afterwards.
+   * - ``sys_acquire_other_warps``
+     - SM 1 warms 48 lines of tenant 0 in the slices other than slice 3, and
+       tenants 1 to 7 keep slice 3 busy as in ``fig_sys_acquire_loaded``. SM 1
+       issues a SYS acquire fence, which starts the walk of tenant 0, and warp
+       1 of SM 0 then issues a SYS acquire load of a line of slice 1, whose
+       marker to slice 3 waits for that walk. From 100 cycles on, warp 2 of SM
+       0 loads the warm lines one after another until the acquire is answered.
+     - At least eight loads of warp 2 are answered while the acquire waits,
+       each within 150 cycles of being offered. The worst is printed as
+       ``sys_acquire_other_warp_cycles``.
+   * - ``sys_walk_tag_stream``
+     - Tenant 0 issues two SYS acquire fences alone, then two more while SMs 4
+       to 11 stream tenant 1's tag stores to eight lines it holds in set 0x5A
+       of slice 0, so the walk of the first acquire meets a set that tag
+       writes keep stale.
+     - The second acquire beside the stream is answered OKAY within 6,000
+       cycles. Its latency is printed as ``sys_walk_tag_stream_cycles``.
    * - ``sys_shared_line``
      - Tenant 7 shares lines of tenant 6's system window. Four rounds each of:
        tenant 7 writes a system line of tenant 6 and tenant 6 acquires at SYS
@@ -641,6 +677,15 @@ comes from ``probe_expected_status``.
      - Every probe is answered OKAY, and every SM request passes the
        reference model. The probe to slice 5 is answered within 1,000
        cycles and before any of the five probes to slice 2.
+   * - ``probe_busy_slice``
+     - Eight dirty lines of slice 2, with write responses delayed by 1,500
+       cycles, are probed back to back (four held by the slice and four by
+       the router), followed by one probe of an absent line in each other
+       slice.
+     - Every probe is answered OKAY. Each probe to another slice is answered
+       within 400 cycles of the first probe of the burst, which is printed as
+       ``probe_beside_busy_slice_cycles``, and no probe to slice 2 is
+       answered within 1,000 cycles.
    * - ``probe_reset``
      - A probe waits for a write-back whose response is delayed by 1,500
        cycles when the block is reset. A probe is presented in the last
@@ -758,6 +803,50 @@ lock every load would take a credit ahead of it.
        2 has at least 90% of its loads answered within the window and a 99th
        percentile latency of at most 120 cycles.
 
+Constrained-random test
+-----------------------
+
+``rand_full_mix_a`` to ``rand_full_mix_d`` run every operation of the SM port
+together, on four fixed seeds, and ``long_rand_full_mix`` runs ten times as
+long outside the regression. The stimulus, its shares and the events of each
+phase are given in the verification manual. The test aims at the interactions
+that the directed tests take one at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Interaction
+     - How the test produces it
+   * - Scope rules across SMs and tenants
+     - Relaxed, acquire and release requests at CTA, GPU and SYS scope on
+       private, shared and system lines of eight tenants at once.
+   * - Tag checks
+     - OFF, SYNC and ASYNC tenants, pointer tags wrong in about one request
+       in seven, tag stores that change a line's colour.
+   * - Atomics
+     - Every operation at both widths on every kind of line, mixed with
+       stores and tag stores to the same lines.
+   * - Host side
+     - Host writes to system lines, loads of lines only the host writes, and
+       probes of random lines while the SMs run.
+   * - Maintenance and applies
+     - Flushes of every selection under traffic, invalidates of every
+       selection on a quiet block, and applies of random way masks (some
+       empty), weights and quotas under traffic.
+   * - Memory
+     - Latency random or fixed from 150 to 400 cycles, ready stalls, failing
+       read and write ranges for one phase.
+   * - Reset
+     - One reset in mid-traffic with a request at every SM in the first
+       cycle after it.
+
+Every response is checked by the reference model. Memory is checked after the
+probes of every line and at the end, after a flush of every line, where each
+byte and tag must hold a write that no other performed write is ordered
+after. A seed that fails stays in ``dv/top/tests.txt`` and is listed in
+``dv/known_failures.txt``.
+
 Tests of the tag-line admission review
 --------------------------------------
 
@@ -870,5 +959,7 @@ and 400 cycles unless a fixed value is given.
        percentile of its L2-hit latency is at most 120 cycles, in every run
    * - ``fig_isolation_nine_sm``
      - As ``fig_isolation`` with aggressor loads, but the victim runs on SM 0
-       alone, tenant 1 on SMs 1 to 9 and tenants 2 to 7 on one SM each.
-     - as ``fig_isolation``
+       alone, tenant 1 on SMs 1 to 9 and tenants 2 to 7 on one SM each. A
+       second run offers the same victim load with every other SM quiet
+       (``isolation_nine_sm_alone``), which gives the victim's own limit.
+     - as ``fig_isolation``, in both runs

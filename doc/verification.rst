@@ -102,6 +102,20 @@ rules that the interface specification gives (INCR bursts of 64 B beats within
 overlapping outstanding accesses). The ``MAX_LEN`` parameter limits the burst
 length, and the memory-side testbench sets it to one (two beats).
 
+A write becomes visible in the model's storage when its write response is
+accepted (the B handshake), not when its data is, so later reads, ``peek``
+and the host side see it only from then on. The response follows the last W
+beat after a delay drawn like a read latency, plus the extra write delay. A
+failing write is dropped at the same point. At a reset the model keeps every
+write whose data it has received in full, because the memory completes it and
+only the response is lost, and drops every other access in flight. A system
+release that is acknowledged before the write responses of the system lines it
+covers is therefore seen by a host that polls memory. On a copy of the RTL whose
+system release marker waits only until its write-throughs are accepted by the
+write-back buffer (``behind = target - accepted`` in ``wbl_l2_sys``),
+``top/sys_msg_pass_to_host`` fails in its first round: when the flag reached
+memory, two data bytes there still held their old values.
+
 With interleaving on, the model sends each beat from a burst picked at random
 among the oldest due burst of every ID, so the beats of different IDs mix while
 each burst's own beats stay in order.
@@ -181,6 +195,22 @@ contents are allowed when no visible write covers the byte. A load of a line
 that no other SM writes is therefore checked exactly, a relaxed load may return
 any value not hidden by a visible write, and a GPU-scope acquire load sees every
 write answered before it was accepted.
+
+Memory contents
+~~~~~~~~~~~~~~~
+
+Memory is checked once a line is quiet and written back (``check_memory``).
+Each byte, and each sector's tag, must hold the value of a performed write
+that no other performed write of the line is ordered after, or the initial
+contents when no write was performed. Where the slice was free to order two
+writes, either result is accepted, and nothing else is.
+
+A failing write range can lose the dirty data of its lines. For such a line
+the test opens a window in the model (``lost_data_open``) before the range is
+set and closes it after the range is removed. The window counts as a write
+of unknown data that is ordered after every write answered before it opened
+and before every write accepted after it closed, so reads answered in or after
+the window, and memory, may hold any value until a later write replaces it.
 
 Status and fields
 ~~~~~~~~~~~~~~~~~
@@ -333,6 +363,12 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
      - Host probes of absent, clean, dirty and written-around lines, probes
        meeting pending fills and failing writes, several outstanding, and
        reset, as given in the verification plan.
+   * - probe_busy_slice, sys_acquire_other_warps, maint_walk_tag_stream,
+       sys_walk_tag_stream
+     - Progress of one tenant or slice beside another that is held up: probes
+       beside a busy slice, loads of other warps beside a waiting system
+       acquire, and both walks beside a stream of tag stores to the walked
+       set, as given in the verification plan.
    * - sys_msg_pass, pm_dr2_stale_mshr, pm_dr3_marker_ack, pm_dr3_walk_wait,
        pm_sys_tags, cc_tag_store_vs_acquire, sys_reset_marker, sys_shared_line
      - System scope, tag coherence through system release and acquire, and
@@ -350,11 +386,126 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
        registers. A second apply of both tenants follows under traffic. A
        monitor fails the test when an active value of a tenant changes while
        any L1 or slice reports that tenant busy.
+   * - rand_full_mix_a to rand_full_mix_d, long_rand_full_mix
+     - Every SM operation at random over eight tenants, with probes,
+       maintenance, applies, memory errors and a reset, as described in
+       `Random mix`_.
    * - reset_mid_apply
      - Reset while an apply waits for a tenant with memory reads in flight,
        with an SM request and an APB read of ``APPLY`` in the first cycle
        after reset. The hold, the shadows and ``APPLY_DONE`` return to their
        reset values, and a later apply completes.
+
+Random mix
+~~~~~~~~~~
+
+``rand_full_mix_*`` (``tb_top_random_tests.svh``) places the eight tenants
+on the sixteen SMs at random, two SMs each, and gives them the check modes
+OFF, SYNC and ASYNC in turn from a random start. Each SM has six private
+lines, each tenant eight lines shared by its two SMs and eight lines of its
+system window, two of which only the host writes. Every line first gets a tag
+store of its own random colour, and later pointer tags and tag stores use that
+colour with a probability of 85% and 90%, so tag mismatches stay a minority.
+
+The requests of each SM are drawn from one stream. Every request is sent on
+a random warp.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Request
+     - Share
+     - Choices
+   * - LOAD
+     - 40%
+     - any sector mask; relaxed or acquire at a random scope, and 5% of all
+       requests are SYS-scope acquire loads
+   * - STORE
+     - 24%
+     - half whole sectors and half a random run of 1 to 40 bytes; relaxed or
+       release at a random scope
+   * - TAG_STORE
+     - 6%
+     - any sector mask; relaxed or release at a random scope
+   * - ATOMIC
+     - 24%
+     - every operation, 32 and 64 bits (FP32 add at 32 bits only), any
+       semantics and scope; half the compare-swaps compare with the line's
+       initial contents
+   * - FENCE
+     - 6%
+     - acquire, release or acq_rel at a random scope
+   * - line
+     -
+     - private 40%, shared 35%, system 25% (loads only on the host's lines)
+
+The requests are pushed in phases (``+phases``, default 10, sharing
+``+ops`` requests per SM, default 200). Each phase draws the memory latency,
+either random from 150 to 400 cycles or fixed in that range, and a ready
+stall rate of up to 24%, and then one of the events below. One phase, drawn at
+random after the first, is the reset phase instead: the block is reset 300 to
+3,300 cycles after the phase's requests were pushed, with a request presented
+at every SM in the first cycle after reset, and the registers are programmed
+again once those requests are answered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Event
+     - Stimulus
+   * - read errors
+     - On a quiet block, a range of one to four times 64 lines of one channel
+       starting at one of the test's lines fails every read for one phase of
+       traffic with host probes.
+   * - write errors
+     - The same for writes, with a flush during the phase. The reference
+       model treats the data of the lines in the range as lost from the
+       start of the window to its end, and ``ERR_STATUS`` is cleared after it.
+   * - invalidate
+     - A phase with probes and an apply, then an invalidate on a quiet block
+       of every line, of a tenant or of a range between two of the test's
+       lines. Each selected line becomes a host write of the memory contents
+       in the model.
+   * - host writes
+     - The host writes random sectors of one system line per tenant on a
+       quiet block, then a phase with an apply and a flush runs, every line
+       is probed, and memory must hold data that the model allows.
+   * - traffic
+     - A phase with host probes, an apply and a flush of a random selection
+       (two chances in five).
+
+Host probes go to random lines at random gaps and must be answered OKAY, or
+BUS_ERROR while a write range fails. An apply writes random shadow way masks
+(an empty one in one case of eight), weights and quotas of one or two tenants,
+and the active registers must show them with the clamps applied once
+``APPLY_DONE`` is set. The test ends with a flush of every line, after which
+the data and tags of every line of the test in memory are checked against
+the model, and prints how many requests and events of each kind it ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Test
+     - Arguments
+     - Use
+   * - rand_full_mix_a
+     - ``+seed=11 +ops=240``
+     - regression
+   * - rand_full_mix_b
+     - ``+seed=23 +ops=240``
+     - regression
+   * - rand_full_mix_c
+     - ``+seed=37 +ops=240``
+     - regression
+   * - rand_full_mix_d
+     - ``+seed=53 +ops=240``
+     - regression
+   * - long_rand_full_mix
+     - ``+seed=71 +ops=2400 +phases=40 +max_cycles=30000000``
+     - ``tests_long.txt``, outside the regression
 
 Figures
 -------
@@ -554,8 +705,9 @@ It sets ``HOME`` to ``/tmp`` when it is unset, so it runs with an empty or
 missing home directory. It prints the time taken by the package step, by
 ``make ci`` and in total (``ci: make ci took <n> s``).
 
-``make ci`` runs lint, elaboration, the equivalence proofs, every test and the
-mutant rows marked ``ci`` on one pool of job slots. ``make check`` runs the same without the
+``make ci`` runs lint, elaboration, the formal proofs, every test with coverage
+on, the coverage report and the mutant rows marked ``ci`` on one pool of job
+slots. ``make check`` runs the same without the
 mutant rows, and ``make lint``, ``make elab``, ``make test`` and ``make
 mutants`` run each part on its own. ``make mutants`` expects the builds of
 ``make check`` or ``make test`` in ``build/test`` and otherwise builds each
@@ -709,7 +861,7 @@ Equivalence proofs
 
 A mutant that no stimulus can tell apart from the design is waived only with a
 proof, and its row names the proof in the test column. ``make formal`` runs
-them with SymbiYosys, and ``make check`` runs it as one of its steps.
+them with the other proofs described under Formal proofs.
 
 .. list-table::
    :header-rows: 1
@@ -732,6 +884,109 @@ so the proof always checks the row's text. The assumption is also a concurrent
 assertion, ``a_quiet_after_reset`` in ``wbl_l2_wake_chk``, bound into every
 slice of the slice, smoke and top-level simulations. It holds because the
 pipeline takes no slot until the 256-cycle tag walk after reset has ended.
+
+MSHR proofs
+~~~~~~~~~~~
+
+Two properties of the MSHR file are proved on ``wbl_l2_mshr`` alone with 34
+entries (``N``), the 32 reserved entries and two shared ones. Each has its own
+harness in ``dv/formal/`` and runs with ``sby -f`` from that folder. Every
+input is free in every cycle except for the assumptions listed, and reset is
+asserted in the first cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Proof
+     - Assumption
+     - Result
+   * - ``mshr_line.sby``: no two valid MSHRs hold the same line
+     - An allocation comes with ``a_ok``, for the line that the lookup of the
+       cycle before missed, and not for the line allocated in the cycle before.
+       Lines take 64 values, more than there are entries. Entries are freed
+       only by ``c_free``, which may name any entry in any cycle and so gives
+       every sequence of frees that answers and installs can make.
+     - Unbounded, by k-induction at depth 4, for a pair of entries chosen
+       freely at reset, in 122 s (47 s CPU). With the line match removed on a
+       copy of the module, the base case fails at step 4 (depth 8).
+   * - ``mshr_reserve.sby``: a tenant that holds fewer than its four reserved
+       MSHRs gets one when it asks, unless its quota is used up
+     - An allocation comes with ``a_ok``.
+     - Unbounded, by k-induction at depth 4, with the helper assertion that a
+       valid reserved MSHR belongs to its own tenant. With ``a_ok`` made to
+       ignore the reserved entries on a copy of the module, the base case fails
+       at step 7.
+
+The line proof observes the harness's own record of lookups and allocations,
+so it covers the match logic as well as the allocation. Both properties are
+also concurrent assertions run in every simulation that contains the slice:
+``a_line_unique`` in ``wbl_l2_mshr_chk`` and ``a_reserve_held`` in
+``wbl_mshr_reserve_chk``, which counts the valid MSHRs of the asking tenant
+rather than its ``owned_reg``.
+
+Request crossbar proofs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/xbar_req.sby`` checks three properties of ``wbl_xbar_req`` at two
+inputs, two slices and two tenants, with three credits per channel and both
+weights at 16. The harness ``dv/formal/wbl_xbar_req_formal.sv`` asserts reset in
+the first cycle only and gives every flit a slice and tenant in range, with the
+two flits of a store accepted one after the other at the same input. The slices
+are modelled by their credit returns, which never return more credits for a
+channel than the flits it has received. Flits carry only their line, tenant,
+flit count and a mark bit, so the solver is not given the data bits.
+The credit property is proved for every
+reachable state, and the other two are bounded proofs to the depth given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Task
+     - Property
+     - Result
+   * - ``credits``
+     - For every slice and tenant, the output's credit count, the flits granted
+       and not yet at the slice, and the flits the slice holds add up to the
+       credits after reset.
+     - Proved unbounded by ABC's PDR engine (18 minutes on a shared machine).
+   * - ``flits``
+     - One flit chosen by the solver carries the mark. It is accepted at most
+       once, it is in one input entry, in one output register or delivered, and
+       it is delivered at most once, at its own slice, with its line, tenant and
+       flit count unchanged.
+     - Bounded: no violation in the first 14 cycles after reset
+       (``smtbmc`` with Yices). PDR did not finish within 45 minutes.
+   * - ``bound``
+     - A tenant whose channel at an output is eligible (a candidate input and
+       enough credits for its flit count) is picked by the deficit round-robin
+       within 16 cycles of continuous eligibility.
+     - Bounded: no violation in the first 30 cycles after reset
+       (``smtbmc`` with Yices). PDR did not finish within 45 minutes.
+
+Each property is also a concurrent assertion that runs in every simulation of
+the crossbar. ``wbl_xbar_req_output_chk`` has ``a_credits`` and
+``a_pick_bound`` for every tenant of every output, and ``wbl_xbar_req_chk`` has
+``a_delivered_once``, which keeps the accepted flits per input and slice and
+requires every delivered flit to be the oldest of one of them. With the count
+``a_conserved`` this shows that no flit is lost, duplicated or altered. The
+simulation bound depends on the weights (in eighths of a flit). For a tenant of
+weight *w* among *N* tenants of weights *w*\ :sub:`u` it is
+(⌈24/*w*⌉ + 1) · (1 + Σ\ :sub:`u≠t` (2 *w*\ :sub:`u`/8 + 3)) + 2 *N* cycles,
+because a deficit is never below -23 and one refill adds the weight, and every
+other tenant uses at most 2 *w*\ :sub:`u`/8 + 3 cycles of a round. It is 28
+cycles at the size of the proof, so the proof is the tighter of the two. A
+tenant of weight 0 is never refilled and is not checked.
+
+Each check was run once against a copy of the RTL with its mechanism broken.
+A store that takes one credit instead of two fails ``a_credits`` in
+``xbar/req_random`` and the ``credits`` task at step 5. An offer that does not
+move past a granted entry fails ``a_route`` in ``xbar/req_random`` and the
+``flits`` task at step 7. An output register that keeps its valid after the flit has left fails
+``a_delivered_once`` in ``xbar/req_random`` and the ``flits`` task at step 6. A refill that does not add the weight fails
+``a_pick_bound`` in ``xbar/xbar_drr_equal`` after 166 cycles and the ``bound``
+task at step 19.
 
 CI time
 ~~~~~~~
@@ -801,3 +1056,246 @@ start before the top-level build (about 100 s of verilation and 900 s of C++ on
 four slots) ends, so the ten-minute aim is probably still missed by a little.
 The 32 MB testbench coroutine compiled at ``-O0`` and the eight copies of the
 slice's code are the largest parts of the top-level build that remain.
+
+Coverage
+--------
+
+Every testbench is built once, with Verilator's line and user coverage on
+(``--coverage-line --coverage-user``), and the tests run on that build. Each
+test writes its own data file, ``build/test/coverage/<unit>_<test>.dat``. Once
+every test has ended, ``scripts/coverage.py`` merges the files of all passed
+tests with ``verilator_coverage --write`` into ``merged.dat`` and reports from
+that file. ``make coverage`` runs the builds, the tests and the report, and
+``make check`` and ``make ci`` run the report as their ``coverage`` step. The
+report can be rerun on its own with ``python3 scripts/coverage.py
+build/test/coverage/*.dat``.
+
+Only points in files under ``rtl/`` count. The testbenches, the models and the
+checkers get no line counters (``dv/common/coverage.vlt``), which keeps the
+top-level testbench's large test coroutine from growing, and they keep their
+cover properties. Verilator gives two kinds of points with line coverage:
+line points (one per block of statements) and branch points (each arm of an
+``if``, ``case`` or conditional operator). Both are counted per source position
+over every instance and every test, so a point is hit when any instance hit it
+in any test. The figures are given per unit (the folder under ``rtl/``) and over
+the whole design. Functions in ``rtl/include`` count only towards the design.
+
+The target is 90% of line points and 90% of branch points over the whole
+design, and every cover point of the test plan hit at least once. The step fails
+when a target is missed, when a passed test left no data file, when a line of a
+data file or of the exclusion list cannot be read, or when ``verilator_coverage``
+fails. A missed target is printed as ``coverage: target missed`` after one line
+per reason.
+
+Exclusions
+~~~~~~~~~~
+
+Every point left out of the figures is listed in ``dv/coverage_exclusions.txt``,
+one entry a line: a file under ``rtl/``, optionally ``:<line>`` or
+``:<first>-<last>``, and the reason. A file in the design's file lists that has
+no coverage points at all (a module of continuous assignments, or one that no
+testbench builds) must be listed with its reason as well, so that no unmeasured
+file drops out of the figures unnoticed. An entry that no longer matches a point
+fails the step.
+
+Cost of the coverage build
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Building with coverage once, in place of a second set of builds, was measured
+on the crossbar testbench with ``python3 scripts/run_tests.py --units xbar``,
+with and without ``--coverage``. The machine was shared and its load changed
+between the two runs, so CPU times are given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Part
+     - Without coverage
+     - With coverage
+   * - build CPU time
+     - 111 s
+     - 118 s
+   * - CPU time of the 15 tests
+     - 80 s
+     - 107 s
+
+The counters cost about a third more simulation time. A second set of builds
+would cost the whole build time again, most of it the top-level build.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements named
+``cp_<name>`` in the bound checkers. Verilator writes each one into the data
+file as a user point with its name and count. The report lists every ``cp_``
+point by checker and name with its count summed over instances and tests, and
+a point at zero fails the target. Cover statements without the ``cp_`` prefix
+are not reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Checker
+     - Cover points
+   * - ``wbl_l1_chk``
+     - ``cp_write_stales_live_entry``, ``cp_flash_live_entry``,
+       ``cp_fill_stale_entry``, ``cp_merge_new_sectors``, ``cp_entries_full``,
+       ``cp_switch_waits_fault``, ``cp_install_holds_request``,
+       ``cp_apply_holds_request``
+   * - ``wbl_l1_miss_chk``
+     - ``cp_fill_and_copy``, ``cp_response_waits_rbuf``
+   * - ``wbl_xbar_req_chk``, ``wbl_xbar_req_output_chk``
+     - ``cp_blocked_beside_receiver``, ``cp_channel_no_credit``,
+       ``cp_store_one_credit_locked``
+   * - ``wbl_slice_ingress_chk``
+     - ``cp_negative_deficit``, ``cp_walk_charged``
+   * - ``wbl_l2_commit_cover_chk``
+     - squashes for each wait reason (``cp_squash_now`` to
+       ``cp_squash_walk``), ``cp_squash_and_wake``,
+       ``cp_stale_pick_replayed``, ``cp_install_meets_younger_pick``,
+       ``cp_targets_full``, ``cp_miss_without_way``, ``cp_set_all_owned``,
+       ``cp_stale_mshr_parked``, ``cp_wait_on_stale_mshr``,
+       ``cp_tag_only_waits``, ``cp_read_error_parked``,
+       ``cp_atomic_behind_load``, ``cp_load_behind_atomic``,
+       ``cp_atomic_fill_around``, ``cp_atomic_mismatch_sync``,
+       ``cp_atomic_mismatch_async``, ``cp_atomic_mismatch_off``,
+       ``cp_cas_mismatch_async``, ``cp_tag_store_meets_acquire``,
+       ``cp_hit_meets_tag_cache_miss``, ``cp_sys_acquire_during_walk``,
+       ``cp_sys_marker_waits_walk``, ``cp_sys_release_waits_writes``,
+       ``cp_gpu_release_waits_writes``, ``cp_probe_fill_pending``,
+       ``cp_probe_dirty_line``
+   * - ``wbl_mshr_reserve_chk``
+     - ``cp_reserved_under_full``, ``cp_tenant_at_quota``
+   * - ``wbl_way_owner_chk``
+     - ``cp_way_shrink_dirty``
+   * - ``wbl_slice_probe_chk``, ``wbl_slice_maint_chk``
+     - ``cp_probe_waits_write``, ``cp_flush_all_pending``,
+       ``cp_flush_tenant_pending``, ``cp_flush_range_pending``
+   * - ``wbl_tag_cache_chk``, ``wbl_wbb_chk``, ``wbl_axi_issue_chk``,
+       ``wbl_axi_mgr_chk``
+     - ``cp_dirty_tag_evicted``, ``cp_wbb_full``, ``cp_read_held_by_write``,
+       ``cp_tag_read_held_by_write``, ``cp_fill_buffer_full``
+   * - ``wbl_fault_unit_chk``
+     - ``cp_fault_overflow``
+
+The five corner cases of the requirements are ``cp_tag_store_meets_acquire``
+(an acquire load committed within four cycles of a tag store to the same line
+and sector), ``cp_hit_meets_tag_cache_miss``, ``cp_way_shrink_dirty`` (a way
+leaves a tenant's mask while a dirty line of that tenant is in it, found from
+the checker's shadow of the tag RAM writes), ``cp_probe_fill_pending`` and
+``cp_cas_mismatch_async``. Note that the wait reasons and the release points
+are counted in each slice on its own, so ``cp_gpu_release_waits_writes`` shows
+a GPU release waiting for writes in one slice, not at every slice at once. The
+test plan's point for a dirty data victim and a dirty tag line evicted by one
+miss has no cover statement yet.
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*.sby`` with ``dv/formal/run.py``, two
+proofs at a time, each in its own folder under ``build/formal``. It prints the
+status of each task and the time of each proof. A task that ends FAIL (unless
+the script expects it), UNKNOWN, ERROR or TIMEOUT, or a proof whose SymbiYosys
+run exits with an error, fails the step, and the last lines of its log are
+printed. ``python3 dv/formal/run.py --out <folder> <name>`` runs one proof.
+
+Yosys reads immediate assertions and single-expression clocked assertions only,
+so each proof has a harness module in ``dv/formal`` that drives the unit, keeps
+the scoreboards and counters and states the properties as immediate
+assertions. The same property is also a concurrent assertion in the unit's
+bound checker, which every simulation of the unit runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 42 38
+
+   * - Proof
+     - Property and size
+     - Method and result
+   * - ``wake_reset``
+     - Mutant row 30, described under Equivalence proofs.
+     - Unbounded (PDR), about 4 s.
+   * - ``slice_ingress_flits``
+     - ``wbl_slice_ingress`` with two tenants of four flit positions
+       (``wbl_small_tenants.vh``). A credited source sends one- and two-flit
+       requests, each flit carrying its arrival number and a written mark,
+       and a one-deep pipeline commits or squashes each pick. Every pick of a
+       channel must start at the channel's next position, carry the flits that
+       arrived there in order and with the right pairing, and never run ahead
+       of the arrivals. For each tenant, the source's credits, the flits held
+       in the channel and the credits on their way back must add up to the
+       four positions.
+     - Bounded, 10 cycles from reset (``abc bmc3``), 65 s. A cover shows a squashed two-flit request replayed on the
+       second lap of its channel at step 9.
+   * - ``slice_egress_flits``
+     - ``wbl_slice_egress`` with two tenants and two destinations. The commit
+       stage reserves space before it pushes one or two flits, each numbered
+       in its destination's push order and marked, and the crossbar grants
+       only destinations that are not empty. Each destination must receive its
+       flits in push order, each once, two cycles after its grant, and space
+       may be freed only for flits pushed and not yet freed.
+     - Bounded, 10 cycles from reset (``abc bmc3``), 275 s. A cover shows
+       the fourth flit of one destination leaving at step 9.
+   * - ``l2_pipe_order``
+     - ``wbl_l2_pipe_front`` at full size. A model of the ingress offers each
+       tenant's requests from its read position and rewinds to the slot of a
+       squash, and the commit stage commits or squashes every pick that
+       reaches stage 4 at will. Every other input of the front is free,
+       except that the drain sends only installs and answers. A pick that
+       reaches stage 4 must be its tenant's oldest uncommitted request, so a
+       later request of a line never commits ahead of an earlier one.
+     - Bounded, 12 cycles from reset (``abc bmc3``), 187 s, most of it
+       reading the design. A cover shows a pick committed after a squash
+       and replay at step 8.
+
+The times are those of one ``make formal`` on a machine shared with other jobs
+(load about 40 on eight cores). The step took 277 s of wall time and about
+130 s of CPU time. A deeper bound was not used because the ingress proof's
+solver time grows about threefold with each cycle past the tenth.
+
+The ingress and egress proofs read ``wbl_small_tenants.vh`` first, which
+redefines the tenant count, the channel depth, the SM count and the widths of
+the tenant and destination fields. The ingress proof replaces ``wbl_drr_arb`` by ``wbl_drr_arb_free.v``, which may
+grant any one request while the pick stage has room. Every order that the
+weighted round robin can give is among these, and the solver is spared the
+deficit arithmetic. The banks start at zero, so a read of a position that was
+never written shows as a missing mark. Three faults, each tried once on a copy
+of ``wbl_slice_ingress.v``, made the proof fail within its depth: a two-flit
+pick advancing the read position by one, every commit returning one credit, and
+an arriving flit that finds its bank busy being dropped instead of staged. Two
+faults tried the same way on ``wbl_slice_egress.v`` also failed the egress
+proof: a grant that leaves its destination's head in place, and a push arriving
+behind one pending flit that takes its second flit in place of its first. With
+the kill of stage 3 removed from a copy of ``wbl_l2_pipe_front.v``, the pipeline
+proof failed at step 6.
+
+The concurrent assertions that go with the proofs are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``a_pick_in_order``, ``a_pick_flit`` (``wbl_slice_ingress_chk``)
+     - An accepted pick starts at its channel's next position (the position
+       after the last accepted pick, or the slot of the last squash), and its
+       header carries the source and request ID of the flit that arrived at
+       that position.
+   * - ``a_credit_return`` (``wbl_slice_ingress_chk``)
+     - Each commit returns exactly its flits as credits in the next cycle,
+       and no credit is returned without a commit.
+   * - ``a_flit_in_order`` (``wbl_slice_egress_chk``)
+     - Each destination receives the pushed flits in push order, each one
+       once and unchanged.
+   * - ``a_commit_in_order`` (``wbl_l2_commit_chk``)
+     - A request commits only at its channel's oldest uncommitted position,
+       so a later request of a line never commits ahead of an earlier one of
+       the same channel.
+
+The pipeline proof uses the front's own stages and leaves the commit decision
+free, so it shows that the front drops every younger pick of a squashed tenant
+in stages 0 to 3. Which picks the commit stage commits and which it squashes is
+not part of it.

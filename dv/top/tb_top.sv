@@ -450,6 +450,8 @@ module tb_top;
   `include "tb_top_perf_tests.svh"
   `include "tb_top_review_tests.svh"
   `include "tb_top_memside_tests.svh"
+  `include "tb_top_progress_tests.svh"
+  `include "tb_top_random_tests.svh"
   `include "tb_top_admit_tests.svh"
 
 endmodule

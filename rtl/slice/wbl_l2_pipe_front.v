@@ -10,6 +10,7 @@ module wbl_l2_pipe_front (
     input wire [`WBL_NUM_TENANT*`WBL_WAYS_L2-1:0] cfg_way_mask,
     input wire [ `WBL_NUM_TENANT*`WBL_LINE_W-1:0] cfg_sys_base,
     input wire [ `WBL_NUM_TENANT*`WBL_LINE_W-1:0] cfg_sys_limit,
+    input wire [ `WBL_NUM_TENANT*`WBL_MODE_W-1:0] cfg_check_mode,
 
     // ingress pick
     input  wire                       s_pick_valid,
@@ -34,6 +35,9 @@ module wbl_l2_pipe_front (
     input wire [   `WBL_TENANT_W-1:0] maint_tenant,
     input wire [     `WBL_LINE_W-1:0] maint_base,
     input wire [     `WBL_LINE_W-1:0] maint_limit,
+    input wire                        maint_hold,
+    input wire                        walk_hold_valid,
+    input wire [                 7:0] walk_hold_set,
 
     // system epochs and walk steps
     input  wire [  `WBL_NUM_TENANT-1:0] epoch,
@@ -105,6 +109,8 @@ module wbl_l2_pipe_front (
     // slot at commit
     output reg [          `L2H_W-1:0] s4_hdr,
     output reg [ `WBL_LINE_BYTES-1:0] s4_be,
+    output reg [                 3:0] s4_be_sectors,
+    output reg [                 3:0] s4_full_sectors,
     output reg [  `WBL_LINE_BITS-1:0] s4_data,
     output reg                        s4_stale,
     output reg                        s4_mstale,
@@ -123,6 +129,7 @@ module wbl_l2_pipe_front (
     output reg                        s4_tc_alloc_ok,
     output reg [`WBL_LINE_ATAG_W-1:0] s4_tc_tags,
     output reg                        s4_sys,
+    output reg [       `WBL_MODE_W-1:0] s4_mode,
     output reg                        s4_tc_stale,
     output reg                        s4_tc_same,
     output reg [                15:0] s4_old_ways
@@ -183,6 +190,18 @@ module wbl_l2_pipe_front (
 
   wire s1_reader = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_WALK) || (s1_kind == `L2K_MAINT) ||
                    (s1_kind == `L2K_PROBE);
+
+  genvar bk;
+
+  // byte enables per sector, for the commit decision
+  generate
+    for (bk = 0; bk < 4; bk = bk + 1) begin : g_be_sector
+      always @(posedge clk) begin
+        s4_be_sectors[bk]   <= |s3_be[32*bk+:32];
+        s4_full_sectors[bk] <= &s3_be[32*bk+:32];
+      end
+    end
+  endgenerate
 
   // tag ram write port
   // A commit's write lands in the ram a cycle later. The slot in s1 meanwhile reads the old entry,
@@ -463,6 +482,11 @@ module wbl_l2_pipe_front (
   wire [3:0] s3_vway = (|(s3_cand & s3_inval)) ? s3_iway : s3_lru_way;
   wire s3_maint = (s3_kind == `L2K_MAINT);
 
+  // a pick in a set that a walk holds is squashed as stale, so it writes no tags there
+  wire s3_held = (s3_kind == `L2K_PICK) &&
+      ((maint_hold && (s3_local[7:0] == maint_set)) ||
+       (walk_hold_valid && (s3_local[7:0] == walk_hold_set)));
+
   // next mshr index, ahead of the allocation broadcast, for the head select
   wire s3_looks_up = (s3_kind == `L2K_PICK) || (s3_kind == `L2K_PROBE);
   assign s4_mid_early = s3_looks_up ? s3_mid : s3_hdr[`L2H_MID_LSB+:`L2M_ID_W];
@@ -488,6 +512,10 @@ module wbl_l2_pipe_front (
                       ((|(wr_ways_reg & s3_watch)) || wr_same_line);
   wire s3_tw_hazard = tw_valid && (tw_set == s3_local[7:0]) && ((|(tw_ways & s3_watch)) || tw_same_line);
   wire s3_hazard = s3_reads && (s3_wr_hazard || s3_tw_hazard);
+
+  // check mode of the tenant that the slot carries into s4
+  wire [2:0] s3_owner = s3_entries[s3_mpick*EW+`L2E_OWNER_LSB+:3];
+  wire [2:0] s4_tenant_next = s3_maint ? s3_owner : s3_tenant;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -529,12 +557,12 @@ module wbl_l2_pipe_front (
       end
       // a maintenance slot takes the owner and address of the way it works on
       if (s3_maint) begin
-        s4_hdr[`L2H_TENANT_LSB+:3] <= s3_entries[s3_mpick*EW+`L2E_OWNER_LSB+:3];
+        s4_hdr[`L2H_TENANT_LSB+:3] <= s3_owner;
         s4_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W] <= {
           s3_entries[s3_mpick*EW+`L2E_TAG_LSB+:`L2E_TAG_W], s3_local[7:0]
         };
       end
-      s4_stale  <= s3_stale || s3_hazard || b_flip;
+      s4_stale  <= s3_stale || s3_hazard || b_flip || s3_held;
       s4_mstale <= s3_mstale || s3_bfree;
       s4_mhit   <= s3_mhit || s3_balloc;
     end
@@ -565,6 +593,7 @@ module wbl_l2_pipe_front (
     s4_data <= s3_data;
     s4_mid <= s4_mid_alloc ? b_alloc_id : s4_mid_early;
     s4_sys <= s3_sys;
+    s4_mode <= cfg_check_mode[s4_tenant_next*`WBL_MODE_W+:`WBL_MODE_W];
     s4_tc_stale <= s3_tc_stale || s3_tcmark;
     s3_tc_stale <= s2_tcmark;
     s3_tc_same <= s2_tcsame;

@@ -42,6 +42,7 @@ module wbl_l2_pipeline (
     input  wire [     `WBL_LINE_W-1:0] maint_limit,
     input  wire [                 7:0] maint_set,
     input  wire                        maint_active,
+    input  wire                        maint_hold,
     output wire                        maint_result_valid,
     output wire [          `L2R_W-1:0] maint_result,
     output wire [ `WBL_NUM_TENANT-1:0] m_walk_request,
@@ -133,6 +134,7 @@ module wbl_l2_pipeline (
   localparam NUM_TENANT = `WBL_NUM_TENANT;
   localparam LOCAL_LINE_W = `WBL_LOCAL_LINE_W;
   localparam MSHR_ID_W = `L2M_ID_W;
+  localparam RAM_GROUPS = 16;
 
   // host probe
   wire                                 probe_slot_valid;
@@ -148,12 +150,15 @@ module wbl_l2_pipeline (
   // system scope
   wire [               NUM_TENANT-1:0] release_ready;
   wire [               NUM_TENANT-1:0] release_wake;
+  wire [               NUM_TENANT-1:0] through_busy;
   wire                                 flip_valid;
   wire [               NUM_TENANT-1:0] epoch;
   wire [               NUM_TENANT-1:0] walk_busy;
 
   // maintenance walk
   wire [             NUM_TENANT*8-1:0] walk_set;
+  wire                                 walk_hold_valid;
+  wire [                          7:0] walk_hold_set;
   wire                                 walk_take;
   wire [                         15:0] s4_old_ways;
   wire                                 clear_valid;
@@ -271,6 +276,9 @@ module wbl_l2_pipeline (
   wire                                 s4_tag_cache_alloc_ok;
   wire [                         15:0] s4_tag_cache_tags;
   wire                                 s4_sys;
+  wire [                  `WBL_MODE_W-1:0] s4_mode;
+  wire [                                3:0] s4_be_sectors;
+  wire [                                3:0] s4_full_sectors;
   wire                                 s4_tag_cache_stale;
   wire                                 s4_tag_cache_same;
 
@@ -311,7 +319,7 @@ module wbl_l2_pipeline (
   // data rams
   wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_en;
   wire [`WBL_SECTORS*`WBL_WAYS_L2-1:0] ram_we;
-  wire [                          7:0] ram_addr;
+  wire [     RAM_GROUPS*8-1:0] ram_addr;
   wire [           `WBL_LINE_BITS-1:0] ram_wdata;
   wire [                          3:0] ram_rd_way;
   wire [           `WBL_LINE_BITS-1:0] ram_rdata;
@@ -341,6 +349,7 @@ module wbl_l2_pipeline (
       .cfg_way_mask   (cfg_way_mask),
       .cfg_sys_base   (cfg_sys_base),
       .cfg_sys_limit  (cfg_sys_limit),
+      .cfg_check_mode (cfg_check_mode),
       .s_pick_valid   (s_pick_valid),
       .s_pick_ready   (s_pick_ready),
       .s_pick_tenant  (s_pick_tenant),
@@ -360,6 +369,9 @@ module wbl_l2_pipeline (
       .maint_tenant   (maint_tenant),
       .maint_base     (maint_base),
       .maint_limit    (maint_limit),
+      .maint_hold     (maint_hold),
+      .walk_hold_valid(walk_hold_valid),
+      .walk_hold_set  (walk_hold_set),
       .epoch          (epoch),
       .walk_set       (walk_set),
       .m_walk_take    (walk_take),
@@ -413,6 +425,8 @@ module wbl_l2_pipeline (
       .s_tcl_tags     (s_tag_lookup_tags),
       .s4_hdr         (s4_header),
       .s4_be          (s4_be),
+      .s4_be_sectors  (s4_be_sectors),
+      .s4_full_sectors(s4_full_sectors),
       .s4_data        (s4_data),
       .s4_stale       (s4_stale),
       .s4_mstale      (s4_mshr_stale),
@@ -431,15 +445,23 @@ module wbl_l2_pipeline (
       .s4_tc_alloc_ok (s4_tag_cache_alloc_ok),
       .s4_tc_tags     (s4_tag_cache_tags),
       .s4_sys         (s4_sys),
+      .s4_mode        (s4_mode),
       .s4_tc_stale    (s4_tag_cache_stale),
       .s4_tc_same     (s4_tag_cache_same),
       .s4_old_ways    (s4_old_ways)
   );
 
+  // quotas change only at an apply, so the mshr takes them from a register
+  reg [`WBL_NUM_TENANT*`WBL_QUOTA_W-1:0] cfg_quota_reg;
+
+  always @(posedge clk) begin
+    cfg_quota_reg <= cfg_quota;
+  end
+
   wbl_l2_mshr u_mshr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg_quota        (cfg_quota),
+      .cfg_quota        (cfg_quota_reg),
       .lookup_valid     (lookup_valid),
       .lookup_local     (lookup_local),
       .match_hit        (match_hit),
@@ -543,12 +565,13 @@ module wbl_l2_pipeline (
   wbl_l2_commit u_commit (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .cfg_check_mode         (cfg_check_mode),
       .maint_op               (maint_op),
       .m_maint_result_valid   (maint_result_valid),
       .m_maint_result         (maint_result),
       .s4_header              (s4_header),
       .s4_be                  (s4_be),
+      .s4_be_sectors          (s4_be_sectors),
+      .s4_full_sectors        (s4_full_sectors),
       .s4_data                (s4_data),
       .s4_stale               (s4_stale),
       .s4_mshr_stale          (s4_mshr_stale),
@@ -565,6 +588,7 @@ module wbl_l2_pipeline (
       .s4_tag_cache_alloc_ok  (s4_tag_cache_alloc_ok),
       .s4_tag_cache_tags      (s4_tag_cache_tags),
       .s4_sys                 (s4_sys),
+      .s4_mode                (s4_mode),
       .s4_tag_cache_stale     (s4_tag_cache_stale),
       .s4_tag_cache_same      (s4_tag_cache_same),
       .query_id               (query_id),
@@ -651,6 +675,7 @@ module wbl_l2_pipeline (
       .m_wbb_reserve_tenant   (m_wbb_reserve_tenant),
       .release_ready          (release_ready),
       .release_wake           (release_wake),
+      .m_through_busy         (through_busy),
       .epoch                  (epoch),
       .walk_busy              (walk_busy),
       .walk_clear_valid       (clear_valid),
@@ -723,6 +748,7 @@ module wbl_l2_pipeline (
       .s6_wbb_tenant     (m_wbb_push_tenant),
       .release_ready     (release_ready),
       .release_wake      (release_wake),
+      .through_busy      (through_busy),
       .s_flip_valid      (flip_valid),
       .epoch             (epoch),
       .walk_busy         (walk_busy),
@@ -732,10 +758,14 @@ module wbl_l2_pipeline (
       .s_walk_take       (walk_take),
       .s_walk_take_tenant(s_pick_tenant),
       .m_clear_valid     (clear_valid),
-      .m_clear_ways      (clear_ways)
+      .m_clear_ways      (clear_ways),
+      .m_hold_valid      (walk_hold_valid),
+      .m_hold_set        (walk_hold_set)
   );
 
-  wbl_l2_resp u_resp (
+  wbl_l2_resp #(
+      .RAM_GROUPS(RAM_GROUPS)
+  ) u_resp (
       .clk              (clk),
       .rst_n            (rst_n),
       .s5_set           (s5_set),
@@ -789,7 +819,9 @@ module wbl_l2_pipeline (
       .m_push_flit1     (m_push_flit1)
   );
 
-  wbl_l2_data u_data (
+  wbl_l2_data #(
+      .RAM_GROUPS(RAM_GROUPS)
+  ) u_data (
       .clk   (clk),
       .en    (ram_en),
       .we    (ram_we),

@@ -58,9 +58,10 @@ module wbl_l2_tags (
       for (b = 0; b < 2; b = b + 1) begin : g_bank
         wire bank_we = walking ? (walk_reg[0] == b) : (wr_en && wr_ways[w] && (wr_set[0] == b));
 
-        wbl_ram_2p #(
-            .DEPTH(SETS / 2),
-            .WIDTH(ENTRY_BITS)
+        wbl_rf_1r1w #(
+            .DEPTH (SETS / 2),
+            .WIDTH (ENTRY_BITS),
+            .GROUPS(1)
         ) u_ram (
             .clk    (clk),
             .rd_en  (rd_en && !walking && (rd_set[0] == b)),
