@@ -104,8 +104,14 @@ First review
      - critical
      - Each tenant may hold one pending tag line per tag-cache set. A tag store
        that meets a pending tag line parks, and is acknowledged once applied
-       or answered BUS_ERROR if the read fails.
-     - ``dr7_isolation_tag_set`` and ``dr7_tag_store_read_error``
+       or answered BUS_ERROR if the read fails. Victims are taken among clean
+       ways first, and a set left with fewer than two clean ways has a dirty
+       way written back ahead of need, so a victim's miss waits for no
+       write-back of another tenant. The dirty victim that remains when a set
+       has nothing clean still goes through the shared tag write-back pool,
+       not through a slot reserved for the requesting tenant.
+     - ``dr7_isolation_tag_set`` and ``dr7_tag_store_read_error``, and the
+       assertion ``a_clean_fetch_bound`` of the ``wbl_tag_cache`` checker
    * - DR8
      - When two tenants shared an SM they also shared its outgoing queue, its
        miss entries and its flash invalidates, so a blocked channel or an
@@ -312,8 +318,12 @@ their own port. Slice tests are named with their folder.
      - critical
      - An MSHR whose tag line was refused issues no line read until a
        tag-line allocation slot of its tenant has found the tag line a way,
-       found it present or found it being fetched.
-     - ``tr1_one_way_tag_set``
+       found it present or found it being fetched. The waiting MSHRs of one
+       tag line retry together, so an allocation that finds the tag cache's
+       join table full completes at once, and its MSHR waits for the pending
+       line at its install.
+     - ``tr1_one_way_tag_set``, and ``dv/slice`` ``no_alloc`` for the full
+       join table
    * - TR2
      - A miss commits at t and takes way w of set s from clean line Y, and its
        tag RAM write lands at t+1. A store to Y that read set s at t-1 hits w,
@@ -354,8 +364,11 @@ their own port. Slice tests are named with their folder.
        their shared tag line. A GPU-scope acquire load of X behind it on the
        same channel hits X and is checked against the old tag.
      - major
-     - The tag store does not leave its channel while its tag line is
-       missing. Its tag-only MSHR waits for the fetch, the store squashes and
-       replays when the tag line arrives, and the acquire load behind it
-       replays after it.
+     - Built otherwise than the architecture asks. The tag store takes a
+       tag-only MSHR of its own line and its channel sleeps until the tag line
+       arrives, then it replays and updates the line and the tag cache, and the
+       acquire load behind it replays after it. Parking only the tag-cache
+       merge would need a per-tag-line store of merges applied before any MSHR
+       waiting on that tag line reads its tags. The storing tenant alone waits,
+       for one tag-line round trip.
      - ``tr5_tag_store_then_acquire``

@@ -166,9 +166,10 @@ Tag RAM write port
 
 Tag RAM writes take no slot. The commit registers its write (set, 16-bit way mask and
 entry), and the write port of every way writes it in the next cycle beside the S1
-read. The RAM is built from two-port register files (``wbl_ram_2p``), even and odd
-sets in separate 128-word banks, and a read of the word written in the same cycle
-returns the old entry. A slot therefore misses up to four writes in its entries:
+read. The RAM is built from register files with one read and one write port
+(``wbl_rf_1r1w``, on ``fakeregfile_128x64`` macros), even and odd sets in separate
+128-word banks, and a read of the word written in the same cycle returns the old
+entry. A slot therefore misses up to four writes in its entries:
 
 .. list-table:: Tag write seen by a younger slot
    :header-rows: 1
@@ -384,11 +385,19 @@ Tag-only MSHRs
 A store that needs the tags of an absent line, or a tag store, whose tag line is not
 in the tag cache allocates a tag-only MSHR for its line and squashes. The MSHR fetches
 the tag line (or waits for the fetch already pending, or for a way as above when the
-lookup was refused), reads no data and takes no target. Every later request to the line waits on it. The store's channel sleeps until
-a tag line arrives and then replays the store, which finds its own MSHR. If the tag
-line is now present the store proceeds and frees the MSHR in the same commit. If the
-tag read failed the store is answered BUS_ERROR and the MSHR is freed. If the tag line
-is still missing the MSHR is rearmed.
+lookup was refused), reads no data and takes no target. Every later request to the
+line waits on it. The store's channel sleeps until a tag line arrives and then replays
+the store, which finds its own MSHR. If the tag line is now present the store proceeds
+and frees the MSHR in the same commit. If the tag read failed the store is answered
+BUS_ERROR and the MSHR is freed. If the tag line is still missing the MSHR is rearmed.
+
+A tag store to a present line is handled the same way, and its line's tag bits change
+only when it replays. The store's own channel therefore waits for one tag-line round
+trip, and an acquire load behind it on that channel cannot read the old tags. Updating
+the line at once and parking only the tag-cache merge would free the channel, but it
+needs a store of parked merges per tag line that is applied before any MSHR waiting on
+that tag line reads its tags, which the tag cache does not have. The wait is charged
+to the storing tenant alone.
 
 Atomics
 ~~~~~~~

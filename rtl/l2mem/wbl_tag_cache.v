@@ -99,7 +99,7 @@ module wbl_tag_cache (
   reg [ID_W-1:0] mshr_reg[0:LINES-1];
 
   // way choice for an allocation, never pending: invalid, then clean and not recently used, then
-  // not recently used, then clean, then any
+  // clean, then not recently used, then any
   function [WAY_W:0] victim_of;
     input [WAYS-1:0] valid_ways;
     input [WAYS-1:0] pending_ways;
@@ -116,8 +116,8 @@ module wbl_tag_cache (
         case (pass)
           0: allowed = ~pending_ways & ~valid_ways;
           1: allowed = ~pending_ways & ~dirty_ways & ~used_ways;
-          2: allowed = ~pending_ways & ~used_ways;
-          3: allowed = ~pending_ways & ~dirty_ways;
+          2: allowed = ~pending_ways & ~dirty_ways;
+          3: allowed = ~pending_ways & ~used_ways;
           default: allowed = ~pending_ways;
         endcase
         for (k = 0; k < WAYS; k = k + 1) begin
@@ -135,6 +135,7 @@ module wbl_tag_cache (
   wire [                   2:0] op_head;
   wire [                   2:0] op_tail;
   wire                          clean_hold;
+  wire [             LINES-1:0] fetch_held;
   wire                          clean_push;
   wire [           INDEX_W-1:0] clean_index;
   wire [           INDEX_W-1:0] flush_index;
@@ -251,6 +252,7 @@ module wbl_tag_cache (
   wire               fill_write;
   wire               fill_done;
   wire               tcf_imm;
+  wire               joins_full;
   wire               join_drain;
   wire [ DATA_W-1:0] ram_rdata;
   wire [  TLN_W-1:0] fill_tln;
@@ -324,7 +326,8 @@ module wbl_tag_cache (
       a_valid[i] = valid_reg[{a_set, i[WAY_W-1:0]}];
       a_pending[i] = pending_reg[{a_set, i[WAY_W-1:0]}];
       a_used[i] = used_reg[{a_set, i[WAY_W-1:0]}];
-      a_dirty[i] = valid_reg[{a_set, i[WAY_W-1:0]}] && dirty_reg[{a_set, i[WAY_W-1:0]}];
+      a_dirty[i] = valid_reg[{a_set, i[WAY_W-1:0]}] &&
+          (dirty_reg[{a_set, i[WAY_W-1:0]}] || fetch_held[{a_set, i[WAY_W-1:0]}]);
       a_present[i] = a_valid[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
       a_waiting[i] = a_pending[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
       a_protect[i] = (s_tcl_valid && l_hit && (l_set == a_set) && (l_way == i[WAY_W-1:0]))
@@ -334,17 +337,21 @@ module wbl_tag_cache (
   end
 
   // lines hit by requests still ahead of their commit are kept, because a tag store may follow
-  assign a_victim_free  = victim_of(a_valid, a_pending | a_protect, a_used, a_dirty);
-  assign a_victim_any   = victim_of(a_valid, a_pending, a_used, a_dirty);
-  assign a_victim       = a_victim_free[WAY_W] ? a_victim_free : a_victim_any;
-  assign a_index        = {a_set, a_victim[WAY_W-1:0]};
-  assign tcf_imm        = s_tca_valid && ((|a_present) || (!(|a_waiting) && !a_victim[WAY_W]));
-  assign a_join         = s_tca_valid && (|a_waiting);
-  assign a_alloc        = s_tca_valid && !(|a_present) && !(|a_waiting) && a_victim[WAY_W];
+  assign a_victim_free = victim_of(a_valid, a_pending | a_protect, a_used, a_dirty);
+  assign a_victim_any = victim_of(a_valid, a_pending, a_used, a_dirty);
+  assign a_victim = a_victim_free[WAY_W] ? a_victim_free : a_victim_any;
+  assign a_index = {a_set, a_victim[WAY_W-1:0]};
+  // An allocation that finds its line pending while the join table is full completes at once
+  // without error. Its mshr then finds the line pending at its install and waits for the fetch
+  // like any other request that meets a pending line.
+  assign tcf_imm        = s_tca_valid && ((|a_present) || ((|a_waiting) && joins_full) ||
+                                          (!(|a_waiting) && !a_victim[WAY_W]));
+  assign a_join = s_tca_valid && (|a_waiting) && !joins_full;
+  assign a_alloc = s_tca_valid && !(|a_present) && !(|a_waiting) && a_victim[WAY_W];
   assign a_dirty_victim = a_alloc && valid_reg[a_index] && dirty_reg[a_index];
 
   // tag store target
-  assign u_set          = wbl_tag_set(s_tcu_local[16:5]);
+  assign u_set = wbl_tag_set(s_tcu_local[16:5]);
 
   always @(*) begin : b_step_3
     integer i;
@@ -425,6 +432,7 @@ module wbl_tag_cache (
       .s_hold_slot    (hold_slot),
       .s_release_valid(wb_pop),
       .s_release_slot (op_head),
+      .m_held         (fetch_held),
       .m_trd_valid    (m_trd_valid),
       .m_trd_ready    (m_trd_ready),
       .m_trd_line     (m_trd_line),
@@ -550,6 +558,7 @@ module wbl_tag_cache (
       .s_valid  (valid_reg),
       .s_pending(pending_reg),
       .s_dirty  (dirty_reg),
+      .s_used   (used_reg),
       .m_want   (scrub_want),
       .m_index  (scrub_index),
       .s_take   (clean_push && !flush_want)
@@ -638,7 +647,8 @@ module wbl_tag_cache (
       .s_drain_blocked(tcf_imm),
       .m_drain_valid  (join_drain),
       .m_drain_id     (join_id),
-      .m_drain_error  (join_error)
+      .m_drain_error  (join_error),
+      .m_full         (joins_full)
   );
 
   // completions, one per cycle: raced allocation, then joins, then fills
@@ -657,7 +667,7 @@ module wbl_tag_cache (
       tcf_valid_reg <= tcf_imm || join_drain || fill_done;
       if (tcf_imm) begin
         tcf_id_reg    <= s_tca_id;
-        tcf_error_reg <= !(|a_present);
+        tcf_error_reg <= !(|a_present) && !(|a_waiting);
       end else if (join_drain) begin
         tcf_id_reg    <= join_id;
         tcf_error_reg <= join_error;

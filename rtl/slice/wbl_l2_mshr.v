@@ -106,17 +106,17 @@ module wbl_l2_mshr #(
     input  wire [  `WBL_NUM_TENANT-1:0] rd_space_ok,
 
     // fills and tag lines
-    input  wire                      s_fill_valid,
-    output wire                      s_fill_ready,
-    input  wire [     `L2M_ID_W-1:0] s_fill_id,
-    input  wire                      s_fill_half,
-    input  wire                      s_fill_last,
-    input  wire                      s_fill_error,
-    input  wire [`WBL_HALF_BITS-1:0] s_fill_data,
-    input  wire                      s_tcf_valid,
-    input  wire [     `L2M_ID_W-1:0] s_tcf_id,
-    input  wire                      s_tcf_error,
-    input  wire [ `WBL_NUM_TENANT-1:0] s_tcl_wake,
+    input  wire                       s_fill_valid,
+    output wire                       s_fill_ready,
+    input  wire [      `L2M_ID_W-1:0] s_fill_id,
+    input  wire                       s_fill_half,
+    input  wire                       s_fill_last,
+    input  wire                       s_fill_error,
+    input  wire [ `WBL_HALF_BITS-1:0] s_fill_data,
+    input  wire                       s_tcf_valid,
+    input  wire [      `L2M_ID_W-1:0] s_tcf_id,
+    input  wire                       s_tcf_error,
+    input  wire [`WBL_NUM_TENANT-1:0] s_tcl_wake,
 
     // status
     output wire [`WBL_NUM_TENANT-1:0] tenant_busy,
@@ -331,7 +331,7 @@ module wbl_l2_mshr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       inst_cand_reg <= {N{1'b0}};
-      ans_cand_reg  <= {N{1'b0}};
+      ans_cand_reg <= {N{1'b0}};
       talloc_cand_reg <= {N{1'b0}};
     end else begin
       for (i3 = 0; i3 < N; i3 = i3 + 1) begin

@@ -11,7 +11,7 @@ module wbl_l2_tags (
     input  wire                           wr_en,
     input  wire [                    7:0] wr_set,
     input  wire [                   15:0] wr_ways,
-    input  wire [               `L2E_W-1:0] wr_entry,
+    input  wire [             `L2E_W-1:0] wr_entry,
     input  wire [                    7:0] plru_set,
     output wire [                   14:0] plru_bits,
     input  wire                           touch_valid,
