@@ -862,6 +862,17 @@ and allocate in their own slots, while tenant 0 tag-stores lines of six present 
 lines of that set. Acquire loads in SYNC mode must see every tag store, and memory
 must hold the tags after the set is swept.
 
+The same change is checked in the unit testbenches as follows. ``dv/slice``
+``no_alloc`` runs tenants without ways beside one that allocates, so that many waiting
+MSHRs retry the same tag lines at once and the tag cache's join table fills. Every
+request must be answered. In ``dv/l2mem`` ``tag_dirty_refetch`` the lines of the
+target's set are dirtied until the target has been written back and evicted, and the
+refetch must return the stored tags while write responses come 600 cycles late.
+``tag_room_claim`` fills the op queue to its refusal level from allocations in three
+dirty sets. The assertion ``a_clean_fetch_bound`` of the ``wbl_tag_cache`` checker
+runs in every unit and top-level test, and ``a_clean_victim_first`` fails a test in
+which a dirty victim is taken beside a free clean way.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 43 35

@@ -397,7 +397,14 @@ and when fewer than two of the set's ways are clean and not pending it queues a 
 op for one of its dirty ways, exactly as a flush does (see below). The way is marked
 clean when the op is queued and stays present. An allocation in the set then finds a
 clean victim whose fetch waits for no write-back, even while other tenants keep
-dirtying the set with tag stores. A flush clean op is queued ahead of a scrub.
+dirtying the set with tag stores.
+
+Because victims are clean ways, a dirty line would otherwise stay in a set that only
+clean misses pass through until a flush. At every allocation the way that recency
+alone would have chosen (an invalid way, else the first way not recently used) is
+therefore noted when it is dirty and another way was taken, and a clean op is queued
+for it. It then leaves later as a clean victim. Clean ops are queued in the order
+flush, noted way, scrub.
 
 A pending way is not fetched while the op queue holds a write-back of its old line
 (a victim, a redirected tag store or a clean op, all of which read the old copy from

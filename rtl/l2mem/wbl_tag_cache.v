@@ -142,6 +142,9 @@ module wbl_tag_cache (
   wire                          flush_want;
   wire                          scrub_want;
   wire [           INDEX_W-1:0] scrub_index;
+  wire                          aged_want;
+  reg                           aged_valid_reg;
+  reg  [           INDEX_W-1:0] aged_index_reg;
   wire                          op_push;
   wire [                   1:0] op_kind;
   wire [           INDEX_W-1:0] op_push_index;
@@ -303,6 +306,7 @@ module wbl_tag_cache (
   wire [    WAY_W:0] a_victim;
   wire [    WAY_W:0] a_victim_free;
   wire [    WAY_W:0] a_victim_any;
+  wire [    WAY_W:0] a_victim_aged;
   wire [INDEX_W-1:0] a_index;
   wire               a_alloc;
   wire               a_dirty_victim;
@@ -339,6 +343,7 @@ module wbl_tag_cache (
   // lines hit by requests still ahead of their commit are kept, because a tag store may follow
   assign a_victim_free = victim_of(a_valid, a_pending | a_protect, a_used, a_dirty);
   assign a_victim_any = victim_of(a_valid, a_pending, a_used, a_dirty);
+  assign a_victim_aged = victim_of(a_valid, a_pending | a_protect, a_used, {WAYS{1'b0}});
   assign a_victim = a_victim_free[WAY_W] ? a_victim_free : a_victim_any;
   assign a_index = {a_set, a_victim[WAY_W-1:0]};
   // An allocation that finds its line pending while the join table is full completes at once
@@ -558,14 +563,37 @@ module wbl_tag_cache (
       .s_valid  (valid_reg),
       .s_pending(pending_reg),
       .s_dirty  (dirty_reg),
-      .s_used   (used_reg),
       .m_want   (scrub_want),
       .m_index  (scrub_index),
-      .s_take   (clean_push && !flush_want)
+      .s_take   (clean_push && !flush_want && !aged_want)
   );
 
-  assign clean_want  = flush_want || scrub_want;
-  assign clean_index = flush_want ? flush_index : scrub_index;
+  // The way that recency alone would have chosen is written back when it is dirty and a clean way
+  // was taken instead, so dirty lines still leave a set that only clean misses go through.
+  wire [INDEX_W-1:0] aged_index = {a_set, a_victim_aged[WAY_W-1:0]};
+  wire aged_set = a_alloc && a_victim_aged[WAY_W] && (aged_index != a_index) &&
+      valid_reg[aged_index] && dirty_reg[aged_index];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aged_valid_reg <= 1'b0;
+    end else if (aged_set) begin
+      aged_valid_reg <= 1'b1;
+    end else if (!aged_want || (clean_push && !flush_want)) begin
+      aged_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aged_set) begin
+      aged_index_reg <= aged_index;
+    end
+  end
+
+  assign aged_want = aged_valid_reg && valid_reg[aged_index_reg] && dirty_reg[aged_index_reg] &&
+      !pending_reg[aged_index_reg];
+  assign clean_want = flush_want || aged_want || scrub_want;
+  assign clean_index = flush_want ? flush_index : (aged_want ? aged_index_reg : scrub_index);
 
   // tag stores and write-backs
   wire [TLN_W-1:0] op_tln;

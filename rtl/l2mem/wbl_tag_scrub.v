@@ -8,12 +8,11 @@ module wbl_tag_scrub #(
     input wire [SETS*WAYS-1:0] s_valid,
     input wire [SETS*WAYS-1:0] s_pending,
     input wire [SETS*WAYS-1:0] s_dirty,
-    input wire [SETS*WAYS-1:0] s_used,
 
     // clean op for one dirty way
-    output wire                         m_want,
+    output wire                                 m_want,
     output wire [$clog2(SETS*WAYS)-1:0] m_index,
-    input  wire                         s_take
+    input  wire                                 s_take
 );
 
   localparam SET_W = $clog2(SETS);
@@ -25,7 +24,6 @@ module wbl_tag_scrub #(
 
   // one set per cycle, in turn
   reg [WAYS-1:0] dirty_ways;
-  reg [WAYS-1:0] stale_ways;
   reg [WAYS-1:0] clean_ways;
   reg [WAY_W:0] clean_count;
   reg [WAY_W-1:0] way;
@@ -36,7 +34,6 @@ module wbl_tag_scrub #(
     for (i = 0; i < WAYS; i = i + 1) begin
       dirty_ways[i] = s_valid[{set_reg, i[WAY_W-1:0]}] && s_dirty[{set_reg, i[WAY_W-1:0]}] &&
           !s_pending[{set_reg, i[WAY_W-1:0]}];
-      stale_ways[i] = dirty_ways[i] && !s_used[{set_reg, i[WAY_W-1:0]}];
       clean_ways[i] = !s_pending[{set_reg, i[WAY_W-1:0]}] && !dirty_ways[i];
       clean_count = clean_count + {{WAY_W{1'b0}}, clean_ways[i]};
     end
@@ -45,16 +42,9 @@ module wbl_tag_scrub #(
         way = i[WAY_W-1:0];
       end
     end
-    for (i = WAYS - 1; i >= 0; i = i - 1) begin
-      if (stale_ways[i]) begin
-        way = i[WAY_W-1:0];
-      end
-    end
   end
 
-  // Victims are clean ways, so a dirty line would otherwise stay until a flush. One that is no
-  // longer recently used is written back, and it then leaves as a clean victim.
-  assign m_want  = ((clean_count < CLEAN_KEEP) && (|dirty_ways)) || (|stale_ways);
+  assign m_want  = (clean_count < CLEAN_KEEP) && (|dirty_ways);
   assign m_index = {set_reg, way};
 
   always @(posedge clk) begin
