@@ -895,7 +895,8 @@ Status outputs
    * - ``hit_event[t]``
      - pulse at the commit of a load hit
    * - ``miss_event[t]``
-     - pulse at the commit of a load miss, allocating or parking
+     - pulse in the cycle after the commit of a load miss, allocating or parking,
+       from a register
    * - ``tenant_idle[t]``
      - no flit of t between slice input and commit, no MSHR or parked target of t,
        no buffered or outstanding write of t (a running walk is not counted)

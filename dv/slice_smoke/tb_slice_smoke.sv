@@ -599,10 +599,13 @@ module tb_slice_smoke;
   // load hit and miss events per tenant
   int hits[8];
   int misses[8];
+  // the event outputs are registers, so they are counted only after reset
   always @(posedge clk) begin
-    for (int t = 0; t < 8; t++) begin
-      if (hit_event[t]) hits[t]++;
-      if (miss_event[t]) misses[t]++;
+    if (rst_n) begin
+      for (int t = 0; t < 8; t++) begin
+        if (hit_event[t]) hits[t]++;
+        if (miss_event[t]) misses[t]++;
+      end
     end
   end
 
