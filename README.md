@@ -215,15 +215,10 @@ counted as failures):
   two L1 pipeline slots (its request and its install).
 - `top/dr7_isolation_tag_set`: a victim miss in a tag-cache set that aggressors keep
   full of dirty tag lines took 3,262 cycles against the test's bound of 2,000.
-- `top/rand_full_mix_a`: the full random mix on seed 11 ran past the runner's 900 s
-  limit in its last phase with no SM request outstanding. The cause found is in the
-  reference model, not the design. A reset dropped the checks of requests that were
-  answered but still waiting for an older write, and left their writes unresolved, so
-  the check of every later request of those lines waited for ever and the testbench's
-  idle wait never ended. The model is fixed and `slice/model_reset_check` covers it,
-  but the seed-11 mix has not been rerun on the fixed testbench, so it stays listed.
-- `top/reset_check_waiting`: written to reach the same case at the top level, it fails
-  its own setup check, because no check of the model waits at the reset. This has not
+- `top/reset_check_waiting`: written to reach at the top level the case behind the
+  seed-11 random mix (a reset that left model checks waiting for ever, fixed in the
+  reference model), it fails its own setup check, because no check of the model waits
+  at the reset. This has not
   been traced. One possible cause is that the load of SM 1 missed its L1 and waited
   for the held fill.
 - `coverage`: three cover points of the test plan are never hit (a GPU release marker
@@ -280,4 +275,4 @@ Other weaknesses:
   with the layout and synthesis runs sharing the machine, against the aim of half an
   hour. The top-level build with coverage takes about 2,000 CPU seconds, mutant row
   25 about 1,600 (its fault hangs its test until the watchdog), and the seed-11 random
-  mix 900.
+  mix about 480 (`top/rand_full_mix_a`, 475 CPU seconds).
