@@ -88,13 +88,9 @@ Each block is timed once for all of its instances. The sixteen L1s and the
 eight slices take their index from a constant port, which the block run does
 not propagate, so the figures are those of the generic block.
 
-The first run of ``make synth`` was made on a copy of main with
-``NUM_CORES=2`` under a 10 GB memory limit. It was restarted twice: the copy's
-constraint file had been replaced during the ``wbl_slice`` run, which made the
-flow start that block again, and a timing script was replaced while it was
-being read. The blocks that were not finished were run again by the same
-targets, and the ``wbl_slice`` netlist and report of the first pass were kept.
-The blocks finished so far:
+``make synth`` was last run whole and uninterrupted on a copy of main at
+commit b6d62be, with ``NUM_CORES=3`` on a shared machine. It took 9,887 s
+(2 h 45 min), of which ``wbl_slice`` took about one hour. Its table:
 
 .. list-table::
    :header-rows: 1
@@ -108,27 +104,27 @@ The blocks finished so far:
      - Failing endpoints
    * - ``wbl_slice``
      - 8
-     - 589,664
-     - 152
-     - -1,266.7
-     - 24,065
+     - 563,507
+     - 168
+     - -16,325.9
+     - 12,482
    * - ``wbl_l1``
      - 16
-     - 218,576
+     - 221,698
      - 24
-     - -223.4
-     - 4,047
+     - +38.3
+     - 0
    * - ``wbl_xbar_req``
      - 1
-     - 220,654
+     - 219,994
      - 0
-     - -214.4
-     - 381
+     - -71.0
+     - 148
    * - ``wbl_xbar_rsp``
      - 1
-     - 96,024
+     - 96,032
      - 0
-     - -198.2
+     - -238.7
      - 35
    * - ``wbl_ctrl``
      - 1
@@ -138,28 +134,67 @@ The blocks finished so far:
      - 0
    * - ``wbl_probe_router``
      - 1
-     - 433
+     - 7,239
      - 0
-     - +397.4
+     - +171.8
      - 0
 
-The top itself has 4 cells, no register and no constrained path
-(``wbl_top`` row of ``wbl_whole.txt``). The whole design totals 8,558,333
-cells and 1,602 macros, and its worst setup slack is -1,266.7 ps (``wbl_slice``).
-The first run of ``wbl_top`` failed when the flow loaded its netlist, because
-Yosys writes the black-box instances with their parameters and the Verilog
-reader of OpenROAD refuses them (STA-0171), so ``syn/strip_params.py`` removes
-those parameter lists. ``wbl_xbar_rsp`` had +10 ps on an earlier
-main and now fails by 198.2 ps. Its path is described in
-`Registered offer and response match`_.
+The top itself has 4 cells, no register and no constrained path. The whole
+design totals 8,405,183 cells and 1,730 macros. Its worst setup slack,
+-16,325.9 ps, is not a logic path: one AND gate drove the write enable and all
+64 bit-mask pins of each of the eight MSHR fill buffer macros of a half line
+(520 pins), and synthesis does not buffer a net before placement. The register
+file wrapper now ties the mask high where a column lies inside one write group,
+so the enable drives one pin per macro (see `MSHR fill buffers`_). The first run of ``wbl_top`` failed when the flow loaded
+its netlist, because Yosys writes the black-box instances with their parameters
+and the Verilog reader of OpenROAD refuses them (STA-0171), so
+``syn/strip_params.py`` removes those parameter lists.
 
-After the write-back space flag, the MSHR head and the AXI manager changes,
-``make -C syn synth DESIGN=wbl_slice NUM_CORES=2`` on a copy of main gave 603,386
-cells and 152 macros, and a worst setup slack of -977.6 ps on 24,082 endpoints. The
-worst path runs from the AXI manager's offer slot (``out0_slot_reg``) into its
-shared count (``shared_reg``) through 55 levels. The atomic ALU's result into the
-data RAMs, and ``cfg_quota`` and ``cfg_check_mode`` into the egress space flag
-(-517.6 ps), also fail.
+The failing endpoints of ``wbl_slice`` in that run, apart from the fill buffer
+pins, fall into the groups below, read from every failing path of the block
+(``find_timing_paths`` with one path per endpoint, 12,482 paths). The slack is
+the worst of the group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 34 12 20
+
+   * - From
+     - To
+     - Slack (ps)
+     - Endpoints
+   * - ``u_pipeline.u_mshr/valid_reg``, through the drain offer
+       (``d_valid``) into the pick ready of the pipeline front
+     - ``u_ingress``: DRR state, RAM address and data, stage and pick
+       registers
+     - -1,126.7
+     - about 2,300
+   * - ``u_pipeline.u_front/s1_hdr``, through the tag-cache lookup
+     - ``u_mem.u_tag_cache``: fetch hold registers, op queue
+     - -700.5
+     - about 1,000
+   * - ``s_egress_grant_dst`` (input, 70 percent budget on the crossbar side)
+     - ``u_egress``: link, head and queued counts
+     - -686.5
+     - 336
+   * - ``u_mem.u_axi_mgr/out0_slot_reg``, through the MSHR
+     - ``u_mem.u_axi_mgr/offer_req_reg`` and its flags
+     - -572.9
+     - about 80
+   * - ``u_pipeline.u_mshr`` state
+     - ``u_sys`` walk, ``u_probe`` counts, ``u_commit`` wake, ``u_maint``
+     - -472.4
+     - about 200
+   * - ``u_pipeline.u_front/s4_mid``
+     - ``miss_event`` (output)
+     - -71.5
+     - 8
+
+These were not fixed in the same run. Since then the response crossbar drives
+its grant from registers (so the egress gets its grant early in the cycle),
+the MSHR drain offer's data flag comes from its own encoder, the miss pulse is
+registered, and the fill buffer mask is tied, but the slice has not been
+synthesized whole again, so these figures stand as the last measured ones.
 
 Configuration
 -------------
@@ -351,8 +386,8 @@ columns give the share that each end keeps of the period.
      - Match registers of ``wbl_xbar_rsp``
      - Queue head update of ``wbl_slice_egress``
      - sender
-     - 70
      - 30
+     - 70
    * - ``m_egress_flit_valid``, ``m_egress_flit``, slice to response crossbar
      - Read data of the egress buffer RAM
      - ``in_flit_reg`` of ``wbl_xbar_rsp``
@@ -448,12 +483,10 @@ the block in the middle gets 40 percent of the period (696 ps) from input to
 output.
 
 The egress request and grant ran through ``wbl_xbar_rsp`` in the same way
-until the crossbar registered its match. The budgets of that boundary were set
-for the combinational grant and were kept. The crossbar now drives the grant
-from a flop within its 70 percent, and its match from ``s_egress_nonempty``
-ends at that flop within the 70 percent that the slice leaves it. The slice
-ends (a count compare and a head update) are held to 30 percent each, as
-before.
+until the crossbar registered its match. The crossbar now drives the grant from
+a flop, so it keeps 30 percent of the grant boundary and the slice's head update
+gets 70 percent, and its match from ``s_egress_nonempty`` ends at that flop
+within the 70 percent that the slice's count compare leaves it.
 
 The ports of ``wbl_top`` itself (the SM ports of the L1s, the AXI ports of the
 slices, the APB and interrupt ports of the control block and the probe ports)

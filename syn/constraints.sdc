@@ -22,9 +22,10 @@ set registered_ports [dict create \
   wbl_l1 {m_xreq_valid m_xreq_flit m_fault_valid m_fault_rec m_fault_ready} \
   wbl_xbar_req {s_flit_ready m_flit_valid m_flit} \
   wbl_xbar_req_output {m_pop m_flit_valid m_flit} \
-  wbl_xbar_rsp {s_egress_flit_valid s_egress_flit m_flit_valid m_flit} \
+  wbl_xbar_rsp {s_egress_flit_valid s_egress_flit m_flit_valid m_flit
+                m_egress_grant_valid m_egress_grant_dst} \
   wbl_slice {m_req_credit_valid m_req_credit_tenant m_req_credit_count
-             m_egress_nonempty s_egress_grant_valid s_egress_grant_dst
+             m_egress_nonempty
              m_maint_done m_error_valid m_error_addr
              s_probe_ready m_probe_done_valid m_probe_done_ready m_probe_done_id m_probe_done_status} \
   wbl_slice_ingress {m_credit_valid m_credit_tenant m_credit_count
