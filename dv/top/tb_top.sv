@@ -452,5 +452,6 @@ module tb_top;
   `include "tb_top_memside_tests.svh"
   `include "tb_top_progress_tests.svh"
   `include "tb_top_random_tests.svh"
+  `include "tb_top_race_tests.svh"
 
 endmodule

@@ -464,6 +464,10 @@
     case (name)
       "rand_full_mix_a", "rand_full_mix_b", "rand_full_mix_c", "rand_full_mix_d", "long_rand_full_mix":
       t_rand_full_mix(ops, phases);
-      default: found = 0;
+      default: begin
+        // further seeds run under their own names
+        if (name.len() > 14 && name.substr(0, 13) == "rand_full_mix_") t_rand_full_mix(ops, phases);
+        else found = 0;
+      end
     endcase
   endtask

@@ -1311,6 +1311,7 @@
         if (!found) review_test(test_name, found);
         if (!found) progress_test(test_name, found);
         if (!found) random_test(test_name, found);
+        if (!found) race_test(test_name, found);
         if (!found && probe_test_known(test_name)) begin
           run_probe_test(test_name);
           found = 1;
