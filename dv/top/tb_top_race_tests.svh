@@ -543,9 +543,9 @@
     last_busy = -1;
     polls = 0;
     do begin
+      apb_read(REG_APPLY, v);
       pending = 0;
       for (int k = 0; k < 8; k++) if (line_write_pending(around[k])) pending = 1;
-      apb_read(REG_APPLY, v);
       if (v[3]) last_busy = cycle;
       else if (pending) fail("apply of tenant 3 done while a write of the tenant is outstanding");
       polls++;
