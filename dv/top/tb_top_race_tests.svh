@@ -764,6 +764,110 @@
     set_check_mode(3, MODE_OFF);
   endtask
 
+  // probes that need no memory access: an absent line, the tag line of a probed line, and the
+  // copy of the line in an l1
+  task automatic t_cc_probe_quiet_paths();
+    wait (probe_req_ready);
+    repeat (4) @(posedge clk);
+    for (int k = 0; k < 8; k++) begin
+      automatic logic [32:0] absent = stim.ln(k, RACE_REGION + 30'h7000 + 30'(k));
+      automatic logic [32:0] held = stim.ln(k, RACE_REGION + 30'h7020 + 30'(k));
+      automatic longint reads;
+      automatic longint writes;
+      automatic longint tag_writes;
+      automatic wbl_rsp_t rsp;
+      wait_idle();
+      for (int j = 0; j < 2000 && !mix_memory_idle(); j++) @(posedge clk);
+      reads = axi_rd_data_bursts[k] + axi_rd_tag_bursts[k];
+      writes = axi_wr_bursts[k];
+      probe_line(8'(2 * k), absent, ST_OKAY);
+      if (axi_rd_data_bursts[k] + axi_rd_tag_bursts[k] != reads || axi_wr_bursts[k] != writes)
+        fail($sformatf("probe of absent line 0x%h made %0d reads and %0d writes", absent,
+                       axi_rd_data_bursts[k] + axi_rd_tag_bursts[k] - reads, axi_wr_bursts[k] - writes));
+
+      // a dirty line whose tag line is dirty too: only the data goes to memory
+      do_req(k, stim.rq_load(0, 0, held), rsp);
+      do_req(8 + k, stim.rq_store(0, 0, held, '1, stim.random_line()), rsp);
+      do_req(8 + k, stim.rq_tag_store(0, 0, held, 4'b0110, model.expected_tags(held)[7:4] ^ 4'h7), rsp);
+      wait_idle();
+      for (int j = 0; j < 2000 && !mix_memory_idle(); j++) @(posedge clk);
+      tag_writes = rv_tag_writes[k];
+      writes = axi_wr_bursts[k];
+      probe_line(8'(2 * k + 1), held, ST_OKAY);
+      repeat (300) @(posedge clk);
+      if (rv_tag_writes[k] != tag_writes)
+        fail($sformatf("probe of line 0x%h wrote %0d tag lines back", held, rv_tag_writes[k] - tag_writes));
+      if (axi_wr_bursts[k] == writes) fail($sformatf("probe of dirty line 0x%h wrote nothing back", held));
+
+      // the l1 copy of sm k is untouched and still hits
+      reads = axi_rd_data_bursts[k];
+      do_req(k, stim.rq_load(0, 1, held, 4'b0001), rsp);
+      if (agents[k].last_latency > 8 || axi_rd_data_bursts[k] != reads)
+        fail($sformatf("load of the l1 copy of probed line 0x%h took %0d cycles and %0d reads", held,
+                       agents[k].last_latency, axi_rd_data_bursts[k] - reads));
+    end
+    wait_idle();
+  endtask
+
+  // fault queue edges: a pop of an empty queue, the lowest faulting sector of a partly matching
+  // access, the overflow clear, and irq_fault falling with the pop that empties the queue
+  task automatic t_cc_fault_queue_edges();
+    logic [32:0] l;
+    logic [15:0] tags;
+    logic [31:0] v;
+    wbl_rsp_t rsp;
+    set_check_mode(6, MODE_ASYNC);
+    l = stim.ln(4, RACE_REGION + 30'h7100);
+    tags = model.expected_tags(l);
+    do_req(0, stim.rq_tag_store(6, 0, l, 4'b1010, tags[3:0] ^ 4'h3), rsp);
+    tags = model.expected_tags(l);
+
+    // an empty queue ignores a pop and reads zero
+    apb_write(treg(6, TREG_FQ_POP), 32'h1);
+    expect_reg(treg(6, TREG_FQ_STATUS), 32'd0, "FQ_STATUS[6] after a pop of an empty queue");
+    expect_reg(treg(6, TREG_FQ_HEAD_INFO), 32'd0, "FQ_HEAD_INFO[6] of an empty queue");
+
+    // sector 0 matches, sectors 1 and 3 do not: the record names sector 1
+    do_req(1, stim.rq_load(6, 3, l, 4'b1011, SEM_RELAXED, SCOPE_CTA, tags[3:0]), rsp);
+    expect_okay(rsp, "async load with two faulting sectors");
+    do_req(2, stim.rq_store(6, 4, l, stim.sector_be(4'b1010), stim.random_line(), tags[3:0]), rsp);
+    expect_okay(rsp, "async store with two faulting sectors");
+    do_req(3, stim.rq_load(6, 5, l, 4'b1011, SEM_ACQUIRE, SCOPE_GPU, tags[3:0]), rsp);
+    if (rsp.status != ST_TAG_FAULT || rsp.fault_addr !== {l, 2'd1, 5'd0} || rsp.fault_atag !== tags[7:4])
+      fail($sformatf("async acquire load: status %0d fault_addr %h atag %h", rsp.status, rsp.fault_addr,
+                     rsp.fault_atag));
+    repeat (40) @(posedge clk);
+    expect_reg(treg(6, TREG_FQ_STATUS), 32'd3, "FQ_STATUS[6] after three faults");
+    expect_reg(treg(6, TREG_FQ_HEAD_ADDR_LO), {l[24:0], 2'd1, 5'b0}, "FQ_HEAD_ADDR_LO[6] of the load");
+    expect_reg(treg(6, TREG_FQ_HEAD_INFO),
+               {1'b1, 3'(OP_LOAD), tags[7:4], tags[3:0], 2'b0, 2'(SCOPE_CTA), 2'b0, 6'd3, 1'b1, 3'b0, 4'd1},
+               "FQ_HEAD_INFO[6] of the load");
+    apb_write(treg(6, TREG_FQ_POP), 32'h0);
+    expect_reg(treg(6, TREG_FQ_HEAD_INFO),
+               {1'b1, 3'(OP_STORE), tags[7:4], tags[3:0], 2'b0, 2'(SCOPE_CTA), 2'b0, 6'd4, 1'b1, 3'b0, 4'd2},
+               "FQ_HEAD_INFO[6] of the store");
+    apb_write(treg(6, TREG_FQ_POP), 32'h0);
+    expect_reg(treg(6, TREG_FQ_HEAD_INFO),
+               {1'b0, 3'(OP_LOAD), tags[7:4], tags[3:0], 2'b0, 2'(SCOPE_GPU), 2'b0, 6'd5, 1'b1, 3'b0, 4'd3},
+               "FQ_HEAD_INFO[6] of the acquire load");
+    if (irq_fault[6] !== 1'b1) fail("irq_fault[6] low with a record queued");
+    apb_write(treg(6, TREG_FQ_POP), 32'h0);
+    @(negedge clk);
+    if (irq_fault[6] !== 1'b0) fail("irq_fault[6] still high after the pop that emptied the queue");
+    expect_reg(treg(6, TREG_FQ_HEAD_ADDR_LO), 32'd0, "FQ_HEAD_ADDR_LO[6] once empty");
+
+    // overflow, then any write clears the count
+    for (int k = 0; k < 35; k++) push(4 + k % 8, stim.rq_load(6, k % 48, l, 4'b0010, SEM_RELAXED, SCOPE_CTA, tags[3:0]));
+    wait_idle();
+    repeat (60) @(posedge clk);
+    expect_reg(treg(6, TREG_FQ_STATUS), 32'd32, "FQ_STATUS[6] full");
+    expect_reg(treg(6, TREG_FQ_OVERFLOW), 32'd3, "FQ_OVERFLOW[6]");
+    apb_write(treg(6, TREG_FQ_OVERFLOW), 32'h0);
+    expect_reg(treg(6, TREG_FQ_OVERFLOW), 32'd0, "FQ_OVERFLOW[6] after a write");
+    expect_reg(treg(6, TREG_FQ_STATUS), 32'd32, "FQ_STATUS[6] after the overflow clear");
+    set_check_mode(6, MODE_OFF);
+  endtask
+
   task automatic race_test(input string name, output bit found);
     found = 1;
     case (name)
@@ -776,6 +880,8 @@
       "cc_apply_waits_writes": t_cc_apply_waits_writes();
       "cc_tag_refetch_hit": t_cc_tag_refetch_hit();
       "cc_reset_clears_state": t_cc_reset_clears_state();
+      "cc_probe_quiet_paths": t_cc_probe_quiet_paths();
+      "cc_fault_queue_edges": t_cc_fault_queue_edges();
       default: found = 0;
     endcase
   endtask
