@@ -86,9 +86,17 @@
     return stim.ln(c, RACE_REGION + 30'h100 + 30'(k));
   endfunction
 
-  // a partial store to an absent line goes around the l2 as one failing burst
+  // ten bytes inside one sector; a store of whole sectors to an absent line is installed, so only
+  // a store like this one goes around the l2
+  function automatic logic [127:0] race_partial_be(input int sector);
+    logic [127:0] be;
+    be = '0;
+    for (int b = 4; b < 14; b++) be[32*sector+b] = 1'b1;
+    return be;
+  endfunction
+
   function automatic wbl_req_t err_store(input int c, input int k);
-    return stim.rq_store(0, k % 48, err_line(c, k), stim.sector_be(4'b0010), stim.random_line());
+    return stim.rq_store(0, k % 48, err_line(c, k), race_partial_be(1), stim.random_line());
   endfunction
 
   task automatic race_expect_err(input logic [31:0] status, input logic [36:0] addr, input string what);
@@ -300,8 +308,13 @@
       wait_idle();
       mem_set_write_delay(1500);
       for (int k = 0; k < 8; k++) begin
-        do_req(k, stim.rq_store(0, 0, around[k], stim.sector_be(4'b0100), stim.random_line()), rsp);
+        do_req(k, stim.rq_store(0, 0, around[k], race_partial_be(2), stim.random_line()), rsp);
         expect_okay(rsp, "partial store to an absent line");
+      end
+      begin
+        automatic int open_writes = 0;
+        for (int k = 0; k < 8; k++) if (line_write_pending(around[k])) open_writes++;
+        if (open_writes == 0) fail("no write-around outstanding when the command starts");
       end
       if (selected) begin
         base = {RACE_REGION + 30'h1000, 3'b000};
@@ -530,8 +543,11 @@
     mem_set_write_delay(1500);
     for (int k = 0; k < 8; k++) begin
       around[k] = stim.ln(k, RACE_REGION + 30'h4000 + 30'(k));
-      do_req(k, stim.rq_store(3, 0, around[k], stim.sector_be(4'b1000), stim.random_line()), rsp);
+      do_req(k, stim.rq_store(3, 0, around[k], race_partial_be(3), stim.random_line()), rsp);
     end
+    pending = 0;
+    for (int k = 0; k < 8; k++) if (line_write_pending(around[k])) pending = 1;
+    if (!pending) fail("no write-around of tenant 3 outstanding when the apply starts");
     apb_write(treg(3, TREG_SHADOW_WEIGHT), 32'd5);
     apb_write(REG_APPLY, 32'h0000_0008);
     repeat (200) @(posedge clk);
@@ -674,7 +690,7 @@
     // a write error, an apply and a finished maintenance command
     lo = data_addr_of(stim.ln(5, RACE_REGION + 30'h6100));
     mem_set_write_error(5, lo, lo + 37'd127);
-    do_req(0, stim.rq_store(0, 0, stim.ln(5, RACE_REGION + 30'h6100), stim.sector_be(4'b0001), stim.random_line()), rsp);
+    do_req(0, stim.rq_store(0, 0, stim.ln(5, RACE_REGION + 30'h6100), race_partial_be(0), stim.random_line()), rsp);
     for (int k = 0; k < 3000 && !irq_error; k++) @(posedge clk);
     if (!irq_error) fail("irq_error not raised before reset");
     mem_set_write_error(5, '1, '0);
