@@ -803,6 +803,89 @@ lock every load would take a credit ahead of it.
        2 has at least 90% of its loads answered within the window and a 99th
        percentile latency of at most 120 cycles.
 
+Requests that meet at the top level
+-----------------------------------
+
+These tests take the rules of the interface specification where two events
+meet on one register, line or memory write, each with its outcome from the
+specification and the reference model. A write-around is made by a store of a
+few bytes to an absent line, because a store of whole sectors is installed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``cc_err_status_races``
+     - Write-arounds to failing addresses of slices 2 and 6, first one at a
+       time, then together with the write delay of slice 2 steered so that
+       the failing responses arrive in the same cycle or up to two cycles
+       apart. Then sixteen clears of ``ERR_STATUS`` whose last cycle moves
+       across the failing response of a single write.
+     - The first error is kept with its ``AWADDR``, a later one sets MULTIPLE
+       only, and a tie records slice 2. ``irq_error`` rises within eight
+       cycles. An error not yet visible when a clear ends is recorded after
+       it, and at least one clear must meet such an error.
+   * - ``cc_flush_write_around``, ``cc_flush_other_range_write``
+     - Write responses delayed by 1,500 cycles. Write-arounds on every slice,
+       then a flush and, in a second round, an invalidate by range, whose
+       range holds the written-around lines or lies elsewhere.
+     - The command completes only when no write of those lines is
+       outstanding, because it waits for every write outstanding at its
+       start.
+   * - ``cc_maint_start_busy``
+     - A flush by range runs with write responses delayed. Meanwhile
+       ``MAINT_CMD`` is rewritten to a flush of every line and
+       ``MAINT_START`` is written again. A further start follows the end.
+     - The second start has no effect, so lines outside the range stay
+       dirty. The next start flushes them and clears ``MAINT_DONE``.
+   * - ``cc_malformed_release``
+     - A SYNC-mode store waits 1,500 cycles for its tag line. The same warp
+       then sends a malformed release (six kinds, GPU and SYS scope) and a
+       GPU release fence.
+     - REQ_ERROR within 200 cycles, ahead of the store. The fence is answered
+       after the store.
+   * - ``cc_probe_parked_writes``
+     - On every slice a load misses with a 600-cycle read, a store and an
+       atomic of the line follow, then a probe and a further load.
+     - The probe is answered after the store and the atomic, with memory
+       holding both, and the load after it reads memory.
+   * - ``cc_probe_quiet_paths``
+     - Probes of an absent line, and of a dirty line with a dirty tag line
+       that another SM holds in its L1.
+     - The absent line costs no memory access, the tag line is not written
+       back, and the L1 copy still hits.
+   * - ``cc_apply_waits_writes``
+     - Tenant 3 has write-arounds outstanding for 1,500 cycles when an apply
+       starts. A load of the tenant, shadow writes and a second start follow
+       during the apply. An idle apply follows.
+     - The apply ends after the write responses, with the shadows written
+       during it, and the load is answered after it. The idle apply ends
+       within eight cycles.
+   * - ``cc_tag_refetch_hit``
+     - A SYNC tenant's line stays in the L2 while its dirty tag line is
+       pushed out of the tag cache before each of five requests: acquire
+       loads with the right and a wrong tag, a relaxed load from another SM,
+       a wrong-tag store beside a miss on a line of the same tag line, and a
+       store.
+     - The tag line reaches memory, and every request sees the stored tags.
+   * - ``cc_reset_clears_state``
+     - Full and overflowing fault queues, counters, a write error, an apply,
+       a system window and a finished command, then a reset with an APB read
+       in the first cycle after it.
+     - Every output is quiet in reset, the read completes with one wait
+       state, every register reads its reset value, and a fault after reset
+       is queued alone.
+   * - ``cc_fault_queue_edges``
+     - An ASYNC tenant pops an empty queue, then faults on sectors 1 and 3
+       but not 0 with a load, a store and an acquire load, then overflows the
+       queue.
+     - The pop has no effect. The records name sector 1 in order, with ASYNC
+       set for the load and the store only. ``irq_fault`` falls with the pop
+       that empties the queue, and a write clears ``FQ_OVERFLOW``.
+
 Constrained-random test
 -----------------------
 
