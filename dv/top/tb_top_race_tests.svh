@@ -421,6 +421,8 @@
 
   // a malformed release neither waits for the earlier writes of its warp nor counts as one
   task automatic t_cc_malformed_release();
+    // the answer times below must not include the tag RAM clear after reset
+    wait (sm_req_ready[0]);
     set_check_mode(0, MODE_SYNC);
     for (int k = 0; k < 6; k++) begin
       automatic int sl = k % 8;
