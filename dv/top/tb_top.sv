@@ -530,5 +530,6 @@ module tb_top;
           hang($sformatf("probe %0d not answered in %0d cycles", i, probe_cycles));
     end
   end
+  `include "tb_top_race_tests.svh"
 
 endmodule
