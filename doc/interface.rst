@@ -591,8 +591,10 @@ Ordering
      - As for different SMs. A tenant's requests and faults never delay
        another tenant's beyond its programmed share.
    * - Host probe and requests to the same line
-     - The probe is ordered after every request already waiting for that line's
-       fill, and before every request that reaches the slice after it.
+     - The probe is ordered after every request that reached the slice before
+       it, including every load, store and atomic that arrived while the line's
+       fill was pending, and before every request that reaches the slice after
+       it.
    * - Maintenance command and requests to a selected line
      - The requests are served in their usual order. A request that fills or
        writes the line before the walk reaches its set is flushed or

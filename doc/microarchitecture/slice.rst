@@ -885,7 +885,8 @@ states below.
    * - state
      - meaning
    * - issue
-     - offered to S0, which places it after drain slots and ahead of picks
+     - offered to S0, which places it after drain slots and ahead of picks, once
+       every request that reached the slice before the probe has committed
    * - flight
      - in S0 to S4
    * - wait
@@ -897,11 +898,22 @@ states below.
    * - done, sent
      - answer queued and in the answer register
 
-From acceptance until the drain ends, the line is blocked. A pick of the line
-squashes at commit with the line reason and its channel sleeps until the probe
-finishes, so every request that reaches commit after the probe was accepted is
-ordered after it. Loads that parked on the line's MSHR earlier are answered by that
-MSHR first. Drain slots are never blocked.
+The engine counts the flits each tenant holds in the ingress (arrivals at the
+request port less the flits released at commit). When a probe is accepted, its entry
+takes a copy of the eight counts and decrements them as those tenants commit. The
+requests of one tenant commit in arrival order, so a pick at commit whose tenant
+still has flits counted ahead of the probe reached the slice before it. Such a pick
+is not blocked by the probe, and the probe is not offered to S0 until all of its
+counts are zero. A store or atomic that was retried while the line's fill was
+pending is therefore performed before the probe acts, and the write tracking check
+that follows waits for its write.
+
+From acceptance until the drain ends, the line is blocked for every other pick. A
+blocked pick squashes at commit with the line reason and its channel sleeps until
+the probe finishes, so every request that reaches the slice after the probe was
+accepted is ordered after it. Loads and atomics that parked on the line's MSHR are
+performed by that MSHR first, because the probe does not act while the MSHR is
+live. Drain slots are never blocked.
 
 At commit a probe slot acts as follows.
 

@@ -11,6 +11,8 @@ module wbl_slice_probe_chk (
     input wire       m_slot_valid,
     input wire       s_slot_take,
     input wire [3:0] s4_kind,
+    input wire [1:0] s4_index,
+    input wire [3:0] clear,
     input wire       s_acted,
     input wire       s_line_wait,
     input wire       m_release,
@@ -81,6 +83,11 @@ module wbl_slice_probe_chk (
                             state_3 == ST_FLIGHT))
   else $error("probe at commit with no entry in flight");
 
+  // every request that reached the slice before the probe has committed when the probe acts
+  a_acts_after_earlier :
+  assert property (@(posedge clk) disable iff (!rst_n) s_acted |-> clear[s4_index])
+  else $error("probe %0d acted with earlier requests uncommitted", s4_index);
+
   a_release_from_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_release |-> (state_0 == ST_DRAIN || state_1 == ST_DRAIN || state_2 == ST_DRAIN ||
@@ -107,6 +114,8 @@ bind wbl_slice_probe wbl_slice_probe_chk u_wbl_slice_probe_chk (
     .m_slot_valid       (m_slot_valid),
     .s_slot_take        (s_slot_take),
     .s4_kind            (s4_kind),
+    .s4_index           (s4_index),
+    .clear              (clear),
     .s_acted            (s_acted),
     .s_line_wait        (s_line_wait),
     .m_release          (m_release),

@@ -550,6 +550,40 @@ task automatic t_probe();
   watch_line = '1;
 endtask
 
+// a probe behind a store and an atomic that reached the slice while the line's fill was pending
+// is answered after both, with their writes in memory
+task automatic t_probe_parked_writes();
+  logic [29:0] x = ll(142, 52);
+  int seen;
+  longint store_done = -1;
+  longint atomic_done = -1;
+  u_mem.set_slow_range({x, 7'b0}, {x, 7'b0} + 37'd127, 600);
+  seen = env.done_log.size();
+  load(0, x);
+  wait_cycles(60);
+  store(0, x, sector_be(4'b0010));
+  wait_cycles(20);
+  atomic(0, x, 104, `WBL_AMO_ADD, 1, 64'h0101_0101_0101_0101);
+  wait_cycles(40);
+  probe_start(8'd20, x);
+  wait_cycles(20);
+  load(0, x);
+  probe_finish(8'd20);
+  check_memory_line(x);
+  drain();
+  u_mem.set_slow_range('1, '0, 0);
+
+  for (int i = seen; i < env.done_log.size(); i++) begin
+    if (env.done_log[i].op == `WBL_OP_STORE) store_done = env.done_log[i].t_done;
+    if (env.done_log[i].op == `WBL_OP_ATOMIC) atomic_done = env.done_log[i].t_done;
+  end
+  if (store_done < 0 || atomic_done < 0) fail("store or atomic not answered");
+  else if (probe_done_at[20] < store_done || probe_done_at[20] < atomic_done)
+    fail($sformatf("probe answered at %0d, store at %0d, atomic at %0d", probe_done_at[20],
+                   store_done, atomic_done));
+  check_memory_line(x);
+endtask
+
 task automatic t_errors();
   logic [29:0] a = ll(200, 15);
   logic [29:0] b = ll(201, 15);
@@ -1739,6 +1773,7 @@ task automatic run_test(input string name);
     "errors": t_errors();
     "tonly_tag_error": t_tonly_tag_error();
     "probe": t_probe();
+    "probe_parked_writes": t_probe_parked_writes();
     "mshr_reserved": t_mshr_reserved();
     "mask_shrink": t_mask_shrink();
     "atomics": t_atomics();

@@ -294,6 +294,8 @@ module wbl_slice (
       .s_pick_header        (pick_header),
       .s_pick_be            (pick_be),
       .s_pick_data          (pick_data),
+      .s_arrive_valid       (s_req_flit_valid),
+      .s_arrive_tenant      (s_req_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB]),
       .m_commit_valid       (commit_valid),
       .m_commit_tenant      (commit_tenant),
       .m_commit_flits       (commit_flits),

@@ -22,8 +22,16 @@ module wbl_slice_probe (
     output wire [       `L2P_W-1:0]     m_slot_index,
     input  wire                         s_slot_take,
 
+    // requests ahead of a probe
+    input wire                     s_arrive_valid,
+    input wire [`WBL_TENANT_W-1:0] s_arrive_tenant,
+    input wire                     s_commit_valid,
+    input wire [`WBL_TENANT_W-1:0] s_commit_tenant,
+    input wire [              1:0] s_commit_flits,
+
     // commit
     input  wire [`L2K_W-1:0]            s4_kind,
+    input  wire [`WBL_TENANT_W-1:0]     s4_tenant,
     input  wire [`L2P_W-1:0]            s4_index,
     input  wire [`WBL_LOCAL_LINE_W-1:0] s4_local,
     input  wire                         s_acted,
@@ -47,6 +55,8 @@ module wbl_slice_probe (
   localparam N = `L2P_N;
   localparam IW = `L2P_W;
   localparam LLW = `WBL_LOCAL_LINE_W;
+  localparam TN = `WBL_NUM_TENANT;
+  localparam CW = 4;
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_ISSUE = 3'd1;
   localparam [2:0] ST_FLIGHT = 3'd2;
@@ -66,6 +76,8 @@ module wbl_slice_probe (
   reg [      LLW-1:0] line_reg      [0:N-1];
   reg [`WBL_PROBE_ID_W-1:0] id_reg  [0:N-1];
   reg [        N-1:0] error_reg;
+  reg [   TN*CW-1:0] ahead_reg     [0:N-1];
+  reg [      CW-1:0] backlog_reg   [0:TN-1];
 
   reg                 out_valid_reg;
   reg [       IW-1:0] out_index_reg;
@@ -81,7 +93,36 @@ module wbl_slice_probe (
   reg                 any_done;
   reg [       IW-1:0] done_index;
   reg                 block;
+  reg [        N-1:0] clear;
   integer i;
+
+  function [CW-1:0] less;
+    input [CW-1:0] count;
+    input [1:0] flits;
+    begin
+      less = (count > {{(CW - 2) {1'b0}}, flits}) ? count - {{(CW - 2) {1'b0}}, flits} : {CW{1'b0}};
+    end
+  endfunction
+
+  // flits each tenant has in the ingress
+  // Requests of a tenant commit in arrival order, so the request at commit is the oldest of its
+  // tenant, and one with flits ahead of a probe reached the slice before that probe.
+  genvar t;
+  generate
+    for (t = 0; t < TN; t = t + 1) begin : g_backlog
+      wire arrive = s_arrive_valid && (s_arrive_tenant == t);
+      wire commit = s_commit_valid && (s_commit_tenant == t);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          backlog_reg[t] <= {CW{1'b0}};
+        end else begin
+          backlog_reg[t] <= less(backlog_reg[t], commit ? s_commit_flits : 2'd0) +
+              {{(CW - 1) {1'b0}}, arrive};
+        end
+      end
+    end
+  endgenerate
 
   always @(*) begin
     any_idle = 1'b0;
@@ -92,11 +133,12 @@ module wbl_slice_probe (
     done_index = {IW{1'b0}};
     block = 1'b0;
     for (i = N - 1; i >= 0; i = i - 1) begin
+      clear[i] = (ahead_reg[i] == {(TN * CW) {1'b0}});
       if (state_reg[i] == ST_IDLE) begin
         any_idle   = 1'b1;
         idle_index = i[IW-1:0];
       end
-      if (state_reg[i] == ST_ISSUE) begin
+      if ((state_reg[i] == ST_ISSUE) && clear[i]) begin
         any_issue   = 1'b1;
         issue_index = i[IW-1:0];
       end
@@ -105,7 +147,7 @@ module wbl_slice_probe (
         done_index = i[IW-1:0];
       end
       if ((state_reg[i] != ST_IDLE) && (state_reg[i] != ST_DONE) && (state_reg[i] != ST_SENT) &&
-          (line_reg[i] == s4_local)) begin
+          (line_reg[i] == s4_local) && (ahead_reg[i][s4_tenant*CW+:CW] == {CW{1'b0}})) begin
         block = 1'b1;
       end
     end
@@ -204,6 +246,21 @@ module wbl_slice_probe (
         if (accept && (idle_index == INDEX) && (state_reg[g] == ST_IDLE)) begin
           line_reg[g] <= s_probe_local;
           id_reg[g]   <= s_probe_id;
+        end
+      end
+
+      // flits of every tenant that arrived before the probe and have not committed
+      always @(posedge clk) begin : b_ahead
+        integer k;
+        for (k = 0; k < TN; k = k + 1) begin
+          if (!rst_n) begin
+            ahead_reg[g][k*CW+:CW] <= {CW{1'b0}};
+          end else begin
+            ahead_reg[g][k*CW+:CW] <= less(
+                (accept && (idle_index == INDEX)) ? backlog_reg[k] : ahead_reg[g][k*CW+:CW],
+                (s_commit_valid && (s_commit_tenant == k[`WBL_TENANT_W-1:0])) ? s_commit_flits : 2'd0
+            );
+          end
         end
       end
     end
