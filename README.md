@@ -58,7 +58,7 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   and answers in any order, with several outstanding. It holds four waiting probes per
   slice, so a host with at most eight probes outstanding to each slice is not held up by a
   full slice. The slice's probe engine orders the
-  probe behind the line's pending fill, writes a dirty line back, and answers once
+  probe behind every request that reached the slice before it, writes a dirty line back, and answers once
   every earlier write of the line has its AXI response (BUS_ERROR on a write error).
 - Maintenance: flush and invalidate by tenant, by address range or of the whole
   cache from registers (`MAINT_*`, 0x100 to 0x118), one set per round-robin pick of
