@@ -131,14 +131,6 @@ Required corner cases
        the MSHR is pending, and a second load of X follows the probe.
      - The parked load is answered with memory data first. The probe then
        invalidates X and responds. The second load misses and reads memory.
-   * - A host probe follows writes that wait for a pending fill
-       (``cc_probe_parked_writes``, slice ``probe_parked_writes``)
-     - On every slice a load of X misses with 600 extra cycles of read latency.
-       Another SM stores sector 1 of X, a third performs a 64-bit atomic add in
-       sector 3, the host then probes X and a fourth SM loads X.
-     - The store and the atomic are answered before the probe, and memory
-       holds both when the probe responds. The load after the probe reads
-       memory again.
    * - A tag-mismatched compare-swap arrives under async mode
        (``cc_cas_async_mismatch``)
      - Tenant 2 in ASYNC mode issues a compare-swap whose compare value
@@ -916,7 +908,8 @@ few bytes to an absent line, because a store of whole sectors is installed.
      - On every slice a load misses with a 600-cycle read, a store and an
        atomic of the line follow, then a probe and a further load.
      - The probe is answered after the store and the atomic, with memory
-       holding both, and the load after it reads memory.
+       holding both, and the load after it reads memory. The slice test
+       ``probe_parked_writes`` makes the same case on one slice.
    * - ``cc_probe_quiet_paths``
      - Probes of an absent line, and of a dirty line with a dirty tag line
        that another SM holds in its L1.
