@@ -908,7 +908,8 @@ few bytes to an absent line, because a store of whole sectors is installed.
      - On every slice a load misses with a 600-cycle read, a store and an
        atomic of the line follow, then a probe and a further load.
      - The probe is answered after the store and the atomic, with memory
-       holding both, and the load after it reads memory.
+       holding both, and the load after it reads memory. The slice test
+       ``probe_parked_writes`` makes the same case on one slice.
    * - ``cc_probe_quiet_paths``
      - Probes of an absent line, and of a dirty line with a dirty tag line
        that another SM holds in its L1.
