@@ -22,7 +22,9 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   hits, tag checks against the L1's tag copy in OFF, SYNC and ASYNC modes, one tenant
   per SM with drain and flash invalidate on a switch. A missing load takes two L1
   pipeline slots, its request and its install. A malformed request is caught at the
-  port and answered REQ_ERROR with no marker, drain or write count.
+  port and answered REQ_ERROR with no marker, drain or write count. The outgoing
+  request queue keeps its headers in flops and its byte enables and data in a
+  one-read one-write register file.
 - Scope engine in the L1: per-warp write counters, release stores, tag stores,
   atomics and fences at CTA, GPU and SYS scope with one release marker per slice,
   GPU-scope acquire loads checked at the slice with a flash invalidate, and the
@@ -36,7 +38,9 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   per-tenant deficit round-robin at every output, the flit selected one cycle after
   the grant, and a lock that keeps a two-flit store from starving. Each input shows the
   outputs a registered offer, so every output arbitrates from registers. Response
-  crossbar with a separable allocator. The slice egress caps each tenant's use of its
+  crossbar with a separable allocator whose match is registered, so the grant to a
+  slice leaves a flop, at one cycle more on every response. A slice and destination
+  matched in one cycle are not matched in the next. The slice egress caps each tenant's use of its
   shared pool from the weights, so a tenant holding the pool leaves every other tenant
   its weight share of response flits.
 - L2 slice: ingress buffers in RAM with deficit round-robin over tenants and a charge
@@ -48,6 +52,12 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   of the system write-throughs, which count a system atomic's write from S5 until its
   write response. A marker also waits while an atomic of its tenant with a result for
   memory is parked. The MSHR fill buffers are a one-read one-write register file.
+- Tag-line admission: a load or atomic whose tag line is refused (its tenant already
+  has one pending in that tag-cache set) takes its MSHR and parks instead of stopping
+  its channel. The MSHR holds its data read until an allocation slot of its tenant in
+  the commit stage finds the tag line a way. A looked-up way is never a victim, and
+  tag RAM writes have their own port, forwarded by set and way to the requests
+  between read and commit, so they take no pipeline slot.
 - System scope in the slice: the system-acquire marker flips the tenant's system
   epoch, so its older system lines miss, marks its pending system MSHRs stale (they
   answer what is parked and are not installed), and starts a per-tenant walk that
@@ -75,7 +85,9 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   write-back buffer), atomics on system lines written through, no update on a tag
   mismatch, and the element sector's allocation tag in the answer.
 - Memory side per slice: tag cache indexed by a fold of the tag-line number, so
-  strided streams spread over its sets, with a per-tenant pending limit, dirty tag
+  strided streams spread over its sets, with a per-tenant pending limit, victims taken
+  among clean ways first, and a dirty way that age alone would evict written back
+  when a clean way is taken in its place, dirty tag
   lines written back through a pool taken in queue order and op-queue room claimed
   in rounds over the tenants, write-back buffer with write tracking, AXI4 manager
   whose RREADY never waits on the pipeline.
@@ -158,14 +170,19 @@ All figures are at 575 MHz (1,739 ps) at the ASAP7 slow corner and are listed wi
 their commands in `doc/implementation.rst`. Synthesis timing is taken before
 placement, with ideal clocks and no wire load.
 
-`make synth` of the whole design was started once on main before the timing changes
-below and ran uninterrupted. It finished `wbl_slice` (603,086 cells, 152 macros,
--977.6 ps on 24,463 endpoints, the worst from the AXI manager's offer slot into its
-shared count) and `wbl_l1` (221,737 cells, 24 macros, +47.2 ps), and had not finished
-`wbl_xbar_req`, `wbl_xbar_rsp`, `wbl_ctrl`, `wbl_probe_router` and the top when this
-README was written, so there is no whole-design total of the current RTL. The table
-of an earlier main (8,558,333 cells, 1,602 macros) stays in `doc/implementation.rst`.
-The cells and flops of every module of the slice and the L1 are listed there too.
+`make synth` of the whole design ran uninterrupted on a copy of main at commit
+b6d62be, before the changes of this README's last run: 8,405,183 cells and 1,730
+macros in all. `wbl_l1` met timing (+38.3 ps), as did `wbl_ctrl` (+202.3 ps) and
+`wbl_probe_router` (+171.8 ps). `wbl_xbar_req` failed by 71.0 ps, `wbl_xbar_rsp` by
+238.7 ps and `wbl_slice` by 16,325.9 ps, the last on one unbuffered net that drove
+the write enable and bit-mask pins of eight fill buffer macros (since tied off in the
+register file wrapper). Apart from those pins the slice's worst paths run from the
+MSHR state through the drain offer into the ingress pick (-1,126.7 ps), from S1
+through the tag-cache lookup (-700.5 ps), from the crossbar grant into the egress
+(-686.5 ps) and from the AXI manager through the MSHR back into its offer
+(-572.9 ps). The slice has not been synthesized whole since. The table and the path
+groups are in `doc/implementation.rst`, with the cells and flops of every module of
+the slice and the L1.
 
 Single-unit runs of `make -C syn synth DESIGN=<unit> NUM_CORES=2` after the timing
 changes:
@@ -185,12 +202,17 @@ Layout runs one unit at a time through `make -C syn pnr DESIGN=<unit> NUM_CORES=
 from one `syn/config.mk` and one `syn/constraints.sdc`, whose port delays are counted
 from a register's clock pin so that they carry the clock tree's insertion delay, with
 separate minimum and maximum delays and the port budgets of `doc/implementation.rst`.
-`wbl_probe_router` (2,378 cells after layout) is routed with all 2,044 nets routed, no
-DRC violation, and setup and hold slack of +244.2 and +55.2 ps at WC and +447.3 and
-+35.4 ps at BC; its routed netlist leaves reset from unknown state with every control
-output known in Icarus (`make gates`). No other unit has been routed: the blocks over
-40,000 cells (`wbl_slice`, `wbl_l1`, `wbl_xbar_req`, `wbl_xbar_rsp`) are to be laid
-out unit by unit, and the runs of `wbl_slice_ingress` and `wbl_l1_ack` did not finish.
+No unit of the current RTL is routed. `wbl_probe_router` was routed before it gained
+four waiting probes per slice (2,044 nets, no DRC violation, setup and hold slack of
++244.2 and +55.2 ps at WC and +447.3 and +35.4 ps at BC). Its current netlist and
+that of `wbl_ctrl` passed global routing with positive estimated slack (+57.7/+25.1
+and +22.2/+6.3 ps) but were stopped in detailed routing. The blocks over 40,000 cells
+(`wbl_slice`, `wbl_l1`, `wbl_xbar_req`, `wbl_xbar_rsp`) are to be laid out unit by
+unit; `wbl_slice_ingress` and the L1 units were not started. The synthesized netlists
+of `wbl_ctrl` and `wbl_probe_router` leave reset from unknown state with every
+control output known in Icarus (`make gates`), and that of `wbl_ctrl` passes five of
+its unit tests in place of its RTL (`make gates-unit`). No netlist has run a
+top-level test.
 
 ## Known issues
 
