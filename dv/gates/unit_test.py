@@ -8,20 +8,64 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+TEST_SECONDS = 900
 
-# per unit: testbench, RTL file replaced by the netlist, bound checker left out, and the
-# lines of the test file that look inside the unit, which a flat netlist does not have
+# per unit: the testbench that exercises it, the RTL file that the netlist replaces, the
+# checkers bound to the unit (left out), and edits to testbench files that look inside the
+# unit, which a flat netlist does not have
 UNITS = {
     "wbl_slice_ingress": {
         "testbench": "xbar",
         "rtl": "rtl/xbar/wbl_slice_ingress.v",
-        "checker": "dv/checkers/wbl_slice_ingress_chk.sv",
-        "tests_file": "xbar_tests.svh",
-        "probes": [
-            (r"if \(\$signed\(g_slice\[0\]\.u_ingress\.u_drr\.deficit_reg\[2\]\) < lowest\)",
-             "if (1'b0)"),
-            (r"lowest = g_slice\[0\]\.u_ingress\.u_drr\.deficit_reg\[2\];", "lowest = lowest;"),
-        ],
+        "drop": ["dv/checkers/wbl_slice_ingress_chk.sv"],
+        "patches": {
+            "dv/xbar/xbar_tests.svh": [
+                (r"if \(\$signed\(g_slice\[0\]\.u_ingress\.u_drr\.deficit_reg\[2\]\) < lowest\)",
+                 "if (1'b0)"),
+                (r"lowest = g_slice\[0\]\.u_ingress\.u_drr\.deficit_reg\[2\];", "lowest = lowest;"),
+                (r"if \(lowest >= 0\) fail\(\"charges never drove tenant 2 below zero\"\);", ";"),
+            ],
+        },
+    },
+    "wbl_ctrl": {
+        "testbench": "ctrl",
+        "rtl": "rtl/ctrl/wbl_ctrl.v",
+        "drop": [],
+        "patches": {
+            "dv/ctrl/tb_ctrl.sv": [
+                (r"(force|release) u_dut\.u_tenant_mgr\.u_counters\.[^;]*;", ";"),
+                # busy is read back over APB right after the wait, so a command still
+                # running after the limit fails there
+                (r"while \(u_dut\.u_tenant_mgr\.u_maint_regs\.busy_reg\)", "while (cycles < limit)"),
+            ],
+        },
+        "skip": {
+            "counters": "preloads the event counters by force on registers inside wbl_ctrl",
+        },
+    },
+    "wbl_l1_scope": {
+        "testbench": "l1",
+        "rtl": "rtl/l1/wbl_l1_scope.v",
+        "drop": [],
+        "patches": {
+            "dv/checkers/wbl_l1_chk.sv": [
+                (r"\{u_scope\.u_acquire_marks\.wait_reg, u_scope\.u_port_marks\.wait_reg\}",
+                 "16'd0"),
+            ],
+            "dv/l1/l1_tests.svh": [
+                (r"writes = int'\(dut\.u_scope\.writes_reg\[5\]\);", "writes = 1;"),
+                (r"int'\(dut\.u_scope\.writes_reg\[5\]\) != writes", "1'b0"),
+                (r"int'\(dut\.u_scope\.writes_reg\[5\]\) != 0", "1'b0"),
+            ],
+        },
+    },
+    "wbl_probe_router": {
+        "testbench": "top",
+        "rtl": "rtl/top/wbl_probe_router.v",
+        "drop": ["dv/checkers/wbl_probe_router_chk.sv"],
+        "patches": {},
+        "tests": ["probe_busy_slice", "probe_outstanding", "probe_errors", "probe_reset",
+                  "host_probe"],
     },
 }
 
@@ -40,24 +84,31 @@ def expand(listing):
     return words
 
 
+def patch(path, edits, out):
+    text = (ROOT / path).read_text()
+    for pattern, replacement in edits:
+        text, count = re.subn(pattern, replacement, text)
+        if count == 0:
+            sys.exit(f"unit_test: {pattern} not found in {path}")
+    copy = out / pathlib.Path(path).name
+    copy.write_text(text)
+    return str(copy)
+
+
 def write_sources(unit, netlist, cells, out):
     setup = UNITS[unit]
     testbench = setup["testbench"]
-    words = ["+incdir+rtl/include", f"+incdir+{out}"]
+
+    # patched include files are found in out first, patched sources replace their word
+    replaced = {path: patch(path, edits, out) for path, edits in setup["patches"].items()}
+    words = ["+incdir+rtl/include", f"+incdir+{out}", f"+incdir+dv/{testbench}"]
     words += [w for w in expand("rtl/wbl.f") if w != setup["rtl"]]
     words += expand("rtl/lib/asap7.f")
     words += [str(netlist), *cells]
-    words += [w for w in expand(f"dv/{testbench}/files.f") if w != setup["checker"]]
-    words.insert(2, f"+incdir+dv/{testbench}")
+    for word in expand(f"dv/{testbench}/files.f"):
+        if word not in setup["drop"]:
+            words.append(replaced.get(word, word))
     (out / "files.f").write_text("\n".join(words) + "\n")
-
-    # the test file with the unit's internal probes taken out
-    text = (ROOT / "dv" / testbench / setup["tests_file"]).read_text()
-    for pattern, replacement in setup["probes"]:
-        text, count = re.subn(pattern, replacement, text)
-        if count == 0:
-            sys.exit(f"unit_test: probe {pattern} not found in {setup['tests_file']}")
-    (out / setup["tests_file"]).write_text(text)
 
 
 def main():
@@ -67,12 +118,13 @@ def main():
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--cells", nargs="+", required=True)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--only", nargs="*", help="test names, default every test of the list")
+    parser.add_argument("--only", nargs="*", help="test names, default every test of the unit")
     args = parser.parse_args()
 
     if args.design not in UNITS:
-        print(f"unit_test: {args.design} has no unit testbench of its own")
-        return
+        sys.exit(f"unit_test: no testbench is set up for {args.design}")
+    if not args.netlist.exists():
+        sys.exit(f"unit_test: {args.netlist} is missing")
     setup = UNITS[args.design]
     testbench = setup["testbench"]
     out = args.out.resolve()
@@ -88,18 +140,29 @@ def main():
     if build.returncode != 0:
         sys.exit(f"unit_test: build failed, see {out / 'build.log'}")
 
+    wanted = args.only or setup.get("tests")
+    skip = setup.get("skip", {})
     failed = []
     for line in (ROOT / "dv" / testbench / "tests.txt").read_text().splitlines():
         name, _, extra = line.strip().partition(" ")
-        if not name or name.startswith("#") or (args.only and name not in args.only):
+        if not name or name.startswith("#") or (wanted and name not in wanted):
+            continue
+        if name in skip:
+            print(f"unit_test: {testbench}/{name} not run, {skip[name]}")
             continue
         log = out / f"{name}.log"
-        run = subprocess.run([str(out / "obj" / f"Vtb_{testbench}"), f"+test={name}",
-                              "+verilator+seed+1", "+verilator+rand+reset+2", *extra.split()],
-                             cwd=ROOT, stdout=open(log, "w"), stderr=subprocess.STDOUT)
+        try:
+            run = subprocess.run([str(out / "obj" / f"Vtb_{testbench}"), f"+test={name}",
+                                  "+verilator+seed+1", "+verilator+rand+reset+2", *extra.split()],
+                                 cwd=ROOT, stdout=open(log, "w"), stderr=subprocess.STDOUT,
+                                 timeout=TEST_SECONDS)
+            code = run.returncode
+        except subprocess.TimeoutExpired:
+            code = None
         text = log.read_text(errors="replace")
-        passed = run.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-        print(f"unit_test: {testbench}/{name} {'pass' if passed else 'FAIL'}")
+        passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+        print(f"unit_test: {testbench}/{name} {'pass' if passed else 'FAIL'}"
+              + ("" if code is not None else f" (stopped after {TEST_SECONDS} s)"))
         if not passed:
             failed.append(name)
     if failed:
