@@ -9,7 +9,7 @@ BUILD        := build
 JOBS         ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all check ci lint test elab model mutants formal coverage synth pnr gates gates-unit clean
+.PHONY: all check ci lint test elab model mutants formal coverage synth pnr gates gates-unit gates-top clean
 
 # one unit at a time through the OpenROAD flow (outside CI)
 DESIGN       ?= wbl_slice_ingress
@@ -132,6 +132,11 @@ gates:
 gates-unit:
 	python3 dv/gates/unit_test.py --design $(DESIGN) --netlist $(NETLIST) \
 	  --out $(GATE_DIR)/unit --cells $(GATE_CELLS) --jobs 2
+
+# the unit's top-level tests with its netlist inside the RTL top
+gates-top:
+	python3 dv/gates/unit_test.py --design $(DESIGN) --netlist $(NETLIST) --top \
+	  --out $(GATE_DIR)/top --cells $(GATE_CELLS) --jobs 2
 
 clean:
 	rm -rf $(BUILD)

@@ -69,6 +69,13 @@ UNITS = {
     },
 }
 
+# top-level tests run with one unit's netlist inside the RTL of wbl_top
+TOP = {
+    "wbl_ctrl": {"drop": [], "tests": ["apb_regs", "maint_flush_all"]},
+    "wbl_probe_router": {"drop": ["dv/checkers/wbl_probe_router_chk.sv"],
+                         "tests": ["probe_busy_slice"]},
+}
+
 
 def expand(listing):
     """Source words of a .f file, with nested lists expanded in place."""
@@ -95,8 +102,7 @@ def patch(path, edits, out):
     return str(copy)
 
 
-def write_sources(unit, netlist, cells, out):
-    setup = UNITS[unit]
+def write_sources(setup, netlist, cells, out):
     testbench = setup["testbench"]
 
     # patched include files are found in out first, patched sources replace their word
@@ -119,17 +125,22 @@ def main():
     parser.add_argument("--cells", nargs="+", required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", nargs="*", help="test names, default every test of the unit")
+    parser.add_argument("--top", action="store_true",
+                        help="run the unit's top-level tests in tb_top instead")
     args = parser.parse_args()
 
-    if args.design not in UNITS:
+    table = TOP if args.top else UNITS
+    if args.design not in table:
         sys.exit(f"unit_test: no testbench is set up for {args.design}")
     if not args.netlist.exists():
         sys.exit(f"unit_test: {args.netlist} is missing")
-    setup = UNITS[args.design]
+    setup = table[args.design]
+    if args.top:
+        setup = {"testbench": "top", "rtl": UNITS[args.design]["rtl"], "patches": {}, **setup}
     testbench = setup["testbench"]
     out = args.out.resolve()
     out.mkdir(parents=True, exist_ok=True)
-    write_sources(args.design, args.netlist.resolve(), args.cells, out)
+    write_sources(setup, args.netlist.resolve(), args.cells, out)
 
     build = subprocess.run(
         ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",

@@ -115,6 +115,7 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
 | `make synth` | every distinct block of `wbl_top` through the same synthesis once, then `wbl_top` over their abstract views, with a table of the whole design (not run in CI) |
 | `make pnr DESIGN=<unit>` | the stock OpenROAD flow through its final report, with the sign-off figures of `syn/signoff.tcl` (not run in CI) |
 | `make gates DESIGN=<unit>` | the unit's netlist from unknown state in Icarus with the ASAP7 cell models; every control output must be known after reset (not run in CI) |
+| `make gates-unit DESIGN=<unit>` | the testbench that exercises the unit, built with Verilator and the unit's netlist in place of its RTL (`dv/gates/unit_test.py`; not run in CI) |
 
 The test command is `make ci`, which CI (`.ci/run`) calls after installing
 `softfloatpy` from PyPI for the FP32 vectors; `make check` is the same without the
