@@ -475,9 +475,9 @@ Units are placed and routed one at a time by ``make -C syn pnr
 DESIGN=<unit>``, which runs the stock flow from synthesis to its final report
 (``finish``), with the configuration and constraints above. The blocks over
 40,000 cells (``wbl_slice``, ``wbl_l1``, ``wbl_xbar_req`` and ``wbl_xbar_rsp``)
-are not laid out whole. About 30,000 cells route in an hour on two cores, and
-60,000 need about 18 GB, so their units are laid out instead, starting with the
-units that meet timing in synthesis.
+are not laid out whole. About 30,000 cells route in an hour on an unloaded
+machine, and 60,000 need about 18 GB, so their units are laid out instead,
+starting with the units that meet timing in synthesis.
 
 A unit signs off when every signal net is routed, the detailed router reports
 no DRC violation, and the worst setup and hold slack after extraction are not
@@ -492,119 +492,123 @@ report or one of its figures is missing.
 
 .. code-block:: sh
 
-   make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2
-   python3 syn/pnr_table.py wbl_probe_router wbl_l1_rsp
+   make -C syn pnr DESIGN=wbl_ctrl NUM_CORES=3
+   python3 syn/pnr_table.py --cores 3 wbl_ctrl
 
 Routed units
 ~~~~~~~~~~~~
 
-All runs used ``NUM_CORES=2`` at 575 MHz on a shared machine. The slack is in
-picoseconds, and a negative value fails.
-
-The table is written by ``python3 syn/pnr_table.py wbl_probe_router`` from the
-reports of ``make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2``, run on a
-copy of main with the constraints of `Insertion delay`_ and the 10 percent
-utilization of that unit. The run took 21 minutes, 12 of them in detailed
-routing. Its routed netlist (``6_final.v``) leaves reset from unknown state with
-every control output known (``make gates DESIGN=wbl_probe_router
-NETLIST=build/syn/results/asap7/wbl_probe_router/base/6_final.v``). No top-level
-test has been run on it.
+No unit has been routed to the end on the RTL of this branch, so the table written by ``syn/pnr_table.py`` is empty. The layout of ``wbl_probe_router`` on the earlier RTL, with one waiting place per slice, had all 2,044 nets routed, no DRC violation, +244.2 ps of setup and +55.2 ps of hold slack at WC, and +447.3 ps and +35.4 ps at BC (``make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2``). Those figures do not hold for the current RTL.
 
 .. pnr table start
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 8 6 12 5 8 8 8 8 30
-
-   * - Unit
-     - Cells
-     - Macros
-     - Nets / routed
-     - DRC
-     - Setup WC (ps)
-     - Hold WC (ps)
-     - Setup BC (ps)
-     - Hold BC (ps)
-     - Measured by
-   * - ``wbl_probe_router``
-     - 2,378
-     - 0
-     - 2,044 / 2,044
-     - 0
-     - 244.2
-     - 55.2
-     - 447.3
-     - 35.4
-     - ``make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2``
-
 .. pnr table end
 
-The machine was shared with seven other jobs and a long synthesis, with a load
-average between 27 and 58 on eight cores and at times no free memory, so every
-step ran several times slower than the sizes above suggest.
+Every run used ``NUM_CORES=3`` on a machine shared with other builds and tests,
+with a load average between 12 and 23 on eight cores, so every step ran
+slower than the sizes above suggest.
 
-* ``wbl_probe_router`` (433 cells after synthesis) was first run at 40 percent
-  utilization (``make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2
-  CORE_UTILIZATION=40``). CTS inserted no hold buffer. Its skew report gave
-  clock latencies of 125 to 143 ps and 16.8 ps of skew. The worst slack over
-  both corners was +245.3 ps for setup and +32.2 ps for hold after CTS, and
-  +223.9 ps and +32.9 ps after global routing (``4_1_cts.json`` and
-  ``5_1_grt.json`` of the flow's logs, with estimated parasitics). The 474
-  pins crowd the edges of a 25 um core, and the detailed router's first pass
-  took 32 minutes and left 564 violations. The run was stopped in the second
-  pass after two hours. The unit now has its own utilization of 10 percent
-  (see `Configuration`_). That run (``FLOW_VARIANT=util10``) was stopped in
-  detailed placement at the deadline.
-* ``wbl_slice_ingress`` (27,687 instances in placement, six macros) was
-  stopped in timing-driven global placement after 78 minutes, to leave the
-  cores to the probe router. CTS was not reached, so the hold budget of
-  `Insertion delay`_ has not been tried on the unit that failed before.
-* ``wbl_xbar_req_output``, ``wbl_ctrl`` and the L1 units were not started.
+* ``wbl_probe_router`` now holds four waiting probes per slice in a FIFO, and
+  synthesis gives 7,239 cells and +171.8 ps at WC (``make -C syn synth
+  DESIGN=wbl_probe_router NUM_CORES=3``). After CTS (no hold buffer) and global routing it had +57.7 ps of setup and +25.1 ps of hold slack with estimated parasitics (``5_1_grt.json``). It was stopped in the second pass of the detailed router, at 30 percent with 930 violations open, when the time for these runs ran out.
+* ``wbl_ctrl`` (26,695 instances after floorplan, two macros, 40 percent
+  utilization) finished placement, CTS and global routing. CTS inserted 242
+  hold buffers. After global routing the flow reported a worst setup slack
+  of +22.2 ps and a worst hold slack of +6.3 ps with estimated parasitics
+  (``5_1_grt.json``). Global routing took 29 minutes, 23 of them in pin
+  access, and the detailed router spent another 45 minutes in pin access.
+  The run was stopped after 66 minutes of detailed routing, halfway through
+  the first pass with 1,545 violations still open, to leave the machine to
+  the probe router. The build folder keeps ``5_1_grt.odb``, so the same
+  command continues from detailed routing.
+* ``wbl_slice_ingress`` and the L1 units were not started on this RTL. Its
+  earlier run stopped in global placement after 78 minutes on an overloaded
+  machine, and so did a run of ``wbl_l1_ack``, in its first detailed routing
+  pass. Of the L1 units that meet timing in synthesis, only ``wbl_l1_scope``
+  and ``wbl_l1_ack`` are below 30,000 cells, because ``wbl_l1_rsp``
+  contains ``wbl_l1_ack`` and ``wbl_l1_out`` contains the descriptor queue.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-``make gates DESIGN=<unit>`` simulates a unit's netlist in Icarus Verilog with
-the platform's RVT cell models and the simulation models of the RAM macros.
-``dv/gates/reset_tb.py`` writes a testbench from the netlist's port list. It
-starts every register at an unknown value, holds ``rst_n`` low for 64 cycles
-with every input at zero, and then checks for 32 cycles that every control
-output (valid, ready, grant, credit, done, idle, event and interrupt ports) is
-known. The netlist is the synthesized one (``1_2_yosys.v``) unless ``NETLIST``
-names another, for example the routed ``6_final.v``.
+Three targets simulate a unit's netlist with the platform's RVT cell models and
+the simulation models of the RAM macros. The netlist is the synthesized one
+(``1_2_yosys.v``) unless ``NETLIST`` names another, for example the routed
+``6_final.v``.
+
+===============  ==============================================================
+Target           Check
+===============  ==============================================================
+``gates``        Icarus Verilog, reset from unknown state. Every control
+                 output must be known after reset.
+``gates-unit``   Verilator, the testbench that exercises the unit, with the
+                 netlist in place of the unit's RTL. Every test of its list
+                 must pass.
+``gates-top``    Verilator, one or two tests of the top-level testbench, with
+                 the netlist of this one unit in place of its RTL.
+===============  ==============================================================
+
+``dv/gates/reset_tb.py`` writes the testbench of ``make gates`` from the
+netlist's port list. It starts every register at an unknown value, holds
+``rst_n`` low for 64 cycles with every input at zero, and then checks for 32
+cycles that every control output (valid, ready, grant, credit, done, idle,
+event and interrupt ports) is known. The check was run once on a copy of the
+probe router's testbench that never asserts ``rst_n``, and it failed with
+``m_slice_valid`` unknown in every cycle.
+
+``dv/gates/unit_test.py`` builds the testbench with every RTL file but the
+unit's own, without the checkers bound to the unit, and with copies of the
+testbench files whose lines read signals inside the unit. A flat netlist has
+none of those signals, so the copies drop the checks that use them:
+
+======================  ============  =================================================
+Unit                    Testbench     Left out on the netlist
+======================  ============  =================================================
+``wbl_ctrl``            ``tb_ctrl``   The ``counters`` test, which preloads the event
+                                      counters by force. ``maint`` waits its full
+                                      limit and then reads the busy flag over APB.
+``wbl_slice_ingress``   ``tb_xbar``   The lowest deficit of ``ingress_drr_charge``
+                                      and the ingress checker.
+``wbl_l1_scope``        ``tb_l1``     The write count of ``malformed_release`` and
+                                      the marker waits in the L1 checker.
+``wbl_probe_router``    ``tb_top``    Its checker. The probe tests of the top list
+                                      are its unit tests.
+======================  ============  =================================================
+
+The library flops and the RAM models are used in Verilator as they are. A copy
+of the synthesized ``wbl_ctrl`` netlist whose cell driving ``s_apb_prdata[0]``
+was changed from an AND to an OR gate failed the ``regs`` test with the first
+register read, so the unit test does run on the netlist.
+
+The results below were measured by ``make gates``, ``make gates-unit`` and
+``make gates-top`` with ``DESIGN=<unit>`` and the default netlist.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 12 50
+   :widths: 18 14 20 26 22
 
    * - Unit
      - Netlist
-     - Result
-     - Measured by
+     - ``make gates``
+     - ``make gates-unit``
+     - ``make gates-top``
+   * - ``wbl_ctrl``
+     - synthesized
+     - 7 control outputs known
+     - ``regs``, ``errors``, ``faults``, ``apply`` and ``maint`` pass,
+       ``counters`` not run
+     - set up, not run
    * - ``wbl_probe_router``
      - synthesized
-     - 4 outputs known
-     - ``make gates DESIGN=wbl_probe_router``
+     - 4 control outputs known
+     - the probe tests of ``tb_top``, not run
+     - ``probe_busy_slice`` set up, not run
    * - ``wbl_slice_ingress``
-     - synthesized
-     - 5 outputs known
-     - ``make gates DESIGN=wbl_slice_ingress``
+     - synthesized, earlier RTL
+     - 5 control outputs known
+     - not run
+     - not set up
 
-The check was also run once on a copy of the probe router's testbench that
-never asserts ``rst_n``, and it failed with ``m_slice_valid`` unknown in every
-cycle.
-
-``make gates-unit DESIGN=wbl_slice_ingress`` runs ``dv/gates/unit_test.py``,
-which builds the unit's own testbench (``tb_xbar``) with Verilator and the
-unit's synthesized netlist in place of its RTL, without the checker bound to
-the unit, and runs its test list. The deficit floor of
-``ingress_drr_charge`` reads a register inside the ingress, which the flat
-netlist does not have, so that probe is taken out of a copy of the test file
-and the test is expected to fail on it. The first build was stopped after 45
-minutes in Verilator's front end, on a machine whose load average was over
-40, and no test has run on a netlist. ``wbl_ctrl`` has no such target,
-because its testbench forces registers inside the unit, and the probe router
-and the L1 units have no testbench of their own.
+``make gates-top`` places one unit's netlist inside the RTL of ``wbl_top`` and runs that unit's top-level tests (``apb_regs`` and ``maint_flush_all`` for ``wbl_ctrl``, ``probe_busy_slice`` for ``wbl_probe_router``). It never simulates the netlist of the whole design. No top-level test has run with a netlist yet, because the top-level testbench was not built in the time of these runs.
 
 Results
 -------

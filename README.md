@@ -182,16 +182,21 @@ changes:
 | `wbl_xbar_req` | -214.4 ps | not measured | registered offer per input, every output arbitrates from registers; the run was stopped |
 | `wbl_xbar_rsp` | -198.2 ps | not measured | shallower match; the run was stopped |
 
-Layout runs one unit at a time through `make -C syn pnr DESIGN=<unit> NUM_CORES=2`
+Layout runs one unit at a time through `make -C syn pnr DESIGN=<unit> NUM_CORES=3`
 from one `syn/config.mk` and one `syn/constraints.sdc`, whose port delays are counted
 from a register's clock pin so that they carry the clock tree's insertion delay, with
 separate minimum and maximum delays and the port budgets of `doc/implementation.rst`.
-`wbl_probe_router` (2,378 cells after layout) is routed with all 2,044 nets routed, no
-DRC violation, and setup and hold slack of +244.2 and +55.2 ps at WC and +447.3 and
-+35.4 ps at BC; its routed netlist leaves reset from unknown state with every control
-output known in Icarus (`make gates`). No other unit has been routed: the blocks over
-40,000 cells (`wbl_slice`, `wbl_l1`, `wbl_xbar_req`, `wbl_xbar_rsp`) are to be laid
-out unit by unit, and the runs of `wbl_slice_ingress` and `wbl_l1_ack` did not finish.
+No unit is routed to the end on the current RTL. The earlier layout of `wbl_probe_router` (2,044 nets routed, no DRC violation, setup and hold slack of +244.2 and +55.2 ps at WC and +447.3 and +35.4 ps at BC) was of the version with one waiting place per slice. The current version (7,239 cells, +171.8 ps in synthesis) had +57.7 ps of setup and +25.1 ps of hold slack after global routing and was stopped in the detailed router's second pass.
+`wbl_ctrl` (26,695 cells) passed placement, CTS and global routing with +22.2 ps of
+setup and +6.3 ps of hold slack (estimated parasitics) and was stopped halfway through
+the detailed router's first pass. `wbl_slice_ingress` and the L1 units were not started,
+and the blocks over 40,000 cells (`wbl_slice`, `wbl_l1`, `wbl_xbar_req`, `wbl_xbar_rsp`)
+are to be laid out unit by unit.
+
+The synthesized netlist of `wbl_ctrl` passes five of the six tests of its testbench
+(`make gates-unit`; `counters` forces registers inside the unit and is not run on a
+netlist), and the synthesized netlists of `wbl_ctrl` and `wbl_probe_router` leave reset
+from unknown state with every control output known in Icarus (`make gates`). No unit or top-level test has run with a netlist of the probe router, and no top-level test has run with any netlist.
 
 ## Known issues
 
@@ -202,7 +207,8 @@ Features not built:
   tag-cache victims with the reserved write-back slot (the fixes of `fig_miss_bw` and
   `dr7_isolation_tag_set`) are not in the RTL.
 - The cover-point target: three cover points are never hit (see below).
-- Gate-level unit tests: no netlist has run a unit or top-level test.
+- Layout: no unit is routed on the current RTL. `wbl_ctrl` and `wbl_probe_router` were stopped in detailed routing, and `wbl_slice_ingress` and the L1 units were not started.
+- Gate-level: no top-level test has run with a unit's netlist, and the probe router's netlist has not run its probe tests.
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
 counted as failures):
