@@ -420,8 +420,7 @@ columns give the share that each end keeps of the period.
      - 70
      - 30
    * - ``hit_event``, ``miss_event``, slice to control
-     - Commit decision of ``wbl_l2_commit`` (hits), register in ``wbl_l2_pipeline``
-       (misses)
+     - Commit decision of ``wbl_l2_commit``
      - Event registers of ``wbl_tenant_counters``
      - receiver
      - 70
