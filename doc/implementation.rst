@@ -192,8 +192,8 @@ the worst of the group.
 
 These were not fixed in the same run. Since then the response crossbar drives
 its grant from registers (so the egress gets its grant early in the cycle),
-the MSHR drain offer's data flag comes from its own encoder, the miss pulse is
-registered, and the fill buffer mask is tied, but the slice has not been
+the MSHR drain offer's data flag comes from its own encoder, and the fill buffer
+mask is tied, but the slice has not been
 synthesized whole again, so these figures stand as the last measured ones.
 
 Configuration

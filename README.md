@@ -52,12 +52,6 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   of the system write-throughs, which count a system atomic's write from S5 until its
   write response. A marker also waits while an atomic of its tenant with a result for
   memory is parked. The MSHR fill buffers are a one-read one-write register file.
-- Tag-line admission: a load or atomic whose tag line is refused (its tenant already
-  has one pending in that tag-cache set) takes its MSHR and parks instead of stopping
-  its channel. The MSHR holds its data read until an allocation slot of its tenant in
-  the commit stage finds the tag line a way. A looked-up way is never a victim, and
-  tag RAM writes have their own port, forwarded by set and way to the requests
-  between read and commit, so they take no pipeline slot.
 - System scope in the slice: the system-acquire marker flips the tenant's system
   epoch, so its older system lines miss, marks its pending system MSHRs stale (they
   answer what is parked and are not installed), and starts a per-tenant walk that
@@ -85,9 +79,7 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   write-back buffer), atomics on system lines written through, no update on a tag
   mismatch, and the element sector's allocation tag in the answer.
 - Memory side per slice: tag cache indexed by a fold of the tag-line number, so
-  strided streams spread over its sets, with a per-tenant pending limit, victims taken
-  among clean ways first, and a dirty way that age alone would evict written back
-  when a clean way is taken in its place, dirty tag
+  strided streams spread over its sets, with a per-tenant pending limit, dirty tag
   lines written back through a pool taken in queue order and op-queue room claimed
   in rounds over the tenants, write-back buffer with write tracking, AXI4 manager
   whose RREADY never waits on the pipeline.
@@ -138,32 +130,35 @@ Yices and Python 3 must be on the path.
 ## Measured results
 
 Each figure is printed by `make check` (or `make ci`) as a `FIGURE` line of the
-named test. The figures below are from the last `.ci/run` on a clean clone.
+named test. The figures below are from the last `.ci/run` on a clean clone (commit
+287acba), which still held the tag-line admission change that was then withdrawn
+(see the known issues); the miss-bandwidth figure from the SM ports is from the run
+before it.
 
 | figure | target | measured | test |
 |---|---|---|---|
 | L1 hit latency | 6 cycles | 6 cycles | `top/fig_l1_hit`, `l1/hit_latency` |
-| Unloaded L2 hit at the SM port | at most 36 cycles | 28 cycles | `top/fig_l2_hit` |
+| Unloaded L2 hit at the SM port | at most 36 cycles | 30 cycles | `top/fig_l2_hit` |
 | Tag-check cost of an L2 hit (SYNC acquire against unchecked) | at most 2 cycles | 0 cycles | `top/fig_tag_check_cost` |
-| Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 93.2% | `top/fig_hit_bw_1tenant` |
-| Hit throughput, eight tenants of two SMs | at least 85% | 95.1% | `top/fig_hit_bw_8tenant` |
+| Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 94.1% | `top/fig_hit_bw_1tenant` |
+| Hit throughput, eight tenants of two SMs | at least 85% | 95.2% | `top/fig_hit_bw_8tenant` |
 | Hit throughput of one slice, eight tenants | at least 0.85 flit/cycle | 0.998 | `slice/perf_hit_tput` |
-| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.9% to 100.5%, p99 at most 115 cycles; a victim on one SM 64.0% (missed), 64.9% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
-| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 41 cycles | `top/dr9_duplicate_miss` |
+| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.8% to 100.0%, p99 at most 74 cycles; a victim on one SM 63.8% (missed), 66.7% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
+| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 44 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.31 GB/s | `slice/perf_miss_bw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 22.98 GB/s (missed) | `top/fig_miss_bw` |
-| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.70 GB/s (missed; the test does not yet fail on it) | `top/fig_miss_bw_all_slices` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 22.98 GB/s (missed, from the run before this one) | `top/fig_miss_bw` |
+| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.18 GB/s (missed; the test does not yet fail on it; 19.70 before) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
-| Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 8.12 GB/s (8.05 the lowest slice) | `top/fig_wb_bw` |
+| Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 5.88 GB/s (5.62 the lowest slice) | `top/fig_wb_bw` |
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
 | System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,062 cycles | `top/fig_sys_acquire_loaded` |
-| Other warps' loads while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 30 cycles | `top/sys_acquire_other_warps` |
+| Other warps' loads while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 39 cycles | `top/sys_acquire_other_warps` |
 | Probe to a free slice while another slice is held busy | at most 400 cycles | 54 cycles | `top/probe_busy_slice` |
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.886 | `xbar/rsp_rate` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
-| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.2% and 99.2% | `make coverage` |
+| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.3% and 99.3%, every cover point hit | `make coverage` |
 
 ## Synthesis and layout
 
@@ -218,13 +213,17 @@ top-level test.
 ## Known issues
 
 Features not built:
-- A load or atomic whose tag line is refused still puts its channel to sleep for a
-  tag fetch, and tag RAM writes still take pipeline slots. The parking of such a
-  request on its MSHR, the tag RAM write port with forwarding, and the clean-first
-  tag-cache victims with the reserved write-back slot (the fixes of `fig_miss_bw` and
-  `dr7_isolation_tag_set`) are not in the RTL.
-- The cover-point target: one cover point is never hit (see below).
-- Gate-level unit tests: no netlist has run a unit or top-level test.
+- Tag-line admission (the parking of a load or atomic whose tag line is refused on its
+  MSHR, the tag RAM write port with forwarding, clean-first tag-cache victims and the
+  reserved write-back slot; TR1 to TR5 of `doc/design_review.rst`). It was built and
+  reached 26.21 GB/s in `top/fig_miss_bw`, but its tag stores hung under a stream from
+  several SMs (`top/all_sm_slices`, `top/sys_walk_tag_stream` and
+  `top/maint_walk_tag_stream` stopped on the watchdog with it and pass without it), so
+  it was withdrawn before landing. The design review and test plan rows of that change
+  were withdrawn with it.
+- Layout sign-off: no unit of the current RTL is routed (see Synthesis and layout).
+- Gate-level: no top-level test has run with a netlist, and the probe router's
+  netlist has not run its probe tests.
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
 counted as failures):
@@ -232,56 +231,64 @@ counted as failures):
   is refused (its tenant already has one pending in that tag-cache set) puts its
   channel to sleep for a tag fetch, and tag-RAM writes and line gaps take 12% and 14%
   of the pipeline slots.
-- `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 64.0% of its share
-  beside the aggressors and 64.9% alone, so the limit is its own L1, not isolation.
-  Its SM port is stalled about two thirds of the time, because a missing load takes
-  two L1 pipeline slots (its request and its install).
+- `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 63.8% of its share
+  beside the aggressors and 66.7% alone, so the limit is its own L1, not
+  isolation. Its SM port is stalled about two thirds of the time, because a missing
+  load takes two L1 pipeline slots (its request and its install).
 - `top/dr7_isolation_tag_set`: a victim miss in a tag-cache set that aggressors keep
   full of dirty tag lines took 3,262 cycles against the test's bound of 2,000.
 - `top/reset_check_waiting`: written to reach at the top level the case behind the
   seed-11 random mix (a reset that left model checks waiting for ever, fixed in the
   reference model), it fails its own setup check, because no check of the model waits
-  at the reset. This has not
-  been traced. One possible cause is that the load of SM 1 missed its L1 and waited
-  for the held fill.
-- `coverage`: `cp_gpu_release_waits_writes` is never hit. It needs a GPU-scope release
-  marker squashed for outstanding writes, but a slice answers such a marker once the
-  earlier requests of its channel are ordered, as the interface specification requires;
-  `slice/gpu_release_writes` makes the case and checks that answer. A tenant flush
-  meeting a pending line and a full write-back buffer are hit by
-  `slice/flush_tenant_pending` and `l2mem/wbb_full`. The five required corner cases are
-  hit.
-
+  at the reset. This has not been traced. One possible cause is that the load of SM 1
+  missed its L1 and waited for the held fill.
+- `top/rand_full_mix_a`: the seed-11 random mix runs past the 900 s limit with
+  coverage in CI. It reached its last phase at cycle 203,148, where the whole mix took
+  164,668 cycles (517 s without coverage) before the response crossbar and probe
+  order changes. It was not run after the admission change was withdrawn.
+- `top/cc_malformed_release`: written from the specification with the tests of
+  "Requests that meet at the top level" in `doc/test_plan.rst`, it runs past the 900 s
+  limit with coverage. Not traced.
 Other weaknesses:
-- Timing: the whole slice fails by 977.6 ps in the last whole-slice run, which
-  predates the changes above, and has not been run since. The MSHR query from S4
-  into the commit decision and the write-back space flag (65 to 73 levels) is not
-  changed, `wbl_l2_commit` fails by 40.0 ps alone after two attempts and
-  `wbl_slice_egress` by 37.9 ps. `wbl_xbar_req` fails by 55.8 ps alone, from the
-  store lock of an output through its channel and tenant picks and the merge of the
-  outputs' grants into an input's offer register. `wbl_l2_mshr` fails by 67.0 ps alone on
-  one path, from `a_tenant` to `a_ok` through the allocation choice, which was left
-  to the rework of the allocation and tag-line admission.
-- The response crossbar registers its match, which adds one cycle to every
-  response. `top/fig_l2_hit`, `top/fig_hit_bw_1tenant`, `top/fig_hit_bw_8tenant`,
-  `top/fig_isolation` and the random mixes have not been run with it, so their
-  figures above are from before the change.
-- Mutant row 25 (the rearm of `done_reg` in `wbl_l2_mshr`, caught by
-  `slice/random_sync_1`) timed out at the 1,800 s limit on a loaded machine after
-  its line moved, without reaching the testbench's watchdog. It has not been run
-  again.
+- Timing: the last whole-slice synthesis (on commit b6d62be) failed by 1,126.7 ps apart
+  from the fill buffer pins, on paths from the MSHR state through the drain offer into
+  the ingress pick, from S1 through the tag-cache lookup (-700.5 ps), from the crossbar
+  grant into the egress (-686.5 ps), from the AXI manager through the MSHR back into its
+  offer (-572.9 ps), and from the MSHR into the walk, probe and wake logic (-472.4 ps).
+  The slice has not been synthesized whole since the changes of this README. The MSHR
+  query from S4 into the commit decision is not changed. Alone, `wbl_l2_commit` fails by
+  40.0 ps after two attempts, `wbl_slice_egress` by 37.9 ps, `wbl_xbar_req` by 55.8 ps
+  (from the store lock of an output through its picks into an input's offer
+  register), `wbl_l2_mshr` by 67.0 ps (from `a_tenant` to `a_ok` through the allocation
+  choice) and `wbl_l2_sys` by 26.3 ps from input to output.
+- Miss bandwidth with all eight slices busy is 19.70 GB/s per slice from the SM
+  ports against 25.6 (19.18 in the run with the admission change) (`top/fig_miss_bw_all_slices`, which does not fail on it).
+- The registered response match adds a cycle to every response and does not match a
+  slice and destination in two cycles in a row, so one slice sends one L1 at most a
+  flit every other cycle. The write-back bandwidth from the SM ports fell from 8.12 to
+  5.88 GB/s per slice in the run with this change and the admission change
+  (`top/fig_wb_bw`, a reported figure); the cause has not been traced, and it was not
+  measured after the admission change was withdrawn.
+- A host probe now waits for every request that reached its slice before it, also
+  those of other lines, which is stronger than the line order needs and adds latency
+  to probes under load. Only `top/probe_busy_slice` measures a probe's latency.
+- A system release marker waits while any atomic of its tenant with a result for
+  memory is parked in the slice, including atomics parked after the marker, so parked
+  atomics from other SMs of the tenant can delay it. No bound is given or tested.
+- Not confirmed: the commit stage reserves write-back space for an atomic's result
+  under the drain slot's tenant, while the atomic unit pushes it under the target's
+  tenant. It was found by reading the code; whether the MSHR rules make the two differ
+  has not been checked.
+- `top/maint_walk_tag_stream`
+  saw no stale walk step, so it does not reach the walk bound, and the tests of the SYS
+  acquire pass-by, the probe router buffering and the walk bound were not run against a
+  copy with the mechanism removed. No L1 test fills the request queue to its eight rows.
 - The blocks have no timing model at the top, so a path between two blocks is timed
   only against the port budgets of each. The ports between units inside a block use
   the default budget, which assumes a registered far end; they were not traced.
 - The egress share cap guarantees each other tenant its weight share against one
   tenant that holds the shared pool, not against two, and assumes a release loop of
   16 cycles.
-- `top/maint_walk_tag_stream` saw no stale walk step, so it does not reach the walk
-  bound; the tests of the SYS acquire pass-by, the probe router buffering and the walk
-  bound were not run against a copy with the mechanism removed.
-- A system release marker waits while any atomic of its tenant with a result for
-  memory is parked in the slice, including atomics parked after the marker, so parked
-  atomics from other SMs of the tenant can delay it. No bound is given or tested.
 - Proofs: the MSHR line and reserve properties and the request crossbar's credit
   conservation are proved unbounded. The crossbar's flit delivery (depth 14) and pick
   bound (depth 30), the ingress and egress flit proofs (depth 10) and the pipeline
@@ -300,17 +307,15 @@ Other weaknesses:
   fails without it).
 - The top testbench builds the L1 as a hierarchical block with the internal options
   that Verilator 5.052's own hierarchical mode uses, so it is tied to that version.
-- Mutants: 30 rows, 27 run in CI and all killed. Row 30 is proved equivalent under
-  its reset assumption by `make formal`, and rows 18 and 23 are waived as equivalent,
-  with the reason in the table.
-- `make model` ran both models to completion (10,048,503 and 1,227,969 states) with no
-  error and found no new counterexample.
+- Mutants: 30 rows, 27 run in CI and all killed in the last run (with the admission
+  change). Row 30 is proved equivalent under its reset assumption by `make formal`,
+  and rows 18 and 23 are waived as equivalent, with the reason in the table.
+- `make model` was last run before this README's changes (10,048,503 and 1,227,969
+  states, no error). The probe order and the atomic counting of the system release
+  changed since and are not in the models.
 - Files past the house limit of about 600 lines, counting their port lists:
   `wbl_l2_pipeline`, `wbl_l2_mshr`, `wbl_l2_commit`, `wbl_l1`, `wbl_tag_cache`,
   `wbl_l1_miss`, `wbl_l2_commit_pick` and `wbl_tenant_mgr`.
-- CI time: `make ci` has not been run since the schedule changed. A dry run of the new
-  schedule (`scripts/run_tests.py --dry-run`) with the last run's times gives about 31
-  minutes on eight cores against the aim of half an hour; the same dry run of the old
-  schedule gives 2,711 s against the 2,696 s measured. The top-level build with coverage
-  still takes about 1,800 CPU seconds, and the seed-11 random mix runs to the 900 s
-  limit.
+- CI time: the last `.ci/run` took 3,130 s on eight cores with two other builds
+  sharing the machine, against the aim of half an hour (16,558 CPU seconds: builds
+  3,673, tests 10,225, mutants 1,795).
