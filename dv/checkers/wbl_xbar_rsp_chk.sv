@@ -4,6 +4,7 @@ module wbl_xbar_rsp_chk (
     input wire                                      clk,
     input wire                                      rst_n,
     input wire [    `WBL_NUM_SLICE*`WBL_NUM_SM-1:0] s_egress_nonempty,
+    input wire [    `WBL_NUM_SLICE*`WBL_NUM_SM-1:0] s_egress_multiple,
     input wire [                `WBL_NUM_SLICE-1:0] m_egress_grant_valid,
     input wire [      `WBL_NUM_SLICE*`WBL_SM_W-1:0] m_egress_grant_dst,
     input wire [                `WBL_NUM_SLICE-1:0] s_egress_flit_valid,
@@ -48,11 +49,13 @@ module wbl_xbar_rsp_chk (
     logic [  3:0] dst_d1;
     logic [  3:0] dst_d2;
     logic [ SM-1:0] nonempty_d1;
+    logic [ SM-1:0] multiple_d1;
 
     always @(posedge clk) begin
       dst_d1 <= dst;
       dst_d2 <= dst_d1;
       nonempty_d1 <= s_egress_nonempty[s*SM+:SM];
+      multiple_d1 <= s_egress_multiple[s*SM+:SM];
     end
 
     // the grant is registered, so it answers the flags of the cycle before
@@ -64,8 +67,9 @@ module wbl_xbar_rsp_chk (
     // a queue seen with one flit may be emptied by the grant already on its way
     a_grant_spaced :
     assert property (@(posedge clk) disable iff (!rst_n)
-        m_egress_grant_valid[s] && $past(m_egress_grant_valid[s]) |-> (dst != dst_d1))
-    else $error("xbar_rsp: slice %0d granted destination %0d in two cycles in a row", s, dst);
+        m_egress_grant_valid[s] && $past(m_egress_grant_valid[s]) && (dst == dst_d1)
+        |-> multiple_d1[dst])
+    else $error("xbar_rsp: slice %0d granted destination %0d again with one flit queued", s, dst);
 
     a_flit_timing :
     assert property (@(posedge clk) disable iff (!rst_n) ##2 s_egress_flit_valid[s] == $past(
@@ -85,6 +89,7 @@ bind wbl_xbar_rsp wbl_xbar_rsp_chk u_wbl_xbar_rsp_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .s_egress_nonempty   (s_egress_nonempty),
+    .s_egress_multiple   (s_egress_multiple),
     .m_egress_grant_valid(m_egress_grant_valid),
     .m_egress_grant_dst  (m_egress_grant_dst),
     .s_egress_flit_valid (s_egress_flit_valid),

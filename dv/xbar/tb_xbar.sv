@@ -63,6 +63,7 @@ module tb_xbar;
   logic [RSW-1:0] push_flit1[SL];
   logic [TN-1:0] space_freed[SL];
   logic [SL*SM-1:0] eg_nonempty;
+  logic [SL*SM-1:0] eg_multiple;
   logic [SL-1:0] eg_grant_valid;
   logic [SL*4-1:0] eg_grant_dst;
   logic [SL-1:0] eg_flit_valid;
@@ -88,6 +89,7 @@ module tb_xbar;
       .clk                 (clk),
       .rst_n               (rst_n),
       .s_egress_nonempty   (eg_nonempty),
+      .s_egress_multiple   (eg_multiple),
       .m_egress_grant_valid(eg_grant_valid),
       .m_egress_grant_dst  (eg_grant_dst),
       .s_egress_flit_valid (eg_flit_valid),
@@ -149,6 +151,7 @@ module tb_xbar;
         .s_push_flit1    (push_flit1[s]),
         .m_space_freed   (space_freed[s]),
         .m_nonempty      (eg_nonempty[s*SM+:SM]),
+        .m_multiple      (eg_multiple[s*SM+:SM]),
         .s_grant_valid   (eg_grant_valid[s]),
         .s_grant_dst     (eg_grant_dst[s*4+:4]),
         .m_flit_valid    (eg_flit_valid[s]),
@@ -530,6 +533,7 @@ module tb_xbar;
   int rsp_rate = 100;
   int rsp_two_rate = 75;
   int rsp_period = 0;  // when set, one reserve every rsp_period cycles, retried until space
+  bit rsp_pair = 0;  // when set, slice s sends to sm 2s only
   int rsp_next[SL];
   int tx_seq[SL][SM];
   int rx_seq[SL][SM];
@@ -594,7 +598,7 @@ module tb_xbar;
           p.due = (s == 0 && !rsp_on) ? cycle + force_delay : cycle + $urandom_range(2, 5);
           p.tenant = t;
           p.two = (n == 2);
-          p.dst = $urandom_range(0, SM - 1);
+          p.dst = rsp_pair ? (2 * s) % SM : $urandom_range(0, SM - 1);
           push_queue[s].push_back(p);
         end
 

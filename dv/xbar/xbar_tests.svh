@@ -262,6 +262,34 @@ task automatic test_rsp_rate();
   if (rate < 0.85) fail($sformatf("slices delivered %0.3f flits per cycle, below 0.85", rate));
 endtask
 
+// Every slice has a backlog of full lines for its own L1 and no other slice sends there, so
+// nothing but the allocator keeps a slice from one flit per cycle.
+task automatic test_rsp_pair();
+  int len;
+  real rate, lowest;
+  rsp_pair = 1;
+  rsp_two_rate = 100;
+  void'($value$plusargs("period=%d", rsp_period));
+  for (int s = 0; s < SL; s++) rsp_next[s] = cycle;
+  rsp_rate = 100;
+  rsp_on = 1;
+  repeat (500) @(posedge clk);
+  window_open();
+  repeat (run_cycles) @(posedge clk);
+  window_close(len);
+  lowest = 1.0;
+  for (int s = 0; s < SL; s++) begin
+    rate = real'(win_rsp[s]) / real'(len);
+    $display("slice %0d delivered %0.3f flits per cycle", s, rate);
+    if (rate < lowest) lowest = rate;
+  end
+  $display("FIGURE rsp_pair_lowest_flits_per_cycle %0.3f", lowest);
+  $display("FIGURE rsp_pair_unmatched_fraction %0.3f", real'(rsp_lost_cycles) / real'(cycle * SL));
+  $display("FIGURE rsp_pair_empty_fraction %0.3f", real'(rsp_idle_cycles) / real'(cycle * SL));
+  $display("FIGURE egress_pending_max_flits %0d", pending_max);
+  if (lowest < 0.98) fail($sformatf("a slice sent %0.3f flits per cycle to its own l1, below 0.98", lowest));
+endtask
+
 task automatic reserve_slice0(int tenant, int flits);
   force_tenant = tenant;
   force_flits  = flits;
@@ -420,6 +448,7 @@ task automatic run_test();
     "drr_first_round": test_drr_first_round();
     "drr_first_refill": test_drr_first_refill();
     "rsp_rate": test_rsp_rate();
+    "rsp_pair": test_rsp_pair();
     "egress_share": test_egress_share();
     "reset_mid": test_reset_mid();
     default: fail({"unknown test ", test});

@@ -16,6 +16,7 @@ module wbl_slice (
 
     // response crossbar
     output wire [    `WBL_NUM_SM-1:0] m_egress_nonempty,
+    output wire [    `WBL_NUM_SM-1:0] m_egress_multiple,
     input  wire                       s_egress_grant_valid,
     input  wire [      `WBL_SM_W-1:0] s_egress_grant_dst,
     output wire                       m_egress_flit_valid,
@@ -404,6 +405,7 @@ module wbl_slice (
       .s_push_flit1    (push_flit1),
       .m_space_freed   (),
       .m_nonempty      (m_egress_nonempty),
+      .m_multiple      (m_egress_multiple),
       .s_grant_valid   (s_egress_grant_valid),
       .s_grant_dst     (s_egress_grant_dst),
       .m_flit_valid    (m_egress_flit_valid),

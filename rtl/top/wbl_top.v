@@ -147,6 +147,7 @@ module wbl_top (
 
   // slices to response crossbar
   wire [NUM_SLICE*NUM_SM-1:0] egress_nonempty;
+  wire [NUM_SLICE*NUM_SM-1:0] egress_multiple;
   wire [NUM_SLICE-1:0] egress_grant_valid;
   wire [NUM_SLICE*`WBL_SM_W-1:0] egress_grant_dst;
   wire [NUM_SLICE-1:0] egress_flit_valid;
@@ -244,6 +245,7 @@ module wbl_top (
       .clk                 (clk),
       .rst_n               (rst_n),
       .s_egress_nonempty   (egress_nonempty),
+      .s_egress_multiple   (egress_multiple),
       .m_egress_grant_valid(egress_grant_valid),
       .m_egress_grant_dst  (egress_grant_dst),
       .s_egress_flit_valid (egress_flit_valid),
@@ -269,6 +271,7 @@ module wbl_top (
           .m_req_credit_tenant (slice_credit_tenant[sl*`WBL_TENANT_W+:`WBL_TENANT_W]),
           .m_req_credit_count  (slice_credit_count[sl*2+:2]),
           .m_egress_nonempty   (egress_nonempty[sl*NUM_SM+:NUM_SM]),
+          .m_egress_multiple   (egress_multiple[sl*NUM_SM+:NUM_SM]),
           .s_egress_grant_valid(egress_grant_valid[sl]),
           .s_egress_grant_dst  (egress_grant_dst[sl*`WBL_SM_W+:`WBL_SM_W]),
           .m_egress_flit_valid (egress_flit_valid[sl]),

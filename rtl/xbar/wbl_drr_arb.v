@@ -51,22 +51,6 @@ module wbl_drr_arb #(
   wire                             any_positive;
   wire                             refill;
 
-  // lowest request at or above the pointer, else the lowest request
-  function [N-1:0] rr_pick;
-    input [N-1:0] requests;
-    input [N-1:0] mask;
-    reg [N-1:0] masked;
-    reg [N-1:0] source;
-    integer n;
-    begin
-      masked = requests & mask;
-      source = (|masked) ? masked : requests;
-      for (n = 0; n < N; n = n + 1) begin
-        rr_pick[n] = source[n] && !(|(source & ((1 << n) - 1)));
-      end
-    end
-  endfunction
-
   // local copy of the weights, so the refill starts from flops
   always @(posedge clk) begin
     weight_reg <= cfg_weight;
@@ -93,10 +77,24 @@ module wbl_drr_arb #(
   assign refill_req = {N{enable}} & req & refill_positive;
   assign any_positive = |(req & positive);
   assign refill = enable && !any_positive;
-  assign positive_grant = rr_pick(positive_req, pointer_reg);
-  assign refill_grant = rr_pick(refill_req, pointer_reg);
   assign rr_grant = any_positive ? positive_grant : refill_grant;
   assign grant = rr_grant;
+
+  wbl_rr_pick #(
+      .N(N)
+  ) u_positive_pick (
+      .req  (positive_req),
+      .mask (pointer_reg),
+      .grant(positive_grant)
+  );
+
+  wbl_rr_pick #(
+      .N(N)
+  ) u_refill_pick (
+      .req  (refill_req),
+      .mask (pointer_reg),
+      .grant(refill_grant)
+  );
 
   // pointer moves past the granted requester
   always @(posedge clk) begin

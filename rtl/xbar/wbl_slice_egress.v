@@ -15,6 +15,7 @@ module wbl_slice_egress (
     input  wire [`WBL_RSP_FLIT_W-1:0] s_push_flit1,
     output wire [`WBL_NUM_TENANT-1:0] m_space_freed,
     output wire [    `WBL_NUM_SM-1:0] m_nonempty,
+    output wire [    `WBL_NUM_SM-1:0] m_multiple,
     input  wire                       s_grant_valid,
     input  wire [      `WBL_SM_W-1:0] s_grant_dst,
     output wire                       m_flit_valid,
@@ -122,6 +123,7 @@ module wbl_slice_egress (
   reg                           ok_self            [0:TENANTS-1][1:2];
   reg                           ok_other           [0:TENANTS-1][0:2];
   reg     [           DSTS-1:0] nonempty;
+  reg     [           DSTS-1:0] multiple;
   reg     [      `WBL_SM_W-1:0] dst;
 
   genvar b;
@@ -422,6 +424,7 @@ module wbl_slice_egress (
 
     for (k = 0; k < DSTS; k = k + 1) begin
       nonempty[k] = (queued_reg[k] != {COUNT_W{1'b0}}) && !mask_reg[head_reg[k][0]];
+      multiple[k] = (queued_reg[k] > {{(COUNT_W - 1) {1'b0}}, 1'b1});
     end
   end
 
@@ -502,6 +505,7 @@ module wbl_slice_egress (
   assign space_ok = space_ok_reg;
   assign m_space_freed = freed_reg;
   assign m_nonempty = nonempty;
+  assign m_multiple = multiple;
   assign m_flit_valid = out_valid_reg;
   assign m_flit = out_bank_reg ? rdata[1] : rdata[0];
 

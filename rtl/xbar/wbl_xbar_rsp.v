@@ -4,6 +4,7 @@ module wbl_xbar_rsp (
     input  wire                                      clk,
     input  wire                                      rst_n,
     input  wire [    `WBL_NUM_SLICE*`WBL_NUM_SM-1:0] s_egress_nonempty,
+    input  wire [    `WBL_NUM_SLICE*`WBL_NUM_SM-1:0] s_egress_multiple,
     output wire [                `WBL_NUM_SLICE-1:0] m_egress_grant_valid,
     output wire [      `WBL_NUM_SLICE*`WBL_SM_W-1:0] m_egress_grant_dst,
     input  wire [                `WBL_NUM_SLICE-1:0] s_egress_flit_valid,
@@ -33,37 +34,6 @@ module wbl_xbar_rsp (
   reg [   FLIT_W-1:0] out_flit_next   [    0:SM-1];
 
   genvar s, d;
-
-  // round-robin pick: first request at or above the pointer, else the first request
-  function [SLICES-1:0] pick_slice;
-    input [SLICES-1:0] req;
-    input [SLICES-1:0] mask;
-    reg [SLICES-1:0] masked;
-    reg [SLICES-1:0] source;
-    integer n;
-    begin
-      masked = req & mask;
-      source = (|masked) ? masked : req;
-      for (n = 0; n < SLICES; n = n + 1) begin
-        pick_slice[n] = source[n] && !(|(source & ((1 << n) - 1)));
-      end
-    end
-  endfunction
-
-  function [SM-1:0] pick_dst;
-    input [SM-1:0] req;
-    input [SM-1:0] mask;
-    reg [SM-1:0] masked;
-    reg [SM-1:0] source;
-    integer n;
-    begin
-      masked = req & mask;
-      source = (|masked) ? masked : req;
-      for (n = 0; n < SM; n = n + 1) begin
-        pick_dst[n] = source[n] && !(|(source & ((1 << n) - 1)));
-      end
-    end
-  endfunction
 
   // fixed priority from the top index, for the spare match
   function [SLICES-1:0] last_slice;
@@ -98,44 +68,62 @@ module wbl_xbar_rsp (
     end
   endfunction
 
-  reg [SLICES-1:0] grant_mask_reg [    0:SM-1];
-  reg [    SM-1:0] accept_mask_reg[0:SLICES-1];
-  reg [SLICES-1:0] first_offer    [    0:SM-1];
-  reg [    SM-1:0] first_take     [0:SLICES-1];
-  reg [SLICES-1:0] spare_offer    [    0:SM-1];
-  reg [    SM-1:0] spare_dst      [0:SLICES-1];
-  reg [    SM-1:0] first_taken;
+  reg  [SLICES-1:0] grant_mask_reg [    0:SM-1];
+  reg  [    SM-1:0] accept_mask_reg[0:SLICES-1];
+  wire [SLICES-1:0] offer_request  [    0:SM-1];
+  wire [    SM-1:0] offer_row      [0:SLICES-1];
+  wire [SLICES-1:0] first_offer    [    0:SM-1];
+  wire [    SM-1:0] first_take     [0:SLICES-1];
+  reg  [SLICES-1:0] spare_offer    [    0:SM-1];
+  reg  [    SM-1:0] spare_dst      [0:SLICES-1];
+  reg  [    SM-1:0] first_taken;
 
-  reg [SLICES-1:0] first_matched;
-  reg [SLICES-1:0] spare_valid;
-  reg [SLICES-1:0] column;
-  reg [    SM-1:0] row;
+  reg  [SLICES-1:0] first_matched;
+  reg  [SLICES-1:0] spare_valid;
+  reg  [    SM-1:0] row;
+
+  // A pair granted now may be matched again only when its queue holds a second flit, because
+  // the flag of this cycle still counts the flit that the grant takes.
+  generate
+    for (d = 0; d < SM; d = d + 1) begin : g_offer
+      for (s = 0; s < SLICES; s = s + 1) begin : g_request
+        assign offer_request[d][s] = s_egress_nonempty[s*SM+d] &&
+            (!match_held_reg[s][d] || s_egress_multiple[s*SM+d]);
+        assign offer_row[s][d] = first_offer[d][s];
+      end
+
+      wbl_rr_pick #(
+          .N(SLICES)
+      ) u_offer (
+          .req  (offer_request[d]),
+          .mask (grant_mask_reg[d]),
+          .grant(first_offer[d])
+      );
+    end
+
+    for (s = 0; s < SLICES; s = s + 1) begin : g_accept
+      wbl_rr_pick #(
+          .N(SM)
+      ) u_accept (
+          .req  (offer_row[s]),
+          .mask (accept_mask_reg[s]),
+          .grant(first_take[s])
+      );
+    end
+  endgenerate
 
   // one iSLIP iteration, with a spare match computed beside it
   always @(*) begin : b_step_1
     integer i, j;
 
-    for (j = 0; j < SM; j = j + 1) begin
-      for (i = 0; i < SLICES; i = i + 1) begin
-        column[i] = s_egress_nonempty[i*SM+j] && !match_held_reg[i][j];
-      end
-      first_offer[j] = pick_slice(column, grant_mask_reg[j]);
-    end
     first_taken   = {SM{1'b0}};
     first_matched = {SLICES{1'b0}};
     for (i = 0; i < SLICES; i = i + 1) begin
-      for (j = 0; j < SM; j = j + 1) begin
-        row[j] = first_offer[j][i];
-      end
-      first_take[i] = pick_dst(row, accept_mask_reg[i]);
       first_taken = first_taken | first_take[i];
-      first_matched[i] = |row;
+      first_matched[i] = |offer_row[i];
     end
     for (j = 0; j < SM; j = j + 1) begin
-      for (i = 0; i < SLICES; i = i + 1) begin
-        column[i] = s_egress_nonempty[i*SM+j] && !match_held_reg[i][j];
-      end
-      spare_offer[j] = last_slice(column);
+      spare_offer[j] = last_slice(offer_request[j]);
     end
     for (i = 0; i < SLICES; i = i + 1) begin
       for (j = 0; j < SM; j = j + 1) begin
@@ -152,9 +140,8 @@ module wbl_xbar_rsp (
     match_valid = first_matched | spare_valid;
   end
 
-  // The match is registered before it leaves as the grant, so the slice's nonempty flags are
-  // a cycle old when they meet it. A destination queue granted now may hold its last flit, so
-  // it is not matched again in the next cycle.
+  // The match is registered before it leaves as the grant, so the slice's flags are a cycle
+  // old when they meet it.
   always @(posedge clk) begin : b_match
     integer i, j;
 

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/xbar/wbl_rr_pick.v
 rtl/xbar/wbl_drr_arb.v
 rtl/xbar/wbl_xbar_req_input.v
 rtl/xbar/wbl_xbar_req_output.v
