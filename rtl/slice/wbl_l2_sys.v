@@ -60,6 +60,14 @@ module wbl_l2_sys (
   localparam [WALK_COUNT_W-1:0] WALK_DEPTH = 3'd4;
   localparam [2:0] STALE_LIMIT = 3'd4;
 
+  // the marker's target is reached or passed
+  function caught_up;
+    input [SEQ_W-1:0] behind;
+    begin
+      caught_up = (behind == {SEQ_W{1'b0}}) || behind[SEQ_W-1];
+    end
+  endfunction
+
   wire release_marker = (s4_kind == `L2K_PICK) && (s4_op == `WBL_OP_MARKER) &&
       (s4_sem == `WBL_SEM_RELEASE) && (s4_scope == `WBL_SCOPE_SYS);
   wire walk_step = (s4_kind == `L2K_WALK);
@@ -109,11 +117,32 @@ module wbl_l2_sys (
       // commit of its answer slot, a cycle before the atomic counts in S5, so the target also
       // follows them in the cycle after the last slot frees.
       wire follow = through_busy[g] || through_last_reg[g];
-      wire [SEQ_W-1:0] target = (release_wait_reg[g] && !follow) ? release_target_reg[g] : live;
-      wire [SEQ_W-1:0] behind = target - done;
+      wire [SEQ_W-1:0] held_behind = release_target_reg[g] - done;
+      wire [SEQ_W-1:0] base_behind = accepted - done;
       wire mine = (s4_tenant == g);
 
-      assign release_ready[g] = !through_busy[g] && ((behind == {SEQ_W{1'b0}}) || behind[SEQ_W-1]);
+      // The writes in flight from S5 and S6 arrive late, so the check is formed for each of
+      // their counts (zero to four) and the count only selects one.
+      wire [3:0] flying = {store_s5, store_push, amo_s5, amo_pending_reg[g]};
+      reg [4:0] live_caught_up;
+      reg live_ready;
+      integer k;
+
+      always @(*) begin
+        for (k = 0; k < 5; k = k + 1) begin
+          live_caught_up[k] = caught_up(base_behind + k[SEQ_W-1:0]);
+        end
+        case (flying)
+          4'b0000: live_ready = live_caught_up[0];
+          4'b0001, 4'b0010, 4'b0100, 4'b1000: live_ready = live_caught_up[1];
+          4'b0111, 4'b1011, 4'b1101, 4'b1110: live_ready = live_caught_up[3];
+          4'b1111: live_ready = live_caught_up[4];
+          default: live_ready = live_caught_up[2];
+        endcase
+      end
+
+      assign release_ready[g] = !through_busy[g] &&
+          ((release_wait_reg[g] && !follow) ? caught_up(held_behind) : live_ready);
       assign release_wake[g] = release_wait_reg[g] && release_ready[g];
 
       // the target is taken at the marker's first squash
