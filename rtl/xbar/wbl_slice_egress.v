@@ -124,6 +124,9 @@ module wbl_slice_egress (
   reg                           ok_other           [0:TENANTS-1][0:2];
   reg     [           DSTS-1:0] nonempty;
   reg     [           DSTS-1:0] multiple;
+  reg     [           DSTS-1:0] popped;
+  reg     [        ENTRY_W-1:0] head_link          [   0:DSTS-1];
+  reg     [        COUNT_W-1:0] queued_less        [   0:DSTS-1];
   reg     [      `WBL_SM_W-1:0] dst;
 
   genvar b;
@@ -227,22 +230,28 @@ module wbl_slice_egress (
     end
   endgenerate
 
+  // every queue's dequeue is prepared from registers, and the grant only selects
+  always @(*) begin : b_dequeue
+    integer i;
+
+    for (i = 0; i < DSTS; i = i + 1) begin
+      head_link[i]   = link_reg[head_reg[i]];
+      queued_less[i] = queued_reg[i] - 1'b1;
+      popped[i]      = s_grant_valid && (s_grant_dst == i[`WBL_SM_W-1:0]);
+    end
+  end
+
   // queue links: dequeue on grant, then enqueue the writes in order
   always @(*) begin : b_step_2
     integer i, k;
 
     for (i = 0; i < DSTS; i = i + 1) begin
-      head_next[i]   = head_reg[i];
+      head_next[i]   = popped[i] ? head_link[i] : head_reg[i];
       tail_next[i]   = tail_reg[i];
-      queued_next[i] = queued_reg[i];
+      queued_next[i] = popped[i] ? queued_less[i] : queued_reg[i];
     end
     for (i = 0; i < ENTRIES; i = i + 1) begin
       link_next[i] = link_reg[i];
-    end
-
-    if (s_grant_valid) begin
-      head_next[s_grant_dst]   = link_reg[head_reg[s_grant_dst]];
-      queued_next[s_grant_dst] = queued_reg[s_grant_dst] - 1'b1;
     end
 
     for (k = 0; k < 2; k = k + 1) begin
