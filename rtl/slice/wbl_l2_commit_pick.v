@@ -250,7 +250,6 @@ module wbl_l2_commit_pick (
         mshr_alloc_way_valid = 1'b1;
         mshr_alloc_way = s4_victim_way;
         tag_write = 1'b1;
-        tag_write_way = s4_victim_way;
         tag_write_entry = {1'b1, s4_sys && epoch[tenant], s4_sys, 16'd0, 4'd0, 4'd0, tenant, line_tag};
         touch_valid = 1'b1;
         touch_way = s4_victim_way;
@@ -299,7 +298,8 @@ module wbl_l2_commit_pick (
     s6_write_mask = 4'd0;
     data_way = s4_way;
     tag_write = 1'b0;
-    tag_write_way = s4_way;
+    // every tag write goes to the present way, else to the victim, so the way skips the decision
+    tag_write_way = s4_present ? s4_way : s4_victim_way;
     tag_write_entry = s4_entry;
     touch_valid = 1'b0;
     touch_way = s4_way;
@@ -501,7 +501,6 @@ module wbl_l2_commit_pick (
               (tag_write_entry[`L2E_DIRTY_LSB+:4] != entry_dirty);
         end else if (store_alloc) begin
           tag_write = 1'b1;
-          tag_write_way = s4_victim_way;
           tag_write_entry = {1'b0, 1'b0, 1'b0, store_atags, be_sectors, be_sectors, tenant, line_tag};
           touch_valid = 1'b1;
           touch_way = s4_victim_way;
