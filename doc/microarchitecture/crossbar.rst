@@ -69,22 +69,28 @@ Output arbitration
 Every output arbitrates in three steps, all in the cycle after the input
 register.
 
-1. Per channel, a round-robin arbiter over the sixteen inputs picks a
-   candidate among the inputs whose head request is for this output and
-   tenant. Credits play no part in this choice.
-2. The channel is eligible when its candidate has a credit, or two credits
-   for a store.
+1. Per channel, every input whose head request is for this output and tenant
+   is checked against the channel's credits: one for a one-flit request, two
+   for a store. The channel is eligible when any input passes.
+2. A round-robin arbiter over the sixteen inputs picks the channel's candidate
+   among the inputs that passed.
 3. A deficit round-robin over the eligible channels picks the tenant. Its
    candidate is granted. The grant is registered, and in the next cycle the
    granted input is popped and its flit is loaded into the output register.
 
-When the candidate of a channel is a store that lacks its second credit, the
-channel locks on that input. While locked, the channel's arbiter sees only
-that input, so credits that come back are kept for the store until it has two
-and no one-flit request of the same channel can overtake it. Other tenants'
-channels at the same output continue. A granted store holds the output in the
-next cycle, when its second flit is taken from the same input without
-arbitration.
+Steps 2 and 3 run side by side, because the tenant pick needs only the
+eligibility of step 1.
+
+A second round-robin pick over the same inputs, without the credit check,
+finds the input that the channel's pointer reaches first. When that input is a
+store that lacks its second credit, the channel locks on it from the next
+cycle. While locked, only that input can pass step 1, and only with two
+credits, so credits that come back are kept for the store and no one-flit
+request of the same channel can overtake it. In the cycle the lock is taken a
+one-flit request of the channel can still be granted, so a store is passed by at
+most one grant before it locks. Other tenants' channels at the same output
+continue. A granted store holds the output in the next cycle, when its second
+flit is taken from the same input without arbitration.
 
 The deficit round-robin is charged per flit, so a store costs twice a load.
 Tenants therefore share a congested output by weight, however many L1s each
@@ -305,13 +311,17 @@ A grant in cycle *n* pops the head of the destination queue at once, so
 *n+1*, its row and space are released at the end of that cycle, and the flit
 is on ``m_flit`` in cycle *n+2*, straight from the bank output.
 
+Beside ``m_nonempty`` the egress drives ``m_multiple``, which is set for a
+destination whose queue holds two or more flits. Both flags come from the
+queue counts, and neither looks at the grant of the current cycle.
+
 The response crossbar registers its grant, so a grant in cycle *n* was decided
 from the flags of cycle *n-1*. The queue may have been popped by the grant of
-cycle *n-1* in between, and the crossbar never grants the same queue in two
-cycles in a row for that reason. The bank mask may also have changed. A read
-from a bank that was masked in the meantime is made anyway and only delays the
-pending writes by one cycle, because the mask is set again before the next
-decision.
+cycle *n-1* in between, so the crossbar grants the same queue in two cycles in
+a row only when ``m_multiple`` was set for it in cycle *n-1*. The bank mask may
+also have changed. A read from a bank that was masked in the meantime is made
+anyway and only delays the pending writes by one cycle, because the mask is set
+again before the next decision.
 
 Response crossbar
 -----------------
@@ -335,10 +345,13 @@ slice is matched in the iteration exactly when some destination offers to it,
 so its match valid is taken from the offers and does not wait for the accept.
 Only the spare pair waits for the accepts of every slice, to see whether its
 destination is still free. A queue matched in one cycle may hold its last flit,
-and that flit is already on its way when the next match is made, so the pair is
-left out of the requests of the next cycle. A slice with flits for one
-destination alone therefore sends at most one flit every two cycles. Each
-slice keeps the destination of its grant for two cycles. The flit that arrives
+and that flit is already on its way when the next match is made. The pair
+therefore requests again in the next cycle only when the egress flags a second
+flit in the queue (``s_egress_multiple``), and it then takes part in the
+iteration like any other request. A slice with a backlog for one destination
+alone sends it one flit per cycle, and the pointers still move past a pair
+after every accepted match, so a pair keeps its destination only while no other
+slice asks for it. Each slice keeps the destination of its grant for two cycles. The flit that arrives
 then is registered with that destination, switched to the destination's output
 register in the next cycle and presented to the L1 with ``m_flit_valid``. No
 two slices are granted the same destination in a cycle, so the switch never
