@@ -375,7 +375,8 @@ columns give the share that each end keeps of the period.
      - sender
      - 30
      - 70
-   * - ``m_egress_nonempty``, slice to response crossbar
+   * - ``m_egress_nonempty``, ``m_egress_multiple``, slice to response
+       crossbar
      - Queue count compare of ``wbl_slice_egress``
      - Match and match registers of ``wbl_xbar_rsp``
      - neither
@@ -484,8 +485,9 @@ output.
 The egress request and grant ran through ``wbl_xbar_rsp`` in the same way
 until the crossbar registered its match. The crossbar now drives the grant from
 a flop, so it keeps 30 percent of the grant boundary and the slice's head update
-gets 70 percent, and its match from ``s_egress_nonempty`` ends at that flop
-within the 70 percent that the slice's count compare leaves it.
+gets 70 percent, and its match from ``s_egress_nonempty`` and
+``s_egress_multiple`` ends at that flop within the 70 percent that the slice's
+count compares leave it.
 
 The ports of ``wbl_top`` itself (the SM ports of the L1s, the AXI ports of the
 slices, the APB and interrupt ports of the control block and the probe ports)

@@ -25,7 +25,7 @@ set registered_ports [dict create \
   wbl_xbar_rsp {s_egress_flit_valid s_egress_flit m_flit_valid m_flit
                 m_egress_grant_valid m_egress_grant_dst} \
   wbl_slice {m_req_credit_valid m_req_credit_tenant m_req_credit_count
-             m_egress_nonempty
+             m_egress_nonempty m_egress_multiple
              m_maint_done m_error_valid m_error_addr
              s_probe_ready m_probe_done_valid m_probe_done_ready m_probe_done_id m_probe_done_status} \
   wbl_slice_ingress {m_credit_valid m_credit_tenant m_credit_count
