@@ -69,28 +69,22 @@ Output arbitration
 Every output arbitrates in three steps, all in the cycle after the input
 register.
 
-1. Per channel, every input whose head request is for this output and tenant
-   is checked against the channel's credits: one for a one-flit request, two
-   for a store. The channel is eligible when any input passes.
-2. A round-robin arbiter over the sixteen inputs picks the channel's candidate
-   among the inputs that passed.
+1. Per channel, a round-robin arbiter over the sixteen inputs picks a
+   candidate among the inputs whose head request is for this output and
+   tenant. Credits play no part in this choice.
+2. The channel is eligible when its candidate has a credit, or two credits
+   for a store.
 3. A deficit round-robin over the eligible channels picks the tenant. Its
    candidate is granted. The grant is registered, and in the next cycle the
    granted input is popped and its flit is loaded into the output register.
 
-Steps 2 and 3 run side by side, because the tenant pick needs only the
-eligibility of step 1.
-
-A second round-robin pick over the same inputs, without the credit check,
-finds the input that the channel's pointer reaches first. When that input is a
-store that lacks its second credit, the channel locks on it from the next
-cycle. While locked, only that input can pass step 1, and only with two
-credits, so credits that come back are kept for the store and no one-flit
-request of the same channel can overtake it. In the cycle the lock is taken a
-one-flit request of the channel can still be granted, so a store is passed by at
-most one grant before it locks. Other tenants' channels at the same output
-continue. A granted store holds the output in the next cycle, when its second
-flit is taken from the same input without arbitration.
+When the candidate of a channel is a store that lacks its second credit, the
+channel locks on that input. While locked, the channel's arbiter sees only
+that input, so credits that come back are kept for the store until it has two
+and no one-flit request of the same channel can overtake it. Other tenants'
+channels at the same output continue. A granted store holds the output in the
+next cycle, when its second flit is taken from the same input without
+arbitration.
 
 The deficit round-robin is charged per flit, so a store costs twice a load.
 Tenants therefore share a congested output by weight, however many L1s each
@@ -351,9 +345,10 @@ flit in the queue (``s_egress_multiple``), and it then takes part in the
 iteration like any other request. A slice with a backlog for one destination
 alone sends it one flit per cycle, and the pointers still move past a pair
 after every accepted match, so a pair keeps its destination only while no other
-slice asks for it. Each slice keeps the destination of its grant for two cycles. The flit that arrives
-then is registered with that destination, switched to the destination's output
-register in the next cycle and presented to the L1 with ``m_flit_valid``. No
+slice asks for it. Each slice keeps the destination of its grant for two
+cycles. The flit that arrives then is registered with that destination,
+switched to the destination's output register in the next cycle and presented
+to the L1 with ``m_flit_valid``. No
 two slices are granted the same destination in a cycle, so the switch never
 has a collision, and a busy destination never holds up a flit to another one.
 
@@ -526,6 +521,10 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
      - every slice reserves one or two flits whenever its random tenant has
        space
      - at least 0.85 flit per cycle per slice
+   * - ``rsp_pair``
+     - every slice offers a full line every other cycle, all to one L1 of its
+       own (slice *s* to L1 2\ *s*)
+     - every slice at least 0.98 flit per cycle
    * - ``egress_share``
      - directed reserves on one slice
      - 18 flits for one tenant, minimum shares kept, space restored
@@ -557,9 +556,11 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
      - 125 stores in 4000 cycles, longest wait 32 cycles
    * - response side, a line every other cycle per slice, all sixteen
        destinations busy
-     - 0.884 flit per cycle per slice
+     - 0.890 flit per cycle per slice
    * - response side, saturated
-     - 0.895 flit per cycle per slice
+     - 0.898 flit per cycle per slice
+   * - response side, a line every other cycle from each slice to one L1
+     - 1.000 flit per cycle for every slice
    * - largest pending write queue in the egress
      - 7 of 8 flits
 

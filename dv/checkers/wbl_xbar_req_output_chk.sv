@@ -66,7 +66,7 @@ module wbl_xbar_req_output_chk #(
   for (genvar t = 0; t < TENANTS; t++) begin : g_tenant
     // while a starved store holds its channel, nobody else of that channel is granted
     a_lock :
-    assert property (@(posedge clk) disable iff (!rst_n) lock_reg[t] |-> ((candidates[t] & ~lock_inputs[t]) == '0))
+    assert property (@(posedge clk) disable iff (!rst_n) lock_reg[t] |-> (candidates[t] == lock_inputs[t]))
     else $error("xbar_req output: tenant %0d lock bypassed", t);
 
     // flits the slice holds for this channel, from the flits sent and the credits returned

@@ -27,20 +27,15 @@ module wbl_xbar_req_output #(
   reg  [             SM-1:0] hold_input_reg;
   reg  [        TENANTS-1:0] lock_reg;
   reg  [             SM-1:0] lock_input_reg [0:TENANTS-1];
-  reg  [             SM-1:0] pointer_reg    [0:TENANTS-1];
   reg  [             SM-1:0] pop_reg;
   reg                        flit_valid_reg;
   reg  [`WBL_REQ_FLIT_W-1:0] flit_reg;
   reg  [`WBL_REQ_FLIT_W-1:0] flit_next;
 
   wire [             SM-1:0] channel_req    [0:TENANTS-1];
-  wire [             SM-1:0] eligible       [0:TENANTS-1];
   wire [             SM-1:0] candidate      [0:TENANTS-1];
-  wire [             SM-1:0] first_req      [0:TENANTS-1];
   wire [        TENANTS-1:0] candidate_two;
   wire [        TENANTS-1:0] channel_ok;
-  wire [        TENANTS-1:0] credit_one;
-  wire [        TENANTS-1:0] credit_two;
   wire [        TENANTS-1:0] starved_store;
   wire [        TENANTS-1:0] channel_busy;
   wire [       CREDIT_W-1:0] credits        [0:TENANTS-1];
@@ -52,9 +47,10 @@ module wbl_xbar_req_output #(
 
   genvar t, i;
 
-  // per channel: round-robin over the inputs its credits can serve
+  // per channel: round-robin over its inputs, checked against its credits
   generate
     for (t = 0; t < TENANTS; t = t + 1) begin : g_channel
+      wire [SM-1:0] rr_req;
       wire [1:0] take;
       wire [1:0] give;
 
@@ -62,35 +58,24 @@ module wbl_xbar_req_output #(
         assign channel_req[t][i] = s_request[i] && s_tenant[i*TENANTS+t];
       end
 
-      // The credits are checked per input before the pick, so the tenant arbiter sees a
-      // channel's eligibility without waiting for the round-robin. A locked store is the only
-      // eligible input until it has two credits.
-      assign credit_one[t] = (credits[t] != 4'd0);
-      assign credit_two[t] = (credits[t] >= 4'd2);
-      assign eligible[t] = lock_reg[t] ? (lock_input_reg[t] & {SM{credit_two[t]}}) :
-          (channel_req[t] & ((s_two & {SM{credit_two[t]}}) | (~s_two & {SM{credit_one[t]}})));
-      assign channel_ok[t] = |eligible[t];
+      // a locked store stays the candidate until it has two credits
+      assign rr_req = lock_reg[t] ? lock_input_reg[t] : channel_req[t];
 
-      wbl_rr_pick #(
+      wbl_rr_arb #(
           .N(SM)
-      ) u_pick (
-          .req  (eligible[t]),
-          .mask (pointer_reg[t]),
-          .grant(candidate[t])
+      ) u_rr (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .req    (rr_req),
+          .advance(tenant_grant[t]),
+          .grant  (candidate[t])
       );
 
-      // the pick among all requests finds a store that the credit check would pass over
-      wbl_rr_pick #(
-          .N(SM)
-      ) u_first (
-          .req  (channel_req[t]),
-          .mask (pointer_reg[t]),
-          .grant(first_req[t])
-      );
-
-      assign channel_busy[t] = lock_reg[t] || (|channel_req[t]);
+      assign channel_busy[t] = |candidate[t];
       assign candidate_two[t] = |(candidate[t] & s_two);
-      assign starved_store[t] = !lock_reg[t] && (|(first_req[t] & s_two)) && !credit_two[t];
+      assign channel_ok[t] = (|candidate[t]) &&
+          (candidate_two[t] ? (credits[t] >= 4'd2) : (credits[t] != 4'd0));
+      assign starved_store[t] = (|candidate[t]) && candidate_two[t] && (credits[t] < 4'd2);
 
       assign take = !tenant_grant[t] ? 2'd0 : candidate_two[t] ? 2'd2 : 2'd1;
       assign give = (s_credit_valid && (s_credit_tenant == t)) ? s_credit_count : 2'd0;
@@ -168,9 +153,6 @@ module wbl_xbar_req_output #(
       hold_reg       <= 1'b0;
       hold_input_reg <= {SM{1'b0}};
       lock_reg       <= {TENANTS{1'b0}};
-      for (k = 0; k < TENANTS; k = k + 1) begin
-        pointer_reg[k] <= {SM{1'b1}};
-      end
       pop_reg        <= {SM{1'b0}};
       flit_valid_reg <= 1'b0;
     end else begin
@@ -180,12 +162,9 @@ module wbl_xbar_req_output #(
       flit_valid_reg <= |pop_reg;
       for (k = 0; k < TENANTS; k = k + 1) begin
         if (tenant_grant[k]) begin
-          pointer_reg[k] <= ~((candidate[k] << 1) - 1'b1);
-        end
-        if (starved_store[k]) begin
-          lock_reg[k] <= 1'b1;
-        end else if (tenant_grant[k]) begin
           lock_reg[k] <= 1'b0;
+        end else if (starved_store[k]) begin
+          lock_reg[k] <= 1'b1;
         end
       end
     end
@@ -195,8 +174,8 @@ module wbl_xbar_req_output #(
     integer k;
 
     for (k = 0; k < TENANTS; k = k + 1) begin
-      if (starved_store[k]) begin
-        lock_input_reg[k] <= first_req[k];
+      if (starved_store[k] && !lock_reg[k]) begin
+        lock_input_reg[k] <= candidate[k];
       end
     end
     if (|pop_reg) begin
