@@ -60,14 +60,6 @@ module wbl_l2_sys (
   localparam [WALK_COUNT_W-1:0] WALK_DEPTH = 3'd4;
   localparam [2:0] STALE_LIMIT = 3'd4;
 
-  // the marker's target is reached or passed
-  function caught_up;
-    input [SEQ_W-1:0] behind;
-    begin
-      caught_up = (behind == {SEQ_W{1'b0}}) || behind[SEQ_W-1];
-    end
-  endfunction
-
   wire release_marker = (s4_kind == `L2K_PICK) && (s4_op == `WBL_OP_MARKER) &&
       (s4_sem == `WBL_SEM_RELEASE) && (s4_scope == `WBL_SCOPE_SYS);
   wire walk_step = (s4_kind == `L2K_WALK);
@@ -122,16 +114,21 @@ module wbl_l2_sys (
       wire mine = (s4_tenant == g);
 
       // The writes in flight from S5 and S6 arrive late, so the check is formed for each of
-      // their counts (zero to four) and the count only selects one.
+      // their counts (zero to four) and the count only selects one. With k in flight the
+      // target is reached when base_behind lies in [128 - k, 256 - k], decoded from its bits.
       wire [3:0] flying = {store_s5, store_push, amo_s5, amo_pending_reg[g]};
+      wire base_sign = base_behind[SEQ_W-1];
+      wire base_top = &base_behind[SEQ_W-2:2];
+      wire [1:0] base_low = base_behind[1:0];
       reg [4:0] live_caught_up;
       reg live_ready;
-      integer k;
 
       always @(*) begin
-        for (k = 0; k < 5; k = k + 1) begin
-          live_caught_up[k] = caught_up(base_behind + k[SEQ_W-1:0]);
-        end
+        live_caught_up[0] = base_sign || (base_behind == {SEQ_W{1'b0}});
+        live_caught_up[1] = base_sign || (base_top && (&base_low));
+        live_caught_up[2] = base_sign ? !(base_top && (&base_low)) : (base_top && base_low[1]);
+        live_caught_up[3] = base_sign ? !(base_top && base_low[1]) : (base_top && (|base_low));
+        live_caught_up[4] = base_sign ? !(base_top && (|base_low)) : base_top;
         case (flying)
           4'b0000: live_ready = live_caught_up[0];
           4'b0001, 4'b0010, 4'b0100, 4'b1000: live_ready = live_caught_up[1];
@@ -141,8 +138,10 @@ module wbl_l2_sys (
         endcase
       end
 
+      wire held_ready = held_behind[SEQ_W-1] || (held_behind == {SEQ_W{1'b0}});
+
       assign release_ready[g] = !through_busy[g] &&
-          ((release_wait_reg[g] && !follow) ? caught_up(held_behind) : live_ready);
+          ((release_wait_reg[g] && !follow) ? held_ready : live_ready);
       assign release_wake[g] = release_wait_reg[g] && release_ready[g];
 
       // the target is taken at the marker's first squash
