@@ -665,9 +665,9 @@ before placement. The slack is the worst setup slack over every path group, in
 picoseconds, and a negative value fails. The runs used ``NUM_CORES=3`` on a
 shared machine unless the table gives another value. The rows of
 ``wbl_xbar_req_output`` and ``wbl_slice_ingress`` are from after the changes
-in `Crossbar stages`_, the rows of ``wbl_xbar_req`` and ``wbl_xbar_rsp`` are
-from after `Registered offer and response match`_, and the other rows are from
-before them.
+in `Crossbar stages`_, the row of ``wbl_xbar_req`` is from after `Registered
+offer and response match`_, the row of ``wbl_xbar_rsp`` is from after
+`Back-to-back response grants`_, and the other rows are from before them.
 
 .. list-table::
    :header-rows: 1
@@ -689,9 +689,9 @@ before them.
      - +91.6
      - ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``
    * - ``wbl_xbar_rsp``
-     - 96,435
+     - 97,383
      - 0
-     - +157.2
+     - +109.2
      - ``make -C syn synth DESIGN=wbl_xbar_rsp NUM_CORES=2``
    * - ``wbl_ctrl``
      - 22,715
@@ -1284,6 +1284,103 @@ cuts would be to form both cases of the request register before the select and
 to register the channel eligibility a cycle ahead. They were not made, because
 a run of this unit takes about 30 minutes and no slot was left for it.
 
+Back-to-back response grants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the registered match a slice and destination pair was left out of the
+match after its own, so a slice sent one L1 at most one flit every other cycle.
+The egress now drives a second flag per destination, ``m_multiple``, set when
+the queue holds two or more flits, and a pair matched in one cycle requests
+again in the next cycle when that flag is set. The flag is a compare of the
+queue count, as ``m_nonempty`` is, and in the crossbar it adds one gate in front
+of the offers. In ``xbar/rsp_pair`` every slice sends a line every other cycle
+to an L1 of its own, and every slice delivers 1.000 flit per cycle. With the
+flag forced low on a copy of the RTL the same test gave 0.486 and failed.
+``xbar/rsp_rate`` gives 0.890 flit per cycle per slice (0.886 before) and
+``xbar/rsp_saturate`` 0.898 (0.895).
+
+When each slice was instead given a line for its one L1 in every cycle, twice
+what a channel carries, the slices delivered between 0.68 and 0.94 flit per
+cycle. The egress then showed an empty queue in 18 percent of the cycles
+because its pending writes, up to all eight, masked the bank of the head. This
+limit is in the egress write and read banks, not in the match.
+
+The masked round-robin pick of the crossbar and of ``wbl_drr_arb`` is now one
+module, ``wbl_rr_pick``, a prefix or per bit. ``wbl_rr_arb`` keeps its own pick,
+because the units that use it were not synthesized again.
+
+The request crossbar was given its one further attempt. Each output checked the
+credits of every input before the channel round-robin, so that the tenant pick
+started from the eligibility and the round-robin ran beside it, and a second
+round-robin without the credit check found the store to lock. The unit then
+failed by 77.7 ps on 50 endpoints. The worst path ran from a credit counter
+through the eligibility of sixteen inputs and their or (580 ps), the tenant pick
+(to 975 ps) and the grant select (to 1,442 ps), which grew with the separate
+candidate, to an input's request register. The change was withdrawn, and the
+figure of -55.8 ps stands.
+
+Three further units failed alone and were changed in the RTL:
+
+* ``wbl_slice_egress`` prepares every queue's dequeue (the link of its head and
+  its count less one) from registers, and the grant only decodes its
+  destination and selects. Before, the granted destination selected the head,
+  then its link, and the count was decremented before the writes were linked.
+* ``wbl_l2_sys`` forms the release check for each number of system writes in
+  flight from S5 and S6 (zero to four) from the write-back buffer's sequence
+  counts, and the late S5 and S6 flags only select one of the five results. The
+  five checks are decoded from the bits of one difference. A first version called
+  a function from an ``always`` block inside the tenant loop, and the slang
+  frontend of yosys then drove the difference of tenant 0 from all eight tenants
+  and stopped in ``alumacc``, while Verilator simulated it correctly.
+* ``wbl_l2_commit_pick`` takes the way of a tag write from the presence of the
+  line alone. Every tag write of a pick goes to the present way or, for a line
+  that is not present, to the victim, so the way no longer waits for the
+  decision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 10 10 46
+
+   * - Unit
+     - Cells
+     - Before (ps)
+     - After (ps)
+     - Worst path after
+   * - ``wbl_xbar_rsp``
+     - 97,383
+     - +157.2
+     - +109.2
+     - ``s_egress_nonempty[45]`` to ``match_held_reg[22]``, depth 21
+   * - ``wbl_xbar_req``, credits checked first
+     - 222,910
+     - -55.8
+     - -77.7
+     - credit counter of an output to the per-slice request register of an
+       input, depth 38
+   * - ``wbl_slice_egress``
+     - 56,251
+     - -37.9
+     - +55.1
+     - ``s_grant_valid`` to ``link_reg``, depth 25
+   * - ``wbl_l2_sys``
+     - 3,557
+     - -26.3
+     - +180.6
+     - ``sys_accepted_seq[8]`` to ``release_ready[1]``, depth 13
+   * - ``wbl_l2_commit``
+     - 9,930
+     - -40.0
+     - -9.9
+     - ``s4_header[6]`` (tenant) to ``tag_write_entry[22]`` (owner), depth 17
+
+Every row was measured by ``make -C syn synth DESIGN=<unit> NUM_CORES=2``, the
+before figures on the main of that day. ``wbl_l2_commit`` still fails on four
+endpoints, all from the slot's tenant through the decision to the owner field of
+the tag entry. The owner is the tenant only for an allocation on the victim, and
+the same field goes to the MSHR as the entry of every allocation, so it cannot be
+taken ahead of the decision as the way was. The MSHR query from ``u_front/s4_mid``
+into the commit decision was not changed (see `Slice pipeline paths`_).
+
 Slice modules
 ~~~~~~~~~~~~~
 
@@ -1300,9 +1397,9 @@ each with the 30 percent port budget, hide the paths between its modules.
      - Slack (ps)
      - Measured by
    * - ``wbl_l2_commit``
-     - 8,889
+     - 9,930
      - 0
-     - -40.0
+     - -9.9
      - ``make -C syn synth DESIGN=wbl_l2_commit NUM_CORES=2``
    * - ``wbl_wbb_space``
      - 2,104
@@ -1325,14 +1422,15 @@ each with the 30 percent port budget, hide the paths between its modules.
      - +156.5
      - ``make -C syn synth DESIGN=wbl_axi_mgr NUM_CORES=2``
 
-Every failing path of ``wbl_l2_commit`` (42 endpoints, 63 before it was split
-into its pick and drain decisions) runs from an input to an output, from the slot
+Every failing path of ``wbl_l2_commit`` (4 endpoints, 42 before the tag write
+way was taken ahead of the decision and 63 before the module was split into its
+pick and drain decisions) runs from an input to an output, from the slot
 fields at commit (``s4_present``, ``s4_header``) to the tag write
 request (``tag_write_entry``) or the channel wake (``m_wake``), and is timed
 against 40 percent of the period. Inside the slice the slot fields come from registers of
 ``wbl_l2_pipe_front`` and the tag write is registered there, so whether the
 path fails depends on how much of the remaining 60 percent the front uses, and
-this has not been measured. The register paths of the module have 915.7 ps of
+this has not been measured. The register paths of the module have 940.6 ps of
 slack.
 
 In its first run ``wbl_l2_mshr`` failed on 1,223 endpoints. Its register paths had
@@ -1540,7 +1638,8 @@ Egress space flag
   fails by 37.9 ps on 200 endpoints, all from the grant input through the head
   and link registers of the destination queues. That path was not changed and
   had +2.3 ps before, so it is marginal against the input budget, and the 5,300
-  cells of the cap moved its mapping. It was not worked on further.
+  cells of the cap moved its mapping. The dequeue was later prepared from
+  registers, which gives +55.1 ps (see `Back-to-back response grants`_).
 
 Data RAM address
   The ALU's write flag selected the address of the one multiplexer that drove all
@@ -1562,7 +1661,9 @@ Commit decision
   worse after mapping. The second reduces the byte enables to the sector masks
   ``s4_be_sectors`` and ``s4_full_sectors`` in S3, which gives -40.0 ps on 42
   endpoints, the worst again from the tenant field, now to the tag write ways.
-  After these two attempts the path is left failing with this figure. Inside the
+  After these two attempts the path was left failing with this figure, and the
+  tag write way was later taken ahead of the decision, which gives -9.9 ps (see
+  `Back-to-back response grants`_). Inside the
   slice the slot fields come from registers and the tag write is registered
   after the port, so the 40 percent budget of the unit run is the only reason
   it fails, and whether it fails in the slice has not been measured.

@@ -156,7 +156,8 @@ before it.
 | System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,062 cycles | `top/fig_sys_acquire_loaded` |
 | Other warps' loads while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 39 cycles | `top/sys_acquire_other_warps` |
 | Probe to a free slice while another slice is held busy | at most 400 cycles | 54 cycles | `top/probe_busy_slice` |
-| Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.886 | `xbar/rsp_rate` |
+| Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.890 | `xbar/rsp_rate` |
+| Response crossbar, each slice to one L1 of its own | one flit per cycle | 1.000 | `xbar/rsp_pair` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
 | Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.3% and 99.3%, every cover point hit | `make coverage` |
 
@@ -188,11 +189,12 @@ changes:
 | `wbl_axi_mgr` | -416.6 ps | +156.5 ps | offer requests registered from the next slot state, grant numbers from OR trees, freed lines counted a cycle late |
 | `wbl_l2_data` | +141.4 ps (one address net on all 64 macros) | +360.9 ps | address and control registered per group of four macros |
 | `wbl_l2_resp` | +439.3 ps | +462.1 ps | as above |
-| `wbl_slice_egress` | +2.3 ps, -517.6 ps inside the slice | -37.9 ps | space flags formed from registers; the share cap moved the grant path |
-| `wbl_l2_commit` | -54.7 ps | -40.0 ps | two attempts, input to output from the slot fields to the tag write |
+| `wbl_slice_egress` | -37.9 ps with the share cap | +55.1 ps | every queue's dequeue prepared from registers, the grant only selects |
+| `wbl_l2_commit` | -40.0 ps | -9.9 ps | tag write way taken from the line's presence ahead of the decision |
+| `wbl_l2_sys` | -26.3 ps | +180.6 ps | release check formed for every count of writes in flight, the late count selects |
 | `wbl_l2_mshr` | -313.7 ps, -16,123.4 ps with tree encoders | -67.0 ps | fill buffer macro enables per column, drain ownership by a second encoder, freed line selected a cycle early |
-| `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer | -55.8 ps | offer registered per slice, both deficit rounds picked at once |
-| `wbl_xbar_rsp` | -198.2 ps, -238.7 ps with the shallower match | +157.2 ps | registered match, one cycle more on every response |
+| `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer | -55.8 ps | offer registered per slice, both deficit rounds picked at once; checking credits before the channel pick gave -77.7 ps and was withdrawn |
+| `wbl_xbar_rsp` | -198.2 ps, +157.2 ps with the registered match | +109.2 ps | registered match, a pair matched again while its queue holds a second flit |
 
 Layout runs one unit at a time through `make -C syn pnr DESIGN=<unit> NUM_CORES=3`
 from one `syn/config.mk` and one `syn/constraints.sdc`, whose port delays are counted
