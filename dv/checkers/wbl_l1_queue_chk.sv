@@ -96,7 +96,7 @@ bind wbl_l1_queue wbl_l1_queue_chk #(
     .clk    (clk),
     .rst_n  (rst_n),
     .push   (push),
-    .pop    (pop),
+    .pop    (m_valid && m_ready),
     .s_head (s_head),
     .s_row  (s_row),
     .m_valid(m_valid),
@@ -105,6 +105,6 @@ bind wbl_l1_queue wbl_l1_queue_chk #(
     .rd_en  (rd_en),
     .rd_row (rd_row),
     .count  (count),
-    .rd_ptr (rd_ptr_reg),
-    .wr_ptr (wr_ptr_reg)
+    .rd_ptr (rd_ptr),
+    .wr_ptr (wr_ptr)
 );

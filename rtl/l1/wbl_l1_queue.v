@@ -25,53 +25,33 @@ module wbl_l1_queue #(
 );
 
   localparam PTR_W = $clog2(DEPTH);
-  localparam COUNT_W = $clog2(DEPTH + 1);
-  localparam integer LAST_INT = DEPTH - 1;
-  localparam integer FULL_INT = DEPTH;
-  localparam [PTR_W-1:0] LAST = LAST_INT[PTR_W-1:0];
-  localparam [COUNT_W-1:0] FULL = FULL_INT[COUNT_W-1:0];
 
-  reg  [ HEAD_W-1:0] head_mem   [0:DEPTH-1];
-  reg  [  PTR_W-1:0] wr_ptr_reg;
-  reg  [  PTR_W-1:0] rd_ptr_reg;
-  reg  [COUNT_W-1:0] count_reg;
+  reg  [HEAD_W-1:0] head_mem[0:DEPTH-1];
+  wire [ PTR_W-1:0] wr_ptr;
+  wire [ PTR_W-1:0] rd_ptr;
+  wire              push;
 
-  wire               push;
-  wire               pop;
+  wbl_fifo_ctrl #(
+      .DEPTH(DEPTH)
+  ) u_ctrl (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_valid),
+      .s_ready(s_ready),
+      .m_valid(m_valid),
+      .m_ready(m_ready),
+      .push   (push),
+      .wr_ptr (wr_ptr),
+      .rd_ptr (rd_ptr),
+      .count  (count)
+  );
 
-  assign s_ready = (count_reg != FULL);
-  assign m_valid = (count_reg != {COUNT_W{1'b0}});
-  assign m_head  = head_mem[rd_ptr_reg];
-  assign count   = count_reg;
-
-  assign push    = s_valid && s_ready;
-  assign pop     = m_valid && m_ready;
-
-  // pointers and count
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_ptr_reg <= {PTR_W{1'b0}};
-      rd_ptr_reg <= {PTR_W{1'b0}};
-      count_reg  <= {COUNT_W{1'b0}};
-    end else begin
-      if (push) begin
-        wr_ptr_reg <= (wr_ptr_reg == LAST) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
-      end
-      if (pop) begin
-        rd_ptr_reg <= (rd_ptr_reg == LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
-      end
-      if (push && !pop) begin
-        count_reg <= count_reg + 1'b1;
-      end else if (pop && !push) begin
-        count_reg <= count_reg - 1'b1;
-      end
-    end
-  end
+  assign m_head = head_mem[rd_ptr];
 
   // short fields in flops
   always @(posedge clk) begin
     if (push) begin
-      head_mem[wr_ptr_reg] <= s_head;
+      head_mem[wr_ptr] <= s_head;
     end
   end
 
@@ -84,10 +64,10 @@ module wbl_l1_queue #(
   ) u_rows (
       .clk    (clk),
       .rd_en  (rd_en && m_valid),
-      .rd_addr(rd_ptr_reg),
+      .rd_addr(rd_ptr),
       .rd_data(rd_row),
       .wr_en  (push),
-      .wr_addr(wr_ptr_reg),
+      .wr_addr(wr_ptr),
       .wr_data(s_row)
   );
 
