@@ -258,19 +258,29 @@ Other weaknesses:
   grant into the egress (-686.5 ps), from the AXI manager through the MSHR back into its
   offer (-572.9 ps), and from the MSHR into the walk, probe and wake logic (-472.4 ps).
   The slice has not been synthesized whole since the changes of this README. The MSHR
-  query from S4 into the commit decision is not changed. Alone, `wbl_l2_commit` fails by
-  40.0 ps after two attempts, `wbl_slice_egress` by 37.9 ps, `wbl_xbar_req` by 55.8 ps
-  (from the store lock of an output through its picks into an input's offer
-  register), `wbl_l2_mshr` by 67.0 ps (from `a_tenant` to `a_ok` through the allocation
-  choice) and `wbl_l2_sys` by 26.3 ps from input to output.
+  query from S4 into the commit decision is not changed, because registering it needs
+  the MSHR to correct the early read for the commit of the same cycle. Alone,
+  `wbl_l2_commit` fails by 9.9 ps (from the slot's tenant through the decision to the
+  owner field of the tag entry), `wbl_xbar_req` by 55.8 ps (from the store lock of an
+  output through its picks into an input's offer register; checking the credits before
+  the channel pick gave -77.7 ps and was withdrawn) and `wbl_l2_mshr` by 67.0 ps (from
+  `a_tenant` to `a_ok` through the allocation choice).
 - Miss bandwidth with all eight slices busy is 19.70 GB/s per slice from the SM
   ports against 25.6 (19.18 in the run with the admission change) (`top/fig_miss_bw_all_slices`, which does not fail on it).
-- The registered response match adds a cycle to every response and does not match a
-  slice and destination in two cycles in a row, so one slice sends one L1 at most a
-  flit every other cycle. The write-back bandwidth from the SM ports fell from 8.12 to
-  5.88 GB/s per slice in the run with this change and the admission change
-  (`top/fig_wb_bw`, a reported figure); the cause has not been traced, and it was not
-  measured after the admission change was withdrawn.
+- The registered response match adds a cycle to every response. A slice and
+  destination pair is matched again in the next cycle only while the egress flags a
+  second flit in its queue, which gives one flit per cycle (`xbar/rsp_pair`). The
+  top-level tests have not been run with this change, because no top-level slot was
+  free in the time of this work, so `top/fig_l2_hit`, the hit bandwidth, isolation and
+  miss bandwidth figures and `top/fig_wb_bw` are from earlier runs.
+- `top/fig_wb_bw` gave 5.88 GB/s per slice in the run with the registered match and the
+  admission change (8.12 before them). In that run the 8,192 full-line stores took
+  16,311 cycles, so the request crossbar carried 1.00 flit per cycle over all eight
+  slices, which is the rate of one of its outputs. Every SM sends its k-th store to
+  slice k mod 8, and each L1 sends in order, so the figure points to the SMs queuing
+  behind one slice at a time rather than to the write-back path, which reaches
+  26.99 GB/s alone (`l2mem/wb_bw`). This was inferred from the totals and not traced
+  in a waveform.
 - A host probe now waits for every request that reached its slice before it, also
   those of other lines, which is stronger than the line order needs and adds latency
   to probes under load. Only `top/probe_busy_slice` measures a probe's latency.
