@@ -1297,8 +1297,10 @@ of the offers. In ``xbar/rsp_pair`` every slice sends a line every other cycle
 to an L1 of its own, and every slice delivers 1.000 flit per cycle. With the
 flag forced low on a copy of the RTL the same test gave 0.486 and failed.
 ``xbar/rsp_rate`` gives 0.890 flit per cycle per slice (0.886 before) and
-``xbar/rsp_saturate`` 0.898 (0.895). The top-level tests were not run with
-this change.
+``xbar/rsp_saturate`` 0.898 (0.895). At the top level ``top/fig_wb_bw`` gives
+8.12 GB/s per slice (5.88 with the pair left out), ``top/fig_l2_hit`` 29 cycles,
+and ``top/fig_hit_bw_1tenant`` and ``top/fig_hit_bw_8tenant`` pass with 94.2 and
+94.5 percent. The other top-level tests were not run with this change.
 
 When each slice was instead given a line for its one L1 in every cycle, twice
 what a channel carries, the slices delivered between 0.68 and 0.94 flit per

@@ -138,10 +138,10 @@ before it.
 | figure | target | measured | test |
 |---|---|---|---|
 | L1 hit latency | 6 cycles | 6 cycles | `top/fig_l1_hit`, `l1/hit_latency` |
-| Unloaded L2 hit at the SM port | at most 36 cycles | 30 cycles | `top/fig_l2_hit` |
+| Unloaded L2 hit at the SM port | at most 36 cycles | 29 cycles | `top/fig_l2_hit` |
 | Tag-check cost of an L2 hit (SYNC acquire against unchecked) | at most 2 cycles | 0 cycles | `top/fig_tag_check_cost` |
-| Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 94.1% | `top/fig_hit_bw_1tenant` |
-| Hit throughput, eight tenants of two SMs | at least 85% | 95.2% | `top/fig_hit_bw_8tenant` |
+| Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 94.2% | `top/fig_hit_bw_1tenant` |
+| Hit throughput, eight tenants of two SMs | at least 85% | 94.5% | `top/fig_hit_bw_8tenant` |
 | Hit throughput of one slice, eight tenants | at least 0.85 flit/cycle | 0.998 | `slice/perf_hit_tput` |
 | Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.8% to 100.0%, p99 at most 74 cycles; a victim on one SM 63.8% (missed), 66.7% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
 | Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 44 cycles | `top/dr9_duplicate_miss` |
@@ -151,7 +151,7 @@ before it.
 | Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.18 GB/s (missed; the test does not yet fail on it; 19.70 before) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
-| Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 5.88 GB/s (5.62 the lowest slice) | `top/fig_wb_bw` |
+| Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 8.12 GB/s (8.05 the lowest slice) | `top/fig_wb_bw` |
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
 | System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,062 cycles | `top/fig_sys_acquire_loaded` |
 | Other warps' loads while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 39 cycles | `top/sys_acquire_other_warps` |
@@ -269,18 +269,18 @@ Other weaknesses:
   ports against 25.6 (19.18 in the run with the admission change) (`top/fig_miss_bw_all_slices`, which does not fail on it).
 - The registered response match adds a cycle to every response. A slice and
   destination pair is matched again in the next cycle only while the egress flags a
-  second flit in its queue, which gives one flit per cycle (`xbar/rsp_pair`). The
-  top-level tests have not been run with this change, because no top-level slot was
-  free in the time of this work, so `top/fig_l2_hit`, the hit bandwidth, isolation and
-  miss bandwidth figures and `top/fig_wb_bw` are from earlier runs.
-- `top/fig_wb_bw` gave 5.88 GB/s per slice in the run with the registered match and the
-  admission change (8.12 before them). In that run the 8,192 full-line stores took
-  16,311 cycles, so the request crossbar carried 1.00 flit per cycle over all eight
-  slices, which is the rate of one of its outputs. Every SM sends its k-th store to
-  slice k mod 8, and each L1 sends in order, so the figure points to the SMs queuing
-  behind one slice at a time rather than to the write-back path, which reaches
-  26.99 GB/s alone (`l2mem/wb_bw`). This was inferred from the totals and not traced
-  in a waveform.
+  second flit in its queue, which gives one flit per cycle (`xbar/rsp_pair`). With it
+  `top/fig_wb_bw` is back at 8.12 GB/s per slice (5.88 with the pair left out of the
+  next match), `top/fig_l2_hit` gives 29 cycles and both hit bandwidth tests pass.
+  `top/fig_isolation`, `top/fig_miss_bw_all_slices`, the `cc_*` tests,
+  `top/probe_busy_slice`, `top/rand_full_mix_b` and `top/dr13_fill_egress_full` were
+  not run with this change, because the top-level build slot came free too late.
+- `top/fig_wb_bw` is not limited by the write-back path, which reaches 26.99 GB/s alone
+  (`l2mem/wb_bw`). Every SM sends its k-th store to slice k mod 8 and each L1 sends in
+  order, so the SMs tend to queue behind one slice at a time. In the 5.88 GB/s run the
+  8,192 stores took 16,311 cycles, 1.00 request flit per cycle over all slices, which is
+  one output's rate. With the change they took 20,145 cycles, so the whole run is still
+  bound by the store stream, but what sets the rate in the window was not traced.
 - A host probe now waits for every request that reached its slice before it, also
   those of other lines, which is stronger than the line order needs and adds latency
   to probes under load. Only `top/probe_busy_slice` measures a probe's latency.
