@@ -49,24 +49,30 @@ def unit_row(build, name, cores):
     signoff = read_signoff(reports / "wbl_signoff.txt")
     cells = read_metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
     macros = read_metric(logs / "6_report.json", "finish__design__instance__count__macros")
+    area = read_metric(logs / "6_report.json", "finish__design__instance__area")
+    die = read_metric(logs / "6_report.json", "finish__design__die__area")
     drc = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
     return [
         f"``{unit}``",
         f"{cells:,}",
         str(macros),
+        f"{area:,.0f}",
+        f"{die:,.0f}",
         f"{int(signoff['signal_nets']):,} / {int(signoff['routed_nets']):,}",
         str(drc),
-        *[signoff[f"{check}_{corner}"] for corner in CORNERS for check in ("setup", "hold")],
-        f"``make -C syn pnr DESIGN={unit} NUM_CORES={cores}"
+        *[f"{float(signoff[f'{check}_{corner}']):+.1f}"
+          for corner in CORNERS for check in ("setup", "hold")],
+        f"``make pnr DESIGN={unit} NUM_CORES={cores}"
         + ("``" if variant == "base" else f" FLOW_VARIANT={variant}``"),
     ]
 
 
 def render(rows):
-    header = ["Unit", "Cells", "Macros", "Nets / routed", "DRC",
-              "Setup WC (ps)", "Hold WC (ps)", "Setup BC (ps)", "Hold BC (ps)", "Measured by"]
+    header = ["Unit", "Cells", "Macros", "Cell area (um2)", "Die area (um2)", "Nets / routed",
+              "DRC", "Setup WC (ps)", "Hold WC (ps)", "Setup BC (ps)", "Hold BC (ps)",
+              "Measured by"]
     lines = [START, "", ".. list-table::", "   :header-rows: 1",
-             "   :widths: 18 8 6 12 5 8 8 8 8 30", ""]
+             "   :widths: 16 7 5 7 7 11 5 7 7 7 7 26", ""]
     for row in [header] + rows:
         lines.append(f"   * - {row[0]}")
         lines += [f"     - {cell}" for cell in row[1:]]

@@ -1,4 +1,4 @@
-# per-corner slack and routed nets of the final design, read by syn/pnr_table.py
+# per-corner worst and total negative slack and routed nets of the final design, read by syn/pnr_table.py
 set block [ord::get_db_block]
 set signal_nets 0
 set routed_nets 0
@@ -23,7 +23,9 @@ foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   foreach {check delay} {setup max hold min} {
     set slack [expr {[sta::worst_slack_scene $scene $delay] * 1e12}]
+    set tns [expr {[sta::total_negative_slack_scene_cmd $scene $delay] * 1e12}]
     puts $report [format "%s_%s %.1f" $check $corner $slack]
+    puts $report [format "%s_tns_%s %.1f" $check $corner $tns]
   }
 }
 close $report

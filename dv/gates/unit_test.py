@@ -48,14 +48,26 @@ UNITS = {
         "rtl": "rtl/l1/wbl_l1_scope.v",
         "drop": [],
         "patches": {
+            # the marker wait registers are inside the netlist, so every marker is taken as waiting
             "dv/checkers/wbl_l1_chk.sv": [
                 (r"\{u_scope\.u_acquire_marks\.wait_reg, u_scope\.u_port_marks\.wait_reg\}",
-                 "16'd0"),
+                 "16'hffff"),
             ],
             "dv/l1/l1_tests.svh": [
                 (r"writes = int'\(dut\.u_scope\.writes_reg\[5\]\);", "writes = 1;"),
                 (r"int'\(dut\.u_scope\.writes_reg\[5\]\) != writes", "1'b0"),
                 (r"int'\(dut\.u_scope\.writes_reg\[5\]\) != 0", "1'b0"),
+            ],
+        },
+    },
+    "wbl_l1_out": {
+        "testbench": "l1",
+        "rtl": "rtl/l1/wbl_l1_out.v",
+        "drop": ["dv/checkers/wbl_l1_queue_chk.sv"],
+        "patches": {
+            # the queue's ready is inside the netlist, so the push check always holds
+            "dv/checkers/wbl_l1_chk.sv": [
+                (r"\(u_out\.queue_ready\)", "(1'b1)"),
             ],
         },
     },
