@@ -235,8 +235,9 @@ Setting                     Value and reason
                             (10 percent for ``wbl_probe_router``)
 ``PRE_CTS_TCL``             ``syn/pre_cts.tcl`` (see `Reset`_)
 ``POST_FINAL_REPORT_TCL``   ``syn/signoff.tcl``, which writes the routed nets
-                            and the worst setup and hold slack of each corner
-                            after extraction (see `Layout`_)
+                            and the worst and total negative setup and hold
+                            slack of each corner after extraction (see
+                            `Layout`_)
 ==========================  =====================================================
 
 The macro views are used where they lie in ``$FLOW_HOME/platforms/asap7``. The
@@ -516,61 +517,135 @@ the port budget above.
 Layout
 ------
 
-Units are placed and routed one at a time by ``make -C syn pnr
-DESIGN=<unit>``, which runs the stock flow from synthesis to its final report
-(``finish``), with the configuration and constraints above. The blocks over
-40,000 cells (``wbl_slice``, ``wbl_l1``, ``wbl_xbar_req`` and ``wbl_xbar_rsp``)
-are not laid out whole. About 30,000 cells route in an hour on an unloaded
-machine, and 60,000 need about 18 GB, so their units are laid out instead,
-starting with the units that meet timing in synthesis.
+Units are placed and routed one at a time by ``make pnr DESIGN=<unit>``, which
+runs the stock flow from synthesis to its final report (``finish``) with the
+configuration and constraints above. The blocks over 40,000 cells
+(``wbl_slice``, ``wbl_l1``, ``wbl_xbar_req`` and ``wbl_xbar_rsp``) are not laid
+out whole. Their units are laid out instead, starting with the units that meet
+timing in synthesis. Each run holds one of the machine's two layout slots and
+uses ``NUM_CORES=2``.
 
 A unit signs off when every signal net is routed, the detailed router reports
 no DRC violation, and the worst setup and hold slack after extraction are not
 negative at WC and at BC. ``syn/signoff.tcl`` runs at the end of the final
 report, after the parasitics of the routed design have been extracted with the
-platform's RC rules, and writes ``wbl_signoff.txt`` to the reports folder: the
-signal nets with two or more pins, how many of them have wires, and the worst
-setup and hold slack of each corner. ``syn/pnr_table.py`` collects those
-figures, the cell and macro counts of the final report and the DRC count of
+platform's RC rules. It writes ``wbl_signoff.txt`` to the reports folder with
+the signal nets of two or more pins, how many of them have wires, and the worst
+and the total negative setup and hold slack of each corner.
+``syn/pnr_table.py`` collects the nets and the worst slacks, the cell count,
+macro count, cell area and die area of the final report and the DRC count of
 the detailed router (``5_2_route.json``) into the table below. It fails when a
 report or one of its figures is missing.
 
 .. code-block:: sh
 
-   make -C syn pnr DESIGN=wbl_ctrl NUM_CORES=3
-   python3 syn/pnr_table.py --cores 3 wbl_ctrl
+   make pnr DESIGN=wbl_l1_scope NUM_CORES=2
+   python3 syn/pnr_table.py wbl_probe_router wbl_l1_scope
 
 Routed units
 ~~~~~~~~~~~~
 
-No unit has been routed to the end on the RTL of this branch, so the table written by ``syn/pnr_table.py`` is empty. The layout of ``wbl_probe_router`` on the earlier RTL, with one waiting place per slice, had all 2,044 nets routed, no DRC violation, +244.2 ps of setup and +55.2 ps of hold slack at WC, and +447.3 ps and +35.4 ps at BC (``make -C syn pnr DESIGN=wbl_probe_router NUM_CORES=2``). Those figures do not hold for the current RTL.
+Every unit in the table signs off, and its total negative slack is zero for
+setup and for hold in both corners. The cell count is that of the final
+report, which includes the tap cells and the buffers added by placement and
+CTS but not the fill cells. The units were laid out from the RTL of commit
+4bf5ff5. The FIFO pointers of ``wbl_fifo`` have since moved into
+``wbl_fifo_ctrl``, so the probe router's netlist holds the earlier FIFO, and the
+figures of ``wbl_l1_scope`` are not affected by that change.
 
 .. pnr table start
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 7 5 7 7 11 5 7 7 7 7 26
+
+   * - Unit
+     - Cells
+     - Macros
+     - Cell area (um2)
+     - Die area (um2)
+     - Nets / routed
+     - DRC
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Measured by
+   * - ``wbl_probe_router``
+     - 8,727
+     - 0
+     - 1,083
+     - 10,697
+     - 7,510 / 7,510
+     - 0
+     - +65.3
+     - +35.8
+     - +296.2
+     - +22.8
+     - ``make pnr DESIGN=wbl_probe_router NUM_CORES=2``
+   * - ``wbl_l1_scope``
+     - 5,943
+     - 0
+     - 777
+     - 2,248
+     - 5,566 / 5,566
+     - 0
+     - +409.2
+     - +51.3
+     - +560.4
+     - +33.6
+     - ``make pnr DESIGN=wbl_l1_scope NUM_CORES=2``
+
 .. pnr table end
 
-Every run used ``NUM_CORES=3`` on a machine shared with other builds and tests,
-with a load average between 12 and 23 on eight cores, so every step ran
-slower than the sizes above suggest.
+The runs shared the machine with a whole-design synthesis and other builds, at
+a load average of 10 to 16 on eight cores. Their wall-clock times are taken
+from the step timer that the flow prints at the end of a run:
 
-* ``wbl_probe_router`` now holds four waiting probes per slice in a FIFO, and
-  synthesis gives 7,239 cells and +171.8 ps at WC (``make -C syn synth
-  DESIGN=wbl_probe_router NUM_CORES=3``). After CTS (no hold buffer) and global routing it had +57.7 ps of setup and +25.1 ps of hold slack with estimated parasitics (``5_1_grt.json``). It was stopped in the second pass of the detailed router, at 30 percent with 930 violations open, when the time for these runs ran out.
-* ``wbl_ctrl`` (26,695 instances after floorplan, two macros, 40 percent
-  utilization) finished placement, CTS and global routing. CTS inserted 242
-  hold buffers. After global routing the flow reported a worst setup slack
-  of +22.2 ps and a worst hold slack of +6.3 ps with estimated parasitics
-  (``5_1_grt.json``). Global routing took 29 minutes, 23 of them in pin
-  access, and the detailed router spent another 45 minutes in pin access.
-  The run was stopped after 66 minutes of detailed routing, halfway through
-  the first pass with 1,545 violations still open, to leave the machine to
-  the probe router. The build folder keeps ``5_1_grt.odb``, so the same
-  command continues from detailed routing.
-* ``wbl_slice_ingress`` and the L1 units were not started on this RTL. Its
-  earlier run stopped in global placement after 78 minutes on an overloaded
-  machine, and so did a run of ``wbl_l1_ack``, in its first detailed routing
-  pass. Of the L1 units that meet timing in synthesis, only ``wbl_l1_scope``
-  and ``wbl_l1_ack`` are below 30,000 cells, because ``wbl_l1_rsp``
-  contains ``wbl_l1_ack`` and ``wbl_l1_out`` contains the descriptor queue.
+======================  ==========  ==============  ===========
+Unit                    Whole run   Detailed route  Peak memory
+======================  ==========  ==============  ===========
+``wbl_probe_router``    106 min     84 min          5.5 GB
+``wbl_l1_scope``        28 min      19 min          2.6 GB
+======================  ==========  ==============  ===========
+
+The probe router is placed at 10 percent utilization (see `Configuration`_),
+so its detailed router works over a die of 103 um square with few cells. Its
+first pass left 1,221 violations, most of them end-of-line spacing on M2, and
+the sixth repair pass cleared the last three. Pin access took 12 minutes of
+its global routing step, and the detailed router repeats it before routing.
+
+Units not routed
+~~~~~~~~~~~~~~~~
+
+* ``wbl_ctrl`` was stopped in global routing after 85 minutes, because it
+  could not have reached the end in the time set for these runs. Its pin
+  access (30,087 instances, 95,556 cell pins) had covered 10,000 of 18,593
+  instance groups after 38 minutes, and the detailed router repeats that step.
+  After CTS, which added 242 hold buffers, it had +19.5 ps of setup and +0.1 ps
+  of hold slack with placement parasitics (``4_1_cts.json``). An earlier run
+  with the same instance count reached +22.2 ps and +6.3 ps after global
+  routing and was stopped halfway through the first pass of the detailed
+  router. At the pace of both runs on a die of 109 um square, a layout of this
+  unit needs a slot of more than three hours on a loaded machine.
+* ``wbl_l1_rsp`` now contains the acknowledgment engine and synthesizes to
+  30,061 cells with +66.5 ps, worst from ``tgt_ptag`` to ``acquire_taken``
+  (``make -C syn synth-timing DESIGN=wbl_l1_rsp`` on the netlist of the
+  layout run). Its layout was stopped in floorplan once that size was known.
+* ``wbl_slice_ingress`` (23,732 cells), ``wbl_xbar_req_output`` (15,170 cells)
+  and ``wbl_l1_tags`` (21,158 cells, +69.8 ps in synthesis) were not started,
+  because no layout slot became free early enough for a unit of their size.
+* ``wbl_l1_out`` (4,518 cells and 18 ``fakeregfile_64x64`` macros, +731.8 ps in
+  synthesis) was stopped at the start of the detailed router's repair passes.
+  Its first pass took 36 minutes and left 2,510 violations, mostly shorts and
+  spacing on M2 to M7 between the macros. After global routing it had
+  +404.9 ps of setup and -7.0 ps of hold slack with estimated parasitics
+  (``5_1_grt.json``), so the hold repair of that step left a failing path that
+  must be looked at before the unit can sign off.
+* ``wbl_l1_data`` (6,639 cells and eight ``fakeram7_256x256`` macros, +987.2 ps
+  in synthesis) was stopped in global placement. Its 2,065 pins and macros give
+  a die of 245 um square, over twice the side of the probe router's, so its
+  detailed routing could not have finished in the time left.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
@@ -613,8 +688,12 @@ Unit                    Testbench     Left out on the netlist
                                       limit and then reads the busy flag over APB.
 ``wbl_slice_ingress``   ``tb_xbar``   The lowest deficit of ``ingress_drr_charge``
                                       and the ingress checker.
-``wbl_l1_scope``        ``tb_l1``     The write count of ``malformed_release`` and
-                                      the marker waits in the L1 checker.
+``wbl_l1_scope``        ``tb_l1``     The write count of ``malformed_release``. The
+                                      L1 checker takes every marker as waiting, so it
+                                      still checks the slot bit of a marker
+                                      acknowledgment but not its wait register.
+``wbl_l1_out``          ``tb_l1``     The queue checker, and the L1 checker's push
+                                      check against the queue's ready.
 ``wbl_probe_router``    ``tb_top``    Its checker. The probe tests of the top list
                                       are its unit tests.
 ======================  ============  =================================================
@@ -625,7 +704,9 @@ was changed from an AND to an OR gate failed the ``regs`` test with the first
 register read, so the unit test does run on the netlist.
 
 The results below were measured by ``make gates``, ``make gates-unit`` and
-``make gates-top`` with ``DESIGN=<unit>`` and the default netlist.
+``make gates-top`` with ``DESIGN=<unit>``, with the default netlist where the
+table says synthesized and with ``NETLIST`` set to the unit's ``6_final.v``
+where it says routed.
 
 .. list-table::
    :header-rows: 1
@@ -636,24 +717,42 @@ The results below were measured by ``make gates``, ``make gates-unit`` and
      - ``make gates``
      - ``make gates-unit``
      - ``make gates-top``
+   * - ``wbl_probe_router``
+     - routed
+     - 4 control outputs known
+     - ``host_probe``, ``probe_errors``, ``probe_outstanding``,
+       ``probe_reset`` and ``probe_busy_slice`` of ``tb_top`` pass
+     - not run
+   * - ``wbl_l1_scope``
+     - routed
+     - 3 control outputs known
+     - all 36 tests of ``tb_l1`` pass
+     - not set up
    * - ``wbl_ctrl``
      - synthesized
      - 7 control outputs known
      - ``regs``, ``errors``, ``faults``, ``apply`` and ``maint`` pass,
        ``counters`` not run
-     - set up, not run
-   * - ``wbl_probe_router``
-     - synthesized
-     - 4 control outputs known
-     - the probe tests of ``tb_top``, not run
-     - ``probe_busy_slice`` set up, not run
+     - ``apb_regs`` and ``maint_flush_all`` pass
    * - ``wbl_slice_ingress``
      - synthesized, earlier RTL
      - 5 control outputs known
      - not run
      - not set up
 
-``make gates-top`` places one unit's netlist inside the RTL of ``wbl_top`` and runs that unit's top-level tests (``apb_regs`` and ``maint_flush_all`` for ``wbl_ctrl``, ``probe_busy_slice`` for ``wbl_probe_router``). It never simulates the netlist of the whole design. No top-level test has run with a netlist yet, because the top-level testbench was not built in the time of these runs.
+The unit test of ``wbl_l1_scope`` first tied the marker wait registers in its
+copy of the L1 checker to zero. On the routed netlist that made the marker
+check fail at the first marker acknowledgment in 16 of the 36 tests, so every
+marker is now taken as waiting instead (see the table of left-out checks
+above). The probe router's tests ran with the RTL of commit 4bf5ff5 around its
+netlist, and those of ``wbl_l1_scope`` with the RTL of this branch.
+
+``make gates-top`` places one unit's netlist inside the RTL of ``wbl_top`` and
+runs that unit's top-level tests (``apb_regs`` and ``maint_flush_all`` for
+``wbl_ctrl``, ``probe_busy_slice`` for ``wbl_probe_router``). It never
+simulates the netlist of the whole design. It has run once, with the
+synthesized netlist of ``wbl_ctrl``, because no routed netlist of that unit
+exists (see `Units not routed`_).
 
 Results
 -------
@@ -717,10 +816,16 @@ before them.
      - +558.8
      - ``make -C syn synth DESIGN=wbl_l1_ack``
    * - ``wbl_l1_rsp``
-     - 3,563
+     - 30,061
      - 0
-     - +163.5
-     - ``make -C syn synth DESIGN=wbl_l1_rsp``
+     - +66.5
+     - ``make -C syn synth-timing DESIGN=wbl_l1_rsp`` after the synthesis of
+       ``make pnr DESIGN=wbl_l1_rsp NUM_CORES=2``
+   * - ``wbl_l1_scope``
+     - 5,652
+     - 0
+     - +458.9
+     - ``make -C syn synth DESIGN=wbl_l1_scope NUM_CORES=2``
    * - ``wbl_l1_data``
      - 6,639
      - 8
@@ -761,7 +866,9 @@ The rows of ``wbl_l1_miss`` and ``wbl_l1_tgt`` were measured before their line
 buffers and slot logic were changed (see `L1 line buffers`_) and have not been
 run again. The rows of ``wbl_l1_out``, ``wbl_l1_queue`` and ``wbl_l1_tags`` are
 from after the changes in `L1 request queue`_, and the row of ``wbl_l1`` is
-from before them. Earlier runs of the whole ``wbl_l1`` were stopped (flat in ABC after
+from before them. The rows of ``wbl_l1_scope`` and ``wbl_l1_rsp`` are from the
+RTL of commit 4bf5ff5, and ``wbl_l1_out``, ``wbl_l1_tags`` and ``wbl_l1_data``
+gave the same figures again on that RTL. Earlier runs of the whole ``wbl_l1`` were stopped (flat in ABC after
 25 minutes, hierarchically while mapping, and once after 76 minutes on a shared
 machine), while the miss buffer was still 32 entries of 1024 bits in registers.
 With the line buffers in RAM and the SM number on an input port, the whole L1

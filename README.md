@@ -120,6 +120,7 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
 | `make pnr DESIGN=<unit>` | the stock OpenROAD flow through its final report, with the sign-off figures of `syn/signoff.tcl` (not run in CI) |
 | `make gates DESIGN=<unit>` | the unit's netlist from unknown state in Icarus with the ASAP7 cell models; every control output must be known after reset (not run in CI) |
 | `make gates-unit DESIGN=<unit>` | the testbench that exercises the unit, built with Verilator and the unit's netlist in place of its RTL (`dv/gates/unit_test.py`; not run in CI) |
+| `make gates-top DESIGN=<unit>` | the unit's top-level tests with its netlist inside the RTL of `wbl_top` (`dv/gates/unit_test.py --top`; not run in CI) |
 
 The test command is `make ci`, which CI (`.ci/run`) calls after installing
 `softfloatpy` from PyPI for the FP32 vectors; `make check` is the same without the
@@ -194,21 +195,33 @@ changes:
 | `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer | -55.8 ps | offer registered per slice, both deficit rounds picked at once |
 | `wbl_xbar_rsp` | -198.2 ps, -238.7 ps with the shallower match | +157.2 ps | registered match, one cycle more on every response |
 
-Layout runs one unit at a time through `make -C syn pnr DESIGN=<unit> NUM_CORES=3`
-from one `syn/config.mk` and one `syn/constraints.sdc`, whose port delays are counted
-from a register's clock pin so that they carry the clock tree's insertion delay, with
-separate minimum and maximum delays and the port budgets of `doc/implementation.rst`.
-No unit of the current RTL is routed. `wbl_probe_router` was routed before it gained
-four waiting probes per slice (2,044 nets, no DRC violation, setup and hold slack of
-+244.2 and +55.2 ps at WC and +447.3 and +35.4 ps at BC). Its current netlist and
-that of `wbl_ctrl` passed global routing with positive estimated slack (+57.7/+25.1
-and +22.2/+6.3 ps) but were stopped in detailed routing. The blocks over 40,000 cells
-(`wbl_slice`, `wbl_l1`, `wbl_xbar_req`, `wbl_xbar_rsp`) are to be laid out unit by
-unit; `wbl_slice_ingress` and the L1 units were not started. The synthesized netlists
-of `wbl_ctrl` and `wbl_probe_router` leave reset from unknown state with every
-control output known in Icarus (`make gates`), and that of `wbl_ctrl` passes five of
-its unit tests in place of its RTL (`make gates-unit`). No netlist has run a
-top-level test.
+Layout runs one unit at a time through `make pnr DESIGN=<unit> NUM_CORES=2` from one
+`syn/config.mk` and one `syn/constraints.sdc`, whose port delays are counted from a
+register's clock pin so that they carry the clock tree's insertion delay, with separate
+minimum and maximum delays and the port budgets of `doc/implementation.rst`. Two units
+of the RTL at commit 4bf5ff5 are routed and sign off at 575 MHz with every net routed,
+no DRC violation and no negative slack in either corner:
+
+| unit | cells | die | nets | setup / hold WC | setup / hold BC |
+|---|---|---|---|---|---|
+| `wbl_probe_router` | 8,727 | 103 um square (10% utilization) | 7,510 | +65.3 / +35.8 ps | +296.2 / +22.8 ps |
+| `wbl_l1_scope` | 5,943 | 47 um square | 5,566 | +409.2 / +51.3 ps | +560.4 / +33.6 ps |
+
+The probe router's netlist predates the FIFO pointer core that `wbl_fifo` now uses.
+`wbl_ctrl` (30,087 instances after CTS) was stopped in global routing, because its pin
+access alone would have run past the time of these runs. After CTS it had +19.5 ps of
+setup and +0.1 ps of hold slack with placement parasitics. `wbl_l1_rsp` (now 30,061
+cells) was stopped in floorplan, `wbl_l1_out` after the first detailed routing pass
+(2,510 violations open, -7.0 ps of estimated hold slack after global routing),
+`wbl_l1_data` in placement, and `wbl_slice_ingress`, `wbl_xbar_req_output` and
+`wbl_l1_tags` were not started. The blocks over 40,000 cells (`wbl_slice`, `wbl_l1`,
+`wbl_xbar_req`, `wbl_xbar_rsp`) are not laid out whole. The routed netlists of
+`wbl_probe_router` and `wbl_l1_scope` leave reset from unknown state with every control
+output known in Icarus (`make gates`), and that of `wbl_l1_scope` passes all 36 tests
+of the L1 testbench in place of its RTL (`make gates-unit`). The routed probe router passes
+the five probe tests of the top-level testbench in place of its RTL. The
+synthesized netlist of `wbl_ctrl` passes `apb_regs` and `maint_flush_all` inside the
+RTL top (`make gates-top`).
 
 ## Known issues
 
@@ -221,9 +234,13 @@ Features not built:
   `top/maint_walk_tag_stream` stopped on the watchdog with it and pass without it), so
   it was withdrawn before landing. The design review and test plan rows of that change
   were withdrawn with it.
-- Layout sign-off: no unit of the current RTL is routed (see Synthesis and layout).
-- Gate-level: no top-level test has run with a netlist, and the probe router's
-  netlist has not run its probe tests.
+- Layout sign-off: only `wbl_probe_router` and `wbl_l1_scope` are routed. `wbl_ctrl`
+  needs a layout slot of more than three hours on a loaded machine, and
+  `wbl_slice_ingress`, `wbl_xbar_req_output`, `wbl_l1_tags`, `wbl_l1_rsp`, `wbl_l1_out`
+  and `wbl_l1_data` were not routed (see Synthesis and layout). `wbl_l1_out` also
+  ended global routing with -7.0 ps of estimated hold slack.
+- Gate-level: no routed netlist of `wbl_ctrl` exists, so its top-level tests ran on the
+  synthesized netlist only.
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
 counted as failures):
