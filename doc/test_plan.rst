@@ -944,6 +944,72 @@ few bytes to an absent line, because a store of whole sectors is installed.
        set for the load and the store only. ``irq_fault`` falls with the pop
        that empties the queue, and a write clears ``FQ_OVERFLOW``.
 
+Bounds under load
+-----------------
+
+These tests load the block until a bound of the specification is reached and
+check it at the ports. A bound that the specification gives in walk slots or
+steps is turned into cycles with the share of the deficit round-robin, and a
+delay for which the specification gives no bound is printed as a ``FIGURE``
+line only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``bound_maint_walk``
+     - Tenant 0 has four dirty lines in set 0x3C of slice 0 and four in set
+       0x7C, and tenant 1 holds eight further lines of set 0x3C. A flush of
+       tenant 0 runs alone, then while SMs 4 to 11 stream GPU acquire loads
+       of tenant 1's lines, then while they stream tag stores to them, each
+       changing a sector's tag. The spacing of the flush's write-backs on the
+       AXI port gives the walk slots spent per line in each set.
+     - The write-backs of set 0x3C beside the tag stores are at least twice as
+       far apart as those of set 0x7C and as those beside the loads, and at
+       most 37 times as far apart as those of set 0x7C. The flush takes at
+       most the quiet flush plus 444 walk slots of 24 cycles (one per set,
+       one per own line, 36 stale slots ahead of each result at set 0x3C).
+   * - ``bound_sys_walk``
+     - The streams of ``bound_maint_walk`` while tenant 0, holding four system
+       lines in set 0x3C, issues two SYS acquire fences back to back, so that
+       the second waits for the walk of the first.
+     - Beside the tag stores the walk of slice 0 takes more steps than beside
+       the loads and at most 256 + 4 x 36. The second acquire is answered at
+       most (256 + 4 x 36) *W* / *w* + *W* + 400 cycles after the first,
+       where *w* is tenant 0's weight and *W* the sum of the weights of
+       tenants 0 and 1.
+   * - ``bound_l1_queue``
+     - At a fixed memory latency of 1,500 cycles SMs 1 to 7 of tenant 2 fill
+       tenant 2's MSHRs and channel in slice 5. SM 0 of tenant 2 then offers
+       a miss to slice 5, 39 misses to other slices and, on one line, a store,
+       a load, a sector store, a load, an atomic add and a load, each from a
+       warp of its own.
+     - While the first miss waits for a credit, SM 0 takes exactly eleven
+       requests (eight queue rows, the presented flit and the two entries of
+       the crossbar input) and answers none. Every answer passes the
+       reference model, so the loads of the shared line see the writes
+       before them in port order.
+   * - ``bound_sys_release_atomics``
+     - SMs 1 to 7 of tenant 3 keep atomic adds on new system lines of slice 6
+       queued, so each misses and parks. SM 0 of tenant 3 issues a SYS release
+       fence alone, then twice while the stream runs, which is stopped 3,000
+       or 9,000 cycles after the fence is offered.
+     - The fence is answered OKAY, at most 1,000 cycles after the last atomic
+       of the stream is answered. The delays are printed as
+       ``bound_sys_release_parked_atomics_<cycles>_cycles``, because the
+       specification gives no bound for them.
+   * - ``bound_probe_loaded``
+     - Tenant 0 holds four dirty and four clean lines of slice 2, and four
+       lines are absent. Each of the twelve is probed on its own, with the
+       slice quiet, while tenants 1 to 7 on SMs 2 to 15 load warm lines of
+       their own there, and while they load new lines.
+     - Every probe is answered OKAY with memory holding the line. The worst
+       and mean latencies are printed as ``FIGURE`` lines, because the
+       specification gives no probe bound for a loaded slice.
+
 Constrained-random test
 -----------------------
 

@@ -1,0 +1,494 @@
+  localparam logic [29:0] BOUND_REGION = REGION + 30'hA0_0000;
+
+  // walks of slice 0 beside a stream of tenant 1 to one set
+
+  localparam logic [7:0] WALK_SET = 8'h3C;
+  localparam logic [7:0] WALK_CONTROL_SET = 8'h7C;
+  localparam int WALK_OWN = 4;
+  localparam int WALK_STALE_RUN = 36;
+
+  // A walk slot under the stream is counted at 24 cycles: four to commit, one to offer the next
+  // slot, a quantum of 16 for tenant 1 and three slots of tenant 1 placed ahead of picks.
+  localparam int WALK_SLOT_CYCLES = 24;
+
+  function automatic logic [32:0] walk_stream_line(input int k);
+    return line_of(3'd0, BOUND_REGION + 30'(k * 256) + 30'(WALK_SET));
+  endfunction
+
+  function automatic logic [32:0] walk_own_line(input int set_index, input int k);
+    return line_of(3'd0, BOUND_REGION + 30'((16 + k) * 256) +
+                   30'(set_index == 0 ? WALK_SET : WALK_CONTROL_SET));
+  endfunction
+
+  function automatic logic [32:0] walk_sys_line(input int k);
+    return line_of(3'd0, BOUND_REGION + 30'((32 + k) * 256) + 30'(WALK_SET));
+  endfunction
+
+  // first write-back of each own line on channel 0
+  longint walk_wb_at[2][WALK_OWN];
+  bit walk_wb_watch = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && walk_wb_watch && axi_awvalid[0] && axi_awready[0]) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int k = 0; k < WALK_OWN; k++) begin
+          if (axi_awaddr[36:7] == local_of(walk_own_line(c, k)) && walk_wb_at[c][k] < 0)
+            walk_wb_at[c][k] = cycle;
+        end
+      end
+    end
+  end
+
+  function automatic void walk_wb_clear();
+    foreach (walk_wb_at[c, k]) walk_wb_at[c][k] = -1;
+  endfunction
+
+  // cycles from the first to the last write-back of one set's own lines
+  function automatic longint walk_wb_span(input int c);
+    longint first;
+    longint last;
+    first = NEVER;
+    last = 0;
+    for (int k = 0; k < WALK_OWN; k++) begin
+      if (walk_wb_at[c][k] < 0) begin
+        fail($sformatf("own line %0d of set %0d not written back by the flush", k, c));
+        return 0;
+      end
+      if (walk_wb_at[c][k] < first) first = walk_wb_at[c][k];
+      if (walk_wb_at[c][k] > last) last = walk_wb_at[c][k];
+    end
+    return last - first;
+  endfunction
+
+  bit walk_stream_on = 0;
+  longint walk_stream_sent = 0;
+
+  // sms 4 to 11 of tenant 1 keep 32 requests queued each: tag stores that change a sector's tag, or
+  // gpu acquire loads, which reach the slice and write no tag
+  task automatic walk_stream_start(input bit tag_writes);
+    walk_stream_on = 1;
+    walk_stream_sent = 0;
+    fork
+      automatic bit tags = tag_writes;
+      begin
+        int n[NSM];
+        foreach (n[s]) n[s] = 0;
+        while (walk_stream_on) begin
+          for (int s = 4; s < 12; s++) begin
+            while (agents[s].queued < 32) begin
+              automatic logic [32:0] l = walk_stream_line((s + n[s]) % 8);
+              automatic logic [3:0] sector = 4'(1 << ((n[s] / 8) % 4));
+              if (tags) push(s, stim.rq_tag_store(1, n[s] % 48, l, sector, 4'(n[s] + 3 * s)));
+              else push(s, stim.rq_load(1, n[s] % 48, l, sector, SEM_ACQUIRE, SCOPE_GPU));
+              n[s]++;
+              walk_stream_sent++;
+            end
+          end
+          @(posedge clk);
+        end
+      end
+    join_none
+  endtask
+
+  task automatic walk_stream_stop();
+    walk_stream_on = 0;
+    @(posedge clk);
+    for (int s = 4; s < 12; s++) drop_queued(s);
+    wait_idle();
+  endtask
+
+  // tenant 1 holds eight lines of the set with their tag lines cached
+  task automatic walk_warm_stream_lines();
+    wbl_rsp_t rsp;
+    for (int k = 0; k < 8; k++) begin
+      do_req(4, stim.rq_load(1, 0, walk_stream_line(k)), rsp);
+      do_req(4, stim.rq_tag_store(1, 0, walk_stream_line(k), 4'hf, 4'h1), rsp);
+    end
+  endtask
+
+  task automatic walk_dirty_own();
+    for (int c = 0; c < 2; c++)
+      for (int k = 0; k < WALK_OWN; k++)
+        push(0, stim.rq_store(0, 4 * c + k, walk_own_line(c, k), '1, stim.random_line()));
+    wait_idle();
+  endtask
+
+  // A flush of tenant 0 meets four dirty lines of its own in the streamed set and four in a
+  // control set that no stream writes. Every done slot is one write-back, so the spacing of the
+  // write-backs in each set gives the walk slots spent per line there.
+  task automatic flush_beside_stream(input string name, input bit tag_writes, output longint cycles,
+                                     output longint set_span, output longint control_span);
+    walk_dirty_own();
+    walk_stream_start(tag_writes);
+    repeat (400) @(posedge clk);
+    walk_wb_clear();
+    walk_wb_watch = 1;
+    maint_stale_worst = 0;
+    maint_holds = 0;
+    maint_run(40_000, cycles);
+    walk_wb_watch = 0;
+    walk_stream_stop();
+    set_span = walk_wb_span(0);
+    control_span = walk_wb_span(1);
+    $display("FIGURE bound_maint_walk_%s_cycles %0d", name, cycles);
+    $display("FIGURE bound_maint_walk_%s_set_spacing %0d", name, set_span / (WALK_OWN - 1));
+    $display("FIGURE bound_maint_walk_%s_control_spacing %0d", name, control_span / (WALK_OWN - 1));
+    $display("INFO %s: %0d requests streamed; slice 0 walker: longest stale run %0d, %0d holds",
+             name, walk_stream_sent, maint_stale_worst, maint_holds);
+  endtask
+
+  task automatic t_bound_maint_walk();
+    longint quiet_cycles;
+    longint cycles;
+    longint load_cycles;
+    longint set_span;
+    longint control_span;
+    longint load_set_span;
+    longint load_control_span;
+    longint slots;
+    longint bound;
+    walk_warm_stream_lines();
+    maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, 16);
+
+    walk_dirty_own();
+    walk_wb_clear();
+    walk_wb_watch = 1;
+    maint_run(40_000, quiet_cycles);
+    walk_wb_watch = 0;
+    $display("FIGURE bound_maint_walk_quiet_cycles %0d", quiet_cycles);
+    $display("INFO quiet flush: set spacing %0d, control spacing %0d",
+             walk_wb_span(0) / (WALK_OWN - 1), walk_wb_span(1) / (WALK_OWN - 1));
+
+    flush_beside_stream("loads", 0, load_cycles, load_set_span, load_control_span);
+    flush_beside_stream("tag_stores", 1, cycles, set_span, control_span);
+
+    // the tag writes must keep the walk at the set longer than the same share of loads does
+    if (set_span < 2 * control_span || set_span < 2 * load_set_span)
+      fail($sformatf("the tag stores did not hold the walk at the set (spacing %0d, control %0d, beside loads %0d)",
+                     set_span / (WALK_OWN - 1), control_span / (WALK_OWN - 1),
+                     load_set_span / (WALK_OWN - 1)));
+
+    // every done slot at the set follows at most 36 stale slots
+    if (set_span > (WALK_STALE_RUN + 1) * (control_span + WALK_OWN - 1))
+      fail($sformatf("write-backs at the streamed set %0d cycles apart, more than %0d walk slots of %0d",
+                     set_span / (WALK_OWN - 1), WALK_STALE_RUN + 1, control_span / (WALK_OWN - 1)));
+
+    // one clean slot per set, one done slot per own line, and 36 stale slots ahead of each
+    // non-stale result at the streamed set
+    slots = 256 + 2 * WALK_OWN + (WALK_OWN + 1) * WALK_STALE_RUN;
+    bound = quiet_cycles + slots * WALK_SLOT_CYCLES;
+    $display("INFO flush bound %0d cycles for %0d walk slots", bound, slots);
+    if (cycles > bound)
+      fail($sformatf("flush beside the tag stores took %0d cycles, above %0d", cycles, bound));
+
+    for (int c = 0; c < 2; c++)
+      for (int k = 0; k < WALK_OWN; k++) expect_in_memory(walk_own_line(c, k), "flushed line");
+  endtask
+
+  // end of tenant 0's walk in slice 0 and the walk steps taken by then
+  bit walk_end_watch = 0;
+  bit walk_end_seen_busy = 0;
+  longint walk_end_at = -1;
+  longint walk_end_steps = 0;
+
+  always @(posedge clk) begin
+    if (walk_end_watch && walk_end_at < 0) begin
+      if (sys_trace_walking[0]) walk_end_seen_busy <= 1;
+      else if (walk_end_seen_busy) begin
+        walk_end_at <= cycle;
+        walk_end_steps <= sys_walk_steps[0];
+      end
+    end
+  end
+
+  // two system acquires of tenant 0 back to back beside the stream; the second waits for the walk
+  // of the first
+  task automatic acquire_beside_stream(input string name, input bit tag_writes, output longint latency,
+                                       output longint steps);
+    wbl_rsp_t rsp;
+    longint offered;
+    longint first_answered;
+    longint answered;
+    for (int k = 0; k < WALK_OWN; k++) do_req(0, stim.rq_load(0, 1, walk_sys_line(k)), rsp);
+    walk_stream_start(tag_writes);
+    repeat (400) @(posedge clk);
+    while (sys_trace_walking[0]) @(posedge clk);
+
+    foreach (sys_walk_steps[sl]) sys_walk_steps[sl] = 0;
+    walk_end_seen_busy = 0;
+    walk_end_at = -1;
+    walk_end_watch = 1;
+    sys_trace = 1;
+    sys_trace_start = cycle;
+    timed_req(0, stim.rq_fence(0, 0, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, first_answered);
+    expect_okay(rsp, {name, ": first system acquire"});
+    timed_req(0, stim.rq_fence(0, 0, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, answered);
+    expect_okay(rsp, {name, ": second system acquire"});
+    latency = answered - first_answered;
+    walk_stream_stop();
+    sys_trace = 0;
+    walk_end_watch = 0;
+    if (walk_end_at < 0) begin
+      fail($sformatf("%s: end of the walk in slice 0 not seen", name));
+      steps = 0;
+    end else begin
+      steps = walk_end_steps;
+    end
+    $display("FIGURE bound_sys_walk_%s_cycles %0d", name, latency);
+    $display("FIGURE bound_sys_walk_%s_steps %0d", name, steps);
+    $display("INFO %s: %0d requests streamed, walk of slice 0 ended %0d cycles after the first acquire was answered",
+             name, walk_stream_sent, walk_end_at - first_answered);
+  endtask
+
+  task automatic t_bound_sys_walk();
+    localparam int STEPS = 256;
+    longint latency;
+    longint steps;
+    longint load_latency;
+    longint load_steps;
+    longint weight_own;
+    longint weight_stream;
+    longint bound;
+    logic [31:0] value;
+    set_sys_window(0, BOUND_REGION + 30'(32 * 256), 8 * 256);
+    walk_warm_stream_lines();
+    apb_read(treg(0, TREG_WEIGHT), value);
+    weight_own = longint'(value[7:0]);
+    apb_read(treg(1, TREG_WEIGHT), value);
+    weight_stream = longint'(value[7:0]);
+
+    acquire_beside_stream("loads", 0, load_latency, load_steps);
+    acquire_beside_stream("tag_stores", 1, latency, steps);
+
+    // a stale step restarts the walk at its set and the three steps behind it are taken again
+    if (steps <= load_steps)
+      fail($sformatf("the tag stores restarted no walk step (%0d steps, %0d beside loads)", steps,
+                     load_steps));
+    if (steps > STEPS + 4 * WALK_STALE_RUN)
+      fail($sformatf("walk of slice 0 took %0d steps, above %0d", steps, STEPS + 4 * WALK_STALE_RUN));
+
+    // the walk's steps take tenant 0's share against tenant 1, with one round for the carried
+    // deficit and 400 cycles for the marker rounds and the invalidate
+    bound = (STEPS + 4 * WALK_STALE_RUN) * (weight_own + weight_stream) / weight_own +
+        (weight_own + weight_stream) + 400;
+    $display("INFO bound %0d cycles from weights %0d and %0d", bound, weight_own, weight_stream);
+    if (latency > bound)
+      fail($sformatf("second system acquire beside the tag stores took %0d cycles, above %0d",
+                     latency, bound));
+  endtask
+
+  // l1 request queue: sm 0's first miss waits for a credit of tenant 2 in slice 5, which sms 1 to
+  // 7 hold by filling tenant 2's mshrs there at a memory latency of 1500 cycles
+
+  localparam int QUEUE_SLICE = 5;
+  localparam int QUEUE_ROWS = 8;
+  localparam int QUEUE_AHEAD = 3;
+
+  int queue_accepts = 0;
+  int queue_answers = 0;
+  bit queue_watch = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && queue_watch) begin
+      if (sm_req_valid[0] && sm_req_ready[0]) queue_accepts++;
+      if (sm_rsp_valid[0]) queue_answers++;
+    end
+  end
+
+  function automatic int queue_other_slice(input int k);
+    return (k % 7 >= QUEUE_SLICE) ? k % 7 + 1 : k % 7;
+  endfunction
+
+  task automatic t_bound_l1_queue();
+    logic [32:0] shared;
+    int held;
+    mem_set_latency(0, 0, 1500);
+    for (int s = 1; s < 8; s++)
+      for (int k = 0; k < 40; k++)
+        push(s, stim.rq_load(2, k % 48, stim.ln(QUEUE_SLICE, BOUND_REGION + 30'h10_0000 + 30'(s * 4096 + k))));
+    repeat (400) @(posedge clk);
+
+    // one warp each, so the port takes them in warp order: the blocked miss, 39 misses to other
+    // slices, then one line stored, loaded and added to in turn
+    shared = stim.ln(3, BOUND_REGION + 30'h10_F000);
+    push(0, stim.rq_load(2, 0, stim.ln(QUEUE_SLICE, BOUND_REGION + 30'h10_E000)));
+    for (int k = 1; k < 40; k++)
+      push(0, stim.rq_load(2, k, stim.ln(queue_other_slice(k), BOUND_REGION + 30'h10_E000 + 30'(k)),
+                           4'(1 << (k % 4))));
+    push(0, stim.rq_store(2, 40, shared, '1, stim.random_line()));
+    push(0, stim.rq_load(2, 41, shared));
+    push(0, stim.rq_store(2, 42, shared, stim.sector_be(4'b0010), stim.random_line()));
+    push(0, stim.rq_load(2, 43, shared, 4'b0011));
+    push(0, stim.rq_atomic(2, 44, shared, AMO_ADD, 1, 40, 64'd5, 64'd0));
+    push(0, stim.rq_load(2, 45, shared, 4'b0010));
+
+    queue_accepts = 0;
+    queue_answers = 0;
+    queue_watch = 1;
+    repeat (900) @(posedge clk);
+    queue_watch = 0;
+    held = queue_accepts;
+    $display("FIGURE bound_l1_queue_held_requests %0d", held);
+    $display("INFO sm 0 port took %0d requests and answered %0d while its first miss waited", held,
+             queue_answers);
+    if (queue_answers != 0)
+      fail($sformatf("sm 0 answered %0d requests while its first miss waited for a credit", queue_answers));
+    if (held != QUEUE_ROWS + QUEUE_AHEAD)
+      fail($sformatf("sm 0 took %0d requests while blocked, expected %0d queue rows and %0d ahead of them",
+                     held, QUEUE_ROWS, QUEUE_AHEAD));
+
+    wait_idle(600_000);
+    mem_set_latency(150, 400, 0);
+  endtask
+
+  // system release beside atomics of its tenant parked in slice 6
+
+  localparam int RELEASE_SLICE = 6;
+  localparam logic [29:0] RELEASE_WINDOW = BOUND_REGION + 30'h20_0000;
+  localparam int RELEASE_TAIL = 1000;
+
+  bit release_stream_on = 0;
+  longint release_stream_sent = 0;
+  longint release_last_atomic = 0;
+  int release_next[NSM];
+
+  always @(posedge clk) begin
+    if (rst_n)
+      for (int s = 1; s < 8; s++)
+        if (sm_rsp_valid[s]) release_last_atomic = cycle;
+  end
+
+  // sms 1 to 7 of tenant 3 add to new system lines of the slice, so each atomic misses and parks
+  task automatic release_stream_start();
+    release_stream_on = 1;
+    fork
+      begin
+        while (release_stream_on) begin
+          for (int s = 1; s < 8; s++) begin
+            while (agents[s].queued < 8) begin
+              automatic logic [32:0] l =
+                  stim.ln(RELEASE_SLICE, RELEASE_WINDOW + 30'(s * 4096 + release_next[s]));
+              push(s, stim.rq_atomic(3, release_next[s] % 48, l, AMO_ADD, 0, 4 * (release_next[s] % 32),
+                                     64'(release_next[s] + 1), 64'd0));
+              release_next[s]++;
+              release_stream_sent++;
+            end
+          end
+          @(posedge clk);
+        end
+      end
+    join_none
+  endtask
+
+  task automatic release_stream_stop();
+    release_stream_on = 0;
+    @(posedge clk);
+    for (int s = 1; s < 8; s++) drop_queued(s);
+  endtask
+
+  task automatic t_bound_sys_release_atomics();
+    int durations[2] = '{3000, 9000};
+    wbl_rsp_t rsp;
+    longint offered;
+    longint answered;
+    longint stopped;
+    longint quiet;
+    foreach (release_next[s]) release_next[s] = 0;
+    set_sys_window(3, RELEASE_WINDOW, 'h1_0000);
+    timed_req(0, stim.rq_fence(3, 0, SEM_RELEASE, SCOPE_SYS), rsp, offered, answered);
+    expect_okay(rsp, "system release alone");
+    quiet = answered - offered;
+    $display("FIGURE bound_sys_release_quiet_cycles %0d", quiet);
+
+    foreach (durations[d]) begin
+      bit done;
+      release_stream_sent = 0;
+      release_stream_start();
+      repeat (500) @(posedge clk);
+      done = 0;
+      stopped = -1;
+      fork
+        begin
+          timed_req(0, stim.rq_fence(3, 0, SEM_RELEASE, SCOPE_SYS), rsp, offered, answered);
+          done = 1;
+        end
+        begin
+          repeat (durations[d]) begin
+            if (done) break;
+            @(posedge clk);
+          end
+          release_stream_stop();
+          stopped = cycle;
+        end
+      join
+      wait_idle();
+      expect_okay(rsp, "system release beside parked atomics");
+      $display("FIGURE bound_sys_release_parked_atomics_%0d_cycles %0d", durations[d], answered - offered);
+      $display("INFO stream of %0d cycles: %0d atomics, release answered %0d cycles after the stream stopped and %0d after the last atomic answer",
+               durations[d], release_stream_sent, answered - stopped, answered - release_last_atomic);
+      if (answered > release_last_atomic + RELEASE_TAIL)
+        fail($sformatf("release answered %0d cycles after the last parked atomic, above %0d",
+                       answered - release_last_atomic, RELEASE_TAIL));
+    end
+  endtask
+
+  // host probes of tenant 0's lines in slice 2 while tenants 1 to 7 load other lines there
+
+  localparam int PROBE_SLICE = 2;
+  localparam logic [29:0] PROBE_LINES = BOUND_REGION + 30'h30_0000;
+
+  function automatic logic [32:0] probe_target(input int phase, input int k);
+    return stim.ln(PROBE_SLICE, PROBE_LINES + 30'(phase * 64 + k));
+  endfunction
+
+  // four dirty, four clean and four absent lines, probed one after another
+  task automatic probe_phase(input string name, input int phase);
+    longint worst;
+    longint sum;
+    longint taken;
+    longint latency;
+    for (int k = 0; k < 4; k++) begin
+      push(0, stim.rq_store(0, k, probe_target(phase, k), '1, stim.random_line()));
+      push(1, stim.rq_load(0, k, probe_target(phase, 4 + k)));
+    end
+    wait_sm(0);
+    wait_sm(1);
+    if (phase > 0) aggressors_start(2, 1, PROBE_SLICE, BOUND_REGION + 30'h38_0000, phase == 2);
+    repeat (1000) @(posedge clk);
+    worst = 0;
+    sum = 0;
+    for (int k = 0; k < 12; k++) begin
+      automatic logic [7:0] id = 8'(16 * phase + k);
+      probe_send(id, probe_target(phase, k), 1);
+      taken = cycle;
+      probe_expect(id, ST_OKAY, 40_000);
+      latency = probe_answered_at[id] - taken;
+      sum += latency;
+      if (latency > worst) worst = latency;
+    end
+    if (phase > 0) begin
+      aggressors_stop();
+      for (int s = 2; s < NSM; s++) drop_queued(s);
+    end
+    wait_idle();
+    $display("FIGURE bound_probe_%s_worst_cycles %0d", name, worst);
+    $display("FIGURE bound_probe_%s_mean_cycles %0d", name, sum / 12);
+  endtask
+
+  task automatic t_bound_probe_loaded();
+    probe_phase("quiet", 0);
+    probe_phase("hit_load", 1);
+    probe_phase("miss_load", 2);
+  endtask
+
+  task automatic bound_test(input string name, output bit found);
+    found = 1;
+    case (name)
+      "bound_maint_walk": t_bound_maint_walk();
+      "bound_sys_walk": t_bound_sys_walk();
+      "bound_l1_queue": t_bound_l1_queue();
+      "bound_sys_release_atomics": t_bound_sys_release_atomics();
+      "bound_probe_loaded": t_bound_probe_loaded();
+      default: found = 0;
+    endcase
+  endtask
