@@ -193,10 +193,10 @@
 
   always @(posedge clk) begin
     if (walk_end_watch && walk_end_at < 0) begin
-      if (sys_trace_walking[0]) walk_end_seen_busy <= 1;
+      if (sys_trace_walking[0]) walk_end_seen_busy = 1;
       else if (walk_end_seen_busy) begin
-        walk_end_at <= cycle;
-        walk_end_steps <= sys_walk_steps[0];
+        walk_end_at = cycle;
+        walk_end_steps = sys_walk_steps[0];
       end
     end
   end
