@@ -62,8 +62,15 @@
 
   bit walk_stream_on = 0;
   longint walk_stream_sent = 0;
+  int walk_stream_sms = 8;
+  int walk_stream_depth = 32;
 
-  // sms 4 to 11 of tenant 1 keep 32 requests queued each: tag stores that change a sector's tag, or
+  initial begin
+    void'($value$plusargs("stream_sms=%d", walk_stream_sms));
+    void'($value$plusargs("stream_depth=%d", walk_stream_depth));
+  end
+
+  // sms 4 on of tenant 1 keep requests queued: tag stores that change a sector's tag, or
   // gpu acquire loads, which reach the slice and write no tag
   task automatic walk_stream_start(input bit tag_writes);
     walk_stream_on = 1;
@@ -74,8 +81,8 @@
         int n[NSM];
         foreach (n[s]) n[s] = 0;
         while (walk_stream_on) begin
-          for (int s = 4; s < 12; s++) begin
-            while (agents[s].queued < 32) begin
+          for (int s = 4; s < 4 + walk_stream_sms; s++) begin
+            while (agents[s].queued < walk_stream_depth) begin
               automatic logic [32:0] l = walk_stream_line((s + n[s]) % 8);
               automatic logic [3:0] sector = 4'(1 << ((n[s] / 8) % 4));
               if (tags) push(s, stim.rq_tag_store(1, n[s] % 48, l, sector, 4'(n[s] + 3 * s)));
@@ -93,7 +100,7 @@
   task automatic walk_stream_stop();
     walk_stream_on = 0;
     @(posedge clk);
-    for (int s = 4; s < 12; s++) drop_queued(s);
+    for (int s = 4; s < 4 + walk_stream_sms; s++) drop_queued(s);
     wait_idle();
   endtask
 
@@ -284,6 +291,8 @@
   localparam int QUEUE_ROWS = 8;
   localparam int QUEUE_AHEAD = 3;
 
+  int queue_latency = 1500;
+  int queue_window = 900;
   int queue_accepts = 0;
   int queue_answers = 0;
   bit queue_watch = 0;
@@ -302,7 +311,9 @@
   task automatic t_bound_l1_queue();
     logic [32:0] shared;
     int held;
-    mem_set_latency(0, 0, 1500);
+    void'($value$plusargs("queue_latency=%d", queue_latency));
+    void'($value$plusargs("queue_window=%d", queue_window));
+    mem_set_latency(0, 0, queue_latency);
     for (int s = 1; s < 8; s++)
       for (int k = 0; k < 40; k++)
         push(s, stim.rq_load(2, k % 48, stim.ln(QUEUE_SLICE, BOUND_REGION + 30'h10_0000 + 30'(s * 4096 + k))));
@@ -325,7 +336,7 @@
     queue_accepts = 0;
     queue_answers = 0;
     queue_watch = 1;
-    repeat (900) @(posedge clk);
+    repeat (queue_window) @(posedge clk);
     queue_watch = 0;
     held = queue_accepts;
     $display("FIGURE bound_l1_queue_held_requests %0d", held);
@@ -351,6 +362,7 @@
   longint release_stream_sent = 0;
   longint release_last_atomic = 0;
   int release_next[NSM];
+  int release_depth = 8;
 
   always @(posedge clk) begin
     if (rst_n)
@@ -365,7 +377,7 @@
       begin
         while (release_stream_on) begin
           for (int s = 1; s < 8; s++) begin
-            while (agents[s].queued < 8) begin
+            while (agents[s].queued < release_depth) begin
               automatic logic [32:0] l =
                   stim.ln(RELEASE_SLICE, RELEASE_WINDOW + 30'(s * 4096 + release_next[s]));
               push(s, stim.rq_atomic(3, release_next[s] % 48, l, AMO_ADD, 0, 4 * (release_next[s] % 32),
@@ -393,6 +405,9 @@
     longint answered;
     longint stopped;
     longint quiet;
+    void'($value$plusargs("release_short=%d", durations[0]));
+    void'($value$plusargs("release_long=%d", durations[1]));
+    void'($value$plusargs("release_depth=%d", release_depth));
     foreach (release_next[s]) release_next[s] = 0;
     set_sys_window(3, RELEASE_WINDOW, 'h1_0000);
     timed_req(0, stim.rq_fence(3, 0, SEM_RELEASE, SCOPE_SYS), rsp, offered, answered);
