@@ -20,6 +20,11 @@
                    30'(set_index == 0 ? WALK_SET : WALK_CONTROL_SET));
   endfunction
 
+  // lines of tenant 1 that its stores to the set take turns to allocate
+  function automatic logic [32:0] walk_turn_line(input int k);
+    return line_of(3'd0, BOUND_REGION + 30'((64 + k) * 256) + 30'(WALK_SET));
+  endfunction
+
   function automatic logic [32:0] walk_sys_line(input int k);
     return line_of(3'd0, BOUND_REGION + 30'((32 + k) * 256) + 30'(WALK_SET));
   endfunction
@@ -70,13 +75,19 @@
     void'($value$plusargs("stream_depth=%d", walk_stream_depth));
   end
 
-  // sms 4 on of tenant 1 keep requests queued: tag stores that change a sector's tag, or
-  // gpu acquire loads, which reach the slice and write no tag
-  task automatic walk_stream_start(input bit tag_writes);
+  localparam int STREAM_LOADS = 0;
+  localparam int STREAM_TAG_STORES = 1;
+  localparam int STREAM_STORES = 2;
+
+  // Sms 4 on of tenant 1 keep requests queued: gpu acquire loads of its eight lines, which reach
+  // the slice and write no tag, tag stores that change a sector's tag, or whole-sector stores to
+  // 32 lines of the set in turn. Tenant 1 has twelve ways there, so every store finds its line
+  // absent and allocates it with a tag write.
+  task automatic walk_stream_start(input int kind);
     walk_stream_on = 1;
     walk_stream_sent = 0;
     fork
-      automatic bit tags = tag_writes;
+      automatic int stream = kind;
       begin
         int n[NSM];
         foreach (n[s]) n[s] = 0;
@@ -85,8 +96,14 @@
             while (agents[s].queued < walk_stream_depth) begin
               automatic logic [32:0] l = walk_stream_line((s + n[s]) % 8);
               automatic logic [3:0] sector = 4'(1 << ((n[s] / 8) % 4));
-              if (tags) push(s, stim.rq_tag_store(1, n[s] % 48, l, sector, 4'(n[s] + 3 * s)));
-              else push(s, stim.rq_load(1, n[s] % 48, l, sector, SEM_ACQUIRE, SCOPE_GPU));
+              case (stream)
+                STREAM_TAG_STORES:
+                push(s, stim.rq_tag_store(1, n[s] % 48, l, sector, 4'(n[s] + 3 * s)));
+                STREAM_STORES:
+                push(s, stim.rq_store(1, n[s] % 48, walk_turn_line((8 * n[s] + s) % 32),
+                                      stim.sector_be(sector), stim.random_line()));
+                default: push(s, stim.rq_load(1, n[s] % 48, l, sector, SEM_ACQUIRE, SCOPE_GPU));
+              endcase
               n[s]++;
               walk_stream_sent++;
             end
@@ -123,10 +140,10 @@
   // A flush of tenant 0 meets four dirty lines of its own in the streamed set and four in a
   // control set that no stream writes. Every done slot is one write-back, so the spacing of the
   // write-backs in each set gives the walk slots spent per line there.
-  task automatic flush_beside_stream(input string name, input bit tag_writes, output longint cycles,
+  task automatic flush_beside_stream(input string name, input int kind, output longint cycles,
                                      output longint set_span, output longint control_span);
     walk_dirty_own();
-    walk_stream_start(tag_writes);
+    walk_stream_start(kind);
     repeat (400) @(posedge clk);
     walk_wb_clear();
     walk_wb_watch = 1;
@@ -144,16 +161,33 @@
              name, walk_stream_sent, maint_stale_worst, maint_holds);
   endtask
 
-  task automatic t_bound_maint_walk();
-    longint quiet_cycles;
-    longint cycles;
-    longint load_cycles;
-    longint set_span;
-    longint control_span;
-    longint load_set_span;
-    longint load_control_span;
+  int walk_latency = 40;
+
+  initial void'($value$plusargs("walk_latency=%d", walk_latency));
+
+  // every done slot at the set follows at most 36 stale slots, and the flush takes at most one
+  // clean slot per set, one done slot per own line and 36 stale slots ahead of each result at the set
+  function automatic void walk_flush_checks(input string name, input longint quiet_cycles,
+                                            input longint cycles, input longint set_span,
+                                            input longint control_span);
     longint slots;
     longint bound;
+    if (set_span > (WALK_STALE_RUN + 1) * (control_span + WALK_OWN - 1))
+      fail($sformatf("%s: write-backs at the streamed set %0d cycles apart, more than %0d walk slots of %0d",
+                     name, set_span / (WALK_OWN - 1), WALK_STALE_RUN + 1, control_span / (WALK_OWN - 1)));
+    slots = 256 + 2 * WALK_OWN + (WALK_OWN + 1) * WALK_STALE_RUN;
+    bound = quiet_cycles + slots * WALK_SLOT_CYCLES;
+    $display("INFO %s: flush bound %0d cycles for %0d walk slots", name, bound, slots);
+    if (cycles > bound)
+      fail($sformatf("%s: flush beside the stream took %0d cycles, above %0d", name, cycles, bound));
+  endfunction
+
+  task automatic t_bound_maint_walk();
+    longint quiet_cycles;
+    longint cycles[3];
+    longint set_span[3];
+    longint control_span[3];
+    mem_set_latency(0, 0, walk_latency);
     walk_warm_stream_lines();
     maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, 16);
 
@@ -166,30 +200,21 @@
     $display("INFO quiet flush: set spacing %0d, control spacing %0d",
              walk_wb_span(0) / (WALK_OWN - 1), walk_wb_span(1) / (WALK_OWN - 1));
 
-    flush_beside_stream("loads", 0, load_cycles, load_set_span, load_control_span);
-    flush_beside_stream("tag_stores", 1, cycles, set_span, control_span);
+    flush_beside_stream("loads", STREAM_LOADS, cycles[0], set_span[0], control_span[0]);
+    flush_beside_stream("tag_stores", STREAM_TAG_STORES, cycles[1], set_span[1], control_span[1]);
+    flush_beside_stream("stores", STREAM_STORES, cycles[2], set_span[2], control_span[2]);
 
-    // the tag writes must keep the walk at the set longer than the same share of loads does
-    if (set_span < 2 * control_span || set_span < 2 * load_set_span)
-      fail($sformatf("the tag stores did not hold the walk at the set (spacing %0d, control %0d, beside loads %0d)",
-                     set_span / (WALK_OWN - 1), control_span / (WALK_OWN - 1),
-                     load_set_span / (WALK_OWN - 1)));
-
-    // every done slot at the set follows at most 36 stale slots
-    if (set_span > (WALK_STALE_RUN + 1) * (control_span + WALK_OWN - 1))
-      fail($sformatf("write-backs at the streamed set %0d cycles apart, more than %0d walk slots of %0d",
-                     set_span / (WALK_OWN - 1), WALK_STALE_RUN + 1, control_span / (WALK_OWN - 1)));
-
-    // one clean slot per set, one done slot per own line, and 36 stale slots ahead of each
-    // non-stale result at the streamed set
-    slots = 256 + 2 * WALK_OWN + (WALK_OWN + 1) * WALK_STALE_RUN;
-    bound = quiet_cycles + slots * WALK_SLOT_CYCLES;
-    $display("INFO flush bound %0d cycles for %0d walk slots", bound, slots);
-    if (cycles > bound)
-      fail($sformatf("flush beside the tag stores took %0d cycles, above %0d", cycles, bound));
+    // the stores must keep the walk at the set longer than the same share of loads does
+    if (set_span[2] < 2 * control_span[2] || set_span[2] < 2 * set_span[0])
+      fail($sformatf("the stores did not hold the walk at the set (spacing %0d, control %0d, beside loads %0d)",
+                     set_span[2] / (WALK_OWN - 1), control_span[2] / (WALK_OWN - 1),
+                     set_span[0] / (WALK_OWN - 1)));
+    walk_flush_checks("tag_stores", quiet_cycles, cycles[1], set_span[1], control_span[1]);
+    walk_flush_checks("stores", quiet_cycles, cycles[2], set_span[2], control_span[2]);
 
     for (int c = 0; c < 2; c++)
       for (int k = 0; k < WALK_OWN; k++) expect_in_memory(walk_own_line(c, k), "flushed line");
+    mem_set_latency(150, 400, 0);
   endtask
 
   // end of tenant 0's walk in slice 0 and the walk steps taken by then
@@ -210,14 +235,14 @@
 
   // two system acquires of tenant 0 back to back beside the stream; the second waits for the walk
   // of the first
-  task automatic acquire_beside_stream(input string name, input bit tag_writes, output longint latency,
+  task automatic acquire_beside_stream(input string name, input int kind, output longint latency,
                                        output longint steps);
     wbl_rsp_t rsp;
     longint offered;
     longint first_answered;
     longint answered;
     for (int k = 0; k < WALK_OWN; k++) do_req(0, stim.rq_load(0, 1, walk_sys_line(k)), rsp);
-    walk_stream_start(tag_writes);
+    walk_stream_start(kind);
     repeat (400) @(posedge clk);
     while (sys_trace_walking[0]) @(posedge clk);
 
@@ -249,14 +274,13 @@
 
   task automatic t_bound_sys_walk();
     localparam int STEPS = 256;
-    longint latency;
-    longint steps;
-    longint load_latency;
-    longint load_steps;
+    longint latency[3];
+    longint steps[3];
     longint weight_own;
     longint weight_stream;
     longint bound;
     logic [31:0] value;
+    mem_set_latency(0, 0, walk_latency);
     set_sys_window(0, BOUND_REGION + 30'(32 * 256), 8 * 256);
     walk_warm_stream_lines();
     apb_read(treg(0, TREG_WEIGHT), value);
@@ -264,44 +288,56 @@
     apb_read(treg(1, TREG_WEIGHT), value);
     weight_stream = longint'(value[7:0]);
 
-    acquire_beside_stream("loads", 0, load_latency, load_steps);
-    acquire_beside_stream("tag_stores", 1, latency, steps);
+    acquire_beside_stream("loads", STREAM_LOADS, latency[0], steps[0]);
+    acquire_beside_stream("tag_stores", STREAM_TAG_STORES, latency[1], steps[1]);
+    acquire_beside_stream("stores", STREAM_STORES, latency[2], steps[2]);
 
-    // a stale step restarts the walk at its set and the three steps behind it are taken again
-    if (steps <= load_steps)
-      fail($sformatf("the tag stores restarted no walk step (%0d steps, %0d beside loads)", steps,
-                     load_steps));
-    if (steps > STEPS + 4 * WALK_STALE_RUN)
-      fail($sformatf("walk of slice 0 took %0d steps, above %0d", steps, STEPS + 4 * WALK_STALE_RUN));
-
-    // the walk's steps take tenant 0's share against tenant 1, with one round for the carried
-    // deficit and 400 cycles for the marker rounds and the invalidate
+    // A stale step restarts the walk at its set, and the three steps behind it are taken again.
+    // The walk's steps take tenant 0's share against tenant 1, with one round for the carried
+    // deficit and 400 cycles for the marker rounds and the invalidate.
+    if (steps[2] <= steps[0])
+      fail($sformatf("the stores restarted no walk step (%0d steps, %0d beside loads)", steps[2],
+                     steps[0]));
     bound = (STEPS + 4 * WALK_STALE_RUN) * (weight_own + weight_stream) / weight_own +
         (weight_own + weight_stream) + 400;
     $display("INFO bound %0d cycles from weights %0d and %0d", bound, weight_own, weight_stream);
-    if (latency > bound)
-      fail($sformatf("second system acquire beside the tag stores took %0d cycles, above %0d",
-                     latency, bound));
+    for (int k = 1; k < 3; k++) begin
+      if (steps[k] > STEPS + 4 * WALK_STALE_RUN)
+        fail($sformatf("walk of slice 0 took %0d steps beside stream %0d, above %0d", steps[k], k,
+                       STEPS + 4 * WALK_STALE_RUN));
+      if (latency[k] > bound)
+        fail($sformatf("second system acquire beside stream %0d took %0d cycles, above %0d", k,
+                       latency[k], bound));
+    end
+    mem_set_latency(150, 400, 0);
   endtask
 
-  // l1 request queue: sm 0's first miss waits for a credit of tenant 2 in slice 5, which sms 1 to
-  // 7 hold by filling tenant 2's mshrs there at a memory latency of 1500 cycles
+  // l1 request queue: sm 0's first miss waits for a credit of tenant 2 in slice 5, where sms 1 to
+  // 7 fill tenant 2's channel behind its quota of four mshrs at a memory latency of 3000 cycles
 
   localparam int QUEUE_SLICE = 5;
   localparam int QUEUE_ROWS = 8;
   localparam int QUEUE_AHEAD = 3;
 
-  int queue_latency = 1500;
+  int queue_latency = 3000;
+  int queue_lead = 1000;
   int queue_window = 900;
   int queue_accepts = 0;
   int queue_answers = 0;
   bit queue_watch = 0;
+  longint queue_first_accept = -1;
+  longint queue_first_answer = -1;
 
   always @(posedge clk) begin
     if (rst_n && queue_watch) begin
-      if (sm_req_valid[0] && sm_req_ready[0]) queue_accepts++;
+      if (sm_req_valid[0] && sm_req_ready[0]) begin
+        queue_accepts++;
+        if (queue_first_accept < 0) queue_first_accept = cycle;
+      end
       if (sm_rsp_valid[0]) queue_answers++;
     end
+    if (rst_n && sm_rsp_valid[0] && sm_rsp_warp[5:0] == 6'd0 && queue_first_answer < 0)
+      queue_first_answer = cycle;
   end
 
   function automatic int queue_other_slice(input int k);
@@ -312,16 +348,24 @@
     logic [32:0] shared;
     int held;
     void'($value$plusargs("queue_latency=%d", queue_latency));
+    void'($value$plusargs("queue_lead=%d", queue_lead));
     void'($value$plusargs("queue_window=%d", queue_window));
+    apb_write(treg(2, TREG_SHADOW_QUOTA), 32'd4);
+    apply_tenants(8'h04);
     mem_set_latency(0, 0, queue_latency);
     for (int s = 1; s < 8; s++)
       for (int k = 0; k < 40; k++)
         push(s, stim.rq_load(2, k % 48, stim.ln(QUEUE_SLICE, BOUND_REGION + 30'h10_0000 + 30'(s * 4096 + k))));
-    repeat (400) @(posedge clk);
+    repeat (queue_lead) @(posedge clk);
 
     // one warp each, so the port takes them in warp order: the blocked miss, 39 misses to other
     // slices, then one line stored, loaded and added to in turn
     shared = stim.ln(3, BOUND_REGION + 30'h10_F000);
+    queue_accepts = 0;
+    queue_answers = 0;
+    queue_first_accept = -1;
+    queue_first_answer = -1;
+    queue_watch = 1;
     push(0, stim.rq_load(2, 0, stim.ln(QUEUE_SLICE, BOUND_REGION + 30'h10_E000)));
     for (int k = 1; k < 40; k++)
       push(0, stim.rq_load(2, k, stim.ln(queue_other_slice(k), BOUND_REGION + 30'h10_E000 + 30'(k)),
@@ -333,15 +377,12 @@
     push(0, stim.rq_atomic(2, 44, shared, AMO_ADD, 1, 40, 64'd5, 64'd0));
     push(0, stim.rq_load(2, 45, shared, 4'b0010));
 
-    queue_accepts = 0;
-    queue_answers = 0;
-    queue_watch = 1;
     repeat (queue_window) @(posedge clk);
     queue_watch = 0;
     held = queue_accepts;
     $display("FIGURE bound_l1_queue_held_requests %0d", held);
-    $display("INFO sm 0 port took %0d requests and answered %0d while its first miss waited", held,
-             queue_answers);
+    $display("INFO sm 0 port took %0d requests and answered %0d in %0d cycles from its first", held,
+             queue_answers, queue_window);
     if (queue_answers != 0)
       fail($sformatf("sm 0 answered %0d requests while its first miss waited for a credit", queue_answers));
     if (held != QUEUE_ROWS + QUEUE_AHEAD)
@@ -349,6 +390,15 @@
                      held, QUEUE_ROWS, QUEUE_AHEAD));
 
     wait_idle(600_000);
+
+    // a miss that waited for a credit is answered a fill after the fill that freed the credit
+    $display("INFO sm 0's first miss answered %0d cycles after it was taken",
+             queue_first_answer - queue_first_accept);
+    if (queue_first_answer - queue_first_accept < 2 * queue_latency)
+      fail($sformatf("sm 0's first miss answered %0d cycles after it was taken, so it did not wait for a credit",
+                     queue_first_answer - queue_first_accept));
+    apb_write(treg(2, TREG_SHADOW_QUOTA), 32'd68);
+    apply_tenants(8'h04);
     mem_set_latency(150, 400, 0);
   endtask
 
@@ -417,14 +467,18 @@
 
     foreach (durations[d]) begin
       bit done;
+      longint atomics_before;
       release_stream_sent = 0;
       release_stream_start();
       repeat (500) @(posedge clk);
       done = 0;
       stopped = -1;
+      atomics_before = 0;
+      for (int s = 1; s < 8; s++) atomics_before += agents[s].answered;
       fork
         begin
           timed_req(0, stim.rq_fence(3, 0, SEM_RELEASE, SCOPE_SYS), rsp, offered, answered);
+          for (int s = 1; s < 8; s++) atomics_before -= agents[s].answered;
           done = 1;
         end
         begin
@@ -439,8 +493,11 @@
       wait_idle();
       expect_okay(rsp, "system release beside parked atomics");
       $display("FIGURE bound_sys_release_parked_atomics_%0d_cycles %0d", durations[d], answered - offered);
-      $display("INFO stream of %0d cycles: %0d atomics, release answered %0d cycles after the stream stopped and %0d after the last atomic answer",
-               durations[d], release_stream_sent, answered - stopped, answered - release_last_atomic);
+      if (stopped >= 0 && stopped <= answered)
+        $display("INFO release answered %0d cycles after the stream stopped", answered - stopped);
+      else
+        $display("INFO release answered while the stream ran, %0d atomics answered during its wait",
+                 -atomics_before);
       if (answered > release_last_atomic + RELEASE_TAIL)
         fail($sformatf("release answered %0d cycles after the last parked atomic, above %0d",
                        answered - release_last_atomic, RELEASE_TAIL));
