@@ -515,6 +515,8 @@
 
   // four dirty, four clean and four absent lines, probed one after another
   task automatic probe_phase(input string name, input int phase);
+    string kinds[3] = '{"dirty", "clean", "absent"};
+    longint kind_worst[3];
     longint worst;
     longint sum;
     longint taken;
@@ -529,6 +531,7 @@
     repeat (1000) @(posedge clk);
     worst = 0;
     sum = 0;
+    foreach (kind_worst[i]) kind_worst[i] = 0;
     for (int k = 0; k < 12; k++) begin
       automatic logic [7:0] id = 8'(16 * phase + k);
       probe_send(id, probe_target(phase, k), 1);
@@ -537,6 +540,7 @@
       latency = probe_answered_at[id] - taken;
       sum += latency;
       if (latency > worst) worst = latency;
+      if (latency > kind_worst[k / 4]) kind_worst[k / 4] = latency;
     end
     if (phase > 0) begin
       aggressors_stop();
@@ -545,6 +549,7 @@
     wait_idle();
     $display("FIGURE bound_probe_%s_worst_cycles %0d", name, worst);
     $display("FIGURE bound_probe_%s_mean_cycles %0d", name, sum / 12);
+    foreach (kinds[i]) $display("INFO %s: worst probe of a %s line %0d cycles", name, kinds[i], kind_worst[i]);
   endtask
 
   task automatic t_bound_probe_loaded();
