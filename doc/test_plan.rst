@@ -961,37 +961,42 @@ line only.
      - stimulus
      - expected outcome
    * - ``bound_maint_walk``
-     - Tenant 0 has four dirty lines in set 0x3C of slice 0 and four in set
-       0x7C, and tenant 1 holds eight further lines of set 0x3C. A flush of
-       tenant 0 runs alone, then while SMs 4 to 11 stream GPU acquire loads
-       of tenant 1's lines, then while they stream tag stores to them, each
-       changing a sector's tag. The spacing of the flush's write-backs on the
-       AXI port gives the walk slots spent per line in each set.
-     - The write-backs of set 0x3C beside the tag stores are at least twice as
-       far apart as those of set 0x7C and as those beside the loads, and at
-       most 37 times as far apart as those of set 0x7C. The flush takes at
-       most the quiet flush plus 444 walk slots of 24 cycles (one per set,
-       one per own line, 36 stale slots ahead of each result at set 0x3C).
+     - At a fixed memory latency of 40 cycles, tenant 0 has four dirty lines
+       in set 0x3C of slice 0 and four in set 0x7C, and tenant 1 holds eight
+       further lines of set 0x3C. A flush of tenant 0 runs alone, then while
+       SMs 4 to 11 stream tenant 1's GPU acquire loads of its eight lines,
+       tag stores to them, or whole-sector stores to 32 other lines of the
+       set in turn. Tenant 1 has twelve ways there, so each store allocates
+       its line with a tag write of the set. The spacing of the flush's
+       write-backs on the AXI port gives the walk slots spent per line in
+       each set.
+     - Beside the stores, the write-backs of set 0x3C are at least twice as
+       far apart as those of set 0x7C and as those beside the loads. Beside
+       the tag stores and the stores they are at most 37 times as far apart
+       as those of set 0x7C, and the flush takes at most the quiet flush
+       plus 444 walk slots of 24 cycles (one per set, one per own line, 36
+       stale slots ahead of each result at set 0x3C).
    * - ``bound_sys_walk``
-     - The streams of ``bound_maint_walk`` while tenant 0, holding four system
-       lines in set 0x3C, issues two SYS acquire fences back to back, so that
-       the second waits for the walk of the first.
-     - Beside the tag stores the walk of slice 0 takes more steps than beside
-       the loads and at most 256 + 4 x 36. The second acquire is answered at
-       most (256 + 4 x 36) *W* / *w* + *W* + 400 cycles after the first,
-       where *w* is tenant 0's weight and *W* the sum of the weights of
-       tenants 0 and 1.
+     - The three streams of ``bound_maint_walk`` while tenant 0, holding four
+       system lines in set 0x3C, issues two SYS acquire fences back to back,
+       so that the second waits for the walk of the first.
+     - Beside the stores the walk of slice 0 takes more steps than beside the
+       loads. Beside the tag stores and the stores it takes at most
+       256 + 4 x 36 steps, and the second acquire is answered at most
+       (256 + 4 x 36) *W* / *w* + *W* + 400 cycles after the first, where *w*
+       is tenant 0's weight and *W* the sum of the weights of tenants 0 and 1.
    * - ``bound_l1_queue``
-     - At a fixed memory latency of 1,500 cycles SMs 1 to 7 of tenant 2 fill
-       tenant 2's MSHRs and channel in slice 5. SM 0 of tenant 2 then offers
-       a miss to slice 5, 39 misses to other slices and, on one line, a store,
-       a load, a sector store, a load, an atomic add and a load, each from a
-       warp of its own.
-     - While the first miss waits for a credit, SM 0 takes exactly eleven
+     - Tenant 2 has a quota of four MSHRs, and the memory latency is a fixed
+       3,000 cycles. SMs 1 to 7 of tenant 2 fill tenant 2's channel in slice 5
+       with misses. SM 0 of tenant 2 then offers a miss to slice 5, 39 misses
+       to other slices and, on one line, a store, a load, a sector store, a
+       load, an atomic add and a load, each from a warp of its own.
+     - In the 900 cycles after its first request SM 0 takes exactly eleven
        requests (eight queue rows, the presented flit and the two entries of
-       the crossbar input) and answers none. Every answer passes the
-       reference model, so the loads of the shared line see the writes
-       before them in port order.
+       the crossbar input) and answers none. Its first miss is answered at
+       least two memory latencies after it was taken, so it waited for a
+       credit. Every answer passes the reference model, so the loads of the
+       shared line see the writes before them in port order.
    * - ``bound_sys_release_atomics``
      - SMs 1 to 7 of tenant 3 keep atomic adds on new system lines of slice 6
        queued, so each misses and parks. SM 0 of tenant 3 issues a SYS release
@@ -1007,8 +1012,9 @@ line only.
        slice quiet, while tenants 1 to 7 on SMs 2 to 15 load warm lines of
        their own there, and while they load new lines.
      - Every probe is answered OKAY with memory holding the line. The worst
-       and mean latencies are printed as ``FIGURE`` lines, because the
-       specification gives no probe bound for a loaded slice.
+       and mean latencies are printed as ``FIGURE`` lines, with the worst
+       for each line state, because the specification gives no probe bound
+       for a loaded slice.
 
 Constrained-random test
 -----------------------
