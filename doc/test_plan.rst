@@ -1000,8 +1000,9 @@ line only.
    * - ``bound_sys_release_atomics``
      - SMs 1 to 7 of tenant 3 keep atomic adds on new system lines of slice 6
        queued, so each misses and parks. SM 0 of tenant 3 issues a SYS release
-       fence alone, then twice while the stream runs, which is stopped 3,000
-       or 9,000 cycles after the fence is offered.
+       fence alone, then twice while the stream runs. The stream stops when
+       the fence is answered, or at the latest 3,000 or 9,000 cycles after
+       it is offered.
      - The fence is answered OKAY, at most 1,000 cycles after the last atomic
        of the stream is answered. The delays are printed as
        ``bound_sys_release_parked_atomics_<cycles>_cycles``, because the
