@@ -353,9 +353,11 @@
     apb_write(treg(2, TREG_SHADOW_QUOTA), 32'd4);
     apply_tenants(8'h04);
     mem_set_latency(0, 0, queue_latency);
+    // six misses from each of sms 1 to 7 are more than the four mshrs, twelve channel places and
+    // the crossbar inputs take, and few enough to drain at four fills per memory latency
     for (int s = 1; s < 8; s++)
-      for (int k = 0; k < 40; k++)
-        push(s, stim.rq_load(2, k % 48, stim.ln(QUEUE_SLICE, BOUND_REGION + 30'h10_0000 + 30'(s * 4096 + k))));
+      for (int k = 0; k < 6; k++)
+        push(s, stim.rq_load(2, k, stim.ln(QUEUE_SLICE, BOUND_REGION + 30'h10_0000 + 30'(s * 4096 + k))));
     repeat (queue_lead) @(posedge clk);
 
     // one warp each, so the port takes them in warp order: the blocked miss, 39 misses to other
