@@ -419,10 +419,29 @@
     wait_idle();
   endtask
 
+  // markers that each l1 sends to the request crossbar
+  localparam int RACE_FLIT_W = 651;
+  localparam int RACE_FLIT_OP_LSB = 628;
+  localparam logic [2:0] RACE_OP_MARKER = 3'd5;
+  longint race_markers[NSM];
+
+  initial foreach (race_markers[s]) race_markers[s] = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NSM; s++)
+        if (u_dut.l1_xreq_valid[s] && u_dut.l1_xreq_ready[s] &&
+            u_dut.l1_xreq_flit[RACE_FLIT_W*s+RACE_FLIT_OP_LSB+:3] == RACE_OP_MARKER)
+          race_markers[s]++;
+    end
+  end
+
   // a malformed release neither waits for the earlier writes of its warp nor counts as one
   task automatic t_cc_malformed_release();
-    // the answer times below must not include the tag RAM clear after reset
-    wait (sm_req_ready[0]);
+    wbl_rsp_t rsp;
+    // Ready depends on the request presented, so the port is opened by a first request. It is
+    // answered before the timed cases, which keeps the tag RAM clear after reset out of their times.
+    do_req(0, stim.rq_fence(0, 0, SEM_RELEASE, SCOPE_CTA), rsp);
     set_check_mode(0, MODE_SYNC);
     for (int k = 0; k < 6; k++) begin
       automatic int sl = k % 8;
@@ -435,6 +454,7 @@
       automatic wbl_rsp_t second;
       automatic wbl_rsp_t third;
       automatic longint offered;
+      automatic longint markers;
       case (k)
         0: begin
           bad = stim.rq_store(0, 0, line, stim.sector_be(4'b0001), stim.random_line(), tags[3:0], SEM_RELEASE,
@@ -461,8 +481,11 @@
       offered = cycle;
       push(s, stim.rq_store(0, 0, line, stim.sector_be(4'b0010), stim.random_line(), tags[7:4]));
       repeat (40) @(posedge clk);
+      markers = race_markers[s];
       push(s, bad, 1);
       take_rsp(s, 0, first);
+      if (race_markers[s] != markers)
+        fail($sformatf("case %0d: %0d markers sent for the malformed release", k, race_markers[s] - markers));
       if (first.status != ST_REQ_ERROR)
         fail($sformatf("case %0d: first answer of the warp has status %0d, expected REQ_ERROR of the malformed release",
                        k, first.status));
