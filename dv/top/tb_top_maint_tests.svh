@@ -293,6 +293,9 @@
     maint_run(20000, cycles);
     model.maint_discard(held, mem_line(held), cycle);
 
+    // the store's line is brought into its slice first, so the store is answered during the slow fill
+    do_req(4, stim.rq_load(0, 0, line), rsp);
+    wait_idle();
     mem_set_latency(0, 0, 3000);
     push(0, stim.rq_atomic(0, 0, held, AMO_ADD, 0, 0, 64'd1, 64'd0));
     repeat (50) @(posedge clk);
