@@ -27,7 +27,10 @@ module wbl_l2_commit_chk (
     input wire       s4_tag_cache_hit,
     input wire       m_commit_valid,
     input wire [1:0] m_commit_flits,
-    input wire [4:0] pick_slot
+    input wire [4:0] pick_slot,
+    input wire       s5_amo_wbb,
+    input wire [2:0] s5_wbb_tenant,
+    input wire [2:0] s5_rsp_tenant
 );
 
   localparam [2:0] PICK = 3'd1;
@@ -128,6 +131,11 @@ module wbl_l2_commit_chk (
   assert property (@(posedge clk) disable iff (!rst_n) mshr_pop_valid |-> m_reserve_valid)
   else $error("target answered without an egress reservation");
 
+  // the write-back entry of an atomic result is reserved for the tenant that the atomic unit pushes it under
+  a_amo_wbb_tenant :
+  assert property (@(posedge clk) disable iff (!rst_n) s5_amo_wbb |-> s5_wbb_tenant == s5_rsp_tenant)
+  else $error("atomic result reserved for tenant %0d and pushed for tenant %0d", s5_wbb_tenant, s5_rsp_tenant);
+
 endmodule
 
 bind wbl_l2_commit wbl_l2_commit_chk u_wbl_l2_commit_chk (
@@ -157,5 +165,8 @@ bind wbl_l2_commit wbl_l2_commit_chk u_wbl_l2_commit_chk (
     .s4_tag_cache_hit    (s4_tag_cache_hit),
     .m_commit_valid      (m_commit_valid),
     .m_commit_flits      (m_commit_flits),
-    .pick_slot           (m_squash_slot)
+    .pick_slot           (m_squash_slot),
+    .s5_amo_wbb          (s5_amo_wbb),
+    .s5_wbb_tenant       (s5_wbb_tenant),
+    .s5_rsp_tenant       (s5_rsp_tenant)
 );
