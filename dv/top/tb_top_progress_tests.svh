@@ -97,22 +97,39 @@
     wait_idle();
   endtask
 
-  // tenant 1 streams tag stores to eight lines it holds in one set of slice 0, from sms 4 to 11,
-  // until told to stop
+  // Tag stores stream to lines held in one set of slice 0 until told to stop. One tenant streams
+  // to eight lines from sms 4 to 11, or four tenants stream to three lines each from sms 4 to 15.
   localparam logic [7:0] STREAM_SET = 8'h5A;
   localparam logic [29:0] STREAM_REGION = REGION + 30'h70_0000;
   bit tag_stream_on = 0;
   longint tag_stream_count = 0;
+  int stream_tenants = 1;
+  int stream_lines = 8;
+  int stream_sms = 8;
 
   function automatic logic [32:0] stream_line(input int k);
     return stim.ln(0, STREAM_REGION + 30'(k * 256) + 30'(STREAM_SET));
   endfunction
 
-  task automatic tag_stream_start();
+  function automatic int stream_tenant_of(input int s);
+    return 1 + (s - 4) / (stream_sms / stream_tenants);
+  endfunction
+
+  function automatic logic [32:0] stream_tenant_line(input int t, input int k);
+    return stream_line((t - 1) * stream_lines + k % stream_lines);
+  endfunction
+
+  task automatic tag_stream_start(input int tenants = 1);
     wbl_rsp_t rsp;
-    for (int k = 0; k < 8; k++) begin
-      do_req(4, stim.rq_load(1, 0, stream_line(k)), rsp);
-      do_req(4, stim.rq_tag_store(1, 0, stream_line(k), 4'hf, 4'h1), rsp);
+    stream_tenants = tenants;
+    stream_lines = (tenants == 1) ? 8 : 3;
+    stream_sms = (tenants == 1) ? 8 : 12;
+    for (int t = 1; t <= tenants; t++) begin
+      automatic int s = 4 + (t - 1) * (stream_sms / tenants);
+      for (int k = 0; k < stream_lines; k++) begin
+        do_req(s, stim.rq_load(t, 0, stream_tenant_line(t, k)), rsp);
+        do_req(s, stim.rq_tag_store(t, 0, stream_tenant_line(t, k), 4'hf, 4'h1), rsp);
+      end
     end
     wait_idle();
     tag_stream_on = 1;
@@ -122,10 +139,11 @@
         int next[NSM];
         foreach (next[s]) next[s] = 0;
         while (tag_stream_on) begin
-          for (int s = 4; s < 12; s++) begin
+          for (int s = 4; s < 4 + stream_sms; s++) begin
+            automatic int t = stream_tenant_of(s);
             while (agents[s].queued < 32) begin
-              push(s, stim.rq_tag_store(1, next[s] % 48, stream_line((s + next[s]) % 8),
-                                        4'(1 << (next[s] % 4)), 4'(next[s] % 16)));
+              push(s, stim.rq_tag_store(t, next[s] % 48, stream_tenant_line(t, s + next[s]), 4'(1 << (next[s] % 4)),
+                                        4'(next[s] % 16)));
               next[s]++;
               tag_stream_count++;
             end
@@ -139,7 +157,7 @@
   task automatic tag_stream_stop();
     tag_stream_on = 0;
     @(posedge clk);
-    for (int s = 4; s < 12; s++) drop_queued(s);
+    for (int s = 4; s < 4 + stream_sms; s++) drop_queued(s);
   endtask
 
   // commit results of the maintenance walk of slice 0 at the streamed set
@@ -160,24 +178,29 @@
     maint_hold_seen = u_dut.g_slice[0].u_slice.u_maint.m_hold;
   end
 
-  // a flush of tenant 0 walks the set that tenant 1 keeps writing; tenant 0 has a dirty line there
+  // A flush of tenant 0 walks the set that tenants 1 to 4 keep writing, where tenant 0 has four
+  // dirty lines. Every step that finds a line there is stale while the tag writes go on, until the
+  // walk holds the set.
   localparam int MAINT_STREAM_BOUND = 30_000;
+  localparam int MAINT_STREAM_OWN = 4;
 
   task automatic t_maint_walk_tag_stream();
     wbl_rsp_t rsp;
     longint quiet_cycles;
     longint cycles;
-    logic [32:0] own;
-    own = stim.ln(0, STREAM_REGION + 30'(8 * 256) + 30'(STREAM_SET));
-    do_req(0, stim.rq_store(0, 0, own, '1, stim.random_line()), rsp);
+    logic [32:0] own[MAINT_STREAM_OWN];
+    for (int k = 0; k < MAINT_STREAM_OWN; k++) begin
+      own[k] = stream_line(12 + k);
+      do_req(0, stim.rq_store(0, 0, own[k], '1, stim.random_line()), rsp);
+    end
     wait_idle();
     maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, 16);
     maint_run(20_000, quiet_cycles);
     $display("INFO flush of tenant 0 without the stream: %0d cycles", quiet_cycles);
 
-    do_req(0, stim.rq_store(0, 0, own, '1, stim.random_line()), rsp);
+    for (int k = 0; k < MAINT_STREAM_OWN; k++) do_req(0, stim.rq_store(0, 0, own[k], '1, stim.random_line()), rsp);
     wait_idle();
-    tag_stream_start();
+    tag_stream_start(4);
     repeat (300) @(posedge clk);
     maint_stale_worst = 0;
     maint_holds = 0;
@@ -189,6 +212,9 @@
     if (cycles > MAINT_STREAM_BOUND)
       fail($sformatf("flush beside a tag-store stream took %0d cycles, above %0d", cycles,
                      MAINT_STREAM_BOUND));
+    if (maint_stale_worst < 4)
+      fail($sformatf("at most %0d stale walk slots in a row, so the walk never met a set kept stale",
+                     maint_stale_worst));
     wait_idle();
   endtask
 
