@@ -14,6 +14,8 @@
   bit mix_write_error_on;
   int mix_probe_id;
   int mix_counts[string];
+  longint mix_probe_worst;
+  longint mix_probe_cycles;
 
   function automatic logic [32:0] mix_private_line(input int s, input int k);
     return stim.ln((s + k) % 8, MIX_REGION + 30'(s * 64 + k));
@@ -200,31 +202,44 @@
   endtask
 
   // host probes of random lines while the sms run; BUS_ERROR only while a write range fails
+  task automatic mix_probe_wait(input logic [7:0] id, input logic [32:0] line, input bit error_window);
+    logic [1:0] st;
+    bit got;
+    longint sent;
+    got = 0;
+    sent = cycle;
+    fork
+      begin
+        u_probe.wait_done(id, st);
+        got = 1;
+      end
+      begin
+        repeat (40000) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    if (cycle - sent > mix_probe_worst) mix_probe_worst = cycle - sent;
+    mix_probe_cycles += cycle - sent;
+    error_window |= mix_write_error_on;
+    mix_count("probe");
+    if (!got) fail($sformatf("probe %0d of line 0x%h not answered", id, line));
+    else if (st != ST_OKAY && !(st == ST_BUS_ERROR && error_window))
+      fail($sformatf("probe %0d of line 0x%h answered %0d", id, line, st));
+  endtask
+
+  // Each probe is sent after a random gap and is not waited for before the next, because a
+  // probe waits for every request that reached its slice before it.
   task automatic mix_probes(input int count);
     for (int n = 0; n < count; n++) begin
       automatic logic [7:0] id = 8'(mix_probe_id++);
       automatic logic [32:0] line = mix_lines[stim.urand(mix_lines.size())];
-      automatic logic [1:0] st;
-      automatic bit got = 0;
-      automatic bit error_window = mix_write_error_on;
       repeat (stim.urand(400)) @(posedge clk);
       probe_send(id, line, 0);
       fork
-        begin
-          u_probe.wait_done(id, st);
-          got = 1;
-        end
-        begin
-          repeat (40000) @(posedge clk);
-        end
-      join_any
-      disable fork;
-      error_window |= mix_write_error_on;
-      mix_count("probe");
-      if (!got) fail($sformatf("probe %0d of line 0x%h not answered", id, line));
-      else if (st != ST_OKAY && !(st == ST_BUS_ERROR && error_window))
-        fail($sformatf("probe %0d of line 0x%h answered %0d", id, line, st));
+        mix_probe_wait(id, line, mix_write_error_on);
+      join_none
     end
+    wait fork;
   endtask
 
   // new way masks, weights and quotas for one or two tenants, applied under traffic
@@ -334,18 +349,40 @@
 
   // traffic of one phase, with probes and apb work beside it
   task automatic mix_phase(input int ops_per_sm, input bit probes, input bit apply, input bit flush);
+    longint start;
+    longint sms_done;
+    longint probes_done;
+    longint apply_done;
+    longint flush_done;
+    start = cycle;
+    sms_done = -1;
+    probes_done = start;
+    apply_done = start;
+    flush_done = start;
+    mix_probe_worst = 0;
+    mix_probe_cycles = 0;
     mix_push(ops_per_sm);
     fork
       begin
         if (probes) mix_probes(4 + stim.urand(8));
+        probes_done = cycle;
       end
       begin
         repeat (stim.urand(2000)) @(posedge clk);
         if (apply) mix_apply();
+        apply_done = cycle;
         if (flush) mix_flush();
+        flush_done = cycle;
+      end
+      begin
+        while (!all_idle()) @(posedge clk);
+        sms_done = cycle;
       end
     join
     wait_idle(2_000_000);
+    $display("INFO rand mix: %0d cycles, sms idle at %0d, probes at %0d (%0d, worst %0d), apply at %0d, flush at %0d",
+             cycle - start, sms_done - start, probes_done - start, mix_probe_cycles, mix_probe_worst,
+             apply_done - start, flush_done - start);
   endtask
 
   task automatic t_rand_full_mix(input int ops, input int phases);
