@@ -202,44 +202,35 @@
   endtask
 
   // host probes of random lines while the sms run; BUS_ERROR only while a write range fails
-  task automatic mix_probe_wait(input logic [7:0] id, input logic [32:0] line, input bit error_window);
-    logic [1:0] st;
-    bit got;
-    longint sent;
-    got = 0;
-    sent = cycle;
-    fork
-      begin
-        u_probe.wait_done(id, st);
-        got = 1;
-      end
-      begin
-        repeat (40000) @(posedge clk);
-      end
-    join_any
-    disable fork;
-    if (cycle - sent > mix_probe_worst) mix_probe_worst = cycle - sent;
-    mix_probe_cycles += cycle - sent;
-    error_window |= mix_write_error_on;
-    mix_count("probe");
-    if (!got) fail($sformatf("probe %0d of line 0x%h not answered", id, line));
-    else if (st != ST_OKAY && !(st == ST_BUS_ERROR && error_window))
-      fail($sformatf("probe %0d of line 0x%h answered %0d", id, line, st));
-  endtask
-
-  // Each probe is sent after a random gap and is not waited for before the next, because a
-  // probe waits for every request that reached its slice before it.
   task automatic mix_probes(input int count);
     for (int n = 0; n < count; n++) begin
       automatic logic [7:0] id = 8'(mix_probe_id++);
       automatic logic [32:0] line = mix_lines[stim.urand(mix_lines.size())];
+      automatic logic [1:0] st;
+      automatic bit got = 0;
+      automatic bit error_window = mix_write_error_on;
+      automatic longint sent;
       repeat (stim.urand(400)) @(posedge clk);
       probe_send(id, line, 0);
+      sent = cycle;
       fork
-        mix_probe_wait(id, line, mix_write_error_on);
-      join_none
+        begin
+          u_probe.wait_done(id, st);
+          got = 1;
+        end
+        begin
+          repeat (40000) @(posedge clk);
+        end
+      join_any
+      disable fork;
+      if (cycle - sent > mix_probe_worst) mix_probe_worst = cycle - sent;
+      mix_probe_cycles += cycle - sent;
+      error_window |= mix_write_error_on;
+      mix_count("probe");
+      if (!got) fail($sformatf("probe %0d of line 0x%h not answered", id, line));
+      else if (st != ST_OKAY && !(st == ST_BUS_ERROR && error_window))
+        fail($sformatf("probe %0d of line 0x%h answered %0d", id, line, st));
     end
-    wait fork;
   endtask
 
   // new way masks, weights and quotas for one or two tenants, applied under traffic
