@@ -215,6 +215,9 @@
     if (maint_stale_worst < 4)
       fail($sformatf("at most %0d stale walk slots in a row, so the walk never met a set kept stale",
                      maint_stale_worst));
+    // the slot after the hold starts may still see a tag write queued before it, the next one may not
+    if (maint_stale_worst > 6)
+      fail($sformatf("%0d stale walk slots in a row, the hold after four allows six", maint_stale_worst));
     wait_idle();
   endtask
 
