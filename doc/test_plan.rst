@@ -199,7 +199,9 @@ The table gives the tests that check each rule.
      - MSHR completion waits for write-back space
      - ``pm_atomic_writearound``, and slice unit test ``dr4_atomic_no_way``,
        which fills the write-back space with write-arounds before an atomic
-       miss
+       miss. The commit checker asserts in every slice and top-level test
+       that an atomic result's write-back space is reserved for the tenant it
+       is pushed under (``a_amo_wbb_tenant``).
    * - P1 to P4
      - pipeline squash, victim choice, sleep and wake, commit order
      - ``same_line_seq``, ``rand_private``, ``rand_shared``,
@@ -428,13 +430,17 @@ memory holds. Every line written is then loaded again and checked by the model.
        later flushes every dirty tag line. Acquire loads then read the model's
        tags.
    * - ``maint_walk_tag_stream``
-     - Tenant 0 has one dirty line in set 0x5A of slice 0, and tenant 1 holds
-       eight lines of that set. A flush of tenant 0 runs alone, then again
-       with a new dirty line while SMs 4 to 11 stream tenant 1's tag stores to
-       its eight lines, each a tag write of the set.
-     - The flush beside the stream completes within 30,000 cycles. Its
-       length is printed as ``maint_walk_tag_stream_cycles``, with the longest
-       run of stale walk slots at the set and the number of holds.
+     - Tenant 0 has four dirty lines in set 0x5A of slice 0, and tenants 1
+       to 4 hold three lines each of that set. A flush of tenant 0 runs
+       alone, then again with new dirty lines while SMs 4 to 15 stream the
+       four tenants' tag stores to their lines, each a tag write of the set.
+       A walk step that finds a line of tenant 0 there is stale while the
+       writes go on.
+     - The flush beside the stream completes within 30,000 cycles. The walk
+       meets at least four stale slots in a row in slice 0 and never more
+       than six. The flush length is printed as
+       ``maint_walk_tag_stream_cycles``, with the longest run of stale walk
+       slots and the number of holds.
    * - ``maint_reset_mid_flush``
      - A flush of everything is reset 600 cycles after its start, with an SM
        load and an APB read of ``MAINT_START`` in the first cycle after reset.
@@ -901,9 +907,11 @@ few bytes to an absent line, because a store of whole sectors is installed.
    * - ``cc_malformed_release``
      - A SYNC-mode store waits 1,500 cycles for its tag line. The same warp
        then sends a malformed release (six kinds, GPU and SYS scope) and a
-       GPU release fence.
-     - REQ_ERROR within 200 cycles, ahead of the store. The fence is answered
-       after the store.
+       GPU release fence. A CTA fence is answered first, so the L1's tag RAM
+       clear after reset is not part of the answer times.
+     - REQ_ERROR within 240 cycles of the store, ahead of it, and no marker
+       leaves the L1 between the malformed release and its answer. The fence
+       is answered after the store.
    * - ``cc_probe_parked_writes``
      - On every slice a load misses with a 600-cycle read, a store and an
        atomic of the line follow, then a probe and a further load.

@@ -379,8 +379,10 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
    * - reset_check_waiting
      - Reset while a store of SM 1 is answered and its check still waits. The
        check waits because SM 1 hit in its L1 on a line whose atomic from
-       SM 0 is held by a 3,000-cycle fill. A load of the stored line after the
-       reset must be checked, so the block goes idle.
+       SM 0 is held by a 3,000-cycle fill. The stored line is loaded into its
+       slice before the fill is slowed, so the store is answered from the L2
+       while the atomic waits. A load of the stored line after the reset must
+       be checked, so the block goes idle.
    * - atomics
      - Integer, CAS and FP32 atomics and a reload (not built).
    * - fences
@@ -505,7 +507,9 @@ again once those requests are answered.
        (two chances in five).
 
 Host probes go to random lines at random gaps and must be answered OKAY, or
-BUS_ERROR while a write range fails. An apply writes random shadow way masks
+BUS_ERROR while a write range fails. Each probe is answered before the next is
+sent. Each phase prints its length, when the SMs went idle, when the probes,
+the apply and the flush were done, and the summed and worst probe latency. An apply writes random shadow way masks
 (an empty one in one case of eight), weights and quotas of one or two tenants,
 and the active registers must show them with the clamps applied once
 ``APPLY_DONE`` is set. The test ends with a flush of every line, after which

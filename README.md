@@ -237,18 +237,16 @@ counted as failures):
   load takes two L1 pipeline slots (its request and its install).
 - `top/dr7_isolation_tag_set`: a victim miss in a tag-cache set that aggressors keep
   full of dirty tag lines took 3,262 cycles against the test's bound of 2,000.
-- `top/reset_check_waiting`: written to reach at the top level the case behind the
-  seed-11 random mix (a reset that left model checks waiting for ever, fixed in the
-  reference model), it fails its own setup check, because no check of the model waits
-  at the reset. This has not been traced. One possible cause is that the load of SM 1
-  missed its L1 and waited for the held fill.
-- `top/rand_full_mix_a`: the seed-11 random mix runs past the 900 s limit with
-  coverage in CI. It reached its last phase at cycle 203,148, where the whole mix took
-  164,668 cycles (517 s without coverage) before the response crossbar and probe
-  order changes. It was not run after the admission change was withdrawn.
-- `top/cc_malformed_release`: written from the specification with the tests of
-  "Requests that meet at the top level" in `doc/test_plan.rst`, it runs past the 900 s
-  limit with coverage. Not traced.
+- `top/rand_full_mix_a`: the seed-11 random mix passes without coverage in 220,500
+  cycles (721 CPU seconds on a loaded machine), which at the coverage build's 226
+  cycles per CPU second is past the 900 s limit. Its phases take 15,000 to 31,000
+  cycles for 24 requests per SM. A run that did not wait for each probe before the
+  next took 161,000 cycles (712 s with coverage), with the SMs idle only at the end of
+  each phase (14,000 to 19,000 cycles), so the waits for probes one at a time cost
+  about a quarter of the mix and the SM traffic the rest. That run's probe checks were
+  wrong (probes sent from forked processes were reported unanswered), so the change
+  was not kept. Copies with the response crossbar, probe order or request queue change
+  reverted were not built.
 Other weaknesses:
 - Timing: the last whole-slice synthesis (on commit b6d62be) failed by 1,126.7 ps apart
   from the fill buffer pins, on paths from the MSHR state through the drain offer into
@@ -271,18 +269,14 @@ Other weaknesses:
   measured after the admission change was withdrawn.
 - A host probe now waits for every request that reached its slice before it, also
   those of other lines, which is stronger than the line order needs and adds latency
-  to probes under load. Only `top/probe_busy_slice` measures a probe's latency.
+  to probes under load. Only `top/probe_busy_slice` bounds a probe's latency.
 - A system release marker waits while any atomic of its tenant with a result for
   memory is parked in the slice, including atomics parked after the marker, so parked
   atomics from other SMs of the tenant can delay it. No bound is given or tested.
-- Not confirmed: the commit stage reserves write-back space for an atomic's result
-  under the drain slot's tenant, while the atomic unit pushes it under the target's
-  tenant. It was found by reading the code; whether the MSHR rules make the two differ
-  has not been checked.
-- `top/maint_walk_tag_stream`
-  saw no stale walk step, so it does not reach the walk bound, and the tests of the SYS
-  acquire pass-by, the probe router buffering and the walk bound were not run against a
-  copy with the mechanism removed. No L1 test fills the request queue to its eight rows.
+- The tests of the SYS acquire pass-by (`top/sys_acquire_other_warps`), the probe
+  router's buffering (`top/probe_busy_slice`) and the walk bound
+  (`top/maint_walk_tag_stream`) have not been run against a copy with the mechanism
+  removed. No L1 test fills the request queue to its eight rows.
 - The blocks have no timing model at the top, so a path between two blocks is timed
   only against the port budgets of each. The ports between units inside a block use
   the default budget, which assumes a registered far end; they were not traced.
