@@ -434,8 +434,8 @@ memory holds. Every line written is then loaded again and checked by the model.
        to 4 hold three lines each of that set. A flush of tenant 0 runs
        alone, then again with new dirty lines while SMs 4 to 15 stream the
        four tenants' tag stores to their lines, each a tag write of the set.
-       A walk step that finds a line of tenant 0 there is stale while the
-       writes go on.
+       A walk step that finds a line of tenant 0 there is often stale while
+       the writes go on.
      - The flush beside the stream completes within 30,000 cycles. The walk
        meets at least four stale slots in a row in slice 0 and never more
        than six. The flush length is printed as

@@ -179,8 +179,8 @@
   end
 
   // A flush of tenant 0 walks the set that tenants 1 to 4 keep writing, where tenant 0 has four
-  // dirty lines. Every step that finds a line there is stale while the tag writes go on, until the
-  // walk holds the set.
+  // dirty lines. A step that finds one of them is often stale while the tag writes go on, and four
+  // stale steps in a row make the walk hold the set.
   localparam int MAINT_STREAM_BOUND = 30_000;
   localparam int MAINT_STREAM_OWN = 4;
 
