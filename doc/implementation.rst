@@ -89,8 +89,8 @@ eight slices take their index from a constant port, which the block run does
 not propagate, so the figures are those of the generic block.
 
 ``make synth`` was last run whole and uninterrupted on a copy of main at
-commit b6d62be, with ``NUM_CORES=3`` on a shared machine. It took 9,887 s
-(2 h 45 min), of which ``wbl_slice`` took about one hour. Its table:
+commit 4bf5ff5, with ``NUM_CORES=3`` on a shared machine. It took 8,788 s
+(2 h 26 min), of which ``wbl_slice`` took about 80 minutes. Its table:
 
 .. list-table::
    :header-rows: 1
@@ -104,28 +104,28 @@ commit b6d62be, with ``NUM_CORES=3`` on a shared machine. It took 9,887 s
      - Failing endpoints
    * - ``wbl_slice``
      - 8
-     - 563,507
+     - 561,926
      - 168
-     - -16,325.9
-     - 12,482
+     - -745.8
+     - 10,025
    * - ``wbl_l1``
      - 16
-     - 221,698
-     - 24
-     - +38.3
+     - 165,194
+     - 42
+     - +41.8
      - 0
    * - ``wbl_xbar_req``
      - 1
-     - 219,994
+     - 221,151
      - 0
-     - -71.0
-     - 148
+     - -55.8
+     - 113
    * - ``wbl_xbar_rsp``
      - 1
-     - 96,032
+     - 96,435
      - 0
-     - -238.7
-     - 35
+     - +157.2
+     - 0
    * - ``wbl_ctrl``
      - 1
      - 26,690
@@ -140,18 +140,28 @@ commit b6d62be, with ``NUM_CORES=3`` on a shared machine. It took 9,887 s
      - 0
 
 The top itself has 4 cells, no register and no constrained path. The whole
-design totals 8,405,183 cells and 1,730 macros. Its worst setup slack,
--16,325.9 ps, is not a logic path: one AND gate drove the write enable and all
-64 bit-mask pins of each of the eight MSHR fill buffer macros of a half line
-(520 pins), and synthesis does not buffer a net before placement. The register
-file wrapper now ties the mask high where a column lies inside one write group,
-so the enable drives one pin per macro (see `MSHR fill buffers`_). The first run of ``wbl_top`` failed when the flow loaded
-its netlist, because Yosys writes the black-box instances with their parameters
+design totals 7,490,031 cells and 2,018 macros, and its worst setup slack is
+that of ``wbl_slice``, from the MSHR fill buffer number (``fb_id_reg``) through
+the drain offer into the deficit state of the ingress. The 520-pin fill buffer
+enable of the run before (commit b6d62be, -16,325.9 ps on that one net) is gone
+since the register file wrapper ties the mask high where a column lies inside
+one write group, so the enable drives one pin per macro (see `MSHR fill
+buffers`_). The L1 lost 56,504 cells with its request queue in a register file.
+
+The first run of ``wbl_top`` failed when the flow loaded its netlist, because Yosys writes the black-box instances with their parameters
 and the Verilog reader of OpenROAD refuses them (STA-0171), so
 ``syn/strip_params.py`` removes those parameter lists.
 
-The failing endpoints of ``wbl_slice`` in that run, apart from the fill buffer
-pins, fall into the groups below, read from every failing path of the block
+In the run at 4bf5ff5 the slice failed on 10,025 endpoints. The worst path
+(-745.8 ps, 52 levels) starts at the MSHR fill buffer number and ends in the
+deficit state of the ingress arbiter. The fetch hold registers of the tag cache
+fail by 705.9 ps from ``u_front/s1_hdr``, and ``miss_event`` by 103.5 ps from
+``u_front/s4_mid``. The crossbar grant into the egress now meets timing
+(+9.1 ps). These figures are from ``wbl_timing.rpt`` and
+``wbl_timing_summary.txt`` of that run.
+
+The failing endpoints of ``wbl_slice`` in the run at b6d62be, apart from the
+fill buffer pins, fall into the groups below, read from every failing path of the block
 (``find_timing_paths`` with one path per endpoint, 12,482 paths). The slack is
 the worst of the group.
 
