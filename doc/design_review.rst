@@ -104,8 +104,14 @@ First review
      - critical
      - Each tenant may hold one pending tag line per tag-cache set. A tag store
        that meets a pending tag line parks, and is acknowledged once applied
-       or answered BUS_ERROR if the read fails.
-     - ``dr7_isolation_tag_set`` and ``dr7_tag_store_read_error``
+       or answered BUS_ERROR if the read fails. Victims are taken among clean
+       ways first, and a set left with fewer than two clean ways has a dirty
+       way written back ahead of need, so a victim's miss waits for no
+       write-back of another tenant. The dirty victim that remains when a set
+       has nothing clean still goes through the shared tag write-back pool,
+       not through a slot reserved for the requesting tenant.
+     - ``dr7_isolation_tag_set`` and ``dr7_tag_store_read_error``, and the
+       assertion ``a_clean_fetch_bound`` of the ``wbl_tag_cache`` checker
    * - DR8
      - When two tenants shared an SM they also shared its outgoing queue, its
        miss entries and its flash invalidates, so a blocked channel or an
@@ -287,3 +293,82 @@ Their fixes change the architecture and have not had a review of their own.
      - The router holds one probe for each slice, so only a second waiting
        probe to the same slice holds up the port.
      - ``probe_outstanding``
+
+Review of the tag-line admission change
+---------------------------------------
+
+A further review worked cases through the change that lets a request whose tag line
+is refused take its MSHR instead of stopping its channel, and that gives tag RAM writes
+their own port. Slice tests are named with their folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - TR1
+     - A tenant with a one-way mask misses on many lines of one L2 set and one
+       tag-cache set. Each MSHR without a way sends its data read at once, the
+       data returns before the tag lines that wait for room, the fill buffer
+       fills with them, and other tenants' reads of the slice are held behind.
+     - critical
+     - An MSHR whose tag line was refused issues no line read until a
+       tag-line allocation slot of its tenant has found the tag line a way,
+       found it present or found it being fetched. The waiting MSHRs of one
+       tag line retry together, so an allocation that finds the tag cache's
+       join table full completes at once, and its MSHR waits for the pending
+       line at its install.
+     - ``tr1_one_way_tag_set``, and ``dv/slice`` ``no_alloc`` for the full
+       join table
+   * - TR2
+     - A miss commits at t and takes way w of set s from clean line Y, and its
+       tag RAM write lands at t+1. A store to Y that read set s at t-1 hits w,
+       commits at t+1 over the pending way and is lost when the fill arrives.
+       Two misses can take one way the same way.
+     - critical
+     - Writes reaching the RAM in a slot's S1 and S2 cycles replace its
+       entries in S2. Writes committed while it is in S2 or S3 are compared
+       with its hit way, victim way and line, and a match replays it. The
+       register-file wrapper returns the old entry on a read of the word being
+       written.
+     - ``dv/slice`` ``tr2_same_set_commits``, and the assertion
+       ``a_pending_way_kept`` of the ``wbl_l2_pipe_front`` checker
+   * - TR3
+     - A waiting MSHR of tenant B takes tag-cache way w, which holds tag line T
+       of tenant A, while A's tag store that looked up w two cycles before has
+       not yet committed. The store writes into B's pending way and is lost.
+     - critical
+     - The tag-line allocation of a waiting MSHR is a pipeline slot that
+       changes tag-cache state at commit. Ways looked up by requests still
+       before commit are avoided as victims, and a tag store whose line was
+       evicted since its lookup is applied to the old copy and written back.
+     - ``dv/slice`` ``tr3_tag_store_vs_allocation``
+   * - TR4
+     - A tag store to a present system line waits for its tag line, and a
+       system acquire of its tenant marks the waiting MSHR stale, so the tag
+       line is not installed and the acknowledged tag store is lost. A data
+       read error also answered tag stores waiting on the same tag line with
+       BUS_ERROR.
+     - major
+     - A tag store waits on a tag-only MSHR of its own line, which an epoch
+       flip never marks stale. A tag line that reads correctly is always
+       installed in the tag cache, whatever happens to the data MSHR that
+       fetched it, and a data read error answers only that MSHR's targets.
+     - ``tr4_sys_tag_store_pending``
+   * - TR5
+     - A tag store to present line X parks on the MSHR of line Y that fetches
+       their shared tag line. A GPU-scope acquire load of X behind it on the
+       same channel hits X and is checked against the old tag.
+     - major
+     - Built otherwise than the architecture asks. The tag store takes a
+       tag-only MSHR of its own line and its channel sleeps until the tag line
+       arrives, then it replays and updates the line and the tag cache, and the
+       acquire load behind it replays after it. Parking only the tag-cache
+       merge would need a per-tag-line store of merges applied before any MSHR
+       waiting on that tag line reads its tags. The storing tenant alone waits,
+       for one tag-line round trip.
+     - ``tr5_tag_store_then_acquire``

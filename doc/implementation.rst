@@ -420,7 +420,8 @@ columns give the share that each end keeps of the period.
      - 70
      - 30
    * - ``hit_event``, ``miss_event``, slice to control
-     - Commit decision of ``wbl_l2_commit``
+     - Commit decision of ``wbl_l2_commit`` (hits), register in ``wbl_l2_pipeline``
+       (misses)
      - Event registers of ``wbl_tenant_counters``
      - receiver
      - 70

@@ -689,6 +689,20 @@ lookups are refused while eight queued tag stores and write-backs leave no room 
 the requests in flight. Room is then claimed in rounds in which every refused tenant
 is let in once, so a tenant waits for room behind at most seven others.
 
+A tag-line allocation takes a dirty way of its tag-cache set only when the set has no
+invalid or clean way, and a set with fewer than two clean ways that no fetch holds has
+one of its dirty ways written back ahead of need. While other tenants' tag stores
+dirty the set, a miss therefore still finds a clean way. Its tag-line read is then
+started within 128 cycles in which the memory side accepts tag reads, and the miss
+waits for that read's round trip and for nothing written by another tenant. A slice
+has at most eight tag-line reads in flight, so while more tag lines are being fetched
+the read also waits for its place among them. Only when the set offers nothing clean
+does the fetch wait for the victim's write-back to reach the pool, within the two
+write round trips above. A miss whose tag line is refused never stops its tenant's
+channel. It takes its MSHR, issues no line read, and retries the tag line in a
+pipeline slot of its own tenant after a tag-line completion or the refusal of its
+own retry.
+
 Host probe
 ----------
 

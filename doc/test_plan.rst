@@ -988,6 +988,65 @@ byte and tag must hold a write that no other performed write is ordered
 after. A seed that fails stays in ``dv/top/tests.txt`` and is listed in
 ``dv/known_failures.txt``.
 
+Tests of the tag-line admission review
+--------------------------------------
+
+Rows TR2 and TR3 are checked in the slice testbench. In ``dv/slice``
+``tr2_same_set_commits`` tenants 0 and 1 have way 0 only. In each of 48 rounds
+tenant 0 loads line Y, then tenant 0 misses on line X of the same set while tenant 1
+stores to Y (in both orders), then tenant 0 sends two one-sector misses of the set
+back to back. Memory must hold the model's data for every line after the sets are
+swept, and the checker of ``wbl_l2_pipe_front`` must see no pick write a pending
+way. In ``dv/slice`` ``tr3_tag_store_vs_allocation`` tenant 1 sends 240 one-sector
+misses over new tag lines of one tag-cache set, so that most of them wait for room
+and allocate in their own slots, while tenant 0 tag-stores lines of six present tag
+lines of that set. Acquire loads in SYNC mode must see every tag store, and memory
+must hold the tags after the set is swept.
+
+The same change is checked in the unit testbenches as follows. ``dv/slice``
+``no_alloc`` runs tenants without ways beside one that allocates, so that many waiting
+MSHRs retry the same tag lines at once and the tag cache's join table fills. Every
+request must be answered. In ``dv/l2mem`` ``tag_dirty_refetch`` the lines of the
+target's set are dirtied until the target has been written back and evicted, and the
+refetch must return the stored tags while write responses come 600 cycles late.
+``tag_room_claim`` fills the op queue to its refusal level from allocations in three
+dirty sets. The assertion ``a_clean_fetch_bound`` of the ``wbl_tag_cache`` checker
+runs in every unit and top-level test, and ``a_clean_victim_first`` fails a test in
+which a dirty victim is taken beside a free clean way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``tr1_one_way_tag_set``
+     - Tenant 1 has way 0 only and a quota of 68. Four of its SMs stream 480
+       loads of slice 0 that share one L2 set and one tag-cache set, each in a
+       tag line of its own. After 2,000 cycles tenant 0 on SM 0 loads 60 new
+       lines of slice 0, one at a time, 20 cycles apart.
+     - Every load of tenant 0 is answered within 1,000 cycles, and tenant 1's
+       stream still runs at the end.
+   * - ``tr4_sys_tag_store_pending``
+     - Tenant 2 has a system window. Line X of slice 3 is present and its tag
+       line has been pushed out of the tag cache. At a fixed memory latency of
+       400 cycles a load of line Y, which shares the tag line, misses. 40 cycles
+       later a tag store to X follows, and 10 cycles after it a system acquire
+       fence of tenant 2 from another SM. A system release from SM 0, a system
+       acquire on SM 1 and a GPU-scope acquire load of X on SM 1 follow. A
+       second round fails the data read of Y.
+     - The acquire load sees the new tag in both rounds, and every answer
+       matches the model (BUS_ERROR for Y in the second round only).
+   * - ``tr5_tag_store_then_acquire``
+     - Tenant 0 in SYNC mode. Line X is present and its tag line has been
+       pushed out of the tag cache. At a fixed memory latency of 400 cycles a
+       load of line Y, which shares the tag line, misses, and 30 to 42 cycles
+       later SM 0 sends a tag store to X followed by a GPU-scope acquire load
+       of X with the new tag. Four rounds on slices 0 to 3.
+     - The acquire load is answered OKAY with the new tags, and so is a
+       later acquire load of X from another SM.
+
 Performance figures
 -------------------
 

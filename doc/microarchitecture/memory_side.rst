@@ -376,17 +376,35 @@ after 127 cycles in which the queue has room and no claiming tenant is accepted,
 tenant that stops looking up cannot block the others.
 
 ``m_tcl_wake[t]`` is pulsed for tenant *t* in the S4 cycle of each of its refused
-lookups, and for all tenants with every ``m_tcf_valid``. A channel that sleeps
-after a refusal or a low ``m_tcl_alloc_ok`` therefore always wakes.
+lookups, and for all tenants with every ``m_tcf_valid``. A channel that sleeps, or an
+MSHR that waits for its tag line, after a refusal or a low ``m_tcl_alloc_ok``
+therefore always tries again.
 
 Allocation and fetch
 ~~~~~~~~~~~~~~~~~~~~
 
-``s_tca`` in S4 allocates the tag line for MSHR ``s_tca_id``. The victim is an invalid
-way, then a way not recently used, then any way, never a pending way. Ways hit by the
+``s_tca`` in S4 allocates the tag line for MSHR ``s_tca_id``. The victim is never a
+pending way. In order of preference it is an invalid way, a clean way not recently
+used, a clean way, a dirty way not recently used, then any way. A way whose clean op
+is still in the op queue counts as dirty here, because its fetch would wait for that
+write-back. Ways hit by the
 lookups now in S1, S2 and S3 are avoided while another way exists, because their
 requests may still send a tag store. The line becomes pending and waits for its
 fetch. A dirty victim is queued for write-back.
+
+A set is kept supplied with clean ways. ``wbl_tag_scrub`` visits one set per cycle,
+and when fewer than two of the set's ways are clean and not pending it queues a clean
+op for one of its dirty ways, exactly as a flush does (see below). The way is marked
+clean when the op is queued and stays present. An allocation in the set then finds a
+clean victim whose fetch waits for no write-back, even while other tenants keep
+dirtying the set with tag stores.
+
+Because victims are clean ways, a dirty line would otherwise stay in a set that only
+clean misses pass through until a flush. At every allocation the way that recency
+alone would have chosen (an invalid way, else the first way not recently used) is
+therefore noted when it is dirty and another way was taken, and a clean op is queued
+for it. It then leaves later as a clean victim. Clean ops are queued in the order
+flush, noted way, scrub.
 
 A pending way is not fetched while the op queue holds a write-back of its old line
 (a victim, a redirected tag store or a clean op, all of which read the old copy from
@@ -401,8 +419,11 @@ queue. A way whose old line was evicted in the last three cycles is not fetched 
 
 An ``s_tca`` for a tag line that became present in the window the lookup could not
 see completes in the next cycle. One for a tag line that is already pending joins it
-(up to four joins at once) and completes with the fill. Every ``s_tca`` gives exactly
-one ``m_tcf_valid`` with its id.
+and completes with the fill. The join table holds four joins. When it is full the
+``s_tca`` completes in the next cycle without error although the line is still
+pending, and the MSHR finds the line pending at its install and waits for the fetch
+as any request does that meets a pending line. Every ``s_tca`` gives exactly one
+``m_tcf_valid`` with its id.
 
 The fill is written into the data RAM when the RAM is free, the line becomes valid
 and clean, and ``m_tcf_valid`` is raised in the next cycle. A fill with a read error
@@ -505,7 +526,11 @@ Checker                   Properties
                           request, and a write-back offer is held until taken.
 ``wbl_tag_cache_chk``     A tag store targets a present or just-evicted line. An
                           allocation always finds a way. Fills arrive only for
-                          pending lines. The data RAM sees one access per cycle.
+                          pending lines. The data RAM sees one access per cycle. A
+                          dirty victim is taken only when no invalid or clean way
+                          is free. A line allocated over a clean way has its read
+                          loaded within 128 cycles in which the tag-read queue
+                          takes requests (``a_clean_fetch_bound``).
 ``wbl_tag_joins_chk``     The join table never overflows.
 ========================  ============================================================
 
@@ -539,7 +564,9 @@ write_error            SLVERR responses raise ``m_error_valid`` with the address
 tag_basic              Allocate, fetch, complete, hit with memory tags, tag store
 tag_pending_rule       One pending tag line per tenant per set, other tenants served,
                        wake on completion
-tag_dirty_refetch      Dirty tag line evicted and fetched again at once
+tag_dirty_refetch      Dirty tag line, with lines of its set dirtied until it has been
+                       written back and evicted, fetched again at once while write
+                       responses come 600 cycles late
 tag_read_error         Failed tag-line read, line left invalid, retry
 tag_stress             Back-to-back lookups of eight tenants on four sets with
                        allocations, tag stores, evictions, joins and refusals
@@ -566,8 +593,10 @@ tag_clean              Range clean writes back exactly the dirty tag lines of it
 tag_pool_bound         Seven dirty victims held in the tag pool and op queue by write
                        responses 3000 cycles late; another tenant's fetch in another
                        set completes meanwhile
-tag_room_claim         Op queue at its refusal level: a tenant refused for room is let
-                       in before one that asks only after room returns
+tag_room_claim         Allocations in three dirty sets with write responses 2000
+                       cycles late bring the op queue to its refusal level. A tenant
+                       refused for room is let in before one that asks only after
+                       room returns
 =====================  ================================================================
 
 Measured results at 575 MHz with a fixed memory latency of 173 cycles (300 ns):

@@ -20,14 +20,15 @@ its sector state.
        tags, data, MSHRs and the system-scope counters). ``wbl_slice`` connects it
        to the ingress, the egress and the memory side
    * - ``wbl_l2_pipe_front``
-     - S0 to S3: slot select, tag read, way compare, victim choice, tag write queue
+     - S0 to S3: slot select, tag read, tag write port and forwarding, way compare,
+       victim choice
    * - ``wbl_l2_commit``
      - S4: merge of the two decisions below, every state change, squash, the S5
        slot register and the hold of a line whose atomic result goes around the L2
    * - ``wbl_l2_commit_pick``
      - S4 decision of picks, maintenance, probe and walk slots
    * - ``wbl_l2_commit_drain``
-     - S4 decision of install and answer slots (the head target of an MSHR)
+     - S4 decision of install, tag-line allocation and answer slots
    * - ``wbl_l2_wake``
      - per-tenant wait reason and channel wake
    * - ``wbl_l2_resp``
@@ -70,27 +71,27 @@ instead of waiting in place.
      - work
    * - S0
      - select
-     - Chooses the slot source in priority order: tag write slot, store gap, MSHR
-       drain slot (install or answer), host probe, ingress pick (a request or a walk step). No pick is taken in the slot
-       right after a load of both halves, and neither a pick nor a drain slot in the
-       five slots after an atomic pick. Charges every slot that is not a pick to its
-       tenant on ``s_charge``.
+     - Chooses the slot source in priority order: store gap, MSHR drain slot (install,
+       tag-line allocation or answer), host probe, ingress pick (a request or a walk
+       step). No pick is taken in the slot right after a load of both halves, and
+       neither a pick nor a drain slot in the five slots after an atomic pick. Charges
+       every slot that is not a pick to its tenant on ``s_charge``.
    * - S1
      - tag read
      - Reads the 16 way entries of the set. Compares the local line with the 96 MSHR
        lines. Issues the tag-cache lookup. Compares the line with the tenant's system
-       window. Compares the set with the queued tag writes of its bank. Writes the head
-       of each bank's tag write queue unless the slot in S1 reads that bank (even or
-       odd sets).
+       window. The write port writes the entry committed in the cycle before.
    * - S2
      - compare
-     - 16-way address compare, invalid ways, victim candidates. Encodes the MSHR match.
-       Registers the tag-cache hit, pending and allocate-permission bits.
+     - Replaces the entries written in the S1 and S2 cycles, then the 16-way address
+       compare, invalid ways, victim candidates. Encodes the MSHR match. Registers the
+       tag-cache hit, pending and allocate-permission bits.
    * - S3
      - tag-cache data
-     - Selects the matching way and its entry. Chooses the victim. Registers the
-       tag-cache tags, the check mode of the slot's tenant and the byte enables
-       reduced per sector.
+     - Selects the matching way and its entry. Chooses the victim. Compares the
+       writes committed since S2 with the hit and victim ways. Registers the tag-cache
+       tags, the check mode of the slot's tenant and the byte enables reduced per
+       sector.
    * - S4
      - commit
      - Decides the outcome and issues every state change (see below).
@@ -129,17 +130,17 @@ Slot kinds
      - MSHR with its fill data present
      - none (lookup in the tag cache only)
      - write of the fetched sectors, read of the others
+   * - tag-line allocation
+     - MSHR waiting for a way for its tag line, after a tag event
+     - none (lookup in the tag cache only)
+     - none
    * - answer
      - MSHR with parked loads
      - none
      - read (allocated line) or none (data from the fill buffer)
-   * - tag write
-     - tag write queue not empty
-     - write
-     - none
    * - store gap
      - the slot right after every store pick, the five slots after every atomic pick
-     - write if the queue holds one
+     - none
      - none
    * - walk step
      - ingress, a pick of a tenant whose system walk runs
@@ -154,19 +155,39 @@ Slot kinds
      - read
      - read of the dirty sectors that are written back
 
-Tag writes wait in two four-entry queues, one for even and one for odd sets. Each
-tag RAM bank has its own write port, so both heads can be written in one cycle, and
-a head is held only by a pick that reads its bank in S1. A tag write slot is placed
-only when two writes of one bank are waiting or a head has waited two cycles. A
-stream of misses, which writes every entry twice (allocation and install), then
-needs almost no tag write slots (19 slots for 1024 misses in the miss bandwidth
-test).
-
 The egress writes one flit per cycle beside its read, so a full-line load answered
 every cycle would fill its pending queue, drop ``space_ok`` and squash. The slot
-after a pick of a load of both halves is therefore never a pick (a drain or tag
-write slot may use it, otherwise it stays empty and is charged to that tenant), and
+after a pick of a load of both halves is therefore never a pick (a drain slot may use
+it, otherwise it stays empty and is charged to that tenant), and
 a stream of full-line hits runs at the egress rate of one flit per cycle.
+
+Tag RAM write port
+~~~~~~~~~~~~~~~~~~
+
+Tag RAM writes take no slot. The commit registers its write (set, 16-bit way mask and
+entry), and the write port of every way writes it in the next cycle beside the S1
+read. The RAM is built from register files with one read and one write port
+(``wbl_rf_1r1w``, on ``fakeregfile_128x64`` macros), even and odd sets in separate
+128-word banks, and a read of the word written in the same cycle returns the old
+entry. A slot therefore misses up to four writes in its entries:
+
+.. list-table:: Tag write seen by a younger slot
+   :header-rows: 1
+   :widths: 35 65
+
+   * - write committed while the slot is in
+     - handling
+   * - S0 or S1
+     - the entry is replaced in S2 from the port's register or its one-cycle copy,
+       matched by set and way, before the compare
+   * - S2 or S3
+     - compared in S3 with the slot's hit way, its victim way (a maintenance slot's
+       chosen way, a walk step's old ways) and its line. A match marks the slot
+       stale, so it squashes at commit and replays
+
+A write to another way of the set that does not put the slot's line in that way leaves
+the slot alone. The checker of ``wbl_l2_pipe_front`` keeps the pending bits of every
+way as written through the port and asserts that no pick writes a pending way.
 
 Tag RAM entry
 ~~~~~~~~~~~~~
@@ -258,7 +279,10 @@ line) through ``s_rd``.
 
 The tags of the line come from the tag cache. A lookup hit gives them at once. A
 tag line that is absent is allocated as pending with ``s_tca`` for this MSHR, and a
-tag line already pending is waited for. A refused lookup squashes the load.
+tag line already pending is waited for. When the lookup is refused (the tenant already
+has a pending tag line in that tag-cache set, the set has no free way, or the lookup
+was turned away), the load still takes its MSHR and parks, and its channel goes on.
+Such an MSHR waits for its tag line as described in `Tag-line allocation`_.
 
 Acquire loads at GPU or system scope are checked against the line's tags when the
 tenant's check mode is not OFF. A mismatch is answered TAG_FAULT with the first
@@ -322,17 +346,58 @@ Tag stores
 A tag store needs its tag line in the tag cache. It updates the line's tag bits when
 the line is present and writes through with ``s_tcu``. It is not tag-checked.
 
+Tag-line allocation
+~~~~~~~~~~~~~~~~~~~
+
+An MSHR whose tag line was refused at its allocation is marked waiting. It issues no
+line read, so no fill ever waits in the fill buffer for a tag line that is not being
+fetched. A waiting MSHR becomes ready to try again on any tag-line completion
+(``m_tcf_valid``), and when its own lookup was refused (``m_tcl_wake`` in the cycle of
+its commit) or a completion fell between that lookup and the commit. A refusal wakes
+only the MSHR it was made for, because waking every waiting MSHR of the tenant let
+their allocation slots refuse one another without end. A ready MSHR is offered as a
+tag-line allocation slot after installs and answers, and the slot is charged to the
+MSHR's tenant.
+
+The slot looks up the tag cache like a pick and changes state only at commit, so the
+tag cache sees it in pipeline order with every other lookup.
+
+.. list-table:: Tag-line allocation at commit
+   :header-rows: 1
+   :widths: 35 65
+
+   * - lookup result
+     - action
+   * - tag line present
+     - tags available, the line read is issued
+   * - tag line pending, or completed since the lookup
+     - the MSHR waits for that fetch, the line read is issued
+   * - allocation allowed
+     - ``s_tca`` allocates the tag line for this MSHR, the line read is issued
+   * - refused
+     - the MSHR waits for the next event
+
+Other loads and atomics of the line park on a waiting MSHR as on any other.
+
 Tag-only MSHRs
 ~~~~~~~~~~~~~~
 
 A store that needs the tags of an absent line, or a tag store, whose tag line is not
 in the tag cache allocates a tag-only MSHR for its line and squashes. The MSHR fetches
-the tag line (or waits for the fetch already pending), reads no data and takes no
-target. Every later request to the line waits on it. The store's channel sleeps until
-a tag line arrives and then replays the store, which finds its own MSHR. If the tag
-line is now present the store proceeds and frees the MSHR in the same commit. If the
-tag read failed the store is answered BUS_ERROR and the MSHR is freed. If the tag line
-is still missing the MSHR is rearmed.
+the tag line (or waits for the fetch already pending, or for a way as above when the
+lookup was refused), reads no data and takes no target. Every later request to the
+line waits on it. The store's channel sleeps until a tag line arrives and then replays
+the store, which finds its own MSHR. If the tag line is now present the store proceeds
+and frees the MSHR in the same commit. If the tag read failed the store is answered
+BUS_ERROR and the MSHR is freed. If the tag line is still missing the MSHR is rearmed.
+
+A tag store to a present line is handled the same way, and its line's tag bits change
+only when it replays. The store's own channel therefore waits for one tag-line round
+trip, and an acquire load behind it on that channel cannot read the old tags. Updating
+the line at once and parking only the tag-cache merge would free the channel, but it
+needs a store of parked merges per tag line that is applied before any MSHR waiting on
+that tag line reads its tags, which the tag cache does not have. The wait is charged
+to the storing tenant alone.
 
 Atomics
 ~~~~~~~
@@ -696,8 +761,8 @@ can change. Commit broadcasts what it changes and the younger slots react.
    * - squash of tenant t
      - every pick of tenant t in S1 to S3, and a pick of t in S0, is dropped
 
-A pick that reads set X in S1 while the tag write queues hold a write of set X is
-also marked stale. A tag-cache lookup sees the tag-cache actions of its own cycle and
+Tag RAM writes reach younger slots as described in `Tag RAM write port`_ rather than by a
+stale mark of the whole set. A tag-cache lookup sees the tag-cache actions of its own cycle and
 earlier ones, but not those of the two commits that follow it, hence the
 tag-cache-stale mark. A tag store, or a store to an absent line, that is
 tag-cache-stale squashes at commit, because its lookup may show a tag line that an
@@ -709,10 +774,10 @@ At commit a stale pick, or one whose MSHR view is stale, squashes and wakes its
 channel in the same cycle, so it replays at once. A pick with a live MSHR for its
 line takes the MSHR path whatever its tag view, unless the MSHR is a tag-only MSHR of
 its own tenant. A stale squash costs the squashed tenant its replay, even when another
-tenant's commit changed the set.
+tenant's commit changed its way.
 
 Every store pick is followed by a slot that does not touch the data RAMs (a store
-gap or a tag write slot). The store reads its line in S5 and writes the merged sectors in S6, so the following slot must
+gap). The store reads its line in S5 and writes the merged sectors in S6, so the following slot must
 leave the RAMs free in that cycle. A load behind a store to the same line therefore
 reads the stored data.
 
@@ -759,7 +824,8 @@ raises the wake when it holds. A wake in the squash cycle leaves the channel awa
        tenant), or a host probe of the line is unfinished
      - an MSHR was freed or a probe finished in the last four cycles
    * - tag
-     - tag line missing, pending or refused
+     - a store or tag store whose tag line is missing, pending or refused, or a
+       request meeting its tenant's tag-only MSHR
      - a tag line completed in the last four cycles, or ``m_tcl_wake[t]``
    * - writes
      - system release marker with writes outstanding
@@ -896,7 +962,8 @@ Status outputs
    * - ``hit_event[t]``
      - pulse at the commit of a load hit
    * - ``miss_event[t]``
-     - pulse at the commit of a load miss, allocating or parking
+     - pulse in the cycle after the commit of a load miss, allocating or parking,
+       from a register
    * - ``tenant_idle[t]``
      - no flit of t between slice input and commit, no MSHR or parked target of t,
        no buffered or outstanding write of t (a running walk is not counted)
@@ -966,8 +1033,8 @@ the walker.
 
 A flushed line leaves like a dirty victim. Its entry is written invalid, a
 write-back entry is reserved for its owner, and its dirty sectors are read in S5 and
-pushed in S6. The tag write marks younger slots of the set stale through the usual
-broadcast, so a request behind the slot replays against the new entry. An
+pushed in S6. A request behind the slot that uses the way replays against the new
+entry, as after every tag write. An
 invalidate writes the entry invalid and reads nothing.
 
 While the walker works on a set, a request of that set whose own line the command
@@ -993,9 +1060,8 @@ left. The mark covers the command's own write-backs and every write accepted bef
 it, including write-arounds already acknowledged to their SMs, without waiting for
 writes that arrive later.
 
-Each slot is charged to the walk in the ingress arbiter. The tag write it causes is
-charged to the line's owner, as every tag write slot is charged to the tenant named in
-its queue entry.
+Each slot is charged to the walk in the ingress arbiter. The tag write it causes takes
+no slot.
 
 Not built
 ---------

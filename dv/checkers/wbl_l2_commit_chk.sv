@@ -32,6 +32,7 @@ module wbl_l2_commit_chk (
 
   localparam [2:0] PICK = 3'd1;
   localparam [2:0] INSTALL = 3'd2;
+  localparam [3:0] TALLOC = 4'd9;
 
   // commit is the only place that changes state
   a_commit_or_squash :
@@ -98,7 +99,7 @@ module wbl_l2_commit_chk (
 
   a_tca_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_tag_alloc_valid |-> mshr_alloc_valid || mshr_install_valid || (kind == PICK && squash))
+      m_tag_alloc_valid |-> mshr_alloc_valid || mshr_install_valid || (kind == PICK && squash) || kind == TALLOC)
   else $error("tag-line allocation without an mshr to fetch it for");
 
   // A channel's requests commit in the order of their flit positions, whatever squashes and

@@ -1,31 +1,30 @@
 `include "wbl_l2_fields.vh"
 
 module wbl_l2_pipe_front_chk (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       ready,
-    input wire       s_pick_ready,
-    input wire       sel_twrite,
-    input wire       sel_bubble,
-    input wire       sel_drain,
-    input wire       sel_probe,
-    input wire       pick_fire,
-    input wire       after_store_reg,
-    input wire [2:0] amo_gap_reg,
-    input wire [5:0] tq_count,
-    input wire [1:0] tq_push,
-    input wire [1:0] tq_pop,
-    input wire       tag_rd_en,
-    input wire       tag_rd_bank,
-    input wire [1:0] tag_wr_en,
-    input wire [3:0] s1_kind,
-    input wire [3:0] s4_kind
+    input wire               clk,
+    input wire               rst_n,
+    input wire               ready,
+    input wire               s_pick_ready,
+    input wire               sel_bubble,
+    input wire               sel_drain,
+    input wire               sel_probe,
+    input wire               pick_fire,
+    input wire               after_store_reg,
+    input wire [        2:0] amo_gap_reg,
+    input wire [        3:0] s4_kind,
+    input wire               tw_valid,
+    input wire [        7:0] tw_set,
+    input wire [       15:0] tw_ways,
+    input wire               tag_wr_en,
+    input wire [        7:0] tag_wr_set,
+    input wire [       15:0] tag_wr_ways,
+    input wire [`L2E_W-1:0] tag_wr_entry
 );
 
   // one source per slot
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({sel_twrite, sel_bubble, sel_drain, sel_probe, pick_fire}))
+      $onehot0({sel_bubble, sel_drain, sel_probe, pick_fire}))
   else $error("two sources selected in one slot");
 
   a_no_pick_before_ready :
@@ -41,33 +40,38 @@ module wbl_l2_pipe_front_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (amo_gap_reg != 3'd0) |-> !sel_drain && !sel_probe && !pick_fire)
   else $error("data slot within five slots of an atomic");
 
-  // tag write queues, one per bank
-  a_tq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) (tq_count[2:0] <= 3'd4) && (tq_count[5:3] <= 3'd4))
-  else $error("tag write queue count %0d/%0d", tq_count[2:0], tq_count[5:3]);
-
-  a_tq_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (tq_push[0] && (tq_count[2:0] == 3'd4) |-> tq_pop[0]) and (tq_push[1] && (tq_count[5:3] == 3'd4) |-> tq_pop[1]))
-  else $error("tag write queue overflow");
-
-  a_one_push :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tq_push))
-  else $error("two tag writes queued in one cycle");
-
-  a_tag_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tag_rd_en && tag_wr_en[tag_rd_bank]))
-  else $error("tag read and write of one bank in one cycle");
-
-  a_write_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (s1_kind == 4'd4) |-> (tq_pop == {tq_count[5:3] != 3'd0, tq_count[2:0] != 3'd0}))
-  else $error("tag write slot left unused");
-
   // every slot reaching commit carries a defined kind
   a_commit_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_kind <= `L2K_PROBE)
+  assert property (@(posedge clk) disable iff (!rst_n) s4_kind <= `L2K_TALLOC)
   else $error("undefined slot kind %0d at commit", s4_kind);
+
+  // Pending bits of the tag ram as written through the port. The write landing in this cycle is
+  // folded in, so the array is the state a commit of this cycle must see.
+  logic [15:0] pending_ram [0:255];
+  logic [15:0] pending_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 256; s++) pending_ram[s] <= '0;
+    end else if (tag_wr_en) begin
+      for (int w = 0; w < 16; w++)
+        if (tag_wr_ways[w]) pending_ram[tag_wr_set][w] <= tag_wr_entry[`L2E_PEND];
+    end
+  end
+
+  always_comb begin
+    pending_now = pending_ram[tw_set];
+    if (tag_wr_en && (tag_wr_set == tw_set)) begin
+      for (int w = 0; w < 16; w++)
+        if (tag_wr_ways[w]) pending_now[w] = tag_wr_entry[`L2E_PEND];
+    end
+  end
+
+  // a request never writes a way that a miss holds pending, neither by a hit nor by a second miss
+  a_pending_way_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tw_valid && (s4_kind == `L2K_PICK) |-> ((tw_ways & pending_now) == 16'd0))
+  else $error("request at commit writes pending way(s) %h of set %0d", tw_ways & pending_now, tw_set);
 
 endmodule
 
@@ -76,19 +80,18 @@ bind wbl_l2_pipe_front wbl_l2_pipe_front_chk u_wbl_l2_pipe_front_chk (
     .rst_n          (rst_n),
     .ready          (ready),
     .s_pick_ready   (s_pick_ready),
-    .sel_twrite     (sel_twrite),
     .sel_bubble     (sel_bubble),
     .sel_drain      (sel_drain),
     .sel_probe      (sel_probe),
     .pick_fire      (pick_fire),
     .after_store_reg(after_store_reg),
     .amo_gap_reg    (amo_gap_reg),
-    .tq_count       ({tq_count_reg[1], tq_count_reg[0]}),
-    .tq_push        (tq_push),
-    .tq_pop         (tq_pop),
-    .tag_rd_en      (tag_rd_en),
-    .tag_rd_bank    (tag_rd_set[0]),
+    .s4_kind        (s4_hdr[3:0]),
+    .tw_valid       (tw_valid),
+    .tw_set         (tw_set),
+    .tw_ways        (tw_ways),
     .tag_wr_en      (tag_wr_en),
-    .s1_kind        (s1_kind),
-    .s4_kind        (s4_hdr[3:0])
+    .tag_wr_set     (tag_wr_set),
+    .tag_wr_ways    (tag_wr_ways),
+    .tag_wr_entry   (tag_wr_entry)
 );

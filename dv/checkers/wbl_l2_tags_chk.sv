@@ -3,18 +3,12 @@ module wbl_l2_tags_chk (
     input wire       rst_n,
     input wire       ready,
     input wire       rd_en,
-    input wire       rd_bank,
-    input wire [1:0] wr_en,
+    input wire       wr_en,
     input wire [8:0] walk_reg
 );
 
-  // one port per bank
-  a_read_write_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_en && wr_en[rd_bank]))
-  else $error("tag ram read and write of one bank in one cycle");
-
   a_idle_in_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) !ready |-> !rd_en && (wr_en == 2'b00))
+  assert property (@(posedge clk) disable iff (!rst_n) !ready |-> !rd_en && !wr_en)
   else $error("tag ram used during the reset walk");
 
   // the walk takes 256 cycles and ready stays high after it
@@ -33,7 +27,6 @@ bind wbl_l2_tags wbl_l2_tags_chk u_wbl_l2_tags_chk (
     .rst_n   (rst_n),
     .ready   (ready),
     .rd_en   (rd_en),
-    .rd_bank (rd_set[0]),
     .wr_en   (wr_en),
     .walk_reg(walk_reg)
 );

@@ -18,7 +18,17 @@ module wbl_tag_cache_chk (
     input wire         op_port,
     input wire         fill_write,
     input wire         tcf_imm,
-    input wire         a_alloc
+    input wire         a_alloc,
+    input wire [  7:0] a_valid,
+    input wire [  7:0] a_pending,
+    input wire [  7:0] a_protect,
+    input wire [  7:0] a_dirty,
+    input wire [  6:0] a_index,
+    input wire         find_hit,
+    input wire         fetch_load,
+    input wire [  6:0] fetch_index,
+    input wire         m_trd_valid,
+    input wire         m_trd_ready
 );
 
   // a tag store only goes to a present tag line
@@ -56,6 +66,50 @@ module wbl_tag_cache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({lookup_read, op_port, fill_write}))
   else $error("two tag ram accesses in one cycle");
 
+  // a dirty way is taken only when no invalid or clean way is free, so a fetch waits behind a
+  // write-back only when the set offers nothing clean
+  wire [7:0] free_ways = ~a_pending & ~a_protect;
+  a_clean_victim_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_dirty_victim |-> ((free_ways & ~a_dirty) == 8'd0))
+  else $error("dirty tag-line victim taken beside a free clean way");
+
+  // A line allocated over a clean way, with no write-back of its own tag line queued, waits for
+  // no write-back. Its read request is loaded within FETCH_BOUND cycles in which the memory side
+  // takes tag reads, so its miss waits for its place among the tag reads in flight and then one
+  // tag-line round trip.
+  localparam int FETCH_BOUND = 128;
+  bit          fetch_wait_on[128];
+  int unsigned fetch_wait   [128];
+  bit          fetch_late;
+  wire         read_blocked = m_trd_valid && !m_trd_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (fetch_wait_on[i]) fetch_wait_on[i] <= 1'b0;
+    end else begin
+      foreach (fetch_wait_on[i]) begin
+        if (fetch_wait_on[i] && !read_blocked) fetch_wait[i] <= fetch_wait[i] + 1;
+      end
+      if (fetch_load) fetch_wait_on[fetch_index] <= 1'b0;
+      if (a_alloc && !a_dirty[a_victim[2:0]] && !find_hit) begin
+        fetch_wait_on[a_index] <= 1'b1;
+        fetch_wait[a_index] <= 0;
+      end
+    end
+  end
+
+  always_comb begin
+    fetch_late = 1'b0;
+    foreach (fetch_wait_on[i]) begin
+      if (fetch_wait_on[i] && (fetch_wait[i] > FETCH_BOUND)) fetch_late = 1'b1;
+    end
+  end
+
+  a_clean_fetch_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !fetch_late)
+  else $error("tag-line read over a clean way not loaded within %0d open cycles", FETCH_BOUND);
+
   c_join :
   cover property (@(posedge clk) disable iff (!rst_n) a_join);
   c_imm :
@@ -87,5 +141,15 @@ bind wbl_tag_cache wbl_tag_cache_chk u_wbl_tag_cache_chk (
     .op_port       (op_port),
     .fill_write    (fill_write),
     .tcf_imm       (tcf_imm),
-    .a_alloc       (a_alloc)
+    .a_alloc       (a_alloc),
+    .a_valid       (a_valid),
+    .a_pending     (a_pending),
+    .a_protect     (a_protect),
+    .a_dirty       (a_dirty),
+    .a_index       (a_index),
+    .find_hit      (find_hit),
+    .fetch_load    (fetch_load),
+    .fetch_index   (fetch_index),
+    .m_trd_valid   (m_trd_valid),
+    .m_trd_ready   (m_trd_ready)
 );

@@ -4,10 +4,10 @@ module wbl_way_owner_chk (
     input wire                clk,
     input wire                rst_n,
     input wire                tag_ready,
-    input wire [         1:0] tag_wr_en,
-    input wire [        13:0] tag_wr_index,
-    input wire [        31:0] tag_wr_way,
-    input wire [2*`L2E_W-1:0] tag_wr_entry,
+    input wire                tag_wr_en,
+    input wire [         7:0] tag_wr_set,
+    input wire [        15:0] tag_wr_ways,
+    input wire [  `L2E_W-1:0] tag_wr_entry,
     input wire [      8*16-1:0] cfg_way_mask,
     input wire [           7:0] epoch
 );
@@ -21,25 +21,23 @@ module wbl_way_owner_chk (
   bit                    dirty  [256][16];
   bit                    shrink_dirty;
   logic [      8*16-1:0] mask_before;
-  logic [          31:0] evicts;
-  logic [          31:0] violation;
+  logic [          15:0] evicts;
+  logic [          15:0] violation;
 
   function automatic bit entry_present(input logic [`L2E_W-1:0] e);
     return (|e[`L2E_VALID_LSB+:4]) || e[`L2E_PEND];
   endfunction
 
-  // a tag write carries a mask of ways, one bank each
+  // a tag write carries one entry and a mask of ways
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      for (int way = 0; way < 16; way++) begin
-        automatic int set = {tag_wr_index[7*b+:7], b[0]};
-        automatic logic [`L2E_W-1:0] e = tag_wr_entry[`L2E_W*b+:`L2E_W];
-        evicts[16*b+way] = tag_ready && tag_wr_en[b] && tag_wr_way[16*b+way] && entry_present(e) &&
-            present[set][way] && (tag[set][way] != e[`L2E_TAG_LSB+:`L2E_TAG_W]);
-        violation[16*b+way] = evicts[16*b+way] && (owner[set][way] != e[`L2E_OWNER_LSB+:3])
-            && cfg_way_mask[owner[set][way]*16+way] &&
-            !(system[set][way] && (era[set][way] != epoch[owner[set][way]]));
-      end
+    for (int way = 0; way < 16; way++) begin
+      automatic int set = tag_wr_set;
+      automatic logic [`L2E_W-1:0] e = tag_wr_entry;
+      evicts[way] = tag_ready && tag_wr_en && tag_wr_ways[way] && entry_present(e) &&
+          present[set][way] && (tag[set][way] != e[`L2E_TAG_LSB+:`L2E_TAG_W]);
+      violation[way] = evicts[way] && (owner[set][way] != e[`L2E_OWNER_LSB+:3]) &&
+          cfg_way_mask[owner[set][way]*16+way] &&
+          !(system[set][way] && (era[set][way] != epoch[owner[set][way]]));
     end
   end
 
@@ -47,18 +45,16 @@ module wbl_way_owner_chk (
     if (!rst_n || !tag_ready) begin
       foreach (present[s, w]) present[s][w] = 0;
     end else begin
-      for (int b = 0; b < 2; b++) begin
-        for (int way = 0; way < 16; way++) begin
-          if (tag_wr_en[b] && tag_wr_way[16*b+way]) begin
-            automatic int set = {tag_wr_index[7*b+:7], b[0]};
-            automatic logic [`L2E_W-1:0] e = tag_wr_entry[`L2E_W*b+:`L2E_W];
-            present[set][way] = entry_present(e);
-            owner[set][way] = e[`L2E_OWNER_LSB+:3];
-            tag[set][way] = e[`L2E_TAG_LSB+:`L2E_TAG_W];
-            system[set][way] = e[`L2E_SYS];
-            era[set][way] = e[`L2E_EPOCH];
-            dirty[set][way] = |(e[`L2E_DIRTY_LSB+:4] & e[`L2E_VALID_LSB+:4]);
-          end
+      for (int way = 0; way < 16; way++) begin
+        if (tag_wr_en && tag_wr_ways[way]) begin
+          automatic int set = tag_wr_set;
+          automatic logic [`L2E_W-1:0] e = tag_wr_entry;
+          present[set][way] = entry_present(e);
+          owner[set][way] = e[`L2E_OWNER_LSB+:3];
+          tag[set][way] = e[`L2E_TAG_LSB+:`L2E_TAG_W];
+          system[set][way] = e[`L2E_SYS];
+          era[set][way] = e[`L2E_EPOCH];
+          dirty[set][way] = |(e[`L2E_DIRTY_LSB+:4] & e[`L2E_VALID_LSB+:4]);
         end
       end
     end
@@ -67,7 +63,7 @@ module wbl_way_owner_chk (
   // a fill replaces another tenant's line only in a way that the owner's mask excludes, or a
   // system line of the owner's previous epoch, which no longer hits and is never dirty
   a_fill_keeps_owned_ways :
-  assert property (@(posedge clk) disable iff (!rst_n) violation == 32'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) violation == 16'd0)
   else $error("a fill evicted another tenant's line from a way that tenant owns");
 
   // a way taken from a tenant's mask while it holds a dirty line of that tenant
@@ -90,7 +86,7 @@ module wbl_way_owner_chk (
   cover property (@(posedge clk) disable iff (!rst_n) shrink_dirty);
 
   c_eviction :
-  cover property (@(posedge clk) disable iff (!rst_n) evicts != 32'd0);
+  cover property (@(posedge clk) disable iff (!rst_n) evicts != 16'd0);
 
 endmodule
 
@@ -99,8 +95,8 @@ bind wbl_l2_pipeline wbl_way_owner_chk u_wbl_way_owner_chk (
     .rst_n       (rst_n),
     .tag_ready   (ready),
     .tag_wr_en   (tag_wr_en),
-    .tag_wr_index(tag_wr_index),
-    .tag_wr_way  (tag_wr_way),
+    .tag_wr_set  (tag_wr_set),
+    .tag_wr_ways (tag_wr_ways),
     .tag_wr_entry(tag_wr_entry),
     .cfg_way_mask(cfg_way_mask),
     .epoch       (epoch)

@@ -31,6 +31,7 @@ module wbl_l2_mshr_harness #(
     input wire c_park_valid,
     input wire [`L2M_ID_W-1:0] c_park_id,
     input wire [`L2T_W-1:0] c_park_tgt,
+    input wire c_tag_try,
     input wire c_rearm_valid,
     input wire [`L2M_ID_W-1:0] c_rearm_id,
     input wire [1:0] c_rearm_tstate,
@@ -64,7 +65,7 @@ module wbl_l2_mshr_harness #(
     input wire s_tcf_valid,
     input wire [`L2M_ID_W-1:0] s_tcf_id,
     input wire s_tcf_error,
-    input wire s_tcl_wake_any
+    input wire [`WBL_NUM_TENANT-1:0] s_tcl_wake
 );
 
   // properties
@@ -166,6 +167,7 @@ module wbl_l2_mshr_harness #(
       .c_park_valid(c_park_valid),
       .c_park_id(c_park_id),
       .c_park_tgt(c_park_tgt),
+      .c_tag_try(c_tag_try),
       .c_rearm_valid(c_rearm_valid),
       .c_rearm_id(c_rearm_id),
       .c_rearm_tstate(c_rearm_tstate),
@@ -218,7 +220,7 @@ module wbl_l2_mshr_harness #(
       .s_tcf_valid(s_tcf_valid),
       .s_tcf_id(s_tcf_id),
       .s_tcf_error(s_tcf_error),
-      .s_tcl_wake_any(s_tcl_wake_any),
+      .s_tcl_wake(s_tcl_wake),
       .tenant_busy(tenant_busy),
       .tag_done_event(tag_done_event)
   );

@@ -42,7 +42,6 @@ module wbl_l2_pipe_order (
     input wire [           `L2P_W-1:0] p_index,
     input wire  b_valid,
     input wire [`WBL_LOCAL_LINE_W-1:0] b_local,
-    input wire  b_tag,
     input wire  b_alloc,
     input wire [        `L2M_ID_W-1:0] b_alloc_id,
     input wire  b_free,
@@ -53,7 +52,6 @@ module wbl_l2_pipe_order (
     input wire [              7:0] tw_set,
     input wire [             15:0] tw_ways,
     input wire [       `L2E_W-1:0] tw_entry,
-    input wire [`WBL_TENANT_W-1:0] tw_tenant,
     input wire [`WBL_WAYS_L2*`L2E_W-1:0] tag_rd_entries,
     input wire [                   14:0] plru_bits,
     input wire  match_hit,
@@ -89,10 +87,10 @@ module wbl_l2_pipe_order (
   wire  p_take;
   wire  tag_rd_en;
   wire [                    7:0] tag_rd_set;
-  wire [                    1:0] tag_wr_en;
-  wire [                   13:0] tag_wr_index;
-  wire [                   31:0] tag_wr_way;
-  wire [           2*`L2E_W-1:0] tag_wr_entry;
+  wire                           tag_wr_en;
+  wire [                    7:0] tag_wr_set;
+  wire [                   15:0] tag_wr_ways;
+  wire [               `L2E_W-1:0] tag_wr_entry;
   wire [                    7:0] plru_set;
   wire  lookup_valid;
   wire [`WBL_LOCAL_LINE_W-1:0] lookup_local;
@@ -178,7 +176,6 @@ module wbl_l2_pipe_order (
       .p_take         (p_take),
       .b_valid        (b_valid),
       .b_local        (b_local),
-      .b_tag          (b_tag),
       .b_alloc        (b_alloc),
       .b_alloc_id     (b_alloc_id),
       .b_free         (b_free),
@@ -191,13 +188,12 @@ module wbl_l2_pipe_order (
       .tw_set         (tw_set),
       .tw_ways        (tw_ways),
       .tw_entry       (tw_entry),
-      .tw_tenant      (tw_tenant),
       .tag_rd_en      (tag_rd_en),
       .tag_rd_set     (tag_rd_set),
       .tag_rd_entries (tag_rd_entries),
       .tag_wr_en      (tag_wr_en),
-      .tag_wr_index   (tag_wr_index),
-      .tag_wr_way     (tag_wr_way),
+      .tag_wr_set     (tag_wr_set),
+      .tag_wr_ways    (tag_wr_ways),
       .tag_wr_entry   (tag_wr_entry),
       .plru_set       (plru_set),
       .plru_bits      (plru_bits),

@@ -245,25 +245,39 @@ endtask
 task automatic test_tag_dirty_refetch();
   logic [15:0] tags;
   bit was_hit;
+  bit hit;
+  bit pending;
+  bit alloc_ok;
   set_fixed_latency(300);
+  // writes answered well after a read, so a refetch that passed the write would read old tags
+  u_mem.set_write_delay(600);
   for (int round = 0; round < 4; round++) begin
     logic [29:0] target;
+    int added;
     target = 30'(same_set_tln(5, round) * 32 + 7);
     tc_get(3'd2, target, 7'd1, tags, was_hit);
     tc_store(target, 4'b1111, 4'(round + 9));
     tc_store(target + 30'd1, 4'b0011, 4'(round + 3));
-    // fill the set with eight other lines, one tenant after the other
-    for (int k = 1; k <= 8; k++) begin
-      tc_get(3'(k % 8), 30'(same_set_tln(5, round + 4 * k + 10) * 32), 7'(k + 1), tags, was_hit);
+    // Victims are clean ways, so the set is filled with lines that are dirtied at once until the
+    // target has been written back and evicted.
+    added = 0;
+    hit = 1'b1;
+    while (hit && added < 32) begin
+      logic [29:0] other;
+      added++;
+      other = 30'(same_set_tln(5, 100 * round + added + 10) * 32);
+      tc_get(3'(added % 8), other, 7'(added % 64 + 2), tags, was_hit);
+      tc_store(other, 4'b0001, 4'(added));
+      tc_lookup(3'd2, target, hit, pending, alloc_ok, tags);
     end
-    // the target was the oldest line and has been evicted; fetch it right away
+    if (hit) fail("target not evicted after 32 dirty lines of its set");
     tc_get(3'd2, target, 7'd1, tags, was_hit);
-    if (was_hit) fail("target not evicted");
     if (tags !== ref_tags(target))
       fail($sformatf("refetched tags %h expected %h", tags, ref_tags(target)));
     tc_get(3'd2, target + 30'd1, 7'd1, tags, was_hit);
     if (tags !== ref_tags(target + 30'd1)) fail("refetched neighbour tags wrong");
   end
+  u_mem.set_write_delay(0);
 endtask
 
 // a failed tag-line read completes with an error and leaves the line invalid
@@ -918,24 +932,35 @@ task automatic test_tag_room_claim();
   bit pending;
   bit alloc_ok;
   int waited;
+  int allocated;
   set_fixed_latency(200);
-  for (int set = 9; set <= 10; set++) begin
+  for (int set = 9; set <= 11; set++) begin
     for (int k = 0; k < 8; k++) begin
       tc_get(3'(k), 30'(same_set_tln(set, k) * 32), 7'(k), tags, was_hit);
       tc_store(30'(same_set_tln(set, k) * 32), 4'b0011, 4'(k + 2));
     end
   end
   u_mem.set_write_delay(2000);
-  // nine dirty victims: four take the pool and five fill the op queue to its refusal level
-  for (int k = 1; k < 8; k++) begin
-    tc_lookup(3'(k), 30'(same_set_tln(9, k + 10) * 32), hit, pending, alloc_ok, tags);
-    if (!alloc_ok) fail("aggressor allocation refused");
-    tc_alloc(3'(k), 30'(same_set_tln(9, k + 10) * 32), 7'(k + 10));
-  end
-  for (int k = 1; k < 3; k++) begin
-    tc_lookup(3'(k), 30'(same_set_tln(10, k + 10) * 32), hit, pending, alloc_ok, tags);
-    if (!alloc_ok) fail("aggressor allocation refused");
-    tc_alloc(3'(k), 30'(same_set_tln(10, k + 10) * 32), 7'(k + 20));
+  // Allocations in three dirty sets use up their clean ways, and the write-backs of the dirty
+  // ways that replace them take the pool and fill the op queue to its refusal level. Tenants 0
+  // and 5 stay out, so neither holds a claim before the claim rounds below. A lookup may be
+  // turned away while a write-back goes in, so it is tried again.
+  allocated = 0;
+  for (int k = 0; k < 18 && dut.u_tag_cache.op_count < 5; k++) begin
+    int set = 9 + k / 6;
+    int tenant = (k % 6 < 4) ? 1 + k % 6 : 2 + k % 6;
+    int tries = 0;
+    alloc_ok = 1'b0;
+    while (!alloc_ok && tries < 20 && dut.u_tag_cache.op_count < 5) begin
+      tc_lookup(3'(tenant), 30'(same_set_tln(set, k + 10) * 32), hit, pending, alloc_ok, tags);
+      tries++;
+    end
+    if (alloc_ok) begin
+      tc_alloc(3'(tenant), 30'(same_set_tln(set, k + 10) * 32), 7'(k + 10));
+      allocated++;
+    end else if (dut.u_tag_cache.op_count < 5) begin
+      fail("aggressor allocation refused");
+    end
   end
   repeat (40) @(posedge clk);
   if (dut.u_tag_cache.op_count < 5) fail("op queue below its refusal level");
@@ -953,11 +978,10 @@ task automatic test_tag_room_claim();
   if (!alloc_ok) fail("claimant refused once room came back");
   tc_lookup(3'd5, 30'(same_set_tln(4, 1) * 32), hit, pending, alloc_ok, tags);
   if (!alloc_ok) fail("second claimant refused after the first was served");
-  for (int k = 1; k < 8; k++) wait_tcf(7'(k + 10), 20000);
-  for (int k = 1; k < 3; k++) wait_tcf(7'(k + 20), 20000);
+  for (int k = 0; k < allocated; k++) wait_tcf(7'(k + 10), 20000);
   tc_clean(1'b0, 0, 0, waited);
   wait_memory_idle();
-  for (int set = 9; set <= 10; set++) begin
+  for (int set = 9; set <= 11; set++) begin
     for (int k = 0; k < 8; k++) begin
       if (!tag_line_written(same_set_tln(set, k)))
         fail($sformatf("dirty tag line %0d of set %0d not in memory", k, set));

@@ -1674,6 +1674,74 @@ task automatic t_gpu_release_writes();
 endtask
 
 // every load commits exactly once, as a hit or a miss of its tenant
+// Requests of one set meet between tag read and commit. Tenants 0 and 1 have way 0 only: a miss
+// of tenant 0 evicts clean line y while tenant 1 stores to y, and two one-sector misses of tenant 0
+// both want way 0.
+task automatic t_tr2_same_set_commits();
+  logic [29:0] lines[$];
+  set_way_mask(0, 16'h0001);
+  set_way_mask(1, 16'h0001);
+  for (int r = 0; r < 48; r++) begin
+    int set = 96 + r % 24;
+    logic [29:0] y = ll(set, 40 + r);
+    logic [29:0] x = ll(set, 100 + r);
+    logic [29:0] z = ll(set, 160 + r);
+    logic [29:0] w = ll(set, 220 + r);
+    load(0, y);
+    drain();
+    if (r % 2 == 0) begin
+      load(0, x, 4'b0001);
+      store(1, y, sector_be(4'b0001));
+    end else begin
+      store(1, y, sector_be(4'b0001));
+      load(0, x, 4'b0001);
+    end
+    drain();
+    load(0, z, 4'b0001);
+    if (r % 3 == 0) wait_cycles(1);
+    load(0, w, 4'b0010);
+    drain();
+    lines.push_back(y);
+    lines.push_back(x);
+    lines.push_back(z);
+    lines.push_back(w);
+  end
+  set_way_mask(0, 16'hFFFF);
+  set_way_mask(1, 16'hFFFF);
+  foreach (lines[i]) load(0, lines[i]);
+  drain();
+  for (int set = 96; set < 120; set++) sweep_set(0, set, 400, 20);
+  drain();
+  foreach (lines[i]) check_memory_line(lines[i]);
+endtask
+
+// Tenant 1 streams misses over the tag lines of one tag-cache set, so its misses keep waiting for
+// tag-line room and allocate in their own slots, while tenant 0 sends tag stores to lines whose
+// tag lines sit in the same set. Every tag store must reach the line and memory.
+task automatic t_tr3_tag_store_vs_allocation();
+  logic [29:0] base = ll(20, 77);
+  logic [29:0] stored[$];
+  for (int k = 0; k < 6; k++) load(0, same_tag_set(base, k));
+  drain();
+  for (int n = 0; n < 240; n++) begin
+    logic [29:0] t = same_tag_set(base, n % 6);
+    load(1, same_tag_set(base, 6 + n), 4'b0001);
+    if (n % 2 == 0) begin
+      tag_store(0, t, 4'(1 << (n % 4)), 4'(n % 16));
+      stored.push_back(t);
+    end
+    if (n % 7 == 0) wait_cycles(n % 3);
+  end
+  drain();
+  set_mode(0, MODE_SYNC);
+  foreach (stored[i]) load(0, stored[i], 4'hF, `WBL_SEM_ACQUIRE, tag_of(stored[i], 0));
+  drain();
+  set_mode(0, MODE_OFF);
+  for (int k = 300; k < 340; k++) load(1, same_tag_set(base, k), 4'b0001);
+  drain();
+  foreach (stored[i]) check_memory_tags(stored[i]);
+endtask
+
 task automatic check_event_counts();
   longint loads[NT];
   foreach (loads[t]) loads[t] = 0;
@@ -1732,6 +1800,8 @@ task automatic run_test(input string name);
     "egress_share": t_egress_share();
     "flush_tenant_pending": t_flush_tenant_pending();
     "gpu_release_writes": t_gpu_release_writes();
+    "tr2_same_set_commits": t_tr2_same_set_commits();
+    "tr3_tag_store_vs_allocation": t_tr3_tag_store_vs_allocation();
     default: $fatal(1, "TEST FAILED: unknown test %s", name);
   endcase
   if (name != "reset_mid" && name != "reset_mid_walk") check_event_counts();

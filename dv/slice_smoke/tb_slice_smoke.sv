@@ -576,9 +576,9 @@ module tb_slice_smoke;
   initial trace_occ = $test$plusargs("trace_occ");
   always @(posedge clk) begin
     if (trace_occ && rst_n)
-      $display("%0d occ owned %0d asleep %b unread %0d pv %b pr %b dv %b dk %0d tq %0d s1 %0d s4 %0d sq %b free %b wake %b",
+      $display("%0d occ owned %0d asleep %b unread %0d pv %b pr %b dv %b dk %0d wr %0d s1 %0d s4 %0d sq %b free %b wake %b",
                cycle, u_dut.u_pipeline.u_mshr.owned_reg[0], u_dut.u_ingress.asleep_reg[0], u_dut.u_ingress.unread[0],
-               u_dut.pick_valid, u_dut.pick_ready, u_dut.u_pipeline.drain_valid, u_dut.u_pipeline.drain_kind, u_dut.u_pipeline.u_front.tq_count_reg[0] + u_dut.u_pipeline.u_front.tq_count_reg[1],
+               u_dut.pick_valid, u_dut.pick_ready, u_dut.u_pipeline.drain_valid, u_dut.u_pipeline.drain_kind, u_dut.u_pipeline.u_front.wr_valid_reg,
                u_dut.u_pipeline.u_front.s1_kind, u_dut.u_pipeline.u_commit.kind, u_dut.squash_valid, u_dut.u_pipeline.free_now, u_dut.wake[0]);
   end
   bit trace_eg = 0;
@@ -593,16 +593,19 @@ module tb_slice_smoke;
   int kind_count[16];
   always @(posedge clk) if (probe && rst_n) kind_count[u_dut.u_pipeline.u_front.s1_kind]++;
   final if (probe)
-    $display("s1 slots: none %0d pick %0d install %0d answer %0d twrite %0d gap %0d", kind_count[0], kind_count[1],
-             kind_count[2], kind_count[3], kind_count[4], kind_count[5]);
+    $display("s1 slots: none %0d pick %0d install %0d answer %0d gap %0d tag alloc %0d", kind_count[0],
+             kind_count[1], kind_count[2], kind_count[3], kind_count[5], kind_count[9]);
 
   // load hit and miss events per tenant
   int hits[8];
   int misses[8];
+  // the event outputs are registers, so they are counted only after reset
   always @(posedge clk) begin
-    for (int t = 0; t < 8; t++) begin
-      if (hit_event[t]) hits[t]++;
-      if (miss_event[t]) misses[t]++;
+    if (rst_n) begin
+      for (int t = 0; t < 8; t++) begin
+        if (hit_event[t]) hits[t]++;
+        if (miss_event[t]) misses[t]++;
+      end
     end
   end
 

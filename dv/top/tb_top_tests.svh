@@ -1313,6 +1313,7 @@
         fork scope_test(test_name, found); join
         if (!found) fork perf_test(test_name, found); join
         if (!found) fork memside_test(test_name, found); join
+        if (!found) fork admit_test(test_name, found); join
         if (!found) fork amo_test(test_name, found); join
         if (!found) fork review_test(test_name, found); join
         if (!found) fork progress_test(test_name, found); join

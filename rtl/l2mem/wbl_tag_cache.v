@@ -98,32 +98,33 @@ module wbl_tag_cache (
   reg [`WBL_TENANT_W-1:0] owner_reg[0:LINES-1];
   reg [ID_W-1:0] mshr_reg[0:LINES-1];
 
-  // way choice for an allocation: invalid first, then not recently used, never pending
+  // way choice for an allocation, never pending: invalid, then clean and not recently used, then
+  // clean, then not recently used, then any
   function [WAY_W:0] victim_of;
     input [WAYS-1:0] valid_ways;
     input [WAYS-1:0] pending_ways;
     input [WAYS-1:0] used_ways;
+    input [WAYS-1:0] dirty_ways;
     integer k;
+    integer pass;
     reg found;
+    reg [WAYS-1:0] allowed;
     begin
       victim_of = {1'b0, {WAY_W{1'b0}}};
       found = 1'b0;
-      for (k = 0; k < WAYS; k = k + 1) begin
-        if (!found && !pending_ways[k] && !valid_ways[k]) begin
-          victim_of = {1'b1, k[WAY_W-1:0]};
-          found = 1'b1;
-        end
-      end
-      for (k = 0; k < WAYS; k = k + 1) begin
-        if (!found && !pending_ways[k] && !used_ways[k]) begin
-          victim_of = {1'b1, k[WAY_W-1:0]};
-          found = 1'b1;
-        end
-      end
-      for (k = 0; k < WAYS; k = k + 1) begin
-        if (!found && !pending_ways[k]) begin
-          victim_of = {1'b1, k[WAY_W-1:0]};
-          found = 1'b1;
+      for (pass = 0; pass < 5; pass = pass + 1) begin
+        case (pass)
+          0: allowed = ~pending_ways & ~valid_ways;
+          1: allowed = ~pending_ways & ~dirty_ways & ~used_ways;
+          2: allowed = ~pending_ways & ~dirty_ways;
+          3: allowed = ~pending_ways & ~used_ways;
+          default: allowed = ~pending_ways;
+        endcase
+        for (k = 0; k < WAYS; k = k + 1) begin
+          if (!found && allowed[k]) begin
+            victim_of = {1'b1, k[WAY_W-1:0]};
+            found = 1'b1;
+          end
         end
       end
     end
@@ -134,8 +135,16 @@ module wbl_tag_cache (
   wire [                   2:0] op_head;
   wire [                   2:0] op_tail;
   wire                          clean_hold;
+  wire [             LINES-1:0] fetch_held;
   wire                          clean_push;
   wire [           INDEX_W-1:0] clean_index;
+  wire [           INDEX_W-1:0] flush_index;
+  wire                          flush_want;
+  wire                          scrub_want;
+  wire [           INDEX_W-1:0] scrub_index;
+  wire                          aged_want;
+  reg                           aged_valid_reg;
+  reg  [           INDEX_W-1:0] aged_index_reg;
   wire                          op_push;
   wire [                   1:0] op_kind;
   wire [           INDEX_W-1:0] op_push_index;
@@ -246,6 +255,7 @@ module wbl_tag_cache (
   wire               fill_write;
   wire               fill_done;
   wire               tcf_imm;
+  wire               joins_full;
   wire               join_drain;
   wire [ DATA_W-1:0] ram_rdata;
   wire [  TLN_W-1:0] fill_tln;
@@ -289,12 +299,14 @@ module wbl_tag_cache (
   reg  [   WAYS-1:0] a_valid;
   reg  [   WAYS-1:0] a_pending;
   reg  [   WAYS-1:0] a_used;
+  reg  [   WAYS-1:0] a_dirty;
   reg  [   WAYS-1:0] a_present;
   reg  [   WAYS-1:0] a_waiting;
   reg  [   WAYS-1:0] a_protect;
   wire [    WAY_W:0] a_victim;
   wire [    WAY_W:0] a_victim_free;
   wire [    WAY_W:0] a_victim_any;
+  wire [    WAY_W:0] a_victim_aged;
   wire [INDEX_W-1:0] a_index;
   wire               a_alloc;
   wire               a_dirty_victim;
@@ -318,6 +330,8 @@ module wbl_tag_cache (
       a_valid[i] = valid_reg[{a_set, i[WAY_W-1:0]}];
       a_pending[i] = pending_reg[{a_set, i[WAY_W-1:0]}];
       a_used[i] = used_reg[{a_set, i[WAY_W-1:0]}];
+      a_dirty[i] = valid_reg[{a_set, i[WAY_W-1:0]}] &&
+          (dirty_reg[{a_set, i[WAY_W-1:0]}] || fetch_held[{a_set, i[WAY_W-1:0]}]);
       a_present[i] = a_valid[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
       a_waiting[i] = a_pending[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
       a_protect[i] = (s_tcl_valid && l_hit && (l_set == a_set) && (l_way == i[WAY_W-1:0]))
@@ -327,17 +341,22 @@ module wbl_tag_cache (
   end
 
   // lines hit by requests still ahead of their commit are kept, because a tag store may follow
-  assign a_victim_free  = victim_of(a_valid, a_pending | a_protect, a_used);
-  assign a_victim_any   = victim_of(a_valid, a_pending, a_used);
-  assign a_victim       = a_victim_free[WAY_W] ? a_victim_free : a_victim_any;
-  assign a_index        = {a_set, a_victim[WAY_W-1:0]};
-  assign tcf_imm        = s_tca_valid && ((|a_present) || (!(|a_waiting) && !a_victim[WAY_W]));
-  assign a_join         = s_tca_valid && (|a_waiting);
-  assign a_alloc        = s_tca_valid && !(|a_present) && !(|a_waiting) && a_victim[WAY_W];
+  assign a_victim_free = victim_of(a_valid, a_pending | a_protect, a_used, a_dirty);
+  assign a_victim_any = victim_of(a_valid, a_pending, a_used, a_dirty);
+  assign a_victim_aged = victim_of(a_valid, a_pending | a_protect, a_used, {WAYS{1'b0}});
+  assign a_victim = a_victim_free[WAY_W] ? a_victim_free : a_victim_any;
+  assign a_index = {a_set, a_victim[WAY_W-1:0]};
+  // An allocation that finds its line pending while the join table is full completes at once
+  // without error. Its mshr then finds the line pending at its install and waits for the fetch
+  // like any other request that meets a pending line.
+  assign tcf_imm        = s_tca_valid && ((|a_present) || ((|a_waiting) && joins_full) ||
+                                          (!(|a_waiting) && !a_victim[WAY_W]));
+  assign a_join = s_tca_valid && (|a_waiting) && !joins_full;
+  assign a_alloc = s_tca_valid && !(|a_present) && !(|a_waiting) && a_victim[WAY_W];
   assign a_dirty_victim = a_alloc && valid_reg[a_index] && dirty_reg[a_index];
 
   // tag store target
-  assign u_set          = wbl_tag_set(s_tcu_local[16:5]);
+  assign u_set = wbl_tag_set(s_tcu_local[16:5]);
 
   always @(*) begin : b_step_3
     integer i;
@@ -418,6 +437,7 @@ module wbl_tag_cache (
       .s_hold_slot    (hold_slot),
       .s_release_valid(wb_pop),
       .s_release_slot (op_head),
+      .m_held         (fetch_held),
       .m_trd_valid    (m_trd_valid),
       .m_trd_ready    (m_trd_ready),
       .m_trd_line     (m_trd_line),
@@ -502,10 +522,12 @@ module wbl_tag_cache (
   // flush clean of dirty lines. A clean op goes in only with room for the ops of every lookup
   // accepted before it, and the lookup in s1 is refused in that cycle.
   wire             clean_want;
+  wire [TLN_W-1:0] flush_tln;
   wire             clean_room;
   wire [TLN_W-1:0] clean_tln;
   wire [      4:0] clean_load;
 
+  assign flush_tln = wbl_tag_number(atag_reg[flush_index], flush_index[INDEX_W-1:WAY_W]);
   assign clean_tln = wbl_tag_number(atag_reg[clean_index], clean_index[INDEX_W-1:WAY_W]);
   assign clean_load = {1'b0, op_count} + {4'd0, s2_valid_reg && !s2_refused_reg}
       + {4'd0, s3_valid_reg && !s3_refused_reg};
@@ -521,14 +543,57 @@ module wbl_tag_cache (
       .s_first (s_clean_first),
       .s_last  (s_clean_last),
       .m_done  (m_clean_done),
-      .m_index (clean_index),
-      .s_dirty (valid_reg[clean_index] && dirty_reg[clean_index]),
-      .s_number(clean_tln),
-      .m_want  (clean_want),
-      .s_take  (clean_push),
+      .m_index (flush_index),
+      .s_dirty (valid_reg[flush_index] && dirty_reg[flush_index]),
+      .s_number(flush_tln),
+      .m_want  (flush_want),
+      .s_take  (clean_push && flush_want),
       .s_count (op_count),
       .s_pop   (op_pop)
   );
+
+  // A set low on clean ways has a dirty way written back ahead of need, so an allocation there
+  // finds a clean victim and its fetch waits for no write-back. A flush comes first.
+  wbl_tag_scrub #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_scrub (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_valid  (valid_reg),
+      .s_pending(pending_reg),
+      .s_dirty  (dirty_reg),
+      .m_want   (scrub_want),
+      .m_index  (scrub_index),
+      .s_take   (clean_push && !flush_want && !aged_want)
+  );
+
+  // The way that recency alone would have chosen is written back when it is dirty and a clean way
+  // was taken instead, so dirty lines still leave a set that only clean misses go through.
+  wire [INDEX_W-1:0] aged_index = {a_set, a_victim_aged[WAY_W-1:0]};
+  wire aged_set = a_alloc && a_victim_aged[WAY_W] && (aged_index != a_index) &&
+      valid_reg[aged_index] && dirty_reg[aged_index];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aged_valid_reg <= 1'b0;
+    end else if (aged_set) begin
+      aged_valid_reg <= 1'b1;
+    end else if (!aged_want || (clean_push && !flush_want)) begin
+      aged_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aged_set) begin
+      aged_index_reg <= aged_index;
+    end
+  end
+
+  assign aged_want = aged_valid_reg && valid_reg[aged_index_reg] && dirty_reg[aged_index_reg] &&
+      !pending_reg[aged_index_reg];
+  assign clean_want = flush_want || aged_want || scrub_want;
+  assign clean_index = flush_want ? flush_index : (aged_want ? aged_index_reg : scrub_index);
 
   // tag stores and write-backs
   wire [TLN_W-1:0] op_tln;
@@ -610,7 +675,8 @@ module wbl_tag_cache (
       .s_drain_blocked(tcf_imm),
       .m_drain_valid  (join_drain),
       .m_drain_id     (join_id),
-      .m_drain_error  (join_error)
+      .m_drain_error  (join_error),
+      .m_full         (joins_full)
   );
 
   // completions, one per cycle: raced allocation, then joins, then fills
@@ -629,7 +695,7 @@ module wbl_tag_cache (
       tcf_valid_reg <= tcf_imm || join_drain || fill_done;
       if (tcf_imm) begin
         tcf_id_reg    <= s_tca_id;
-        tcf_error_reg <= !(|a_present);
+        tcf_error_reg <= !(|a_present) && !(|a_waiting);
       end else if (join_drain) begin
         tcf_id_reg    <= join_id;
         tcf_error_reg <= join_error;

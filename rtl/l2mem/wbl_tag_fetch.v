@@ -13,11 +13,12 @@ module wbl_tag_fetch (
     input  wire [ 24:0] s_number,
 
     // a way waits for a queued write-back of its old line or of its new tag line
-    input wire       s_hold_valid,
-    input wire [6:0] s_hold_index,
-    input wire [2:0] s_hold_slot,
-    input wire       s_release_valid,
-    input wire [2:0] s_release_slot,
+    input  wire         s_hold_valid,
+    input  wire [  6:0] s_hold_index,
+    input  wire [  2:0] s_hold_slot,
+    input  wire         s_release_valid,
+    input  wire [  2:0] s_release_slot,
+    output wire [127:0] m_held,
 
     // tag-line read request
     output wire                       m_trd_valid,
@@ -65,6 +66,7 @@ module wbl_tag_fetch (
   end
 
   assign request = s_ready & ~hold_reg;
+  assign m_held  = hold_reg;
   assign m_load  = (|request) && (!trd_valid_reg || m_trd_ready);
 
   // round robin, so a line is never passed over by later allocations

@@ -18,7 +18,8 @@ module wbl_tag_joins (
     input  wire                  s_drain_blocked,
     output wire                  m_drain_valid,
     output wire [`WBL_RID_W-1:0] m_drain_id,
-    output wire                  m_drain_error
+    output wire                  m_drain_error,
+    output wire                  m_full
 );
 
   localparam JOINS = 4;
@@ -89,5 +90,6 @@ module wbl_tag_joins (
   assign m_drain_valid = join_drain;
   assign m_drain_id    = join_id_reg[join_pick];
   assign m_drain_error = join_error_reg[join_pick];
+  assign m_full        = &join_valid_reg;
 
 endmodule

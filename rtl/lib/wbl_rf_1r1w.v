@@ -12,6 +12,8 @@ module wbl_rf_1r1w #(
     input  wire [        WIDTH-1:0] wr_data
 );
 
+  // A read of the row written in the same cycle returns the old contents, in the macro as in
+  // the flops. Callers that need the new contents forward them.
   localparam GROUP_W = WIDTH / GROUPS;
 
   // bit mask of the enabled write groups
@@ -28,9 +30,9 @@ module wbl_rf_1r1w #(
   localparam ADDR_W = $clog2(DEPTH);
   localparam FLOP_LIMIT = 4096;
   localparam USE_MACRO = (DEPTH * WIDTH > FLOP_LIMIT);
-  localparam MACRO_DEPTH = 64;
+  localparam MACRO_DEPTH = (DEPTH > 64) ? 128 : 64;
   localparam MACRO_WIDTH = 64;
-  localparam MACRO_ADDR_W = 6;
+  localparam MACRO_ADDR_W = (DEPTH > 64) ? 7 : 6;
   localparam COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam PAD_W = COLUMNS * MACRO_WIDTH - WIDTH;
 `else
@@ -89,17 +91,31 @@ module wbl_rf_1r1w #(
           assign column_mask = wr_mask_pad[c*MACRO_WIDTH+:MACRO_WIDTH];
         end
 
-        fakeregfile_64x64 u_macro (
-            .rclk     (clk),
-            .ren_in   (rd_en),
-            .raddr_in (macro_rd_addr),
-            .rdata_out(rd_data_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wclk     (clk),
-            .wen_in   (column_wen),
-            .waddr_in (macro_wr_addr),
-            .wdata_in (wr_data_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in (column_mask)
-        );
+        if (MACRO_DEPTH == 128) begin : g_128
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .ren_in   (rd_en),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(rd_data_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (clk),
+              .wen_in   (column_wen),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (wr_data_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (column_mask)
+          );
+        end else begin : g_64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk),
+              .ren_in   (rd_en),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(rd_data_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (clk),
+              .wen_in   (column_wen),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (wr_data_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (column_mask)
+          );
+        end
       end
 
       assign rd_data = rd_data_pad[WIDTH-1:0];

@@ -81,6 +81,7 @@ module wbl_l2_commit (
     output wire                        mshr_alloc_target_valid,
     output wire [          `L2T_W-1:0] mshr_target,
     output wire                        mshr_park_valid,
+    output wire                        mshr_tag_try,
     output wire                        mshr_rearm_valid,
     output wire [                 1:0] mshr_rearm_tag_state,
     output wire                        mshr_free_valid,
@@ -96,7 +97,6 @@ module wbl_l2_commit (
     // broadcast to younger slots
     output wire                         broadcast_valid,
     output wire [`WBL_LOCAL_LINE_W-1:0] broadcast_local,
-    output wire                         broadcast_tag,
     output wire                         broadcast_alloc,
     output wire [        `L2M_ID_W-1:0] broadcast_alloc_id,
     output wire                         front_squash_valid,
@@ -107,7 +107,6 @@ module wbl_l2_commit (
     output wire [              7:0] tag_write_set,
     output wire [             15:0] tag_write_ways,
     output wire [       `L2E_W-1:0] tag_write_entry,
-    output wire [`WBL_TENANT_W-1:0] tag_write_tenant,
     output wire                     touch_valid,
     output wire [              7:0] touch_set,
     output wire [              3:0] touch_way,
@@ -197,11 +196,9 @@ module wbl_l2_commit (
   wire [7:0] set = local_line[7:0];
   wire [3:0] sect = s4_header[`L2H_SECT_LSB+:4];
   wire [2:0] op = s4_header[`L2H_OP_LSB+:3];
-  wire [2:0] entry_owner = s4_entry[`L2E_OWNER_LSB+:3];
   wire is_pick = (kind == `L2K_PICK);
   wire is_maint = (kind == `L2K_MAINT);
-  wire is_probe = (kind == `L2K_PROBE);
-  wire is_drain = (kind == `L2K_INSTALL) || (kind == `L2K_ANSWER);
+  wire is_drain = (kind == `L2K_INSTALL) || (kind == `L2K_ANSWER) || (kind == `L2K_TALLOC);
 
   // element of an atomic pick, from its byte enables
   reg [4:0] pick_word;
@@ -217,11 +214,13 @@ module wbl_l2_commit (
 
   // tag line path
   wire tag_event;
-  // a tag line that completed after this lookup is taken as present, and the install checks again
-  wire [1:0] tag_path = (!s4_tag_cache_pending && s4_tag_cache_alloc_ok && !s4_tag_cache_same) ? `L2TS_OWN :
-                        tag_event ? `L2TS_OK : `L2TS_FOREIGN;
+  // A tag line that completed after this lookup is taken as present, and the install checks again.
+  // A refused tag line leaves its mshr waiting for an allocation slot of its own.
   wire tag_refused = !s4_tag_cache_hit && !s4_tag_cache_pending && !s4_tag_cache_alloc_ok &&
       !s4_tag_cache_same;
+  wire [1:0] tag_path = tag_refused ? `L2TS_WAIT :
+                        (!s4_tag_cache_pending && s4_tag_cache_alloc_ok && !s4_tag_cache_same) ? `L2TS_OWN :
+                        tag_event ? `L2TS_OK : `L2TS_FOREIGN;
 
   // a line whose atomic result is on its way around the l2
   reg                         around_hold_reg;
@@ -329,7 +328,6 @@ module wbl_l2_commit (
       .s4_sys                 (s4_sys),
       .s4_tag_cache_stale     (s4_tag_cache_stale),
       .tag_path               (tag_path),
-      .tag_refused            (tag_refused),
       .query_valid            (query_valid),
       .query_tenant           (query_tenant),
       .query_tag_only         (query_tag_only),
@@ -483,6 +481,7 @@ module wbl_l2_commit (
                              is_drain ? drain_flits : pick_flits;
   assign tag_write_entry = is_drain ? drain_tag_write_entry : pick_tag_write_entry;
   assign mshr_rearm_valid = pick_rearm_valid || drain_rearm_valid;
+  assign mshr_tag_try = tag_event;
   assign query_id = s4_mshr_id;
   assign alloc_tenant = tenant;
 
@@ -502,14 +501,11 @@ module wbl_l2_commit (
 
   assign broadcast_valid = tag_write_valid || mshr_alloc_valid;
   assign broadcast_local = local_line;
-  assign broadcast_tag = tag_write_valid;
   assign broadcast_alloc = mshr_alloc_valid;
   assign broadcast_alloc_id = alloc_id;
   assign front_squash_valid = squash;
   assign front_squash_tenant = tenant;
   assign tag_write_set = set;
-  assign tag_write_tenant = ((kind == `L2K_PICK) || (kind == `L2K_WALK) || is_maint) ? tenant :
-                            (is_probe ? entry_owner : query_tenant);
   assign m_maint_result_valid = is_maint;
   assign touch_set = set;
 

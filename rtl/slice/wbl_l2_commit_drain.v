@@ -214,6 +214,12 @@ module wbl_l2_commit_drain (
             (query_error || (query_count == 3'd0) || ((query_count == 3'd1) && mshr_pop_valid));
         tag_write_entry = stale_entry;
       end
+    end else if (kind == `L2K_TALLOC) begin
+      // the waiting mshr's tag line is allocated now, or found present or pending
+      mshr_rearm_valid = 1'b1;
+      mshr_rearm_tag_state = s4_tag_cache_hit ? `L2TS_OK : tag_path;
+      tag_alloc = !s4_tag_cache_hit && (tag_path == `L2TS_OWN);
+      tag_alloc_id = s4_mshr_id;
     end else if (kind == `L2K_ANSWER) begin
       rsp_tenant = head_tenant;
       rsp_dst = query_head[`L2T_SRC_LSB+:4];

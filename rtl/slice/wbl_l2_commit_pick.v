@@ -29,7 +29,6 @@ module wbl_l2_commit_pick (
     input wire                        s4_sys,
     input wire                        s4_tag_cache_stale,
     input wire [                 1:0] tag_path,
-    input wire                        tag_refused,
 
     // mshr of the line
     input wire                     query_valid,
@@ -424,9 +423,6 @@ module wbl_l2_commit_pick (
       end else if (!alloc_ok) begin
         squash = 1'b1;
         reason[`L2W_MSHR] = 1'b1;
-      end else if (tag_refused) begin
-        squash = 1'b1;
-        reason[`L2W_TAG] = 1'b1;
       end else if (!s4_present && victim_writeback && !wbb_space_ok[tenant]) begin
         squash = 1'b1;
         reason[`L2W_WBB] = 1'b1;
@@ -437,11 +433,9 @@ module wbl_l2_commit_pick (
       end
     end else if (is_store || is_tstore) begin
       if ((is_store && store_need_tags && !store_tags_known) || (is_tstore && !s4_tag_cache_hit)) begin
-        // the tag line is fetched by a tag-only mshr and the request replays when it arrives
-        if (tag_refused) begin
-          squash = 1'b1;
-          reason[`L2W_TAG] = 1'b1;
-        end else if (own_tag_only) begin
+        // The tag line is fetched by a tag-only mshr and the request replays when it arrives. A
+        // refused tag line leaves the new mshr waiting for its own allocation slot.
+        if (own_tag_only) begin
           mshr_rearm_valid = 1'b1;
           tag_alloc = (tag_path == `L2TS_OWN);
           tag_alloc_id = s4_mshr_id;
@@ -553,9 +547,6 @@ module wbl_l2_commit_pick (
       end else if (!slot_ok) begin
         squash = 1'b1;
         reason[`L2W_LINE] = 1'b1;
-      end else if (tag_refused) begin
-        squash = 1'b1;
-        reason[`L2W_TAG] = 1'b1;
       end else if (!s4_present && victim_writeback && !wbb_space_ok[tenant]) begin
         squash = 1'b1;
         reason[`L2W_WBB] = 1'b1;

@@ -19,11 +19,11 @@
 `define L2K_PICK          4'd1
 `define L2K_INSTALL       4'd2
 `define L2K_ANSWER        4'd3
-`define L2K_TWRITE        4'd4
 `define L2K_BUBBLE        4'd5
 `define L2K_WALK          4'd6
 `define L2K_MAINT         4'd7
 `define L2K_PROBE         4'd8
+`define L2K_TALLOC        4'd9
 
 // slot header from select to commit
 `define L2H_KIND_LSB      0
@@ -71,6 +71,7 @@
 `define L2TS_OK           2'd0
 `define L2TS_OWN          2'd1
 `define L2TS_FOREIGN      2'd2
+`define L2TS_WAIT         2'd3
 
 `define L2M_N             96
 `define L2M_ID_W          7

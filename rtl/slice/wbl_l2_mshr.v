@@ -57,6 +57,7 @@ module wbl_l2_mshr #(
     input  wire                         c_park_valid,
     input  wire [        `L2M_ID_W-1:0] c_park_id,
     input  wire [           `L2T_W-1:0] c_park_tgt,
+    input  wire                         c_tag_try,
     input  wire                         c_rearm_valid,
     input  wire [        `L2M_ID_W-1:0] c_rearm_id,
     input  wire [                  1:0] c_rearm_tstate,
@@ -105,17 +106,17 @@ module wbl_l2_mshr #(
     input  wire [  `WBL_NUM_TENANT-1:0] rd_space_ok,
 
     // fills and tag lines
-    input  wire                      s_fill_valid,
-    output wire                      s_fill_ready,
-    input  wire [     `L2M_ID_W-1:0] s_fill_id,
-    input  wire                      s_fill_half,
-    input  wire                      s_fill_last,
-    input  wire                      s_fill_error,
-    input  wire [`WBL_HALF_BITS-1:0] s_fill_data,
-    input  wire                      s_tcf_valid,
-    input  wire [     `L2M_ID_W-1:0] s_tcf_id,
-    input  wire                      s_tcf_error,
-    input  wire                      s_tcl_wake_any,
+    input  wire                       s_fill_valid,
+    output wire                       s_fill_ready,
+    input  wire [      `L2M_ID_W-1:0] s_fill_id,
+    input  wire                       s_fill_half,
+    input  wire                       s_fill_last,
+    input  wire                       s_fill_error,
+    input  wire [ `WBL_HALF_BITS-1:0] s_fill_data,
+    input  wire                       s_tcf_valid,
+    input  wire [      `L2M_ID_W-1:0] s_tcf_id,
+    input  wire                       s_tcf_error,
+    input  wire [`WBL_NUM_TENANT-1:0] s_tcl_wake,
 
     // status
     output wire [`WBL_NUM_TENANT-1:0] tenant_busy,
@@ -140,6 +141,8 @@ module wbl_l2_mshr #(
   reg [  N-1:0] tag_own_reg;
   reg [  N-1:0] tag_foreign_reg;
   reg [  N-1:0] tag_err_reg;
+  reg [  N-1:0] tag_wait_reg;
+  reg [  N-1:0] tag_try_reg;
   reg [    1:0] halves_reg      [  0:N-1];
   reg [    3:0] fetched_reg     [  0:N-1];
   reg [  N-1:0] rd_pend_reg;
@@ -206,7 +209,7 @@ module wbl_l2_mshr #(
   assign q_alloc = alloc_reg[q_id];
   assign q_way = way_reg[q_id];
   assign q_fetched = fetched_reg[q_id];
-  assign q_waiting_tags = tag_own_reg[q_id] || tag_foreign_reg[q_id];
+  assign q_waiting_tags = tag_own_reg[q_id] || tag_foreign_reg[q_id] || tag_wait_reg[q_id];
   assign q_atags = atags_reg[q_id];
   assign q_entry = entry_reg[q_id];
 
@@ -336,12 +339,15 @@ module wbl_l2_mshr #(
   // drain candidates, registered, then masked with live state
   reg [N-1:0] inst_cand_reg;
   reg [N-1:0] ans_cand_reg;
+  reg [N-1:0] talloc_cand_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       inst_cand_reg <= {N{1'b0}};
-      ans_cand_reg  <= {N{1'b0}};
+      ans_cand_reg <= {N{1'b0}};
+      talloc_cand_reg <= {N{1'b0}};
     end else begin
       for (i3 = 0; i3 < N; i3 = i3 + 1) begin
+        talloc_cand_reg[i3] <= valid_reg[i3] && tag_wait_reg[i3] && tag_try_reg[i3];
         inst_cand_reg[i3] <= valid_reg[i3] && !tag_only_reg[i3] && !installed_reg[i3] && ((fb_holds(
             i3[IDW-1:0]
         ) && (alloc_reg[i3] || tag_ok_reg[i3] || tag_err_reg[i3] || data_err_reg[i3])) ||
@@ -354,10 +360,13 @@ module wbl_l2_mshr #(
 
   wire [  N-1:0] inst_live = inst_cand_reg & ~inflight_reg & valid_reg & ~installed_reg;
   wire [  N-1:0] ans_live = ans_cand_reg & ~inflight_reg & valid_reg;
+  wire [  N-1:0] talloc_live = talloc_cand_reg & ~inflight_reg & valid_reg & tag_wait_reg;
   wire [IDW-1:0] inst_enc;
   wire [IDW-1:0] ans_enc;
+  wire [IDW-1:0] talloc_enc;
   wire           d_is_inst;
   wire           ans_any;
+  wire           talloc_any;
 
   wbl_first_set #(
       .N(N),
@@ -377,17 +386,30 @@ module wbl_l2_mshr #(
       .index(ans_enc)
   );
 
-  wire    [IDW-1:0] d_sel = d_is_inst ? inst_enc : ans_enc;
+  wbl_first_set #(
+      .N(N),
+      .W(IDW)
+  ) u_talloc_enc (
+      .bits (talloc_live),
+      .any  (talloc_any),
+      .index(talloc_enc)
+  );
+
+  // installs, then answers, then tag-line allocations of waiting entries
+  wire d_is_talloc = !d_is_inst && !ans_any && talloc_any;
+  wire [IDW-1:0] d_sel = d_is_inst ? inst_enc : (d_is_talloc ? talloc_enc : ans_enc);
 
   // Whether the offered entry holds a full buffer line is found by a second encoder over the
   // candidates that do, so the offer does not wait for the buffer number, whose net also
   // reaches the address pins of every buffer macro.
-  reg     [  N-1:0] fb_owned;
-  wire    [IDW-1:0] inst_owned_enc;
-  wire    [IDW-1:0] ans_owned_enc;
-  wire              inst_owned_any;
-  wire              ans_owned_any;
-  integer           i6;
+  reg [N-1:0] fb_owned;
+  wire [IDW-1:0] inst_owned_enc;
+  wire [IDW-1:0] ans_owned_enc;
+  wire [IDW-1:0] talloc_owned_enc;
+  wire inst_owned_any;
+  wire ans_owned_any;
+  wire talloc_owned_any;
+  integer i6;
   always @(*) begin
     for (i6 = 0; i6 < N; i6 = i6 + 1) begin
       fb_owned[i6] = fb_holds(i6[IDW-1:0]);
@@ -412,8 +434,18 @@ module wbl_l2_mshr #(
       .index(ans_owned_enc)
   );
 
+  wbl_first_set #(
+      .N(N),
+      .W(IDW)
+  ) u_talloc_owned_enc (
+      .bits (talloc_live & fb_owned),
+      .any  (talloc_owned_any),
+      .index(talloc_owned_enc)
+  );
+
   wire d_owned = d_is_inst ? (inst_owned_any && (inst_owned_enc == inst_enc)) :
-                             (ans_owned_any && (ans_owned_enc == ans_enc));
+                 d_is_talloc ? (talloc_owned_any && (talloc_owned_enc == talloc_enc)) :
+                               (ans_owned_any && (ans_owned_enc == ans_enc));
   wire [2:0] d_head_tenant = head_tenant[d_sel];
   reg d_fb_owner;
   reg [FB_W-1:0] d_fb_entry;
@@ -446,17 +478,18 @@ module wbl_l2_mshr #(
     fb_rd_id_reg <= d_sel;
   end
 
-  assign d_valid = (d_is_inst || ans_any) && (!d_owned || d_data_ready);
-  assign d_kind = d_is_inst ? `L2K_INSTALL : `L2K_ANSWER;
-  assign d_amo = !d_is_inst && head_amo[d_sel];
+  assign d_valid = (d_is_inst || ans_any || d_is_talloc) && (!d_owned || d_data_ready);
+  assign d_kind = d_is_inst ? `L2K_INSTALL : (d_is_talloc ? `L2K_TALLOC : `L2K_ANSWER);
+  assign d_amo = !d_is_inst && !d_is_talloc && head_amo[d_sel];
   assign d_id = d_sel;
-  assign d_tenant = (d_is_inst || (count_reg[d_sel] == 3'd0)) ? tenant_reg[d_sel] : d_head_tenant;
+  assign d_tenant = (d_is_inst || d_is_talloc || (count_reg[d_sel] == 3'd0)) ? tenant_reg[d_sel] : d_head_tenant;
   assign d_local = local_reg[d_sel];
   assign d_with_data = d_owned;
   assign d_data = fb_rd_data;
 
   // a drain slot that will likely free its entry at commit, four cycles ahead
-  assign free_soon = d_take && (d_is_inst ? (count_reg[d_sel] <= 3'd1) : (count_reg[d_sel] == 3'd1));
+  assign free_soon = d_take && !d_is_talloc &&
+      (d_is_inst ? (count_reg[d_sel] <= 3'd1) : (count_reg[d_sel] == 3'd1));
   assign free_soon_tenant = tenant_reg[d_sel];
 
   // the buffer is released once an allocating or failed fill carries its data into the pipe
@@ -609,6 +642,8 @@ module wbl_l2_mshr #(
       tag_own_reg <= {N{1'b0}};
       tag_foreign_reg <= {N{1'b0}};
       tag_err_reg <= {N{1'b0}};
+      tag_wait_reg <= {N{1'b0}};
+      tag_try_reg <= {N{1'b0}};
       rd_pend_reg <= {N{1'b0}};
       data_err_reg <= {N{1'b0}};
       written_reg <= {N{1'b0}};
@@ -635,8 +670,17 @@ module wbl_l2_mshr #(
         end
       end
 
+      // Waiting entries try their tag-line allocation again after any completion, which can leave
+      // room in a set. A refused lookup retries only the entry it was made for, because waking
+      // every entry of the tenant let refusals among its own allocation slots feed each other.
+      for (i = 0; i < N; i = i + 1) begin
+        if (valid_reg[i] && tag_wait_reg[i] && s_tcf_valid) begin
+          tag_try_reg[i] <= 1'b1;
+        end
+      end
+
       // tag lines
-      if (s_tcf_valid || s_tcl_wake_any) begin
+      if (s_tcf_valid || (|s_tcl_wake)) begin
         for (i = 0; i < N; i = i + 1) begin
           if (valid_reg[i] && tag_foreign_reg[i]) begin
             tag_foreign_reg[i] <= 1'b0;
@@ -671,6 +715,9 @@ module wbl_l2_mshr #(
       // drain slot in flight
       if (d_take) begin
         inflight_reg[d_sel] <= 1'b1;
+        if (d_is_talloc) begin
+          tag_try_reg[d_sel] <= 1'b0;
+        end
       end
       if (c_end_valid) begin
         inflight_reg[c_end_id] <= 1'b0;
@@ -716,6 +763,12 @@ module wbl_l2_mshr #(
         tag_own_reg[c_rearm_id] <= (c_rearm_tstate == `L2TS_OWN);
         tag_foreign_reg[c_rearm_id] <= (c_rearm_tstate == `L2TS_FOREIGN);
         tag_err_reg[c_rearm_id] <= 1'b0;
+        tag_wait_reg[c_rearm_id] <= (c_rearm_tstate == `L2TS_WAIT);
+        if (c_rearm_tstate == `L2TS_WAIT) begin
+          tag_try_reg[c_rearm_id] <= c_tag_try || s_tcf_valid || s_tcl_wake[tenant_reg[c_rearm_id]];
+        end else if (tag_wait_reg[c_rearm_id]) begin
+          rd_pend_reg[c_rearm_id] <= !tag_only_reg[c_rearm_id];
+        end
       end
 
       // free
@@ -738,10 +791,13 @@ module wbl_l2_mshr #(
         tag_own_reg[a_id] <= (c_alloc_tstate == `L2TS_OWN);
         tag_foreign_reg[a_id] <= (c_alloc_tstate == `L2TS_FOREIGN);
         tag_err_reg[a_id] <= 1'b0;
+        tag_wait_reg[a_id] <= (c_alloc_tstate == `L2TS_WAIT);
+        tag_try_reg[a_id] <= c_tag_try || s_tcf_valid || s_tcl_wake[a_tenant];
         halves_reg[a_id] <= c_alloc_halves;
         fetched_reg[a_id] <= c_alloc_fetched;
         entry_reg[a_id] <= c_alloc_entry;
-        rd_pend_reg[a_id] <= !c_alloc_tag_only;
+        // the data read waits until the tag line is allocated or on its way
+        rd_pend_reg[a_id] <= !c_alloc_tag_only && (c_alloc_tstate != `L2TS_WAIT);
         data_err_reg[a_id] <= 1'b0;
         written_reg[a_id] <= 1'b0;
         installed_reg[a_id] <= 1'b0;

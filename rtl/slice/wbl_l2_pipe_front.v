@@ -65,7 +65,6 @@ module wbl_l2_pipe_front (
     // commit broadcast
     input wire                         b_valid,
     input wire [`WBL_LOCAL_LINE_W-1:0] b_local,
-    input wire                         b_tag,
     input wire                         b_alloc,
     input wire [        `L2M_ID_W-1:0] b_alloc_id,
     input wire                         b_free,
@@ -80,16 +79,15 @@ module wbl_l2_pipe_front (
     input wire [              7:0] tw_set,
     input wire [             15:0] tw_ways,
     input wire [       `L2E_W-1:0] tw_entry,
-    input wire [`WBL_TENANT_W-1:0] tw_tenant,
 
     // tag ram
     output wire                           tag_rd_en,
     output wire [                    7:0] tag_rd_set,
     input  wire [`WBL_WAYS_L2*`L2E_W-1:0] tag_rd_entries,
-    output wire [                    1:0] tag_wr_en,
-    output wire [                   13:0] tag_wr_index,
-    output wire [                   31:0] tag_wr_way,
-    output wire [           2*`L2E_W-1:0] tag_wr_entry,
+    output wire                           tag_wr_en,
+    output wire [                    7:0] tag_wr_set,
+    output wire [                   15:0] tag_wr_ways,
+    output wire [               `L2E_W-1:0] tag_wr_entry,
     output wire [                    7:0] plru_set,
     input  wire [                   14:0] plru_bits,
 
@@ -142,7 +140,6 @@ module wbl_l2_pipe_front (
   localparam WAYS = `WBL_WAYS_L2;
   localparam EW = `L2E_W;
   localparam HW = `L2H_W;
-  localparam TQ = 4;
   localparam HDR_SHIFT = 576;
   localparam [2:0] AMO_GAP = 3'd5;
 
@@ -191,21 +188,8 @@ module wbl_l2_pipe_front (
   wire [`WBL_LOCAL_LINE_W-1:0] s2_local = s2_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W];
   wire [`WBL_LOCAL_LINE_W-1:0] s3_local = s3_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W];
 
-  // tag write queues, one per bank, so a write waits only for reads of its own bank
-  reg [6:0] tq_index_reg[0:2*TQ-1];
-  reg [WAYS-1:0] tq_ways_reg[0:2*TQ-1];
-  reg [EW-1:0] tq_entry_reg[0:2*TQ-1];
-  reg [2:0] tq_tenant_reg[0:2*TQ-1];
-  reg [1:0] tq_head_reg[0:1];
-  reg [2:0] tq_count_reg[0:1];
-  reg [1:0] tq_age_reg[0:1];
-
   wire s1_reader = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_WALK) || (s1_kind == `L2K_MAINT) ||
                    (s1_kind == `L2K_PROBE);
-  wire [1:0] tq_push = {tw_valid && tw_set[0], tw_valid && !tw_set[0]};
-  wire [1:0] tq_pop;
-  wire [1:0] tq_need;
-  wire [2:0] tq_next_tenant[0:1];
 
   genvar bk;
 
@@ -219,52 +203,41 @@ module wbl_l2_pipe_front (
     end
   endgenerate
 
-  generate
-    for (bk = 0; bk < 2; bk = bk + 1) begin : g_tq
-      localparam [0:0] BANK = bk;
-      wire [1:0] head = tq_head_reg[bk];
-      wire [1:0] tail = tq_head_reg[bk] + tq_count_reg[bk][1:0];
-      wire [2:0] left = tq_count_reg[bk] - {2'd0, tq_pop[bk]};
+  // tag ram write port
+  // A commit's write lands in the ram a cycle later. The slot in s1 meanwhile reads the old entry,
+  // so s2 takes the entries of the last two writes from these registers instead of the ram.
+  reg wr_valid_reg;
+  reg [7:0] wr_set_reg;
+  reg [WAYS-1:0] wr_ways_reg;
+  reg [EW-1:0] wr_entry_reg;
+  reg prev_valid_reg;
+  reg [7:0] prev_set_reg;
+  reg [WAYS-1:0] prev_ways_reg;
+  reg [EW-1:0] prev_entry_reg;
 
-      assign tq_pop[bk] = (tq_count_reg[bk] != 3'd0) && (!s1_reader || (s1_local[0] != bk));
-
-      // a write slot is spent only when writes pile up or the head keeps meeting reads of its bank
-      assign tq_need[bk] = (left >= 3'd2) || ((left != 3'd0) && (tq_age_reg[bk] >= 2'd2));
-      assign tq_next_tenant[bk] = tq_tenant_reg[{BANK, head+{1'b0, tq_pop[bk]}}];
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          tq_head_reg[bk]  <= 2'd0;
-          tq_count_reg[bk] <= 3'd0;
-          tq_age_reg[bk]   <= 2'd0;
-        end else begin
-          if (tq_pop[bk]) begin
-            tq_head_reg[bk] <= head + 2'd1;
-          end
-          tq_count_reg[bk] <= tq_count_reg[bk] + {2'd0, tq_push[bk]} - {2'd0, tq_pop[bk]};
-          if (tq_pop[bk] || (tq_count_reg[bk] == 3'd0)) begin
-            tq_age_reg[bk] <= 2'd0;
-          end else if (tq_age_reg[bk] != 2'd3) begin
-            tq_age_reg[bk] <= tq_age_reg[bk] + 2'd1;
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (tq_push[bk]) begin
-          tq_index_reg[{BANK, tail}] <= tw_set[7:1];
-          tq_ways_reg[{BANK, tail}] <= tw_ways;
-          tq_entry_reg[{BANK, tail}] <= tw_entry;
-          tq_tenant_reg[{BANK, tail}] <= tw_tenant;
-        end
-      end
-
-      assign tag_wr_en[bk] = tq_pop[bk];
-      assign tag_wr_index[7*bk+:7] = tq_index_reg[{BANK, head}];
-      assign tag_wr_way[WAYS*bk+:WAYS] = tq_ways_reg[{BANK, head}];
-      assign tag_wr_entry[EW*bk+:EW] = tq_entry_reg[{BANK, head}];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_reg   <= 1'b0;
+      prev_valid_reg <= 1'b0;
+    end else begin
+      wr_valid_reg   <= tw_valid;
+      prev_valid_reg <= wr_valid_reg;
     end
-  endgenerate
+  end
+
+  always @(posedge clk) begin
+    wr_set_reg <= tw_set;
+    wr_ways_reg <= tw_ways;
+    wr_entry_reg <= tw_entry;
+    prev_set_reg <= wr_set_reg;
+    prev_ways_reg <= wr_ways_reg;
+    prev_entry_reg <= wr_entry_reg;
+  end
+
+  assign tag_wr_en = wr_valid_reg;
+  assign tag_wr_set = wr_set_reg;
+  assign tag_wr_ways = wr_ways_reg;
+  assign tag_wr_entry = wr_entry_reg;
 
   // s0 select: after a store one slot stays off the data rams
   reg after_store_reg;
@@ -274,14 +247,13 @@ module wbl_l2_pipe_front (
   // an atomic writes its sector back five cycles after reading it, so the five slots behind it stay
   // off the data rams and the egress push, and the next data slot reads the new value
   wire hold = after_store_reg || (amo_gap_reg != 3'd0);
-  wire sel_twrite = ready && (|tq_need);
-  wire sel_bubble = ready && !sel_twrite && hold;
-  wire sel_drain = ready && !sel_twrite && !hold && d_valid;
-  wire sel_probe = ready && !sel_twrite && !hold && !d_valid && p_valid;
+  wire sel_bubble = ready && hold;
+  wire sel_drain = ready && !hold && d_valid;
+  wire sel_probe = ready && !hold && !d_valid && p_valid;
   // the egress writes one flit per cycle beside its read, so a load of both halves is not followed
   // by another pick and the hit stream matches the egress rate without squashes
-  wire pick_ok = ready && !sel_twrite && !hold && !after_line_reg && !d_valid && !p_valid;
-  wire line_gap = ready && !sel_twrite && !hold && after_line_reg && !d_valid && !p_valid;
+  wire pick_ok = ready && !hold && !after_line_reg && !d_valid && !p_valid;
+  wire line_gap = ready && !hold && after_line_reg && !d_valid && !p_valid;
   wire pick_fire = pick_ok && s_pick_valid;
   wire pick_request = pick_fire && !s_pick_walk && !s_pick_maint;
   wire maint_fire = pick_fire && s_pick_maint;
@@ -293,16 +265,13 @@ module wbl_l2_pipe_front (
   assign m_walk_take = pick_fire && !pick_killed && s_pick_walk;
   assign d_take = sel_drain;
   assign p_take = sel_probe;
-  assign m_charge_valid = sel_twrite || sel_bubble || sel_drain || line_gap;
-  assign m_charge_tenant = sel_twrite ? tq_next_tenant[tq_need[0] ? 0 : 1] :
-                           (sel_bubble || line_gap) ? last_tenant_reg : d_tenant;
+  assign m_charge_valid = sel_bubble || sel_drain || line_gap;
+  assign m_charge_tenant = (sel_bubble || line_gap) ? last_tenant_reg : d_tenant;
 
   reg [HW-1:0] s0_hdr;
   always @(*) begin
     s0_hdr = {HW{1'b0}};
-    if (sel_twrite) begin
-      s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_TWRITE;
-    end else if (sel_bubble) begin
+    if (sel_bubble) begin
       s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_BUBBLE;
       s0_hdr[`L2H_TENANT_LSB+:3] = last_tenant_reg;
     end else if (sel_drain) begin
@@ -367,25 +336,13 @@ module wbl_l2_pipe_front (
   assign tag_rd_set = s1_local[7:0];
   assign lookup_valid = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_PROBE);
   assign lookup_local = s1_local;
-  assign m_tcl_valid = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_INSTALL);
+  assign m_tcl_valid = (s1_kind == `L2K_PICK) || (s1_kind == `L2K_INSTALL) || (s1_kind == `L2K_TALLOC);
   assign m_tcl_local = s1_local;
   assign m_tcl_tenant = s1_tenant;
 
   wire [`WBL_LINE_W-1:0] s1_base = cfg_sys_base[s1_tenant*`WBL_LINE_W+:`WBL_LINE_W];
   wire [`WBL_LINE_W-1:0] s1_limit = cfg_sys_limit[s1_tenant*`WBL_LINE_W+:`WBL_LINE_W];
   wire s1_in_window = (s1_line >= s1_base) && (s1_line <= s1_limit);
-
-  reg s1_queue_hit;
-  integer q;
-  always @(*) begin
-    s1_queue_hit = 1'b0;
-    for (q = 0; q < TQ; q = q + 1) begin
-      if ((q < tq_count_reg[s1_local[0]]) &&
-          (tq_index_reg[{s1_local[0], tq_head_reg[s1_local[0]] + q[1:0]}] == s1_local[7:1])) begin
-        s1_queue_hit = 1'b1;
-      end
-    end
-  end
 
   // squash and broadcast effects on younger slots
   // tag-cache commits that the lookups of s2 and s3 did not see
@@ -397,9 +354,6 @@ module wbl_l2_pipe_front (
   wire s1_kill = sq_valid && (s1_kind == `L2K_PICK) && (s1_tenant == sq_tenant);
   wire s2_kill = sq_valid && (s2_kind == `L2K_PICK) && (s2_tenant == sq_tenant);
   wire s3_kill = sq_valid && (s3_kind == `L2K_PICK) && (s3_tenant == sq_tenant);
-  wire s1_bset = b_valid && b_tag && (b_local[7:0] == s1_local[7:0]);
-  wire s2_bset = b_valid && b_tag && (b_local[7:0] == s2_local[7:0]);
-  wire s3_bset = b_valid && b_tag && (b_local[7:0] == s3_local[7:0]);
   wire s1_balloc = b_valid && b_alloc && (b_local == s1_local);
   wire s2_balloc = b_valid && b_alloc && (b_local == s2_local);
   wire s3_balloc = b_valid && b_alloc && (b_local == s3_local);
@@ -421,6 +375,21 @@ module wbl_l2_pipe_front (
     endcase
   end
 
+  // s2: entries with the writes that reached the ram in the s1 and s2 cycles, newer last
+  reg [WAYS*EW-1:0] s2_entries;
+  integer f;
+  always @(*) begin
+    s2_entries = tag_rd_entries;
+    for (f = 0; f < WAYS; f = f + 1) begin
+      if (prev_valid_reg && prev_ways_reg[f] && (prev_set_reg == s2_local[7:0])) begin
+        s2_entries[f*EW+:EW] = prev_entry_reg;
+      end
+      if (wr_valid_reg && wr_ways_reg[f] && (wr_set_reg == s2_local[7:0])) begin
+        s2_entries[f*EW+:EW] = wr_entry_reg;
+      end
+    end
+  end
+
   // s2: way compare and victim candidates
   wire [`L2E_TAG_W-1:0] s2_ltag = s2_local[`WBL_LOCAL_LINE_W-1:8];
   reg [WAYS-1:0] s2_match;
@@ -434,19 +403,19 @@ module wbl_l2_pipe_front (
     for (w = 0; w < WAYS; w = w + 1) begin
       // A system line installed before its owner's last epoch flip is invalid. One that another
       // tenant has written since stays, so its data is never dropped.
-      s2_old[w] = (|tag_rd_entries[w*EW+`L2E_VALID_LSB+:4]) && !tag_rd_entries[w*EW+`L2E_PEND] &&
-                  tag_rd_entries[w*EW+`L2E_SYS] &&
-                  !(|(tag_rd_entries[w*EW+`L2E_DIRTY_LSB+:4] & tag_rd_entries[w*EW+`L2E_VALID_LSB+:4])) &&
-                  (tag_rd_entries[w*EW+`L2E_EPOCH] != epoch[tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3]]);
-      s2_old_ways[w] = s2_old[w] && (tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3] == s2_tenant);
-      s2_match[w] = (|tag_rd_entries[w*EW+`L2E_VALID_LSB+:4] || tag_rd_entries[w*EW+`L2E_PEND]) &&
-                    !s2_old[w] && (tag_rd_entries[w*EW+`L2E_TAG_LSB+:`L2E_TAG_W] == s2_ltag);
-      s2_inval[w] = (!(|tag_rd_entries[w*EW+`L2E_VALID_LSB+:4]) && !tag_rd_entries[w*EW+`L2E_PEND]) ||
+      s2_old[w] = (|s2_entries[w*EW+`L2E_VALID_LSB+:4]) && !s2_entries[w*EW+`L2E_PEND] &&
+                  s2_entries[w*EW+`L2E_SYS] &&
+                  !(|(s2_entries[w*EW+`L2E_DIRTY_LSB+:4] & s2_entries[w*EW+`L2E_VALID_LSB+:4])) &&
+                  (s2_entries[w*EW+`L2E_EPOCH] != epoch[s2_entries[w*EW+`L2E_OWNER_LSB+:3]]);
+      s2_old_ways[w] = s2_old[w] && (s2_entries[w*EW+`L2E_OWNER_LSB+:3] == s2_tenant);
+      s2_match[w] = (|s2_entries[w*EW+`L2E_VALID_LSB+:4] || s2_entries[w*EW+`L2E_PEND]) &&
+                    !s2_old[w] && (s2_entries[w*EW+`L2E_TAG_LSB+:`L2E_TAG_W] == s2_ltag);
+      s2_inval[w] = (!(|s2_entries[w*EW+`L2E_VALID_LSB+:4]) && !s2_entries[w*EW+`L2E_PEND]) ||
                     s2_old[w];
-      s2_cand[w] = cfg_way_mask[s2_tenant*WAYS+w] && !tag_rd_entries[w*EW+`L2E_PEND] && !s2_mblock &&
+      s2_cand[w] = cfg_way_mask[s2_tenant*WAYS+w] && !s2_entries[w*EW+`L2E_PEND] && !s2_mblock &&
                    (s2_inval[w] ||
-                    (tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3] == s2_tenant) ||
-                    !cfg_way_mask[tag_rd_entries[w*EW+`L2E_OWNER_LSB+:3]*WAYS+w]);
+                    (s2_entries[w*EW+`L2E_OWNER_LSB+:3] == s2_tenant) ||
+                    !cfg_way_mask[s2_entries[w*EW+`L2E_OWNER_LSB+:3]*WAYS+w]);
     end
   end
 
@@ -458,13 +427,13 @@ module wbl_l2_pipe_front (
   always @(*) begin
     s2_mline = {`WBL_LINE_W{1'b0}};
     for (m = 0; m < WAYS; m = m + 1) begin
-      s2_mline[`WBL_LINE_W-1:3] = {tag_rd_entries[m*EW+`L2E_TAG_LSB+:`L2E_TAG_W], s2_local[7:0]};
+      s2_mline[`WBL_LINE_W-1:3] = {s2_entries[m*EW+`L2E_TAG_LSB+:`L2E_TAG_W], s2_local[7:0]};
       s2_mline[2:0] = slice_id ^ s2_mline[5:3] ^ s2_mline[8:6] ^ s2_mline[11:9] ^ s2_mline[14:12];
-      s2_mpend[m] = tag_rd_entries[m*EW+`L2E_PEND];
+      s2_mpend[m] = s2_entries[m*EW+`L2E_PEND];
       s2_msel[m] = !s2_inval[m];
       case (maint_select)
         `WBL_MAINT_SEL_TENANT:
-        s2_msel[m] = s2_msel[m] && (tag_rd_entries[m*EW+`L2E_OWNER_LSB+:3] == maint_tenant);
+        s2_msel[m] = s2_msel[m] && (s2_entries[m*EW+`L2E_OWNER_LSB+:3] == maint_tenant);
         `WBL_MAINT_SEL_RANGE: s2_msel[m] = s2_msel[m] && (s2_mline >= maint_base) && (s2_mline <= maint_limit);
         default: ;
       endcase
@@ -526,6 +495,24 @@ module wbl_l2_pipe_front (
   wire [3:0] s3_mpick = (|(s3_msel & ~s3_mpend)) ? s3_mfree : s3_mway;
   wire [3:0] s3_way = s3_maint ? s3_mpick : s3_hway;
 
+  // s3: writes committed after the s2 entries were taken, the registered one from the s2 cycle
+  // and the one of this cycle's commit. The slot is replayed only when a write changes a way it
+  // uses or puts its line into another way of the set.
+  wire [`L2E_TAG_W-1:0] s3_ltag = s3_local[`WBL_LOCAL_LINE_W-1:8];
+  wire [WAYS-1:0] s3_hit_ways = (|s3_match) ? (16'd1 << s3_hway) : 16'd0;
+  wire [WAYS-1:0] s3_victim_ways = (|s3_cand) ? (16'd1 << s3_vway) : 16'd0;
+  wire [WAYS-1:0] s3_watch = s3_maint ? (16'd1 << s3_mpick) :
+                             (s3_kind == `L2K_WALK) ? s3_old_ways : (s3_hit_ways | s3_victim_ways);
+  wire s3_reads = (s3_kind == `L2K_PICK) || (s3_kind == `L2K_WALK) || s3_maint || (s3_kind == `L2K_PROBE);
+  wire wr_same_line = ((|wr_entry_reg[`L2E_VALID_LSB+:4]) || wr_entry_reg[`L2E_PEND]) &&
+                      (wr_entry_reg[`L2E_TAG_LSB+:`L2E_TAG_W] == s3_ltag);
+  wire tw_same_line = ((|tw_entry[`L2E_VALID_LSB+:4]) || tw_entry[`L2E_PEND]) &&
+                      (tw_entry[`L2E_TAG_LSB+:`L2E_TAG_W] == s3_ltag);
+  wire s3_wr_hazard = wr_valid_reg && (wr_set_reg == s3_local[7:0]) &&
+                      ((|(wr_ways_reg & s3_watch)) || wr_same_line);
+  wire s3_tw_hazard = tw_valid && (tw_set == s3_local[7:0]) && ((|(tw_ways & s3_watch)) || tw_same_line);
+  wire s3_hazard = s3_reads && (s3_wr_hazard || s3_tw_hazard);
+
   // check mode of the tenant that the slot carries into s4
   wire [2:0] s3_owner = s3_entries[s3_mpick*EW+`L2E_OWNER_LSB+:3];
   wire [2:0] s4_tenant_next = s3_maint ? s3_owner : s3_tenant;
@@ -552,7 +539,7 @@ module wbl_l2_pipe_front (
       if (s1_kill) begin
         s2_hdr[`L2H_KIND_LSB+:`L2K_W] <= `L2K_NONE;
       end
-      s2_stale <= s1_queue_hit || s1_bset || b_flip;
+      s2_stale <= b_flip;
       s2_mstale <= s1_bfree;
       s2_byp <= s1_balloc;
 
@@ -560,7 +547,7 @@ module wbl_l2_pipe_front (
       if (s2_kill) begin
         s3_hdr[`L2H_KIND_LSB+:`L2K_W] <= `L2K_NONE;
       end
-      s3_stale <= s2_stale || s2_bset || b_flip;
+      s3_stale <= s2_stale || b_flip;
       s3_mstale <= s2_mstale || s2_bfree;
       s3_mhit <= match_hit || s2_byp || s2_balloc;
 
@@ -575,7 +562,7 @@ module wbl_l2_pipe_front (
           s3_entries[s3_mpick*EW+`L2E_TAG_LSB+:`L2E_TAG_W], s3_local[7:0]
         };
       end
-      s4_stale  <= s3_stale || s3_bset || b_flip || s3_held;
+      s4_stale  <= s3_stale || s3_hazard || b_flip || s3_held;
       s4_mstale <= s3_mstale || s3_bfree;
       s4_mhit   <= s3_mhit || s3_balloc;
     end
@@ -598,7 +585,7 @@ module wbl_l2_pipe_front (
     s3_msel <= s2_msel;
     s3_mpend <= s2_mpend;
     s3_old_ways <= s2_old_ways;
-    s3_entries <= tag_rd_entries;
+    s3_entries <= s2_entries;
     s3_tc_hit <= s_tcl_hit;
     s3_tc_pend <= s_tcl_pending;
     s3_tc_alloc_ok <= s_tcl_alloc_ok;

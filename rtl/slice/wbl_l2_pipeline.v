@@ -167,14 +167,18 @@ module wbl_l2_pipeline (
   wire                                 clear_valid;
   wire [                         15:0] clear_ways;
 
+  // counter events
+  wire [             `WBL_NUM_TENANT-1:0] commit_miss_event;
+  reg  [             `WBL_NUM_TENANT-1:0] miss_event_reg;
+
   // tag ram
   wire                                 tag_rd_en;
   wire [                          7:0] tag_rd_set;
   wire [      `WBL_WAYS_L2*`L2E_W-1:0] tag_rd_entries;
-  wire [                          1:0] tag_wr_en;
-  wire [                         13:0] tag_wr_index;
-  wire [                         31:0] tag_wr_way;
-  wire [                 2*`L2E_W-1:0] tag_wr_entry;
+  wire                                 tag_wr_en;
+  wire [                          7:0] tag_wr_set;
+  wire [                         15:0] tag_wr_ways;
+  wire [                   `L2E_W-1:0] tag_wr_entry;
   wire [                          7:0] plru_set;
   wire [                         14:0] plru_bits;
   wire                                 touch_valid;
@@ -218,6 +222,7 @@ module wbl_l2_pipeline (
   wire                                 mshr_alloc_target_valid;
   wire [                   `L2T_W-1:0] mshr_target;
   wire                                 mshr_park_valid;
+  wire                                 mshr_tag_try;
   wire                                 mshr_rearm_valid;
   wire [                          1:0] mshr_rearm_tag_state;
   wire                                 mshr_free_valid;
@@ -248,7 +253,6 @@ module wbl_l2_pipeline (
   // commit broadcast and tag writes
   wire                                 broadcast_valid;
   wire [             LOCAL_LINE_W-1:0] broadcast_local;
-  wire                                 broadcast_tag;
   wire                                 broadcast_alloc;
   wire [                MSHR_ID_W-1:0] broadcast_alloc_id;
   wire                                 front_squash_valid;
@@ -257,7 +261,6 @@ module wbl_l2_pipeline (
   wire [                          7:0] tag_write_set;
   wire [                         15:0] tag_write_ways;
   wire [                   `L2E_W-1:0] tag_write_entry;
-  wire [                          2:0] tag_write_tenant;
 
   // slot at commit
   wire [                   `L2H_W-1:0] s4_header;
@@ -336,8 +339,8 @@ module wbl_l2_pipeline (
       .rd_set     (tag_rd_set),
       .rd_entries (tag_rd_entries),
       .wr_en      (tag_wr_en),
-      .wr_index   (tag_wr_index),
-      .wr_way     (tag_wr_way),
+      .wr_set     (tag_wr_set),
+      .wr_ways    (tag_wr_ways),
       .wr_entry   (tag_wr_entry),
       .plru_set   (plru_set),
       .plru_bits  (plru_bits),
@@ -395,7 +398,6 @@ module wbl_l2_pipeline (
       .p_take         (probe_slot_take),
       .b_valid        (broadcast_valid),
       .b_local        (broadcast_local),
-      .b_tag          (broadcast_tag),
       .b_alloc        (broadcast_alloc),
       .b_alloc_id     (broadcast_alloc_id),
       .b_free         (free_now),
@@ -408,13 +410,12 @@ module wbl_l2_pipeline (
       .tw_set         (tag_write_set),
       .tw_ways        (tag_write_ways),
       .tw_entry       (tag_write_entry),
-      .tw_tenant      (tag_write_tenant),
       .tag_rd_en      (tag_rd_en),
       .tag_rd_set     (tag_rd_set),
       .tag_rd_entries (tag_rd_entries),
       .tag_wr_en      (tag_wr_en),
-      .tag_wr_index   (tag_wr_index),
-      .tag_wr_way     (tag_wr_way),
+      .tag_wr_set     (tag_wr_set),
+      .tag_wr_ways    (tag_wr_ways),
       .tag_wr_entry   (tag_wr_entry),
       .plru_set       (plru_set),
       .plru_bits      (plru_bits),
@@ -510,6 +511,7 @@ module wbl_l2_pipeline (
       .c_park_valid     (mshr_park_valid),
       .c_park_id        (query_id),
       .c_park_tgt       (mshr_target),
+      .c_tag_try        (mshr_tag_try),
       .c_rearm_valid    (mshr_rearm_valid),
       .c_rearm_id       (query_id),
       .c_rearm_tstate   (mshr_rearm_tag_state),
@@ -562,7 +564,7 @@ module wbl_l2_pipeline (
       .s_tcf_valid      (s_tag_fill_valid),
       .s_tcf_id         (s_tag_fill_id),
       .s_tcf_error      (s_tag_fill_error),
-      .s_tcl_wake_any   (|s_tag_lookup_wake),
+      .s_tcl_wake       (s_tag_lookup_wake),
       .tenant_busy      (tenant_busy),
       .tag_done_event   (tag_done_event)
   );
@@ -639,6 +641,7 @@ module wbl_l2_pipeline (
       .mshr_alloc_target_valid(mshr_alloc_target_valid),
       .mshr_target            (mshr_target),
       .mshr_park_valid        (mshr_park_valid),
+      .mshr_tag_try           (mshr_tag_try),
       .mshr_rearm_valid       (mshr_rearm_valid),
       .mshr_rearm_tag_state   (mshr_rearm_tag_state),
       .mshr_free_valid        (mshr_free_valid),
@@ -652,7 +655,6 @@ module wbl_l2_pipeline (
       .mshr_entry             (mshr_entry),
       .broadcast_valid        (broadcast_valid),
       .broadcast_local        (broadcast_local),
-      .broadcast_tag          (broadcast_tag),
       .broadcast_alloc        (broadcast_alloc),
       .broadcast_alloc_id     (broadcast_alloc_id),
       .front_squash_valid     (front_squash_valid),
@@ -661,7 +663,6 @@ module wbl_l2_pipeline (
       .tag_write_set          (tag_write_set),
       .tag_write_ways         (tag_write_ways),
       .tag_write_entry        (tag_write_entry),
-      .tag_write_tenant       (tag_write_tenant),
       .touch_valid            (touch_valid),
       .touch_set              (touch_set),
       .touch_way              (touch_way),
@@ -696,7 +697,7 @@ module wbl_l2_pipeline (
       .m_tag_alloc_tenant     (m_tag_alloc_tenant),
       .m_tag_alloc_id         (m_tag_alloc_id),
       .hit_event              (hit_event),
-      .miss_event             (miss_event),
+      .miss_event             (commit_miss_event),
       .s5_set                 (s5_set),
       .s5_way                 (s5_way),
       .s5_rd_mask             (s5_rd_mask),
@@ -877,5 +878,16 @@ module wbl_l2_pipeline (
       .s_error_valid      (s_error_valid),
       .s_error_local      (s_error_local)
   );
+
+  // miss pulses leave a cycle late, off the commit decision, for the counters that register them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      miss_event_reg <= {`WBL_NUM_TENANT{1'b0}};
+    end else begin
+      miss_event_reg <= commit_miss_event;
+    end
+  end
+
+  assign miss_event = miss_event_reg;
 
 endmodule

@@ -8,10 +8,10 @@ module wbl_l2_tags (
     input  wire                           rd_en,
     input  wire [                    7:0] rd_set,
     output wire [`WBL_WAYS_L2*`L2E_W-1:0] rd_entries,
-    input  wire [                    1:0] wr_en,
-    input  wire [                   13:0] wr_index,
-    input  wire [                   31:0] wr_way,
-    input  wire [           2*`L2E_W-1:0] wr_entry,
+    input  wire                           wr_en,
+    input  wire [                    7:0] wr_set,
+    input  wire [                   15:0] wr_ways,
+    input  wire [             `L2E_W-1:0] wr_entry,
     input  wire [                    7:0] plru_set,
     output wire [                   14:0] plru_bits,
     input  wire                           touch_valid,
@@ -41,7 +41,9 @@ module wbl_l2_tags (
     end
   end
 
-  // each way is split into even and odd sets, so each bank takes one write beside a read of the other
+  // Each way is split into even and odd sets of 128 words, so a bank fits one register file. Every
+  // bank takes a write beside a read in each cycle, and a read of the word being written returns
+  // the old entry.
   always @(posedge clk) begin
     if (rd_en) begin
       rd_bank_reg <= rd_set[0];
@@ -54,20 +56,20 @@ module wbl_l2_tags (
       wire [`L2E_W-1:0] bank_rdata[0:1];
 
       for (b = 0; b < 2; b = b + 1) begin : g_bank
-        wire bank_we = walking || (wr_en[b] && wr_way[WAYS*b+w]);
-        wire bank_rd = rd_en && (rd_set[0] == b);
-        wire [6:0] bank_addr = walking ? walk_reg[7:1] : (bank_we ? wr_index[7*b+:7] : rd_set[7:1]);
+        wire bank_we = walking ? (walk_reg[0] == b) : (wr_en && wr_ways[w] && (wr_set[0] == b));
 
-        wbl_ram_sp #(
-            .DEPTH(SETS / 2),
-            .WIDTH(ENTRY_BITS)
+        wbl_rf_1r1w #(
+            .DEPTH (SETS / 2),
+            .WIDTH (ENTRY_BITS),
+            .GROUPS(1)
         ) u_ram (
-            .clk  (clk),
-            .en   (bank_we || bank_rd),
-            .we   (bank_we),
-            .addr (bank_addr),
-            .wdata(walking ? {ENTRY_BITS{1'b0}} : wr_entry[ENTRY_BITS*b+:ENTRY_BITS]),
-            .rdata(bank_rdata[b])
+            .clk    (clk),
+            .rd_en  (rd_en && !walking && (rd_set[0] == b)),
+            .rd_addr(rd_set[7:1]),
+            .rd_data(bank_rdata[b]),
+            .wr_en  (bank_we),
+            .wr_addr(walking ? walk_reg[7:1] : wr_set[7:1]),
+            .wr_data(walking ? {ENTRY_BITS{1'b0}} : wr_entry)
         );
       end
 
