@@ -1003,6 +1003,13 @@ and allocate in their own slots, while tenant 0 tag-stores lines of six present 
 lines of that set. Acquire loads in SYNC mode must see every tag store, and memory
 must hold the tags after the set is swept.
 
+In ``dv/slice`` ``tag_store_stream`` tenant 1 loads eight lines of one L2 set, each in
+a tag line of its own, and stores a tag to each. It then sends 400 one-sector tag
+stores to them from its two sources as fast as its credits allow. The stores fill the
+tag cache's op queue, so many lookups are refused while the tag lines stay present and
+the stores wait on tag-only MSHRs that no tag-line fetch completes. Every store must be
+answered, and acquire loads of every sector in SYNC mode must see the last tag stored.
+
 The same change is checked in the unit testbenches as follows. ``dv/slice``
 ``no_alloc`` runs tenants without ways beside one that allocates, so that many waiting
 MSHRs retry the same tag lines at once and the tag cache's join table fills. Every

@@ -386,9 +386,14 @@ A store that needs the tags of an absent line, or a tag store, whose tag line is
 in the tag cache allocates a tag-only MSHR for its line and squashes. The MSHR fetches
 the tag line (or waits for the fetch already pending, or for a way as above when the
 lookup was refused), reads no data and takes no target. Every later request to the
-line waits on it. The store's channel sleeps until a tag line arrives and then replays
-the store, which finds its own MSHR. If the tag line is now present the store proceeds
-and frees the MSHR in the same commit. If the tag read failed the store is answered
+line waits on it. The store's channel sleeps until a tag line arrives, or until its
+MSHR is done in another way, and then replays the store, which finds its own MSHR. A
+tag-only MSHR can be done without any tag-line completion, when its allocation slot
+finds the tag line present or when another tenant's refusal ends a wait for a foreign
+fetch. Such an MSHR wakes its own tenant's channel one cycle later (``tag_ready_wake``),
+because under a stream of tag stores the lookups are refused for op-queue room while
+their tag lines stay present, and no fetch follows that would wake the channel. If the
+tag line is now present the store proceeds and frees the MSHR in the same commit. If the tag read failed the store is answered
 BUS_ERROR and the MSHR is freed. If the tag line is still missing the MSHR is rearmed.
 
 A tag store to a present line is handled the same way, and its line's tag bits change
@@ -826,7 +831,8 @@ raises the wake when it holds. A wake in the squash cycle leaves the channel awa
    * - tag
      - a store or tag store whose tag line is missing, pending or refused, or a
        request meeting its tenant's tag-only MSHR
-     - a tag line completed in the last four cycles, or ``m_tcl_wake[t]``
+     - a tag line completed in the last four cycles, ``m_tcl_wake[t]``, or a tag-only
+       MSHR of t made done without a completion
    * - writes
      - system release marker with writes outstanding
      - ``m_tenant_busy[t]`` low

@@ -118,6 +118,7 @@ module wbl_l2_mshr_harness #(
   wire s_fill_ready;
   wire [`WBL_NUM_TENANT-1:0] tenant_busy;
   wire tag_done_event;
+  wire [`WBL_NUM_TENANT-1:0] tag_ready_wake;
 
   wbl_l2_mshr #(
       .N(N)
@@ -222,7 +223,8 @@ module wbl_l2_mshr_harness #(
       .s_tcf_error(s_tcf_error),
       .s_tcl_wake(s_tcl_wake),
       .tenant_busy(tenant_busy),
-      .tag_done_event(tag_done_event)
+      .tag_done_event(tag_done_event),
+      .tag_ready_wake(tag_ready_wake)
   );
 
   // reset in the first cycle

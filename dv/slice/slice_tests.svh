@@ -1742,6 +1742,28 @@ task automatic t_tr3_tag_store_vs_allocation();
   foreach (stored[i]) check_memory_tags(stored[i]);
 endtask
 
+// Tenant 1 streams tag stores to eight lines whose tag lines are present. The stores fill the
+// tag cache's op queue, so many of their lookups are refused and they wait on tag-only MSHRs that
+// later find their tag lines present. Every store must be answered without a tag-line fetch to
+// wake its channel.
+task automatic t_tag_store_stream();
+  logic [29:0] lines[8];
+  for (int k = 0; k < 8; k++) lines[k] = ll(90, 300 + 8 * k);
+  foreach (lines[k]) begin
+    load(1, lines[k]);
+    tag_store(1, lines[k], 4'hF, 4'h1);
+  end
+  drain();
+  for (int n = 0; n < 400; n++) tag_store(1, lines[(n + n / 8) % 8], 4'(1 << (n % 4)), 4'(n % 16));
+  drain(20000);
+  set_mode(1, MODE_SYNC);
+  foreach (lines[k]) begin
+    for (int s = 0; s < 4; s++) load(1, lines[k], 4'(1 << s), `WBL_SEM_ACQUIRE, tag_of(lines[k], s));
+  end
+  drain();
+  set_mode(1, MODE_OFF);
+endtask
+
 task automatic check_event_counts();
   longint loads[NT];
   foreach (loads[t]) loads[t] = 0;
@@ -1802,6 +1824,7 @@ task automatic run_test(input string name);
     "gpu_release_writes": t_gpu_release_writes();
     "tr2_same_set_commits": t_tr2_same_set_commits();
     "tr3_tag_store_vs_allocation": t_tr3_tag_store_vs_allocation();
+    "tag_store_stream": t_tag_store_stream();
     default: $fatal(1, "TEST FAILED: unknown test %s", name);
   endcase
   if (name != "reset_mid" && name != "reset_mid_walk") check_event_counts();

@@ -120,7 +120,8 @@ module wbl_l2_mshr #(
 
     // status
     output wire [`WBL_NUM_TENANT-1:0] tenant_busy,
-    output wire                       tag_done_event
+    output wire                       tag_done_event,
+    output wire [`WBL_NUM_TENANT-1:0] tag_ready_wake
 );
 
   localparam IDW = `L2M_ID_W;
@@ -627,6 +628,36 @@ module wbl_l2_mshr #(
   );
 
   assign tag_done_event = s_tcf_valid;
+
+  // A tag-only entry made done by an allocation slot that finds its tag line present, or by another
+  // tenant's refusal, wakes its own tenant here. Nothing else would wake the store that sleeps on
+  // it. The pulse comes a cycle late, when a replay can see the entry done.
+  reg [TN-1:0] foreign_tonly;
+  integer i7;
+  always @(*) begin
+    foreign_tonly = {TN{1'b0}};
+    for (i7 = 0; i7 < N; i7 = i7 + 1) begin
+      if (valid_reg[i7] && tag_only_reg[i7] && tag_foreign_reg[i7]) begin
+        foreign_tonly[tenant_reg[i7]] = 1'b1;
+      end
+    end
+  end
+
+  wire rearm_ready = c_rearm_valid && tag_only_reg[c_rearm_id] && (c_rearm_tstate == `L2TS_OK);
+  reg [TN-1:0] tag_ready_wake_reg;
+  integer t7;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_ready_wake_reg <= {TN{1'b0}};
+    end else begin
+      for (t7 = 0; t7 < TN; t7 = t7 + 1) begin
+        tag_ready_wake_reg[t7] <= ((|s_tcl_wake) && foreign_tonly[t7]) ||
+            (rearm_ready && (tenant_reg[c_rearm_id] == t7[2:0]));
+      end
+    end
+  end
+
+  assign tag_ready_wake = tag_ready_wake_reg;
 
   // entry updates
   integer t;

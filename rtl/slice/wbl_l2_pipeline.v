@@ -249,6 +249,7 @@ module wbl_l2_pipeline (
   wire [           `WBL_LINE_BITS-1:0] drain_data;
   wire                                 drain_take;
   wire                                 tag_done_event;
+  wire [          `WBL_NUM_TENANT-1:0] tag_ready_wake;
 
   // commit broadcast and tag writes
   wire                                 broadcast_valid;
@@ -566,7 +567,8 @@ module wbl_l2_pipeline (
       .s_tcf_error      (s_tag_fill_error),
       .s_tcl_wake       (s_tag_lookup_wake),
       .tenant_busy      (tenant_busy),
-      .tag_done_event   (tag_done_event)
+      .tag_done_event   (tag_done_event),
+      .tag_ready_wake   (tag_ready_wake)
   );
 
   wbl_l2_commit u_commit (
@@ -624,7 +626,7 @@ module wbl_l2_pipeline (
       .free_soon              (free_soon),
       .free_soon_tenant       (free_soon_tenant),
       .tag_done_event         (tag_done_event),
-      .tag_lookup_wake        (s_tag_lookup_wake),
+      .tag_lookup_wake        (s_tag_lookup_wake | tag_ready_wake),
       .probe_block            (probe_block),
       .probe_release          (probe_release),
       .m_probe_acted          (probe_acted),
