@@ -1010,6 +1010,12 @@ tag cache's op queue, so many lookups are refused while the tag lines stay prese
 the stores wait on tag-only MSHRs that no tag-line fetch completes. Every store must be
 answered, and acquire loads of every sector in SYNC mode must see the last tag stored.
 
+In ``dv/slice`` ``answer_after_install`` tenants 2 and 3 have way 0 only. With egress
+grants withheld, four loads of tenant 2 miss on line X and are parked, and 40 hits of
+tenant 2 take its egress space, so that the install answers none of them. Tenant 2's
+mask then moves to way 1, and tenant 3 stores a whole line Y of the same set, whose tag
+line is present. Once grants resume, every load of X must return X's data.
+
 The same change is checked in the unit testbenches as follows. ``dv/slice``
 ``no_alloc`` runs tenants without ways beside one that allocates, so that many waiting
 MSHRs retry the same tag lines at once and the tag cache's join table fills. Every

@@ -719,7 +719,12 @@ The MSHR keeps the pending way's entry fields (owner, valid, dirty, tags, system
 epoch bits) from its allocation, so the install slot does not read the tag RAM. It
 writes the fetched sectors into the pending way in S5 and, when the tag cache holds
 the line's tags, rewrites the entry with the fetched sectors valid, the tags from the
-tag cache and the pending bit clear. The same slot answers the first parked load,
+tag cache and the pending bit clear. An install that leaves parked targets behind it
+does not rewrite the entry but keeps it in the MSHR, and the commit that answers the
+last target writes it with the pending bit clear. Those answers read the line from
+the way, and the pending bit keeps the way out of every victim choice until then
+(otherwise a whole-line store of another line could take the way and the answers
+would return its data). The same slot answers the first parked load,
 taking fetched sectors from the fill data and the other sectors from the data RAM, if
 the target's tenant has egress space. The fill buffer line is released
 when the install slot is issued, except for a miss served without allocation, which

@@ -1764,6 +1764,34 @@ task automatic t_tag_store_stream();
   set_mode(1, MODE_OFF);
 endtask
 
+// The loads parked on the miss of x are answered from its way after the install. Grants are
+// withheld, so they wait there while tenant 3, whose only way is the one x took, stores a whole
+// line y of the same set. The answers must still return x.
+task automatic t_answer_after_install();
+  logic [29:0] x = ll(210, 20);
+  logic [29:0] y = ll(210, 21);
+  set_way_mask(2, 16'h0001);
+  set_way_mask(3, 16'h0001);
+  for (int i = 0; i < 40; i++) load(2, ll(211 + i % 40, 20));
+  // a line in the tag line of y, so the store finds its tags present
+  load(3, ll(200, 21));
+  drain();
+  grant_hold = 1;
+  for (int i = 0; i < 4; i++) load(2, x);
+  for (int i = 0; i < 40; i++) load(2, ll(211 + i % 40, 20));
+  wait_cycles(1500);
+  set_way_mask(2, 16'h0002);
+  store(3, y, sector_be(4'hF));
+  wait_cycles(200);
+  grant_hold = 0;
+  drain();
+  set_way_mask(2, 16'hFFFF);
+  set_way_mask(3, 16'hFFFF);
+  load(2, x);
+  load(3, y);
+  drain();
+endtask
+
 task automatic check_event_counts();
   longint loads[NT];
   foreach (loads[t]) loads[t] = 0;
@@ -1825,6 +1853,7 @@ task automatic run_test(input string name);
     "tr2_same_set_commits": t_tr2_same_set_commits();
     "tr3_tag_store_vs_allocation": t_tr3_tag_store_vs_allocation();
     "tag_store_stream": t_tag_store_stream();
+    "answer_after_install": t_answer_after_install();
     default: $fatal(1, "TEST FAILED: unknown test %s", name);
   endcase
   if (name != "reset_mid" && name != "reset_mid_walk") check_event_counts();

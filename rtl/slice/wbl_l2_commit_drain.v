@@ -114,7 +114,12 @@ module wbl_l2_commit_drain (
     query_entry[ENTRY_VALID+:4] | query_fetched,
     query_entry[ENTRY_VALID-1:0]
   };
-  wire amo_last = query_has_amo && query_alloc && !query_error && (query_count == 3'd1);
+  // An install that leaves targets keeps its way pending, because their answer slots read the
+  // line from the way and a victim choice could otherwise take it first. The last answer writes
+  // the entry from the MSHR's copy, as for atomics.
+  wire install_pop = (query_count != 3'd0) && head_space && !head_amo;
+  wire install_keeps = query_has_amo || ((query_count > {2'b00, install_pop}) && !query_stale);
+  wire answer_last = query_alloc && !query_error && (query_count == 3'd1);
   // the way of a stale line is dropped after its last answer, so an atomic on it goes to memory too
   wire amo_out = head_wbb || query_stale;
   // a dropped way keeps the sectors that another tenant wrote into the line before the miss
@@ -178,13 +183,13 @@ module wbl_l2_commit_drain (
         write_mask = (query_alloc && with_data) ? query_fetched : 4'd0;
         if (s4_tag_cache_hit) begin
           mshr_install_ok = 1'b1;
-          tag_write = query_alloc && !query_has_amo;
+          tag_write = query_alloc && !install_keeps;
           tag_write_entry[`L2E_PEND] = 1'b0;
           tag_write_entry[`L2E_VALID_LSB+:4] = query_entry[`L2E_VALID_LSB-22+:4] | query_fetched;
           tag_write_entry[`L2E_ATAGS_LSB+:16] = s4_tag_cache_tags;
-          mshr_entry_valid = query_has_amo;
+          mshr_entry_valid = install_keeps;
           mshr_entry = install_entry;
-          if ((query_count != 3'd0) && head_space && !head_amo) begin
+          if (install_pop) begin
             mshr_pop_valid = 1'b1;
             rsp_valid = 1'b1;
             rsp_atags = s4_tag_cache_tags;
@@ -259,7 +264,7 @@ module wbl_l2_commit_drain (
         if (!(head_amo && !query_error && !(head_check && (|head_mismatch)))) begin
           tag_write_entry = {1'b0, query_entry, line_tag};
         end
-        tag_write = amo_last || (query_stale && query_alloc && !query_error && (query_count == 3'd1));
+        tag_write = answer_last;
         if (query_stale) begin
           tag_write_entry = stale_entry;
         end
