@@ -52,6 +52,15 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   of the system write-throughs, which count a system atomic's write from S5 until its
   write response. A marker also waits while an atomic of its tenant with a result for
   memory is parked. The MSHR fill buffers are a one-read one-write register file.
+- Tag-line admission: a load or atomic whose tag line is refused (its tenant already
+  has one pending in that tag-cache set) takes its MSHR and parks instead of stopping
+  its channel. The MSHR holds its data read until an allocation slot of its tenant in
+  the commit stage finds the tag line a way. A looked-up tag-cache way is never a
+  victim, clean ways are taken first, and a set short of clean ways has a dirty way
+  written back ahead of need. Tag RAM writes have their own port, forwarded by set and
+  way to the requests between read and commit, so they take no pipeline slot. A tag
+  store refused for op-queue room waits on a tag-only MSHR, whose completion wakes its
+  channel also when no tag line is fetched.
 - System scope in the slice: the system-acquire marker flips the tenant's system
   epoch, so its older system lines miss, marks its pending system MSHRs stale (they
   answer what is parked and are not installed), and starts a per-tenant walk that
@@ -131,9 +140,9 @@ Yices and Python 3 must be on the path.
 
 Each figure is printed by `make check` (or `make ci`) as a `FIGURE` line of the
 named test. The figures below are from the last `.ci/run` on a clean clone (commit
-287acba), which still held the tag-line admission change that was then withdrawn
-(see the known issues); the miss-bandwidth figure from the SM ports is from the run
-before it.
+287acba), which held the tag-line admission change without the fixes of its tag-store
+hang. The two miss-bandwidth figures from the SM ports were measured again with those
+fixes, in single runs of their tests.
 
 | figure | target | measured | test |
 |---|---|---|---|
@@ -147,8 +156,8 @@ before it.
 | Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 44 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.31 GB/s | `slice/perf_miss_bw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 22.98 GB/s (missed, from the run before this one) | `top/fig_miss_bw` |
-| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.18 GB/s (missed; the test does not yet fail on it; 19.70 before) | `top/fig_miss_bw_all_slices` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.21 GB/s | `top/fig_miss_bw` |
+| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.18 GB/s (missed; the test does not yet fail on it; 19.70 without tag-line admission) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
 | Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 5.88 GB/s (5.62 the lowest slice) | `top/fig_wb_bw` |
@@ -213,30 +222,23 @@ top-level test.
 ## Known issues
 
 Features not built:
-- Tag-line admission (the parking of a load or atomic whose tag line is refused on its
-  MSHR, the tag RAM write port with forwarding, clean-first tag-cache victims and the
-  reserved write-back slot; TR1 to TR5 of `doc/design_review.rst`). It was built and
-  reached 26.21 GB/s in `top/fig_miss_bw`, but its tag stores hung under a stream from
-  several SMs (`top/all_sm_slices`, `top/sys_walk_tag_stream` and
-  `top/maint_walk_tag_stream` stopped on the watchdog with it and pass without it), so
-  it was withdrawn before landing. The design review and test plan rows of that change
-  were withdrawn with it.
+- The reserved tag write-back slot of each tenant, the remaining fix of
+  `top/dr7_isolation_tag_set`. A dirty tag-cache victim that is left when its set has
+  no clean way still goes through the shared tag write-back pool.
 - Layout sign-off: no unit of the current RTL is routed (see Synthesis and layout).
 - Gate-level: no top-level test has run with a netlist, and the probe router's
   netlist has not run its probe tests.
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
 counted as failures):
-- `top/fig_miss_bw`: 22.98 GB/s against 25.6 from the SM ports. A load whose tag line
-  is refused (its tenant already has one pending in that tag-cache set) puts its
-  channel to sleep for a tag fetch, and tag-RAM writes and line gaps take 12% and 14%
-  of the pipeline slots.
 - `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 63.8% of its share
   beside the aggressors and 66.7% alone, so the limit is its own L1, not
   isolation. Its SM port is stalled about two thirds of the time, because a missing
   load takes two L1 pipeline slots (its request and its install).
 - `top/dr7_isolation_tag_set`: a victim miss in a tag-cache set that aggressors keep
-  full of dirty tag lines took 3,262 cycles against the test's bound of 2,000.
+  full of dirty tag lines took 2,789 cycles (mean 1,088) against the test's bound of
+  2,000, after clean victims and write-backs ahead of need (3,262 without them). A dirty
+  victim still goes through the shared tag write-back pool.
 - `top/reset_check_waiting`: written to reach at the top level the case behind the
   seed-11 random mix (a reset that left model checks waiting for ever, fixed in the
   reference model), it fails its own setup check, because no check of the model waits
@@ -245,7 +247,7 @@ counted as failures):
 - `top/rand_full_mix_a`: the seed-11 random mix runs past the 900 s limit with
   coverage in CI. It reached its last phase at cycle 203,148, where the whole mix took
   164,668 cycles (517 s without coverage) before the response crossbar and probe
-  order changes. It was not run after the admission change was withdrawn.
+  order changes. It was not run with coverage after the fixes of the tag-store hang.
 - `top/cc_malformed_release`: written from the specification with the tests of
   "Requests that meet at the top level" in `doc/test_plan.rst`, it runs past the 900 s
   limit with coverage. Not traced.
@@ -261,14 +263,21 @@ Other weaknesses:
   (from the store lock of an output through its picks into an input's offer
   register), `wbl_l2_mshr` by 67.0 ps (from `a_tenant` to `a_ok` through the allocation
   choice) and `wbl_l2_sys` by 26.3 ps from input to output.
-- Miss bandwidth with all eight slices busy is 19.70 GB/s per slice from the SM
-  ports against 25.6 (19.18 in the run with the admission change) (`top/fig_miss_bw_all_slices`, which does not fail on it).
+- Miss bandwidth with all eight slices busy is 19.18 GB/s per slice from the SM
+  ports against 25.6, and 19.70 without tag-line admission (`top/fig_miss_bw_all_slices`,
+  which does not fail on it).
 - The registered response match adds a cycle to every response and does not match a
   slice and destination in two cycles in a row, so one slice sends one L1 at most a
   flit every other cycle. The write-back bandwidth from the SM ports fell from 8.12 to
   5.88 GB/s per slice in the run with this change and the admission change
-  (`top/fig_wb_bw`, a reported figure); the cause has not been traced, and it was not
-  measured after the admission change was withdrawn.
+  (`top/fig_wb_bw`, a reported figure). The cause has not been traced, and it was not
+  measured after the fixes of the tag-store hang.
+- A tag store whose tag line is not in the tag cache holds its tenant's channel for one
+  tag-line round trip, and a refused one waits for an allocation slot of its own
+  (review row TR5, built otherwise than the architecture asks).
+- An install that leaves parked targets keeps its way pending until the last of them
+  is answered, so a request of the line that arrives in between parks on the MSHR or
+  waits instead of hitting.
 - A host probe now waits for every request that reached its slice before it, also
   those of other lines, which is stronger than the line order needs and adds latency
   to probes under load. Only `top/probe_busy_slice` measures a probe's latency.
