@@ -141,9 +141,7 @@ Yices and Python 3 must be on the path.
 
 Each figure is printed by `make check` (or `make ci`) as a `FIGURE` line of the
 named test. The figures below are from the last `.ci/run` on a clean clone (commit
-287acba), which held the tag-line admission change without the fixes of its tag-store
-hang. The two miss-bandwidth figures from the SM ports were measured again with those
-fixes, in single runs of their tests.
+988eb6f), on a machine shared with one other build and a layout.
 
 | figure | target | measured | test |
 |---|---|---|---|
@@ -151,25 +149,25 @@ fixes, in single runs of their tests.
 | Unloaded L2 hit at the SM port | at most 36 cycles | 29 cycles | `top/fig_l2_hit` |
 | Tag-check cost of an L2 hit (SYNC acquire against unchecked) | at most 2 cycles | 0 cycles | `top/fig_tag_check_cost` |
 | Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 94.2% | `top/fig_hit_bw_1tenant` |
-| Hit throughput, eight tenants of two SMs | at least 85% | 94.5% | `top/fig_hit_bw_8tenant` |
+| Hit throughput, eight tenants of two SMs | at least 85% | 94.8% | `top/fig_hit_bw_8tenant` |
 | Hit throughput of one slice, eight tenants | at least 0.85 flit/cycle | 0.998 | `slice/perf_hit_tput` |
-| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.8% to 100.0%, p99 at most 74 cycles; a victim on one SM 63.8% (missed), 66.7% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
-| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 44 cycles | `top/dr9_duplicate_miss` |
+| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.9% to 100.1%, p99 at most 86 cycles; a victim on one SM 64.1% (missed), 66.6% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
+| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 41 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.31 GB/s | `slice/perf_miss_bw` |
 | Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.21 GB/s | `top/fig_miss_bw` |
-| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.18 GB/s (missed; the test does not yet fail on it; 19.70 without tag-line admission) | `top/fig_miss_bw_all_slices` |
+| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.24 GB/s (missed; the test does not yet fail on it; 19.70 without tag-line admission) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
-| Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 8.12 GB/s (8.05 the lowest slice) | `top/fig_wb_bw` |
+| Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 5.88 GB/s (5.62 the lowest slice; 8.12 without tag-line admission) | `top/fig_wb_bw` |
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
 | System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,062 cycles | `top/fig_sys_acquire_loaded` |
-| Other warps' loads while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 39 cycles | `top/sys_acquire_other_warps` |
+| Other warps' loads while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 31 cycles | `top/sys_acquire_other_warps` |
 | Probe to a free slice while another slice is held busy | at most 400 cycles | 54 cycles | `top/probe_busy_slice` |
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.890 | `xbar/rsp_rate` |
 | Response crossbar, each slice to one L1 of its own | one flit per cycle | 1.000 | `xbar/rsp_pair` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
-| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.3% and 99.3%, every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.0% and 99.1%, every cover point hit | `make coverage` |
 
 ## Synthesis and layout
 
@@ -178,18 +176,26 @@ their commands in `doc/implementation.rst`. Synthesis timing is taken before
 placement, with ideal clocks and no wire load.
 
 `make synth` of the whole design ran uninterrupted on a copy of main at commit
-b6d62be, before the changes of this README's last run: 8,405,183 cells and 1,730
-macros in all. `wbl_l1` met timing (+38.3 ps), as did `wbl_ctrl` (+202.3 ps) and
-`wbl_probe_router` (+171.8 ps). `wbl_xbar_req` failed by 71.0 ps, `wbl_xbar_rsp` by
-238.7 ps and `wbl_slice` by 16,325.9 ps, the last on one unbuffered net that drove
-the write enable and bit-mask pins of eight fill buffer macros (since tied off in the
-register file wrapper). Apart from those pins the slice's worst paths run from the
-MSHR state through the drain offer into the ingress pick (-1,126.7 ps), from S1
-through the tag-cache lookup (-700.5 ps), from the crossbar grant into the egress
-(-686.5 ps) and from the AXI manager through the MSHR back into its offer
-(-572.9 ps). The slice has not been synthesized whole since. The table and the path
-groups are in `doc/implementation.rst`, with the cells and flops of every module of
-the slice and the L1.
+4bf5ff5 in 8,788 s: 7,490,031 cells and 2,018 macros in all.
+
+| block | instances | cells | macros | slack | failing endpoints |
+|---|---|---|---|---|---|
+| `wbl_slice` | 8 | 561,926 | 168 | -745.8 ps | 10,025 |
+| `wbl_l1` | 16 | 165,194 | 42 | +41.8 ps | 0 |
+| `wbl_xbar_req` | 1 | 221,151 | 0 | -55.8 ps | 113 |
+| `wbl_xbar_rsp` | 1 | 96,435 | 0 | +157.2 ps | 0 |
+| `wbl_ctrl` | 1 | 26,690 | 2 | +202.3 ps | 0 |
+| `wbl_probe_router` | 1 | 7,239 | 0 | +171.8 ps | 0 |
+
+The slice's worst path runs from the MSHR fill buffer number through the drain offer
+into the deficit state of the ingress (-745.8 ps), then from S1 through the tag-cache
+lookup into its fetch hold registers (-705.9 ps) and from S4 into `miss_event`
+(-103.5 ps). The crossbar grant into the egress now meets timing. The response
+crossbar, egress, release check and commit changes below came after that run, and
+tag-line admission was merged after it, so the slice and both crossbars have not been
+synthesized whole in their landed form. The table and the path groups are in
+`doc/implementation.rst`, with the cells and flops of every module of the slice and
+the L1.
 
 Single-unit runs of `make -C syn synth DESIGN=<unit> NUM_CORES=2` after the timing
 changes:
@@ -258,9 +264,9 @@ counted as failures):
   full of dirty tag lines took 2,789 cycles (mean 1,088) against the test's bound of
   2,000, after clean victims and write-backs ahead of need (3,262 without them). A dirty
   victim still goes through the shared tag write-back pool.
-- `top/rand_full_mix_a`: the seed-11 random mix passes without coverage in 220,500
-  cycles (721 CPU seconds on a loaded machine), which at the coverage build's 226
-  cycles per CPU second is past the 900 s limit. Its phases take 15,000 to 31,000
+- `top/rand_full_mix_a`: the seed-11 random mix passed with coverage in 800 s in the
+  last `.ci/run`, within 100 s of the 900 s limit, and ran past the limit in the runs
+  before, so it stays listed. Without coverage it took 220,500 cycles. Its phases take 15,000 to 31,000
   cycles for 24 requests per SM. A run that did not wait for each probe before the
   next took 161,000 cycles (712 s with coverage), with the SMs idle only at the end of
   each phase (14,000 to 19,000 cycles), so the waits for probes one at a time cost
@@ -268,37 +274,40 @@ counted as failures):
   wrong (probes sent from forked processes were reported unanswered), so the change
   was not kept. Copies with the response crossbar, probe order or request queue change
   reverted were not built.
+- `top/maint_walk_tag_stream`, `top/bound_maint_walk` and `top/bound_sys_walk`: each
+  streams writes of other tenants into the walked set and checks that the walk met a
+  set kept stale before it checks the walk bound. With tag-line admission no stream
+  made the maintenance walk see a stale slot or hold, and the stores restarted no
+  step of the system-acquire walk, so the tests do not reach the bound. The walks
+  finished well inside it (flush at most 3,112 cycles against 30,000, system acquire
+  at most 518 cycles). Before admission was merged, `maint_walk_tag_stream` saw four
+  stale slots in a row and one hold, and `bound_sys_walk` 265 steps beside tag stores
+  against 256 beside loads.
 Other weaknesses:
-- Timing: the last whole-slice synthesis (on commit b6d62be) failed by 1,126.7 ps apart
-  from the fill buffer pins, on paths from the MSHR state through the drain offer into
-  the ingress pick, from S1 through the tag-cache lookup (-700.5 ps), from the crossbar
-  grant into the egress (-686.5 ps), from the AXI manager through the MSHR back into its
-  offer (-572.9 ps), and from the MSHR into the walk, probe and wake logic (-472.4 ps).
-  The slice has not been synthesized whole since the changes of this README. The MSHR
-  query from S4 into the commit decision is not changed, because registering it needs
-  the MSHR to correct the early read for the commit of the same cycle. Alone,
+- Timing: the slice fails by 745.8 ps in the whole-design run at 4bf5ff5 (see Synthesis
+  and layout), on paths from the MSHR drain offer into the ingress, from S1 through the
+  tag-cache lookup, and from S4 into `miss_event`. The drain offer is not registered
+  and the MSHR query from S4 into the commit decision is not registered. Alone,
   `wbl_l2_commit` fails by 9.9 ps (from the slot's tenant through the decision to the
   owner field of the tag entry), `wbl_xbar_req` by 55.8 ps (from the store lock of an
   output through its picks into an input's offer register; checking the credits before
   the channel pick gave -77.7 ps and was withdrawn) and `wbl_l2_mshr` by 67.0 ps (from
-  `a_tenant` to `a_ok` through the allocation choice).
+  `a_tenant` to `a_ok`). The admission fixes (a registered wake of the tag stores of a
+  finished tag-only entry, the way kept pending for parked targets) were not
+  synthesized.
 - Miss bandwidth with all eight slices busy is 19.18 GB/s per slice from the SM
   ports against 25.6, and 19.70 without tag-line admission (`top/fig_miss_bw_all_slices`,
   which does not fail on it).
 - The registered response match adds a cycle to every response. A slice and
   destination pair is matched again in the next cycle only while the egress flags a
-  second flit in its queue, which gives one flit per cycle (`xbar/rsp_pair`). With it
-  `top/fig_wb_bw` is back at 8.12 GB/s per slice (5.88 with the pair left out of the
-  next match), `top/fig_l2_hit` gives 29 cycles and both hit bandwidth tests pass.
-  `top/fig_isolation`, `top/fig_miss_bw_all_slices`, the `cc_*` tests,
-  `top/probe_busy_slice`, `top/rand_full_mix_b` and `top/dr13_fill_egress_full` were
-  not run with this change, because the top-level build slot came free too late.
+  second flit in its queue, which gives one flit per cycle (`xbar/rsp_pair`).
 - `top/fig_wb_bw` is not limited by the write-back path, which reaches 26.99 GB/s alone
   (`l2mem/wb_bw`). Every SM sends its k-th store to slice k mod 8 and each L1 sends in
   order, so the SMs tend to queue behind one slice at a time. In the 5.88 GB/s run the
   8,192 stores took 16,311 cycles, 1.00 request flit per cycle over all slices, which is
-  one output's rate. With the change they took 20,145 cycles, so the whole run is still
-  bound by the store stream, but what sets the rate in the window was not traced.
+  one output's rate. With the back-to-back match and without tag-line admission they
+  took 20,145 cycles and the figure was 8.12 GB/s; with both it is 5.88 GB/s again. What
+  sets the rate in the window was not traced in either case.
 - A tag store whose tag line is not in the tag cache holds its tenant's channel for one
   tag-line round trip, and a refused one waits for an allocation slot of its own
   (review row TR5, built otherwise than the architecture asks).
@@ -311,10 +320,17 @@ Other weaknesses:
 - A system release marker waits while any atomic of its tenant with a result for
   memory is parked in the slice, including atomics parked after the marker, so parked
   atomics from other SMs of the tenant can delay it. No bound is given or tested.
-- The tests of the SYS acquire pass-by (`top/sys_acquire_other_warps`), the probe
-  router's buffering (`top/probe_busy_slice`) and the walk bound
-  (`top/maint_walk_tag_stream`) have not been run against a copy with the mechanism
-  removed. No L1 test fills the request queue to its eight rows.
+- On a copy of the RTL with the L1's pass-by of a held SYS acquire, the probe router's
+  per-slice buffering and the maintenance walk's hold removed together,
+  `top/probe_busy_slice` failed (1,810 cycles against 400), but
+  `top/sys_acquire_other_warps` passed with the same 31 cycles, so that test does not
+  show its mechanism. `top/maint_walk_tag_stream` was not run on the copy, since it does
+  not reach its case on this RTL.
+- A system release beside a stream of parked atomics of its tenant from other SMs took
+  1,185 and 1,288 cycles against 281 alone, and a host probe in a loaded slice up to
+  993 cycles (565 beside hits, 421 quiet). The specification gives no bound for
+  either, so `top/bound_sys_release_atomics` and `top/bound_probe_loaded` only report
+  them. `top/bound_l1_queue` fills one L1's request queue to its eight rows.
 - The blocks have no timing model at the top, so a path between two blocks is timed
   only against the port budgets of each. The ports between units inside a block use
   the default budget, which assumes a registered far end; they were not traced.
@@ -339,8 +355,7 @@ Other weaknesses:
   fails without it).
 - The top testbench builds the L1 as a hierarchical block with the internal options
   that Verilator 5.052's own hierarchical mode uses, so it is tied to that version.
-- Mutants: 30 rows, 27 run in CI and all killed in the last run (with the admission
-  change). Row 30 is proved equivalent under its reset assumption by `make formal`,
+- Mutants: 30 rows, 27 run in CI and all killed in the last run. Row 30 is proved equivalent under its reset assumption by `make formal`,
   and rows 18 and 23 are waived as equivalent, with the reason in the table.
 - `make model` was last run before this README's changes (10,048,503 and 1,227,969
   states, no error). The probe order and the atomic counting of the system release
@@ -348,6 +363,7 @@ Other weaknesses:
 - Files past the house limit of about 600 lines, counting their port lists:
   `wbl_l2_pipeline`, `wbl_l2_mshr`, `wbl_l2_commit`, `wbl_l1`, `wbl_tag_cache`,
   `wbl_l1_miss`, `wbl_l2_commit_pick` and `wbl_tenant_mgr`.
-- CI time: the last `.ci/run` took 3,130 s on eight cores with two other builds
-  sharing the machine, against the aim of half an hour (16,558 CPU seconds: builds
-  3,673, tests 10,225, mutants 1,795).
+- CI time: the last `.ci/run` took 2,585 s on eight cores shared with one other build
+  and a layout, against the aim of half an hour (13,191 CPU seconds: builds 3,355,
+  tests 7,524, lint, elaboration, proofs and coverage 740, mutants 1,573). The top
+  build (1,185 s) followed by `top/rand_full_mix_a` (800 s) is the longest chain.
