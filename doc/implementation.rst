@@ -645,9 +645,14 @@ Units not routed
   30,061 cells with +66.5 ps, worst from ``tgt_ptag`` to ``acquire_taken``
   (``make -C syn synth-timing DESIGN=wbl_l1_rsp`` on the netlist of the
   layout run). Its layout was stopped in floorplan once that size was known.
-* ``wbl_slice_ingress`` (23,732 cells), ``wbl_xbar_req_output`` (15,170 cells)
-  and ``wbl_l1_tags`` (21,158 cells, +69.8 ps in synthesis) were not started,
-  because no layout slot became free early enough for a unit of their size.
+* ``wbl_l1_tags`` (21,158 cells, +69.8 ps in synthesis; 22,045 instances after
+  global routing) was stopped in its second detailed routing pass with 6,487
+  violations open, after about two hours. Global routing had estimated -39.2 ps
+  of setup and +25.2 ps of hold slack at WC, so it would not have signed off
+  without a change.
+* ``wbl_slice_ingress`` (23,732 cells) and ``wbl_xbar_req_output`` (15,170 cells)
+  were not started, because no layout slot became free early enough for a unit
+  of their size.
 * ``wbl_l1_out`` (4,518 cells and 18 ``fakeregfile_64x64`` macros, +731.8 ps in
   synthesis) was stopped at the start of the detailed router's repair passes.
   Its first pass took 36 minutes and left 2,510 violations, mostly shorts and

@@ -230,8 +230,10 @@ access alone would have run past the time of these runs. After CTS it had +19.5 
 setup and +0.1 ps of hold slack with placement parasitics. `wbl_l1_rsp` (now 30,061
 cells) was stopped in floorplan, `wbl_l1_out` after the first detailed routing pass
 (2,510 violations open, -7.0 ps of estimated hold slack after global routing),
-`wbl_l1_data` in placement, and `wbl_slice_ingress`, `wbl_xbar_req_output` and
-`wbl_l1_tags` were not started. The blocks over 40,000 cells (`wbl_slice`, `wbl_l1`,
+`wbl_l1_data` in placement, and `wbl_l1_tags` (22,045 instances) in its second
+detailed routing pass (6,487 violations open), after global routing had estimated
+-39.2 ps of setup and +25.2 ps of hold slack. `wbl_slice_ingress` and
+`wbl_xbar_req_output` were not started. The blocks over 40,000 cells (`wbl_slice`, `wbl_l1`,
 `wbl_xbar_req`, `wbl_xbar_rsp`) are not laid out whole. The routed netlists of
 `wbl_probe_router` and `wbl_l1_scope` leave reset from unknown state with every control
 output known in Icarus (`make gates`), and that of `wbl_l1_scope` passes all 36 tests
