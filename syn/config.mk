@@ -111,6 +111,9 @@ endif
 # pins on a 25 um core, and the detailed router took half an hour for 40 percent of its
 # first pass.
 WBL_UTILIZATION_wbl_probe_router = 10
+# 11,332 pins need a die perimeter of about 1,090 um, so this 2,000 um2 unit sits in a
+# core of about 280 um square
+WBL_UTILIZATION_wbl_xbar_req_output = 2.5
 export CORE_UTILIZATION ?= $(or $(WBL_UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
