@@ -22,6 +22,9 @@ const
   --   5 a tag store or store parks on the mshr of another line that fetches its tag line
   --   6 a probe does not wait for earlier writes of its line to reach memory
   --   7 no system-acquire acknowledgment
+  --   8 a probe waits only for the line's mshr and blocks every request of the line
+  --   9 a system release marker waits for every parked system atomic
+  --  10 a system release marker does not wait for parked system atomics
   BUG: 0;
 
 type
@@ -40,6 +43,7 @@ type
     kind: kind_t;
     ent: ent_t;
     scope: scope_t;
+    bp: boolean;
   end;
 
   chan_t: record
@@ -98,6 +102,8 @@ type
     kind: tkind_t;
     sm: sm_t;
     ent: ent_t;
+    bp: boolean;
+    rb: array [sm_t] of boolean;
   end;
 
   mkind_t: enum {MK_DATA, MK_TAG};
@@ -126,7 +132,7 @@ type
   pst_t: enum {P_QUEUED, P_WAIT};
 
   act_t: enum {A_WAIT, A_HIT, A_PARK, A_MISS, A_TAGMSHR, A_PARK_OTHER, A_WRITE,
-               A_TSTORE, A_MARKER_ACK, A_SYSREL};
+               A_TSTORE, A_MARKER_ACK, A_SYSREL, A_ACQMK};
 
 var
   sysline: boolean;
@@ -167,7 +173,7 @@ var
   memv: ver_t;
   memt: tv_t;
   srm: array [sm_t] of boolean;
-  amk: array [sm_t] of 0..WOPS;
+  sfloor: array [sm_t] of ver_t;
   envleft: 0..ENV;
   tleft: 0..1;
   hwleft: 0..1;
@@ -211,6 +217,7 @@ procedure Push(s: sm_t; r: req_t);
 begin
   assert ch[s].n < CHQ "channel overflow";
   ch[s].q[ch[s].n] := r;
+  ch[s].q[ch[s].n].bp := false;
   ch[s].n := ch[s].n + 1;
 end;
 
@@ -346,6 +353,18 @@ begin
   dn := dn + 1;
 end;
 
+-- a parked atomic's write keeps the release markers it was ordered before
+procedure WbPushAtomic(v: ver_t; t: tgt_t);
+begin
+  WbPush(v, false);
+  for s: sm_t do
+    if t.rb[s] then
+      dwq[dn - 1].rb[s] := true;
+      sfloor[s] := vmax(sfloor[s], v);
+    end;
+  end;
+end;
+
 procedure StartTagFetch(who: tcby_t);
 begin
   tc := TC_PEND;
@@ -392,6 +411,12 @@ begin
   else error "request kind cannot park";
   end;
   t.sm := s;
+  if r.kind = K_STORE | r.kind = K_TSTORE then
+    t.bp := r.bp;
+  end;
+  if r.kind = K_ATOMIC then
+    for x: sm_t do t.rb[x] := false; end;
+  end;
   mshr.tgt[mshr.nt] := t;
   mshr.nt := mshr.nt + 1;
 end;
@@ -473,12 +498,23 @@ begin
   end;
 end;
 
+-- a probe blocks the line from its acceptance until its answer, except for
+-- requests that reached the slice before it
+function ProbeBlocks(r: req_t): boolean;
+begin
+  if !pv then return false; end;
+  if r.kind = K_RELMK | r.kind = K_ACQMK then return false; end;
+  if BUG = 8 then return true; end;
+  return !r.bp;
+end;
+
 -- what commit does with the request at the head of channel (s, 0)
 function Decide0(s: sm_t): act_t;
 var r: req_t;
 begin
   if ch[s].n = 0 then return A_WAIT; end;
   r := ch[s].q[0];
+  if ProbeBlocks(r) then return A_WAIT; end;
   switch r.kind
   case K_FILL, K_ACQLD:
     if mv then
@@ -521,6 +557,9 @@ begin
   case K_RELMK:
     if r.scope = GPU then return A_MARKER_ACK; end;
     return A_SYSREL;
+  case K_ACQMK:
+    if walk & BUG != 3 & BUG != 4 then return A_WAIT; end;
+    return A_ACQMK;
   end;
   return A_WAIT;
 end;
@@ -616,7 +655,22 @@ begin
         if dwq[i].sys then dwq[i].rb[s] := true; end;
       end;
     end;
+    if mv then
+      for i: tgi_t do
+        if i < mshr.nt then
+          if mshr.tgt[i].kind = T_ATOMIC then mshr.tgt[i].rb[s] := true; end;
+        end;
+      end;
+    end;
+    sfloor[s] := gver;
     srm[s] := true;
+  case A_ACQMK:
+    ep := !ep;
+    if mv then
+      if mshr.kind = MK_DATA & sysline then mshr.stale := true; end;
+    end;
+    walk := true;
+    if BUG != 3 & BUG != 7 then SendMack(s); end;
   else
     error "commit without an action";
   end;
@@ -666,7 +720,7 @@ begin
           d := NewVer();
           wv[t.sm] := d;
           wrote := true;
-          if sysline | !inst then WbPush(d, false); end;
+          if sysline | !inst then WbPushAtomic(d, t); end;
           SendAack(t.sm, old);
         else
           error "unexpected target on a data mshr";
@@ -694,6 +748,28 @@ begin
   FreeMshr();
 end;
 
+-- a parked atomic ordered before system release s
+function ParkedBefore(s: sm_t): boolean;
+begin
+  if !mv then return false; end;
+  return exists i: tgi_t do
+    i < mshr.nt & mshr.tgt[i].kind = T_ATOMIC & mshr.tgt[i].rb[s] end;
+end;
+
+function ParkedAtomic(): boolean;
+begin
+  if !mv then return false; end;
+  return exists i: tgi_t do i < mshr.nt & mshr.tgt[i].kind = T_ATOMIC end;
+end;
+
+function ReleaseReady(s: sm_t): boolean;
+begin
+  if exists i: wbi_t do i < dn & dwq[i].rb[s] end then return false; end;
+  if BUG = 9 then return !ParkedAtomic(); end;
+  if BUG = 10 then return true; end;
+  return !ParkedBefore(s);
+end;
+
 function SmQuiet(s: sm_t): boolean;
 begin
   for e: ent_t do
@@ -702,8 +778,7 @@ begin
   end;
   if ch[s].n != 0 then return false; end;
   return sm[s].wcnt = 0 & sm[s].sync = S_NONE
-
-         & isundefined(net[s].acq.d) & !srm[s] & amk[s] = 0;
+         & isundefined(net[s].acq.d) & !srm[s];
 end;
 
 function Quiet(): boolean;
@@ -730,7 +805,7 @@ startstate "line outside the system window"
     undefine net[s].ent; undefine net[s].acq;
     ch[s].n := 0; undefine ch[s].q;
     srm[s] := false;
-    amk[s] := 0;
+    undefine sfloor[s];
   end;
   l2v := false; undefine l2d; undefine l2t; undefine l2dirty; undefine l2ep;
   ep := false; walk := false;
@@ -759,7 +834,7 @@ startstate "line inside the system window"
     undefine net[s].ent; undefine net[s].acq;
     ch[s].n := 0; undefine ch[s].q;
     srm[s] := false;
-    amk[s] := 0;
+    undefine sfloor[s];
   end;
   l2v := false; undefine l2d; undefine l2t; undefine l2dirty; undefine l2ep;
   ep := false; walk := false;
@@ -927,17 +1002,14 @@ ruleset s: sm_t do
     MarkerToSlice1(s, r);
   end;
 
-  -- slice ingress takes system-acquire markers out of the channel into the
-  -- pipeline's own marker source
   rule "system acquire markers"
-    sm[s].sync = S_ACQ_MK
+    sm[s].sync = S_ACQ_MK & ChRoom(s)
   ==>
   var r: req_t;
   begin
     r.kind := K_ACQMK;
     r.scope := SYS;
-    assert amk[s] < WOPS "marker source overflow";
-    amk[s] := amk[s] + 1;
+    Push(s, r);
     if BUG = 3 | BUG = 7 then
       CompleteAcquire(s);
     else
@@ -998,24 +1070,14 @@ ruleset s: sm_t do
     end;
   end;
 
-  rule "system acquire marker at slice 0"
-    amk[s] > 0 & (!walk | BUG = 3 | BUG = 4)
-  ==>
-  begin
-    amk[s] := amk[s] - 1;
-    ep := !ep;
-    if mv then
-      if mshr.kind = MK_DATA & sysline then mshr.stale := true; end;
-    end;
-    walk := true;
-    if BUG != 3 & BUG != 7 then SendMack(s); end;
-  end;
-
   rule "system release acknowledgment"
-    srm[s] & !exists i: wbi_t do i < dn & dwq[i].rb[s] end
+    srm[s] & ReleaseReady(s)
   ==>
   begin
+    assert !ParkedBefore(s) "system release answered before an atomic ordered before it";
+    assert memv >= sfloor[s] "system release answered before an earlier system write reached memory";
     srm[s] := false;
+    undefine sfloor[s];
     SendMack(s);
   end;
 
@@ -1159,6 +1221,23 @@ begin
   hwleft := 0;
 end;
 
+-- a request that reached the slice before the probe, and has not been
+-- performed
+function AheadOfProbe(): boolean;
+begin
+  if exists s: sm_t do exists i: chi_t do i < ch[s].n & ch[s].q[i].bp end end then
+    return true;
+  end;
+  if mv then
+    if mshr.kind = MK_TAG then
+      return exists i: tgi_t do i < mshr.nt & mshr.tgt[i].bp end;
+    end;
+  end;
+  return false;
+end;
+
+-- the probe takes a copy of what has reached the slice; a request parked on a
+-- tag-only mshr has not committed, because it replays when the tag line comes
 rule "host probe"
   pleft > 0
 ==>
@@ -1166,10 +1245,23 @@ begin
   pleft := 0;
   pv := true;
   pst := P_QUEUED;
+  for s: sm_t do
+    for i: chi_t do
+      if i < ch[s].n then ch[s].q[i].bp := true; end;
+    end;
+  end;
+  if mv then
+    if mshr.kind = MK_TAG then
+      for i: tgi_t do
+        if i < mshr.nt then mshr.tgt[i].bp := true; end;
+      end;
+    end;
+  end;
 end;
 
 rule "probe commit"
-  pv & pst = P_QUEUED & !mv & (!l2v | !l2dirty | dn < WBQ)
+  pv & pst = P_QUEUED & (BUG = 8 | !AheadOfProbe()) & !mv
+  & (!l2v | !l2dirty | dn < WBQ)
 ==>
 begin
   pfloor := gver;
@@ -1189,7 +1281,9 @@ rule "probe response"
   pv & pst = P_WAIT & !exists i: wbi_t do i < dn & dwq[i].pb end
 ==>
 begin
+  assert !AheadOfProbe() "probe answered before a request that reached the slice before it";
   assert memv >= pfloor "probe answered before the line's writes reached memory";
+  assert !l2v "probe answered while the line is valid";
   pv := false;
   undefine pst;
   undefine pfloor;
@@ -1206,6 +1300,12 @@ invariant "a system line is never dirty"
 
 invariant "no read of a line with a write outstanding"
   (mv & mshr.kind = MK_DATA & mshr.rd = RD_OUT) -> dn = 0;
+
+invariant "a system release waits only for writes ordered before it"
+  forall s: sm_t do
+    (srm[s] & !ParkedBefore(s) & !exists i: wbi_t do i < dn & dwq[i].rb[s] end)
+    -> ReleaseReady(s)
+  end;
 
 -- each cover must be reached, or the run fails
 
@@ -1231,10 +1331,16 @@ cover "an old-epoch line waits for the walk"
   l2v & sysline & l2ep != ep;
 
 cover "a system-acquire marker waits for the walk"
-  walk & exists s: sm_t do amk[s] > 0 end;
+  walk & exists s: sm_t do ch[s].n > 0 & ch[s].q[0].kind = K_ACQMK end;
 
 cover "a system release waits for write responses"
   exists s: sm_t do srm[s] & exists i: wbi_t do i < dn & dwq[i].rb[s] end end;
+
+cover "a system release waits for an atomic parked before it"
+  exists s: sm_t do srm[s] & ParkedBefore(s) end;
+
+cover "an atomic parks after a waiting system release"
+  exists s: sm_t do srm[s] & ParkedAtomic() & !ParkedBefore(s) end;
 
 cover "a tag-only mshr waits for another line's tag-line fetch"
   mv & mshr.kind = MK_TAG & tc = TC_PEND & tcby = BY_OTHER;
@@ -1256,3 +1362,10 @@ cover "a probe waits on an mshr"
 
 cover "a probe waits for a write response"
   pv & pst = P_WAIT & exists i: wbi_t do i < dn & dwq[i].pb end;
+
+cover "a probe waits for a store that waits on the line's mshr"
+  pv & pst = P_QUEUED & mv
+  & exists s: sm_t do ch[s].n > 0 & ch[s].q[0].bp & ch[s].q[0].kind = K_STORE end;
+
+cover "a request waits behind a probe"
+  pv & exists s: sm_t do ch[s].n > 0 & !ch[s].q[0].bp & ProbeBlocks(ch[s].q[0]) end;
