@@ -14,6 +14,7 @@ const
   --   1 no request is squashed for a tag read older than a same-set commit
   --   2 the in-flight check compares the line instead of the set
   --   3 a fill install does not squash younger requests of its set
+  --   4 a probe waits only for the line's mshr and blocks every request of the line
   BUG: 0;
 
 type
@@ -35,12 +36,14 @@ type
     line: line_t;
   end;
 
+  why_t: enum {W_OWN, W_PROBE};
   chan_rec: record
     n: rn_t;
     q: array [ri_t] of req_t;
     nxt: rn_t;
     head: rn_t;
     sleep: boolean;
+    why: why_t;
     ans: array [ri_t] of boolean;
   end;
 
@@ -73,7 +76,8 @@ type
     d: ver_t;
   end;
 
-  pk_t: enum {P_REQ, P_FILL};
+  pk_t: enum {P_REQ, P_FILL, P_PROBE};
+  pst_t: enum {PR_ISSUE, PR_FLIGHT, PR_WAIT, PR_DRAIN};
   stage_rec: record
     kind: pk_t;
     ten: ten_t;
@@ -86,6 +90,7 @@ type
   end;
 
 var
+  lim0: rn_t;
   ch: array [ten_t] of chan_rec;
   way: array [way_t] of way_rec;
   mv: array [m_t] of boolean;
@@ -103,6 +108,12 @@ var
   s2: stage_rec;
   s3v: boolean;
   s3: stage_rec;
+  pleft: 0..1;
+  pv: boolean;
+  pst: pst_t;
+  pline: line_t;
+  ahead: array [ten_t] of rn_t;
+  pn: array [ten_t] of rn_t;
 
 function Owner(l: line_t): ten_t;
 begin
@@ -117,7 +128,7 @@ end;
 
 function Limit(t: ten_t): rn_t;
 begin
-  if t = 0 then return K; else return K1; end;
+  if t = 0 then return lim0; else return K1; end;
 end;
 
 function MshrCount(t: ten_t): 0..NM;
@@ -184,6 +195,51 @@ end;
 procedure Wake(t: ten_t);
 begin
   ch[t].sleep := false;
+  undefine ch[t].why;
+end;
+
+-- a channel blocked by the probe also wakes on every mshr free
+procedure WakeBlocked();
+begin
+  for t: ten_t do
+    if ch[t].sleep then
+      if ch[t].why = W_PROBE then Wake(t); end;
+    end;
+  end;
+end;
+
+-- the request at commit is the oldest of its tenant, so a tenant with
+-- requests counted ahead of the probe commits one of those
+procedure Committed(t: ten_t);
+begin
+  ch[t].head := ch[t].head + 1;
+  if pv then
+    if ahead[t] > 0 then ahead[t] := ahead[t] - 1; end;
+  end;
+end;
+
+function MshrLive(l: line_t): boolean;
+begin
+  return exists m: m_t do mv[m] & mshr[m].line = l end;
+end;
+
+function DirtyWay(l: line_t): boolean;
+begin
+  return exists w: way_t do way[w].v & way[w].line = l & way[w].dirty end;
+end;
+
+function ProbeBlocks(t: ten_t; l: line_t): boolean;
+begin
+  if !pv then return false; end;
+  if pline != l then return false; end;
+  return BUG = 4 | ahead[t] = 0;
+end;
+
+function ProbeReady(): boolean;
+begin
+  if !pv then return false; end;
+  if pst != PR_ISSUE then return false; end;
+  return BUG = 4 | forall t: ten_t do ahead[t] = 0 end;
 end;
 
 -- tag read: the tag ram, the mshr match and the victim choice all come from
@@ -194,6 +250,14 @@ begin
   e.stale := false;
   if e.kind = P_FILL then
     undefine e.hit; undefine e.mm; undefine e.victim;
+    return;
+  end;
+  if e.kind = P_PROBE then
+    e.hit := NW;
+    for w: way_t do
+      if way[w].v & way[w].line = pline then e.hit := w; end;
+    end;
+    undefine e.mm; undefine e.victim;
     return;
   end;
   t := e.ten;
@@ -241,6 +305,15 @@ procedure Squash(t: ten_t; i: ri_t; sleep: boolean);
 begin
   ch[t].nxt := i;
   ch[t].sleep := sleep;
+  if sleep then ch[t].why := W_OWN; else undefine ch[t].why; end;
+  SquashYounger(t);
+end;
+
+procedure Block(t: ten_t; i: ri_t);
+begin
+  ch[t].nxt := i;
+  ch[t].sleep := true;
+  ch[t].why := W_PROBE;
   SquashYounger(t);
 end;
 
@@ -283,6 +356,30 @@ begin
     mv[m] := false;
     undefine mshr[m];
     Wake(t);
+    WakeBlocked();
+    return true;
+  end;
+
+  if s3.kind = P_PROBE then
+    assert pv & pst = PR_FLIGHT "probe slot without a probe";
+    chgline := pline;
+    chgfill := false;
+    if s3.stale | MshrLive(pline) then
+      pst := PR_WAIT;
+      return false;
+    end;
+    if DirtyWay(pline) & !WtRoom(Owner(pline)) then
+      pst := PR_WAIT;
+      return false;
+    end;
+    pst := PR_DRAIN;
+    if s3.hit = NW then return false; end;
+    w := s3.hit;
+    assert way[w].v & way[w].line = pline "probe acted on a way that no longer holds its line";
+    if way[w].dirty then WtPush(pline, Owner(pline), way[w].d); end;
+    undefine way[w];
+    way[w].v := false;
+    way[w].pend := false;
     return true;
   end;
 
@@ -298,11 +395,16 @@ begin
     return false;
   end;
 
+  if ProbeBlocks(t, r.line) then
+    Block(t, i);
+    return false;
+  end;
+
   if r.op = LD then
     if s3.hit != NW then
       assert way[s3.hit].v & way[s3.hit].line = r.line "hit on a way that no longer holds the line";
       Answer(t, i, way[s3.hit].d, lastv[r.line]);
-      ch[t].head := ch[t].head + 1;
+      Committed(t);
       return false;
     end;
     if s3.mm != NM then
@@ -315,7 +417,7 @@ begin
       mshr[s3.mm].tgt[mshr[s3.mm].nt].idx := i;
       mshr[s3.mm].tgt[mshr[s3.mm].nt].floor := lastv[r.line];
       mshr[s3.mm].nt := mshr[s3.mm].nt + 1;
-      ch[t].head := ch[t].head + 1;
+      Committed(t);
       return false;
     end;
     m := MshrPick(t);
@@ -345,7 +447,7 @@ begin
     mshr[m].nt := 1;
     mshr[m].tgt[0].idx := i;
     mshr[m].tgt[0].floor := lastv[r.line];
-    ch[t].head := ch[t].head + 1;
+    Committed(t);
     return true;
   end;
 
@@ -358,7 +460,7 @@ begin
     lastv[r.line] := gv;
     assert !ch[t].ans[i] "second response to one request";
     ch[t].ans[i] := true;
-    ch[t].head := ch[t].head + 1;
+    Committed(t);
     return true;
   end;
   if s3.mm != NM then
@@ -388,13 +490,14 @@ begin
   lastv[r.line] := gv;
   assert !ch[t].ans[i] "second response to one request";
   ch[t].ans[i] := true;
-  ch[t].head := ch[t].head + 1;
+  Committed(t);
   return true;
 end;
 
 -- every line of the model shares one set, so a set match is always true
 function Conflicts(e: stage_rec): boolean;
 begin
+  if e.kind = P_PROBE then return true; end;
   if BUG = 2 then return ch[e.ten].q[e.idx].line = chgline; end;
   if BUG = 3 then return !chgfill; end;
   return true;
@@ -417,7 +520,7 @@ end;
 
 function PipeBusy(): boolean;
 begin
-  return s1v | s2v | s3v | FillReady() != NM | ChReady(0) | ChReady(1);
+  return s1v | s2v | s3v | FillReady() != NM | ProbeReady() | ChReady(0) | ChReady(1);
 end;
 
 function Done(): boolean;
@@ -428,13 +531,15 @@ begin
       if i < ch[t].n & !ch[t].ans[i] then return false; end;
     end;
   end;
-  return !PipeBusy() & wn = 0 & forall m: m_t do !mv[m] end;
+  return !PipeBusy() & !pv & wn = 0 & forall m: m_t do !mv[m] end;
 end;
 
-startstate
+procedure Reset(probe: boolean);
+begin
   for t: ten_t do
     ch[t].n := 0; undefine ch[t].q; ch[t].nxt := 0; ch[t].head := 0;
     ch[t].sleep := false;
+    undefine ch[t].why;
     for i: ri_t do ch[t].ans[i] := false; end;
   end;
   for w: way_t do
@@ -452,6 +557,27 @@ startstate
   s1v := false; undefine s1;
   s2v := false; undefine s2;
   s3v := false; undefine s3;
+  pv := false;
+  undefine pst;
+  undefine pline;
+  undefine ahead;
+  undefine pn;
+  if probe then
+    lim0 := K - 1;
+    pleft := 1;
+  else
+    lim0 := K;
+    pleft := 0;
+  end;
+end;
+
+startstate "no probe"
+  Reset(false);
+end;
+
+-- tenant 0 sends one request fewer beside the probe
+startstate "one probe"
+  Reset(true);
 end;
 
 -- requests arrive on a tenant's channel
@@ -492,7 +618,7 @@ ruleset pick: ten_t do
       s3v := true;
       s2v := false;
       undefine s2;
-      if chg & s3.kind = P_REQ then
+      if chg & s3.kind != P_FILL then
         if Conflicts(s3) then s3.stale := true; end;
       end;
     end;
@@ -501,7 +627,7 @@ ruleset pick: ten_t do
       s2v := true;
       s1v := false;
       undefine s1;
-      if chg & s2.kind = P_REQ then
+      if chg & s2.kind != P_FILL then
         if Conflicts(s2) then s2.stale := true; end;
       end;
     end;
@@ -513,6 +639,11 @@ ruleset pick: ten_t do
       undefine e;
       e.kind := P_FILL;
       e.m := m;
+      ev := true;
+    elsif ProbeReady() then
+      undefine e;
+      e.kind := P_PROBE;
+      pst := PR_FLIGHT;
       ev := true;
     else
       t := pick;
@@ -568,6 +699,51 @@ ruleset i: wt_t do
     undefine wt[wn];
     Wake(t);
   end;
+end;
+
+-- host probe
+
+-- the probe is of line A, so it waits for tenant 1's requests of other lines
+rule "probe arrives"
+  pleft > 0
+==>
+begin
+  pleft := 0;
+  pv := true;
+  pst := PR_ISSUE;
+  pline := 0;
+  for t: ten_t do
+    ahead[t] := ch[t].n - ch[t].head;
+    pn[t] := ch[t].n;
+  end;
+end;
+
+-- a stale slot retries after four cycles and a line with an mshr when it is
+-- freed, so only the retries that can act are modelled
+rule "probe retry"
+  pv & pst = PR_WAIT & !MshrLive(pline)
+  & (!DirtyWay(pline) | WtRoom(Owner(pline)))
+==>
+begin
+  pst := PR_ISSUE;
+end;
+
+rule "probe answer"
+  pv & pst = PR_DRAIN & !WtBusy(pline)
+==>
+begin
+  for t: ten_t do
+    assert ch[t].head >= pn[t] "probe answered before a request that reached the slice before it";
+  end;
+  assert memd[pline] = lastv[pline] "probe answered before the line's last write reached memory";
+  assert !exists w: way_t do way[w].v & way[w].line = pline end "probe answered with its line valid";
+  assert !MshrLive(pline) "probe answered with an mshr of its line";
+  pv := false;
+  undefine pst;
+  undefine pline;
+  undefine ahead;
+  undefine pn;
+  WakeBlocked();
 end;
 
 rule "idle"
@@ -637,3 +813,22 @@ cover "tenant 0 has a write tracked"
 
 cover "tenant 1 has a write tracked"
   exists i: wt_t do i < wn & wt[i].ten = 1 end;
+
+cover "a probe waits for requests that reached the slice before it"
+  pv & pst = PR_ISSUE & exists t: ten_t do ahead[t] > 0 end;
+
+cover "a probe waits for a store of its line that reached the slice before it"
+  pv & exists t: ten_t do ahead[t] > 0 & ch[t].sleep & ch[t].head < ch[t].n
+    & ch[t].q[ch[t].head].line = pline & ch[t].q[ch[t].head].op = ST end;
+
+cover "a probe waits for an mshr of its line"
+  pv & pst = PR_WAIT & MshrLive(pline);
+
+cover "a request is blocked by a probe"
+  exists t: ten_t do ch[t].sleep & ch[t].why = W_PROBE end;
+
+cover "a probe writes back a dirty line"
+  pv & pst = PR_DRAIN & WtBusy(pline);
+
+cover "a probe slot is stale at commit"
+  s3v & s3.kind = P_PROBE & s3.stale;
