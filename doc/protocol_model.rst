@@ -9,7 +9,7 @@ kept in ``model/``:
   line with its tag line. Every message that a state does not expect is an
   error.
 * ``slice_pipeline.m`` is a cycle-level model of one slice pipeline with its
-  tag state, MSHRs, target slots, write tracking and channels.
+  tag state, MSHRs, target slots, write tracking, channels and host probe.
 
 Both are run by ``make model``, outside CI. Each model has a ``BUG`` constant.
 The value 0 checks the rules as specified below. Every other value undoes one
@@ -62,24 +62,25 @@ gave the following. Both models found no error and reached every cover.
      - rules fired
      - time (s)
    * - ``scope_protocol.m``
-     - 10,048,503
-     - 37,710,895
-     - 1,298
+     - 9,019,426
+     - 33,130,148
+     - 291
    * - ``slice_pipeline.m``
-     - 1,227,969
-     - 2,984,734
-     - 199
+     - 2,354,819
+     - 5,565,727
+     - 67
 
 The times are the verifiers' own wall-clock figures on the shared eight-core
-machine, whose load average was between 27 and 58 during the run. The whole
-target, both translations and compilations included, used 5 min 34 s of CPU
-time, which is under three minutes of wall-clock time on two free cores, so
-neither model was cut down.
+machine, whose load average was between 15 and 21 during the run. The whole
+target, both translations and compilations included, took 380 s of wall-clock
+time and 222 s of CPU time. An earlier run of the same message-level model at
+a load average of about 8 took 101 s. Both models stay under five minutes on
+two threads, so neither was cut down further than described under What it
+leaves out.
 
-The earlier runs below used four threads for the message-level model. Their
-run times are wall-clock on the shared eight-core build machine, which other
-jobs loaded to between 16 and 27 runnable processes during the runs, so the
-ranges are the lightest and heaviest load seen.
+The switches below were run once each on the same machine, each with two
+threads, while other jobs loaded it to a load average of between 8 and 25.
+A run that finds an error stops at the first one.
 
 .. list-table::
    :header-rows: 1
@@ -90,71 +91,110 @@ ranges are the lightest and heaviest load seen.
      - result
      - states, time
    * - ``scope_protocol.m``
-     - 0
-     - no error, every cover reached
-     - 10,048,503, 110 to 281 s
-   * - ``scope_protocol.m``
      - 1
      - a load merged into a miss entry after the SM's own store is answered
        from a read that the slice ordered before the store (DR1)
-     - 64,048, 1 s
+     - 91,197, 2 s
    * - ``scope_protocol.m``
      - 2
      - a load after a system-scope acquire parks on a stale MSHR and misses a
        host write released before the acquire (DR2)
-     - 2,371,868, 52 s
+     - 1,650,764, 49 s
    * - ``scope_protocol.m``
      - 3
-     - as 7
-     - 1,633,146, 32 s
+     - as 4, reached through acquires that are not acknowledged
+     - 3,171,522, 224 s
    * - ``scope_protocol.m``
      - 4
      - a further system-acquire marker flips the epoch back before the walk has
        cleared an old line, which hits again and returns data older than a
        later write (DR3)
-     - 2,390,020, 31 s
+     - 3,349,767, 132 s
    * - ``scope_protocol.m``
      - 5
      - a store parked on another line's MSHR is overtaken by a later miss of its
        own line, whose read leaves for memory before the store's write-around
        (SR2)
-     - 32,193, 1 s
+     - 21,107, 1 s
    * - ``scope_protocol.m``
      - 6
      - a host probe is answered while an atomic's write-around of its line is
        still in the write-back buffer, and memory lacks the write (SR4)
-     - 16,533, 0 s
+     - 55,775, 3 s
    * - ``scope_protocol.m``
      - 7
-     - without acknowledgments an atomic after a system-scope acquire reaches
-       the line before the slice's marker source flips the epoch, and reads the
-       value from before a host write (DR3)
-     - 1,596,411, 14 s
-   * - ``slice_pipeline.m``
-     - 0
-     - no error, every cover reached
-     - 1,227,969, 19 to 35 s
+     - no error, see below
+     - 9,727,702, 555 s
+   * - ``scope_protocol.m``
+     - 8
+     - a load of SM 0 reaches the slice, then a probe of its absent line acts
+       at once and is answered while the load still waits in its channel, so
+       the load is ordered after the probe
+     - 1,442, 0 s
+   * - ``scope_protocol.m``
+     - 9
+     - SM 0's system release marker commits with no write outstanding, an
+       atomic of SM 1 then misses and parks, and the marker waits for that
+       atomic although nothing ordered before it is outstanding
+     - 20,514, 0 s
+   * - ``scope_protocol.m``
+     - 10
+     - an atomic of SM 1 misses and parks, SM 0's system release marker
+       commits after it, and the release is answered before the atomic has
+       been performed
+     - 44,225, 0 s
    * - ``slice_pipeline.m``
      - 1
      - two back-to-back load misses to different lines of one set take the same
        victim way
-     - 519, 0 s
+     - 8,702, 0 s
    * - ``slice_pipeline.m``
      - 2
      - as 1, with the in-flight check comparing lines instead of sets
-     - 3,255, 0 s
+     - 8,967, 0 s
    * - ``slice_pipeline.m``
      - 3
      - a load that read an MSHR match parks on the MSHR after its fill was
-       installed and the MSHR freed, and is never answered
-     - 3,133, 0 s
+       installed and the MSHR freed
+     - 261,441, 6 s
+   * - ``slice_pipeline.m``
+     - 4
+     - a load of line A reaches the channel, a probe of A is accepted next
+       and is issued, acts on the absent line and is answered before the load
+       commits
+     - 17,627, 0 s
 
 The verifiers search with several threads, so the number of states before the
 first error, and the trace found, can change from run to run.
 
+``BUG`` 7 no longer fails. System-acquire markers now commit in channel order
+at the slice, so a request that the SM issues after the acquire is behind the
+marker in the same channel and meets the new epoch, whether or not the L1
+waits for the acknowledgment. The model has one line and so one home slice,
+and cannot show a case where the acknowledgments are needed. ``BUG`` 3 fails
+only because it also removes the wait for the walk.
+
+``BUG`` 8 and pipeline ``BUG`` 4 restore the earlier probe rule, and ``BUG``
+9 the earlier release rule. The shortest traces that the verifiers find for
+the probe involve a load, whose ordering after the probe the earlier rule
+allowed. The case that the probe rule was changed for is a store that reached
+the slice while the line's fill was pending and was performed after the probe
+was answered. With the rules as specified both models reach it (the covers of
+a probe waiting for a store of its line) and answer the probe only after the
+store's write response.
+
+The earlier release rule holds a marker on an atomic ordered after it
+(``BUG`` 9), but the message-level model cannot show that such a wait is
+unbounded. Its one line has one MSHR, so every atomic parked behind the
+marker is performed in the same completion, after which nothing holds the
+marker. A marker starves only while some atomic of its tenant is parked in
+every cycle, which needs atomics on other lines that park before the earlier
+ones are performed, and rumur checks no liveness under fairness. The top-level test ``bound_sys_release_atomics``
+measures the delay.
+
 With the rules as specified neither model finds an error. Writing the models
 found the open points listed under Rules, and the switches show that each rule
-is needed at this size.
+is needed at this size, except the system-acquire acknowledgment as above.
 
 Message-level model
 -------------------
@@ -187,7 +227,7 @@ entries and a scope engine.
        marker acknowledgments.
    * - request channel
      - One in-order channel from each SM to slice 0, two requests deep.
-       System-acquire markers leave it at slice ingress for the marker source.
+       Markers commit in channel order like other requests.
    * - slice 0 line
      - Valid, data, tag bits, dirty and system epoch. A system-attribute line
        hits only with a matching epoch.
@@ -203,13 +243,19 @@ entries and a scope engine.
        marked for pending system-release markers and for a probe, and one
        tag-line write-back.
    * - system scope
-     - Release markers are acknowledged once earlier system writes have their
-       responses. Acquire markers flip the epoch, mark a system line's MSHR
-       stale and start the walk, and a further marker waits for the walk.
+     - A release marker is acknowledged once the system writes in the
+       write-back buffer at its commit have their responses, and the atomics
+       parked on the MSHR at its commit have been performed and their writes
+       have their responses. Acquire markers flip the epoch, mark a system
+       line's MSHR stale and start the walk, and a further marker waits for
+       the walk.
    * - host
      - One write to memory of a system-attribute line, made only while no GPU
        write of the line is in flight, and one probe of a line outside the
-       window.
+       window. The probe marks every request then in a channel, and every
+       store or tag store parked on a tag-only MSHR, as ahead of it. It acts
+       when none of those is left and the line has no MSHR, and blocks every
+       other request of the line until it is answered.
    * - environment
      - One capacity event per run, which evicts the line or the tag line or
        starts a fetch of the tag line for another line's miss.
@@ -227,9 +273,14 @@ Properties
   every write and tag store whose release finished before the acquire was
   issued. After a system-scope acquire the same holds for host writes.
 * When a system-scope release of a system-attribute line finishes, memory
-  holds the released write.
-* When a probe is answered, memory holds every write performed at the slice
-  before the probe.
+  holds the released write. When a slice acknowledges a system release
+  marker, every atomic parked before the marker has been performed and memory
+  holds every system write ordered before the marker.
+* A system release marker waits for nothing else. Once every write and
+  atomic ordered before it is done, its acknowledgment is enabled.
+* When a probe is answered, every request that reached the slice before it
+  has been performed, the line is invalid, and memory holds every write
+  performed at the slice before the probe acted.
 * A response is delivered only to a request that waits for it, and at most
   once. Every request is answered (deadlock check).
 * A system-attribute line is never dirty, and no memory read of the line is in
@@ -241,14 +292,16 @@ What it leaves out
 To finish in under five minutes the model leaves out the following.
 
 * Tenants. Every request belongs to one tenant, so nothing in this model
-  depends on the tenant, and two tenants never share the line.
-
+  depends on the tenant, and two tenants never share the line. Quotas,
+  weights, way masks (a miss may or may not get a way) and egress space are
+  left out with them.
+* The slice's single channel per tenant. Each SM has its own channel, so the
+  requests of the two SMs reach commit in any order, which includes the order
+  of the slice's channel.
 * Sectors and partial-sector merging. A store at an absent line either
   allocates or is written around, chosen freely.
 * Tag mismatches, check modes, faults and the fault queue. Tags are checked
   for order only.
-* Tenants, quotas, weights, way masks (a miss may or may not get a way) and
-  egress space.
 * Read and write errors, maintenance commands, reset and tenant switches.
 * More than one warp per SM, GPU-scope acquire fences (an acquire load covers
   the flash invalidate) and atomics with acquire or release semantics (equal
@@ -259,6 +312,15 @@ To finish in under five minutes the model leaves out the following.
   atomic and marker acknowledgments are delivered at once, because a later
   arrival only holds the SM back. Fill and acquire-load responses travel with
   delay.
+* Pipeline timing. A write is performed and pushed to the write-back buffer
+  in one step, so the count of a system atomic's write from S5, the six cycles
+  between an atomic's answer slot and its push and the probe's drain delay
+  are not modelled. The release waits for exactly the writes ordered before
+  its marker, which is the rule the counters must implement.
+* Release markers come from SM 0 and atomics from SM 1 only, so a marker never
+  meets an atomic of its own SM, which the SM has already seen answered.
+* Requests of other lines. The probe's wait for them is in the pipeline
+  model.
 
 Slice pipeline model
 --------------------
@@ -270,6 +332,8 @@ One set of two ways is shared by three lines: lines A and B of tenant 0 and
 line C of tenant 1. Tenant 0's way mask holds both ways and tenant 1's only
 way 1. Tenant 0 sends up to three requests and tenant 1 up to two, each a load
 or a full-line store of one of its own lines, in any order and at any time.
+A second start state adds one host probe of line A, which arrives at any
+time, and tenant 0 then sends up to two requests.
 
 .. list-table::
    :header-rows: 1
@@ -278,9 +342,9 @@ or a full-line store of one of its own lines, in any order and at any time.
    * - part
      - modelled behaviour
    * - select
-     - A fill whose data has returned goes first, otherwise a ready channel.
-       When both channels are ready either may go (DRR weights are not
-       modelled).
+     - A fill whose data has returned goes first, then a probe that may
+       issue, otherwise a ready channel. When both channels are ready either
+       may go (DRR weights are not modelled).
    * - tag read
      - Reads the tag state, matches the MSHRs and chooses the victim, all from
        the state before this cycle's commit.
@@ -301,8 +365,20 @@ or a full-line store of one of its own lines, in any order and at any time.
      - Two entries, one reserved for each tenant. A read waits for every
        tracked write of its line, and writes of one line complete in order.
    * - channels
-     - Requests, pick pointer, commit pointer and sleep flag of each tenant. A
-       squash rolls the pick pointer back.
+     - Requests, pick pointer, commit pointer, sleep flag and wait reason
+       (own event or probe) of each tenant. A squash rolls the pick pointer
+       back.
+   * - probe
+     - At acceptance a copy of each tenant's count of requests that have
+       arrived and not committed, decremented at each commit of the tenant.
+       The probe issues when every count is zero. Its slot reads the tags like
+       a pick and is made stale by every commit that changes the set. At
+       commit it waits when stale, when its line has an MSHR or when a dirty
+       line's owner has no write-tracking room, and otherwise invalidates the
+       line and pushes a dirty line's write-back. It is answered once no write
+       of the line is tracked. Until then a pick of the line whose tenant has
+       no count left squashes and sleeps until the probe is answered or an
+       MSHR is freed.
 
 Properties
 ~~~~~~~~~~
@@ -317,14 +393,25 @@ Properties
 * A fill never evicts another tenant's line from a way in that tenant's mask.
 * A tenant's reserved MSHR is never held by another tenant, and a tenant that
   holds no MSHR always finds one.
-* Every request is answered (deadlock check), which covers lost wakes.
+* When the probe is answered, every request that arrived before it has
+  committed, no way holds its line, no MSHR is live for it, and memory holds
+  the line's last store.
+* Every request and the probe are answered (deadlock check), which covers
+  lost wakes.
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
 
-The model leaves out sectors, tags and the tag cache, atomics, markers, egress
-space, the data RAM stages after commit, the tag write queue and store gaps,
-errors and maintenance. No line is shared between tenants: lines A and B
+The model leaves out sectors, tags and the tag cache, atomics, markers and the
+system release counters, egress space, the data RAM stages after commit, the
+tag write queue and store gaps, errors and maintenance. There is one probe, of
+line A, and only in the second start state, where tenant 0 sends two requests
+instead of three so that the run stays under five minutes. A probe that did
+not act is offered again once it can act (its line has no MSHR, and the owner
+has write-tracking room for a dirty line), which stands for the retries after
+four and 64 cycles and on an MSHR free. The probe's ten-cycle drain delay and
+answer register are left out, because the model's writes reach write
+tracking at commit. No line is shared between tenants: lines A and B
 belong to tenant 0 and line C to tenant 1, so two tenants only meet in a set
 and in its ways, and never park on each other's MSHR or wait for each other's
 write of one line. The slice design gives a younger pick of the same line
@@ -335,7 +422,7 @@ Rules
 -----
 
 The models needed the following decisions, which the specification must
-state. Rules M1 to M12 come from the message-level model, P1 to P4 from the
+state. Rules M1 to M13 come from the message-level model, P1 to P5 from the
 pipeline model, and S1, S3, S5 and S6 from the second design review.
 
 M1. The targets of an MSHR are answered in the order they parked. A parked
@@ -353,10 +440,11 @@ M4. A system-scope acquire load of a system-attribute line never parks. It
 waits on its channel while the line has an MSHR, then drops a present copy
 (never dirty) and reads memory through its own MSHR.
 
-M5. System-acquire markers leave the channel at slice ingress and are
-performed by the marker source, so later requests of the channel can reach
-the line first. The L1 must therefore wait for all eight acknowledgments
-before it flash-invalidates and responds (``BUG`` 7 fails without them).
+M5. System-acquire markers commit in channel order, and a marker that meets a
+running walk of its tenant waits on its channel. The L1 waits for all eight
+acknowledgments before it flash-invalidates and responds. An earlier design
+took the markers out of the channel at slice ingress, and then the wait was
+needed because later requests of the channel could reach the line first.
 
 M6. A system-scope release covers system-attribute lines only. Writes outside
 the system window are made visible at GPU scope and are not pushed to memory.
@@ -369,12 +457,16 @@ runs.
 M8. A line with a live MSHR (including a tag-only MSHR) is never chosen as a
 victim.
 
-M9. A host probe waits on its channel while its line has an MSHR. At commit it
-invalidates the line, queues a dirty line's write-back, and responds only
-after every write of the line that was buffered or outstanding at its commit,
-and its own write-back, has its write response (``BUG`` 6 fails without the
-wait). A completed flush waits in the same way for the writes of the lines it
-selected.
+M9. A host probe acts only after every request that reached the slice before
+it has been performed, of any line, and while its line has no MSHR. A store
+or tag store that waits on a tag-only MSHR has not been performed. From its
+acceptance until its answer the probe blocks every later request of its line
+(``BUG`` 8 fails when it waits only for the MSHR and blocks every request). At
+commit it invalidates the line, queues a dirty line's write-back, and responds
+only after every write of the line that was buffered or outstanding at its
+commit, and its own write-back, has its write response (``BUG`` 6 fails
+without the wait). A completed flush waits in the same way for the writes of
+the lines it selected.
 
 M10. A tag store, or a store that needs the tags of an absent line, whose tag
 line is being fetched for another line allocates a tag-only MSHR for its own
@@ -387,6 +479,13 @@ store to an absent line updates only the tag cache.
 
 M12. An MSHR completes only when the write-back space for the write-arounds of
 its parked atomics and stores is available, and holds its fill until then.
+
+M13. A system release marker is acknowledged once every system write ordered
+before it has its write response. These are the system writes performed
+before the marker's commit and the atomics of its tenant that were parked at
+its commit, each from its performance until its write response. The marker
+waits for no atomic parked after it (``BUG`` 9 waits for every parked atomic,
+and ``BUG`` 10 for none).
 
 P1. Commit squashes a request, and replays it at once without sleeping, when
 its tag read came before a commit that wrote the tag RAM of its set (valid,
@@ -406,6 +505,13 @@ waits on another tenant's event.
 P4. A channel commits in pick order, and a squash rolls its pick pointer back
 to the squashed request and drops every younger request of that tenant still
 in the pipeline.
+
+P5. A probe copies each tenant's count of requests that have arrived and not
+committed, and issues only when every copy has counted down to zero. Because a
+tenant commits in arrival order, a pick whose tenant still has a count left
+arrived before the probe and passes the line block. Every other pick of the
+line squashes and sleeps until the probe is answered (pipeline ``BUG`` 4
+fails without the counts).
 
 Rules from the design review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -490,3 +596,33 @@ returns are set per test with the memory model's controls.
      - Pipeline ``BUG`` 3. A load of X misses, and its fill returns so that the
        fill commits while a second load of X is between tag read and commit.
      - the second load is answered once, with the fill data
+   * - ``cc_probe_parked_writes``
+     - ``BUG`` 8 and pipeline ``BUG`` 4, store case. A load of X misses with a
+       600-cycle read, a store and an atomic of X follow, then a probe of X
+       and a further load.
+     - the probe is answered after the store and the atomic, with memory
+       holding both
+   * - not yet written (``pm_probe_load_order``)
+     - ``BUG`` 8 and pipeline ``BUG`` 4, load case. X is absent from its
+       slice. SM 0 of tenant 0 sends eight loads of absent lines of that slice
+       and then a load of X, so that the load of X waits in the slice's
+       ingress. The host probes X in the cycle after the load of X is taken
+       by the crossbar, and writes X in memory through the backdoor in the
+       cycle the probe is answered.
+     - the load of X returns the value that X held before the host write
+   * - not yet written (``pm_release_parked_atomic``)
+     - ``BUG`` 10. X is a system-attribute line of tenant 3, absent from its
+       slice, with a 600-cycle read and write responses delayed by 400
+       cycles. SM 1 of tenant 3 sends an atomic add on X, and 40 cycles later,
+       with the atomic parked, SM 0 of tenant 3 issues a SYS release fence.
+     - the fence is answered only after the atomic's write response, and
+       memory then holds the sum
+   * - not yet written (``pm_release_later_atomic``)
+     - ``BUG`` 9. X is a system-attribute line of tenant 3, absent from its
+       slice, with a 1,000-cycle read. SM 0 of tenant 3 issues a SYS release
+       fence with no write outstanding, and SM 1 of tenant 3 sends an atomic
+       add on X 20 cycles after the fence's markers have left the L1.
+     - the fence is answered without waiting for the atomic, so well before
+       its read returns. The RTL at the time of this run still holds the
+       marker while the atomic is parked, so the test fails until the release
+       rule is changed.

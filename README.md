@@ -359,9 +359,13 @@ Other weaknesses:
   that Verilator 5.052's own hierarchical mode uses, so it is tied to that version.
 - Mutants: 30 rows, 27 run in CI and all killed in the last run. Row 30 is proved equivalent under its reset assumption by `make formal`,
   and rows 18 and 23 are waived as equivalent, with the reason in the table.
-- `make model` was last run before this README's changes (10,048,503 and 1,227,969
-  states, no error). The probe order and the atomic counting of the system release
-  changed since and are not in the models.
+- `make model` passes with the current probe order and with a system release that
+  waits for exactly the writes and atomics ordered before it (9,019,426 and 2,354,819
+  states, 291 s and 67 s on two threads each under a load average of 15 to 21). The
+  RTL still holds a release marker for atomics parked after it, which the
+  message-level model shows (`BUG` 9) but cannot show to be unbounded. The
+  models time neither the count of an atomic's write from S5 nor the probe's drain
+  delay.
 - Files past the house limit of about 600 lines, counting their port lists:
   `wbl_l2_pipeline`, `wbl_l2_mshr`, `wbl_l2_commit`, `wbl_l1`, `wbl_tag_cache`,
   `wbl_l1_miss`, `wbl_l2_commit_pick` and `wbl_tenant_mgr`.
