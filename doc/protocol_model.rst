@@ -13,7 +13,8 @@ kept in ``model/``:
 
 Both are run by ``make model``, outside CI. Each model has a ``BUG`` constant.
 The value 0 checks the rules as specified below. Every other value undoes one
-rule so that the failing case it prevents can be reproduced.
+rule, or brings back an earlier one, so that the failing case can be
+reproduced.
 
 Running the models
 ------------------

@@ -14,7 +14,8 @@ const
   WRITER: 0;
   READER: 1;
 
-  -- 0 runs the rules as specified; each other value undoes one rule
+  -- 0 runs the rules as specified, each other value undoes one rule or brings
+  -- back an earlier one
   --   1 a write does not mark the live l1 miss entry stale
   --   2 a stale mshr takes new targets
   --   3 no system-acquire acknowledgment and no wait for the walk
@@ -1236,8 +1237,9 @@ begin
   return false;
 end;
 
--- the probe takes a copy of what has reached the slice; a request parked on a
--- tag-only mshr has not committed, because it replays when the tag line comes
+-- the probe marks what has reached the slice. A store parked on a tag-only
+-- mshr counts as not committed, because the slice replays it from its channel
+-- when the tag line comes.
 rule "host probe"
   pleft > 0
 ==>

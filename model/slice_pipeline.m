@@ -10,7 +10,8 @@ const
   MAXV: 5;
   QUOTA: 2;
 
-  -- 0 runs the rules as specified; each other value undoes one rule
+  -- 0 runs the rules as specified, each other value undoes one rule or brings
+  -- back an earlier one
   --   1 no request is squashed for a tag read older than a same-set commit
   --   2 the in-flight check compares the line instead of the set
   --   3 a fill install does not squash younger requests of its set
