@@ -605,12 +605,14 @@ returns are set per test with the memory model's controls.
        holding both
    * - not yet written (``pm_probe_load_order``)
      - ``BUG`` 8 and pipeline ``BUG`` 4, load case. X is absent from its
-       slice. SM 0 of tenant 0 sends eight loads of absent lines of that slice
-       and then a load of X, so that the load of X waits in the slice's
-       ingress. The host probes X in the cycle after the load of X is taken
-       by the crossbar, and writes X in memory through the backdoor in the
-       cycle the probe is answered.
-     - the load of X returns the value that X held before the host write
+       slice, tenant 0 has a quota of four MSHRs, and reads take 600 cycles.
+       SM 0 of tenant 0 sends eight loads of absent lines of that slice and
+       then a load of X, so that the load of X waits in the slice's ingress
+       behind the quota. The host probes X 20 cycles after the crossbar takes
+       the load of X, and writes X in memory through the backdoor in the cycle
+       the probe is answered.
+     - the probe is answered after the load of X has read memory, and the
+       load returns the value that X held before the host write
    * - not yet written (``pm_release_parked_atomic``)
      - ``BUG`` 10. X is a system-attribute line of tenant 3, absent from its
        slice, with a 600-cycle read and write responses delayed by 400
