@@ -352,8 +352,10 @@ The counterexamples that concern system scope are message-level ``BUG`` 2
 (``pm_dr2_stale_mshr``), ``BUG`` 3 and 7 (``pm_dr3_marker_ack``, whose second
 round also needs the wait for the walk) and ``BUG`` 4 (``pm_dr3_walk_wait``).
 ``make model`` runs both models with ``BUG`` 0, and the switches
-(message-level model ``BUG`` 1 to 7, pipeline model ``BUG`` 1 to 3) are run
-by hand and must each fail.
+(message-level model ``BUG`` 1 to 10, pipeline model ``BUG`` 1 to 4) are run
+by hand. Each must fail except message-level ``BUG`` 7, which no longer finds
+an error because system-acquire markers commit in channel order (see the
+protocol model results).
 
 Further directed tests for the rules
 ------------------------------------
