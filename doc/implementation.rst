@@ -650,9 +650,16 @@ Units not routed
   violations open, after about two hours. Global routing had estimated -39.2 ps
   of setup and +25.2 ps of hold slack at WC, so it would not have signed off
   without a change.
-* ``wbl_slice_ingress`` (23,732 cells) and ``wbl_xbar_req_output`` (15,170 cells)
-  were not started, because no layout slot became free early enough for a unit
-  of their size.
+* ``wbl_slice_ingress`` (RTL of commit af179eb, 25,806 cells after placement)
+  failed setup from floorplan on. Its output ``m_pick_valid`` missed its port
+  budget by 259.6 ps before placement, and after CTS, with placement
+  parasitics, 2,050 endpoints failed with a worst slack of -412.6 ps. The
+  repair of that step had reached -346.0 ps after 28 minutes when the run was
+  stopped, because the path is the pick handshake between the pipeline front
+  and the ingress, which the RTL must take from registers (see `Slice pipeline paths`_).
+* ``wbl_xbar_req_output`` (15,170 cells) first stopped in pin placement,
+  because its 11,332 pins need a die perimeter of about 1,090 um and a core at
+  40 percent utilization gave 300 um. It is now placed at 2.5 percent.
 * ``wbl_l1_out`` (4,518 cells and 18 ``fakeregfile_64x64`` macros, +731.8 ps in
   synthesis) was stopped at the start of the detailed router's repair passes.
   Its first pass took 36 minutes and left 2,510 violations, mostly shorts and
