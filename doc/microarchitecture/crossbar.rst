@@ -194,13 +194,15 @@ Pick
 
 A channel is eligible for a pick when it is awake, has a readable request (two
 readable flits for a store) and its bank is not taken by the staged flit. The
-deficit round-robin chooses
-among eligible channels whenever the output stage is empty or is being emptied,
-and each pick is charged to its tenant. The RAM read is issued in the same
-cycle and the pick is offered on ``m_pick_*`` in the next cycle straight from
-the RAM output. If the pipeline does not take it, both bank outputs are copied
-into a holding register, because a later write to the bank would disturb the
-RAM output.
+deficit round-robin chooses among eligible channels whenever one of the two
+entries of the pick skid is free at the start of the cycle, and each pick is
+charged to its tenant. The RAM read is issued in the same cycle and the pick is
+offered on ``m_pick_*`` from the next cycle. Both bank outputs are copied into
+the entry in that cycle, because a later write to the bank would disturb the RAM
+output, and the entry offers its copy while it waits. The skid offers its
+entries in pick order, and ``m_pick_ready`` changes only the skid control.
+Charges on ``s_charge`` are registered and reach the deficits one cycle after
+their slot.
 
 .. list-table:: Pick payload
    :header-rows: 1
@@ -227,12 +229,12 @@ Commit, squash and wake
 A commit frees its flits and returns the credits to the crossbar on
 ``m_credit_*`` one cycle later. A squash sets the channel's read pointer to
 ``s_squash_slot`` and puts the channel to sleep, unless ``s_wake`` of the same
-tenant is high in the same cycle. An offered pick of the squashed tenant is
-withdrawn in the squash cycle (``m_pick_valid`` falls without a handshake). The
-pick logic sees the squash one cycle late, so a pick of the squashed tenant can
-still be made in the squash cycle from the old read position. That pick is
-charged to its tenant but never offered, because it is dropped in the next
-cycle. A sleeping channel is woken by
+tenant is high in the same cycle. Every pick of the squashed tenant in the skid,
+other than a maintenance pick, is removed in the squash cycle, and an offered one
+is withdrawn (``m_pick_valid`` falls without a handshake). The pick logic sees
+the squash one cycle late, so a pick of the squashed tenant can still be made in
+the squash cycle from the old read position. That pick is charged to its tenant
+but never offered, because it is dropped in the next cycle. A sleeping channel is woken by
 ``s_wake``. Sleep and squash affect only their own channel.
 
 Slice egress

@@ -161,6 +161,62 @@ after a pick of a load of both halves is therefore never a pick (a drain slot ma
 it, otherwise it stays empty and is charged to that tenant), and
 a stream of full-line hits runs at the egress rate of one flit per cycle.
 
+Slot choice and pick handshake
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+S0 chooses the source of its slot from flops. The store and atomic gaps are held
+in one register (``hold_reg``), the gap after a load of both halves in another
+(``after_line_reg``), and the probe engine offers its next probe from a register.
+The pick ready that follows from the choice (``s_pick_ready``) goes no further than
+the control of the ingress skid, and the slot charges on ``s_charge`` are
+registered in the ingress before they reach the deficits.
+
+The ingress keeps its picks in a two-entry skid. The arbiter runs in every cycle
+that starts with a free entry, so the deficits, the read pointers and the bank RAM
+addresses never wait on the pick ready. A pick made in cycle t is offered from
+t+1, from the RAM output while it is the newest entry and from the entry's own copy
+of the RAM output after that. The head is taken in a cycle in which
+``m_pick_valid`` and ``s_pick_ready`` are both high, and a new pick is placed
+behind the entries that stay, so the picks of a channel leave in pick order. With
+S0 open in every cycle the head is taken and refilled each cycle. After a cycle
+that takes no pick the skid is full, makes no pick in the next cycle, and offers
+its two entries back to back, so one pick per cycle is kept.
+
+.. list-table:: Registers of the pick handshake
+   :header-rows: 1
+
+   * - register
+     - block
+     - loaded in cycle t with
+     - used in cycle t+1 by
+   * - ``hold_reg``, ``after_line_reg``
+     - pipeline front
+     - the gaps after the slot placed in t
+     - the slot choice
+   * - ``offer_valid_reg``, ``offer_index_reg``, ``offer_local_reg``
+     - probe engine
+     - the lowest entry in the issue state other than the one offered, when the
+       offer is empty or taken in t
+     - the slot choice and the S0 header
+   * - ``entry_*_reg``, ``head_reg``
+     - ingress
+     - the pick of the arbiter in t, behind the entries that stay
+     - the pick offer, and the arbiter enable (a free entry)
+   * - ``charge_valid_reg``, ``charge_tenant_reg``
+     - ingress
+     - ``s_charge`` of t
+     - the deficits
+
+A squash of tenant t removes every entry of t from the skid in the squash cycle,
+except a maintenance pick, and a head of t is not offered in that cycle. A read
+of t picked in the squash cycle used the old read position and is removed in the
+next cycle, while its data is still at the RAM output. The channel's read pointer
+is set to ``s_squash_slot``, so the removed picks are made again when the channel
+is awake. A channel that goes to sleep therefore has no pick in the skid. Removed
+picks stay charged to their tenant. A probe that enters the issue state is
+offered one cycle later than before, and a probe that follows one being taken is
+offered in the next cycle.
+
 Tag RAM write port
 ~~~~~~~~~~~~~~~~~~
 

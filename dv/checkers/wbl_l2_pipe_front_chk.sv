@@ -9,7 +9,8 @@ module wbl_l2_pipe_front_chk (
     input wire               sel_drain,
     input wire               sel_probe,
     input wire               pick_fire,
-    input wire               after_store_reg,
+    input wire               store_next,
+    input wire               hold_reg,
     input wire [        2:0] amo_gap_reg,
     input wire [        3:0] s4_kind,
     input wire               tw_valid,
@@ -32,9 +33,16 @@ module wbl_l2_pipe_front_chk (
   else $error("pick accepted before the reset walk finished");
 
   // the slot after a store stays off the data rams
+  logic after_store;
+  always_ff @(posedge clk) after_store <= rst_n && store_next;
+
   a_store_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) after_store_reg |-> !sel_drain && !sel_probe && !pick_fire)
+  assert property (@(posedge clk) disable iff (!rst_n) after_store |-> !sel_drain && !sel_probe && !pick_fire)
   else $error("data slot right after a store");
+
+  a_hold_flop :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_reg == (after_store || (amo_gap_reg != 3'd0)))
+  else $error("slot hold flop disagrees with the store and atomic gaps");
 
   a_atomic_gap :
   assert property (@(posedge clk) disable iff (!rst_n) (amo_gap_reg != 3'd0) |-> !sel_drain && !sel_probe && !pick_fire)
@@ -84,7 +92,8 @@ bind wbl_l2_pipe_front wbl_l2_pipe_front_chk u_wbl_l2_pipe_front_chk (
     .sel_drain      (sel_drain),
     .sel_probe      (sel_probe),
     .pick_fire      (pick_fire),
-    .after_store_reg(after_store_reg),
+    .store_next     (store_next),
+    .hold_reg       (hold_reg),
     .amo_gap_reg    (amo_gap_reg),
     .s4_kind        (s4_hdr[3:0]),
     .tw_valid       (tw_valid),

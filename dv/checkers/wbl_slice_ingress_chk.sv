@@ -29,7 +29,14 @@ module wbl_slice_ingress_chk (
     input wire                       m_credit_valid,
     input wire [  `WBL_TENANT_W-1:0] m_credit_tenant,
     input wire [                1:0] m_credit_count,
-    input wire [`WBL_NUM_TENANT:0]   deficit_sign
+    input wire [`WBL_NUM_TENANT:0]   deficit_sign,
+    input wire                       pick,
+    input wire [  `WBL_TENANT_W-1:0] pick_channel,
+    input wire [                4:0] pick_pos,
+    input wire                       pick_two,
+    input wire                       pick_walk,
+    input wire                       maint_grant,
+    input wire                       pick_space
 );
 
   localparam int CHANNELS = `WBL_NUM_TENANT;
@@ -143,6 +150,106 @@ module wbl_slice_ingress_chk (
       pick_taken |-> m_pick_hdr[ID_LSB+:11] == arrived_id[m_pick_tenant][m_pick_slot[3:0]])
   else $error("ingress: tenant %0d slot %0d offered another flit", m_pick_tenant, m_pick_slot);
 
+  // Skid model: picks of the arbiter in order, the oldest offered. A squash removes the entries
+  // of its tenant, and a read picked in the squash cycle leaves in the next one. An entry behind
+  // a head that is being removed is offered from the next cycle.
+  typedef struct packed {
+    logic [`WBL_TENANT_W-1:0] tenant;
+    logic [4:0]               slot;
+    logic                     two;
+    logic                     walk;
+    logic                     maint;
+    logic                     stale;
+  } skid_entry_t;
+
+  skid_entry_t skid[2];
+  int skid_count;
+  skid_entry_t live[2];
+  int live_count;
+  int next_count;
+  logic head_live;
+  wire accepted = m_pick_valid && m_pick_ready;
+
+  always_comb begin
+    live_count = 0;
+    live[0] = '0;
+    live[1] = '0;
+    head_live = 1'b0;
+    for (int e = 0; e < 2; e++) begin
+      if (e < skid_count && !skid[e].stale &&
+          !(s_squash_valid && !skid[e].maint && skid[e].tenant == s_squash_tenant)) begin
+        live[live_count[0]] = skid[e];
+        live_count++;
+        if (e == 0) head_live = 1'b1;
+      end
+    end
+    next_count = live_count - int'(accepted) + int'(pick);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_count <= 0;
+    end else begin
+      skid_entry_t added;
+      added.tenant = pick_channel;
+      added.slot = pick_pos;
+      added.two = pick_two;
+      added.walk = pick_walk;
+      added.maint = maint_grant;
+      added.stale = s_squash_valid && !maint_grant && !pick_walk && (pick_channel == s_squash_tenant);
+      if (accepted) begin
+        skid[0] <= (pick && live_count == 1) ? added : live[1];
+        skid[1] <= added;
+      end else begin
+        skid[0] <= (pick && live_count == 0) ? added : live[0];
+        skid[1] <= (pick && live_count == 1) ? added : live[1];
+      end
+      skid_count <= next_count;
+    end
+  end
+
+  a_skid_room :
+  assert property (@(posedge clk) disable iff (!rst_n) next_count <= 2)
+  else $error("ingress: pick with a full skid");
+
+  a_skid_space :
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> skid_count < 2)
+  else $error("ingress: arbiter ran with both skid entries taken");
+
+  // no pick lost, repeated or reordered through the skid
+  a_skid_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) m_pick_valid == head_live)
+  else $error("ingress: pick offered %0d with %0d live skid entries", m_pick_valid, live_count);
+
+  a_skid_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pick_valid |-> m_pick_tenant == live[0].tenant && m_pick_slot == live[0].slot &&
+      m_pick_flits == (live[0].two ? 2'd2 : 2'd1) && m_pick_maint == live[0].maint &&
+      m_pick_walk == live[0].walk)
+  else $error("ingress: skid head is tenant %0d slot %0d, expected tenant %0d slot %0d",
+              m_pick_tenant, m_pick_slot, live[0].tenant, live[0].slot);
+
+  // two reads of one tenant in the skid follow each other in its channel
+  a_skid_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_count == 2 && !skid[1].stale && skid[0].tenant == skid[1].tenant &&
+      !skid[0].walk && !skid[0].maint && !skid[1].walk && !skid[1].maint |->
+      skid[1].slot == advance(skid[0].slot, skid[0].two ? 2'd2 : 2'd1))
+  else $error("ingress: tenant %0d has slots %0d and %0d in the skid", skid[0].tenant,
+              skid[0].slot, skid[1].slot);
+
+  a_skid_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_space == (skid_count < 2))
+  else $error("ingress: arbiter enable is not the skid room at the start of the cycle");
+
+  cp_skid_full :
+  cover property (@(posedge clk) disable iff (!rst_n) skid_count == 2);
+  cp_skid_squash :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_squash_valid && skid_count == 2 && skid[1].tenant == s_squash_tenant && !skid[1].maint);
+  cp_skid_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) skid_count != 0 && skid[skid_count-1].stale);
+
   // each commit returns exactly its flits as credits, one cycle later
   a_credit_return :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -197,5 +304,12 @@ bind wbl_slice_ingress wbl_slice_ingress_chk u_wbl_slice_ingress_chk (
       u_drr.deficit_reg[2][11],
       u_drr.deficit_reg[1][11],
       u_drr.deficit_reg[0][11]
-    })
+    }),
+    .pick            (pick),
+    .pick_channel    (pick_channel),
+    .pick_pos        (pick_pos),
+    .pick_two        (pick_two),
+    .pick_walk       (pick_walk),
+    .maint_grant     (maint_grant),
+    .pick_space      (pick_space)
 );

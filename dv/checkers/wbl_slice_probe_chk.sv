@@ -9,6 +9,7 @@ module wbl_slice_probe_chk (
     input wire [7:0] m_probe_done_id,
     input wire [1:0] m_probe_done_status,
     input wire       m_slot_valid,
+    input wire [1:0] m_slot_index,
     input wire       s_slot_take,
     input wire [3:0] s4_kind,
     input wire [1:0] s4_index,
@@ -24,6 +25,7 @@ module wbl_slice_probe_chk (
 );
 
   localparam [3:0] PROBE = 4'd8;
+  localparam [2:0] ST_ISSUE = 3'd1;
   localparam [2:0] ST_FLIGHT = 3'd2;
   localparam [2:0] ST_DRAIN = 3'd4;
 
@@ -69,6 +71,20 @@ module wbl_slice_probe_chk (
   assert property (@(posedge clk) disable iff (!rst_n) s_slot_take |-> m_slot_valid)
   else $error("probe slot taken without an offer");
 
+  // the registered offer names an entry that may issue, and stays until taken
+  wire [2:0] offered_state = (m_slot_index == 2'd0) ? state_0 : (m_slot_index == 2'd1) ? state_1 :
+                             (m_slot_index == 2'd2) ? state_2 : state_3;
+
+  a_offer_issues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_slot_valid |-> offered_state == ST_ISSUE && clear[m_slot_index])
+  else $error("probe offer of entry %0d, which is not ready to issue", m_slot_index);
+
+  a_offer_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_slot_valid && !s_slot_take |=> m_slot_valid && $stable(m_slot_index))
+  else $error("probe offer withdrawn before it was taken");
+
   a_outcome_at_commit :
   assert property (@(posedge clk) disable iff (!rst_n) (s_acted || s_line_wait) |-> s4_kind == PROBE)
   else $error("probe outcome without a probe at commit");
@@ -112,6 +128,7 @@ bind wbl_slice_probe wbl_slice_probe_chk u_wbl_slice_probe_chk (
     .m_probe_done_id    (m_probe_done_id),
     .m_probe_done_status(m_probe_done_status),
     .m_slot_valid       (m_slot_valid),
+    .m_slot_index       (m_slot_index),
     .s_slot_take        (s_slot_take),
     .s4_kind            (s4_kind),
     .s4_index           (s4_index),

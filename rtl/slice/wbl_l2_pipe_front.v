@@ -239,27 +239,28 @@ module wbl_l2_pipe_front (
   assign tag_wr_ways = wr_ways_reg;
   assign tag_wr_entry = wr_entry_reg;
 
-  // s0 select: after a store one slot stays off the data rams
-  reg after_store_reg;
+  // s0 select, from flops only
   reg after_line_reg;
+  reg hold_reg;
   reg [2:0] amo_gap_reg;
   reg [2:0] last_tenant_reg;
-  // an atomic writes its sector back five cycles after reading it, so the five slots behind it stay
-  // off the data rams and the egress push, and the next data slot reads the new value
-  wire hold = after_store_reg || (amo_gap_reg != 3'd0);
-  wire sel_bubble = ready && hold;
-  wire sel_drain = ready && !hold && d_valid;
-  wire sel_probe = ready && !hold && !d_valid && p_valid;
+  // Data slots wait one slot after a store, and five after an atomic, which writes its sector back
+  // five cycles after reading it, so the next data slot reads the new value. hold_reg covers both.
+  wire sel_bubble = ready && hold_reg;
+  wire sel_drain = ready && !hold_reg && d_valid;
+  wire sel_probe = ready && !hold_reg && !d_valid && p_valid;
   // the egress writes one flit per cycle beside its read, so a load of both halves is not followed
   // by another pick and the hit stream matches the egress rate without squashes
-  wire pick_ok = ready && !hold && !after_line_reg && !d_valid && !p_valid;
-  wire line_gap = ready && !hold && after_line_reg && !d_valid && !p_valid;
+  wire pick_ok = ready && !hold_reg && !after_line_reg && !d_valid && !p_valid;
+  wire line_gap = ready && !hold_reg && after_line_reg && !d_valid && !p_valid;
   wire pick_fire = pick_ok && s_pick_valid;
   wire pick_request = pick_fire && !s_pick_walk && !s_pick_maint;
   wire maint_fire = pick_fire && s_pick_maint;
   wire pick_killed = sq_valid && (sq_tenant == s_pick_tenant);
   wire [2:0] pick_op = s_pick_hdr[`WBL_RQ_OP_LSB-HDR_SHIFT+:3];
   wire [3:0] pick_sect = s_pick_hdr[`WBL_RQ_SECT_LSB-HDR_SHIFT+:4];
+  wire store_next = pick_request && (pick_op == `WBL_OP_STORE);
+  wire amo_start = (pick_request && (pick_op == `WBL_OP_ATOMIC)) || (sel_drain && d_amo);
 
   assign s_pick_ready = pick_ok;
   assign m_walk_take = pick_fire && !pick_killed && s_pick_walk;
@@ -311,13 +312,13 @@ module wbl_l2_pipe_front (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      after_store_reg <= 1'b0;
       after_line_reg  <= 1'b0;
       amo_gap_reg     <= 3'd0;
+      hold_reg        <= 1'b0;
     end else begin
-      after_store_reg <= pick_request && (pick_op == `WBL_OP_STORE);
       after_line_reg  <= pick_request && (pick_op == `WBL_OP_LOAD) && (|pick_sect[1:0]) && (|pick_sect[3:2]);
-      if ((pick_request && (pick_op == `WBL_OP_ATOMIC)) || (sel_drain && d_amo)) begin
+      hold_reg        <= store_next || amo_start || (amo_gap_reg > 3'd1);
+      if (amo_start) begin
         amo_gap_reg <= AMO_GAP;
       end else if (amo_gap_reg != 3'd0) begin
         amo_gap_reg <= amo_gap_reg - 3'd1;

@@ -80,6 +80,9 @@ module wbl_slice_probe (
   reg [      CW-1:0] backlog_reg   [0:TN-1];
 
   reg                 out_valid_reg;
+  reg                 offer_valid_reg;
+  reg [       IW-1:0] offer_index_reg;
+  reg [      LLW-1:0] offer_local_reg;
   reg [       IW-1:0] out_index_reg;
   reg [       IW-1:0] check_ptr_reg;
   reg [       IW-1:0] check_index_reg;
@@ -90,6 +93,7 @@ module wbl_slice_probe (
   reg [       IW-1:0] idle_index;
   reg                 any_issue;
   reg [       IW-1:0] issue_index;
+  wire                offer_load;
   reg                 any_done;
   reg [       IW-1:0] done_index;
   reg                 block;
@@ -138,7 +142,8 @@ module wbl_slice_probe (
         any_idle   = 1'b1;
         idle_index = i[IW-1:0];
       end
-      if ((state_reg[i] == ST_ISSUE) && clear[i]) begin
+      if ((state_reg[i] == ST_ISSUE) && clear[i] &&
+          !(offer_valid_reg && (offer_index_reg == i[IW-1:0]))) begin
         any_issue   = 1'b1;
         issue_index = i[IW-1:0];
       end
@@ -160,9 +165,9 @@ module wbl_slice_probe (
   wire check_clear = check_armed_reg && !s_check_busy;
 
   assign s_probe_ready = ready && any_idle;
-  assign m_slot_valid = any_issue;
-  assign m_slot_local = line_reg[issue_index];
-  assign m_slot_index = issue_index;
+  assign m_slot_valid = offer_valid_reg;
+  assign m_slot_local = offer_local_reg;
+  assign m_slot_index = offer_index_reg;
   assign m_block = block;
   assign m_release = check_clear;
   assign m_check_local = line_reg[check_ptr_reg];
@@ -194,7 +199,7 @@ module wbl_slice_probe (
               end
             end
             ST_ISSUE: begin
-              if (s_slot_take && (issue_index == INDEX)) begin
+              if (s_slot_take && (offer_index_reg == INDEX)) begin
                 state_reg[g] <= ST_FLIGHT;
               end
             end
@@ -276,6 +281,26 @@ module wbl_slice_probe (
       check_ptr_reg   <= check_ptr_reg + {{(IW - 1) {1'b0}}, 1'b1};
       check_index_reg <= check_ptr_reg;
       check_armed_reg <= (state_reg[check_ptr_reg] == ST_DRAIN) && (count_reg[check_ptr_reg] == 6'd0);
+    end
+  end
+
+  // The slot offer is a register, so the pipeline chooses its slot source from flops. The next
+  // offer is loaded in the cycle the last one is taken, leaving out the entry taken.
+  assign offer_load = !offer_valid_reg || s_slot_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_reg <= 1'b0;
+      offer_index_reg <= {IW{1'b0}};
+    end else if (offer_load) begin
+      offer_valid_reg <= any_issue;
+      offer_index_reg <= issue_index;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (offer_load) begin
+      offer_local_reg <= line_reg[issue_index];
     end
   end
 

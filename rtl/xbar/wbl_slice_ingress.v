@@ -104,19 +104,22 @@ module wbl_slice_ingress (
   reg     [       ADDR_W-1:0] stage_addr_reg;
   reg     [       FLIT_W-1:0] stage_flit_reg;
 
-  // pick output stage
-  reg                         pick_valid_reg;
-  reg                         pick_walk_reg;
-  reg                         pick_maint_reg;
-  reg     [`WBL_TENANT_W-1:0] pick_tenant_reg;
-  reg     [        POS_W-1:0] pick_slot_reg;
-  reg                         pick_two_reg;
-  reg                         pick_bank_reg;
-  reg                         held_reg;
+  // pick skid: two entries in pick order, the head at head_reg
+  reg     [              1:0] entry_valid_reg;
+  reg     [              1:0] entry_fresh_reg;
+  reg     [              1:0] entry_walk_reg;
+  reg     [              1:0] entry_maint_reg;
+  reg     [              1:0] entry_two_reg;
+  reg     [              1:0] entry_bank_reg;
+  reg     [`WBL_TENANT_W-1:0] entry_tenant_reg   [         0:1];
+  reg     [        POS_W-1:0] entry_slot_reg     [         0:1];
+  reg     [       FLIT_W-1:0] entry_first_reg    [         0:1];
+  reg     [      HDR_LSB-1:0] entry_second_reg   [         0:1];
+  reg                         head_reg;
   reg                         squash_valid_reg;
   reg     [`WBL_TENANT_W-1:0] squash_tenant_reg;
-  reg     [       FLIT_W-1:0] held_first_reg;
-  reg     [       FLIT_W-1:0] held_second_reg;
+  reg                         charge_valid_reg;
+  reg     [`WBL_TENANT_W-1:0] charge_tenant_reg;
 
   reg                         arrive_valid_reg;
   reg     [       FLIT_W-1:0] arrive_flit_reg;
@@ -133,6 +136,7 @@ module wbl_slice_ingress (
   wire    [       CHANNELS:0] drr_grant;
   wire    [     CHANNELS-1:0] grant;
   wire                        maint_grant;
+  reg     [     CHANNELS-1:0] walk_waiting;
   reg     [     CHANNELS-1:0] walk_ok;
   reg     [     CHANNELS-1:0] walk_sel;
   wire                        pick_walk;
@@ -142,9 +146,10 @@ module wbl_slice_ingress (
   wire    [        POS_W-1:0] pick_pos;
   wire    [        IDX_W-2:0] second_row;
   wire                        pick_space;
-  wire                        pick_accept;
-  wire                        pick_drop;
-  wire                        pick_stale;
+  reg     [              1:0] entry_drop;
+  wire                        keep_head;
+  wire                        keep_other;
+  wire                        fill_slot;
 
   // banks
   wire    [       FLIT_W-1:0] rdata              [         0:1];
@@ -163,7 +168,7 @@ module wbl_slice_ingress (
   wire                        stage_may_wait;
 
   wire    [       FLIT_W-1:0] first_flit;
-  wire    [       FLIT_W-1:0] second_flit;
+  wire    [      HDR_LSB-1:0] second_flit;
   wire                        first_half;
 
   genvar b;
@@ -201,24 +206,38 @@ module wbl_slice_ingress (
       end
 
       // A walk step is a pick of its tenant that reads no bank, taking turns with the channel. A
-      // second step may follow one still in the pick register, because a tenant left out of the
-      // request in that cycle ends the round early and gets one step per round of every tenant.
-      walk_ok[c] = s_walk_request[c] &&
-          (!(pick_valid_reg && pick_walk_reg && (pick_tenant_reg == c[`WBL_TENANT_W-1:0])) ||
-           s_walk_again[c]);
+      // second step may follow one still in the skid, because a tenant left out of the request in
+      // that cycle ends the round early and gets one step per round of every tenant. The skid
+      // holds no more than one untaken step of a tenant when the arbiter runs.
+      walk_waiting[c] =
+          (entry_valid_reg[0] && entry_walk_reg[0] && (entry_tenant_reg[0] == c[`WBL_TENANT_W-1:0])) ||
+          (entry_valid_reg[1] && entry_walk_reg[1] && (entry_tenant_reg[1] == c[`WBL_TENANT_W-1:0]));
+      walk_ok[c] = s_walk_request[c] && (!walk_waiting[c] || s_walk_again[c]);
       walk_sel[c] = walk_ok[c] && (!eligible[c] || walk_turn_reg[c]);
     end
   end
 
-  // The squash is not seen by the pick in its own cycle, because the commit decision behind it
-  // leaves no time for the arbiter. A read of the squashed tenant picked in that cycle used the
-  // old position and is dropped in the next.
-  assign pick_stale = squash_valid_reg && !pick_maint_reg && !pick_walk_reg &&
-      (squash_tenant_reg == pick_tenant_reg);
-  assign pick_drop = pick_valid_reg && (pick_stale ||
-      (!pick_maint_reg && s_squash_valid && (s_squash_tenant == pick_tenant_reg)));
-  assign pick_accept = m_pick_valid && m_pick_ready;
-  assign pick_space = !pick_valid_reg || m_pick_ready || pick_stale;
+  // Picks of a squashed tenant in the skid are dropped. The squash is not seen by the pick in
+  // its own cycle, because the commit decision behind it leaves no time for the arbiter, so a
+  // read of that tenant picked in the squash cycle used the old position and is dropped in the
+  // next, while its data is still at the ram output.
+  always @(*) begin : b_drop
+    integer e;
+
+    for (e = 0; e < 2; e = e + 1) begin
+      entry_drop[e] = !entry_maint_reg[e] &&
+          ((s_squash_valid && (s_squash_tenant == entry_tenant_reg[e])) ||
+           (entry_fresh_reg[e] && !entry_walk_reg[e] && squash_valid_reg &&
+            (squash_tenant_reg == entry_tenant_reg[e])));
+    end
+  end
+
+  // The arbiter runs while an entry is free at the start of the cycle, so neither its deficits
+  // nor the ram address wait on the pick ready of the pipeline.
+  assign pick_space = !(&entry_valid_reg);
+  assign keep_head = m_pick_valid && !m_pick_ready;
+  assign keep_other = entry_valid_reg[!head_reg] && !entry_drop[!head_reg];
+  assign fill_slot = keep_head ? !head_reg : head_reg;
 
   // the maintenance walker is one more input of the arbiter, above the tenant channels
   wbl_drr_arb #(
@@ -232,8 +251,8 @@ module wbl_slice_ingress (
       .enable      (pick_space),
       .advance     (pick),
       .cost        (2'd1),
-      .charge_valid(s_charge_valid),
-      .charge_index({1'b0, s_charge_tenant}),
+      .charge_valid(charge_valid_reg),
+      .charge_index({1'b0, charge_tenant_reg}),
       .cfg_weight  ({cfg_maint_weight, cfg_weight}),
       .grant       (drr_grant)
   );
@@ -383,63 +402,83 @@ module wbl_slice_ingress (
     end
   end
 
-  // pick stage: ram output, copied aside while the pipeline stalls
+  // pipeline charges reach the deficits a cycle late, off the slot choice of the pipeline
   always @(posedge clk) begin
     if (!rst_n) begin
-      pick_valid_reg    <= 1'b0;
-      held_reg          <= 1'b0;
+      charge_valid_reg  <= 1'b0;
+      charge_tenant_reg <= {`WBL_TENANT_W{1'b0}};
+    end else begin
+      charge_valid_reg  <= s_charge_valid;
+      charge_tenant_reg <= s_charge_tenant;
+    end
+  end
+
+  // skid control: a new pick goes behind the entries that stay
+  always @(posedge clk) begin : b_skid
+    integer e;
+
+    if (!rst_n) begin
+      entry_valid_reg   <= 2'b00;
+      entry_fresh_reg   <= 2'b00;
+      head_reg          <= 1'b0;
       squash_valid_reg  <= 1'b0;
       squash_tenant_reg <= {`WBL_TENANT_W{1'b0}};
     end else begin
       squash_valid_reg  <= s_squash_valid;
       squash_tenant_reg <= s_squash_tenant;
-      if (pick) begin
-        pick_valid_reg <= 1'b1;
-        held_reg       <= 1'b0;
-      end else if (pick_accept || pick_drop) begin
-        pick_valid_reg <= 1'b0;
-        held_reg       <= 1'b0;
-      end else if (pick_valid_reg) begin
-        held_reg <= 1'b1;
+      for (e = 0; e < 2; e = e + 1) begin
+        entry_fresh_reg[e] <= pick && (fill_slot == e[0]);
+      end
+      entry_valid_reg[head_reg]  <= keep_head || (pick && (fill_slot == head_reg));
+      entry_valid_reg[!head_reg] <= keep_other || (pick && (fill_slot == !head_reg));
+      if (!keep_head && keep_other) begin
+        head_reg <= !head_reg;
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (pick) begin
-      pick_walk_reg   <= pick_walk;
-      pick_maint_reg  <= maint_grant;
-      pick_tenant_reg <= pick_channel;
-      pick_slot_reg   <= pick_pos;
-      pick_two_reg    <= pick_two;
-      pick_bank_reg   <= pick_pos[0];
-    end
-    if (pick_valid_reg && !held_reg) begin
-      held_first_reg  <= first_flit;
-      held_second_reg <= second_flit;
+  // skid entries: fields at the pick, data from the ram output in the cycle after
+  always @(posedge clk) begin : b_entry
+    integer e;
+
+    for (e = 0; e < 2; e = e + 1) begin
+      if (pick && (fill_slot == e[0])) begin
+        entry_walk_reg[e]   <= pick_walk;
+        entry_maint_reg[e]  <= maint_grant;
+        entry_tenant_reg[e] <= pick_channel;
+        entry_slot_reg[e]   <= pick_pos;
+        entry_two_reg[e]    <= pick_two;
+        entry_bank_reg[e]   <= pick_pos[0];
+      end
+      if (entry_fresh_reg[e]) begin
+        entry_first_reg[e]  <= rdata[entry_bank_reg[e]];
+        entry_second_reg[e] <= rdata[!entry_bank_reg[e]][HDR_LSB-1:0];
+      end
     end
   end
 
-  assign first_flit = held_reg ? held_first_reg : rdata[pick_bank_reg];
-  assign second_flit = held_reg ? held_second_reg : rdata[!pick_bank_reg];
+  assign first_flit = entry_fresh_reg[head_reg] ? rdata[entry_bank_reg[head_reg]] :
+      entry_first_reg[head_reg];
+  assign second_flit = entry_fresh_reg[head_reg] ? rdata[!entry_bank_reg[head_reg]][HDR_LSB-1:0] :
+      entry_second_reg[head_reg];
   assign first_half = first_flit[`WBL_RQ_HALF];
 
-  // a pick of the tenant being squashed is withdrawn
-  assign m_pick_valid = pick_valid_reg && !pick_drop;
-  assign m_pick_walk = pick_walk_reg;
-  assign m_pick_maint = pick_maint_reg;
-  assign m_pick_tenant = pick_tenant_reg;
-  assign m_pick_slot = pick_slot_reg;
-  assign m_pick_flits = pick_two_reg ? 2'd2 : 2'd1;
+  // the head is offered unless its tenant is being squashed
+  assign m_pick_valid = entry_valid_reg[head_reg] && !entry_drop[head_reg];
+  assign m_pick_walk = entry_walk_reg[head_reg];
+  assign m_pick_maint = entry_maint_reg[head_reg];
+  assign m_pick_tenant = entry_tenant_reg[head_reg];
+  assign m_pick_slot = entry_slot_reg[head_reg];
+  assign m_pick_flits = entry_two_reg[head_reg] ? 2'd2 : 2'd1;
   assign m_pick_hdr = first_flit[FLIT_W-1:HDR_LSB];
 
   // line positioned, a one-flit request repeats its data in both halves
-  assign m_pick_be[`WBL_HALF_BYTES-1:0] = (!pick_two_reg && first_half) ? {`WBL_HALF_BYTES{1'b0}} :
+  assign m_pick_be[`WBL_HALF_BYTES-1:0] = (!entry_two_reg[head_reg] && first_half) ? {`WBL_HALF_BYTES{1'b0}} :
       first_flit[`WBL_RQ_BE_MSB:`WBL_RQ_BE_LSB];
-  assign m_pick_be[`WBL_LINE_BYTES-1:`WBL_HALF_BYTES] = pick_two_reg ? second_flit[`WBL_RQ_BE_MSB:`WBL_RQ_BE_LSB] :
+  assign m_pick_be[`WBL_LINE_BYTES-1:`WBL_HALF_BYTES] = entry_two_reg[head_reg] ? second_flit[`WBL_RQ_BE_MSB:`WBL_RQ_BE_LSB] :
       first_half ? first_flit[`WBL_RQ_BE_MSB:`WBL_RQ_BE_LSB] : {`WBL_HALF_BYTES{1'b0}};
   assign m_pick_data[`WBL_HALF_BITS-1:0] = first_flit[`WBL_RQ_DATA_MSB:`WBL_RQ_DATA_LSB];
-  assign m_pick_data[`WBL_LINE_BITS-1:`WBL_HALF_BITS] = pick_two_reg ?
+  assign m_pick_data[`WBL_LINE_BITS-1:`WBL_HALF_BITS] = entry_two_reg[head_reg] ?
       second_flit[`WBL_RQ_DATA_MSB:`WBL_RQ_DATA_LSB] : first_flit[`WBL_RQ_DATA_MSB:`WBL_RQ_DATA_LSB];
 
   // credits go back at commit
