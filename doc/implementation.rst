@@ -1801,6 +1801,58 @@ Commit decision
   the read for the commit of the same cycle, as was done for the target head, in
   ``wbl_l2_mshr``.
 
+Pick handshake
+~~~~~~~~~~~~~~
+
+The worst group of the whole-slice run (-1,126.7 ps, about 2,300 endpoints) ran
+from the MSHR drain offer through the slot choice of the pipeline front and the
+pick ready into the ingress arbiter, its RAM address and its pick register. The
+ingress now keeps its picks in a two-entry skid and runs the arbiter whenever an
+entry is free at the start of the cycle, the slot charges are registered before
+the deficits, the probe offer is a register, and the store and atomic gaps share
+one flop (L2 slice, Slot choice and pick handshake). The pick ready ends at the
+control of the skid. Both modules were synthesized alone before (commit af179eb)
+and after, each with ``make -C syn synth DESIGN=<module> NUM_CORES=2``. The whole
+slice has not been synthesized again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 10 12 36
+
+   * - Module
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Worst path
+   * - ``wbl_slice_ingress``, before
+     - 23,628
+     - 6
+     - -259.6
+     - ``s_squash_tenant`` to ``m_pick_valid`` (depth 5)
+   * - ``wbl_slice_ingress``, pick skid
+     - 36,895
+     - 6
+     - -254.3
+     - ``s_squash_tenant`` to ``m_pick_valid`` (depth 7)
+   * - ``wbl_l2_pipe_front``, before
+     - 24,438
+     - 0
+     - +303.7
+     - ``b_local`` to ``s4_mid_alloc`` (depth 7)
+   * - ``wbl_l2_pipe_front``, slot hold flop
+     - 23,421
+     - 0
+     - +303.7
+     - ``b_local`` to ``s4_mid_alloc`` (depth 7)
+
+Alone, the ingress fails only on the squash input to ``m_pick_valid``, an input
+to output path timed against both port budgets, which the skid keeps because a
+head of the squashed tenant must not be taken. Its worst path into the RAM address
+starts at an arbiter request (+79.0 ps), and the head select reaches
+``m_pick_slot`` with +46.7 ps. The skid adds 13,267 cells, most of them the
+second copy of the RAM outputs (1,227 bits per entry) and the multiplexer that
+selects the head.
+
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~
 

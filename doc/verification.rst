@@ -1233,7 +1233,8 @@ are not reported.
      - ``cp_blocked_beside_receiver``, ``cp_channel_no_credit``,
        ``cp_store_one_credit_locked``
    * - ``wbl_slice_ingress_chk``
-     - ``cp_negative_deficit``, ``cp_walk_charged``
+     - ``cp_negative_deficit``, ``cp_walk_charged``, ``cp_skid_full``,
+       ``cp_skid_squash``, ``cp_skid_stale``
    * - ``wbl_l2_commit_cover_chk``
      - squashes for each wait reason (``cp_squash_now`` to
        ``cp_squash_walk``), ``cp_squash_and_wake``,
@@ -1369,6 +1370,14 @@ The concurrent assertions that go with the proofs are:
        after the last accepted pick, or the slot of the last squash), and its
        header carries the source and request ID of the flit that arrived at
        that position.
+   * - ``a_skid_offer``, ``a_skid_head``, ``a_skid_room``, ``a_skid_order``
+       (``wbl_slice_ingress_chk``)
+     - A model of the pick skid, fed with the arbiter's picks, the squashes and
+       the accepted picks, holds at most two picks, and the ingress offers its
+       oldest pick that is not being removed, with that pick's fields. A squash
+       removes every pick of its tenant except a maintenance pick, and a read
+       picked in the squash cycle is removed in the next cycle. Two reads of
+       one tenant in the skid hold consecutive positions of its channel.
    * - ``a_credit_return`` (``wbl_slice_ingress_chk``)
      - Each commit returns exactly its flits as credits in the next cycle,
        and no credit is returned without a commit.

@@ -164,7 +164,8 @@ a stream of full-line hits runs at the egress rate of one flit per cycle.
 Slot choice and pick handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-S0 chooses the source of its slot from flops. The store and atomic gaps are held
+S0 chooses the source of its slot from the MSHR drain offer (``d_valid``) and
+from flops. The store and atomic gaps are held
 in one register (``hold_reg``), the gap after a load of both halves in another
 (``after_line_reg``), and the probe engine offers its next probe from a register.
 The pick ready that follows from the choice (``s_pick_ready``) goes no further than
@@ -195,7 +196,7 @@ its two entries back to back, so one pick per cycle is kept.
      - the slot choice
    * - ``offer_valid_reg``, ``offer_index_reg``, ``offer_local_reg``
      - probe engine
-     - the lowest entry in the issue state other than the one offered, when the
+     - the lowest entry that may issue, other than the one offered, when the
        offer is empty or taken in t
      - the slot choice and the S0 header
    * - ``entry_*_reg``, ``head_reg``
@@ -213,9 +214,9 @@ of t picked in the squash cycle used the old read position and is removed in the
 next cycle, while its data is still at the RAM output. The channel's read pointer
 is set to ``s_squash_slot``, so the removed picks are made again when the channel
 is awake. A channel that goes to sleep therefore has no pick in the skid. Removed
-picks stay charged to their tenant. A probe that enters the issue state is
-offered one cycle later than before, and a probe that follows one being taken is
-offered in the next cycle.
+picks stay charged to their tenant. A probe is offered from the cycle after its
+entry enters the issue state, and the next probe is loaded into the offer in the
+cycle the offered one is taken, so probes can be placed back to back.
 
 Tag RAM write port
 ~~~~~~~~~~~~~~~~~~
