@@ -239,7 +239,7 @@ module wbl_l2_pipe_front (
   assign tag_wr_ways = wr_ways_reg;
   assign tag_wr_entry = wr_entry_reg;
 
-  // s0 select, from flops only
+  // s0 select
   reg after_line_reg;
   reg hold_reg;
   reg [2:0] amo_gap_reg;
