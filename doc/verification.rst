@@ -122,6 +122,10 @@ of the RTL whose ``wbl_l2_sys`` does not count a system atomic from S5 to its pu
 and on a copy whose marker target stops following the counters as soon as the last
 parked atomic's slot frees. In both, the memory check after the marker's answer
 (cycle 1376) finds the line without the AND's result.
+On a copy whose ``wbl_l2_amo_slots`` never reports a parked atomic with a result
+for memory, the same test stops on ``a_release_after_parked`` of
+``wbl_l2_release_chk``, because the marker is answered while the atomic in slot 0
+is still parked.
 
 With interleaving on, the model sends each beat from a burst picked at random
 among the oldest due burst of every ID, so the beats of different IDs mix while

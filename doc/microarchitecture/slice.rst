@@ -581,8 +581,16 @@ is parked (``m_through_busy`` of ``wbl_l2_amo_slots``), the marker squashes at c
 and its target is taken from the counters again in every cycle. The operand slot
 frees at the commit of the answer slot, one cycle before the atomic is counted in S5,
 so the target is also taken again in the cycle after the tenant's last such slot
-frees. A marker therefore also waits for atomics of its tenant that were parked after
-it.
+frees.
+
+Every atomic that holds the marker back was accepted before it. The squash rewinds
+the tenant's channel to the marker and the channel sleeps until the release wake, so
+no later request of the tenant commits, and none parks, while the marker waits. A
+stream of atomics from other SMs of the tenant therefore delays the marker only by
+the atomics that reached the slice ahead of it, which the ingress depth and the eight
+operand slots bound. ``wbl_l2_release_chk`` asserts both halves of this at commit. No
+atomic of the tenant parks while its marker waits, and the marker is answered only
+after every atomic parked before its first squash has left its operand slot.
 
 .. list-table:: Release state of one tenant in ``wbl_l2_sys``
    :header-rows: 1
