@@ -498,7 +498,14 @@ Release
   The result of an atomic on a system-attribute line counts as such a write
   from the moment the slice accepts the atomic, whether it hits or waits for
   its line. While an atomic of the tenant waits for its line and has a result
-  for memory, the slice also holds back the tenant's SYS-scope markers.
+  for memory, the slice also holds back the tenant's SYS-scope markers. A
+  waiting marker holds back every later request of its channel, so such an
+  atomic was always accepted before the marker, and writes accepted after the
+  marker never delay it. Once every earlier request of the channel has been
+  ordered and every system-attribute write of the tenant accepted before the
+  marker has its write response, a slice that serves no other tenant
+  acknowledges the marker within 64 cycles, provided its answer has egress
+  room.
   When a slice answers a marker with a status other than OKAY, the release is
   answered with the highest status among the eight answers and its own store
   or atomic is not issued. At CTA scope a release needs no action.

@@ -1010,11 +1010,16 @@ line only.
        queued, so each misses and parks. SM 0 of tenant 3 issues a SYS release
        fence alone, then twice while the stream runs. The stream stops when
        the fence is answered, or at the latest 3,000 or 9,000 cycles after
-       it is offered.
+       it is offered. At slice 6 the testbench counts the atomics of tenant 3
+       taken before the marker and the write responses on the tenant's
+       write-through ID.
      - The fence is answered OKAY, at most 1,000 cycles after the last atomic
-       of the stream is answered. The delays are printed as
-       ``bound_sys_release_parked_atomics_<cycles>_cycles``, because the
-       specification gives no bound for them.
+       of the stream is answered. Slice 6 answers each marker no earlier than
+       the write response of the last atomic taken before it, and at most 64
+       cycles after that response or the marker's arrival, whichever is later
+       (Release in Memory model). The fence delays are printed as
+       ``bound_sys_release_parked_atomics_<cycles>_cycles`` and the slice's
+       answer delays as ``bound_sys_release_<case>_answer_cycles``.
    * - ``bound_probe_loaded``
      - Tenant 0 holds four dirty and four clean lines of slice 2, and four
        lines are absent. Each of the twelve is probed on its own, with the

@@ -125,7 +125,10 @@ parked atomic's slot frees. In both, the memory check after the marker's answer
 On a copy whose ``wbl_l2_amo_slots`` never reports a parked atomic with a result
 for memory, the same test stops on ``a_release_after_parked`` of
 ``wbl_l2_release_chk``, because the marker is answered while the atomic in slot 0
-is still parked.
+is still parked. On the same copy with that checker left out,
+``top/bound_sys_release_atomics`` fails in its first stream, where slice 6 answers
+the marker 217 cycles before the write response of the last of the 28 atomic
+writes ahead of it.
 
 With interleaving on, the model sends each beat from a burst picked at random
 among the oldest due burst of every ID, so the beats of different IDs mix while

@@ -587,10 +587,10 @@ Every atomic that holds the marker back was accepted before it. The squash rewin
 the tenant's channel to the marker and the channel sleeps until the release wake, so
 no later request of the tenant commits, and none parks, while the marker waits. A
 stream of atomics from other SMs of the tenant therefore delays the marker only by
-the atomics that reached the slice ahead of it, which the ingress depth and the eight
-operand slots bound. ``wbl_l2_release_chk`` asserts both halves of this at commit. No
-atomic of the tenant parks while its marker waits, and the marker is answered only
-after every atomic parked before its first squash has left its operand slot.
+the atomics that reached the slice ahead of it. ``wbl_l2_release_chk`` asserts both
+halves of this at commit. No atomic of the tenant parks while its marker waits, and
+the marker is answered only after every atomic parked before its first squash has
+left its operand slot.
 
 .. list-table:: Release state of one tenant in ``wbl_l2_sys``
    :header-rows: 1

@@ -422,6 +422,55 @@
         if (sm_rsp_valid[s]) release_last_atomic = cycle;
   end
 
+  // Slice 6 counts the atomics of tenant 3 it takes and the write responses of the tenant's
+  // system writes, which return in order on one ID. The marker of SM 0 needs the responses of
+  // every write taken before it.
+  localparam logic [7:0] RELEASE_WRITE_ID = 8'h83;
+  localparam int RELEASE_ACK_CYCLES = 64;
+
+  longint release_writes_taken = 0;
+  longint release_writes_done = 0;
+  longint release_marker_needs = 0;
+  longint release_marker_behind = 0;
+  longint release_marker_taken = -1;
+  longint release_writes_ready = -1;
+  longint release_marker_answered = -1;
+
+  wire release_flit_valid = u_dut.g_slice[RELEASE_SLICE].u_slice.s_req_flit_valid;
+  wire [`WBL_REQ_FLIT_W-1:0] release_flit = u_dut.g_slice[RELEASE_SLICE].u_slice.s_req_flit;
+  wire release_b_valid = u_dut.g_slice[RELEASE_SLICE].u_slice.m_axi_bvalid &&
+      u_dut.g_slice[RELEASE_SLICE].u_slice.m_axi_bready;
+  wire [7:0] release_b_id = 8'(u_dut.g_slice[RELEASE_SLICE].u_slice.m_axi_bid);
+  wire release_answer_valid = u_dut.g_slice[RELEASE_SLICE].u_slice.m_egress_flit_valid;
+  wire [`WBL_RSP_FLIT_W-1:0] release_answer = u_dut.g_slice[RELEASE_SLICE].u_slice.m_egress_flit;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic logic [2:0] op = release_flit[`WBL_RQ_OP_MSB:`WBL_RQ_OP_LSB];
+      automatic logic last = !release_flit[`WBL_RQ_TWO] || release_flit[`WBL_RQ_HALF];
+      automatic bit mine = release_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB] == 3'd3;
+      automatic longint done = release_writes_done + longint'(release_b_valid && release_b_id == RELEASE_WRITE_ID);
+      if (release_flit_valid && last && mine && op == `WBL_OP_ATOMIC) release_writes_taken <= release_writes_taken + 1;
+      if (release_flit_valid && last && mine && op == `WBL_OP_MARKER &&
+          release_flit[`WBL_RQ_SRC_MSB:`WBL_RQ_SRC_LSB] == 4'd0 &&
+          release_flit[`WBL_RQ_SEM_MSB:`WBL_RQ_SEM_LSB] == SEM_RELEASE &&
+          release_flit[`WBL_RQ_SCOPE_MSB:`WBL_RQ_SCOPE_LSB] == SCOPE_SYS) begin
+        release_marker_needs <= release_writes_taken;
+        release_marker_behind <= release_writes_taken - release_writes_done;
+        release_marker_taken <= cycle;
+        release_writes_ready <= -1;
+        release_marker_answered <= -1;
+      end else if (release_marker_taken >= 0) begin
+        if (release_writes_ready < 0 && done >= release_marker_needs)
+          release_writes_ready <= cycle;
+        if (release_marker_answered < 0 && release_answer_valid &&
+            release_answer[`WBL_RS_DST_MSB:`WBL_RS_DST_LSB] == 4'd0)
+          release_marker_answered <= cycle;
+      end
+      release_writes_done <= done;
+    end
+  end
+
   // sms 1 to 7 of tenant 3 add to new system lines of the slice, so each atomic misses and parks
   task automatic release_stream_start();
     release_stream_on = 1;
@@ -464,6 +513,7 @@
     set_sys_window(3, RELEASE_WINDOW, 'h1_0000);
     timed_req(0, stim.rq_fence(3, 0, SEM_RELEASE, SCOPE_SYS), rsp, offered, answered);
     expect_okay(rsp, "system release alone");
+    release_check_slice("alone");
     quiet = answered - offered;
     $display("FIGURE bound_sys_release_quiet_cycles %0d", quiet);
 
@@ -503,7 +553,29 @@
       if (answered > release_last_atomic + RELEASE_TAIL)
         fail($sformatf("release answered %0d cycles after the last parked atomic, above %0d",
                        answered - release_last_atomic, RELEASE_TAIL));
+      release_check_slice($sformatf("parked_atomics_%0d", durations[d]));
     end
+  endtask
+
+  // the marker is answered after the writes taken before it, and at most 64 cycles after them
+  task automatic release_check_slice(input string name);
+    longint from;
+    if (release_marker_taken < 0 || release_writes_ready < 0 || release_marker_answered < 0) begin
+      fail($sformatf("release %s: marker in slice %0d not seen, taken %0d, writes ready %0d, answered %0d",
+                     name, RELEASE_SLICE, release_marker_taken, release_writes_ready,
+                     release_marker_answered));
+      return;
+    end
+    from = (release_writes_ready > release_marker_taken) ? release_writes_ready : release_marker_taken;
+    $display("INFO release %s: %0d atomic writes ahead of the marker without a response, the last %0d cycles after it arrived",
+             name, release_marker_behind, release_writes_ready - release_marker_taken);
+    $display("FIGURE bound_sys_release_%s_answer_cycles %0d", name, release_marker_answered - from);
+    if (release_marker_answered < release_writes_ready)
+      fail($sformatf("release %s: marker answered %0d cycles before the write responses of the writes ahead of it",
+                     name, release_writes_ready - release_marker_answered));
+    else if (release_marker_answered - from > RELEASE_ACK_CYCLES)
+      fail($sformatf("release %s: marker answered %0d cycles after its writes ahead were done, above %0d",
+                     name, release_marker_answered - from, RELEASE_ACK_CYCLES));
   endtask
 
   // host probes of tenant 0's lines in slice 2 while tenants 1 to 7 load other lines there

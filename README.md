@@ -51,7 +51,8 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   through, and system release markers acknowledged from per-tenant sequence counters
   of the system write-throughs, which count a system atomic's write from S5 until its
   write response. A marker also waits while an atomic of its tenant with a result for
-  memory is parked. The MSHR fill buffers are a one-read one-write register file.
+  memory is parked, which can only be one accepted before it. The MSHR fill buffers
+  are a one-read one-write register file.
 - Tag-line admission: a load or atomic whose tag line is refused (its tenant already
   has one pending in that tag-cache set) takes its MSHR and parks instead of stopping
   its channel. The MSHR holds its data read until an allocation slot of its tenant in
@@ -320,8 +321,11 @@ Other weaknesses:
   those of other lines, which is stronger than the line order needs and adds latency
   to probes under load. Only `top/probe_busy_slice` bounds a probe's latency.
 - A system release marker waits while any atomic of its tenant with a result for
-  memory is parked in the slice, including atomics parked after the marker, so parked
-  atomics from other SMs of the tenant can delay it. No bound is given or tested.
+  memory is parked in the slice. Every such atomic reached the slice before the marker,
+  because a waiting marker holds back the rest of its channel, so atomics from other
+  SMs that arrive after it never delay it (`a_no_park_behind_release` of
+  `wbl_l2_release_chk`). Atomics that arrive ahead of it still do, each with its fill
+  and the write response of its result.
 - On a copy of the RTL with the L1's pass-by of a held SYS acquire, the probe router's
   per-slice buffering and the maintenance walk's hold removed together,
   `top/probe_busy_slice` failed (1,810 cycles against 400), but
@@ -329,10 +333,14 @@ Other weaknesses:
   show its mechanism. `top/maint_walk_tag_stream` was not run on the copy, since it does
   not reach its case on this RTL.
 - A system release beside a stream of parked atomics of its tenant from other SMs took
-  1,185 and 1,288 cycles against 281 alone, and a host probe in a loaded slice up to
-  993 cycles (565 beside hits, 421 quiet). The specification gives no bound for
-  either, so `top/bound_sys_release_atomics` and `top/bound_probe_loaded` only report
-  them. `top/bound_l1_queue` fills one L1's request queue to its eight rows.
+  1,185 and 1,288 cycles against 281 alone. Of that, slice 6 waited 1,111 and 1,146
+  cycles for the write responses of the atomics taken before the marker and answered
+  15 cycles after the last of them (13 cycles after the marker's arrival alone), which
+  `top/bound_sys_release_atomics` checks against the 64 cycles of the specification.
+  The fence's total is only reported. A host probe in a loaded slice took up to 993
+  cycles (565 beside hits, 421 quiet), which the specification does not bound, so
+  `top/bound_probe_loaded` only reports it. `top/bound_l1_queue` fills one L1's
+  request queue to its eight rows.
 - The blocks have no timing model at the top, so a path between two blocks is timed
   only against the port budgets of each. The ports between units inside a block use
   the default budget, which assumes a registered far end; they were not traced.
