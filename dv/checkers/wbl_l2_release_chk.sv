@@ -2,16 +2,16 @@
 `include "wbl_l2_fields.vh"
 
 module wbl_l2_release_chk (
-    input wire                     clk,
-    input wire                     rst_n,
-    input wire [   `L2H_W-1:0]     s4_header,
-    input wire                     commit,
-    input wire                     squash,
-    input wire                     slot_write,
-    input wire [   `L2A_W-1:0]     slot_free,
-    input wire                     amo_through,
-    input wire                     slot_release,
-    input wire [   `L2T_W-1:0]     query_head
+    input wire              clk,
+    input wire              rst_n,
+    input wire [`L2H_W-1:0] s4_header,
+    input wire              commit,
+    input wire              squash,
+    input wire              slot_write,
+    input wire [`L2A_W-1:0] slot_free,
+    input wire              amo_through,
+    input wire              slot_release,
+    input wire [`L2T_W-1:0] query_head
 );
 
   localparam int TN = `WBL_NUM_TENANT;
