@@ -24,11 +24,18 @@ its sector state.
        victim choice
    * - ``wbl_l2_commit``
      - S4: merge of the two decisions below, every state change, squash, the S5
-       slot register and the hold of a line whose atomic result goes around the L2
+       slot register and the counter events
    * - ``wbl_l2_commit_pick``
      - S4 decision of picks, maintenance, probe and walk slots
+   * - ``wbl_l2_commit_entry``
+     - tag entry written by a pick, maintenance, probe or walk slot, formed beside
+       the decision
    * - ``wbl_l2_commit_drain``
      - S4 decision of install, tag-line allocation and answer slots
+   * - ``wbl_l2_commit_amo``
+     - operand slots of parked atomics, the element of an atomic pick, the S5
+       operand registers and the hold of a line whose atomic result goes around
+       the L2
    * - ``wbl_l2_wake``
      - per-tenant wait reason and channel wake
    * - ``wbl_l2_resp``
@@ -873,6 +880,18 @@ the head target of the 96-way multiplexer and an 8:1 multiplexer of 138 bits. Th
 commit decision also compares the slot's line with the four probe entries. These
 paths have not been timed.
 
+The tag entry that a pick, maintenance, probe or walk slot writes is formed from the
+slot's kind and op and the presence of its line (``wbl_l2_commit_entry``), and the
+decision only says whether it is written. A line that is not present is written only
+by an allocation on the victim, so its owner is the slot's tenant. The MSHR keeps the
+same entry, which for an MSHR without a way may name another owner, but such an MSHR
+never writes its entry back to the tag RAM. The allocation tags of a store or atomic
+are compared with both the line's and the tag cache's tags, and the presence only
+selects. Alone, ``wbl_l2_commit`` meets the clock with 15.5 ps of slack, on the path
+from the slot's tenant through the squash reason to ``m_wake``
+(``make -C syn synth DESIGN=wbl_l2_commit NUM_CORES=2``, both port budgets at 30
+percent). The owner field of the tag entry has 134.5 ps.
+
 Host probes
 -----------
 
@@ -971,7 +990,7 @@ Status outputs
    * - ``ready``
      - tag RAM reset walk finished
    * - ``hit_event[t]``
-     - pulse at the commit of a load hit
+     - pulse in the cycle after the commit of a load hit, from a register
    * - ``miss_event[t]``
      - pulse in the cycle after the commit of a load miss, allocating or parking,
        from a register

@@ -1,4 +1,5 @@
 `include "wbl_defs.vh"
+`include "wbl_l2_fields.vh"
 
 module wbl_l2_commit_chk (
     input wire       clk,
@@ -22,6 +23,9 @@ module wbl_l2_commit_chk (
     input wire       mshr_pop_valid,
     input wire       mshr_install_valid,
     input wire       tag_write_valid,
+    input wire [2:0] tag_write_owner,
+    input wire       s4_present,
+    input wire       query_alloc,
     input wire       m_tag_alloc_valid,
     input wire       m_tag_update_valid,
     input wire       s4_tag_cache_hit,
@@ -35,6 +39,7 @@ module wbl_l2_commit_chk (
 
   localparam [2:0] PICK = 3'd1;
   localparam [2:0] INSTALL = 3'd2;
+  localparam [2:0] ANSWER = 3'd3;
   localparam [3:0] TALLOC = 4'd9;
 
   // commit is the only place that changes state
@@ -90,6 +95,19 @@ module wbl_l2_commit_chk (
   a_tcu_present :
   assert property (@(posedge clk) disable iff (!rst_n) m_tag_update_valid |-> s4_tag_cache_hit)
   else $error("tag update to a tag line that is not present");
+
+  // The owner of a tag entry is taken from the line's presence ahead of the decision, so only an
+  // allocation on the victim writes a line that is not present, and the mshr's copy of the entry
+  // reaches the tag RAM only through an mshr with a way.
+  a_victim_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write_valid && kind == PICK && !s4_present |-> tag_write_owner == tenant)
+  else $error("tag entry of tenant %0d written with owner %0d", tenant, tag_write_owner);
+
+  a_drain_write_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write_valid && (kind == INSTALL || kind == ANSWER) |-> query_alloc)
+  else $error("mshr without a way wrote its entry to the tag RAM");
 
   // mshr allocations and tag-line fetches only on a decided pick or an install
   a_alloc_decided :
@@ -161,6 +179,9 @@ bind wbl_l2_commit wbl_l2_commit_chk u_wbl_l2_commit_chk (
     .mshr_pop_valid      (mshr_pop_valid),
     .mshr_install_valid  (mshr_install_valid),
     .tag_write_valid     (tag_write_valid),
+    .tag_write_owner     (tag_write_entry[`L2E_OWNER_LSB+:3]),
+    .s4_present          (s4_present),
+    .query_alloc         (query_alloc),
     .m_tag_alloc_valid   (m_tag_alloc_valid),
     .m_tag_update_valid  (m_tag_update_valid),
     .s4_tag_cache_hit    (s4_tag_cache_hit),

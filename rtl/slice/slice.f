@@ -4,8 +4,10 @@ rtl/slice/wbl_l2_tags.v
 rtl/slice/wbl_l2_data.v
 rtl/slice/wbl_l2_mshr.v
 rtl/slice/wbl_l2_pipe_front.v
+rtl/slice/wbl_l2_commit_entry.v
 rtl/slice/wbl_l2_commit_pick.v
 rtl/slice/wbl_l2_commit_drain.v
+rtl/slice/wbl_l2_commit_amo.v
 rtl/slice/wbl_l2_commit.v
 rtl/slice/wbl_l2_wake.v
 rtl/slice/wbl_l2_amo_slots.v

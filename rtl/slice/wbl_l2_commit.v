@@ -174,11 +174,11 @@ module wbl_l2_commit (
     output reg [                  1:0] s5_rsp_fault_sector,
     output reg [      `WBL_ATAG_W-1:0] s5_rsp_fault_atag,
     output reg                         s5_amo_valid,
-    output reg [       `WBL_AMO_W-1:0] s5_amo_op,
-    output reg                         s5_amo_wide,
-    output reg [                  4:0] s5_amo_word,
-    output reg [                 63:0] s5_amo_operand,
-    output reg [                 63:0] s5_amo_compare,
+    output wire [      `WBL_AMO_W-1:0] s5_amo_op,
+    output wire                        s5_amo_wide,
+    output wire [                 4:0] s5_amo_word,
+    output wire [                63:0] s5_amo_operand,
+    output wire [                63:0] s5_amo_compare,
     output reg                         s5_amo_ram,
     output reg                         s5_amo_wbb,
     output reg                         s5_amo_fill
@@ -186,8 +186,6 @@ module wbl_l2_commit (
 
   localparam TN = `WBL_NUM_TENANT;
   localparam WW = `L2W_W;
-  // commit of an atomic answer to its write-back push (t + 4 to t + 10)
-  localparam AMO_PUSH_DELAY = 6;
 
   // slot fields
   wire [`L2K_W-1:0] kind = s4_header[`L2H_KIND_LSB+:`L2K_W];
@@ -200,18 +198,6 @@ module wbl_l2_commit (
   wire is_maint = (kind == `L2K_MAINT);
   wire is_drain = (kind == `L2K_INSTALL) || (kind == `L2K_ANSWER) || (kind == `L2K_TALLOC);
 
-  // element of an atomic pick, from its byte enables
-  reg [4:0] pick_word;
-  integer e;
-  always @(*) begin
-    pick_word = 5'd0;
-    for (e = `WBL_LINE_BYTES / 4 - 1; e >= 0; e = e - 1) begin
-      if (|s4_be[4*e+:4]) begin
-        pick_word = e[4:0];
-      end
-    end
-  end
-
   // tag line path
   wire tag_event;
   // A tag line that completed after this lookup is taken as present, and the install checks again.
@@ -222,24 +208,14 @@ module wbl_l2_commit (
                         (!s4_tag_cache_pending && s4_tag_cache_alloc_ok && !s4_tag_cache_same) ? `L2TS_OWN :
                         tag_event ? `L2TS_OK : `L2TS_FOREIGN;
 
-  // a line whose atomic result is on its way around the l2
-  reg                         around_hold_reg;
-  reg [                  2:0] around_count_reg;
-  reg [`WBL_LOCAL_LINE_W-1:0] around_local_reg;
-  wire around_busy = around_hold_reg && (around_local_reg == local_line);
-  wire around_done = around_hold_reg && (around_count_reg == 3'd1);
-
-  // operands of parked atomics
+  // atomic operands and the write-around hold
+  wire around_busy;
+  wire around_done;
   wire slot_ok;
   wire [`L2A_W-1:0] slot_free;
   wire slot_write;
   wire slot_release;
-  wire [`WBL_AMO_W-1:0] slot_op;
-  wire slot_wide;
-  wire [4:0] slot_word;
   wire slot_sys;
-  wire [63:0] slot_operand;
-  wire [63:0] slot_compare;
   wire [TN-1:0] through_busy;
   wire amo_through;
   assign m_through_busy = through_busy;
@@ -530,38 +506,47 @@ module wbl_l2_commit (
   assign m_tag_alloc_tenant = is_pick ? tenant : query_tenant;
   assign m_tag_alloc_id = tag_alloc_id;
 
-  genvar g;
-  generate
-    for (g = 0; g < TN; g = g + 1) begin : g_event
-      assign hit_event[g]  = hit && (tenant == g);
-      assign miss_event[g] = miss && is_pick && (op == `WBL_OP_LOAD) && (tenant == g);
-    end
-  endgenerate
+  // counter events leave from flops, a cycle after the commit
+  wire [TN-1:0] tenant_bit = {{(TN - 1) {1'b0}}, 1'b1} << tenant;
+  reg [TN-1:0] hit_event_reg;
+  reg [TN-1:0] miss_event_reg;
 
-  wbl_l2_amo_slots u_slots (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .m_free_ok      (slot_ok),
-      .m_free_slot    (slot_free),
-      .s_write_valid  (slot_write),
-      .s_write_op     (s4_header[`L2H_AMO_LSB+:`WBL_AMO_W]),
-      .s_write_wide   (s4_header[`L2H_AMOW]),
-      .s_write_word   (pick_word),
-      .s_write_sys    (s4_sys),
-      .s_write_through(amo_through),
-      .s_write_tenant (tenant),
-      .s_write_operand(s4_data[63:0]),
-      .s_write_compare(s4_data[127:64]),
-      .s_read_slot    (query_head[`L2T_SLOT_LSB+:`L2A_W]),
-      .m_read_op      (slot_op),
-      .m_read_wide    (slot_wide),
-      .m_read_word    (slot_word),
-      .m_read_sys     (slot_sys),
-      .m_read_operand (slot_operand),
-      .m_read_compare (slot_compare),
-      .s_release_valid(slot_release),
-      .s_release_slot (query_head[`L2T_SLOT_LSB+:`L2A_W]),
-      .m_through_busy (through_busy)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_event_reg  <= {TN{1'b0}};
+      miss_event_reg <= {TN{1'b0}};
+    end else begin
+      hit_event_reg  <= tenant_bit & {TN{hit}};
+      miss_event_reg <= tenant_bit & {TN{miss && is_pick && (op == `WBL_OP_LOAD)}};
+    end
+  end
+
+  assign hit_event  = hit_event_reg;
+  assign miss_event = miss_event_reg;
+
+  wbl_l2_commit_amo u_amo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s4_header     (s4_header),
+      .s4_be         (s4_be),
+      .s4_operands   (s4_data[127:0]),
+      .s4_sys        (s4_sys),
+      .slot_ok       (slot_ok),
+      .slot_free     (slot_free),
+      .slot_write    (slot_write),
+      .slot_through  (amo_through),
+      .slot_head     (query_head[`L2T_SLOT_LSB+:`L2A_W]),
+      .slot_sys      (slot_sys),
+      .slot_release  (slot_release),
+      .through_busy  (through_busy),
+      .around_start  (amo && amo_fill),
+      .around_busy   (around_busy),
+      .around_done   (around_done),
+      .s5_amo_op     (s5_amo_op),
+      .s5_amo_wide   (s5_amo_wide),
+      .s5_amo_word   (s5_amo_word),
+      .s5_amo_operand(s5_amo_operand),
+      .s5_amo_compare(s5_amo_compare)
   );
 
   wbl_l2_wake u_wake (
@@ -585,26 +570,6 @@ module wbl_l2_commit (
       .tag_event       (tag_event),
       .m_wake          (m_wake)
   );
-
-  // write-around hold
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      around_hold_reg  <= 1'b0;
-      around_count_reg <= 3'd0;
-    end else if (amo && amo_fill) begin
-      around_hold_reg  <= 1'b1;
-      around_count_reg <= AMO_PUSH_DELAY[2:0];
-    end else if (around_hold_reg) begin
-      around_hold_reg  <= !around_done;
-      around_count_reg <= around_count_reg - 3'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (amo && amo_fill) begin
-      around_local_reg <= local_line;
-    end
-  end
 
   // slot to data stages
   always @(posedge clk) begin
@@ -648,19 +613,6 @@ module wbl_l2_commit (
     s5_rsp_atags <= rsp_atags;
     s5_rsp_fault_sector <= rsp_fault_sector;
     s5_rsp_fault_atag <= rsp_fault_atag;
-    if (is_pick) begin
-      s5_amo_op <= s4_header[`L2H_AMO_LSB+:`WBL_AMO_W];
-      s5_amo_wide <= s4_header[`L2H_AMOW];
-      s5_amo_word <= pick_word;
-      s5_amo_operand <= s4_data[63:0];
-      s5_amo_compare <= s4_data[127:64];
-    end else begin
-      s5_amo_op <= slot_op;
-      s5_amo_wide <= slot_wide;
-      s5_amo_word <= slot_word;
-      s5_amo_operand <= slot_operand;
-      s5_amo_compare <= slot_compare;
-    end
     s5_amo_fill <= amo_fill;
   end
 

@@ -91,7 +91,7 @@ module wbl_l2_commit_pick (
     // tag ram and tag cache
     output reg                     tag_write,
     output reg  [             3:0] tag_write_way,
-    output reg  [      `L2E_W-1:0] tag_write_entry,
+    output wire [      `L2E_W-1:0] tag_write_entry,
     output reg                     touch_valid,
     output reg  [             3:0] touch_way,
     output reg                     tag_update,
@@ -127,7 +127,6 @@ module wbl_l2_commit_pick (
   wire [3:0] ptag = s4_header[`L2H_PTAG_LSB+:4];
   wire [`WBL_LOCAL_LINE_W-1:0] local_line = s4_header[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W];
   wire [7:0] set = local_line[7:0];
-  wire [`L2E_TAG_W-1:0] line_tag = local_line[`WBL_LOCAL_LINE_W-1:8];
   wire [1:0] mode = cfg_check_mode[tenant*`WBL_MODE_W+:`WBL_MODE_W];
   wire check_on = (mode != `WBL_MODE_OFF);
 
@@ -152,10 +151,13 @@ module wbl_l2_commit_pick (
   wire [3:0] victim_dirty = s4_victim_entry[`L2E_DIRTY_LSB+:4];
   wire [`WBL_LOCAL_LINE_W-1:0] victim_local = {s4_victim_entry[`L2E_TAG_LSB+:`L2E_TAG_W], set};
 
+  // both tag sources are compared, and the presence only selects
+  wire [3:0] entry_mismatch = tag_mismatch(entry_atags, ptag);
+  wire [3:0] fetched_mismatch = tag_mismatch(s4_tag_cache_tags, ptag);
+
   // byte enables per sector, reduced in s3
   wire [3:0] be_sectors = s4_be_sectors;
   wire [3:0] full_sectors = s4_full_sectors;
-  integer j;
 
   // line and mshr conditions
   wire acquire_check = (sem == `WBL_SEM_ACQUIRE) && (scope != `WBL_SCOPE_CTA) && check_on;
@@ -198,7 +200,7 @@ module wbl_l2_commit_pick (
   wire [3:0] effective_valid = !s4_present ? 4'd0 :
       (sys_acquire || foreign_sys) ? entry_written : entry_valid;
   wire load_hit = s4_present && !entry_pending && ((sect & ~effective_valid) == 4'd0);
-  wire [3:0] load_mismatch = tag_mismatch(entry_atags, ptag) & sect;
+  wire [3:0] load_mismatch = entry_mismatch & sect;
   wire [3:0] fetch = s4_present ? ~effective_valid : 4'hf;
   wire victim_writeback = s4_victim_ok && (|victim_valid) && (|(victim_dirty & victim_valid));
 
@@ -208,7 +210,7 @@ module wbl_l2_commit_pick (
   wire store_whole_sectors = ((be_sectors & ~full_sectors) == 4'd0);
   wire store_alloc = !s4_present && !s4_sys && store_whole_sectors && s4_victim_ok;
   wire store_need_tags = check_on || store_alloc;
-  wire [3:0] store_mismatch = tag_mismatch(store_atags, ptag) & be_sectors;
+  wire [3:0] store_mismatch = (s4_present ? entry_mismatch : fetched_mismatch) & be_sectors;
   wire [3:0] store_update = be_sectors & (entry_valid | full_sectors);
   wire [3:0] store_write_around = s4_present ?
       (s4_sys ? 4'd0 : (be_sectors & ~entry_valid & ~full_sectors)) :
@@ -220,7 +222,7 @@ module wbl_l2_commit_pick (
   // atomics hit only on a valid sector of an allocated line
   wire [3:0] amo_valid_sectors = foreign_sys ? entry_written : entry_valid;
   wire amo_hit = s4_present && !entry_pending && ((sect & ~amo_valid_sectors) == 4'd0);
-  wire [3:0] amo_mismatch = tag_mismatch(store_atags, ptag) & sect;
+  wire [3:0] amo_mismatch = (s4_present ? entry_mismatch : fetched_mismatch) & sect;
   wire amo_fault = check_on && store_tags_known && (|amo_mismatch);
 
   // first faulting sector and flit counts
@@ -229,6 +231,20 @@ module wbl_l2_commit_pick (
   wire [1:0] amo_fault_sector = first_sector(amo_mismatch);
   wire [1:0] load_flits = sector_flits(sect);
   wire space = egress_space_ok[tenant];
+
+  // tag entry written by the pick, whatever the decision
+  wbl_l2_commit_entry u_entry (
+      .s4_header        (s4_header),
+      .s4_be_sectors    (s4_be_sectors),
+      .s4_full_sectors  (s4_full_sectors),
+      .s4_present       (s4_present),
+      .s4_entry         (s4_entry),
+      .s4_tag_cache_tags(s4_tag_cache_tags),
+      .s4_sys           (s4_sys),
+      .amo_hit          (amo_hit),
+      .epoch            (epoch),
+      .m_entry          (tag_write_entry)
+  );
 
   // new mshr for a missing load or atomic, on the present way or the victim, with its write-back
   task allocate_miss;
@@ -243,13 +259,11 @@ module wbl_l2_commit_pick (
         mshr_alloc_way_valid = 1'b1;
         mshr_alloc_way = s4_way;
         tag_write = 1'b1;
-        tag_write_entry[`L2E_PEND] = 1'b1;
         touch_valid = 1'b1;
       end else if (s4_victim_ok) begin
         mshr_alloc_way_valid = 1'b1;
         mshr_alloc_way = s4_victim_way;
         tag_write = 1'b1;
-        tag_write_entry = {1'b1, s4_sys && epoch[tenant], s4_sys, 16'd0, 4'd0, 4'd0, tenant, line_tag};
         touch_valid = 1'b1;
         touch_way = s4_victim_way;
         if (victim_writeback) begin
@@ -265,7 +279,6 @@ module wbl_l2_commit_pick (
   endtask
 
   always @(*) begin
-    j = 0;
     commit = 1'b0;
     squash = 1'b0;
     reason = {WW{1'b0}};
@@ -299,7 +312,6 @@ module wbl_l2_commit_pick (
     tag_write = 1'b0;
     // every tag write goes to the present way, else to the victim, so the way skips the decision
     tag_write_way = s4_present ? s4_way : s4_victim_way;
-    tag_write_entry = s4_entry;
     touch_valid = 1'b0;
     touch_way = s4_way;
     mshr_alloc_valid = 1'b0;
@@ -324,8 +336,6 @@ module wbl_l2_commit_pick (
       end else begin
         maint_result = `L2R_DONE;
         tag_write = 1'b1;
-        tag_write_entry[`L2E_VALID_LSB+:4] = 4'd0;
-        tag_write_entry[`L2E_DIRTY_LSB+:4] = 4'd0;
         if (maint_wb) begin
           wbb_valid = 1'b1;
           wbb_victim = 1'b1;
@@ -459,14 +469,7 @@ module wbl_l2_commit_pick (
         commit = 1'b1;
         rsp_valid = 1'b1;
         tag_update = 1'b1;
-        if (s4_present) begin
-          tag_write = 1'b1;
-          for (j = 0; j < 4; j = j + 1) begin
-            if (sect[j]) begin
-              tag_write_entry[`L2E_ATAGS_LSB+4*j+:4] = ptag;
-            end
-          end
-        end
+        tag_write = s4_present;
       end else if (check_on && (|store_mismatch) && (mode == `WBL_MODE_SYNC)) begin
         commit = 1'b1;
         rsp_valid = 1'b1;
@@ -489,13 +492,10 @@ module wbl_l2_commit_pick (
           read_mask = store_update;
           s6_write_mask = store_update;
           touch_valid = 1'b1;
-          tag_write_entry[`L2E_VALID_LSB+:4] = entry_valid | (be_sectors & full_sectors);
-          tag_write_entry[`L2E_DIRTY_LSB+:4] = s4_sys ? entry_dirty : (entry_dirty | store_update);
-          tag_write = (tag_write_entry[`L2E_VALID_LSB+:4] != entry_valid) ||
-              (tag_write_entry[`L2E_DIRTY_LSB+:4] != entry_dirty);
+          tag_write = (|(be_sectors & full_sectors & ~entry_valid)) ||
+              (!s4_sys && (|(store_update & ~entry_dirty)));
         end else if (store_alloc) begin
           tag_write = 1'b1;
-          tag_write_entry = {1'b0, 1'b0, 1'b0, store_atags, be_sectors, be_sectors, tenant, line_tag};
           touch_valid = 1'b1;
           touch_way = s4_victim_way;
           data_way = s4_victim_way;
@@ -538,8 +538,7 @@ module wbl_l2_commit_pick (
         rsp_atags = entry_atags;
         read_mask = sect;
         touch_valid = 1'b1;
-        tag_write_entry[`L2E_DIRTY_LSB+:4] = entry_dirty | (s4_sys ? 4'd0 : sect);
-        tag_write = ((tag_write_entry[`L2E_DIRTY_LSB+:4] & sect) != (entry_dirty & sect));
+        tag_write = !s4_sys && (|(sect & ~entry_dirty));
       end else if (!alloc_ok) begin
         squash = 1'b1;
         reason[`L2W_MSHR] = 1'b1;
@@ -563,8 +562,6 @@ module wbl_l2_commit_pick (
         probe_acted = 1'b1;
         if (s4_present) begin
           tag_write = 1'b1;
-          tag_write_entry[`L2E_VALID_LSB+:4] = 4'd0;
-          tag_write_entry[`L2E_DIRTY_LSB+:4] = 4'd0;
           if (|entry_written) begin
             wbb_valid = 1'b1;
             wbb_victim = 1'b1;
@@ -574,8 +571,6 @@ module wbl_l2_commit_pick (
           end
         end
       end
-    end else if (kind == `L2K_WALK) begin
-      tag_write_entry = {`L2E_W{1'b0}};
     end
     if (commit && own_tag_only) begin
       mshr_free_valid = 1'b1;

@@ -167,10 +167,6 @@ module wbl_l2_pipeline (
   wire                                 clear_valid;
   wire [                         15:0] clear_ways;
 
-  // counter events
-  wire [             `WBL_NUM_TENANT-1:0] commit_miss_event;
-  reg  [             `WBL_NUM_TENANT-1:0] miss_event_reg;
-
   // tag ram
   wire                                 tag_rd_en;
   wire [                          7:0] tag_rd_set;
@@ -699,7 +695,7 @@ module wbl_l2_pipeline (
       .m_tag_alloc_tenant     (m_tag_alloc_tenant),
       .m_tag_alloc_id         (m_tag_alloc_id),
       .hit_event              (hit_event),
-      .miss_event             (commit_miss_event),
+      .miss_event             (miss_event),
       .s5_set                 (s5_set),
       .s5_way                 (s5_way),
       .s5_rd_mask             (s5_rd_mask),
@@ -880,16 +876,5 @@ module wbl_l2_pipeline (
       .s_error_valid      (s_error_valid),
       .s_error_local      (s_error_local)
   );
-
-  // miss pulses leave a cycle late, off the commit decision, for the counters that register them
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      miss_event_reg <= {`WBL_NUM_TENANT{1'b0}};
-    end else begin
-      miss_event_reg <= commit_miss_event;
-    end
-  end
-
-  assign miss_event = miss_event_reg;
 
 endmodule
