@@ -24,8 +24,11 @@ flit presented in cycle *n* is in the input register in cycle *n+1*, where it
 is arbitrated, and in the output register in cycle *n+2*, where the L1 sees it.
 The request crossbar takes one cycle more, because its flit multiplexer has a
 stage of its own: a request presented in cycle *n* is arbitrated in *n+1*,
-selected in *n+2* and in the output register in *n+3*. The slice ingress
-registers it once more before it is written to the channel buffer.
+selected in *n+2* and in the output register in *n+3*. This holds when the
+request's input is already its channel's candidate (see `Output arbitration`_).
+Otherwise the candidate is chosen in *n+1*, and every step after it is one cycle
+later. The slice ingress registers the flit once more before it is written to
+the channel buffer.
 
 Request crossbar
 ----------------
@@ -66,25 +69,37 @@ so a credit returned in cycle *n* can be spent in cycle *n+1*.
 Output arbitration
 ~~~~~~~~~~~~~~~~~~
 
-Every output arbitrates in three steps, all in the cycle after the input
-register.
+Every output arbitrates in three steps.
 
 1. Per channel, a round-robin arbiter over the sixteen inputs picks a
-   candidate among the inputs whose head request is for this output and
-   tenant. Credits play no part in this choice.
-2. The channel is eligible when its candidate has a credit, or two credits
-   for a store.
+   candidate among the inputs whose offer requests this output and tenant.
+   Credits play no part in this choice. The pick is made one cycle ahead and
+   held in a register (``candidate_reg``).
+2. The channel is eligible when its candidate still requests it and has a
+   credit, or two credits for a store.
 3. A deficit round-robin over the eligible channels picks the tenant. Its
    candidate is granted. The grant is registered, and in the next cycle the
    granted input is popped and its flit is loaded into the output register.
 
+The candidate of the next cycle is picked from the requests of the current
+cycle twice, from the round-robin pointer as it stands and from the position
+after the current candidate, and the tenant pick of the current cycle selects
+one of the two. The pointer moves past a candidate when it is granted. An offer
+stays until its own output grants it, so a candidate that was not granted
+still requests in the next cycle. A granted candidate is picked again when no
+other input of the channel requested, and its channel is eligible in the next
+cycle only if that input's next offer requests it too. An input that streams
+requests to one channel therefore keeps its candidate, and a channel of
+several inputs moves to the next one at every grant, so both still send one
+flit per cycle. A request that reaches a channel whose candidate is another
+input, or none, waits one cycle for the pick.
+
 When the candidate of a channel is a store that lacks its second credit, the
-channel locks on that input. While locked, the channel's arbiter sees only
-that input, so credits that come back are kept for the store until it has two
-and no one-flit request of the same channel can overtake it. Other tenants'
-channels at the same output continue. A granted store holds the output in the
-next cycle, when its second flit is taken from the same input without
-arbitration.
+channel locks on that input. While locked, the channel keeps its candidate, so
+credits that come back are kept for the store until it has two and no one-flit
+request of the same channel can overtake it. Other tenants' channels at the
+same output continue. A granted store holds the output in the next cycle, when
+its second flit is taken from the same input without arbitration.
 
 The deficit round-robin is charged per flit, so a store costs twice a load.
 Tenants therefore share a congested output by weight, however many L1s each
@@ -465,6 +480,38 @@ these changes ``wbl_xbar_rsp`` meets the clock with +157.2 ps and
 ``wbl_xbar_req`` fails by 55.8 ps (Implementation, Registered offer and
 response match).
 
+The channel candidate is now picked a cycle ahead and registered (see `Output
+arbitration`_). The arbitration then starts from the candidate register and
+the offer of that one input, and the channel round-robin, the store lock and
+the pointer run beside it from registers. The unit was synthesized alone before
+and after this change on the same tree (``make -C syn synth
+DESIGN=wbl_xbar_req NUM_CORES=2``).
+
+.. list-table:: ``wbl_xbar_req`` with the registered candidate
+   :header-rows: 1
+
+   * - run
+     - cells
+     - worst slack (ps)
+     - worst register path
+   * - before
+     - 220,464
+     - -42.2 (20 endpoints)
+     - ``lock_reg`` of an output through the channel round-robin, the credit
+       check, the tenant pick and the merge of the eight outputs' grants to the
+       request register of an input, depth 36
+   * - registered candidate
+     - 224,041
+     - +175.3
+     - +250.2 from the request register of one input through the candidate
+       check, the tenant pick (to 894 ps) and the merge of the grants (to
+       1,251 ps) to the request register of another input, depth 31
+
+The worst path of the unit after the change is the port path from the
+registered pop to ``s_flit_ready`` (+175.3 ps), which the change did not touch.
+``xbar/req_rate`` still measures one flit per cycle over a twelve-cycle credit
+loop, and ``xbar/store_lock`` a longest wait of 22 cycles.
+
 Verification
 ------------
 
@@ -513,6 +560,11 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
      - one L1 sends two-flit stores, fifteen send loads on the same channel,
        one pick every other cycle
      - at least 20 stores, none waits more than 150 cycles
+   * - ``store_lock``
+     - a store reaches its channel without two credits, then fourteen L1s
+       above the pointer offer one load each while a credit returns every 12
+       cycles
+     - the store waits at most four credit returns (48 cycles)
    * - ``rsp_rate``
      - every slice offers a full line every other cycle (one flit per cycle)
        to random destinations and tenants, retried until space is free
@@ -554,6 +606,8 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
      - 0.125, 0.250, 0.375, 0.250 (tenant 2 down to -56, seven picks of debt)
    * - two-flit store among fifteen loaders
      - 125 stores in 4000 cycles, longest wait 32 cycles
+   * - starved store behind fourteen loads, a credit every 12 cycles
+     - longest wait 22 cycles
    * - response side, a line every other cycle per slice, all sixteen
        destinations busy
      - 0.890 flit per cycle per slice
@@ -569,8 +623,8 @@ Limitations
 
 The lock of a starved store is not exercised by ``store_starve``. There the
 channel arbiter already stays on the store, because its pointer moves only on
-a grant and no new requester appears ahead of it, so the lock is covered by
-assertion only. The bound on the egress pending queue is shown by assertion
+a grant and no new requester appears ahead of it. ``store_lock`` exercises it,
+and with the lock removed on a copy of the RTL its store waited 190 cycles. The bound on the egress pending queue is shown by assertion
 and test, not proven. The timing figures are taken before placement, and the
 ingress and the stand-alone request output still fail at the port paths given
 under `Timing`_.

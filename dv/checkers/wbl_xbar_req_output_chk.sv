@@ -18,7 +18,6 @@ module wbl_xbar_req_output_chk #(
     input wire [              TENANTS-1:0] channel_busy,
     input wire [              TENANTS-1:0] starved_store,
     input wire [              TENANTS-1:0] lock_reg,
-    input wire [                   SM-1:0] lock_inputs    [0:TENANTS-1],
     input wire [                   SM-1:0] candidates     [0:TENANTS-1],
     input wire [                      3:0] credits        [0:TENANTS-1],
     input wire                             m_flit_valid,
@@ -64,10 +63,23 @@ module wbl_xbar_req_output_chk #(
   end
 
   for (genvar t = 0; t < TENANTS; t++) begin : g_tenant
+    wire [SM-1:0] candidate = candidates[t];
+    logic [SM-1:0] candidate_before;
+
+    always @(posedge clk) begin
+      candidate_before <= candidate;
+    end
+
     // while a starved store holds its channel, nobody else of that channel is granted
     a_lock :
-    assert property (@(posedge clk) disable iff (!rst_n) lock_reg[t] |-> (candidates[t] == lock_inputs[t]))
+    assert property (@(posedge clk) disable iff (!rst_n) lock_reg[t] |-> (candidate == candidate_before))
     else $error("xbar_req output: tenant %0d lock bypassed", t);
+
+    // the registered candidate of a channel that is not granted still requests in the next cycle
+    a_candidate_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((candidate & s_request) != '0) && !tenant_grant[t] |=> ((candidate & s_request) != '0))
+    else $error("xbar_req output: tenant %0d candidate withdrew its request", t);
 
     // flits the slice holds for this channel, from the flits sent and the credits returned
     int held;
@@ -148,8 +160,7 @@ bind wbl_xbar_req_output wbl_xbar_req_output_chk #(
     .channel_busy   (channel_busy),
     .starved_store  (starved_store),
     .lock_reg       (lock_reg),
-    .lock_inputs    (lock_input_reg),
-    .candidates     (candidate),
+    .candidates     (candidate_reg),
     .credits        (credits),
     .m_flit_valid   (m_flit_valid),
     .m_flit         (m_flit),

@@ -26,7 +26,8 @@ module wbl_xbar_req_output #(
   reg                        hold_reg;
   reg  [             SM-1:0] hold_input_reg;
   reg  [        TENANTS-1:0] lock_reg;
-  reg  [             SM-1:0] lock_input_reg [0:TENANTS-1];
+  reg  [             SM-1:0] candidate_reg  [0:TENANTS-1];
+  reg  [             SM-1:0] pointer_reg    [0:TENANTS-1];
   reg  [             SM-1:0] pop_reg;
   reg                        flit_valid_reg;
   reg  [`WBL_REQ_FLIT_W-1:0] flit_reg;
@@ -34,6 +35,7 @@ module wbl_xbar_req_output #(
 
   wire [             SM-1:0] channel_req    [0:TENANTS-1];
   wire [             SM-1:0] candidate      [0:TENANTS-1];
+  wire [             SM-1:0] candidate_next [0:TENANTS-1];
   wire [        TENANTS-1:0] candidate_two;
   wire [        TENANTS-1:0] channel_ok;
   wire [        TENANTS-1:0] starved_store;
@@ -50,7 +52,9 @@ module wbl_xbar_req_output #(
   // per channel: round-robin over its inputs, checked against its credits
   generate
     for (t = 0; t < TENANTS; t = t + 1) begin : g_channel
-      wire [SM-1:0] rr_req;
+      wire [SM-1:0] after_candidate;
+      wire [SM-1:0] pick_stay;
+      wire [SM-1:0] pick_moved;
       wire [1:0] take;
       wire [1:0] give;
 
@@ -58,21 +62,36 @@ module wbl_xbar_req_output #(
         assign channel_req[t][i] = s_request[i] && s_tenant[i*TENANTS+t];
       end
 
-      // a locked store stays the candidate until it has two credits
-      assign rr_req = lock_reg[t] ? lock_input_reg[t] : channel_req[t];
+      // The candidate is picked a cycle ahead, from the requests of this cycle, for both
+      // outcomes of this cycle's tenant pick. An offer stays until this output grants it, so a
+      // candidate not granted still requests. After a grant the candidate may be the granted
+      // input again, whose next offer is only known in the next cycle, so its request is checked
+      // there.
+      assign after_candidate = ~((candidate_reg[t] << 1) - 1'b1);
 
-      wbl_rr_arb #(
+      wbl_rr_pick #(
           .N(SM)
-      ) u_rr (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .req    (rr_req),
-          .advance(tenant_grant[t]),
-          .grant  (candidate[t])
+      ) u_stay (
+          .req  (channel_req[t]),
+          .mask (pointer_reg[t]),
+          .grant(pick_stay)
       );
 
-      assign channel_busy[t] = |candidate[t];
-      assign candidate_two[t] = |(candidate[t] & s_two);
+      wbl_rr_pick #(
+          .N(SM)
+      ) u_moved (
+          .req  (channel_req[t]),
+          .mask (after_candidate),
+          .grant(pick_moved)
+      );
+
+      // a locked store stays the candidate until it is granted
+      assign candidate_next[t] = tenant_grant[t] ? pick_moved :
+                                 (lock_reg[t] || starved_store[t]) ? candidate_reg[t] : pick_stay;
+      assign candidate[t] = candidate_reg[t] & channel_req[t];
+
+      assign channel_busy[t] = |channel_req[t];
+      assign candidate_two[t] = |(candidate_reg[t] & s_two);
       assign channel_ok[t] = (|candidate[t]) &&
           (candidate_two[t] ? (credits[t] >= 4'd2) : (credits[t] != 4'd0));
       assign starved_store[t] = (|candidate[t]) && candidate_two[t] && (credits[t] < 4'd2);
@@ -122,7 +141,7 @@ module wbl_xbar_req_output #(
     selected_two = 1'b0;
     for (k = 0; k < TENANTS; k = k + 1) begin
       if (tenant_grant[k]) begin
-        selected = selected | candidate[k];
+        selected = selected | candidate_reg[k];
         selected_two = selected_two | candidate_two[k];
       end
     end
@@ -155,14 +174,20 @@ module wbl_xbar_req_output #(
       lock_reg       <= {TENANTS{1'b0}};
       pop_reg        <= {SM{1'b0}};
       flit_valid_reg <= 1'b0;
+      for (k = 0; k < TENANTS; k = k + 1) begin
+        candidate_reg[k] <= {SM{1'b0}};
+        pointer_reg[k]   <= {SM{1'b1}};
+      end
     end else begin
       hold_reg       <= granted && selected_two;
       hold_input_reg <= selected;
       pop_reg        <= pop;
       flit_valid_reg <= |pop_reg;
       for (k = 0; k < TENANTS; k = k + 1) begin
+        candidate_reg[k] <= candidate_next[k];
         if (tenant_grant[k]) begin
-          lock_reg[k] <= 1'b0;
+          lock_reg[k]    <= 1'b0;
+          pointer_reg[k] <= ~((candidate_reg[k] << 1) - 1'b1);
         end else if (starved_store[k]) begin
           lock_reg[k] <= 1'b1;
         end
@@ -171,13 +196,6 @@ module wbl_xbar_req_output #(
   end
 
   always @(posedge clk) begin : b_step_4
-    integer k;
-
-    for (k = 0; k < TENANTS; k = k + 1) begin
-      if (starved_store[k] && !lock_reg[k]) begin
-        lock_input_reg[k] <= candidate[k];
-      end
-    end
     if (|pop_reg) begin
       flit_reg <= flit_next;
     end
