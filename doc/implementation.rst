@@ -432,10 +432,9 @@ columns give the share that each end keeps of the period.
      - 70
      - 30
    * - ``hit_event``, ``miss_event``, slice to control
-     - Commit decision of ``wbl_l2_commit`` (hits), register in ``wbl_l2_pipeline``
-       (misses)
+     - Event registers of ``wbl_l2_commit``
      - Event registers of ``wbl_tenant_counters``
-     - receiver
+     - both
      - 70
      - 30
    * - ``m_maint_done``, slice to control

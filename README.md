@@ -206,10 +206,10 @@ changes:
 | `wbl_l2_data` | +141.4 ps (one address net on all 64 macros) | +360.9 ps | address and control registered per group of four macros |
 | `wbl_l2_resp` | +439.3 ps | +462.1 ps | as above |
 | `wbl_slice_egress` | -37.9 ps with the share cap | +55.1 ps | every queue's dequeue prepared from registers, the grant only selects |
-| `wbl_l2_commit` | -40.0 ps | -9.9 ps | tag write way taken from the line's presence ahead of the decision |
+| `wbl_l2_commit` | -40.0 ps, -72.3 ps on the tree of af179eb | +15.5 ps | tag write way taken from the line's presence ahead of the decision, then the whole tag entry formed beside the decision and the tag compare made for both tag sources before the presence selects |
 | `wbl_l2_sys` | -26.3 ps | +180.6 ps | release check formed for every count of writes in flight, the late count selects |
 | `wbl_l2_mshr` | -313.7 ps, -16,123.4 ps with tree encoders | -67.0 ps | fill buffer macro enables per column, drain ownership by a second encoder, freed line selected a cycle early |
-| `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer | -55.8 ps | offer registered per slice, both deficit rounds picked at once; checking credits before the channel pick gave -77.7 ps and was withdrawn |
+| `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer, -42.2 ps on the tree of af179eb | +175.3 ps | offer registered per slice, both deficit rounds picked at once, channel candidate picked a cycle ahead and registered; checking credits before the channel pick gave -77.7 ps and was withdrawn |
 | `wbl_xbar_rsp` | -198.2 ps, +157.2 ps with the registered match | +109.2 ps | registered match, a pair matched again while its queue holds a second flit |
 
 Layout runs one unit at a time through `make pnr DESIGN=<unit> NUM_CORES=2` from one
@@ -290,11 +290,8 @@ Other weaknesses:
   and layout), on paths from the MSHR drain offer into the ingress, from S1 through the
   tag-cache lookup, and from S4 into `miss_event`. The drain offer is not registered
   and the MSHR query from S4 into the commit decision is not registered. Alone,
-  `wbl_l2_commit` fails by 9.9 ps (from the slot's tenant through the decision to the
-  owner field of the tag entry), `wbl_xbar_req` by 55.8 ps (from the store lock of an
-  output through its picks into an input's offer register; checking the credits before
-  the channel pick gave -77.7 ps and was withdrawn) and `wbl_l2_mshr` by 67.0 ps (from
-  `a_tenant` to `a_ok`). The admission fixes (a registered wake of the tag stores of a
+  `wbl_l2_mshr` fails by 67.0 ps (from `a_tenant` to `a_ok`), while `wbl_l2_commit`
+  (+15.5 ps) and `wbl_xbar_req` (+175.3 ps) now meet the clock. The admission fixes (a registered wake of the tag stores of a
   finished tag-only entry, the way kept pending for parked targets) were not
   synthesized.
 - Miss bandwidth with all eight slices busy is 19.18 GB/s per slice from the SM
