@@ -510,7 +510,10 @@ DESIGN=wbl_xbar_req NUM_CORES=2``).
 The worst path of the unit after the change is the port path from the
 registered pop to ``s_flit_ready`` (+175.3 ps), which the change did not touch.
 ``xbar/req_rate`` still measures one flit per cycle over a twelve-cycle credit
-loop, and ``xbar/store_lock`` a longest wait of 22 cycles.
+loop, and ``xbar/store_lock`` a longest wait of 22 cycles. At the top level the
+cycle of the pick shows. Against a build of the tree before the change,
+``top/fig_l2_hit`` gives 30 cycles (29 before) and ``top/fig_hit_bw_1tenant``
+93.5 percent (94.2 before), both within their targets.
 
 Verification
 ------------
