@@ -13,6 +13,10 @@ module wbl_l2_pipe_front_chk (
     input wire               hold_reg,
     input wire [        2:0] amo_gap_reg,
     input wire [        3:0] s4_kind,
+    input wire               pick_request,
+    input wire [        2:0] s_pick_tenant,
+    input wire               sq_valid,
+    input wire [        2:0] sq_tenant,
     input wire               tw_valid,
     input wire [        7:0] tw_set,
     input wire [       15:0] tw_ways,
@@ -52,6 +56,39 @@ module wbl_l2_pipe_front_chk (
   a_commit_kind :
   assert property (@(posedge clk) disable iff (!rst_n) s4_kind <= `L2K_TALLOC)
   else $error("undefined slot kind %0d at commit", s4_kind);
+
+  // A request picked in or before the cycle its tenant is squashed used the old read position.
+  // It reaches commit as an empty slot, so only a pick made after the rollback commits. The
+  // stages carry no stall, so the pick taken four cycles ago is the slot at commit.
+  logic       doomed_valid[4];
+  logic [2:0] doomed_tenant[4];
+  logic       doomed[4];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 4; k++) begin
+        doomed_valid[k] <= 1'b0;
+        doomed[k] <= 1'b0;
+      end
+    end else begin
+      doomed_valid[0] <= pick_request;
+      doomed_tenant[0] <= s_pick_tenant;
+      doomed[0] <= pick_request && sq_valid && (sq_tenant == s_pick_tenant);
+      for (int k = 1; k < 4; k++) begin
+        doomed_valid[k] <= doomed_valid[k-1];
+        doomed_tenant[k] <= doomed_tenant[k-1];
+        doomed[k] <= doomed[k-1] ||
+            (doomed_valid[k-1] && sq_valid && (sq_tenant == doomed_tenant[k-1]));
+      end
+    end
+  end
+
+  a_squashed_pick_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) doomed[3] |-> (s4_kind != `L2K_PICK))
+  else $error("pick of tenant %0d taken before its squash reached commit", doomed_tenant[3]);
+
+  cp_squash_cycle_pick :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_request && sq_valid && (sq_tenant == s_pick_tenant));
 
   // Pending bits of the tag ram as written through the port. The write landing in this cycle is
   // folded in, so the array is the state a commit of this cycle must see.
@@ -96,6 +133,10 @@ bind wbl_l2_pipe_front wbl_l2_pipe_front_chk u_wbl_l2_pipe_front_chk (
     .hold_reg       (hold_reg),
     .amo_gap_reg    (amo_gap_reg),
     .s4_kind        (s4_hdr[3:0]),
+    .pick_request   (pick_request),
+    .s_pick_tenant  (s_pick_tenant),
+    .sq_valid       (sq_valid),
+    .sq_tenant      (sq_tenant),
     .tw_valid       (tw_valid),
     .tw_set         (tw_set),
     .tw_ways        (tw_ways),

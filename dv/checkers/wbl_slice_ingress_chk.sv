@@ -81,12 +81,12 @@ module wbl_slice_ingress_chk (
   assert property (@(posedge clk) disable iff (!rst_n) arrival_to_stage |-> (!stage_valid_reg || stage_written))
   else $error("ingress: arriving flit would overwrite the staged flit");
 
-  // a pick stays offered until taken, unless its tenant is squashed
+  // a pick stays offered until taken, unless its tenant was squashed in the cycle it was offered
   a_pick_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_pick_valid && !m_pick_ready |=> m_pick_valid || (s_squash_valid && s_squash_tenant == $past(
-      m_pick_tenant
-  )))
+      m_pick_valid && !m_pick_ready |=> m_pick_valid ||
+      ($past(s_squash_valid) && $past(s_squash_tenant) == $past(m_pick_tenant) && !$past(m_pick_walk) &&
+       !$past(m_pick_maint)))
   else $error("ingress: pick withdrawn");
 
   a_pick_stable :
@@ -150,9 +150,9 @@ module wbl_slice_ingress_chk (
       pick_taken |-> m_pick_hdr[ID_LSB+:11] == arrived_id[m_pick_tenant][m_pick_slot[3:0]])
   else $error("ingress: tenant %0d slot %0d offered another flit", m_pick_tenant, m_pick_slot);
 
-  // Skid model: picks of the arbiter in order, the oldest offered. A squash removes the entries
-  // of its tenant, and a read picked in the squash cycle leaves in the next one. An entry behind
-  // a head that is being removed is offered from the next cycle.
+  // Skid model: picks of the arbiter in order, the oldest offered. The reads of a squashed tenant
+  // that are in the skid after the squash cycle, including one picked in that cycle, leave in the
+  // next one. An entry behind a head that is being removed is offered from the next cycle.
   typedef struct packed {
     logic [`WBL_TENANT_W-1:0] tenant;
     logic [4:0]               slot;
@@ -176,8 +176,7 @@ module wbl_slice_ingress_chk (
     live[1] = '0;
     head_live = 1'b0;
     for (int e = 0; e < 2; e++) begin
-      if (e < skid_count && !skid[e].stale &&
-          !(s_squash_valid && !skid[e].maint && skid[e].tenant == s_squash_tenant)) begin
+      if (e < skid_count && !skid[e].stale) begin
         live[live_count[0]] = skid[e];
         live_count++;
         if (e == 0) head_live = 1'b1;
@@ -191,18 +190,24 @@ module wbl_slice_ingress_chk (
       skid_count <= 0;
     end else begin
       skid_entry_t added;
+      skid_entry_t kept[2];
       added.tenant = pick_channel;
       added.slot = pick_pos;
       added.two = pick_two;
       added.walk = pick_walk;
       added.maint = maint_grant;
-      added.stale = s_squash_valid && !maint_grant && !pick_walk && (pick_channel == s_squash_tenant);
+      added.stale = 1'b0;
       if (accepted) begin
-        skid[0] <= (pick && live_count == 1) ? added : live[1];
-        skid[1] <= added;
+        kept[0] = (pick && live_count == 1) ? added : live[1];
+        kept[1] = added;
       end else begin
-        skid[0] <= (pick && live_count == 0) ? added : live[0];
-        skid[1] <= (pick && live_count == 1) ? added : live[1];
+        kept[0] = (pick && live_count == 0) ? added : live[0];
+        kept[1] = (pick && live_count == 1) ? added : live[1];
+      end
+      for (int e = 0; e < 2; e++) begin
+        kept[e].stale = s_squash_valid && !kept[e].maint && !kept[e].walk &&
+            (kept[e].tenant == s_squash_tenant);
+        skid[e] <= kept[e];
       end
       skid_count <= next_count;
     end

@@ -400,8 +400,10 @@ module tb_xbar;
           end
         end
 
-        // picks taken in the cycle just ended, maintenance steps carry no request
-        if (pick_valid[s] && pick_ready[s] && !pick_maint[s]) begin
+        // picks taken in the cycle just ended, maintenance steps carry no request, and the
+        // pipeline kills a pick of the tenant squashed in that cycle
+        if (pick_valid[s] && pick_ready[s] && !pick_maint[s] &&
+            !(squash_valid[s] && (squash_tenant[s] == pick_tenant[s]))) begin
           int t, sr;
           inflight_t e;
           t  = pick_tenant[s];

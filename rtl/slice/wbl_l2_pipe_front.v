@@ -256,14 +256,13 @@ module wbl_l2_pipe_front (
   wire pick_fire = pick_ok && s_pick_valid;
   wire pick_request = pick_fire && !s_pick_walk && !s_pick_maint;
   wire maint_fire = pick_fire && s_pick_maint;
-  wire pick_killed = sq_valid && (sq_tenant == s_pick_tenant);
   wire [2:0] pick_op = s_pick_hdr[`WBL_RQ_OP_LSB-HDR_SHIFT+:3];
   wire [3:0] pick_sect = s_pick_hdr[`WBL_RQ_SECT_LSB-HDR_SHIFT+:4];
   wire store_next = pick_request && (pick_op == `WBL_OP_STORE);
   wire amo_start = (pick_request && (pick_op == `WBL_OP_ATOMIC)) || (sel_drain && d_amo);
 
   assign s_pick_ready = pick_ok;
-  assign m_walk_take = pick_fire && !pick_killed && s_pick_walk;
+  assign m_walk_take = pick_fire && s_pick_walk;
   assign d_take = sel_drain;
   assign p_take = sel_probe;
   assign m_charge_valid = sel_bubble || sel_drain || line_gap;
@@ -292,7 +291,7 @@ module wbl_l2_pipe_front (
       s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_WALK;
       s0_hdr[`L2H_TENANT_LSB+:3] = s_pick_tenant;
       s0_hdr[`L2H_LINE_LSB+3+:8] = walk_set[s_pick_tenant*8+:8];
-    end else if (pick_fire && !pick_killed) begin
+    end else if (pick_fire) begin
       s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_PICK;
       s0_hdr[`L2H_TENANT_LSB+:3] = s_pick_tenant;
       s0_hdr[`L2H_PSLOT_LSB+:5] = s_pick_slot;
@@ -352,7 +351,23 @@ module wbl_l2_pipe_front (
   wire s3_tcsame = b_tca && (b_local[`WBL_LOCAL_LINE_W-1:5] == s3_local[`WBL_LOCAL_LINE_W-1:5]);
   wire s3_tcmark = b_tca || (b_tcu && (b_local[`WBL_LOCAL_LINE_W-1:5] == s3_local[`WBL_LOCAL_LINE_W-1:5]));
 
-  wire s1_kill = sq_valid && (s1_kind == `L2K_PICK) && (s1_tenant == sq_tenant);
+  // The ingress offers a pick of the squashed tenant in the squash cycle from the old read
+  // position, so the slot that entered in that cycle is killed in s1 from the registered squash.
+  reg sq_valid_reg;
+  reg [2:0] sq_tenant_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sq_valid_reg  <= 1'b0;
+      sq_tenant_reg <= 3'd0;
+    end else begin
+      sq_valid_reg  <= sq_valid;
+      sq_tenant_reg <= sq_tenant;
+    end
+  end
+
+  wire s1_kill = (s1_kind == `L2K_PICK) &&
+      ((sq_valid && (s1_tenant == sq_tenant)) || (sq_valid_reg && (s1_tenant == sq_tenant_reg)));
   wire s2_kill = sq_valid && (s2_kind == `L2K_PICK) && (s2_tenant == sq_tenant);
   wire s3_kill = sq_valid && (s3_kind == `L2K_PICK) && (s3_tenant == sq_tenant);
   wire s1_balloc = b_valid && b_alloc && (b_local == s1_local);

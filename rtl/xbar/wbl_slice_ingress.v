@@ -217,18 +217,16 @@ module wbl_slice_ingress (
     end
   end
 
-  // Picks of a squashed tenant in the skid are dropped. The squash is not seen by the pick in
-  // its own cycle, because the commit decision behind it leaves no time for the arbiter, so a
-  // read of that tenant picked in the squash cycle used the old position and is dropped in the
-  // next, while its data is still at the ram output.
+  // The squash reaches the skid only through a register, because the commit decision behind it
+  // leaves no time for the pick handshake. A read of the squashed tenant offered in the squash
+  // cycle can still be taken, and the pipeline kills it a cycle later. Reads of that tenant left
+  // in the skid in the next cycle used the old position and are dropped there.
   always @(*) begin : b_drop
     integer e;
 
     for (e = 0; e < 2; e = e + 1) begin
-      entry_drop[e] = !entry_maint_reg[e] &&
-          ((s_squash_valid && (s_squash_tenant == entry_tenant_reg[e])) ||
-           (entry_fresh_reg[e] && !entry_walk_reg[e] && squash_valid_reg &&
-            (squash_tenant_reg == entry_tenant_reg[e])));
+      entry_drop[e] = squash_valid_reg && !entry_maint_reg[e] && !entry_walk_reg[e] &&
+          (squash_tenant_reg == entry_tenant_reg[e]);
     end
   end
 
@@ -463,7 +461,7 @@ module wbl_slice_ingress (
       entry_second_reg[head_reg];
   assign first_half = first_flit[`WBL_RQ_HALF];
 
-  // the head is offered unless its tenant is being squashed
+  // the head is offered unless its tenant was squashed in the cycle before
   assign m_pick_valid = entry_valid_reg[head_reg] && !entry_drop[head_reg];
   assign m_pick_walk = entry_walk_reg[head_reg];
   assign m_pick_maint = entry_maint_reg[head_reg];
