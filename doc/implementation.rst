@@ -1841,6 +1841,11 @@ slice has not been synthesized again.
      - 6
      - -254.3
      - ``s_squash_tenant`` to ``m_pick_valid`` (depth 7)
+   * - ``wbl_slice_ingress``, squash registered at the skid
+     - 36,751
+     - 6
+     - +92.0
+     - ``entry_slot_reg`` to ``m_pick_slot`` (depth 8)
    * - ``wbl_l2_pipe_front``, before
      - 24,438
      - 0
@@ -1859,6 +1864,15 @@ starts at an arbiter request (+79.0 ps), and the head select reaches
 ``m_pick_slot`` with +46.7 ps. The skid adds 13,267 cells, most of them the
 second copy of the RAM outputs (1,227 bits per entry) and the multiplexer that
 selects the head.
+
+The skid now takes the squash from ``squash_valid_reg`` only, and a read of the
+squashed tenant taken in the squash cycle is killed in S1 of the pipeline front
+(L2 slice, Slot choice and pick handshake). Synthesized alone again with
+``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``, the ingress meets
+timing with +92.0 ps, from the skid's slot register to ``m_pick_slot``. The next paths
+run from ``s_walk_request`` to a bank RAM address (+142.2 ps) and to
+``m_maint_grant`` (+154.3 ps). The pipeline front and the whole slice have not
+been synthesized since.
 
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~

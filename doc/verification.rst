@@ -1374,9 +1374,9 @@ The concurrent assertions that go with the proofs are:
        (``wbl_slice_ingress_chk``)
      - A model of the pick skid, fed with the arbiter's picks, the squashes and
        the accepted picks, holds at most two picks, and the ingress offers its
-       oldest pick that is not being removed, with that pick's fields. A squash
-       removes every pick of its tenant except a maintenance pick, and a read
-       picked in the squash cycle is removed in the next cycle. Two reads of
+       oldest pick that is not being removed, with that pick's fields. Every
+       read of a squashed tenant in the skid after the squash cycle, including
+       one picked in that cycle, is removed in the next cycle. Two reads of
        one tenant in the skid hold consecutive positions of its channel.
    * - ``a_credit_return`` (``wbl_slice_ingress_chk``)
      - Each commit returns exactly its flits as credits in the next cycle,
@@ -1388,6 +1388,10 @@ The concurrent assertions that go with the proofs are:
      - A request commits only at its channel's oldest uncommitted position,
        so a later request of a line never commits ahead of an earlier one of
        the same channel.
+   * - ``a_squashed_pick_killed`` (``wbl_l2_pipe_front_chk``)
+     - A pick taken at S0 in or before the cycle in which its tenant is
+       squashed reaches S4 as an empty slot, so only a pick made after the
+       rollback of the read pointer commits.
 
 The pipeline proof uses the front's own stages and leaves the commit decision
 free, so it shows that the front drops every younger pick of a squashed tenant

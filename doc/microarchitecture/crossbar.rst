@@ -229,13 +229,14 @@ Commit, squash and wake
 A commit frees its flits and returns the credits to the crossbar on
 ``m_credit_*`` one cycle later. A squash sets the channel's read pointer to
 ``s_squash_slot`` and puts the channel to sleep, unless ``s_wake`` of the same
-tenant is high in the same cycle. Every pick of the squashed tenant in the skid,
-other than a maintenance pick, is removed in the squash cycle, and an offered one
-is withdrawn (``m_pick_valid`` falls without a handshake). The pick logic sees
-the squash one cycle late, so a pick of the squashed tenant can still be made in
-the squash cycle from the old read position. That pick is charged to its tenant
-but never offered, because it is dropped in the next cycle. A sleeping channel is woken by
-``s_wake``. Sleep and squash affect only their own channel.
+tenant is high in the same cycle. The skid and the arbiter see the squash one
+cycle late, from ``squash_valid_reg``. A pick of the squashed tenant offered in
+the squash cycle stays offered and can be taken, and the slice kills it one cycle
+later. Every read of the squashed tenant still in the skid in the next cycle,
+including one picked in the squash cycle from the old read position, is removed
+then without a handshake (``m_pick_valid`` falls). Walk steps and maintenance
+picks are never removed. Removed picks stay charged to their tenant. A sleeping
+channel is woken by ``s_wake``. Sleep and squash affect only their own channel.
 
 Slice egress
 ------------

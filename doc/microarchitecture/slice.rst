@@ -208,13 +208,17 @@ its two entries back to back, so one pick per cycle is kept.
      - ``s_charge`` of t
      - the deficits
 
-A squash of tenant t removes every entry of t from the skid in the squash cycle,
-except a maintenance pick, and a head of t is not offered in that cycle. A read
-of t picked in the squash cycle used the old read position and is removed in the
-next cycle, while its data is still at the RAM output. The channel's read pointer
-is set to ``s_squash_slot``, so the removed picks are made again when the channel
-is awake. A channel that goes to sleep therefore has no pick in the skid. Removed
-picks stay charged to their tenant. A probe is offered from the cycle after its
+The ingress sees a squash only through a register, because the commit decision
+behind it leaves no time for the pick handshake. A read of tenant t offered in the
+squash cycle can therefore still be taken by S0, and the front kills it in S1 from
+its own registered copy of the squash (``sq_valid_reg``), like the younger picks
+of t in S1 to S3. Reads of t still in the skid in the next cycle, including one
+picked in the squash cycle, used the old read position and are removed there.
+Walk steps and maintenance picks are never removed or killed. The channel's read
+pointer is set to ``s_squash_slot``, so the removed and killed picks are made
+again when the channel is awake, and they return no credit because they never
+commit. A channel that goes to sleep therefore has no pick in the skid. Removed
+and killed picks stay charged to their tenant. A probe is offered from the cycle after its
 entry enters the issue state, and the next probe is loaded into the offer in the
 cycle the offered one is taken, so probes can be placed back to back.
 
@@ -826,7 +830,8 @@ can change. Commit broadcasts what it changes and the younger slots react.
    * - tag-cache update (``s_tcu``) of tag line T
      - every pick of tag line T in S2 and S3 is marked tag-cache-stale
    * - squash of tenant t
-     - every pick of tenant t in S1 to S3, and a pick of t in S0, is dropped
+     - every pick of tenant t in S1 to S3 is dropped, and a pick of t in S0 is
+       dropped in S1 in the next cycle
 
 Tag RAM writes reach younger slots as described in `Tag RAM write port`_ rather than by a
 stale mark of the whole set. A tag-cache lookup sees the tag-cache actions of its own cycle and
@@ -920,8 +925,7 @@ Timing
 The 96-entry MSHR compare (S1), the 16-way compare (S2) and the victim choice (S3)
 each have a stage. Two paths are long. Commit reads the live state of one MSHR through
 a 96-way multiplexer and picks a free entry with a 64-entry priority encoder in the same
-cycle. A squash at commit also withdraws the ingress pick of its tenant, which feeds
-S0 in the same cycle. The store merge in S6 goes from the RAM read data through a byte
+cycle. The squash at commit reaches the ingress and S0 only through registers. The store merge in S6 goes from the RAM read data through a byte
 multiplexer to the RAM write data. The line read offer masks the 96 pending reads with
 their tenants' ``m_rd_space_ok`` ahead of a 96-entry priority encoder, all from
 registers. The S0 pick decision depends on the previous slot only, never on the header
