@@ -207,6 +207,14 @@ its two entries back to back, so one pick per cycle is kept.
      - ingress
      - ``s_charge`` of t
      - the deficits
+   * - ``squash_valid_reg``, ``squash_tenant_reg``
+     - ingress
+     - ``s_squash`` of t
+     - the removal of stale reads from the skid
+   * - ``sq_valid_reg``, ``sq_tenant_reg``
+     - pipeline front
+     - the squash at commit in t
+     - the kill of the pick in S1
 
 The ingress sees a squash only through a register, because the commit decision
 behind it leaves no time for the pick handshake. A read of tenant t offered in the
@@ -217,8 +225,10 @@ picked in the squash cycle, used the old read position and are removed there.
 Walk steps and maintenance picks are never removed or killed. The channel's read
 pointer is set to ``s_squash_slot``, so the removed and killed picks are made
 again when the channel is awake, and they return no credit because they never
-commit. A channel that goes to sleep therefore has no pick in the skid. Removed
-and killed picks stay charged to their tenant. A probe is offered from the cycle after its
+commit. A channel that goes to sleep therefore has no pick in the skid from the
+cycle after the squash. Removed and killed picks stay charged to their tenant. A
+pick killed in S1 still makes its S1 tag read, MSHR match and tag-cache lookup,
+as every pick killed there does. A probe is offered from the cycle after its
 entry enters the issue state, and the next probe is loaded into the offer in the
 cycle the offered one is taken, so probes can be placed back to back.
 
