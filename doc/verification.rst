@@ -1355,7 +1355,9 @@ faults tried the same way on ``wbl_slice_egress.v`` also failed the egress
 proof: a grant that leaves its destination's head in place, and a push arriving
 behind one pending flit that takes its second flit in place of its first. With
 the kill of stage 3 removed from a copy of ``wbl_l2_pipe_front.v``, the pipeline
-proof failed at step 6.
+proof failed at step 6. With the stage 1 kill from the registered squash removed
+from a copy, ``slice/random_1`` failed on ``a_squashed_pick_killed``, and with that
+assertion also removed, on ``a_commit_in_order``.
 
 The concurrent assertions that go with the proofs are:
 
