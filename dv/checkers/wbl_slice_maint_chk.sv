@@ -29,8 +29,8 @@ module wbl_slice_maint_chk (
   localparam [2:0] ST_TAGS = 3'd5;
 
   // Stale slots of one set in a row. Four come before the hold, and while it is held only writes
-  // that are not picks can make the set stale again: the installs of its sixteen ways, four
-  // queued tag writes, one step of each tenant's system walk and four probes.
+  // that are not picks, and flips, can reach the slot's way again: the installs of its sixteen
+  // ways, at most four picks already past S3, a flip of each tenant and four probes.
   localparam int STALE_LIMIT = 4 + 16 + 4 + 8 + 4;
   localparam [1:0] RESULT_STALE = 2'd3;
 

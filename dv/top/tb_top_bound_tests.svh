@@ -4,6 +4,15 @@
 
   localparam logic [7:0] WALK_SET = 8'h3C;
   localparam logic [7:0] WALK_CONTROL_SET = 8'h7C;
+  // A system walk step is stale when a request ahead of it takes one of the old ways it clears,
+  // and the stores take them soon after the flip, so the walk must reach the set early. The sets
+  // tried lie a few steps from the start.
+  localparam int WALK_SYS_TRIES = 8;
+
+  function automatic logic [7:0] walk_sys_set(input int k);
+    logic [7:0] sets[WALK_SYS_TRIES] = '{8'd4, 8'd8, 8'd12, 8'd16, 8'd2, 8'd6, 8'd10, 8'd20};
+    return sets[k];
+  endfunction
   localparam int WALK_OWN = 4;
   localparam int WALK_STALE_RUN = 36;
 
@@ -11,8 +20,10 @@
   // slot, a quantum of 16 for tenant 1 and three slots of tenant 1 placed ahead of picks.
   localparam int WALK_SLOT_CYCLES = 24;
 
+  logic [7:0] walk_set = WALK_SET;
+
   function automatic logic [32:0] walk_stream_line(input int k);
-    return line_of(3'd0, BOUND_REGION + 30'(k * 256) + 30'(WALK_SET));
+    return line_of(3'd0, BOUND_REGION + 30'(k * 256) + 30'(walk_set));
   endfunction
 
   function automatic logic [32:0] walk_own_line(input int set_index, input int k);
@@ -22,11 +33,11 @@
 
   // lines of tenant 1 that its stores to the set take turns to allocate
   function automatic logic [32:0] walk_turn_line(input int k);
-    return line_of(3'd0, BOUND_REGION + 30'((64 + k) * 256) + 30'(WALK_SET));
+    return line_of(3'd0, BOUND_REGION + 30'((64 + k) * 256) + 30'(walk_set));
   endfunction
 
   function automatic logic [32:0] walk_sys_line(input int k);
-    return line_of(3'd0, BOUND_REGION + 30'((32 + k) * 256) + 30'(WALK_SET));
+    return line_of(3'd0, BOUND_REGION + 30'((32 + k) * 256) + 30'(walk_set));
   endfunction
 
   // first write-back of each own line on channel 0
@@ -65,29 +76,63 @@
     return last - first;
   endfunction
 
+  // rewinds of tenant 0's walk in slice 0 at one set in a row, and the holds it takes
+  int sys_rewind_run = 0;
+  int sys_rewind_worst = 0;
+  int sys_rewinds = 0;
+  int sys_holds = 0;
+  logic [7:0] sys_rewind_set = 8'd0;
+  bit sys_hold_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.g_slice[0].u_slice.u_pipeline.u_sys.rewinding[0]) begin
+        sys_rewinds++;
+        if (u_dut.g_slice[0].u_slice.u_pipeline.u_sys.s4_set == sys_rewind_set) sys_rewind_run++;
+        else sys_rewind_run = 1;
+        sys_rewind_set = u_dut.g_slice[0].u_slice.u_pipeline.u_sys.s4_set;
+        if (sys_rewind_run > sys_rewind_worst) sys_rewind_worst = sys_rewind_run;
+      end else if (u_dut.g_slice[0].u_slice.u_pipeline.u_sys.walk_step &&
+                   u_dut.g_slice[0].u_slice.u_pipeline.u_sys.s4_tenant == 3'd0 &&
+                   !u_dut.g_slice[0].u_slice.u_pipeline.u_sys.s4_stale &&
+                   u_dut.g_slice[0].u_slice.u_pipeline.u_sys.s4_set == sys_rewind_set) begin
+        sys_rewind_run = 0;
+      end
+      if (u_dut.g_slice[0].u_slice.u_pipeline.u_sys.hold_valid_reg && !sys_hold_seen) sys_holds++;
+      sys_hold_seen = u_dut.g_slice[0].u_slice.u_pipeline.u_sys.hold_valid_reg;
+    end
+  end
+
   bit walk_stream_on = 0;
   longint walk_stream_sent = 0;
   int walk_stream_sms = 8;
   int walk_stream_depth = 32;
+  // tag stores go to the last walk_tag_own of tenant 0's own lines in the set, or to tenant 1's
+  // lines when it is zero
+  int walk_tag_own = 1;
 
   initial begin
     void'($value$plusargs("stream_sms=%d", walk_stream_sms));
     void'($value$plusargs("stream_depth=%d", walk_stream_depth));
+    void'($value$plusargs("walk_tag_own=%d", walk_tag_own));
   end
 
   localparam int STREAM_LOADS = 0;
   localparam int STREAM_TAG_STORES = 1;
   localparam int STREAM_STORES = 2;
+  string stream_names[3] = '{"loads", "tag_stores", "stores"};
 
   // Sms 4 on of tenant 1 keep requests queued: gpu acquire loads of its eight lines, which reach
   // the slice and write no tag, tag stores that change a sector's tag, or whole-sector stores to
   // 32 lines of the set in turn. Tenant 1 has twelve ways there, so every store finds its line
-  // absent and allocates it with a tag write.
-  task automatic walk_stream_start(input int kind);
+  // absent and allocates it with a tag write. Beside a flush the tag stores go to the lines that
+  // the walk works on, since a walk slot is stale only when a write reaches its own way.
+  task automatic walk_stream_start(input int kind, input bit own_tags = 0);
     walk_stream_on = 1;
     walk_stream_sent = 0;
     fork
       automatic int stream = kind;
+      automatic int own = own_tags ? walk_tag_own : 0;
       begin
         int n[NSM];
         foreach (n[s]) n[s] = 0;
@@ -96,6 +141,7 @@
             while (agents[s].queued < walk_stream_depth) begin
               automatic logic [32:0] l = walk_stream_line((s + n[s]) % 8);
               automatic logic [3:0] sector = 4'(1 << ((n[s] / 8) % 4));
+              if (own > 0) l = walk_own_line(0, WALK_OWN - 1 - (s + n[s]) % own);
               case (stream)
                 STREAM_TAG_STORES:
                 push(s, stim.rq_tag_store(1, n[s] % 48, l, sector, 4'(n[s] + 3 * s)));
@@ -121,13 +167,16 @@
     wait_idle();
   endtask
 
-  // tenant 1 holds eight lines of the set with their tag lines cached
+  // tenant 1 holds eight lines of the set, with its tag lines of them and of tenant 0's lines
+  // cached
   task automatic walk_warm_stream_lines();
     wbl_rsp_t rsp;
     for (int k = 0; k < 8; k++) begin
       do_req(4, stim.rq_load(1, 0, walk_stream_line(k)), rsp);
       do_req(4, stim.rq_tag_store(1, 0, walk_stream_line(k), 4'hf, 4'h1), rsp);
     end
+    for (int k = 0; k < WALK_OWN; k++)
+      do_req(4, stim.rq_tag_store(1, 0, walk_own_line(0, k), 4'hf, 4'h1), rsp);
   endtask
 
   task automatic walk_dirty_own();
@@ -141,9 +190,10 @@
   // control set that no stream writes. Every done slot is one write-back, so the spacing of the
   // write-backs in each set gives the walk slots spent per line there.
   task automatic flush_beside_stream(input string name, input int kind, output longint cycles,
-                                     output longint set_span, output longint control_span);
+                                     output longint set_span, output longint control_span,
+                                     output int stale_worst);
     walk_dirty_own();
-    walk_stream_start(kind);
+    walk_stream_start(kind, kind == STREAM_TAG_STORES);
     repeat (400) @(posedge clk);
     walk_wb_clear();
     walk_wb_watch = 1;
@@ -154,12 +204,19 @@
     walk_stream_stop();
     set_span = walk_wb_span(0);
     control_span = walk_wb_span(1);
-    $display("FIGURE bound_maint_walk_%s_cycles %0d", name, cycles);
-    $display("FIGURE bound_maint_walk_%s_set_spacing %0d", name, set_span / (WALK_OWN - 1));
-    $display("FIGURE bound_maint_walk_%s_control_spacing %0d", name, control_span / (WALK_OWN - 1));
+    stale_worst = maint_stale_worst;
+    $display("INFO %s: flush %0d cycles, set spacing %0d, control spacing %0d", name, cycles,
+             set_span / (WALK_OWN - 1), control_span / (WALK_OWN - 1));
     $display("INFO %s: %0d requests streamed; slice 0 walker: longest stale run %0d, %0d holds",
              name, walk_stream_sent, maint_stale_worst, maint_holds);
   endtask
+
+  function automatic void walk_flush_figures(input string name, input longint cycles,
+                                             input longint set_span, input longint control_span);
+    $display("FIGURE bound_maint_walk_%s_cycles %0d", name, cycles);
+    $display("FIGURE bound_maint_walk_%s_set_spacing %0d", name, set_span / (WALK_OWN - 1));
+    $display("FIGURE bound_maint_walk_%s_control_spacing %0d", name, control_span / (WALK_OWN - 1));
+  endfunction
 
   int walk_latency = 40;
 
@@ -187,6 +244,12 @@
     longint cycles[3];
     longint set_span[3];
     longint control_span[3];
+    int stale_worst[3];
+    longint try_cycles;
+    longint try_set_span;
+    longint try_control_span;
+    int try_stale;
+    walk_set = WALK_SET;
     mem_set_latency(0, 0, walk_latency);
     walk_warm_stream_lines();
     maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, 16);
@@ -200,16 +263,36 @@
     $display("INFO quiet flush: set spacing %0d, control spacing %0d",
              walk_wb_span(0) / (WALK_OWN - 1), walk_wb_span(1) / (WALK_OWN - 1));
 
-    flush_beside_stream("loads", STREAM_LOADS, cycles[0], set_span[0], control_span[0]);
-    flush_beside_stream("tag_stores", STREAM_TAG_STORES, cycles[1], set_span[1], control_span[1]);
-    flush_beside_stream("stores", STREAM_STORES, cycles[2], set_span[2], control_span[2]);
+    flush_beside_stream("loads", STREAM_LOADS, cycles[0], set_span[0], control_span[0], stale_worst[0]);
 
-    // the stores must keep the walk at the set longer than the same share of loads does
-    if (set_span[2] < 2 * control_span[2] || set_span[2] < 2 * set_span[0])
-      fail($sformatf("the stores did not hold the walk at the set (spacing %0d, control %0d, beside loads %0d)",
-                     set_span[2] / (WALK_OWN - 1), control_span[2] / (WALK_OWN - 1),
-                     set_span[0] / (WALK_OWN - 1)));
-    walk_flush_checks("tag_stores", quiet_cycles, cycles[1], set_span[1], control_span[1]);
+    // the tag stores to the walked line are tried with the weights of stale_try_weight until the
+    // walk meets four stale slots in a row, and every try keeps the bound
+    stale_worst[1] = -1;
+    for (int k = 0; k < STALE_TRIES && stale_worst[1] < 4; k++) begin
+      set_weight(1, stale_try_weight(k, 0));
+      maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, stale_try_weight(k, 1));
+      flush_beside_stream($sformatf("tag_stores try %0d (weights %0d and %0d)", k, stale_try_weight(k, 0),
+                                    stale_try_weight(k, 1)),
+                          STREAM_TAG_STORES, try_cycles, try_set_span, try_control_span, try_stale);
+      walk_flush_checks("tag_stores", quiet_cycles, try_cycles, try_set_span, try_control_span);
+      if (try_stale > stale_worst[1]) begin
+        stale_worst[1] = try_stale;
+        cycles[1] = try_cycles;
+        set_span[1] = try_set_span;
+        control_span[1] = try_control_span;
+      end
+    end
+    set_weight(1, 16);
+    maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, 16);
+
+    // the stores come last, since they leave the set full of tenant 1's lines
+    flush_beside_stream("stores", STREAM_STORES, cycles[2], set_span[2], control_span[2], stale_worst[2]);
+    foreach (cycles[k]) walk_flush_figures(stream_names[k], cycles[k], set_span[k], control_span[k]);
+
+    if (stale_worst[1] < 4)
+      fail($sformatf("at most %0d stale walk slots in a row beside the tag stores, so the walk never met a set kept stale",
+                     stale_worst[1]));
+    walk_flush_checks("loads", quiet_cycles, cycles[0], set_span[0], control_span[0]);
     walk_flush_checks("stores", quiet_cycles, cycles[2], set_span[2], control_span[2]);
 
     for (int c = 0; c < 2; c++)
@@ -247,6 +330,9 @@
     while (sys_trace_walking[0]) @(posedge clk);
 
     foreach (sys_walk_steps[sl]) sys_walk_steps[sl] = 0;
+    sys_rewind_worst = 0;
+    sys_rewinds = 0;
+    sys_holds = 0;
     walk_end_seen_busy = 0;
     walk_end_at = -1;
     walk_end_watch = 1;
@@ -266,20 +352,25 @@
     end else begin
       steps = walk_end_steps;
     end
-    $display("FIGURE bound_sys_walk_%s_cycles %0d", name, latency);
-    $display("FIGURE bound_sys_walk_%s_steps %0d", name, steps);
+    $display("INFO %s: second acquire %0d cycles after the first, %0d steps", name, latency, steps);
     $display("INFO %s: %0d requests streamed, walk of slice 0 ended %0d cycles after the first acquire was answered",
              name, walk_stream_sent, walk_end_at - first_answered);
+    $display("INFO %s: %0d rewinds of the walk in slice 0, at most %0d in a row at one set, %0d holds",
+             name, sys_rewinds, sys_rewind_worst, sys_holds);
   endtask
 
   task automatic t_bound_sys_walk();
     localparam int STEPS = 256;
     longint latency[3];
     longint steps[3];
+    longint try_latency;
+    longint try_steps;
     longint weight_own;
     longint weight_stream;
     longint bound;
+    int rewinds;
     logic [31:0] value;
+    walk_set = walk_sys_set(0);
     mem_set_latency(0, 0, walk_latency);
     set_sys_window(0, BOUND_REGION + 30'(32 * 256), 8 * 256);
     walk_warm_stream_lines();
@@ -287,21 +378,43 @@
     weight_own = longint'(value[7:0]);
     apb_read(treg(1, TREG_WEIGHT), value);
     weight_stream = longint'(value[7:0]);
-
-    acquire_beside_stream("loads", STREAM_LOADS, latency[0], steps[0]);
-    acquire_beside_stream("tag_stores", STREAM_TAG_STORES, latency[1], steps[1]);
-    acquire_beside_stream("stores", STREAM_STORES, latency[2], steps[2]);
-
-    // A stale step restarts the walk at its set, and the three steps behind it are taken again.
-    // The walk's steps take tenant 0's share against tenant 1, with one round for the carried
-    // deficit and 400 cycles for the marker rounds and the invalidate.
-    if (steps[2] <= steps[0])
-      fail($sformatf("the stores restarted no walk step (%0d steps, %0d beside loads)", steps[2],
-                     steps[0]));
     bound = (STEPS + 4 * WALK_STALE_RUN) * (weight_own + weight_stream) / weight_own +
         (weight_own + weight_stream) + 400;
     $display("INFO bound %0d cycles from weights %0d and %0d", bound, weight_own, weight_stream);
-    for (int k = 1; k < 3; k++) begin
+
+    acquire_beside_stream("loads", STREAM_LOADS, latency[0], steps[0]);
+    acquire_beside_stream("tag_stores", STREAM_TAG_STORES, latency[1], steps[1]);
+
+    // The stores are tried at the sets of walk_sys_set until one restarts the walk. A stale step
+    // restarts the walk at its set, and the three steps behind it are taken again. The walk's
+    // steps take tenant 0's share against tenant 1, with one round for the carried deficit and
+    // 400 cycles for the marker rounds and the invalidate.
+    rewinds = 0;
+    steps[2] = 0;
+    latency[2] = 0;
+    for (int k = 0; k < WALK_SYS_TRIES && rewinds == 0; k++) begin
+      walk_set = walk_sys_set(k);
+      acquire_beside_stream($sformatf("stores at set %0d", walk_set), STREAM_STORES, try_latency, try_steps);
+      rewinds = sys_rewinds;
+      if (try_steps > STEPS + 4 * WALK_STALE_RUN)
+        fail($sformatf("walk of slice 0 took %0d steps beside the stores, above %0d", try_steps,
+                       STEPS + 4 * WALK_STALE_RUN));
+      if (try_latency > bound)
+        fail($sformatf("second system acquire beside the stores took %0d cycles, above %0d",
+                       try_latency, bound));
+      if (try_steps > steps[2]) steps[2] = try_steps;
+      if (try_latency > latency[2]) latency[2] = try_latency;
+    end
+    walk_set = walk_sys_set(0);
+    foreach (steps[k]) begin
+      $display("FIGURE bound_sys_walk_%s_cycles %0d", stream_names[k], latency[k]);
+      $display("FIGURE bound_sys_walk_%s_steps %0d", stream_names[k], steps[k]);
+    end
+
+    if (rewinds == 0 || steps[2] <= steps[0])
+      fail($sformatf("the stores restarted no walk step (%0d steps, %0d beside loads)", steps[2],
+                     steps[0]));
+    for (int k = 0; k < 2; k++) begin
       if (steps[k] > STEPS + 4 * WALK_STALE_RUN)
         fail($sformatf("walk of slice 0 took %0d steps beside stream %0d, above %0d", steps[k], k,
                        STEPS + 4 * WALK_STALE_RUN));

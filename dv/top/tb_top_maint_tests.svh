@@ -55,6 +55,25 @@
     apb_write(REG_MAINT_LIMIT_HI, {24'd0, limit[32:25]});
   endtask
 
+  // A walk slot is stale only when a write to the way it works on commits one or two slots
+  // ahead of it, so whether a stream keeps a set stale depends on how the writes and the walk
+  // slots are spaced. The tries that look for such a set vary the weights that set the spacing:
+  // the stream tenants' quantum and the walker's.
+  localparam int STALE_TRIES = 8;
+
+  function automatic int stale_try_weight(input int k, input bit walker);
+    int stream[STALE_TRIES] = '{16, 1, 2, 4, 1, 16, 2, 8};
+    int walk[STALE_TRIES] = '{16, 16, 16, 16, 1, 1, 4, 2};
+    return walker ? walk[k] : stream[k];
+  endfunction
+
+  // weight of a tenant in every slice, applied while it is idle
+  task automatic set_weight(input int tenant, input int weight);
+    apb_write(treg(tenant, TREG_SHADOW_WEIGHT), 32'(weight));
+    apb_write(REG_APPLY, 32'(1 << tenant));
+    wait_apply(tenant, 2000);
+  endtask
+
   // starts the programmed command and polls until it is done; returns its length in cycles
   task automatic maint_run(input int limit, output longint cycles);
     logic [31:0] v;
