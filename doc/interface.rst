@@ -1157,12 +1157,13 @@ against the tenants' weights. While a slice works on a set, a request of that
 set to a selected line allocates no way and is served as a miss without
 installing the line, so no new fill of a selected line holds the walk. A slice
 leaves a set after the fills pending at its arrival have completed and at most
-one walk slot per way, plus one slot for each retry when the set changed under
-the slot or the owner had no write-back space. When four slots in a row find
-the set changed by a tag write, the requests of every tenant to that set are
-replayed without effect until a slot reads the set unchanged, so a stream of
-tag writes to the set (for example tag stores of another tenant) cannot hold
-the walk there. A line that a request fills or
+one walk slot per way, plus one slot for each retry when the line changed under
+the slot or the owner had no write-back space. Writes to other lines of the set
+leave the slot alone, but a request of any tenant can change the line the slot
+works on (a tag store changes it every time). When four slots in a row find
+their line changed, the requests of every tenant to that set are replayed
+without effect until a slot reads the set unchanged, so a stream of tag stores
+to the line cannot hold the walk there. A line that a request fills or
 writes while the command runs may or may not be flushed or invalidated, depending on whether
 the walk has passed its set. Software that needs a line to be written back, or
 its contents dropped, stops writing it before the start. Loads of a flushed

@@ -433,14 +433,17 @@ memory holds. Every line written is then loaded again and checked by the model.
      - Tenant 0 has four dirty lines in set 0x5A of slice 0, and tenants 1
        to 4 hold three lines each of that set. A flush of tenant 0 runs
        alone, then again with new dirty lines while SMs 4 to 15 stream the
-       four tenants' tag stores to their lines, each a tag write of the set.
-       A walk step that finds a line of tenant 0 there is often stale while
-       the writes go on.
-     - The flush beside the stream completes within 30,000 cycles. The walk
-       meets at least four stale slots in a row in slice 0 and never more
-       than six. The flush length is printed as
+       four tenants' tag stores to the last of tenant 0's lines, which the
+       walk works on last. A walk slot there is stale when a tag write
+       commits one or two slots ahead of it. The streamed flush is repeated
+       with the stream and walker weights of up to eight tries (16 and 16,
+       1 and 16, 2 and 16, 4 and 16, 1 and 1, 16 and 1, 2 and 4, 8 and 2)
+       until one meets four stale slots in a row.
+     - Every streamed flush completes within 30,000 cycles and meets at
+       most six stale slots in a row in slice 0, and one of them meets at
+       least four. The longest flush is printed as
        ``maint_walk_tag_stream_cycles``, with the longest run of stale walk
-       slots and the number of holds.
+       slots and the number of holds of each try.
    * - ``maint_reset_mid_flush``
      - A flush of everything is reset 600 cycles after its start, with an SM
        load and an APB read of ``MAINT_START`` in the first cycle after reset.
@@ -973,26 +976,33 @@ line only.
        in set 0x3C of slice 0 and four in set 0x7C, and tenant 1 holds eight
        further lines of set 0x3C. A flush of tenant 0 runs alone, then while
        SMs 4 to 11 stream tenant 1's GPU acquire loads of its eight lines,
-       tag stores to them, or whole-sector stores to 32 other lines of the
-       set in turn. Tenant 1 has twelve ways there, so each store allocates
-       its line with a tag write of the set. The spacing of the flush's
-       write-backs on the AXI port gives the walk slots spent per line in
-       each set.
-     - Beside the stores, the write-backs of set 0x3C are at least twice as
-       far apart as those of set 0x7C and as those beside the loads. Beside
-       the tag stores and the stores they are at most 37 times as far apart
-       as those of set 0x7C, and the flush takes at most the quiet flush
-       plus 444 walk slots of 24 cycles (one per set, one per own line, 36
-       stale slots ahead of each result at set 0x3C).
+       whole-sector stores to 32 other lines of the set in turn (each
+       allocates its line with a tag write of the set), or tag stores to the
+       last of tenant 0's lines there, the line the walk works on last. The
+       tag-store flush is repeated with the weights of the tries of
+       ``maint_walk_tag_stream`` until one meets four stale slots in a row.
+       The spacing of the flush's write-backs on the AXI port gives the walk
+       slots spent per line in each set.
+     - Beside the tag stores the walk meets four stale slots in a row in
+       slice 0. Beside every stream and in every try the write-backs of set
+       0x3C are at most 37 times as far apart as those of set 0x7C, and the
+       flush takes at most the quiet flush plus 444 walk slots of 24 cycles
+       (one per set, one per own line, 36 stale slots ahead of each result
+       at set 0x3C).
    * - ``bound_sys_walk``
-     - The three streams of ``bound_maint_walk`` while tenant 0, holding four
-       system lines in set 0x3C, issues two SYS acquire fences back to back,
-       so that the second waits for the walk of the first.
-     - Beside the stores the walk of slice 0 takes more steps than beside the
-       loads. Beside the tag stores and the stores it takes at most
-       256 + 4 x 36 steps, and the second acquire is answered at most
-       (256 + 4 x 36) *W* / *w* + *W* + 400 cycles after the first, where *w*
-       is tenant 0's weight and *W* the sum of the weights of tenants 0 and 1.
+     - The loads and tag stores of ``bound_maint_walk`` at set 4 of slice
+       0, then its stores, while tenant 0, holding four system lines in the
+       streamed set, issues two SYS acquire fences back to back, so that the
+       second waits for the walk of the first. A step is stale when a store
+       ahead of it takes one of tenant 0's old ways as its victim, and the
+       stores take them soon after the flip, so the stores are tried at sets
+       4, 8, 12, 16, 2, 6, 10 and 20 until the walk restarts.
+     - Beside the stores the walk of slice 0 restarts and takes more steps
+       than beside the loads. Beside every stream and in every try it takes
+       at most 256 + 4 x 36 steps, and the second acquire is answered at
+       most (256 + 4 x 36) *W* / *w* + *W* + 400 cycles after the first,
+       where *w* is tenant 0's weight and *W* the sum of the weights of
+       tenants 0 and 1.
    * - ``bound_l1_queue``
      - Tenant 2 has a quota of four MSHRs, and the memory latency is a fixed
        3,000 cycles. SMs 1 to 7 of tenant 2 fill tenant 2's channel in slice 5

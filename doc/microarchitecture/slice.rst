@@ -186,8 +186,10 @@ entry. A slot therefore misses up to four writes in its entries:
        stale, so it squashes at commit and replays
 
 A write to another way of the set that does not put the slot's line in that way leaves
-the slot alone. The checker of ``wbl_l2_pipe_front`` keeps the pending bits of every
-way as written through the port and asserts that no pick writes a pending way.
+the slot alone. A maintenance slot or walk step carries only its set number, so its line
+compare uses the tag 0, and a write of the set's line with tag 0 also marks it. The
+checker of ``wbl_l2_pipe_front`` keeps the pending bits of every way as written through
+the port and asserts that no pick writes a pending way.
 
 Tag RAM entry
 ~~~~~~~~~~~~~
@@ -641,16 +643,24 @@ the same tenant. A step that is stale at commit writes nothing and the walk rest
 at its set, so the later steps already in flight clear their sets and those sets are
 read once more.
 
+A step is stale when an epoch flip commits while it is in S1 to S3, or when a slot
+just ahead of it writes one of the old ways it clears. The only such write is the
+allocation of a request that takes the old way as its victim, since an old way is
+invalid to the victim choice and never hits. The way then holds a line of the new
+epoch or of another owner and stops being an old way of the tenant. Apart from flips
+and the tag 0 compare above, the restarts at one set are therefore limited to the
+tenant's old ways there.
+
 Each tenant counts the restarts of its walk at one set in a row. When the count
 reaches four, the tenant claims the slice's single walk hold for that set, and a
 second tenant at its limit waits for the hold to be released. S3 marks every pick
 of the held set stale, so it squashes at commit, writes no tag and replays. The
 hold ends when a step of the holding tenant at that set commits without a stale
 mark, or when that walk ends. During the hold the set can still be made stale by
-writes that are not picks: the installs of its sixteen ways, the four tag writes
-that may be queued when the hold starts, one step of each other walk and the four
-probe entries. A walk therefore restarts at most 36 times in a row at one set, which
-``wbl_l2_sys_chk`` asserts.
+writes that are not picks and by flips: the installs of its sixteen ways, the
+slots already past S3 when the hold starts, one step of each other walk, the four
+probe entries and the flips of the other tenants. A walk therefore restarts at most
+36 times in a row at one set, which ``wbl_l2_sys_chk`` asserts.
 
 The walk ends when the step of set 255 has been taken and no step is in flight. A
 further system-acquire marker of the tenant squashes with the walk reason until the
@@ -1055,10 +1065,14 @@ like any other miss that finds no candidate. The only selected pending ways in t
 are then those that were pending when the walker arrived, and each completes with its
 fill. A set is therefore left after at most the longest fill of a way pending at
 arrival, plus one walk slot for each of the 16 ways and one slot after every retry for
-write-back space or a stale set. A stream of tag writes to the set (fills, stores and
-tag stores to its other lines) could make every slot stale before it commits, so
-after four stale results in a row the walker raises ``m_hold`` until a result that is
-not stale. While it is raised, S3 marks every pick of the walker's set stale, as for
+write-back space or a stale set. A slot is stale when a flip commits while it is in
+S1 to S3, or when a slot just ahead of it writes the way it works on. Writes to the
+other lines of the set leave it alone, but requests of any tenant to the chosen line
+reach it, and a tag store writes the entry every time. Tag stores of one tag line
+commit at least three slots apart, because each squashes the two behind it, so such a
+stream makes every slot stale only when the walk slots keep step with it. In case they
+do, after four stale results in a row the walker raises ``m_hold`` until a result that
+is not stale. While it is raised, S3 marks every pick of the walker's set stale, as for
 the system walk hold above, and the same count of other tag writes bounds the stale
 slots in a row at 36, which ``wbl_slice_maint_chk`` asserts.
 
