@@ -78,9 +78,11 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   the walker, done when all eight slices have finished and every write they caused
   has its AXI response. A flush also writes back the dirty tag lines that cover its
   selection. While the walker is on a set, requests to selected lines there get no
-  new way, which bounds the walk. After four stale tries in a row at one set, by the
-  maintenance walk or a system-acquire walk, new requests to that set are replayed
-  until a step reads it current.
+  new way, which bounds the walk. A try is stale only when a request just ahead of it
+  writes what it reads (the line the maintenance walk works on, or an old way that the
+  system-acquire walk clears) or an epoch flips. After four stale tries in a row at one
+  set, by the maintenance walk or a system-acquire walk, new requests to that set are
+  replayed until a step reads it current.
 - Far atomics in the slice (integer and FP32 add): hits through the ALU, misses parked
   on the line's MSHR with their operands (eight operand slots per slice) and performed
   in park order on the fill, a fill without a way performed on the fill data and
@@ -276,15 +278,18 @@ counted as failures):
   wrong (probes sent from forked processes were reported unanswered), so the change
   was not kept. Copies with the response crossbar, probe order or request queue change
   reverted were not built.
-- `top/maint_walk_tag_stream`, `top/bound_maint_walk` and `top/bound_sys_walk`: each
-  streams writes of other tenants into the walked set and checks that the walk met a
-  set kept stale before it checks the walk bound. With tag-line admission no stream
-  made the maintenance walk see a stale slot or hold, and the stores restarted no
-  step of the system-acquire walk, so the tests do not reach the bound. The walks
-  finished well inside it (flush at most 3,112 cycles against 30,000, system acquire
-  at most 518 cycles). Before admission was merged, `maint_walk_tag_stream` saw four
-  stale slots in a row and one hold, and `bound_sys_walk` 265 steps beside tag stores
-  against 256 beside loads.
+- `top/maint_walk_tag_stream` does not reach the hold of the maintenance walk. A walk
+  slot is stale only when a write of the way it works on commits one or two slots ahead
+  of it (or an epoch flips), so the walk tests now stream tag stores to the walked line
+  itself. Tag stores of one tag line commit at least three slots apart, and with the
+  four streaming tenants of this test no more than one walk slot in a row was stale in
+  any of its eight weight settings (every flush kept its bound, at most 6,224 cycles
+  against 30,000). `top/bound_maint_walk`, with one streaming tenant, meets four stale
+  slots in a row and one hold when the tenant and the walker both have weight 1, and
+  passes. `top/bound_sys_walk` passes because stores that take the old ways of the
+  walking tenant restart its walk when the walk reaches the set early (at set 8, 259
+  steps against 256 beside loads), but no set was restarted twice in a row, so no test
+  reaches the system walk's hold.
 Other weaknesses:
 - Timing: the slice fails by 745.8 ps in the whole-design run at 4bf5ff5 (see Synthesis
   and layout), on paths from the MSHR drain offer into the ingress, from S1 through the
@@ -327,7 +332,9 @@ Other weaknesses:
   `top/probe_busy_slice` failed (1,810 cycles against 400), but
   `top/sys_acquire_other_warps` passed with the same 31 cycles, so that test does not
   show its mechanism. `top/maint_walk_tag_stream` was not run on the copy, since it does
-  not reach its case on this RTL.
+  not reach its case on this RTL. On a copy whose S3 no longer squashes the picks of a
+  held set, `top/bound_maint_walk` failed on the maintenance checker's bound (37 stale
+  walk slots in a row at one set, in the try with weights 1 and 1).
 - A system release beside a stream of parked atomics of its tenant from other SMs took
   1,185 and 1,288 cycles against 281 alone, and a host probe in a loaded slice up to
   993 cycles (565 beside hits, 421 quiet). The specification gives no bound for
