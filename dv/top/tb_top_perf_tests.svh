@@ -335,3 +335,147 @@
       default: found = 0;
     endcase
   endtask
+
+  // occupancy along the miss path of fig_miss_bw_all_slices, summed every cycle of its window
+  bit mbw_on = 0;
+  longint mbw_cycles;
+  longint mbw_l1_sent[NSM];
+  longint mbw_l1_filled[NSM];
+  longint mbw_l1_open_sum;
+  longint mbw_l1_full;
+  longint mbw_port_stall;
+  longint mbw_xreq_stall;
+  longint mbw_data_beats[NSLICE];
+  longint mbw_tag_beats[NSLICE];
+  longint mbw_xreq_flits[NSLICE];
+  longint mbw_xreq_credits[NSLICE];
+  longint mbw_credit_sum[NSLICE];
+  longint mbw_credit_min[NSLICE];
+  longint mbw_credit_max[NSLICE];
+  longint mbw_rsp_flits[NSLICE];
+  longint mbw_mshr_sum[NSLICE];
+  longint mbw_mshr_max[NSLICE];
+  longint mbw_ar_open[NSLICE];
+  longint mbw_ar_open_sum[NSLICE];
+  longint mbw_ar_wait[NSLICE];
+  longint mbw_r_wait[NSLICE];
+  longint mbw_aw_open[NSLICE];
+  longint mbw_aw_open_sum[NSLICE];
+  longint mbw_w_wait[NSLICE];
+
+  initial begin
+    foreach (mbw_l1_sent[s]) begin
+      mbw_l1_sent[s] = 0;
+      mbw_l1_filled[s] = 0;
+    end
+    foreach (mbw_data_beats[c]) begin
+      mbw_data_beats[c] = 0;
+      mbw_tag_beats[c] = 0;
+      mbw_xreq_flits[c] = 0;
+      mbw_xreq_credits[c] = 0;
+      mbw_ar_open[c] = 0;
+      mbw_aw_open[c] = 0;
+    end
+  end
+
+  function automatic void mbw_clear();
+    mbw_cycles = 0;
+    mbw_l1_open_sum = 0;
+    mbw_l1_full = 0;
+    mbw_port_stall = 0;
+    mbw_xreq_stall = 0;
+    for (int c = 0; c < NSLICE; c++) begin
+      mbw_credit_sum[c] = 0;
+      mbw_credit_min[c] = 1000;
+      mbw_credit_max[c] = -1000;
+      mbw_rsp_flits[c] = 0;
+      mbw_mshr_sum[c] = 0;
+      mbw_mshr_max[c] = 0;
+      mbw_ar_open_sum[c] = 0;
+      mbw_ar_wait[c] = 0;
+      mbw_r_wait[c] = 0;
+      mbw_aw_open_sum[c] = 0;
+      mbw_w_wait[c] = 0;
+    end
+  endfunction
+
+  // l1 misses are request flits into the crossbar against last response flits out of it
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NSM; s++) begin
+        if (u_dut.u_xbar_req.s_flit_valid[s] && u_dut.u_xbar_req.s_flit_ready[s]) mbw_l1_sent[s]++;
+        if (u_dut.u_xbar_rsp.m_flit_valid[s] &&
+            u_dut.u_xbar_rsp.m_flit[`WBL_RSP_FLIT_W*s+`WBL_RS_LAST])
+          mbw_l1_filled[s]++;
+      end
+      for (int c = 0; c < NSLICE; c++) begin
+        if (u_dut.u_xbar_req.m_flit_valid[c]) mbw_xreq_flits[c]++;
+        if (u_dut.u_xbar_req.s_credit_valid[c])
+          mbw_xreq_credits[c] += longint'(u_dut.u_xbar_req.s_credit_count[2*c+:2]);
+        if (axi_arvalid[c] && axi_arready[c]) mbw_ar_open[c]++;
+        if (axi_awvalid[c] && axi_awready[c]) mbw_aw_open[c]++;
+        if (axi_bvalid[c] && axi_bready[c]) mbw_aw_open[c]--;
+        if (axi_rvalid[c] && axi_rready[c]) begin
+          if (axi_rlast[c]) mbw_ar_open[c]--;
+          if (axi_rid[AXI_ID_W*c+AXI_ID_W-1]) mbw_tag_beats[c]++;
+          else mbw_data_beats[c]++;
+        end
+      end
+      if (mbw_on) begin
+        mbw_cycles++;
+        for (int s = 0; s < NSM; s++) begin
+          mbw_l1_open_sum += mbw_l1_sent[s] - mbw_l1_filled[s];
+          if (mbw_l1_sent[s] - mbw_l1_filled[s] >= 32) mbw_l1_full++;
+          if (sm_req_valid[s] && !sm_req_ready[s]) mbw_port_stall++;
+          if (u_dut.u_xbar_req.s_flit_valid[s] && !u_dut.u_xbar_req.s_flit_ready[s]) mbw_xreq_stall++;
+        end
+        for (int c = 0; c < NSLICE; c++) begin
+          automatic longint held = mbw_xreq_flits[c] - mbw_xreq_credits[c];
+          mbw_credit_sum[c] += held;
+          if (held < mbw_credit_min[c]) mbw_credit_min[c] = held;
+          if (held > mbw_credit_max[c]) mbw_credit_max[c] = held;
+          if (u_dut.u_xbar_rsp.s_egress_flit_valid[c]) mbw_rsp_flits[c]++;
+          mbw_ar_open_sum[c] += mbw_ar_open[c];
+          if (axi_arvalid[c] && !axi_arready[c]) mbw_ar_wait[c]++;
+          if (axi_rvalid[c] && !axi_rready[c]) mbw_r_wait[c]++;
+          mbw_aw_open_sum[c] += mbw_aw_open[c];
+          if (axi_wvalid[c] && !axi_wready[c]) mbw_w_wait[c]++;
+        end
+      end
+    end
+  end
+
+  for (genvar sl = 0; sl < NSLICE; sl++) begin : g_mbw
+    always @(posedge clk) begin
+      if (rst_n && mbw_on) begin
+        automatic longint used = longint'($countones(u_dut.g_slice[sl].u_slice.u_pipeline.u_mshr.valid_reg));
+        mbw_mshr_sum[sl] += used;
+        if (used > mbw_mshr_max[sl]) mbw_mshr_max[sl] = used;
+      end
+    end
+  end
+
+  function automatic longint mbw_sum(input longint v[NSLICE]);
+    longint t;
+    t = 0;
+    foreach (v[c]) t += v[c];
+    return t;
+  endfunction
+
+  // window averages of the trace, and the round trip of the requests answered in it
+  function automatic void mbw_report(input longint answers, input longint latency_sum);
+    real n;
+    n = real'(mbw_cycles);
+    $display("INFO miss path: %0d cycles, round trip at the sm port %0.1f cycles over %0d answers",
+             mbw_cycles, real'(latency_sum) / real'(answers), answers);
+    $display("INFO miss path: l1 misses in flight %0.1f of 512, an l1 at 32 in %0.1f%% of l1 cycles, sm port stalled %0.1f%%, l1 flit waiting at the crossbar %0.1f%%",
+             real'(mbw_l1_open_sum) / n, 100.0 * real'(mbw_l1_full) / (16.0 * n),
+             100.0 * real'(mbw_port_stall) / (16.0 * n), 100.0 * real'(mbw_xreq_stall) / (16.0 * n));
+    for (int c = 0; c < NSLICE; c++)
+      $display("INFO miss path: slice %0d mshrs %0.1f (max %0d), request credits held %0.1f (%0d to %0d), response flits %0.3f/cycle, axi reads open %0.1f, ar waiting %0.1f%%, r waiting %0.1f%%, writes open %0.1f, w waiting %0.1f%%",
+               c, real'(mbw_mshr_sum[c]) / n, mbw_mshr_max[c], real'(mbw_credit_sum[c]) / n,
+               mbw_credit_min[c], mbw_credit_max[c], real'(mbw_rsp_flits[c]) / n,
+               real'(mbw_ar_open_sum[c]) / n, 100.0 * real'(mbw_ar_wait[c]) / n,
+               100.0 * real'(mbw_r_wait[c]) / n, real'(mbw_aw_open_sum[c]) / n,
+               100.0 * real'(mbw_w_wait[c]) / n);
+  endfunction

@@ -1140,12 +1140,16 @@
     wait_idle(2_000_000);
   endtask
 
-  // all slices at once are bounded by the sixteen l1s (32 miss entries each, 64 lines per
-  // slice), so the slice's own figure sends every miss to one slice
+  // All slices at once count data-line beats only, and the window must end with every SM still
+  // streaming; the trace gives the occupancy of each stage in the window.
   task automatic t_fig_miss_bw(input bit one_slice);
     longint start;
     longint beats0;
     longint beats1;
+    longint data0[NSLICE];
+    longint tags0;
+    longint answers;
+    longint latency_sum;
     real gbps;
     mem_set_latency(173, 173, 173);
     for (int s = 0; s < NSM; s++)
@@ -1156,21 +1160,52 @@
       end
     repeat (1500) @(posedge clk);
     beats0 = one_slice ? axi_rd_beats[0] : sum8(axi_rd_beats);
+    data0 = mbw_data_beats;
+    tags0 = mbw_sum(mbw_tag_beats);
+    if (!one_slice) begin
+      mbw_clear();
+      for (int s = 0; s < NSM; s++) begin
+        agents[s].clear_stats();
+        agents[s].window_min_latency = 8;
+        agents[s].window_on = 1;
+      end
+      mbw_on = 1;
+    end
     start = cycle;
     repeat (3000) @(posedge clk);
     beats1 = one_slice ? axi_rd_beats[0] : sum8(axi_rd_beats);
-    gbps = real'(beats1 - beats0) * 64.0 / real'(cycle - start) / (one_slice ? 1.0 : 8.0) *
-        real'(CLOCK_MHZ) / 1000.0;
     if (one_slice) begin
+      gbps = real'(beats1 - beats0) * 64.0 / real'(cycle - start) * real'(CLOCK_MHZ) / 1000.0;
       $display("FIGURE miss_bw_one_slice_gbps %0.2f", gbps);
       if (gbps < 25.6) fail($sformatf("miss bandwidth %0.2f GB/s of one slice below 25.6", gbps));
     end else begin
+      mbw_on = 0;
+      answers = 0;
+      latency_sum = 0;
+      for (int s = 0; s < NSM; s++) begin
+        agents[s].window_on = 0;
+        answers += agents[s].window_answers;
+        latency_sum += agents[s].window_latency_sum;
+        if (agents[s].queued == 0) fail($sformatf("sm %0d ran out of loads inside the window", s));
+      end
+      for (int c = 0; c < NSLICE; c++)
+        $display("INFO slice %0d: %0d data-line beats, %0.2f GB/s", c, mbw_data_beats[c] - data0[c],
+                 real'(mbw_data_beats[c] - data0[c]) * 64.0 / real'(cycle - start) *
+                     real'(CLOCK_MHZ) / 1000.0);
+      $display("INFO %0d beats in the window, %0d of them tag lines", beats1 - beats0,
+               mbw_sum(mbw_tag_beats) - tags0);
+      gbps = real'(mbw_sum(mbw_data_beats) - mbw_sum(data0)) * 64.0 / real'(cycle - start) / 8.0 *
+          real'(CLOCK_MHZ) / 1000.0;
+      mbw_report(answers, latency_sum);
       $display("FIGURE miss_bw_per_slice_all_slices_gbps %0.2f", gbps);
+      if (gbps < 25.6) fail($sformatf("miss bandwidth %0.2f GB/s per slice with all slices below 25.6", gbps));
     end
     wait_idle(2_000_000);
   endtask
 
-  // full-line stores allocate dirty lines without a fetch; 64 lines per set evict 48
+  // Full-line stores allocate dirty lines without a fetch, and 64 lines per set evict 48. SM s
+  // sends its k-th store to slice (s + k) mod 8, so the SMs start on different slices and do not
+  // queue behind one crossbar output.
   task automatic t_fig_wb_bw();
     longint start;
     longint first;
@@ -1179,12 +1214,14 @@
     real worst;
     real total;
     bit all_writing;
+    longint answers;
+    longint latency_sum;
     mem_set_latency(173, 173, 173);
     first = cycle;
     for (int s = 0; s < NSM; s++)
       for (int k = 0; k < 512; k++) begin
         automatic int n = s * 512 + k;
-        automatic int sl = n % 8;
+        automatic int sl = (s + k) % 8;
         automatic int set = (n / 8) % 16;
         automatic int way = n / 128;
         push(s, stim.rq_store(0, k % 48, stim.ln(sl, REGION + 30'h60_0000 + 30'(way * 256 + set)), '1, stim.random_line()));
@@ -1200,8 +1237,23 @@
     end
     repeat (200) @(posedge clk);
     for (int c = 0; c < NSLICE; c++) beats0[c] = axi_wr_beats[c];
+    mbw_clear();
+    for (int s = 0; s < NSM; s++) begin
+      agents[s].clear_stats();
+      agents[s].window_on = 1;
+    end
+    mbw_on = 1;
     start = cycle;
     repeat (1500) @(posedge clk);
+    mbw_on = 0;
+    answers = 0;
+    latency_sum = 0;
+    for (int s = 0; s < NSM; s++) begin
+      agents[s].window_on = 0;
+      answers += agents[s].window_answers;
+      latency_sum += agents[s].window_latency_sum;
+    end
+    mbw_report(answers, latency_sum);
     if (all_idle()) fail("the store stream ended inside the write-back window");
     worst = 1.0e9;
     total = 0.0;
