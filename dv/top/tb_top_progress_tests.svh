@@ -38,62 +38,152 @@
     wait_idle();
   endtask
 
-  // warp 1 of sm 0 waits for the acknowledgments of a system acquire load while slice 3 is
-  // saturated and still walking for an earlier acquire; warp 2 of the same sm loads lines that
-  // hit in other slices, and each of those loads keeps the bound
+  // Warp 1 of SM 0 waits for the markers of a system acquire while slice 3 is saturated and
+  // still walking for an earlier acquire. Warps 2 to 9 of the same SM load and store warm lines
+  // of other slices, starting just before the acquire, so their fills and acknowledgments come
+  // back while the acquire's answer is held. The acquire is a load in the first round and an
+  // atomic in the second, which hold the fill and the acknowledgment side of the L1.
   localparam int OTHER_WARP_BOUND = 150;
+  localparam int OTHER_WARP_LINES = 96;
 
-  task automatic t_sys_acquire_other_warps();
+  // offer cycle of every request of sm 0, by id, and the answers of warps 2 to 9
+  bit other_on = 0;
+  bit other_presenting = 0;
+  longint other_offered[256];
+  longint other_acquire_accepted;
+  bit other_acquire_done;
+  longint other_worst_load;
+  longint other_worst_store;
+  int other_during;
+  int other_answers;
+  int other_slow;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sm_rsp_valid[0] && other_on && sm_rsp_warp[5:0] >= 6'd2 && sm_rsp_warp[5:0] <= 6'd9) begin
+        automatic longint latency = cycle - other_offered[sm_rsp_id[7:0]];
+        other_answers++;
+        if (latency > OTHER_WARP_BOUND && other_slow < 8) begin
+          other_slow++;
+          $display("INFO warp %0d offered at %0d answered after %0d cycles", sm_rsp_warp[5:0],
+                   other_offered[sm_rsp_id[7:0]] - sys_trace_start, latency);
+        end
+        if (sm_rsp_warp[5:0] < 6'd6 && latency > other_worst_load) other_worst_load = latency;
+        if (sm_rsp_warp[5:0] >= 6'd6 && latency > other_worst_store) other_worst_store = latency;
+        if (other_acquire_accepted >= 0 && !other_acquire_done &&
+            cycle > other_acquire_accepted + 60)
+          other_during++;
+      end
+      if (sm_req_valid[0] && !other_presenting) other_offered[sm_req_id[7:0]] = cycle;
+      other_presenting = sm_req_valid[0] && !sm_req_ready[0];
+    end
+  end
+
+  function automatic logic [32:0] other_line(input int k, input bit store);
+    automatic int sl = (k % 7 < 3) ? k % 7 : k % 7 + 1;
+    return stim.ln(sl, SCOPE_REGION + 30'h2400 + 30'(store ? 'h100 : 0) + 30'(k));
+  endfunction
+
+  // one warp loads (warps 2 to 5) or stores (6 to 9) until the acquire is answered
+  task automatic other_warp_stream(input int w, input int first);
+    wbl_rsp_t rsp;
+    automatic bit store = w >= 6;
+    take_rsp(0, w, rsp);
+    expect_okay(rsp, $sformatf("warp %0d before the acquire", w));
+    for (int k = first; k < OTHER_WARP_LINES && !other_acquire_done; k += 4) begin
+      repeat (8) @(posedge clk);
+      if (store) push(0, stim.rq_store(0, w, other_line(k, 1), '1, stim.random_line()));
+      else push(0, stim.rq_load(0, w, other_line(k, 0)));
+      take_rsp(0, w, rsp);
+      expect_okay(rsp, $sformatf("warp %0d beside the acquire", w));
+    end
+  endtask
+
+  task automatic other_warps_round(input bit atomic);
     wbl_rsp_t rsp;
     longint offered;
     longint answered;
-    longint worst;
-    longint t0;
-    int during;
-    bit acquire_done;
-    logic [32:0] lines[48];
-    for (int k = 0; k < 48; k++) begin
-      automatic int sl = (k % 7 < 3) ? k % 7 : k % 7 + 1;
-      lines[k] = stim.ln(sl, SCOPE_REGION + 30'h2400 + 30'(k));
-      do_req(1, stim.rq_load(0, 0, lines[k]), rsp);
+    string what;
+    what = atomic ? "atomic" : "load";
+    sys_trace_start = cycle;
+    timed_req(1, stim.rq_fence(0, 0, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, answered);
+    expect_okay(rsp, "system acquire fence on sm 1");
+
+    other_worst_load = 0;
+    other_worst_store = 0;
+    other_during = 0;
+    other_answers = 0;
+    other_slow = 0;
+    other_acquire_accepted = -1;
+    other_acquire_done = 0;
+    other_on = 1;
+    for (int w = 2; w < 10; w++) begin
+      drop_warp(0, w);
+      if (w >= 6) push(0, stim.rq_store(0, w, other_line(w - 6, 1), '1, stim.random_line()));
+      else push(0, stim.rq_load(0, w, other_line(w - 2, 0)));
     end
+    while (agents[0].queued > 0 || agents[0].presenting) @(posedge clk);
+
+    fork
+      begin
+        automatic logic [32:0] line = stim.ln(1, SCOPE_REGION + 30'h2380);
+        if (atomic)
+          timed_req(0, stim.rq_atomic(0, 1, line, AMO_ADD, 0, 0, 64'd1, 64'd0, 4'h0, SEM_ACQUIRE,
+                                      SCOPE_SYS), rsp, offered, answered);
+        else
+          timed_req(0, stim.rq_load(0, 1, line, 4'hf, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, answered);
+        other_acquire_done = 1;
+        expect_okay(rsp, $sformatf("system acquire %s on sm 0", what));
+        $display("INFO system acquire %s answered after %0d cycles", what, answered - offered);
+      end
+      begin
+        while (!(sm_req_valid[0] && sm_req_ready[0] && sm_req_warp[5:0] == 6'd1)) @(posedge clk);
+        other_acquire_accepted = cycle;
+        $display("INFO acquire %s accepted at %0d", what, cycle - sys_trace_start);
+      end
+      begin
+        for (int w = 2; w < 10; w++)
+          fork
+            automatic int warp = w;
+            other_warp_stream(warp, 4 + (warp - 2) % 4);
+          join_none
+        wait fork;
+      end
+    join
+    other_on = 0;
+    $display("INFO acquire %s: %0d answers of warps 2 to 9, %0d while the acquire waited, worst load %0d, worst store %0d cycles",
+             what, other_answers, other_during, other_worst_load, other_worst_store);
+    if (other_during < 8)
+      fail($sformatf("only %0d answers of other warps while the acquire %s waited", other_during, what));
+    if (other_worst_load > OTHER_WARP_BOUND)
+      fail($sformatf("a load of another warp took %0d cycles beside a waiting acquire %s, above %0d",
+                     other_worst_load, what, OTHER_WARP_BOUND));
+    if (other_worst_store > OTHER_WARP_BOUND)
+      fail($sformatf("a store of another warp took %0d cycles beside a waiting acquire %s, above %0d",
+                     other_worst_store, what, OTHER_WARP_BOUND));
+  endtask
+
+  task automatic t_sys_acquire_other_warps();
+    wbl_rsp_t rsp;
+    longint worst;
+    for (int k = 0; k < OTHER_WARP_LINES; k++) begin
+      push(1, stim.rq_load(0, k % 48, other_line(k, 0)));
+      push(1, stim.rq_load(0, (k + 24) % 48, other_line(k, 1)));
+    end
+    do_req(1, stim.rq_load(0, 0, stim.ln(1, SCOPE_REGION + 30'h2380)), rsp);
     wait_idle();
 
     aggressors_start(2, 1, 3, SCOPE_REGION + 30'h1200);
     repeat (500) @(posedge clk);
-    timed_req(1, stim.rq_fence(0, 0, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, answered);
-    expect_okay(rsp, "system acquire fence on sm 1");
-
-    worst = 0;
-    during = 0;
-    acquire_done = 0;
-    fork
-      begin
-        timed_req(0, stim.rq_load(0, 1, stim.ln(1, SCOPE_REGION + 30'h2480), 4'hf, SEM_ACQUIRE,
-                                  SCOPE_SYS), rsp, offered, answered);
-        acquire_done = 1;
-        expect_okay(rsp, "system acquire load on sm 0");
-        $display("INFO system acquire load answered after %0d cycles", answered - offered);
-      end
-      begin
-        repeat (100) @(posedge clk);
-        for (int k = 0; k < 48 && !acquire_done; k++) begin
-          wbl_rsp_t other;
-          t0 = cycle;
-          do_req(0, stim.rq_load(0, 2, lines[k]), other);
-          if (acquire_done) break;
-          during++;
-          if (cycle - t0 > worst) worst = cycle - t0;
-        end
-      end
-    join
+    sys_trace = 1;
+    other_warps_round(0);
+    worst = other_worst_load > other_worst_store ? other_worst_load : other_worst_store;
+    other_warps_round(1);
+    if (other_worst_load > worst) worst = other_worst_load;
+    if (other_worst_store > worst) worst = other_worst_store;
+    sys_trace = 0;
     aggressors_stop();
     $display("FIGURE sys_acquire_other_warp_cycles %0d", worst);
-    $display("INFO %0d loads of another warp answered while the acquire waited", during);
-    if (during < 8) fail($sformatf("only %0d loads answered while the acquire waited", during));
-    if (worst > OTHER_WARP_BOUND)
-      fail($sformatf("a load of another warp took %0d cycles beside a waiting acquire, above %0d",
-                     worst, OTHER_WARP_BOUND));
     wait_idle();
   endtask
 
