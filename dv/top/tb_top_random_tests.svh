@@ -201,35 +201,64 @@
     for (int s = 0; s < NSM; s++) for (int k = 0; k < ops_per_sm; k++) push(s, mix_request(s));
   endtask
 
-  // host probes of random lines while the sms run; BUS_ERROR only while a write range fails
+  // Probes of the mix in flight, by probe ID. An entry is filled before its probe is queued and
+  // cleared by the response at the port, so an answer is never missed by a waiting process.
+  bit mix_probe_open[256];
+  longint mix_probe_sent[256];
+  logic [32:0] mix_probe_line[256];
+  bit mix_probe_error_window[256];
+  int mix_probes_open = 0;
+
+  initial foreach (mix_probe_open[i]) mix_probe_open[i] = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && probe_rsp_valid && probe_rsp_ready && mix_probe_open[probe_rsp_id]) begin
+      automatic int id = int'(probe_rsp_id);
+      automatic longint latency = cycle - mix_probe_sent[id];
+      automatic bit error_window = mix_probe_error_window[id] || mix_write_error_on;
+      mix_probe_open[id] = 0;
+      mix_probes_open--;
+      if (latency > mix_probe_worst) mix_probe_worst = latency;
+      mix_probe_cycles += latency;
+      if (probe_rsp_status != ST_OKAY && !(probe_rsp_status == ST_BUS_ERROR && error_window))
+        fail($sformatf("probe %0d of line 0x%h answered %0d", id, mix_probe_line[id],
+                       probe_rsp_status));
+    end
+  end
+
+  task automatic mix_probe_send(input logic [32:0] line);
+    automatic int id = mix_probe_id % 256;
+    mix_probe_id++;
+    if (mix_probe_open[id]) fail($sformatf("probe %0d sent again while in flight", id));
+    else mix_probes_open++;
+    mix_probe_open[id] = 1;
+    mix_probe_sent[id] = cycle;
+    mix_probe_line[id] = line;
+    mix_probe_error_window[id] = mix_write_error_on;
+    mix_count("probe");
+    probe_send(8'(id), line, 0);
+  endtask
+
+  // every probe of the phase answered
+  task automatic mix_probes_wait(input string what);
+    for (int k = 0; k < 40000 && mix_probes_open > 0; k++) @(posedge clk);
+    foreach (mix_probe_open[i])
+      if (mix_probe_open[i])
+        fail($sformatf("probe %0d of line 0x%h sent at %0d not answered %s", i, mix_probe_line[i],
+                       mix_probe_sent[i], what));
+  endtask
+
+  // a reset discards the probes in flight
+  function automatic void mix_probes_drop();
+    foreach (mix_probe_open[i]) mix_probe_open[i] = 0;
+    mix_probes_open = 0;
+  endfunction
+
+  // host probes of random lines at random gaps while the sms run, none waited for before the next
   task automatic mix_probes(input int count);
     for (int n = 0; n < count; n++) begin
-      automatic logic [7:0] id = 8'(mix_probe_id++);
-      automatic logic [32:0] line = mix_lines[stim.urand(mix_lines.size())];
-      automatic logic [1:0] st;
-      automatic bit got = 0;
-      automatic bit error_window = mix_write_error_on;
-      automatic longint sent;
       repeat (stim.urand(400)) @(posedge clk);
-      probe_send(id, line, 0);
-      sent = cycle;
-      fork
-        begin
-          u_probe.wait_done(id, st);
-          got = 1;
-        end
-        begin
-          repeat (40000) @(posedge clk);
-        end
-      join_any
-      disable fork;
-      if (cycle - sent > mix_probe_worst) mix_probe_worst = cycle - sent;
-      mix_probe_cycles += cycle - sent;
-      error_window |= mix_write_error_on;
-      mix_count("probe");
-      if (!got) fail($sformatf("probe %0d of line 0x%h not answered", id, line));
-      else if (st != ST_OKAY && !(st == ST_BUS_ERROR && error_window))
-        fail($sformatf("probe %0d of line 0x%h answered %0d", id, line, st));
+      mix_probe_send(mix_lines[stim.urand(mix_lines.size())]);
     end
   endtask
 
@@ -370,6 +399,7 @@
         sms_done = cycle;
       end
     join
+    mix_probes_wait("at the end of the phase");
     wait_idle(2_000_000);
     $display("INFO rand mix: %0d cycles, sms idle at %0d, probes at %0d (%0d, worst %0d), apply at %0d, flush at %0d",
              cycle - start, sms_done - start, probes_done - start, mix_probe_cycles, mix_probe_worst,
@@ -400,6 +430,7 @@
         repeat (300 + stim.urand(3000)) @(posedge clk);
         reset_block(4 + stim.urand(8), 1);
         u_probe.flush();
+        mix_probes_drop();
         mix_count("reset");
 
         // registers come back only after the first requests, so none of them is in flight when
@@ -458,9 +489,8 @@
           end
           mix_phase(ops_per_phase, 0, 1, 1);
           mix_quiesce();
-          foreach (mix_lines[i]) probe_send(8'(mix_probe_id++), mix_lines[i], 0);
-          for (int k = 0; k < 40000 && u_probe.outstanding > 0; k++) @(posedge clk);
-          if (u_probe.outstanding > 0) fail("probes of every line not all answered");
+          foreach (mix_lines[i]) mix_probe_send(mix_lines[i]);
+          mix_probes_wait("after the probes of every line");
           mix_quiesce();
           mix_check_memory("after probes of every line", 0);
         end
