@@ -533,15 +533,21 @@ open.
        steps of tenant 0 per acquire, and the sixteen lines loaded before the
        acquires all miss afterwards.
    * - ``sys_acquire_other_warps``
-     - SM 1 warms 48 lines of tenant 0 in the slices other than slice 3, and
-       tenants 1 to 7 keep slice 3 busy as in ``fig_sys_acquire_loaded``. SM 1
-       issues a SYS acquire fence, which starts the walk of tenant 0, and warp
-       1 of SM 0 then issues a SYS acquire load of a line of slice 1, whose
-       marker to slice 3 waits for that walk. From 100 cycles on, warp 2 of SM
-       0 loads the warm lines one after another until the acquire is answered.
-     - At least eight loads of warp 2 are answered while the acquire waits,
-       each within 150 cycles of being offered. The worst is printed as
-       ``sys_acquire_other_warp_cycles``.
+     - SM 1 warms 96 lines of tenant 0 for loads and 96 for stores in the
+       slices other than slice 3, and tenants 1 to 7 keep slice 3 busy as in
+       ``fig_sys_acquire_loaded``. In each of two rounds SM 1 issues a SYS
+       acquire fence, which starts the walk of tenant 0, then warps 2 to 5 of
+       SM 0 issue a load and warps 6 to 9 a full-line store of those lines,
+       and warp 1 issues a SYS acquire whose marker to slice 3 waits for that
+       walk. The acquire is a load of a line of slice 1 in the first round
+       and an atomic add in the second, so that its held answer sits on the
+       fill side and then on the acknowledgment side of the L1. Each of warps
+       2 to 9 then issues one request at a time, 8 cycles after the last
+       answer, until the acquire is answered or its lines run out.
+     - At least eight answers of warps 2 to 9 arrive more than 60 cycles
+       after the acquire was taken and before it is answered, and every load
+       and store of those warps is answered within 150 cycles of being
+       offered. The worst is printed as ``sys_acquire_other_warp_cycles``.
    * - ``sys_walk_tag_stream``
      - Tenant 0 issues two SYS acquire fences alone, then two more while SMs 4
        to 11 stream tenant 1's tag stores to eight lines it holds in set 0x5A
@@ -1177,10 +1183,14 @@ and 400 cycles unless a fixed value is given.
      - All 16 SMs of one tenant stream loads of new lines to slice 0 at a
        fixed memory latency of 173 cycles (300 ns).
      - at least 25.6 GB/s of R beats on the slice's AXI port
+   * - ``fig_miss_bw_all_slices``
+     - As ``fig_miss_bw``, with the loads spread over all eight slices.
+     - at least 25.6 GB/s of data-line R beats per slice
    * - ``fig_wb_bw``
      - 8,192 full-line stores of one tenant to sixteen sets per slice, so
        each set receives 64 lines and evicts 48 dirty lines, at a fixed memory
-       latency of 173 cycles. The 1500-cycle window opens 200 cycles after
+       latency of 173 cycles. SM ``s`` sends its ``k``-th store to slice
+       ``(s + k) mod 8``, so the SMs start on different slices. The 1500-cycle window opens 200 cycles after
        every slice has written back, and the stream must still run at its end.
      - W beats in the window, reported per slice and as the mean and the
        minimum over the slices

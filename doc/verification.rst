@@ -396,8 +396,8 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
    * - probe_busy_slice, sys_acquire_other_warps, maint_walk_tag_stream,
        sys_walk_tag_stream
      - Progress of one tenant or slice beside another that is held up: probes
-       beside a busy slice, loads of other warps beside a waiting system
-       acquire, and both walks beside a stream of tag stores to the walked
+       beside a busy slice, loads and stores of other warps beside a waiting
+       system acquire, and both walks beside a stream of tag stores to the walked
        set, as given in the verification plan.
    * - sys_msg_pass, pm_dr2_stale_mshr, pm_dr3_marker_ack, pm_dr3_walk_wait,
        pm_sys_tags, cc_tag_store_vs_acquire, sys_reset_marker, sys_shared_line
@@ -507,8 +507,12 @@ again once those requests are answered.
        (two chances in five).
 
 Host probes go to random lines at random gaps and must be answered OKAY, or
-BUS_ERROR while a write range fails. Each probe is answered before the next is
-sent. Each phase prints its length, when the SMs went idle, when the probes,
+BUS_ERROR while a write range fails. A probe is not waited for before the
+next is sent. The testbench keeps the probes in flight in a table by probe ID,
+filled when a probe is queued and cleared by its response at the port, and
+every entry must be cleared by the end of the phase. The probes of every line
+in the host-write phase go out back to back and are checked the same way.
+Each phase prints its length, when the SMs went idle, when the probes,
 the apply and the flush were done, and the summed and worst probe latency. An apply writes random shadow way masks
 (an empty one in one case of eight), weights and quotas of one or two tenants,
 and the active registers must show them with the clamps applied once
@@ -574,14 +578,19 @@ Each figure is printed as ``FIGURE <name> <value>`` by its own test, at a
        from cycle 1,500 to 4,500.
      - at least 25.6
    * - fig_miss_bw_all_slices, miss_bw_per_slice_all_slices_gbps
-     - The same spread over all slices. The sixteen L1s hold at most 512
-       misses, 64 lines per slice, so this figure is bounded by the L1s.
-     - reported
+     - The same spread over all slices, counting data-line beats only (AXI
+       read ID bit 7 clear). Every SM must still have loads queued at the end
+       of the window. The occupancy of the L1 misses, the slices' MSHRs, the
+       request credits, the response flits and the AXI reads in the window
+       is printed as ``INFO miss path`` lines.
+     - at least 25.6
    * - fig_wb_bw, writeback_bw_per_slice_gbps
-     - 8,192 full-line stores on 64 lines per L2 set, 300 ns memory, AXI write
+     - 8,192 full-line stores on 64 lines per L2 set, SM ``s`` sending its
+       ``k``-th store to slice ``(s + k) mod 8``, 300 ns memory, AXI write
        beats of each slice in 1,500 cycles from the point where every slice
        has written 128 beats (``writeback_bw_min_slice_gbps`` gives the
-       slowest slice).
+       slowest slice). The occupancy along the path is printed as for
+       ``fig_miss_bw_all_slices``.
      - reported
    * - fig_tag_cache, tag_cache_hit_rate_pct
      - A sequential miss stream; tag-line reads (AXI read ID bit 7) against

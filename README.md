@@ -156,13 +156,13 @@ named test. The figures below are from the last `.ci/run` on a clean clone (comm
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.31 GB/s | `slice/perf_miss_bw` |
 | Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.21 GB/s | `top/fig_miss_bw` |
-| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.24 GB/s (missed; the test does not yet fail on it; 19.70 without tag-line admission) | `top/fig_miss_bw_all_slices` |
+| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 18.97 GB/s of data lines (missed, bounded by the L1 miss entries; 19.24 with tag-line beats counted) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
-| Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 5.88 GB/s (5.62 the lowest slice; 8.12 without tag-line admission) | `top/fig_wb_bw` |
+| Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 6.13 GB/s on every slice (5.88 with every SM starting at slice 0) | `top/fig_wb_bw` |
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
 | System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,062 cycles | `top/fig_sys_acquire_loaded` |
-| Other warps' loads while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 31 cycles | `top/sys_acquire_other_warps` |
+| Other warps' loads and stores while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 347 cycles (missed while the other slices still walk for an earlier acquire; 45 cycles after those walks) | `top/sys_acquire_other_warps` |
 | Probe to a free slice while another slice is held busy | at most 400 cycles | 54 cycles | `top/probe_busy_slice` |
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.890 | `xbar/rsp_rate` |
 | Response crossbar, each slice to one L1 of its own | one flit per cycle | 1.000 | `xbar/rsp_pair` |
@@ -276,6 +276,18 @@ counted as failures):
   wrong (probes sent from forked processes were reported unanswered), so the change
   was not kept. Copies with the response crossbar, probe order or request queue change
   reverted were not built.
+- `top/sys_acquire_other_warps`: in its first round, loads and stores of warps 2 to 9
+  of SM 0 offered 35 to 72 cycles after warp 1's SYS acquire load was taken took up to
+  347 cycles against 150, although they went to slices other than the loaded one. SM
+  1's acquire fence had just started the walk of tenant 0 in every slice. The markers
+  of SM 0's acquire reached the slices about 90 cycles later, each slice squashed
+  tenant 0's channel (squash reason bit 7), and the requests behind the markers were
+  answered only after those walks ended, about 390 cycles after they started. The
+  walks that SM 0's own markers then started blocked nothing. In the second round,
+  which starts after the walks of SM 1's acquire have ended in the other slices, the
+  worst was 45 cycles.
+- `top/fig_miss_bw_all_slices`: 18.97 GB/s per slice against 25.6, bounded by the
+  L1 miss entries (see below).
 - `top/maint_walk_tag_stream`, `top/bound_maint_walk` and `top/bound_sys_walk`: each
   streams writes of other tenants into the walked set and checks that the walk met a
   set kept stale before it checks the walk bound. With tag-line admission no stream
@@ -297,19 +309,33 @@ Other weaknesses:
   `a_tenant` to `a_ok`). The admission fixes (a registered wake of the tag stores of a
   finished tag-only entry, the way kept pending for parked targets) were not
   synthesized.
-- Miss bandwidth with all eight slices busy is 19.18 GB/s per slice from the SM
-  ports against 25.6, and 19.70 without tag-line admission (`top/fig_miss_bw_all_slices`,
-  which does not fail on it).
+- Miss bandwidth with all eight slices busy is 18.97 GB/s per slice of data-line beats
+  against 25.6 (`top/fig_miss_bw_all_slices`). The sixteen L1s' 32 miss entries bound
+  it. In the 3,000-cycle window the L1s held 448 of their 512 misses on average,
+  counted from the request flit into the crossbar to the last response flit, which
+  gives a round trip of 217 cycles there and 226 cycles from the SM port, 176 of them
+  in the AXI read at 173 cycles of memory latency. 512 lines of 128 B in 226 cycles
+  are 290 B per cycle, 36.2 B per cycle or 20.8 GB/s per slice, so 25.6 GB/s would
+  need a round trip of at most 184 cycles from the SM port, 11 cycles more than the
+  memory latency. An L1 held all 32 misses in 32% of its cycles, which accounts for
+  the rest of the gap. The slices held 49 of their 96 MSHRs (at most 61), tenant 0
+  used 2.4 of its 12 request credits per slice, and no AR or R handshake waited, so
+  the slices, the crossbars and the AXI manager are not the limit. The 19.24 GB/s
+  given before counted 176 tag-line beats in the window.
 - The registered response match adds a cycle to every response. A slice and
   destination pair is matched again in the next cycle only while the egress flags a
   second flit in its queue, which gives one flit per cycle (`xbar/rsp_pair`).
-- `top/fig_wb_bw` is not limited by the write-back path, which reaches 26.99 GB/s alone
-  (`l2mem/wb_bw`). Every SM sends its k-th store to slice k mod 8 and each L1 sends in
-  order, so the SMs tend to queue behind one slice at a time. In the 5.88 GB/s run the
-  8,192 stores took 16,311 cycles, 1.00 request flit per cycle over all slices, which is
-  one output's rate. With the back-to-back match and without tag-line admission they
-  took 20,145 cycles and the figure was 8.12 GB/s; with both it is 5.88 GB/s again. What
-  sets the rate in the window was not traced in either case.
+- `top/fig_wb_bw` gives 6.13 GB/s per slice, against 26.99 GB/s for the memory side
+  alone (`l2mem/wb_bw`). SM `s` sends its `k`-th store to slice `(s + k) mod 8`, so all
+  eight slices write back at the same rate (250 beats each in the window). With every
+  SM starting at slice 0 it was 5.88 GB/s, in the same 16,300 cycles for the 8,192
+  stores, so the queueing behind one crossbar output was not the limit. In the window
+  every slice wrote back 0.083 lines per cycle with 19.0 writes open from AW to B on
+  average, a write round trip of 228 cycles at 173 cycles of memory latency. Tenant 0
+  held 11.4 of its 12 request credits at every slice and the L1s waited at the crossbar
+  in 92% of their cycles, so the stores queue in the slices and are committed at the
+  rate the dirty victims leave. What holds the slice at about 19 writes in flight was
+  not traced further.
 - A tag store whose tag line is not in the tag cache holds its tenant's channel for one
   tag-line round trip, and a refused one waits for an allocation slot of its own
   (review row TR5, built otherwise than the architecture asks).
@@ -324,10 +350,14 @@ Other weaknesses:
   atomics from other SMs of the tenant can delay it. No bound is given or tested.
 - On a copy of the RTL with the L1's pass-by of a held SYS acquire, the probe router's
   per-slice buffering and the maintenance walk's hold removed together,
-  `top/probe_busy_slice` failed (1,810 cycles against 400), but
-  `top/sys_acquire_other_warps` passed with the same 31 cycles, so that test does not
-  show its mechanism. `top/maint_walk_tag_stream` was not run on the copy, since it does
-  not reach its case on this RTL.
+  `top/probe_busy_slice` failed (1,810 cycles against 400), but the earlier form of
+  `top/sys_acquire_other_warps` passed with the same 31 cycles, so it did not show its
+  mechanism. `top/maint_walk_tag_stream` was not run on the copy, since it does not
+  reach its case on this RTL. The test now issues other warps' loads and stores just
+  before the acquire and holds an acquire load and an acquire atomic in turn. A copy
+  with only the pass-by removed (a held offer of the target and acknowledgment
+  arbiters no longer steps aside) was made, but its build did not finish, so the new
+  form has not been run without the pass-by.
 - A system release beside a stream of parked atomics of its tenant from other SMs took
   1,185 and 1,288 cycles against 281 alone, and a host probe in a loaded slice up to
   993 cycles (565 beside hits, 421 quiet). The specification gives no bound for
