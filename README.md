@@ -267,15 +267,13 @@ counted as failures):
   2,000, after clean victims and write-backs ahead of need (3,262 without them). A dirty
   victim still goes through the shared tag write-back pool.
 - `top/rand_full_mix_a`: the seed-11 random mix passed with coverage in 800 s in the
-  last `.ci/run`, within 100 s of the 900 s limit, and ran past the limit in the runs
-  before, so it stays listed. Without coverage it took 220,500 cycles. Its phases take 15,000 to 31,000
-  cycles for 24 requests per SM. A run that did not wait for each probe before the
-  next took 161,000 cycles (712 s with coverage), with the SMs idle only at the end of
-  each phase (14,000 to 19,000 cycles), so the waits for probes one at a time cost
-  about a quarter of the mix and the SM traffic the rest. That run's probe checks were
-  wrong (probes sent from forked processes were reported unanswered), so the change
-  was not kept. Copies with the response crossbar, probe order or request queue change
-  reverted were not built.
+  last `.ci/run`, within 100 s of the 900 s limit. Probes are now sent without waiting
+  for the one before, and a table by probe ID, filled at the send and cleared by the
+  response, is checked at the end of each phase. The mix then took 137,627 cycles
+  (220,500 before), and each phase ends when the SMs go idle. Without coverage the four
+  mixes passed in 581 to 737 s (`rand_full_mix_b` 151,613 cycles, `c` 94,694, `d`
+  158,475) on a machine loaded to about 20 jobs on eight cores. Their times with
+  coverage were not measured after the change, so the test stays listed.
 - `top/sys_acquire_other_warps`: in its first round, loads and stores of warps 2 to 9
   of SM 0 offered 35 to 72 cycles after warp 1's SYS acquire load was taken took up to
   347 cycles against 150, although they went to slices other than the loaded one. SM
