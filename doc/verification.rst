@@ -543,6 +543,14 @@ the model, and prints how many requests and events of each kind it ran.
      - ``+seed=71 +ops=2400 +phases=40 +max_cycles=30000000``
      - ``tests_long.txt``, outside the regression
 
+With probes sent without waiting, ``long_rand_full_mix`` was run once, without
+coverage, on a machine loaded to about 20 jobs on eight cores. It passed in
+1,719,772 cycles and 4,563 s, with 38,450 requests, 2,238 probes and every event
+kind. Its phases took 33,000 to 62,000 cycles, and each ended when the SMs went
+idle. The four regression mixes passed in the same conditions in 94,694 to
+158,475 cycles (581 to 737 s). None of them has been timed with coverage since
+the change.
+
 Figures
 -------
 
