@@ -546,8 +546,8 @@ the model, and prints how many requests and events of each kind it ran.
 With probes sent without waiting, ``long_rand_full_mix`` was run once, without
 coverage, on a machine loaded to about 20 jobs on eight cores. It passed in
 1,719,772 cycles and 4,563 s, with 38,450 requests, 2,238 probes and every event
-kind. Its phases took 33,000 to 62,000 cycles, and each ended when the SMs went
-idle. The four regression mixes passed in the same conditions in 94,694 to
+kind. Its phases took 17,000 to 63,000 cycles, and each ended when the SMs went
+idle, except one that waited 2,000 cycles more for its flush. The four regression mixes passed in the same conditions in 94,694 to
 158,475 cycles (581 to 737 s). None of them has been timed with coverage since
 the change.
 
