@@ -271,29 +271,6 @@ counted as failures):
   2,000, after clean victims and write-backs ahead of need (3,262 without them). A dirty
   victim still goes through the shared tag write-back pool.
 - `top/rand_full_mix_a`: the seed-11 random mix passed with coverage in 800 s in the
-<<<<<<< HEAD
-  last `.ci/run`, within 100 s of the 900 s limit, and ran past the limit in the runs
-  before, so it stays listed. Without coverage it took 220,500 cycles. Its phases take 15,000 to 31,000
-  cycles for 24 requests per SM. A run that did not wait for each probe before the
-  next took 161,000 cycles (712 s with coverage), with the SMs idle only at the end of
-  each phase (14,000 to 19,000 cycles), so the waits for probes one at a time cost
-  about a quarter of the mix and the SM traffic the rest. That run's probe checks were
-  wrong (probes sent from forked processes were reported unanswered), so the change
-  was not kept. Copies with the response crossbar, probe order or request queue change
-  reverted were not built.
-- `top/maint_walk_tag_stream` does not reach the hold of the maintenance walk. A walk
-  slot is stale only when a write of the way it works on commits one or two slots ahead
-  of it (or an epoch flips), so the walk tests now stream tag stores to the walked line
-  itself. Tag stores of one tag line commit at least three slots apart, and with the
-  four streaming tenants of this test no more than one walk slot in a row was stale in
-  any of its eight weight settings (every flush kept its bound, at most 6,224 cycles
-  against 30,000). `top/bound_maint_walk`, with one streaming tenant, meets four stale
-  slots in a row and one hold when the tenant and the walker both have weight 1, and
-  passes. `top/bound_sys_walk` passes because stores that take the old ways of the
-  walking tenant restart its walk when the walk reaches the set early (at set 8, 259
-  steps against 256 beside loads), but no set was restarted twice in a row, so no test
-  reaches the system walk's hold.
-=======
   last `.ci/run`, within 100 s of the 900 s limit. Probes are now sent without waiting
   for the one before, and a table by probe ID, filled at the send and cleared by the
   response, is checked at the end of each phase. The mix then took 137,627 cycles
@@ -313,16 +290,18 @@ counted as failures):
   worst was 45 cycles.
 - `top/fig_miss_bw_all_slices`: 18.97 GB/s per slice against 25.6, bounded by the
   L1 miss entries (see below).
-- `top/maint_walk_tag_stream`, `top/bound_maint_walk` and `top/bound_sys_walk`: each
-  streams writes of other tenants into the walked set and checks that the walk met a
-  set kept stale before it checks the walk bound. With tag-line admission no stream
-  made the maintenance walk see a stale slot or hold, and the stores restarted no
-  step of the system-acquire walk, so the tests do not reach the bound. The walks
-  finished well inside it (flush at most 3,112 cycles against 30,000, system acquire
-  at most 518 cycles). Before admission was merged, `maint_walk_tag_stream` saw four
-  stale slots in a row and one hold, and `bound_sys_walk` 265 steps beside tag stores
-  against 256 beside loads.
->>>>>>> refs/heads/tbfix
+- `top/maint_walk_tag_stream` does not reach the hold of the maintenance walk. A walk
+  slot is stale only when a write of the way it works on commits one or two slots ahead
+  of it (or an epoch flips), so the walk tests now stream tag stores to the walked line
+  itself. Tag stores of one tag line commit at least three slots apart, and with the
+  four streaming tenants of this test no more than one walk slot in a row was stale in
+  any of its eight weight settings (every flush kept its bound, at most 6,224 cycles
+  against 30,000). `top/bound_maint_walk`, with one streaming tenant, meets four stale
+  slots in a row and one hold when the tenant and the walker both have weight 1, and
+  passes. `top/bound_sys_walk` passes because stores that take the old ways of the
+  walking tenant restart its walk when the walk reaches the set early (at set 8, 259
+  steps against 256 beside loads), but no set was restarted twice in a row, so no test
+  reaches the system walk's hold.
 Other weaknesses:
 - Timing: the slice fails by 745.8 ps in the whole-design run at 4bf5ff5 (see Synthesis
   and layout), on paths from the MSHR drain offer into the ingress, from S1 through the
@@ -376,14 +355,6 @@ Other weaknesses:
   and the write response of its result.
 - On a copy of the RTL with the L1's pass-by of a held SYS acquire, the probe router's
   per-slice buffering and the maintenance walk's hold removed together,
-<<<<<<< HEAD
-  `top/probe_busy_slice` failed (1,810 cycles against 400), but
-  `top/sys_acquire_other_warps` passed with the same 31 cycles, so that test does not
-  show its mechanism. `top/maint_walk_tag_stream` was not run on the copy, since it does
-  not reach its case on this RTL. On a copy whose S3 no longer squashes the picks of a
-  held set, `top/bound_maint_walk` failed on the maintenance checker's bound (37 stale
-  walk slots in a row at one set, in the try with weights 1 and 1).
-=======
   `top/probe_busy_slice` failed (1,810 cycles against 400), but the earlier form of
   `top/sys_acquire_other_warps` passed with the same 31 cycles, so it did not show its
   mechanism. `top/maint_walk_tag_stream` was not run on the copy, since it does not
@@ -392,7 +363,9 @@ Other weaknesses:
   with only the pass-by removed (a held offer of the target and acknowledgment
   arbiters no longer steps aside) was made, but its build did not finish, so the new
   form has not been run without the pass-by.
->>>>>>> refs/heads/tbfix
+  On a copy whose S3 no longer squashes the picks of a
+  held set, `top/bound_maint_walk` failed on the maintenance checker's bound (37 stale
+  walk slots in a row at one set, in the try with weights 1 and 1).
 - A system release beside a stream of parked atomics of its tenant from other SMs took
   1,185 and 1,288 cycles against 281 alone. Of that, slice 6 waited 1,111 and 1,146
   cycles for the write responses of the atomics taken before the marker and answered
