@@ -603,7 +603,7 @@ returns are set per test with the memory model's controls.
        and a further load.
      - the probe is answered after the store and the atomic, with memory
        holding both
-   * - not yet written (``pm_probe_load_order``)
+   * - ``pm_probe_load_order``
      - ``BUG`` 8 and pipeline ``BUG`` 4, load case. X is absent from its
        slice, tenant 0 has a quota of four MSHRs, and reads take 600 cycles.
        SM 0 of tenant 0 sends eight loads of absent lines of that slice and
@@ -613,19 +613,24 @@ returns are set per test with the memory model's controls.
        the probe is answered.
      - the probe is answered after the load of X has read memory, and the
        load returns the value that X held before the host write
-   * - not yet written (``pm_release_parked_atomic``)
+   * - ``pm_release_parked_atomic``
      - ``BUG`` 10. X is a system-attribute line of tenant 3, absent from its
        slice, with a 600-cycle read and write responses delayed by 400
        cycles. SM 1 of tenant 3 sends an atomic add on X, and 40 cycles later,
        with the atomic parked, SM 0 of tenant 3 issues a SYS release fence.
      - the fence is answered only after the atomic's write response, and
        memory then holds the sum
-   * - not yet written (``pm_release_later_atomic``)
+   * - ``pm_release_later_atomic``
      - ``BUG`` 9. X is a system-attribute line of tenant 3, absent from its
        slice, with a 1,000-cycle read. SM 0 of tenant 3 issues a SYS release
        fence with no write outstanding, and SM 1 of tenant 3 sends an atomic
-       add on X 20 cycles after the fence's markers have left the L1.
+       add on X 20 cycles after the fence's markers have left the L1. A
+       second case first writes a system line Y of the same slice, with
+       write responses delayed by 400 cycles, so that the marker there waits,
+       and sends the atomic 100 cycles after the fence.
      - the fence is answered without waiting for the atomic, so well before
-       its read returns. The RTL at the time of this run still holds the
-       marker while the atomic is parked, so the test fails until the release
-       rule is changed.
+       its read returns. On the RTL of this run neither case reaches the
+       rule. In the first the atomic misses after the fence is answered, and
+       in the second its read of X leaves only after Y's write response, so
+       it never parks while the marker waits and the test fails as not
+       reached.

@@ -347,10 +347,15 @@ Each counterexample of the protocol models becomes a top-level test, with the
 stimulus and expected outcome given with the model results. The tests
 ``dr1_stale_entry``, ``pm_dr2_stale_mshr``, ``pm_dr3_marker_ack``,
 ``pm_dr3_walk_wait``, ``pm_tag_store_shared_tag_line``, ``pm_same_set_misses``,
-``pm_fill_meets_parking_load`` and ``pm_probe_write_around`` exist.
+``pm_fill_meets_parking_load``, ``pm_probe_write_around``,
+``pm_probe_load_order``, ``pm_release_parked_atomic`` and
+``pm_release_later_atomic`` exist.
 The counterexamples that concern system scope are message-level ``BUG`` 2
 (``pm_dr2_stale_mshr``), ``BUG`` 3 and 7 (``pm_dr3_marker_ack``, whose second
-round also needs the wait for the walk) and ``BUG`` 4 (``pm_dr3_walk_wait``).
+round also needs the wait for the walk), ``BUG`` 4 (``pm_dr3_walk_wait``),
+``BUG`` 9 (``pm_release_later_atomic``) and ``BUG`` 10
+(``pm_release_parked_atomic``). Message-level ``BUG`` 8 and pipeline ``BUG`` 4
+are checked for a load by ``pm_probe_load_order``.
 ``make model`` runs both models with ``BUG`` 0, and the switches
 (message-level model ``BUG`` 1 to 7, pipeline model ``BUG`` 1 to 3) are run
 by hand and must each fail.
@@ -523,6 +528,30 @@ open.
      - Every load returns the host data. The second acquire is answered more
        than 256 cycles after the first was offered, because it waits for a
        walk of 256 steps.
+   * - ``pm_release_parked_atomic``
+     - Reads take 20 cycles, except 600 for an absent system line X of slice
+       6, and write responses are delayed by 400 cycles. SM 1 of tenant 3
+       sends an atomic add on X, and 40 cycles after its handshake SM 0 of
+       tenant 3 offers a SYS release fence.
+     - The atomic's read of X leaves before the fence is offered. The fence
+       is answered after the write response of X, memory then holds the sum,
+       and the atomic returns the old value. The fence latency is printed as
+       ``pm_release_parked_atomic_fence_cycles``.
+   * - ``pm_release_later_atomic``
+     - Reads take 20 cycles, except 1,000 for an absent system line X of
+       slice 6, and write responses are delayed by 400 cycles. SM 0 of tenant
+       3 offers a SYS release fence with no write outstanding, and SM 1 of
+       tenant 3 sends an atomic add on X 24 cycles later (about 20 cycles
+       after the markers leave the L1). A second case first stores a whole
+       system line Y of slice 6 from SM 0, so that the marker there waits
+       for Y's write response, and sends the atomic 100 cycles after the
+       fence is offered.
+     - The fence is answered before the read of X returns, and in the second
+       case after Y's write response. The second case is reached only if the
+       atomic's read of X leaves before Y's write response, and the test
+       fails if it does not. The fence latencies are printed as
+       ``pm_release_later_atomic_fence_cycles`` and
+       ``pm_release_later_atomic_write_ahead_fence_cycles``.
    * - ``fig_sys_acquire_loaded``
      - Tenants 1 to 7 (two SMs each) keep slice 3 busy with GPU acquire loads
        of warm lines. Tenant 0 issues six SYS acquire fences back to back.
@@ -722,6 +751,17 @@ comes from ``probe_expected_status``.
        is evicted, then probes of all seventeen.
      - The probes of written-around lines take at least 1,500 cycles, and no
        probe is answered while a write of its line is outstanding.
+   * - ``pm_probe_load_order``
+     - Tenant 0 has a quota of four MSHRs and every read takes 600 cycles.
+       SM 0 sends eight loads of absent lines of slice 5 and then a load of
+       an absent line X of that slice, which waits in the slice's ingress
+       behind the quota. X is probed 26 cycles after the load's handshake,
+       and the host writes X through the backdoor in the cycle the probe is
+       answered.
+     - X is read after the probe is sent, the probe is answered after that
+       read has returned, and the load returns the value X held before the
+       host write. The probe latency is printed as
+       ``pm_probe_load_order_probe_cycles``.
    * - ``probe_errors``
      - Write responses delayed by 600 cycles and failing for two lines of
        slice 3. A dirty line and a written-around line are probed. Then a
