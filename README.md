@@ -285,6 +285,12 @@ counted as failures):
   at most 518 cycles). Before admission was merged, `maint_walk_tag_stream` saw four
   stale slots in a row and one hold, and `bound_sys_walk` 265 steps beside tag stores
   against 256 beside loads.
+- `top/pm_release_later_atomic`: the test of the release rule that a SYS release waits
+  only for the writes ordered before it does not reach that rule. With no write
+  outstanding the fence is answered before the later atomic misses. With a
+  write-through of another line of the slice holding the marker, the atomic, taken 101
+  cycles after the fence, reads its line only 20 cycles after that write's response,
+  so it never parks while the marker waits.
 Other weaknesses:
 - Timing: the slice fails by 745.8 ps in the whole-design run at 4bf5ff5 (see Synthesis
   and layout), on paths from the MSHR drain offer into the ingress, from S1 through the
