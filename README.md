@@ -302,6 +302,12 @@ counted as failures):
   walking tenant restart its walk when the walk reaches the set early (at set 8, 259
   steps against 256 beside loads), but no set was restarted twice in a row, so no test
   reaches the system walk's hold.
+- `top/pm_release_later_atomic`: the test of the release rule that a SYS release waits
+  only for the writes ordered before it does not reach that rule. With no write
+  outstanding the fence is answered before the later atomic misses. With a
+  write-through of another line of the slice holding the marker, the atomic, taken 101
+  cycles after the fence, reads its line only 20 cycles after that write's response,
+  so it never parks while the marker waits.
 Other weaknesses:
 - Timing: the slice fails by 745.8 ps in the whole-design run at 4bf5ff5 (see Synthesis
   and layout), on paths from the MSHR drain offer into the ingress, from S1 through the
