@@ -107,11 +107,17 @@ First review
        or answered BUS_ERROR if the read fails. Victims are taken among clean
        ways first, and a set left with fewer than two clean ways has a dirty
        way written back ahead of need, so a victim's miss waits for no
-       write-back of another tenant. The dirty victim that remains when a set
-       has nothing clean still goes through the shared tag write-back pool,
-       not through a slot reserved for the requesting tenant.
-     - ``dr7_isolation_tag_set`` and ``dr7_tag_store_read_error``, and the
-       assertion ``a_clean_fetch_bound`` of the ``wbl_tag_cache`` checker
+       write-back of another tenant. A dirty victim taken when the set has
+       nothing clean is copied out through the requesting tenant's own slot
+       in the tag write-back pool, and a tenant whose slot is still held is
+       offered no dirty way until its previous victim's write response. A
+       tag line just read is kept until a request uses it, because the
+       victim's two tag lines of the set otherwise took each other's way
+       while the aggressors held every other way pending.
+     - ``dr7_isolation_tag_set`` and ``dr7_tag_store_read_error``, ``dv/l2mem``
+       ``tag_pool_bound``, and the assertions ``a_clean_fetch_bound``,
+       ``a_victim_slot_free`` and ``a_victim_slot_bound`` of the
+       ``wbl_tag_cache`` checker
    * - DR8
      - When two tenants shared an SM they also shared its outgoing queue, its
        miss entries and its flash invalidates, so a blocked channel or an
@@ -237,11 +243,12 @@ named with their folder.
      - Rule S5. Dirty tag lines are written back through a pool of their own
        (two buffer and four tracking entries), so one miss needs at most one
        entry of its tenant's space. Two reserved entries per tenant in a
-       24-entry buffer would also fix it. The shared pool is claimed in the
-       order of the tag cache's op queue, so a write-back enters it within two
-       write round trips. A tag-line read waits only for write-backs of its
-       own way or tag line, and op-queue room is claimed in rounds that let
-       every refused tenant in once.
+       24-entry buffer would also fix it. A dirty tag-cache victim goes
+       through a slot of one buffer and one tracking entry of its tenant (the
+       buffer has 24 entries), and other tag-line write-backs are queued only
+       with room in the shared entries. A tag-line read waits only for
+       write-backs of its own way or tag line, and op-queue room is claimed in
+       rounds that let every refused tenant in once.
      - ``sr5_two_writeback_entries``, ``dr7_isolation_tag_set``, and
        ``dv/l2mem`` ``tag_pool_bound`` and ``tag_room_claim``
    * - SR6

@@ -678,30 +678,37 @@ SM side. A read answered SLVERR or DECERR answers every request waiting for
 that line with BUS_ERROR, and the line is not installed. A write answered
 SLVERR or DECERR is recorded in ``ERR_STATUS``.
 
-Dirty tag lines are written back through a pool of their own, two buffer and four
-tracking entries shared by every tenant, so a miss needs at most one write-back
-entry of its own tenant's space. The pool is claimed in the order in which the tag
-cache queues its write-backs, and a tag-line write-back is handed to the pool
-within two write round trips (issue of the write to its response) of being queued,
-whatever the tenants of the write-backs ahead of it. A tag-line read waits only for
-queued write-backs of the tag line it reads or of the tag-cache way it fills. Tag
-lookups are refused while eight queued tag stores and write-backs leave no room for
-the requests in flight. Room is then claimed in rounds in which every refused tenant
-is let in once, so a tenant waits for room behind at most seven others.
+Dirty tag lines are written back through a pool of their own, so a miss needs at most
+one write-back entry of its own tenant's space. Each tenant has one buffer and one
+tracking entry of the pool for its dirty tag-cache victims (its slot), and two buffer
+and four tracking entries are shared by the other tag-line write-backs. A tag line
+written back ahead of need or by a flush is queued only when the four tracking entries
+have room for it and for every write-back queued ahead of it that uses them. A tag-line read waits only for queued write-backs of the tag line it reads or of the
+tag-cache way it fills. Tag lookups are refused while queued tag stores and
+write-backs leave no room for the requests in flight. Room is then claimed in rounds
+in which every refused tenant is let in once, so a tenant waits for room behind at most
+seven others.
 
-A tag-line allocation takes a dirty way of its tag-cache set only when the set has no
-invalid or clean way, and a set with fewer than two clean ways that no fetch holds has
+A tag line that has just been read is kept in the tag cache until a request uses it,
+or for at most 1,024 cycles, so an allocation waits while every way of its set is
+being fetched or has just been read. A tag-line allocation takes a dirty way of its
+tag-cache set only when the set has no invalid or clean way, and a set with fewer than two clean ways that no fetch holds has
 one of its dirty ways written back ahead of need. While other tenants' tag stores
-dirty the set, a miss therefore still finds a clean way. Its tag-line read is then
-started within 128 cycles in which the memory side accepts tag reads, and the miss
-waits for that read's round trip and for nothing written by another tenant. A slice
-has at most eight tag-line reads in flight, so while more tag lines are being fetched
-the read also waits for its place among them. Only when the set offers nothing clean
-does the fetch wait for the victim's write-back to reach the pool, within the two
-write round trips above. A miss whose tag line is refused never stops its tenant's
-channel. It takes its MSHR, issues no line read, and retries the tag line in a
-pipeline slot of its own tenant after a tag-line completion or the refusal of its
-own retry.
+dirty the set, a miss therefore usually finds a clean way. When the set offers nothing
+clean, the dirty victim is copied out through the slot of the allocating tenant at the
+allocation. The copy enters the write-back buffer within 128 cycles, not counting
+cycles in which the buffer takes a line write from the pipeline, and the slot stays
+held until the write's response. While its
+slot is held, a tenant is offered no dirty way (``alloc_ok`` stays low in a set without
+a clean way), and it is woken when the slot is free. The wait for room is therefore at
+most one tag-line round trip (the tenant's previous victim write, from issue to
+response), whatever other tenants write. The tag-line read is then started within 128
+cycles in which the memory side accepts tag reads, and the miss waits for that read's
+round trip. A slice has at most eight tag-line reads in flight, so while more tag lines
+are being fetched the read also waits for its place among them. A miss whose tag line
+is refused never stops its tenant's channel. It takes its MSHR, issues no line read,
+and retries the tag line in a pipeline slot of its own tenant after a tag-line
+completion or the refusal of its own retry.
 
 Host probe
 ----------

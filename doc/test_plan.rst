@@ -217,8 +217,8 @@ The table gives the tests that check each rule.
        requesting from the first cycle after reset is granted at once and
        then every eighth cycle)
    * - S5
-     - tag-line write-back pool, its claim order and the room claims of the
-       tag lookups
+     - tag-line write-back pool, the victim slot of each tenant and the room
+       claims of the tag lookups
      - ``sr5_two_writeback_entries``, ``dr7_isolation_tag_set``, and
        ``dv/l2mem`` ``tag_pool_bound`` and ``tag_room_claim``
 
@@ -1103,10 +1103,18 @@ MSHRs retry the same tag lines at once and the tag cache's join table fills. Eve
 request must be answered. In ``dv/l2mem`` ``tag_dirty_refetch`` the lines of the
 target's set are dirtied until the target has been written back and evicted, and the
 refetch must return the stored tags while write responses come 600 cycles late.
-``tag_room_claim`` fills the op queue to its refusal level from allocations in three
-dirty sets. The assertion ``a_clean_fetch_bound`` of the ``wbl_tag_cache`` checker
+``tag_room_claim`` fills the op queue to its refusal level with eight tag stores in
+eight cycles. The assertion ``a_clean_fetch_bound`` of the ``wbl_tag_cache`` checker
 runs in every unit and top-level test, and ``a_clean_victim_first`` fails a test in
 which a dirty victim is taken beside a free clean way.
+
+The victim slots are checked by ``dv/l2mem`` ``tag_pool_bound``, in which seven
+tenants take dirty victims while write responses come 3,000 cycles late and the
+shared tag tracking entries are full. Every fetch must complete within 1,000 cycles,
+a tenant with a held slot must be refused a dirty way and woken when the slot is
+freed, and another tenant must not be refused. ``a_victim_slot_free`` and
+``a_victim_slot_bound`` of the ``wbl_tag_cache`` checker run in every unit and
+top-level test. ``dr7_isolation_tag_set`` gives the top-level bound.
 
 .. list-table::
    :header-rows: 1

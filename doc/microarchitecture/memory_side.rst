@@ -245,14 +245,22 @@ Pool                       Entries  Use
 =========================  =======  ==================================================
 Buffer, per tenant         1 x 8    Always available to the tenant
 Buffer, shared             6        Any tenant, beyond its own entry
-Buffer, tag write-backs    2        Dirty tag lines from the tag cache only
+Buffer, tag write-backs    2        Other dirty tag lines from the tag cache (cleaned
+                                    ahead of need, by a flush, or redirected tag stores)
+Buffer, tag victim slot    1 x 8    The dirty tag-cache victim of that tenant
 Tracking, per tenant       4 x 8    Always available to the tenant
 Tracking, shared           64       Any tenant, beyond its own four
-Tracking, tag write-backs  4        Dirty tag lines from the tag cache only
+Tracking, tag write-backs  4        As the tag buffer entries
+Tracking, tag victim slot  1 x 8    As the victim slot buffer entry
 =========================  =======  ==================================================
 
-The tag pools are shared by every tenant and are claimed in op-queue order (see tag
-stores below), so a dirty tag line waits only for the write-backs queued ahead of it.
+A tag-line write-back names its pool on ``s_tag_push_pool``: 8 for the shared tag
+entries and 16 + *t* for the slot of tenant *t*. A slot is taken at the push, its buffer
+entry is returned by the last W beat and its tracking entry by the write response. The
+tag cache pushes a victim only into a free slot, so the push waits for nothing but a
+pipeline push in the same cycle. ``m_tag_slot_free`` and the number of free shared tag
+tracking entries (``m_tag_track_free``) come from registers. The buffer has 24 entries
+and the tracking table 108.
 
 A tenant's tracking use (reservations not yet pushed plus writes not yet answered)
 never exceeds its ``cfg_quota``. A buffer entry is held from reservation until the
@@ -261,7 +269,7 @@ write response. A tenant can therefore keep up to 68 writes in flight with one t
 seven buffer entries, which is what carries a stream of evictions at the memory
 latency. ``m_tenant_busy[t]`` is high while tenant *t* holds any tracking entry.
 
-Each buffer entry stores 1024 bits of data and 128 strobes in two ``wbl_ram_sp`` of 16
+Each buffer entry stores 1024 bits of data and 128 strobes in two ``wbl_ram_sp`` of 24
 words of 576 bits, one per half. A push is first placed in a staging register per half
 and written in a cycle in which no W beat is read from that half, or at the latest
 when the next push arrives. An entry becomes eligible for issue once both halves are
@@ -347,8 +355,10 @@ states as of the end of the previous cycle, so a completion (``m_tcf_valid`` in 
 
 ``m_tcl_alloc_ok`` is high when the tag line is neither present nor pending, the
 tenant holds no pending line in the set, and the set has a way that is not pending.
-A tenant may hold at most one pending tag line per set. With eight ways and eight
-tenants every set therefore always has a way that each tenant can take.
+A tenant may hold at most one pending tag line per set. A freshly filled line is also
+kept (see below), so ``m_tcl_alloc_ok`` further needs a way that is neither pending
+nor fresh. A tenant whose victim slot is held (see below) needs such a way that is
+also clean.
 
 A lookup is refused when its result could not be honoured. It then reports hit,
 pending and alloc_ok all low and is not counted in ``tc_lookups``.
@@ -376,7 +386,8 @@ after 127 cycles in which the queue has room and no claiming tenant is accepted,
 tenant that stops looking up cannot block the others.
 
 ``m_tcl_wake[t]`` is pulsed for tenant *t* in the S4 cycle of each of its refused
-lookups, and for all tenants with every ``m_tcf_valid``. A channel that sleeps, or an
+lookups and in the cycle after its victim slot is freed, and for all tenants with every
+``m_tcf_valid``. A channel that sleeps, or an
 MSHR that waits for its tag line, after a refusal or a low ``m_tcl_alloc_ok``
 therefore always tries again.
 
@@ -390,7 +401,17 @@ is still in the op queue counts as dirty here, because its fetch would wait for 
 write-back. Ways hit by the
 lookups now in S1, S2 and S3 are avoided while another way exists, because their
 requests may still send a tag store. The line becomes pending and waits for its
-fetch. A dirty victim is queued for write-back.
+fetch. A dirty victim is queued for write-back through the victim slot of the
+allocating tenant.
+
+Each tenant has one victim slot. It is claimed in the tag cache by a dirty victim and
+passes to the write-back buffer when the victim's write-back is pushed, where it stays
+held until the write response. A dirty victim is taken only while its tenant's slot is
+free. If the way chosen above is dirty and the slot is held, a way that is neither
+pending nor dirty is taken instead, and without one the ``s_tca`` completes in the next
+cycle without error and allocates nothing. Its MSHR then finds the tag line absent at
+its install and tries again. The lookup rule above makes this rare, because it offers
+no allocation to a tenant with a held slot in a set without such a way.
 
 A set is kept supplied with clean ways. ``wbl_tag_scrub`` visits one set per cycle,
 and when fewer than two of the set's ways are clean and not pending it queues a clean
@@ -425,8 +446,16 @@ pending, and the MSHR finds the line pending at its install and waits for the fe
 as any request does that meets a pending line. Every ``s_tca`` gives exactly one
 ``m_tcf_valid`` with its id.
 
-The fill is written into the data RAM when the RAM is free, the line becomes valid
-and clean, and ``m_tcf_valid`` is raised in the next cycle. A fill with a read error
+The fill is written into the data RAM when the RAM is free, the line becomes valid,
+clean and fresh, and ``m_tcf_valid`` is raised in the next cycle. A fresh line is kept
+for the request that fetched it. Without this, a second allocation in a set whose
+other ways are all pending (one tenant's second tag line of the set, for example)
+takes the only way that is not pending, which is the line just filled, before the
+first request has installed. The first request then fetches its tag line again and
+takes the other one back, and the two can alternate for many round trips. A line
+stays fresh until a lookup hits it, or for 512 to 1,024 cycles (two ticks of a 9-bit
+counter), and it is avoided as a victim like a way hit by a lookup in flight. Every end
+of a fresh line wakes all tenants, because allocations may wait for it. A fill with a read error
 leaves the line invalid and raises ``m_tcf_valid`` with ``m_tcf_error``.
 
 Tag stores and write-backs
@@ -439,12 +468,15 @@ order, so a victim always carries the stores queued before its eviction. A victi
 read from the RAM and pushed to the write-back buffer as a one-beat write in its half
 of the 128 B line, charged to the tag pools.
 
-The op queue is served in order, and its head write-back waits until the tag pools
-have a buffer and a tracking entry. A tracking entry is freed by a write response, so
-the head waits at most one write round trip after the four tag writes ahead of it
-were issued, and a write-back behind *k* others in the queue enters the buffer within
-``ceil((k + 1) / 4)`` write round trips. With eight queue entries this is at most two
-round trips, whatever the tenants of the ops ahead.
+The op queue is served in order. A victim's write-back uses its tenant's slot, and a
+clean op is queued only when the shared tag tracking entries have room for it and for
+every queued op ahead of it that uses them (clean ops and redirected tag stores). The
+head therefore waits for the RAM port, and a clean op also for one of the two shared
+tag buffer entries, which are freed at the last W beat of their writes unless the write
+is chained behind an earlier write of its tag line. Only a redirected tag store is
+queued without the room check, so it can wait at the head for a shared tracking entry.
+The checker asserts that a victim is in the write-back buffer within 128 cycles of its
+allocation, not counting cycles in which a pipeline push takes the buffer's port.
 
 A tag store whose line was evicted in the three cycles since its lookup is applied to
 the old copy, which is still in the RAM because the new line is not fetched yet, and
@@ -467,9 +499,9 @@ so the range test on ``MAINT_BASE >> 8`` and ``MAINT_LIMIT >> 8`` selects every 
 line that holds a tag of a selected line. A flush by tenant or of the whole cache
 writes back every dirty tag line, because tag lines have no owner.
 
-A clean op enters the queue only in a cycle without a tag store or allocation, and
-only while the queue, plus the accepted lookups in S2 and S3, holds seven entries or
-fewer. The lookup in S1 is refused in that cycle, so the room kept for the requests in
+A clean op enters the queue only in a cycle without a tag store or allocation, only
+while the queue, plus the accepted lookups in S2 and S3, holds seven entries or fewer,
+and only while the shared tag tracking entries have room for it (see above). The lookup in S1 is refused in that cycle, so the room kept for the requests in
 flight is never used. After the last way the cleaner counts the ops then in the
 queue and pulses ``m_tag_clean_done`` once that many have left, because the queue is
 in order. Every clean write-back and every victim queued earlier is then tracked by the
@@ -514,7 +546,8 @@ Checker                   Properties
                           chain tail. Every response matches a tracked write.
 ``wbl_wbb_space_chk``     A reservation comes only with space, and the shared buffer
                           and tracking pools are never overdrawn although the
-                          reservation is counted a cycle late.
+                          reservation is counted a cycle late. A victim slot holds one
+                          write-back at a time.
 ``wbl_axi_mgr_chk``       Every R beat lands in a line its read owns. The tag fill
                           queue never overflows. No beat is read in a refused cycle. A
                           refusal moves the beat behind it up unless it belongs to the
@@ -530,7 +563,11 @@ Checker                   Properties
                           dirty victim is taken only when no invalid or clean way
                           is free. A line allocated over a clean way has its read
                           loaded within 128 cycles in which the tag-read queue
-                          takes requests (``a_clean_fetch_bound``).
+                          takes requests (``a_clean_fetch_bound``). A dirty victim
+                          is taken only with its tenant's slot free
+                          (``a_victim_slot_free``) and is pushed within 128 cycles
+                          not counting pipeline pushes
+                          (``a_victim_slot_bound``).
 ``wbl_tag_joins_chk``     The join table never overflows.
 ========================  ============================================================
 
@@ -590,13 +627,15 @@ tag_hit_rate           Sequential stream of 2048 lookups
 tag_clean              Range clean writes back exactly the dirty tag lines of its
                        range, lines stay present, a later store and a full clean, a
                        clean with nothing dirty writes nothing
-tag_pool_bound         Seven dirty victims held in the tag pool and op queue by write
-                       responses 3000 cycles late; another tenant's fetch in another
-                       set completes meanwhile
-tag_room_claim         Allocations in three dirty sets with write responses 2000
-                       cycles late bring the op queue to its refusal level. A tenant
-                       refused for room is let in before one that asks only after
-                       room returns
+tag_pool_bound         With write responses 3000 cycles late and the shared tag
+                       entries full, seven tenants take dirty victims in sets without
+                       a clean way. Each holds its slot, the op queue empties and
+                       every fetch completes within 1000 cycles. A tenant with a held
+                       slot is refused a dirty way while another is not, and it is
+                       woken and let in once its write response frees the slot
+tag_room_claim         Eight tag stores in eight cycles bring the op queue to its
+                       refusal level. A tenant refused for room is let in before one
+                       that asks only after room returns
 =====================  ================================================================
 
 Measured results at 575 MHz with a fixed memory latency of 173 cycles (300 ns):
@@ -626,8 +665,11 @@ Limitations
   flags it.
 * ``m_wt_busy`` and the read gate see pushed writes only. Writes reserved but not yet
   pushed must be covered by the pipeline's own in-flight checks.
-* The tag-pool bound counts write round trips, which depend on the memory and on the
-  W channel shared with data write-backs. A tenant whose fetch evicts a dirty tag line
-  waits for that write-back to reach the buffer before its fetch is issued.
+* The wait for a tenant's victim slot is one write round trip of its previous victim,
+  which depends on the memory and on the W channel shared with data write-backs. A
+  redirected tag store is queued without a claim on the shared tag entries and can hold
+  the op queue until one is free.
+* A set whose ways are all pending or fresh admits no allocation until a fresh line is
+  used or ages out, at most 1,024 cycles after its fill.
 * A range clean works on whole tag lines, so a dirty tag line that holds the tags of
   lines on both sides of a range boundary is written back whole.

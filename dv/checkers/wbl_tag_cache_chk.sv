@@ -28,7 +28,14 @@ module wbl_tag_cache_chk (
     input wire         fetch_load,
     input wire [  6:0] fetch_index,
     input wire         m_trd_valid,
-    input wire         m_trd_ready
+    input wire         m_trd_ready,
+    input wire [  2:0] s_tca_tenant,
+    input wire         a_slot_wait,
+    input wire [  7:0] slot_busy,
+    input wire [  7:0] slot_claim_reg,
+    input wire         m_wb_valid,
+    input wire         m_wb_ready,
+    input wire [  4:0] m_wb_pool
 );
 
   // a tag store only goes to a present tag line
@@ -39,7 +46,7 @@ module wbl_tag_cache_chk (
   // an allocation always finds a way (or the line)
   a_alloc_way :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_tca_valid |-> (|a_present) || (|a_waiting) || a_victim[3])
+      s_tca_valid |-> (|a_present) || (|a_waiting) || a_victim[3] || a_slot_wait)
   else $error("tag allocation without a way");
 
   a_one_op :
@@ -110,6 +117,41 @@ module wbl_tag_cache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !fetch_late)
   else $error("tag-line read over a clean way not loaded within %0d open cycles", FETCH_BOUND);
 
+  // a dirty victim is taken only while its tenant's slot is free
+  a_victim_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) a_dirty_victim |-> !slot_busy[s_tca_tenant])
+  else $error("dirty tag-line victim of tenant %0d taken with its slot held", s_tca_tenant);
+
+  // A dirty victim waits for no room, because its slot is free. Its write-back enters the
+  // write-back buffer within VICTIM_BOUND cycles, not counting the cycles in which a pipeline
+  // push takes the buffer's port.
+  localparam int VICTIM_BOUND = 128;
+  int unsigned victim_wait[8];
+  bit          victim_late;
+  wire         victim_refused = m_wb_valid && !m_wb_ready && m_wb_pool[4];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (victim_wait[i]) victim_wait[i] <= 0;
+    end else begin
+      foreach (victim_wait[i]) begin
+        if (!slot_claim_reg[i]) victim_wait[i] <= 0;
+        else if (!victim_refused) victim_wait[i] <= victim_wait[i] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    victim_late = 1'b0;
+    foreach (victim_wait[i]) if (victim_wait[i] > VICTIM_BOUND) victim_late = 1'b1;
+  end
+
+  a_victim_slot_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !victim_late)
+  else $error("dirty tag-line victim not in the write-back buffer within %0d cycles", VICTIM_BOUND);
+
+  c_slot_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) s_tca_valid && a_slot_wait);
   c_join :
   cover property (@(posedge clk) disable iff (!rst_n) a_join);
   c_imm :
@@ -151,5 +193,12 @@ bind wbl_tag_cache wbl_tag_cache_chk u_wbl_tag_cache_chk (
     .fetch_load    (fetch_load),
     .fetch_index   (fetch_index),
     .m_trd_valid   (m_trd_valid),
-    .m_trd_ready   (m_trd_ready)
+    .m_trd_ready   (m_trd_ready),
+    .s_tca_tenant  (s_tca_tenant),
+    .a_slot_wait   (a_slot_wait),
+    .slot_busy     (slot_busy),
+    .slot_claim_reg(slot_claim_reg),
+    .m_wb_valid    (m_wb_valid),
+    .m_wb_ready    (m_wb_ready),
+    .m_wb_pool     (m_wb_pool)
 );

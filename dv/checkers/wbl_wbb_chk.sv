@@ -5,7 +5,7 @@ module wbl_wbb_chk (
     input wire        push_tag,
     input wire        s_push_valid,
     input wire        s_tag_push_valid,
-    input wire [15:0] wb_valid_reg,
+    input wire [23:0] wb_valid_reg,
     input wire        read_valid_reg,
     input wire        unused_beat_ready,
     input wire        issue,
@@ -17,7 +17,7 @@ module wbl_wbb_chk (
     input wire        s_reserve_valid,
     input wire        s_tag_push_ready,
     input wire        w_done,
-    input wire [15:0] eligible
+    input wire [23:0] eligible
 );
 
   // reservations guarantee a buffer entry for every push
@@ -55,10 +55,11 @@ module wbl_wbb_chk (
   c_stage_both :
   cover property (@(posedge clk) disable iff (!rst_n) stage_valid_reg == 2'b11 && !push);
   c_blocked_chain :
-  cover property (@(posedge clk) disable iff (!rst_n) eligible == 16'd0 && wb_valid_reg != 16'd0);
+  cover property (@(posedge clk) disable iff (!rst_n) eligible == 24'd0 && wb_valid_reg != 24'd0);
 
+  // every entry that is not a victim slot
   cp_wbb_full :
-  cover property (@(posedge clk) disable iff (!rst_n) wb_valid_reg == 16'hffff);
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(wb_valid_reg) == 16);
 
 endmodule
 

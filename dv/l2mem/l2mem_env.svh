@@ -214,7 +214,7 @@ task automatic wait_writes_idle(int limit = 20000);
              wr_q.size(), push_q.size(), m_tenant_busy, dut.u_wbb.wb_valid_reg,
              dut.u_wbb.wb_issued_reg, dut.u_wbb.wb_pred_valid_reg, dut.u_wbb.wb_spred_valid_reg,
              dut.u_wbb.u_track.tt_valid_reg);
-    for (int e = 0; e < 16; e++) begin
+    for (int e = 0; e < 24; e++) begin
       if (dut.u_wbb.wb_valid_reg[e])
         $display(
             "entry %0d track %0d pred %0d line %h",
@@ -224,7 +224,7 @@ task automatic wait_writes_idle(int limit = 20000);
             dut.u_wbb.wb_line_reg[e]
         );
     end
-    for (int e = 0; e < 100; e++) begin
+    for (int e = 0; e < 108; e++) begin
       if (dut.u_wbb.u_track.tt_valid_reg[e])
         $display(
             "track %0d line %h succ %0d pool %0d",

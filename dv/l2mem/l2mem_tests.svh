@@ -234,8 +234,13 @@ task automatic test_tag_pending_rule();
   wait_tcf(7'd10);
   repeat (2) @(posedge clk);
   if (wake_pulses[1] == wakes) fail("no wake on tag completion");
+  // the filled line is kept for its request, whose lookup hits it
   tc_lookup(3'd1, 30'(same_set_tln(2, 1) * 32), hit, pending, alloc_ok, tags);
-  if (!alloc_ok) fail("tenant 1 still refused after its line completed");
+  if (alloc_ok) fail("tenant 1 allowed to take a way beside its line filled and not yet used");
+  tc_lookup(3'd1, 30'(2 * 32), hit, pending, alloc_ok, tags);
+  if (!hit) fail("filled line not present");
+  tc_lookup(3'd1, 30'(same_set_tln(2, 1) * 32), hit, pending, alloc_ok, tags);
+  if (!alloc_ok) fail("tenant 1 still refused after its line completed and was used");
   for (int t = 0; t < 8; t++) begin
     if (t != 1) wait_tcf(7'(20 + t));
   end
@@ -615,6 +620,8 @@ task automatic test_tag_stress();
   end
   $display("tag stress: %0d allocations, %0d stores, %0d tag checks, %0d refusals", allocs, stores,
            checked, refused);
+  // lines filled for requests that never install stay fresh for at most 1024 cycles
+  repeat (1100) @(posedge clk);
   // every line stored to reads back its tags, through evictions and refetches
   foreach (ref_tag_store[ll]) begin
     tc_get(3'(ll % 8), ll, 7'd0, tags, was_hit);
@@ -878,8 +885,25 @@ task automatic test_tag_clean();
   if (aw_log_addr.size() != 7) fail("a clean without dirty lines wrote");
 endtask
 
-// a fetch waits only for queued write-backs of its own way or tag line. Dirty victims held by slow
-// write responses keep the tag pool full, while another tenant's fetch in another set completes.
+// the tag-cache sets among first to last whose ways are all dirty or pending
+function automatic void sets_without_clean(input int first, input int last, ref int found[$]);
+  found.delete();
+  for (int set = first; set <= last; set++) begin
+    int clean = 0;
+    for (int w = 0; w < 8; w++) begin
+      if (!dut.u_tag_cache.pending_reg[set*8+w] &&
+          !(dut.u_tag_cache.valid_reg[set*8+w] && dut.u_tag_cache.dirty_reg[set*8+w]))
+        clean++;
+    end
+    if (clean == 0) found.push_back(set);
+  end
+endfunction
+
+// A dirty victim goes out through its tenant's slot and waits for no write response. With write
+// responses 3000 cycles late and the shared tag pool full of clean write-backs, fetches over dirty
+// victims of seven tenants complete at the read latency and the op queue empties. A tenant whose
+// slot is held may not take a dirty way while another tenant may, and it is woken when its slot
+// is free again.
 task automatic test_tag_pool_bound();
   logic [15:0] tags;
   bit was_hit;
@@ -887,39 +911,89 @@ task automatic test_tag_pool_bound();
   bit pending;
   bit alloc_ok;
   longint start;
+  longint worst;
   int cycles;
+  int wakes;
+  int waited;
+  int full[$];
   set_fixed_latency(200);
-  for (int k = 0; k < 8; k++) begin
-    tc_get(3'(k), 30'(same_set_tln(9, k) * 32), 7'(k), tags, was_hit);
-    tc_store(30'(same_set_tln(9, k) * 32), 4'b0011, 4'(k + 2));
+  for (int set = 9; set <= 13; set++) begin
+    for (int k = 0; k < 8; k++) begin
+      tc_get(3'(k), 30'(same_set_tln(set, k) * 32), 7'(k), tags, was_hit);
+      tc_store(30'(same_set_tln(set, k) * 32), 4'b0011, 4'(k + 2));
+    end
   end
+  repeat (1500) @(posedge clk);
+  wait_memory_idle();
+
+  // the lines cleaned ahead of need are dirtied again while their write-backs are slow, so the
+  // shared pool fills and some sets keep no clean way
   u_mem.set_write_delay(3000);
-  // seven dirty victims: four take the pool, three wait in the op queue
-  for (int k = 1; k < 8; k++) begin
-    tc_lookup(3'(k), 30'(same_set_tln(9, k + 10) * 32), hit, pending, alloc_ok, tags);
-    if (!alloc_ok) fail("aggressor allocation refused");
-    tc_alloc(3'(k), 30'(same_set_tln(9, k + 10) * 32), 7'(k + 10));
+  for (int set = 9; set <= 13; set++) begin
+    for (int k = 0; k < 8; k++) begin
+      tc_store(30'(same_set_tln(set, k) * 32 + 1), 4'b0100, 4'(k + 5));
+      repeat (4) @(posedge clk);
+    end
+  end
+  repeat (50) @(posedge clk);
+  sets_without_clean(9, 13, full);
+  if (full.size() < 2) fail($sformatf("%0d sets left without a clean way, expected two", full.size()));
+
+  start = cycle;
+  tc_lookup(3'd1, 30'(same_set_tln(full[0], 20) * 32), hit, pending, alloc_ok, tags);
+  if (!alloc_ok) fail("allocation over a dirty way refused with the slot free");
+  tc_alloc(3'd1, 30'(same_set_tln(full[0], 20) * 32), 7'd21);
+  repeat (2) @(posedge clk);
+  if (!dut.u_tag_cache.slot_busy[1]) fail("dirty victim took no slot");
+  tc_lookup(3'd1, 30'(same_set_tln(full[1], 20) * 32), hit, pending, alloc_ok, tags);
+  if (alloc_ok) fail("tenant allowed a second dirty victim while its slot is held");
+  for (int t = 2; t < 8; t++) begin
+    int set = (t == 2) ? full[1] : full[0];
+    tc_lookup(3'(t), 30'(same_set_tln(set, 20 + t) * 32), hit, pending, alloc_ok, tags);
+    if (!alloc_ok) fail($sformatf("tenant %0d refused beside another tenant's held slot", t));
+    tc_alloc(3'(t), 30'(same_set_tln(set, 20 + t) * 32), 7'(20 + t));
   end
   repeat (30) @(posedge clk);
-  if (dut.u_tag_cache.op_count == 0) fail("no victim waits in the op queue");
-  start = cycle;
+  if (dut.u_tag_cache.op_count != 0) fail("a dirty victim waits in the op queue");
+  if (dut.u_tag_cache.slot_busy[7:1] != 7'h7f) fail("a dirty victim left no slot held");
+
+  // every fetch waits for the read only, with the write responses still out
+  worst = 0;
+  for (int t = 1; t < 8; t++) begin
+    wait_tcf(7'(20 + t), 1000);
+    if (cycle - start > worst) worst = cycle - start;
+  end
+  $display("FIGURE tag_pool_victim_fetch_cycles %0d", worst);
   tc_lookup(3'd0, 30'(same_set_tln(3, 1) * 32), hit, pending, alloc_ok, tags);
-  if (!alloc_ok) fail("victim allocation refused");
+  if (!alloc_ok) fail("allocation in another set refused");
   tc_alloc(3'd0, 30'(same_set_tln(3, 1) * 32), 7'd40);
-  wait_tcf(7'd40, 1500);
-  $display("FIGURE tag_pool_victim_fetch_cycles %0d", cycle - start);
-  if (dut.u_tag_cache.op_count == 0) fail("victims left the queue before the victim's fetch ended");
-  for (int k = 1; k < 8; k++) wait_tcf(7'(k + 10), 20000);
+  wait_tcf(7'd40, 1000);
+
+  // the held tenant is woken once its write response frees the slot
+  wakes = wake_pulses[1];
+  waited = 0;
+  while (dut.u_tag_cache.slot_busy[1] && waited < 6000) begin
+    @(posedge clk);
+    waited++;
+  end
+  repeat (2) @(posedge clk);
+  if (dut.u_tag_cache.slot_busy[1]) fail("slot not freed by the write response");
+  if (wake_pulses[1] == wakes) fail("no wake when the slot was freed");
+  tc_lookup(3'd1, 30'(same_set_tln(full[1], 20) * 32), hit, pending, alloc_ok, tags);
+  if (!alloc_ok) fail("tenant refused after its slot was freed");
+  tc_alloc(3'd1, 30'(same_set_tln(full[1], 20) * 32), 7'd41);
+  wait_tcf(7'd41, 1000);
+
   u_mem.set_write_delay(0);
   tc_clean(1'b0, 0, 0, cycles);
   wait_memory_idle();
-  for (int k = 0; k < 8; k++) begin
-    if (!tag_line_written(same_set_tln(9, k)))
-      fail($sformatf("dirty tag line %0d not in memory", k));
-  end
-  for (int k = 0; k < 8; k++) begin
-    tc_get(3'(k), 30'(same_set_tln(9, k) * 32), 7'(k), tags, was_hit);
-    if (tags !== ref_tags(30'(same_set_tln(9, k) * 32))) fail("tags after refetch wrong");
+  for (int set = 9; set <= 13; set++) begin
+    for (int k = 0; k < 8; k++) begin
+      if (!tag_line_written(same_set_tln(set, k)))
+        fail($sformatf("dirty tag line %0d of set %0d not in memory", k, set));
+      tc_get(3'(k), 30'(same_set_tln(set, k) * 32), 7'(k), tags, was_hit);
+      if (tags !== ref_tags(30'(same_set_tln(set, k) * 32))) fail("tags after refetch wrong");
+    end
   end
 endtask
 
@@ -932,43 +1006,34 @@ task automatic test_tag_room_claim();
   bit pending;
   bit alloc_ok;
   int waited;
-  int allocated;
   set_fixed_latency(200);
-  for (int set = 9; set <= 11; set++) begin
-    for (int k = 0; k < 8; k++) begin
-      tc_get(3'(k), 30'(same_set_tln(set, k) * 32), 7'(k), tags, was_hit);
-      tc_store(30'(same_set_tln(set, k) * 32), 4'b0011, 4'(k + 2));
-    end
+  for (int k = 0; k < 8; k++) tc_get(3'(k), 30'(same_set_tln(9, k) * 32), 7'(k), tags, was_hit);
+
+  // eight tag stores in eight cycles outpace the read-modify-writes of the op queue, and the
+  // lookup right behind them finds it at its refusal level
+  for (int k = 0; k < 8; k++) begin
+    logic [15:0] value;
+    value = ref_tags(30'(same_set_tln(9, k) * 32));
+    value[7:4] = 4'(k + 3);
+    ref_tag_store[30'(same_set_tln(9, k) * 32)] = value;
+    @(posedge clk);
+    s_tcu_valid   <= 1'b1;
+    s_tcu_local   <= 30'(same_set_tln(9, k) * 32);
+    s_tcu_sectors <= 4'b0010;
+    s_tcu_tag     <= 4'(k + 3);
   end
-  u_mem.set_write_delay(2000);
-  // Allocations in three dirty sets use up their clean ways, and the write-backs of the dirty
-  // ways that replace them take the pool and fill the op queue to its refusal level. Tenants 0
-  // and 5 stay out, so neither holds a claim before the claim rounds below. A lookup may be
-  // turned away while a write-back goes in, so it is tried again.
-  allocated = 0;
-  for (int k = 0; k < 18 && dut.u_tag_cache.op_count < 5; k++) begin
-    int set = 9 + k / 6;
-    int tenant = (k % 6 < 4) ? 1 + k % 6 : 2 + k % 6;
-    int tries = 0;
-    alloc_ok = 1'b0;
-    while (!alloc_ok && tries < 20 && dut.u_tag_cache.op_count < 5) begin
-      tc_lookup(3'(tenant), 30'(same_set_tln(set, k + 10) * 32), hit, pending, alloc_ok, tags);
-      tries++;
-    end
-    if (alloc_ok) begin
-      tc_alloc(3'(tenant), 30'(same_set_tln(set, k + 10) * 32), 7'(k + 10));
-      allocated++;
-    end else if (dut.u_tag_cache.op_count < 5) begin
-      fail("aggressor allocation refused");
-    end
-  end
-  repeat (40) @(posedge clk);
-  if (dut.u_tag_cache.op_count < 5) fail("op queue below its refusal level");
-  tc_lookup(3'd0, 30'(same_set_tln(3, 1) * 32), hit, pending, alloc_ok, tags);
-  if (alloc_ok) fail("lookup accepted with a full op queue");
-  u_mem.set_write_delay(0);
+  @(posedge clk);
+  s_tcu_valid  <= 1'b0;
+  s_tcl_valid  <= 1'b1;
+  s_tcl_local  <= 30'(same_set_tln(3, 1) * 32);
+  s_tcl_tenant <= 3'd0;
+  @(posedge clk);
+  s_tcl_valid <= 1'b0;
+  @(negedge clk);
+  if (m_tcl_alloc_ok || m_tcl_hit || m_tcl_pending) fail("lookup accepted with a full op queue");
+
   waited = 0;
-  while (dut.u_tag_cache.op_count >= 5 && waited < 10000) begin
+  while (dut.u_tag_cache.op_count >= 5 && waited < 1000) begin
     @(posedge clk);
     waited++;
   end
@@ -978,14 +1043,9 @@ task automatic test_tag_room_claim();
   if (!alloc_ok) fail("claimant refused once room came back");
   tc_lookup(3'd5, 30'(same_set_tln(4, 1) * 32), hit, pending, alloc_ok, tags);
   if (!alloc_ok) fail("second claimant refused after the first was served");
-  for (int k = 0; k < allocated; k++) wait_tcf(7'(k + 10), 20000);
-  tc_clean(1'b0, 0, 0, waited);
-  wait_memory_idle();
-  for (int set = 9; set <= 11; set++) begin
-    for (int k = 0; k < 8; k++) begin
-      if (!tag_line_written(same_set_tln(set, k)))
-        fail($sformatf("dirty tag line %0d of set %0d not in memory", k, set));
-    end
+  for (int k = 0; k < 8; k++) begin
+    tc_get(3'(k), 30'(same_set_tln(9, k) * 32), 7'(k), tags, was_hit);
+    if (tags !== ref_tags(30'(same_set_tln(9, k) * 32))) fail("tags after the stores wrong");
   end
 endtask
 

@@ -43,6 +43,9 @@ module wbl_tag_cache (
     // dirty tag-line write-backs
     output wire                         m_wb_valid,
     input  wire                         m_wb_ready,
+    output wire [                  4:0] m_wb_pool,
+    input  wire [                  2:0] s_wb_track_free,
+    input  wire [  `WBL_NUM_TENANT-1:0] s_wb_slot_free,
     output wire [`WBL_LOCAL_LINE_W-1:0] m_wb_local,
     output wire [   `WBL_LINE_BITS-1:0] m_wb_data,
     output wire [  `WBL_LINE_BYTES-1:0] m_wb_strb,
@@ -157,6 +160,10 @@ module wbl_tag_cache (
   reg  [              WAYS-1:0] l_pending;
   reg  [       WAYS*ATAG_W-1:0] l_atag;
   reg  [WAYS*`WBL_TENANT_W-1:0] l_owner;
+  reg  [              WAYS-1:0] l_clean;
+  reg  [              WAYS-1:0] l_fresh;
+  reg  [             LINES-1:0] fresh_reg;
+  wire [           TENANTS-1:0] slot_busy;
   wire                          background_wait;
   wire                          s2_valid_reg;
   wire                          s2_refused_reg;
@@ -179,6 +186,8 @@ module wbl_tag_cache (
       l_pending[i] = pending_reg[{l_set, i[WAY_W-1:0]}];
       l_atag[i*ATAG_W+:ATAG_W] = atag_reg[{l_set, i[WAY_W-1:0]}];
       l_owner[i*`WBL_TENANT_W+:`WBL_TENANT_W] = owner_reg[{l_set, i[WAY_W-1:0]}];
+      l_clean[i] = !(valid_reg[{l_set, i[WAY_W-1:0]}] && dirty_reg[{l_set, i[WAY_W-1:0]}]);
+      l_fresh[i] = fresh_reg[{l_set, i[WAY_W-1:0]}];
     end
   end
 
@@ -195,6 +204,9 @@ module wbl_tag_cache (
       .s_way_pending    (l_pending),
       .s_way_atag       (l_atag),
       .s_way_owner      (l_owner),
+      .s_way_clean      (l_clean),
+      .s_way_fresh      (l_fresh),
+      .s_slot_busy      (slot_busy),
       .s_op_count       (op_count),
       .s_op_hold        (clean_hold),
       .s_background_wait(background_wait),
@@ -303,10 +315,15 @@ module wbl_tag_cache (
   reg  [   WAYS-1:0] a_present;
   reg  [   WAYS-1:0] a_waiting;
   reg  [   WAYS-1:0] a_protect;
+  reg  [   WAYS-1:0] a_fresh;
   wire [    WAY_W:0] a_victim;
   wire [    WAY_W:0] a_victim_free;
   wire [    WAY_W:0] a_victim_any;
   wire [    WAY_W:0] a_victim_aged;
+  wire [    WAY_W:0] a_victim_base;
+  wire [    WAY_W:0] a_victim_clean;
+  reg  [   WAYS-1:0] a_dirty_line;
+  wire               a_slot_wait;
   wire [INDEX_W-1:0] a_index;
   wire               a_alloc;
   wire               a_dirty_victim;
@@ -332,9 +349,12 @@ module wbl_tag_cache (
       a_used[i] = used_reg[{a_set, i[WAY_W-1:0]}];
       a_dirty[i] = valid_reg[{a_set, i[WAY_W-1:0]}] &&
           (dirty_reg[{a_set, i[WAY_W-1:0]}] || fetch_held[{a_set, i[WAY_W-1:0]}]);
+      a_dirty_line[i] = valid_reg[{a_set, i[WAY_W-1:0]}] && dirty_reg[{a_set, i[WAY_W-1:0]}];
       a_present[i] = a_valid[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
       a_waiting[i] = a_pending[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
-      a_protect[i] = (s_tcl_valid && l_hit && (l_set == a_set) && (l_way == i[WAY_W-1:0]))
+      a_fresh[i] = fresh_reg[{a_set, i[WAY_W-1:0]}];
+      a_protect[i] = a_fresh[i]
+          || (s_tcl_valid && l_hit && (l_set == a_set) && (l_way == i[WAY_W-1:0]))
           || (s2_valid_reg && s2_hit_reg && (s2_index_reg == {a_set, i[WAY_W-1:0]}))
           || (s3_valid_reg && s3_hit_reg && (s3_index_reg == {a_set, i[WAY_W-1:0]}));
     end
@@ -344,7 +364,15 @@ module wbl_tag_cache (
   assign a_victim_free = victim_of(a_valid, a_pending | a_protect, a_used, a_dirty);
   assign a_victim_any = victim_of(a_valid, a_pending, a_used, a_dirty);
   assign a_victim_aged = victim_of(a_valid, a_pending | a_protect, a_used, {WAYS{1'b0}});
-  assign a_victim = a_victim_free[WAY_W] ? a_victim_free : a_victim_any;
+  assign a_victim_base = a_victim_free[WAY_W] ? a_victim_free : a_victim_any;
+
+  // A dirty victim is copied out through its tenant's slot. While the slot holds the tenant's
+  // previous victim only a clean way may be taken, and without one the allocation completes
+  // at once and its mshr tries again.
+  assign a_victim_clean = victim_of(a_valid, a_pending | a_dirty_line | a_fresh, a_used, a_dirty);
+  assign a_slot_wait = a_victim_base[WAY_W] && a_dirty_line[a_victim_base[WAY_W-1:0]] &&
+      slot_busy[s_tca_tenant];
+  assign a_victim = a_slot_wait ? a_victim_clean : a_victim_base;
   assign a_index = {a_set, a_victim[WAY_W-1:0]};
   // An allocation that finds its line pending while the join table is full completes at once
   // without error. Its mshr then finds the line pending at its install and waits for the fetch
@@ -526,12 +554,15 @@ module wbl_tag_cache (
   wire             clean_room;
   wire [TLN_W-1:0] clean_tln;
   wire [      4:0] clean_load;
+  wire [      3:0] shared_count;
 
   assign flush_tln = wbl_tag_number(atag_reg[flush_index], flush_index[INDEX_W-1:WAY_W]);
   assign clean_tln = wbl_tag_number(atag_reg[clean_index], clean_index[INDEX_W-1:WAY_W]);
   assign clean_load = {1'b0, op_count} + {4'd0, s2_valid_reg && !s2_refused_reg}
       + {4'd0, s3_valid_reg && !s3_refused_reg};
-  assign clean_room = (clean_load < 5'd8);
+  // a clean op also needs a tracking entry of the shared tag pool for itself and every shared
+  // write-back queued ahead of it, so it never waits for the pool at the head of the queue
+  assign clean_room = (clean_load < 5'd8) && (shared_count < {1'b0, s_wb_track_free});
   assign clean_hold = clean_want && clean_room;
   assign clean_push = clean_hold && !s_tca_valid && !s_tcu_valid;
 
@@ -622,6 +653,7 @@ module wbl_tag_cache (
       .s_op_sectors  (op_sectors),
       .s_op_tag      (s_tcu_tag),
       .s_op_tln      (op_tln),
+      .s_op_tenant   (s_tca_tenant),
       .m_port_request(op_wants_port),
       .s_port_grant  (op_port),
       .m_ram_write   (op_write),
@@ -636,16 +668,90 @@ module wbl_tag_cache (
       .m_pop         (op_pop),
       .m_head        (op_head),
       .m_tail        (op_tail),
+      .m_shared_count(shared_count),
       .s_find_index  (a_index),
       .s_find_number (s_tca_local[29:5]),
       .m_find_hit    (find_hit),
       .m_find_slot   (find_slot),
       .m_wb_valid    (m_wb_valid),
       .m_wb_ready    (m_wb_ready),
+      .m_wb_pool     (m_wb_pool),
       .m_wb_local    (m_wb_local),
       .m_wb_data     (m_wb_data),
       .m_wb_strb     (m_wb_strb)
   );
+
+  // A filled line is kept for the request that fetched it, which would otherwise lose it to a
+  // second allocation of the set before its install and fetch it again. The line stays fresh
+  // until a lookup hits it, or for one to two ages of FRESH_AGE_W bits of cycles, and a fresh way
+  // is taken only when nothing else is left. Allocations wait for a way that is neither pending
+  // nor fresh, so every fresh line that ends wakes all tenants.
+  localparam FRESH_AGE_W = 9;
+  reg  [      LINES-1:0] fresh_next;
+  reg  [      LINES-1:0] fresh_old_reg;
+  reg  [      LINES-1:0] fresh_old_next;
+  reg  [FRESH_AGE_W-1:0] fresh_age_reg;
+  reg                    fresh_end_reg;
+  wire                   fresh_tick = &fresh_age_reg;
+
+  always @(*) begin : b_fresh
+    integer i;
+
+    for (i = 0; i < LINES; i = i + 1) begin
+      fresh_next[i] = fresh_reg[i];
+      fresh_old_next[i] = fresh_old_reg[i];
+      if (fill_done && !s_tfill_error && (fill_index == i[INDEX_W-1:0])) begin
+        fresh_next[i] = 1'b1;
+        fresh_old_next[i] = 1'b0;
+      end else if ((lookup_read && (s2_index_reg == i[INDEX_W-1:0]))
+                   || (a_alloc && (a_index == i[INDEX_W-1:0]))
+                   || (fresh_tick && fresh_old_reg[i])) begin
+        fresh_next[i] = 1'b0;
+        fresh_old_next[i] = 1'b0;
+      end else if (fresh_tick) begin
+        fresh_old_next[i] = fresh_reg[i];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_reg     <= {LINES{1'b0}};
+      fresh_old_reg <= {LINES{1'b0}};
+      fresh_age_reg <= {FRESH_AGE_W{1'b0}};
+      fresh_end_reg <= 1'b0;
+    end else begin
+      fresh_reg     <= fresh_next;
+      fresh_old_reg <= fresh_old_next;
+      fresh_age_reg <= fresh_age_reg + 1'b1;
+      fresh_end_reg <= |(fresh_reg & ~fresh_next);
+    end
+  end
+
+  // victim slots, claimed by a dirty victim until its write-back is in the buffer, then held by
+  // the buffer until the write response
+  reg [TENANTS-1:0] slot_claim_reg;
+  reg [TENANTS-1:0] slot_busy_reg;
+
+  always @(posedge clk) begin : b_slot
+    integer i;
+
+    if (!rst_n) begin
+      slot_claim_reg <= {TENANTS{1'b0}};
+      slot_busy_reg  <= {TENANTS{1'b0}};
+    end else begin
+      for (i = 0; i < TENANTS; i = i + 1) begin
+        if (a_dirty_victim && (s_tca_tenant == i[`WBL_TENANT_W-1:0])) begin
+          slot_claim_reg[i] <= 1'b1;
+        end else if (wb_pop && (m_wb_pool == {2'b10, i[`WBL_TENANT_W-1:0]})) begin
+          slot_claim_reg[i] <= 1'b0;
+        end
+      end
+      slot_busy_reg <= slot_busy;
+    end
+  end
+
+  assign slot_busy = slot_claim_reg | ~s_wb_slot_free;
 
   // joins of raced allocations
   reg  [WAY_W-1:0] a_wait_way;
@@ -695,7 +801,7 @@ module wbl_tag_cache (
       tcf_valid_reg <= tcf_imm || join_drain || fill_done;
       if (tcf_imm) begin
         tcf_id_reg    <= s_tca_id;
-        tcf_error_reg <= !(|a_present) && !(|a_waiting);
+        tcf_error_reg <= !(|a_present) && !(|a_waiting) && !a_slot_wait;
       end else if (join_drain) begin
         tcf_id_reg    <= join_id;
         tcf_error_reg <= join_error;
@@ -704,10 +810,14 @@ module wbl_tag_cache (
         tcf_error_reg <= s_tfill_error;
       end
       wake_reg <= {TENANTS{1'b0}};
-      if (tcf_imm || join_drain || fill_done) begin
+      if (tcf_imm || join_drain || fill_done || fresh_end_reg) begin
         wake_reg <= {TENANTS{1'b1}};
-      end else if (s3_valid_reg && s3_refused_reg) begin
-        wake_reg[s3_tenant_reg] <= 1'b1;
+      end else begin
+        // a freed slot wakes the allocations its tenant was refused for it
+        wake_reg <= slot_busy_reg & ~slot_busy;
+        if (s3_valid_reg && s3_refused_reg) begin
+          wake_reg[s3_tenant_reg] <= 1'b1;
+        end
       end
     end
   end

@@ -17,6 +17,11 @@ module wbl_tag_lookup (
     input wire [  7:0] s_way_pending,
     input wire [167:0] s_way_atag,
     input wire [ 23:0] s_way_owner,
+    input wire [  7:0] s_way_clean,
+    input wire [  7:0] s_way_fresh,
+
+    // victim slots held by earlier dirty victims
+    input wire [`WBL_NUM_TENANT-1:0] s_slot_busy,
 
     // refusal causes
     input wire [              3:0] s_op_count,
@@ -164,7 +169,11 @@ module wbl_tag_lookup (
   end
 
   assign l_refused  = starving || room_refused || s_op_hold || l_conflict;
-  assign l_alloc_ok = !l_hit && !l_is_pending && !(|l_tenant_pending) && !(&s_way_pending);
+  // A way must be left that is neither pending nor freshly filled, and a tenant whose victim slot
+  // is held also needs it clean.
+  assign l_alloc_ok = !l_hit && !l_is_pending && !(|l_tenant_pending) &&
+      !(&(s_way_pending | s_way_fresh)) &&
+      (!s_slot_busy[s_tcl_tenant] || (|(s_way_clean & ~s_way_pending & ~s_way_fresh)));
 
   assign m_s1_set   = l_set;
   assign m_s1_hit   = l_hit;

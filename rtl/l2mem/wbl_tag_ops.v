@@ -14,6 +14,7 @@ module wbl_tag_ops (
     input wire [`WBL_SECTORS-1:0] s_op_sectors,
     input wire [ `WBL_ATAG_W-1:0] s_op_tag,
     input wire [            24:0] s_op_tln,
+    input wire [`WBL_TENANT_W-1:0] s_op_tenant,
 
     // data ram port, granted in cycles the lookup does not use
     output wire                       m_port_request,
@@ -34,6 +35,7 @@ module wbl_tag_ops (
     output wire       m_pop,
     output wire [2:0] m_head,
     output wire [2:0] m_tail,
+    output reg  [3:0] m_shared_count,
 
     // youngest queued write-back of a tag line or a way
     input  wire [ 6:0] s_find_index,
@@ -44,6 +46,7 @@ module wbl_tag_ops (
     // write-backs to the write-back buffer
     output wire                         m_wb_valid,
     input  wire                         m_wb_ready,
+    output wire [                  4:0] m_wb_pool,
     output wire [`WBL_LOCAL_LINE_W-1:0] m_wb_local,
     output wire [   `WBL_LINE_BITS-1:0] m_wb_data,
     output wire [  `WBL_LINE_BYTES-1:0] m_wb_strb
@@ -60,7 +63,9 @@ module wbl_tag_ops (
   localparam DATA_W = `WBL_AXI_DATA_W;
   localparam ADDR_W = `WBL_AXI_ADDR_W;
   localparam [1:0] KIND_STORE = 2'd0;
+  localparam [1:0] KIND_VICTIM = 2'd1;
   localparam [1:0] KIND_STORE_WB = 2'd2;
+  localparam [4:0] SHARED_POOL = 5'd8;
   localparam [1:0] PHASE_READ = 2'd0;
   localparam [1:0] PHASE_WAIT = 2'd1;
   localparam [1:0] PHASE_DATA = 2'd2;
@@ -74,6 +79,7 @@ module wbl_tag_ops (
   reg     [`WBL_SECTORS-1:0] sectors_reg [0:OPS-1];
   reg     [ `WBL_ATAG_W-1:0] tag_reg     [0:OPS-1];
   reg     [       TLN_W-1:0] tln_reg     [0:OPS-1];
+  reg     [`WBL_TENANT_W-1:0] tenant_reg [0:OPS-1];
   reg     [         OPS-1:0] valid_reg;
   reg     [       PTR_W-1:0] head_reg;
   reg     [       PTR_W-1:0] tail_reg;
@@ -163,6 +169,7 @@ module wbl_tag_ops (
       sectors_reg[tail_reg] <= s_op_sectors;
       tag_reg[tail_reg]     <= s_op_tag;
       tln_reg[tail_reg]     <= s_op_tln;
+      tenant_reg[tail_reg]  <= s_op_tenant;
     end
     if (phase_reg == PHASE_WAIT) begin
       data_reg <= ((head_kind == KIND_STORE) || (head_kind == KIND_STORE_WB)) ? modified : s_ram_rdata;
@@ -174,6 +181,18 @@ module wbl_tag_ops (
   assign m_pop   = pop;
   assign m_head  = head_reg;
   assign m_tail  = tail_reg;
+
+  // write-backs queued for the shared tag pool
+  always @(*) begin : b_shared
+    integer k;
+
+    m_shared_count = {CNT_W{1'b0}};
+    for (k = 0; k < OPS; k = k + 1) begin
+      if (valid_reg[k] && (kind_reg[k] != KIND_STORE) && (kind_reg[k] != KIND_VICTIM)) begin
+        m_shared_count = m_shared_count + 1'b1;
+      end
+    end
+  end
 
   // the head is left out in the cycle its write-back leaves
   always @(*) begin : b_find
@@ -216,6 +235,7 @@ module wbl_tag_ops (
   assign unused_addr_low = addr_reg[5:0];
   assign m_wb_valid = head_valid && writes_back && (phase_reg == PHASE_DATA);
   assign m_wb_local = addr_reg[ADDR_W-1:7];
+  assign m_wb_pool = (head_kind == KIND_VICTIM) ? {2'b10, tenant_reg[head_reg]} : SHARED_POOL;
   assign m_wb_data = {data_reg, data_reg};
   assign m_wb_strb  = addr_reg[6] ? {{`WBL_HALF_BYTES{1'b1}}, {`WBL_HALF_BYTES{1'b0}}}
       : {{`WBL_HALF_BYTES{1'b0}}, {`WBL_HALF_BYTES{1'b1}}};

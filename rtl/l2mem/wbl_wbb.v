@@ -20,9 +20,12 @@ module wbl_wbb (
     // tag-line write-backs
     input  wire                         s_tag_push_valid,
     output wire                         s_tag_push_ready,
+    input  wire [                  4:0] s_tag_push_pool,
     input  wire [`WBL_LOCAL_LINE_W-1:0] s_tag_push_local,
     input  wire [   `WBL_LINE_BITS-1:0] s_tag_push_data,
     input  wire [  `WBL_LINE_BYTES-1:0] s_tag_push_strb,
+    output wire [                  2:0] m_tag_track_free,
+    output wire [  `WBL_NUM_TENANT-1:0] m_tag_slot_free,
 
     // write tracking lookups
     input  wire [`WBL_LOCAL_LINE_W-1:0] s_check_local,
@@ -57,12 +60,11 @@ module wbl_wbb (
 );
 
   // sizes
-  localparam ENTRIES = 16;
-  localparam ENTRY_W = 4;
+  localparam ENTRIES = 24;
+  localparam ENTRY_W = 5;
   localparam TRACK_W = 7;
   localparam TENANTS = `WBL_NUM_TENANT;
-  localparam POOL_W = 4;
-  localparam [POOL_W-1:0] TAG_POOL = 4'd8;
+  localparam POOL_W = 5;
   localparam LINE_W = `WBL_LOCAL_LINE_W;
   localparam HALF_BITS = `WBL_HALF_BITS;
   localparam HALF_BYTES = `WBL_HALF_BYTES;
@@ -114,7 +116,7 @@ module wbl_wbb (
 
   assign push_tag = s_tag_push_valid && s_tag_push_ready;
   assign push = s_push_valid || push_tag;
-  assign push_pool = s_push_valid ? {1'b0, s_push_tenant} : TAG_POOL;
+  assign push_pool = s_push_valid ? {2'b00, s_push_tenant} : s_tag_push_pool;
   assign push_line = s_push_valid ? s_push_local : s_tag_push_local;
   assign push_data = s_push_valid ? s_push_data : s_tag_push_data;
   assign push_strb = s_push_valid ? s_push_strb : s_tag_push_strb;
@@ -126,7 +128,8 @@ module wbl_wbb (
   assign push_halves[0] = (|push_strb[HALF_BYTES-1:0]) || !push_halves[1];
   assign push_high = (push_halves == 2'b10);
 
-  assign s_tag_push_ready = !s_push_valid && tag_room;
+  // a victim goes to its tenant's slot, which the tag cache keeps free for it
+  assign s_tag_push_ready = !s_push_valid && (s_tag_push_pool[POOL_W-1] || tag_room);
 
   // free buffer entry
   reg [ENTRY_W-1:0] free_entry;
@@ -222,11 +225,11 @@ module wbl_wbb (
   wire [                7:0] cmd_len;
   wire [         POOL_W-1:0] issue_pool;
   wire [                1:0] issue_halves;
-  wire                       unused_pool_msb;
+  wire [                1:0] unused_pool_msb;
 
   assign issue_pool = wb_pool_reg[issue_entry];
   assign issue_halves = wb_halves_reg[issue_entry];
-  assign unused_pool_msb = issue_pool[POOL_W-1];
+  assign unused_pool_msb = issue_pool[POOL_W-1:POOL_W-2];
   assign cmd_id = wb_sys_reg[issue_entry] ? {1'b1, 4'b0000, issue_pool[`WBL_TENANT_W-1:0]}
       : {1'b0, wb_track_reg[issue_entry]};
   assign cmd_addr = {wb_line_reg[issue_entry], (issue_halves == 2'b10), 6'b0};
@@ -485,13 +488,16 @@ module wbl_wbb (
       .s_reserve_valid  (s_reserve_valid),
       .s_reserve_tenant (s_reserve_tenant),
       .s_tag_take       (push_tag),
+      .s_tag_take_pool  (s_tag_push_pool),
       .s_buf_free       (w_done),
       .s_buf_free_pool  (w_done_pool),
       .s_track_free     (b_free),
       .s_track_free_pool(b_pool),
       .m_space_ok       (m_space_ok),
       .m_tenant_busy    (m_tenant_busy),
-      .m_tag_room       (tag_room)
+      .m_tag_room       (tag_room),
+      .m_tag_track_free (m_tag_track_free),
+      .m_tag_slot_free  (m_tag_slot_free)
   );
 
 endmodule

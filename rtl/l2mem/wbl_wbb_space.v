@@ -10,25 +10,29 @@ module wbl_wbb_space (
     input wire                     s_reserve_valid,
     input wire [`WBL_TENANT_W-1:0] s_reserve_tenant,
     input wire                     s_tag_take,
+    input wire [              4:0] s_tag_take_pool,
 
     // entries returned
     input wire       s_buf_free,
-    input wire [3:0] s_buf_free_pool,
+    input wire [4:0] s_buf_free_pool,
     input wire       s_track_free,
-    input wire [3:0] s_track_free_pool,
+    input wire [4:0] s_track_free_pool,
 
     output wire [`WBL_NUM_TENANT-1:0] m_space_ok,
     output wire [`WBL_NUM_TENANT-1:0] m_tenant_busy,
-    output wire                       m_tag_room
+    output wire                       m_tag_room,
+    output wire [              2:0] m_tag_track_free,
+    output wire [`WBL_NUM_TENANT-1:0] m_tag_slot_free
 );
 
   localparam TENANTS = `WBL_NUM_TENANT;
   localparam POOLS = TENANTS + 1;
-  localparam POOL_W = 4;
-  localparam [POOL_W-1:0] TAG_POOL = 4'd8;
+  localparam POOL_W = 5;
+  localparam [3:0] TAG_INDEX = 4'd8;
 
   // pools: one buffer and four tracking entries per tenant, the rest shared, and two buffer
-  // and four tracking entries of their own for tag-line write-backs
+  // and four tracking entries of their own for tag-line write-backs. Each tenant also has a slot
+  // of one buffer and one tracking entry for its dirty tag-cache victims (pool 16 + tenant).
   localparam BUF_CNT_W = 5;
   localparam TT_CNT_W = 7;
   localparam [BUF_CNT_W-1:0] BUF_SHARED = 5'd6;
@@ -76,8 +80,8 @@ module wbl_wbb_space (
   reg  [TENANTS-1:0] track_over;
   reg  [BUF_CNT_W-1:0] buf_shared_reg;
   reg  [ TT_CNT_W-1:0] tt_shared_reg;
-  wire buf_free_tenant = s_buf_free && !s_buf_free_pool[POOL_W-1];
-  wire track_free_tenant = s_track_free && !s_track_free_pool[POOL_W-1];
+  wire buf_free_tenant = s_buf_free && (s_buf_free_pool[POOL_W-1:POOL_W-2] == 2'b00);
+  wire track_free_tenant = s_track_free && (s_track_free_pool[POOL_W-1:POOL_W-2] == 2'b00);
   wire buf_same = buf_free_tenant && (s_buf_free_pool[`WBL_TENANT_W-1:0] == reserve_tenant_reg);
   wire track_same = track_free_tenant && (s_track_free_pool[`WBL_TENANT_W-1:0] == reserve_tenant_reg);
   wire buf_shared_up = reserve_valid_reg && buf_shares_reg[reserve_tenant_reg] && !buf_same;
@@ -102,11 +106,11 @@ module wbl_wbb_space (
     for (i = 0; i < POOLS; i = i + 1) begin
       buf_count_next[i] = buf_count_reg[i];
       tt_count_next[i]  = tt_count_reg[i];
-      if (reserve_valid_reg && ({1'b0, reserve_tenant_reg} == i[POOL_W-1:0])) begin
+      if (reserve_valid_reg && ({2'b00, reserve_tenant_reg} == i[POOL_W-1:0])) begin
         buf_count_next[i] = buf_count_next[i] + 1'b1;
         tt_count_next[i]  = tt_count_next[i] + 1'b1;
       end
-      if (s_tag_take && (i == POOLS - 1)) begin
+      if (s_tag_take && !s_tag_take_pool[POOL_W-1] && (i == POOLS - 1)) begin
         buf_count_next[i] = buf_count_next[i] + 1'b1;
         tt_count_next[i]  = tt_count_next[i] + 1'b1;
       end
@@ -196,6 +200,38 @@ module wbl_wbb_space (
     end
   endgenerate
 
-  assign m_tag_room = (buf_count_reg[TAG_POOL] < BUF_TAG) && (tt_count_reg[TAG_POOL] < TT_TAG);
+  assign m_tag_room = (buf_count_reg[TAG_INDEX] < BUF_TAG) && (tt_count_reg[TAG_INDEX] < TT_TAG);
+  assign m_tag_track_free = TT_TAG[2:0] - tt_count_reg[TAG_INDEX][2:0];
+
+  // victim slots, each taken at push, its buffer entry returned by the last W beat and its
+  // tracking entry by the write response
+  reg  [TENANTS-1:0] slot_buf_reg;
+  reg  [TENANTS-1:0] slot_track_reg;
+  wire [TENANTS-1:0] slot_busy_reg = slot_buf_reg | slot_track_reg;
+
+  always @(posedge clk) begin : b_slot
+    integer i;
+
+    if (!rst_n) begin
+      slot_buf_reg   <= {TENANTS{1'b0}};
+      slot_track_reg <= {TENANTS{1'b0}};
+    end else begin
+      for (i = 0; i < TENANTS; i = i + 1) begin
+        if (s_tag_take && (s_tag_take_pool == {2'b10, i[`WBL_TENANT_W-1:0]})) begin
+          slot_buf_reg[i]   <= 1'b1;
+          slot_track_reg[i] <= 1'b1;
+        end else begin
+          if (s_buf_free && (s_buf_free_pool == {2'b10, i[`WBL_TENANT_W-1:0]})) begin
+            slot_buf_reg[i] <= 1'b0;
+          end
+          if (s_track_free && (s_track_free_pool == {2'b10, i[`WBL_TENANT_W-1:0]})) begin
+            slot_track_reg[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign m_tag_slot_free = ~slot_busy_reg;
 
 endmodule

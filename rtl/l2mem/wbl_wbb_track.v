@@ -8,7 +8,7 @@ module wbl_wbb_track (
     input  wire                         s_push_valid,
     input  wire [    `WBL_TENANT_W-1:0] s_push_tenant,
     input  wire [`WBL_LOCAL_LINE_W-1:0] s_push_line,
-    input  wire [                  3:0] s_push_pool,
+    input  wire [                  4:0] s_push_pool,
     input  wire                         s_push_sys,
     input  wire                         s_push_high,
     output reg  [                  6:0] m_free_track,
@@ -22,7 +22,7 @@ module wbl_wbb_track (
     input  wire [              1:0] m_axi_bresp,
     output wire                     m_resp_free,
     output reg  [              6:0] m_resp_track,
-    output wire [              3:0] m_resp_pool,
+    output wire [              4:0] m_resp_pool,
 
     // lookups
     input  wire [`WBL_LOCAL_LINE_W-1:0] s_check_local,
@@ -39,10 +39,10 @@ module wbl_wbb_track (
     output wire [  `WBL_AXI_ADDR_W-1:0] m_error_addr
 );
 
-  localparam TRACK = 100;
+  localparam TRACK = 108;
   localparam TRACK_W = 7;
   localparam TENANTS = `WBL_NUM_TENANT;
-  localparam POOL_W = 4;
+  localparam POOL_W = 5;
   localparam LINE_W = `WBL_LOCAL_LINE_W;
   localparam SEQ_W = 8;
 
@@ -116,7 +116,7 @@ module wbl_wbb_track (
     b_found = !b_is_sys;
     if (b_is_sys) begin
       for (i = 0; i < TRACK; i = i + 1) begin
-        if (tt_valid_reg[i] && tt_sys_reg[i] && (tt_pool_reg[i] == {1'b0, b_tenant})
+        if (tt_valid_reg[i] && tt_sys_reg[i] && (tt_pool_reg[i] == {2'b00, b_tenant})
             && (tt_seq_reg[i] == sys_done_reg[b_tenant])) begin
           m_resp_track = i[TRACK_W-1:0];
           b_found = 1'b1;

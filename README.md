@@ -56,8 +56,9 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   has one pending in that tag-cache set) takes its MSHR and parks instead of stopping
   its channel. The MSHR holds its data read until an allocation slot of its tenant in
   the commit stage finds the tag line a way. A looked-up tag-cache way is never a
-  victim, clean ways are taken first, and a set short of clean ways has a dirty way
-  written back ahead of need. Tag RAM writes have their own port, forwarded by set and
+  victim, nor a tag line read for a request that has not used it yet, clean ways are
+  taken first, and a set short of clean ways has a dirty way written back ahead of
+  need. Tag RAM writes have their own port, forwarded by set and
   way to the requests between read and commit, so they take no pipeline slot. A tag
   store refused for op-queue room waits on a tag-only MSHR, whose completion wakes its
   channel also when no tag line is fetched.
@@ -88,10 +89,11 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   write-back buffer), atomics on system lines written through, no update on a tag
   mismatch, and the element sector's allocation tag in the answer.
 - Memory side per slice: tag cache indexed by a fold of the tag-line number, so
-  strided streams spread over its sets, with a per-tenant pending limit, dirty tag
-  lines written back through a pool taken in queue order and op-queue room claimed
-  in rounds over the tenants, write-back buffer with write tracking, AXI4 manager
-  whose RREADY never waits on the pipeline.
+  strided streams spread over its sets, with a per-tenant pending limit, a dirty tag
+  victim copied out through a write-back slot of the allocating tenant, other dirty
+  tag lines written back through a shared pool that they claim before they are
+  queued, and op-queue room claimed in rounds over the tenants, write-back buffer
+  with write tracking, AXI4 manager whose RREADY never waits on the pipeline.
 - Lines shared by tenants: a line with dirty sectors is never treated as an old
   system line, so neither a walk, a stale MSHR nor a system acquire load drops
   another tenant's data in it.
@@ -245,9 +247,6 @@ RTL top (`make gates-top`).
 ## Known issues
 
 Features not built:
-- The reserved tag write-back slot of each tenant, the remaining fix of
-  `top/dr7_isolation_tag_set`. A dirty tag-cache victim that is left when its set has
-  no clean way still goes through the shared tag write-back pool.
 - Layout sign-off: only `wbl_probe_router` and `wbl_l1_scope` are routed. `wbl_ctrl`
   needs a layout slot of more than three hours on a loaded machine, and
   `wbl_slice_ingress`, `wbl_xbar_req_output`, `wbl_l1_tags`, `wbl_l1_rsp`, `wbl_l1_out`
@@ -262,10 +261,6 @@ counted as failures):
   beside the aggressors and 66.7% alone, so the limit is its own L1, not
   isolation. Its SM port is stalled about two thirds of the time, because a missing
   load takes two L1 pipeline slots (its request and its install).
-- `top/dr7_isolation_tag_set`: a victim miss in a tag-cache set that aggressors keep
-  full of dirty tag lines took 2,789 cycles (mean 1,088) against the test's bound of
-  2,000, after clean victims and write-backs ahead of need (3,262 without them). A dirty
-  victim still goes through the shared tag write-back pool.
 - `top/rand_full_mix_a`: the seed-11 random mix passed with coverage in 800 s in the
   last `.ci/run`, within 100 s of the 900 s limit, and ran past the limit in the runs
   before, so it stays listed. Without coverage it took 220,500 cycles. Its phases take 15,000 to 31,000
@@ -344,8 +339,10 @@ Other weaknesses:
   bound (depth 30), the ingress and egress flit proofs (depth 10) and the pipeline
   order proof (depth 12) are bounded, and the pipeline order proof leaves the choice
   between commit and squash free.
-- The tag write-back pool bound is counted in write round trips, so it depends on
-  memory latency and on the data write-backs on the W channel.
+- The wait for a tenant's tag victim slot is one write round trip of its previous
+  victim, so it depends on memory latency and on the data write-backs on the W
+  channel. A tag store redirected to an evicted tag line is queued without a claim on
+  the shared tag pool and can hold the op queue for a write round trip.
 - A tenant's requests to another tenant's copy of a line in its system window read
   the clean sectors from memory every time. The message-level model has one tenant,
   so shared lines are not model-checked.
