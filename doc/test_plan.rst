@@ -1114,7 +1114,11 @@ shared tag tracking entries are full. Every fetch must complete within 1,000 cyc
 a tenant with a held slot must be refused a dirty way and woken when the slot is
 freed, and another tenant must not be refused. ``a_victim_slot_free`` and
 ``a_victim_slot_bound`` of the ``wbl_tag_cache`` checker run in every unit and
-top-level test. ``dr7_isolation_tag_set`` gives the top-level bound.
+top-level test. ``dr7_isolation_tag_set`` gives the top-level bound, but it also
+passed on a copy without the slots (1,602 cycles at most against 1,262), so only
+``tag_pool_bound`` fails without them. The same test failed with the slots and without
+the fresh-line rule (3,207 cycles), because the victim's two tag lines of the set
+took each other's way.
 
 .. list-table::
    :header-rows: 1

@@ -317,6 +317,11 @@ Other weaknesses:
 - A system release marker waits while any atomic of its tenant with a result for
   memory is parked in the slice, including atomics parked after the marker, so parked
   atomics from other SMs of the tenant can delay it. No bound is given or tested.
+- `top/dr7_isolation_tag_set` does not show the tag victim slot. With the slots removed
+  on a copy (victims back in the shared tag pool, no slot rule) it passed with 1,602
+  cycles at most (mean 732) against 1,262 (mean 585) with them, because the fresh-line
+  rule alone ends the worst case. The slots with no fresh-line rule gave 3,207 cycles
+  (mean 944). `l2mem/tag_pool_bound` fails on the copy without slots.
 - On a copy of the RTL with the L1's pass-by of a held SYS acquire, the probe router's
   per-slice buffering and the maintenance walk's hold removed together,
   `top/probe_busy_slice` failed (1,810 cycles against 400), but
