@@ -350,9 +350,10 @@ their own port. Slice tests are named with their folder.
        not yet committed. The store writes into B's pending way and is lost.
      - critical
      - The tag-line allocation of a waiting MSHR is a pipeline slot that
-       changes tag-cache state at commit. Ways looked up by requests still
-       before commit are avoided as victims, and a tag store whose line was
-       evicted since its lookup is applied to the old copy and written back.
+       changes tag-cache state at commit. Ways looked up by requests in S2
+       and S3 are avoided as victims, and a tag store whose line was evicted
+       since its lookup, also by an allocation in the cycle of its S1, is
+       applied to the old copy and written back.
      - ``dv/slice`` ``tr3_tag_store_vs_allocation``
    * - TR4
      - A tag store to a present system line waits for its tag line, and a

@@ -8,8 +8,10 @@ buffer. The write-back buffer (``wbl_wbb``) holds evictions, write-arounds, syst
 write-throughs and tag-line write-backs, drives the AXI write channels and tracks
 every write until its response. The tag cache (``wbl_tag_cache``) holds 128 tag lines
 of 64 B and answers the pipeline's tag lookups before commit. The lookup stages and
-their refusal rules are placed in ``wbl_tag_lookup`` and the fetch arbiter in
-``wbl_tag_fetch``. Tag stores and write-backs run through an op queue kept in its own
+their refusal rules are placed in ``wbl_tag_lookup``, the line states in
+``wbl_tag_state``, the way choice of an allocation and the victim slots in
+``wbl_tag_victim``, the completions and wake pulses in ``wbl_tag_done`` and the fetch
+arbiter in ``wbl_tag_fetch``. Tag stores and write-backs run through an op queue kept in its own
 module (``wbl_tag_ops``), a flush writes back dirty tag lines through ``wbl_tag_clean``,
 and allocations that find their tag line pending wait in a join table
 (``wbl_tag_joins``). The ways evicted in the last three cycles are kept in
@@ -353,6 +355,15 @@ every tag store committed up to the cycle before its S3. A lookup sees the line
 states as of the end of the previous cycle, so a completion (``m_tcf_valid`` in cycle
 *t*) is seen by lookups from S1 in cycle *t*.
 
+The address tags are flops. They are read in S1 by the lookup and in S4 by an
+allocation and a tag store, and they are written only by an allocation, at the end of
+its S4 cycle. The lookup result is registered at the end of S1, and the allocation
+compares its victim only with the registered hits of the lookups in S2 and S3, so no
+path runs from the S1 compare into the fetch holds or the op queue. A lookup in S1
+that hits the way an allocation takes in the same cycle still reads the old copy in
+S2, because no fill can replace it that early, and its tag store is applied to the
+old copy through the eviction history (see tag stores below).
+
 ``m_tcl_alloc_ok`` is high when the tag line is neither present nor pending, the
 tenant holds no pending line in the set, and the set has a way that is not pending.
 A tenant may hold at most one pending tag line per set. A freshly filled line is also
@@ -399,7 +410,7 @@ pending way. In order of preference it is an invalid way, a clean way not recent
 used, a clean way, a dirty way not recently used, then any way. A way whose clean op
 is still in the op queue counts as dirty here, because its fetch would wait for that
 write-back. Ways hit by the
-lookups now in S1, S2 and S3 are avoided while another way exists, because their
+lookups now in S2 and S3 are avoided while another way exists, because their
 requests may still send a tag store. The line becomes pending and waits for its
 fetch. A dirty victim is queued for write-back through the victim slot of the
 allocating tenant.

@@ -197,7 +197,7 @@ bind wbl_tag_cache wbl_tag_cache_chk u_wbl_tag_cache_chk (
     .s_tca_tenant  (s_tca_tenant),
     .a_slot_wait   (a_slot_wait),
     .slot_busy     (slot_busy),
-    .slot_claim_reg(slot_claim_reg),
+    .slot_claim_reg(u_victim.slot_claim_reg),
     .m_wb_valid    (m_wb_valid),
     .m_wb_ready    (m_wb_ready),
     .m_wb_pool     (m_wb_pool)

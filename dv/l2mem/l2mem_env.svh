@@ -634,8 +634,8 @@ always @(posedge clk) begin
     $display(
         "%0d   victim_free %h any %h protect %b pending %b",
         cycle,
-        dut.u_tag_cache.a_victim_free,
-        dut.u_tag_cache.a_victim_any,
+        dut.u_tag_cache.u_victim.victim_free,
+        dut.u_tag_cache.u_victim.victim_any,
         dut.u_tag_cache.a_protect,
         dut.u_tag_cache.a_pending
     );

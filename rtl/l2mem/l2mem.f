@@ -11,5 +11,8 @@ rtl/l2mem/wbl_tag_lookup.v
 rtl/l2mem/wbl_tag_fetch.v
 rtl/l2mem/wbl_tag_clean.v
 rtl/l2mem/wbl_tag_scrub.v
+rtl/l2mem/wbl_tag_victim.v
+rtl/l2mem/wbl_tag_done.v
+rtl/l2mem/wbl_tag_state.v
 rtl/l2mem/wbl_tag_cache.v
 rtl/l2mem/wbl_l2_mem.v

@@ -87,54 +87,18 @@ module wbl_tag_cache (
   localparam [1:0] KIND_CLEAN = 2'd3;
 
   // line state
-  reg [LINES-1:0] valid_reg;
-  reg [LINES-1:0] valid_next;
-  reg [LINES-1:0] pending_reg;
-  reg [LINES-1:0] pending_next;
-  reg [LINES-1:0] dirty_reg;
-  reg [LINES-1:0] dirty_next;
-  reg [LINES-1:0] fetch_reg;
-  reg [LINES-1:0] fetch_next;
-  reg [LINES-1:0] used_reg;
-  reg [LINES-1:0] used_next;
+  wire [LINES-1:0] valid_reg;
+  wire [LINES-1:0] pending_reg;
+  wire [LINES-1:0] dirty_reg;
+  wire [LINES-1:0] fetch_reg;
+  wire [LINES-1:0] used_reg;
   reg [ATAG_W-1:0] atag_reg[0:LINES-1];
   reg [`WBL_TENANT_W-1:0] owner_reg[0:LINES-1];
   reg [ID_W-1:0] mshr_reg[0:LINES-1];
 
-  // way choice for an allocation, never pending: invalid, then clean and not recently used, then
-  // clean, then not recently used, then any
-  function [WAY_W:0] victim_of;
-    input [WAYS-1:0] valid_ways;
-    input [WAYS-1:0] pending_ways;
-    input [WAYS-1:0] used_ways;
-    input [WAYS-1:0] dirty_ways;
-    integer k;
-    integer pass;
-    reg found;
-    reg [WAYS-1:0] allowed;
-    begin
-      victim_of = {1'b0, {WAY_W{1'b0}}};
-      found = 1'b0;
-      for (pass = 0; pass < 5; pass = pass + 1) begin
-        case (pass)
-          0: allowed = ~pending_ways & ~valid_ways;
-          1: allowed = ~pending_ways & ~dirty_ways & ~used_ways;
-          2: allowed = ~pending_ways & ~dirty_ways;
-          3: allowed = ~pending_ways & ~used_ways;
-          default: allowed = ~pending_ways;
-        endcase
-        for (k = 0; k < WAYS; k = k + 1) begin
-          if (!found && allowed[k]) begin
-            victim_of = {1'b1, k[WAY_W-1:0]};
-            found = 1'b1;
-          end
-        end
-      end
-    end
-  endfunction
-
   wire [          OP_CNT_W-1:0] op_count;
   wire                          op_pop;
+  wire                          wb_pop;
   wire [                   2:0] op_head;
   wire [                   2:0] op_tail;
   wire                          clean_hold;
@@ -154,16 +118,16 @@ module wbl_tag_cache (
 
   // lookup, s1 to s3
   wire [             SET_W-1:0] l_set;
-  wire                          l_hit;
-  wire [             WAY_W-1:0] l_way;
   reg  [              WAYS-1:0] l_valid;
   reg  [              WAYS-1:0] l_pending;
   reg  [       WAYS*ATAG_W-1:0] l_atag;
   reg  [WAYS*`WBL_TENANT_W-1:0] l_owner;
   reg  [              WAYS-1:0] l_clean;
   reg  [              WAYS-1:0] l_fresh;
-  reg  [             LINES-1:0] fresh_reg;
+  wire [             LINES-1:0] fresh_reg;
+  wire                          fresh_end;
   wire [           TENANTS-1:0] slot_busy;
+  wire [           TENANTS-1:0] slot_freed;
   wire                          background_wait;
   wire                          s2_valid_reg;
   wire                          s2_refused_reg;
@@ -198,8 +162,6 @@ module wbl_tag_cache (
       .s_tcl_local      (s_tcl_local),
       .s_tcl_tenant     (s_tcl_tenant),
       .m_s1_set         (l_set),
-      .m_s1_hit         (l_hit),
-      .m_s1_way         (l_way),
       .s_way_valid      (l_valid),
       .s_way_pending    (l_pending),
       .s_way_atag       (l_atag),
@@ -317,11 +279,7 @@ module wbl_tag_cache (
   reg  [   WAYS-1:0] a_protect;
   reg  [   WAYS-1:0] a_fresh;
   wire [    WAY_W:0] a_victim;
-  wire [    WAY_W:0] a_victim_free;
-  wire [    WAY_W:0] a_victim_any;
   wire [    WAY_W:0] a_victim_aged;
-  wire [    WAY_W:0] a_victim_base;
-  wire [    WAY_W:0] a_victim_clean;
   reg  [   WAYS-1:0] a_dirty_line;
   wire               a_slot_wait;
   wire [INDEX_W-1:0] a_index;
@@ -354,25 +312,37 @@ module wbl_tag_cache (
       a_waiting[i] = a_pending[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
       a_fresh[i] = fresh_reg[{a_set, i[WAY_W-1:0]}];
       a_protect[i] = a_fresh[i]
-          || (s_tcl_valid && l_hit && (l_set == a_set) && (l_way == i[WAY_W-1:0]))
           || (s2_valid_reg && s2_hit_reg && (s2_index_reg == {a_set, i[WAY_W-1:0]}))
           || (s3_valid_reg && s3_hit_reg && (s3_index_reg == {a_set, i[WAY_W-1:0]}));
     end
   end
 
-  // lines hit by requests still ahead of their commit are kept, because a tag store may follow
-  assign a_victim_free = victim_of(a_valid, a_pending | a_protect, a_used, a_dirty);
-  assign a_victim_any = victim_of(a_valid, a_pending, a_used, a_dirty);
-  assign a_victim_aged = victim_of(a_valid, a_pending | a_protect, a_used, {WAYS{1'b0}});
-  assign a_victim_base = a_victim_free[WAY_W] ? a_victim_free : a_victim_any;
+  // Ways hit by the lookups in S2 and S3 are kept while another way exists, because their
+  // requests may still send a tag store. The lookup in S1 is left out, so that its result is
+  // registered before it meets an allocation, and its tag store reaches an evicted way through
+  // the history.
+  wbl_tag_victim u_victim (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_way_valid     (a_valid),
+      .s_way_pending   (a_pending),
+      .s_way_used      (a_used),
+      .s_way_dirty     (a_dirty),
+      .s_way_dirty_line(a_dirty_line),
+      .s_way_protect   (a_protect),
+      .s_way_fresh     (a_fresh),
+      .s_alloc_tenant  (s_tca_tenant),
+      .m_victim        (a_victim),
+      .m_victim_aged   (a_victim_aged),
+      .m_slot_wait     (a_slot_wait),
+      .s_claim_valid   (a_dirty_victim),
+      .s_release_valid (wb_pop && m_wb_pool[4]),
+      .s_release_tenant(m_wb_pool[`WBL_TENANT_W-1:0]),
+      .s_slot_free     (s_wb_slot_free),
+      .m_slot_busy     (slot_busy),
+      .m_slot_freed    (slot_freed)
+  );
 
-  // A dirty victim is copied out through its tenant's slot. While the slot holds the tenant's
-  // previous victim only a clean way may be taken, and without one the allocation completes
-  // at once and its mshr tries again.
-  assign a_victim_clean = victim_of(a_valid, a_pending | a_dirty_line | a_fresh, a_used, a_dirty);
-  assign a_slot_wait = a_victim_base[WAY_W] && a_dirty_line[a_victim_base[WAY_W-1:0]] &&
-      slot_busy[s_tca_tenant];
-  assign a_victim = a_slot_wait ? a_victim_clean : a_victim_base;
   assign a_index = {a_set, a_victim[WAY_W-1:0]};
   // An allocation that finds its line pending while the join table is full completes at once
   // without error. Its mshr then finds the line pending at its install and waits for the fetch
@@ -441,7 +411,6 @@ module wbl_tag_cache (
   wire               hold_valid;
   wire [INDEX_W-1:0] hold_index;
   wire [        2:0] hold_slot;
-  wire               wb_pop;
 
   assign push_wb     = op_push && (op_kind != KIND_STORE);
   assign hold_valid  = push_wb || (a_alloc && find_hit);
@@ -472,72 +441,35 @@ module wbl_tag_cache (
       .m_trd_addr     (m_trd_addr)
   );
 
-  // line state updates
-  always @(*) begin : b_step_7
-    integer i;
-
-    valid_next   = valid_reg;
-    pending_next = pending_reg;
-    dirty_next   = dirty_reg;
-    fetch_next   = fetch_reg;
-    used_next    = used_reg;
-
-    if (s2_valid_reg && s2_hit_reg) begin
-      used_next[s2_index_reg] = 1'b1;
-    end
-
-    if (fetch_load) begin
-      fetch_next[fetch_index] = 1'b0;
-    end
-
-    if (fill_done) begin
-      valid_next[fill_index]   = !s_tfill_error;
-      pending_next[fill_index] = 1'b0;
-      dirty_next[fill_index]   = 1'b0;
-    end
-
-    if (u_enqueue) begin
-      dirty_next[u_index] = 1'b1;
-    end
-
-    if (clean_push) begin
-      dirty_next[clean_index] = 1'b0;
-    end
-
-    if (a_alloc) begin
-      valid_next[a_index]   = 1'b0;
-      pending_next[a_index] = 1'b1;
-      dirty_next[a_index]   = 1'b0;
-      fetch_next[a_index]   = 1'b1;
-      used_next[a_index]    = 1'b1;
-    end
-
-    // not-recently-used bits of a set clear once every way is used
-    for (i = 0; i < SETS; i = i + 1) begin
-      if (&used_next[i*WAYS+:WAYS]) begin
-        used_next[i*WAYS+:WAYS] = {WAYS{1'b0}};
-        if (a_alloc && (a_set == i[SET_W-1:0])) begin
-          used_next[a_index] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_reg   <= {LINES{1'b0}};
-      pending_reg <= {LINES{1'b0}};
-      dirty_reg   <= {LINES{1'b0}};
-      fetch_reg   <= {LINES{1'b0}};
-      used_reg    <= {LINES{1'b0}};
-    end else begin
-      valid_reg   <= valid_next;
-      pending_reg <= pending_next;
-      dirty_reg   <= dirty_next;
-      fetch_reg   <= fetch_next;
-      used_reg    <= used_next;
-    end
-  end
+  // Line state updates. A filled line is kept for the request that fetched it, which would
+  // otherwise lose it to a second allocation of the set before its install and fetch it again.
+  wbl_tag_state #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_state (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_hit_valid  (lookup_read),
+      .s_hit_index  (s2_index_reg),
+      .s_load_valid (fetch_load),
+      .s_load_index (fetch_index),
+      .s_fill_valid (fill_done),
+      .s_fill_index (fill_index),
+      .s_fill_error (s_tfill_error),
+      .s_store_valid(u_enqueue),
+      .s_store_index(u_index),
+      .s_clean_valid(clean_push),
+      .s_clean_index(clean_index),
+      .s_alloc_valid(a_alloc),
+      .s_alloc_index(a_index),
+      .m_valid      (valid_reg),
+      .m_pending    (pending_reg),
+      .m_dirty      (dirty_reg),
+      .m_fetch      (fetch_reg),
+      .m_used       (used_reg),
+      .m_fresh      (fresh_reg),
+      .m_fresh_end  (fresh_end)
+  );
 
   always @(posedge clk) begin
     if (a_alloc) begin
@@ -681,78 +613,6 @@ module wbl_tag_cache (
       .m_wb_strb     (m_wb_strb)
   );
 
-  // A filled line is kept for the request that fetched it, which would otherwise lose it to a
-  // second allocation of the set before its install and fetch it again. The line stays fresh
-  // until a lookup hits it, or for one to two ages of FRESH_AGE_W bits of cycles, and a fresh way
-  // is taken only when nothing else is left. Allocations wait for a way that is neither pending
-  // nor fresh, so every fresh line that ends wakes all tenants.
-  localparam FRESH_AGE_W = 9;
-  reg  [      LINES-1:0] fresh_next;
-  reg  [      LINES-1:0] fresh_old_reg;
-  reg  [      LINES-1:0] fresh_old_next;
-  reg  [FRESH_AGE_W-1:0] fresh_age_reg;
-  reg                    fresh_end_reg;
-  wire                   fresh_tick = &fresh_age_reg;
-
-  always @(*) begin : b_fresh
-    integer i;
-
-    for (i = 0; i < LINES; i = i + 1) begin
-      fresh_next[i] = fresh_reg[i];
-      fresh_old_next[i] = fresh_old_reg[i];
-      if (fill_done && !s_tfill_error && (fill_index == i[INDEX_W-1:0])) begin
-        fresh_next[i] = 1'b1;
-        fresh_old_next[i] = 1'b0;
-      end else if ((lookup_read && (s2_index_reg == i[INDEX_W-1:0]))
-                   || (a_alloc && (a_index == i[INDEX_W-1:0]))
-                   || (fresh_tick && fresh_old_reg[i])) begin
-        fresh_next[i] = 1'b0;
-        fresh_old_next[i] = 1'b0;
-      end else if (fresh_tick) begin
-        fresh_old_next[i] = fresh_reg[i];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fresh_reg     <= {LINES{1'b0}};
-      fresh_old_reg <= {LINES{1'b0}};
-      fresh_age_reg <= {FRESH_AGE_W{1'b0}};
-      fresh_end_reg <= 1'b0;
-    end else begin
-      fresh_reg     <= fresh_next;
-      fresh_old_reg <= fresh_old_next;
-      fresh_age_reg <= fresh_age_reg + 1'b1;
-      fresh_end_reg <= |(fresh_reg & ~fresh_next);
-    end
-  end
-
-  // victim slots, claimed by a dirty victim until its write-back is in the buffer, then held by
-  // the buffer until the write response
-  reg [TENANTS-1:0] slot_claim_reg;
-  reg [TENANTS-1:0] slot_busy_reg;
-
-  always @(posedge clk) begin : b_slot
-    integer i;
-
-    if (!rst_n) begin
-      slot_claim_reg <= {TENANTS{1'b0}};
-      slot_busy_reg  <= {TENANTS{1'b0}};
-    end else begin
-      for (i = 0; i < TENANTS; i = i + 1) begin
-        if (a_dirty_victim && (s_tca_tenant == i[`WBL_TENANT_W-1:0])) begin
-          slot_claim_reg[i] <= 1'b1;
-        end else if (wb_pop && (m_wb_pool == {2'b10, i[`WBL_TENANT_W-1:0]})) begin
-          slot_claim_reg[i] <= 1'b0;
-        end
-      end
-      slot_busy_reg <= slot_busy;
-    end
-  end
-
-  assign slot_busy = slot_claim_reg | ~s_wb_slot_free;
-
   // joins of raced allocations
   reg  [WAY_W-1:0] a_wait_way;
   wire [ ID_W-1:0] join_id;
@@ -786,45 +646,26 @@ module wbl_tag_cache (
   );
 
   // completions, one per cycle: raced allocation, then joins, then fills
-  reg               tcf_valid_reg;
-  reg [   ID_W-1:0] tcf_id_reg;
-  reg               tcf_error_reg;
-  reg [TENANTS-1:0] wake_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tcf_valid_reg <= 1'b0;
-      tcf_id_reg    <= {ID_W{1'b0}};
-      tcf_error_reg <= 1'b0;
-      wake_reg      <= {TENANTS{1'b0}};
-    end else begin
-      tcf_valid_reg <= tcf_imm || join_drain || fill_done;
-      if (tcf_imm) begin
-        tcf_id_reg    <= s_tca_id;
-        tcf_error_reg <= !(|a_present) && !(|a_waiting) && !a_slot_wait;
-      end else if (join_drain) begin
-        tcf_id_reg    <= join_id;
-        tcf_error_reg <= join_error;
-      end else begin
-        tcf_id_reg    <= mshr_reg[fill_index];
-        tcf_error_reg <= s_tfill_error;
-      end
-      wake_reg <= {TENANTS{1'b0}};
-      if (tcf_imm || join_drain || fill_done || fresh_end_reg) begin
-        wake_reg <= {TENANTS{1'b1}};
-      end else begin
-        // a freed slot wakes the allocations its tenant was refused for it
-        wake_reg <= slot_busy_reg & ~slot_busy;
-        if (s3_valid_reg && s3_refused_reg) begin
-          wake_reg[s3_tenant_reg] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign m_tcf_valid = tcf_valid_reg;
-  assign m_tcf_id    = tcf_id_reg;
-  assign m_tcf_error = tcf_error_reg;
-  assign m_tcl_wake  = wake_reg;
+  wbl_tag_done u_done (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_imm_valid     (tcf_imm),
+      .s_imm_id        (s_tca_id),
+      .s_imm_error     (!(|a_present) && !(|a_waiting) && !a_slot_wait),
+      .s_join_valid    (join_drain),
+      .s_join_id       (join_id),
+      .s_join_error    (join_error),
+      .s_fill_valid    (fill_done),
+      .s_fill_id       (mshr_reg[fill_index]),
+      .s_fill_error    (s_tfill_error),
+      .s_refused_valid (s3_valid_reg && s3_refused_reg),
+      .s_refused_tenant(s3_tenant_reg),
+      .s_slot_freed    (slot_freed),
+      .s_fresh_end     (fresh_end),
+      .m_tcf_valid     (m_tcf_valid),
+      .m_tcf_id        (m_tcf_id),
+      .m_tcf_error     (m_tcf_error),
+      .m_wake          (m_tcl_wake)
+  );
 
 endmodule

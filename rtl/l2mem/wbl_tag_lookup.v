@@ -9,8 +9,6 @@ module wbl_tag_lookup (
     input  wire [`WBL_LOCAL_LINE_W-1:0] s_tcl_local,
     input  wire [    `WBL_TENANT_W-1:0] s_tcl_tenant,
     output wire [                  3:0] m_s1_set,
-    output wire                         m_s1_hit,
-    output reg  [                  2:0] m_s1_way,
 
     // ways of the s1 set
     input wire [  7:0] s_way_valid,
@@ -86,6 +84,7 @@ module wbl_tag_lookup (
   wire                     l_refused;
   wire                     l_alloc_ok;
   wire                     starving;
+  reg  [        WAY_W-1:0] l_way;
 
   assign l_set  = wbl_tag_set(s_tcl_local[16:5]);
   assign a_set  = wbl_tag_set(s_tca_number[11:0]);
@@ -95,13 +94,13 @@ module wbl_tag_lookup (
   always @(*) begin : b_compare
     integer i;
 
-    m_s1_way = {WAY_W{1'b0}};
+    l_way = {WAY_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
       l_match[i] = (s_way_valid[i] || s_way_pending[i]) && (s_way_atag[i*ATAG_W+:ATAG_W] == l_atag);
       l_tenant_pending[i] = s_way_pending[i]
           && (s_way_owner[i*`WBL_TENANT_W+:`WBL_TENANT_W] == s_tcl_tenant);
       if (l_match[i]) begin
-        m_s1_way = i[WAY_W-1:0];
+        l_way = i[WAY_W-1:0];
       end
     end
   end
@@ -176,7 +175,6 @@ module wbl_tag_lookup (
       (!s_slot_busy[s_tcl_tenant] || (|(s_way_clean & ~s_way_pending & ~s_way_fresh)));
 
   assign m_s1_set   = l_set;
-  assign m_s1_hit   = l_hit;
 
   // background starvation count
   always @(posedge clk) begin
@@ -207,7 +205,7 @@ module wbl_tag_lookup (
     s2_hit_reg     <= l_hit && !l_refused;
     s2_pending_reg <= l_is_pending && !l_refused;
     s2_alloc_reg   <= l_alloc_ok && !l_refused;
-    s2_index_reg   <= {l_set, m_s1_way};
+    s2_index_reg   <= {l_set, l_way};
     s2_off_reg     <= s_tcl_local[4:0];
     s2_tenant_reg  <= s_tcl_tenant;
     s2_tln_reg     <= l_tln;
