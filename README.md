@@ -215,7 +215,7 @@ changes:
 | `wbl_l2_mshr` | -313.7 ps, -16,123.4 ps with tree encoders | -67.0 ps | fill buffer macro enables per column, drain ownership by a second encoder, freed line selected a cycle early |
 | `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer | -55.8 ps | offer registered per slice, both deficit rounds picked at once; checking credits before the channel pick gave -77.7 ps and was withdrawn |
 | `wbl_xbar_rsp` | -198.2 ps, +157.2 ps with the registered match | +109.2 ps | registered match, a pair matched again while its queue holds a second flit |
-| `wbl_tag_cache` | -895.5 ps with the victim slots and before the fresh-line rule (from `s_tcl_local` through the victim choice to `s_tfill_ready`; -727.4 ps into the op queue) | not finished at this commit | the S1 lookup no longer compared with the allocation, only the registered hits of S2 and S3 |
+| `wbl_tag_cache` | -895.5 ps with the victim slots and before the fresh-line rule (from `s_tcl_local` through the victim choice to `s_tfill_ready`; -727.4 ps into the op queue) | -606.2 ps (from the allocation's `s_tca_local` to `s_tfill_ready`; -487.2 ps into the line states; no failing path from `s_tcl_local`) | the S1 lookup no longer compared with the allocation, only the registered hits of S2 and S3 |
 
 Layout runs one unit at a time through `make pnr DESIGN=<unit> NUM_CORES=2` from one
 `syn/config.mk` and one `syn/constraints.sdc`, whose port delays are counted from a
@@ -288,9 +288,10 @@ Other weaknesses:
   and layout), on paths from the MSHR drain offer into the ingress, from S1 through the
   tag-cache lookup, and from S4 into `miss_event`. The drain offer is not registered
   and the MSHR query from S4 into the commit decision is not registered. The S1 lookup
-  of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` also failed
-  before that change from the address tags into the op queue (-125.4 ps) and to
-  `s_tfill_ready` (-293.5 ps), paths that it does not touch. Alone,
+  of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` still fails
+  by 606.2 ps, from the allocation's `s_tca_local` through the way choice to
+  `s_tfill_ready` and into the line states (-487.2 ps), so the allocation decision is
+  not registered either. Alone,
   `wbl_l2_commit` fails by 9.9 ps (from the slot's tenant through the decision to the
   owner field of the tag entry), `wbl_xbar_req` by 55.8 ps (from the store lock of an
   output through its picks into an input's offer register; checking the credits before
