@@ -56,9 +56,12 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
 - Tag-line admission: a load or atomic whose tag line is refused (its tenant already
   has one pending in that tag-cache set) takes its MSHR and parks instead of stopping
   its channel. The MSHR holds its data read until an allocation slot of its tenant in
-  the commit stage finds the tag line a way. A looked-up tag-cache way is never a
-  victim, clean ways are taken first, and a set short of clean ways has a dirty way
-  written back ahead of need. Tag RAM writes have their own port, forwarded by set and
+  the commit stage finds the tag line a way. A tag-cache way hit by a lookup in S2 or S3
+  is never a victim, nor a tag line read for a request that has not used it yet (a tag
+  store whose way was taken in the cycle of its S1 reaches the old copy through the
+  eviction history), clean ways are
+  taken first, and a set short of clean ways has a dirty way written back ahead of
+  need. Tag RAM writes have their own port, forwarded by set and
   way to the requests between read and commit, so they take no pipeline slot. A tag
   store refused for op-queue room waits on a tag-only MSHR, whose completion wakes its
   channel also when no tag line is fetched.
@@ -91,10 +94,11 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   write-back buffer), atomics on system lines written through, no update on a tag
   mismatch, and the element sector's allocation tag in the answer.
 - Memory side per slice: tag cache indexed by a fold of the tag-line number, so
-  strided streams spread over its sets, with a per-tenant pending limit, dirty tag
-  lines written back through a pool taken in queue order and op-queue room claimed
-  in rounds over the tenants, write-back buffer with write tracking, AXI4 manager
-  whose RREADY never waits on the pipeline.
+  strided streams spread over its sets, with a per-tenant pending limit, a dirty tag
+  victim copied out through a write-back slot of the allocating tenant, other dirty
+  tag lines written back through a shared pool that they claim before they are
+  queued, and op-queue room claimed in rounds over the tenants, write-back buffer
+  with write tracking, AXI4 manager whose RREADY never waits on the pipeline.
 - Lines shared by tenants: a line with dirty sectors is never treated as an old
   system line, so neither a walk, a stale MSHR nor a system acquire load drops
   another tenant's data in it.
@@ -215,6 +219,7 @@ changes:
 | `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer, -42.2 ps on the tree of af179eb | +175.3 ps | offer registered per slice, both deficit rounds picked at once, channel candidate picked a cycle ahead and registered; checking credits before the channel pick gave -77.7 ps and was withdrawn |
 | `wbl_xbar_rsp` | -198.2 ps, +157.2 ps with the registered match | +109.2 ps | registered match, a pair matched again while its queue holds a second flit |
 | `wbl_slice_ingress` | -254.3 ps with the pick skid | +92.0 ps | squash seen by the skid through a register, a pick of the squashed tenant taken in the squash cycle killed in S1 |
+| `wbl_tag_cache` | -895.5 ps with the victim slots and before the fresh-line rule (from `s_tcl_local` through the victim choice to `s_tfill_ready`; -727.4 ps into the op queue) | -606.2 ps (from the allocation's `s_tca_local` to `s_tfill_ready`; -487.2 ps into the line states; no failing path from `s_tcl_local`) | the S1 lookup no longer compared with the allocation, only the registered hits of S2 and S3 |
 
 Layout runs one unit at a time through `make pnr DESIGN=<unit> NUM_CORES=2` from one
 `syn/config.mk` and one `syn/constraints.sdc`, whose port delays are counted from a
@@ -249,9 +254,6 @@ RTL top (`make gates-top`).
 ## Known issues
 
 Features not built:
-- The reserved tag write-back slot of each tenant, the remaining fix of
-  `top/dr7_isolation_tag_set`. A dirty tag-cache victim that is left when its set has
-  no clean way still goes through the shared tag write-back pool.
 - Layout sign-off: only `wbl_probe_router` and `wbl_l1_scope` are routed. `wbl_ctrl`
   needs a layout slot of more than three hours on a loaded machine, and
   `wbl_slice_ingress`, `wbl_xbar_req_output`, `wbl_l1_tags`, `wbl_l1_rsp`, `wbl_l1_out`
@@ -266,10 +268,6 @@ counted as failures):
   beside the aggressors and 66.7% alone, so the limit is its own L1, not
   isolation. Its SM port is stalled about two thirds of the time, because a missing
   load takes two L1 pipeline slots (its request and its install).
-- `top/dr7_isolation_tag_set`: a victim miss in a tag-cache set that aggressors keep
-  full of dirty tag lines took 2,789 cycles (mean 1,088) against the test's bound of
-  2,000, after clean victims and write-backs ahead of need (3,262 without them). A dirty
-  victim still goes through the shared tag write-back pool.
 - `top/rand_full_mix_a`: the seed-11 random mix passed with coverage in 800 s in the
   last `.ci/run`, within 100 s of the 900 s limit. Probes are now sent without waiting
   for the one before, and a table by probe ID, filled at the send and cleared by the
@@ -312,7 +310,11 @@ Other weaknesses:
 - Timing: the slice fails by 745.8 ps in the whole-design run at 4bf5ff5 (see Synthesis
   and layout), on paths from the MSHR drain offer into the ingress, from S1 through the
   tag-cache lookup, and from S4 into `miss_event`. The drain offer is not registered
-  and the MSHR query from S4 into the commit decision is not registered. Alone,
+  and the MSHR query from S4 into the commit decision is not registered. The S1 lookup
+  of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` still fails
+  by 606.2 ps, from the allocation's `s_tca_local` through the way choice to
+  `s_tfill_ready` and into the line states (-487.2 ps), so the allocation decision is
+  not registered either. Alone,
   `wbl_l2_mshr` fails by 67.0 ps (from `a_tenant` to `a_ok`), while `wbl_l2_commit`
   (+15.5 ps) and `wbl_xbar_req` (+175.3 ps) now meet the clock. The admission fixes (a registered wake of the tag stores of a
   finished tag-only entry, the way kept pending for parked targets) were not
@@ -359,6 +361,11 @@ Other weaknesses:
   SMs that arrive after it never delay it (`a_no_park_behind_release` of
   `wbl_l2_release_chk`). Atomics that arrive ahead of it still do, each with its fill
   and the write response of its result.
+- `top/dr7_isolation_tag_set` does not show the tag victim slot. With the slots removed
+  on a copy (victims back in the shared tag pool, no slot rule) it passed with 1,602
+  cycles at most (mean 732) against 1,262 (mean 585) with them, because the fresh-line
+  rule alone ends the worst case. The slots with no fresh-line rule gave 3,207 cycles
+  (mean 944). `l2mem/tag_pool_bound` fails on the copy without slots.
 - On a copy of the RTL with the L1's pass-by of a held SYS acquire, the probe router's
   per-slice buffering and the maintenance walk's hold removed together,
   `top/probe_busy_slice` failed (1,810 cycles against 400), but the earlier form of
@@ -392,8 +399,10 @@ Other weaknesses:
   bound (depth 30), the ingress and egress flit proofs (depth 10) and the pipeline
   order proof (depth 12) are bounded, and the pipeline order proof leaves the choice
   between commit and squash free.
-- The tag write-back pool bound is counted in write round trips, so it depends on
-  memory latency and on the data write-backs on the W channel.
+- The wait for a tenant's tag victim slot is one write round trip of its previous
+  victim, so it depends on memory latency and on the data write-backs on the W
+  channel. A tag store redirected to an evicted tag line is queued without a claim on
+  the shared tag pool and can hold the op queue for a write round trip.
 - A tenant's requests to another tenant's copy of a line in its system window read
   the clean sectors from memory every time. The message-level model has one tenant,
   so shared lines are not model-checked.
