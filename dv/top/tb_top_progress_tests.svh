@@ -99,7 +99,11 @@
     end
   endtask
 
-  task automatic other_warps_round(input bit atomic);
+  // With settle set, the round waits until the walks that sm 1's acquire starts in the slices
+  // that are not loaded have ended, so the markers of sm 0 wait only at the loaded slice.
+  localparam int OTHER_WARP_SETTLE = 800;
+
+  task automatic other_warps_round(input bit atomic, input bit settle);
     wbl_rsp_t rsp;
     longint offered;
     longint answered;
@@ -108,6 +112,7 @@
     sys_trace_start = cycle;
     timed_req(1, stim.rq_fence(0, 0, SEM_ACQUIRE, SCOPE_SYS), rsp, offered, answered);
     expect_okay(rsp, "system acquire fence on sm 1");
+    if (settle) repeat (OTHER_WARP_SETTLE) @(posedge clk);
 
     other_worst_load = 0;
     other_worst_store = 0;
@@ -163,9 +168,8 @@
                      other_worst_store, what, OTHER_WARP_BOUND));
   endtask
 
-  task automatic t_sys_acquire_other_warps();
+  task automatic other_warps_setup();
     wbl_rsp_t rsp;
-    longint worst;
     for (int k = 0; k < OTHER_WARP_LINES; k++) begin
       push(1, stim.rq_load(0, k % 48, other_line(k, 0)));
       push(1, stim.rq_load(0, (k + 24) % 48, other_line(k, 1)));
@@ -175,15 +179,34 @@
 
     aggressors_start(2, 1, 3, SCOPE_REGION + 30'h1200);
     repeat (500) @(posedge clk);
+  endtask
+
+  // other warps beside a SYS acquire whose markers wait at the loaded slice only
+  task automatic t_sys_acquire_other_warps();
+    longint worst;
+    other_warps_setup();
     sys_trace = 1;
-    other_warps_round(0);
+    other_warps_round(0, 1);
     worst = other_worst_load > other_worst_store ? other_worst_load : other_worst_store;
-    other_warps_round(1);
+    other_warps_round(1, 1);
     if (other_worst_load > worst) worst = other_worst_load;
     if (other_worst_store > worst) worst = other_worst_store;
     sys_trace = 0;
     aggressors_stop();
     $display("FIGURE sys_acquire_other_warp_cycles %0d", worst);
+    wait_idle();
+  endtask
+
+  // other warps behind SYS acquire markers that meet the walks of an acquire just before
+  task automatic t_sys_acquire_behind_walk();
+    longint worst;
+    other_warps_setup();
+    sys_trace = 1;
+    other_warps_round(0, 0);
+    worst = other_worst_load > other_worst_store ? other_worst_load : other_worst_store;
+    sys_trace = 0;
+    aggressors_stop();
+    $display("FIGURE sys_acquire_behind_walk_cycles %0d", worst);
     wait_idle();
   endtask
 
@@ -388,6 +411,7 @@
     case (name)
       "probe_busy_slice": t_probe_busy_slice();
       "sys_acquire_other_warps": t_sys_acquire_other_warps();
+      "sys_acquire_behind_walk": t_sys_acquire_behind_walk();
       "maint_walk_tag_stream": t_maint_walk_tag_stream();
       "sys_walk_tag_stream": t_sys_walk_tag_stream();
       default: found = 0;
