@@ -44,8 +44,10 @@ its sector state.
    * - ``wbl_l2_data``
      - data array of 64 single-port RAMs of 256 x 256 bits, RAM (sector, way)
    * - ``wbl_l2_mshr``
-     - 96 miss status holding registers, target slots, fill buffer, line read issue,
-       drain slot selection
+     - 96 miss status holding registers, target slots, line read issue. It contains
+       the fill buffer (``wbl_l2_mshr_fill``), the drain offer
+       (``wbl_l2_mshr_drain``), the registered query (``wbl_l2_mshr_query``) and the
+       allocation choice (``wbl_l2_mshr_alloc``)
    * - ``wbl_l2_sys``
      - per-tenant system scope state: system writes in flight, release marker
        targets, system epoch, walk pointer
@@ -254,11 +256,16 @@ A load to a line with a live MSHR parks in one of the MSHR's four target slots. 
 squashes instead when the slots are full, the MSHR is a tag-only or stale MSHR, or
 the load is a system-scope acquire load of a system-attribute line.
 
-The commit stage reads the head of the queried MSHR's target list (``q_head``) from a
-register. The head is selected in S3 for the index that S4 will hold
-(``s4_mid_early`` of the front, or the entry allocated in that cycle when
-``s4_mid_alloc`` is set), and corrected for the answer, park or allocation that S4
-commits in the same cycle. The MSHR checker asserts that it equals the live head.
+The commit stage reads the queried MSHR (every ``q_*`` output, with the head of its
+target list ``q_head``) from registers. The query is taken in S3 for the index that
+S4 will hold (``s4_mid_early`` of the front, or the entry allocated in that cycle
+when ``s4_mid_alloc`` is set). The registers are loaded with the entry's state as
+the clock edge leaves it, so the changes of that cycle are forwarded into them:
+the allocation, park, answer, free, install, rearm and entry rewrite that S4
+commits, the fill and tag fill that arrive, and an epoch flip. The MSHR checker
+asserts that the registered state equals the live entry. The allocation tags of an
+entry allocated in that cycle are the one exception, because they are defined only
+once the entry is installed.
 
 Otherwise the load misses and allocates an MSHR, provided the tenant is below its
 ``cfg_quota`` and an entry is free (its four reserved entries first, then the 64
@@ -692,7 +699,12 @@ Miss handling
 
 Entries 0 to 31 are reserved, four per tenant (tenant t owns 4t to 4t+3). Entries 32
 to 95 are shared. A tenant may allocate while it holds fewer than its ``cfg_quota``
-entries.
+entries. The entry each tenant would get (its lowest free reserved entry, else the
+lowest free shared entry) is kept in a register per tenant, loaded with the
+allocation and free of the cycle forwarded, so the committing tenant only selects
+it (``a_ok``, ``a_id``). Only the quota compare is made live, against the
+registered counts. The checker compares the registered choice with one made from
+the live entries and asserts that two allocations in a row never take one entry.
 
 Fill beats (``m_fill``) are collected in an eight-line fill buffer. A beat is taken
 when it continues a line being collected or a line is free, otherwise it is refused
@@ -701,14 +713,29 @@ without allocation, because such a line stays in the buffer until its last targe
 answered and would otherwise hold up the fills of other tenants. When a line is
 complete its MSHR offers an install slot.
 
+The drain slot is offered from a register (``d_valid``, ``d_kind``, ``d_amo``,
+``d_id``, ``d_tenant``, ``d_local``, ``d_with_data``), so the front chooses its slot
+from flops. Each cycle the register is loaded with the best candidate (installs,
+then answers, then tag-line allocations, lowest entry first). The candidates are
+chosen twice, with and without the entry offered now, and ``d_take`` only selects
+between the two. A taken offer is therefore followed by another one in the next
+cycle, and drain slots still run at one per cycle. A pick commit that rearms or
+frees the entry being loaded drops the offer for one cycle. An entry whose drain
+slot has ended is offered again two cycles after its commit.
+
+The status that other units read leaves registers. The busy flag of each tenant
+(``tenant_busy``) is registered from the counts being written, so it is not late.
+The early free hint (``free_soon``) follows the taken drain slot by one cycle, which
+only delays a wake, and ``tag_ready_wake`` is registered as before. The free itself
+(``free_now`` with ``free_local``) stays combinational, because the front marks the
+younger slots of the freed line in the same cycle.
+
 The fill buffer data is kept in a register file with one read and one write port
 (``wbl_rf_1r1w``, eight rows of 1,024 bits with a write enable per half). A beat
-writes its half while another line is read. The read port follows the line of the
-drain slot being offered, and it returns the line one cycle later. A drain slot
-that carries fill data is therefore offered only when its line was read in the
-cycle before while it was already complete, which costs one cycle each time the
-offered line changes. A complete line is never written, so the data read stays
-valid while the slot waits.
+writes its half while another line is read. The read port is addressed with the
+line of the offer being loaded, so the line is returned (``d_data``) in the cycle
+the offer is presented. Only a complete line is offered with data, and a complete
+line is never written.
 
 Line reads are offered on ``s_rd`` from a register that is chosen again every
 cycle: the lowest MSHR with a read pending whose tenant has fill-buffer space in

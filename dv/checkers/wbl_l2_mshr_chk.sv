@@ -29,7 +29,39 @@ module wbl_l2_mshr_chk (
     input wire          d_take,
     input wire          d_valid,
     input wire [ 6:0]   freed_id,
-    input wire [29:0]   free_local
+    input wire [29:0]   free_local,
+    input wire [55:0]   cfg_quota,
+    input wire [ 6:0]   owned_reg[0:7],
+    input wire [ 2:0]   tenant_reg[0:95],
+    input wire [95:0]   stale_reg,
+    input wire [95:0]   done_reg,
+    input wire [95:0]   tag_err_reg,
+    input wire [95:0]   data_err_reg,
+    input wire [95:0]   installed_reg,
+    input wire [95:0]   has_amo_reg,
+    input wire [95:0]   alloc_reg,
+    input wire [95:0]   tag_own_reg,
+    input wire [95:0]   tag_foreign_reg,
+    input wire [95:0]   tag_wait_reg,
+    input wire [ 2:0]   count_reg[0:95],
+    input wire [ 3:0]   way_reg[0:95],
+    input wire [ 3:0]   fetched_reg[0:95],
+    input wire [15:0]   atags_reg[0:95],
+    input wire [28:0]   entry_reg[0:95],
+    input wire          q_valid,
+    input wire [ 2:0]   q_tenant,
+    input wire          q_tag_only,
+    input wire          q_stale,
+    input wire          q_done,
+    input wire          q_error,
+    input wire          q_installed,
+    input wire          q_has_amo,
+    input wire          q_alloc,
+    input wire [ 3:0]   q_way,
+    input wire [ 3:0]   q_fetched,
+    input wire          q_waiting_tags,
+    input wire [15:0]   q_atags,
+    input wire [28:0]   q_entry
 );
 
   // allocation within quota, into a free entry, reserved entries to their own tenant
@@ -112,6 +144,65 @@ module wbl_l2_mshr_chk (
       free_now |-> (freed_id == q_id) && (free_local == local_reg[q_id]))
   else $error("mshr %0d freed while %0d is queried", freed_id, q_id);
 
+  // The queried entry's state is registered a cycle early with the changes of that cycle
+  // forwarded, so it equals the live entry. The tag attributes of an entry allocated in that
+  // cycle are read from another entry and are only defined once it is installed.
+  a_query_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid == valid_reg[q_id])
+  else $error("registered valid of mshr %0d differs from the entry", q_id);
+
+  a_query_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_reg[q_id] |-> (q_tenant == tenant_reg[q_id]) && (q_tag_only == tag_only_reg[q_id]) &&
+      (q_stale == stale_reg[q_id]) && (q_done == done_reg[q_id]) &&
+      (q_error == (tag_err_reg[q_id] || data_err_reg[q_id])) && (q_installed == installed_reg[q_id]) &&
+      (q_has_amo == has_amo_reg[q_id]) && (q_count == count_reg[q_id]) && (q_alloc == alloc_reg[q_id]) &&
+      (q_way == way_reg[q_id]) && (q_fetched == fetched_reg[q_id]) && (q_entry == entry_reg[q_id]) &&
+      (q_waiting_tags == (tag_own_reg[q_id] || tag_foreign_reg[q_id] || tag_wait_reg[q_id])))
+  else $error("registered state of mshr %0d differs from the entry", q_id);
+
+  a_query_atags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_reg[q_id] && installed_reg[q_id] |-> q_atags == atags_reg[q_id])
+  else $error("registered tags of mshr %0d differ from the entry", q_id);
+
+  // The allocation choice is registered per tenant with the last cycle's allocation and free
+  // forwarded, so it equals the choice made from the live entries.
+  logic       ref_ok;
+  logic [6:0] ref_id;
+  always_comb begin
+    logic rsv_any;
+    logic shared_any;
+    logic [6:0] rsv_id;
+    logic [6:0] shared_id;
+    rsv_any = 1'b0;
+    rsv_id = 7'd0;
+    for (int k = 3; k >= 0; k--) begin
+      if (!valid_reg[{2'b00, a_tenant, k[1:0]}]) begin
+        rsv_any = 1'b1;
+        rsv_id = {2'b00, a_tenant, k[1:0]};
+      end
+    end
+    shared_any = 1'b0;
+    shared_id = 7'd0;
+    for (int i = 95; i >= 32; i--) begin
+      if (!valid_reg[i]) begin
+        shared_any = 1'b1;
+        shared_id = 7'(i);
+      end
+    end
+    ref_ok = (owned_reg[a_tenant] < cfg_quota[a_tenant*7+:7]) && (rsv_any || shared_any);
+    ref_id = rsv_any ? rsv_id : shared_id;
+  end
+
+  a_alloc_choice :
+  assert property (@(posedge clk) disable iff (!rst_n) (a_ok == ref_ok) && (!ref_ok || (a_id == ref_id)))
+  else $error("allocation choice %0d/%0d for tenant %0d differs from the live entries", a_ok, a_id, a_tenant);
+
+  a_alloc_twice :
+  assert property (@(posedge clk) disable iff (!rst_n) c_alloc_valid ##1 c_alloc_valid |-> a_id != $past(a_id))
+  else $error("mshr %0d allocated in two cycles in a row", a_id);
+
 endmodule
 
 bind wbl_l2_mshr wbl_l2_mshr_chk u_wbl_l2_mshr_chk (
@@ -132,8 +223,8 @@ bind wbl_l2_mshr wbl_l2_mshr_chk u_wbl_l2_mshr_chk (
     .q_count      (q_count),
     .q_id         (q_id),
     .q_head       (q_head),
-    .tgt_reg      (tgt_reg),
-    .head_reg     (head_reg),
+    .tgt_reg      (u_targets.tgt_reg),
+    .head_reg     (u_targets.head_reg),
     .c_free_valid (c_free_valid),
     .free_now     (free_now),
     .m_rd_valid   (m_rd_valid),
@@ -145,5 +236,37 @@ bind wbl_l2_mshr wbl_l2_mshr_chk u_wbl_l2_mshr_chk (
     .d_take       (d_take),
     .d_valid      (d_valid),
     .freed_id     (freed_id),
-    .free_local   (free_local)
+    .free_local   (free_local),
+    .cfg_quota      (cfg_quota),
+    .owned_reg      (owned_reg),
+    .tenant_reg     (tenant_reg),
+    .stale_reg      (stale_reg),
+    .done_reg       (done_reg),
+    .tag_err_reg    (tag_err_reg),
+    .data_err_reg   (data_err_reg),
+    .installed_reg  (installed_reg),
+    .has_amo_reg    (has_amo_reg),
+    .alloc_reg      (alloc_reg),
+    .tag_own_reg    (tag_own_reg),
+    .tag_foreign_reg(tag_foreign_reg),
+    .tag_wait_reg   (tag_wait_reg),
+    .count_reg      (count_reg),
+    .way_reg        (way_reg),
+    .fetched_reg    (fetched_reg),
+    .atags_reg      (atags_reg),
+    .entry_reg      (entry_reg),
+    .q_valid        (q_valid),
+    .q_tenant       (q_tenant),
+    .q_tag_only     (q_tag_only),
+    .q_stale        (q_stale),
+    .q_done         (q_done),
+    .q_error        (q_error),
+    .q_installed    (q_installed),
+    .q_has_amo      (q_has_amo),
+    .q_alloc        (q_alloc),
+    .q_way          (q_way),
+    .q_fetched      (q_fetched),
+    .q_waiting_tags (q_waiting_tags),
+    .q_atags        (q_atags),
+    .q_entry        (q_entry)
 );

@@ -332,6 +332,24 @@ module wbl_l2_mshr_harness #(
         end
       end
 
+      // The allocation choice of every tenant is registered. It matches the entries, which
+      // also makes the proof above inductive.
+      for (i = 0; i < `WBL_NUM_TENANT; i = i + 1) begin : g_choice
+        wire [`L2M_ID_W-1:0] choice = u_mshr.u_alloc.id_reg[i];
+        wire rsv_any = !(&u_mshr.valid_reg[RESERVE*i+:RESERVE]);
+        wire shared_any = !(&u_mshr.valid_reg[N-1:`L2M_RSV]);
+
+        always @(*) begin
+          if (reset_seen_reg) begin
+            assert (u_mshr.u_alloc.avail_reg[i] == (rsv_any || shared_any));
+            assert ((choice < N) && ((choice >= `L2M_RSV) || (choice / RESERVE == i)));
+            if (u_mshr.u_alloc.avail_reg[i]) begin
+              assert (!u_mshr.valid_reg[choice]);
+            end
+          end
+        end
+      end
+
       // a reserved entry is held by its own tenant only
       for (i = 0; i < `L2M_RSV; i = i + 1) begin : g_reserved
         always @(*) begin

@@ -527,8 +527,8 @@ module tb_slice_smoke;
                  req_flit[639:637], u_dut.u_pipeline.u_front.s1_kind, u_dut.u_pipeline.u_commit.kind);
       if (u_dut.fill_valid)
         $display("%0d fill id %0d half %b last %b ready %b | fb full %b collect %b id %0d", cycle, u_dut.fill_id,
-                 u_dut.fill_half, u_dut.fill_last, u_dut.fill_ready, u_dut.u_pipeline.u_mshr.fb_full_reg[0],
-                 u_dut.u_pipeline.u_mshr.fb_collect_reg[0], u_dut.u_pipeline.u_mshr.fb_id_reg[0]);
+                 u_dut.fill_half, u_dut.fill_last, u_dut.fill_ready, u_dut.u_pipeline.u_mshr.u_fill.full_reg[0],
+                 u_dut.u_pipeline.u_mshr.u_fill.collect_reg[0], u_dut.u_pipeline.u_mshr.u_fill.id_reg[0]);
       if (eg_valid) $display("%0d egress out", cycle);
       if (rvalid) $display("%0d R id %0d last %b ready %b", cycle, rid, rlast, rready);
       if (u_dut.tag_fill_valid) $display("%0d tcf id %0d err %b", cycle, u_dut.tag_fill_id, u_dut.tag_fill_error);
@@ -548,7 +548,7 @@ module tb_slice_smoke;
     if (arvalid && arready) ar_count++;
     if (probe && cycle % 100 == 0)
       $display("%0d mshrs %0d reads %0d ar %0d fb %b/%b fill v%b r%b", cycle, $countones(u_dut.u_pipeline.u_mshr.valid_reg),
-               rd_count, ar_count, u_dut.u_pipeline.u_mshr.fb_collect_reg, u_dut.u_pipeline.u_mshr.fb_full_reg, u_dut.fill_valid,
+               rd_count, ar_count, u_dut.u_pipeline.u_mshr.u_fill.collect_reg, u_dut.u_pipeline.u_mshr.u_fill.full_reg, u_dut.fill_valid,
                u_dut.fill_ready);
   end
 
@@ -1088,8 +1088,8 @@ module tb_slice_smoke;
                      u_dut.u_pipeline.u_mshr.done_reg[m], u_dut.u_pipeline.u_mshr.inflight_reg[m], u_dut.u_pipeline.u_mshr.count_reg[m]);
         end
         for (int e = 0; e < 4; e++)
-          $display("  fb %0d collect %b full %b id %0d", e, u_dut.u_pipeline.u_mshr.fb_collect_reg[e], u_dut.u_pipeline.u_mshr.fb_full_reg[e],
-                   u_dut.u_pipeline.u_mshr.fb_id_reg[e]);
+          $display("  fb %0d collect %b full %b id %0d", e, u_dut.u_pipeline.u_mshr.u_fill.collect_reg[e], u_dut.u_pipeline.u_mshr.u_fill.full_reg[e],
+                   u_dut.u_pipeline.u_mshr.u_fill.id_reg[e]);
         $display("  egress space %b fill valid %b id %0d", u_dut.egress_space_ok, u_dut.fill_valid, u_dut.fill_id);
         $fatal(1, "random traffic stalled");
       end

@@ -2,6 +2,12 @@
 +incdir+rtl/slice
 rtl/slice/wbl_l2_tags.v
 rtl/slice/wbl_l2_data.v
+rtl/slice/wbl_l2_mshr_pick.v
+rtl/slice/wbl_l2_mshr_drain.v
+rtl/slice/wbl_l2_mshr_fill.v
+rtl/slice/wbl_l2_mshr_query.v
+rtl/slice/wbl_l2_mshr_alloc.v
+rtl/slice/wbl_l2_mshr_targets.v
 rtl/slice/wbl_l2_mshr.v
 rtl/slice/wbl_l2_pipe_front.v
 rtl/slice/wbl_l2_commit_pick.v

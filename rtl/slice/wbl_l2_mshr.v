@@ -15,7 +15,10 @@ module wbl_l2_mshr #(
     output wire [        `L2M_ID_W-1:0] match_id,
 
     // live state of one entry for commit
+    // the queried entry is registered from q_next_id; q_id is read by the bound checkers
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [       `L2M_ID_W-1:0] q_id,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [       `L2M_ID_W-1:0] q_next_id,
     input  wire                        q_next_alloc,
     output wire                        q_valid,
@@ -127,7 +130,6 @@ module wbl_l2_mshr #(
   localparam IDW = `L2M_ID_W;
   localparam TN = `WBL_NUM_TENANT;
   localparam LLW = `WBL_LOCAL_LINE_W;
-  localparam TGW = `L2T_W;
 
   // entry state
   reg [  N-1:0] valid_reg;
@@ -156,8 +158,6 @@ module wbl_l2_mshr #(
   reg [   15:0] atags_reg       [  0:N-1];
   // owner to epoch fields of the pending way, rewritten by the install
   reg [   28:0] entry_reg       [  0:N-1];
-  reg [TGW-1:0] tgt_reg         [0:4*N-1];
-  reg [    1:0] head_reg        [  0:N-1];
   reg [    2:0] count_reg       [  0:N-1];
   reg [    6:0] owned_reg       [ 0:TN-1];
   reg [    6:0] parked_reg      [ 0:TN-1];
@@ -165,18 +165,17 @@ module wbl_l2_mshr #(
   // fill buffer lines
   localparam FB = 8;
   localparam FB_W = 3;
-  localparam FB_NOALLOC = 2;
-  reg     [ FB-1:0] fb_collect_reg;
-  reg     [ FB-1:0] fb_full_reg;
-  reg     [IDW-1:0] fb_id_reg      [0:FB-1];
-  reg     [ FB-1:0] fb_err_reg;
+
+  // fill events, from the fill buffer
+  wire fill_fire;
+  wire fill_err;
 
   // line match
   reg     [  N-1:0] match_reg;
   integer           i;
   integer           i0;
-  integer           i3;
   integer           i5;
+  genvar            g;
   always @(posedge clk) begin
     if (!rst_n) begin
       match_reg <= {N{1'b0}};
@@ -196,119 +195,46 @@ module wbl_l2_mshr #(
       .index(match_id)
   );
 
-  // live query
-  assign q_valid = valid_reg[q_id];
-  assign q_tenant = tenant_reg[q_id];
-  assign q_tag_only = tag_only_reg[q_id];
-  assign q_done = done_reg[q_id];
-  assign q_error = tag_err_reg[q_id] || data_err_reg[q_id];
-  assign q_count = count_reg[q_id];
-  assign q_stale = stale_reg[q_id];
-  assign q_park_ok = valid_reg[q_id] && !tag_only_reg[q_id] && !stale_reg[q_id] && (count_reg[q_id] < 3'd4);
-  assign q_installed = installed_reg[q_id];
-  assign q_has_amo = has_amo_reg[q_id];
-  assign q_alloc = alloc_reg[q_id];
-  assign q_way = way_reg[q_id];
-  assign q_fetched = fetched_reg[q_id];
-  assign q_waiting_tags = tag_own_reg[q_id] || tag_foreign_reg[q_id] || tag_wait_reg[q_id];
-  assign q_atags = atags_reg[q_id];
-  assign q_entry = entry_reg[q_id];
-
-  // head target of every entry
-  wire [  2:0] head_tenant[0:N-1];
-  wire [N-1:0] head_amo;
-  wire [N-1:0] head_wbb;
-  genvar g;
-  generate
-    for (g = 0; g < N; g = g + 1) begin : g_head
-      wire [IDW+1:0] row = {g[IDW-1:0], head_reg[g]};
-      assign head_tenant[g] = tgt_reg[row][`L2T_TENANT_LSB+:3];
-      assign head_amo[g] = tgt_reg[row][`L2T_AMO];
-      assign head_wbb[g] = tgt_reg[row][`L2T_WBB];
-    end
-  endgenerate
-
-  // head for the next query
-  // The commit stage reads q_head in the same cycle as q_id, so the head is selected a cycle
-  // early from q_next_id and corrected for this cycle's answer, park and allocation. The front
-  // passes q_next_alloc when the next query takes the entry being allocated now.
-  wire [TGW-1:0] next_row[0:3];
-  generate
-    for (g = 0; g < 4; g = g + 1) begin : g_next_row
-      assign next_row[g] = tgt_reg[{q_next_id, g[1:0]}];
-    end
-  endgenerate
-
-  wire [1:0] next_ptr = head_reg[q_next_id];
-  wire [1:0] next_count = count_reg[q_next_id][1:0];
-  wire [TGW-1:0] next_kept = next_row[next_ptr];
-  wire [TGW-1:0] next_popped = next_row[next_ptr+2'd1];
-  wire next_pop = c_pop_valid && (c_pop_id == q_next_id);
-  wire next_park = c_park_valid && (c_park_id == q_next_id) && (next_count == {1'b0, next_pop});
+  // The commit stage reads the queried entry from registers, so its head and state are selected
+  // a cycle early from q_next_id and corrected for this cycle's changes. The front passes
+  // q_next_alloc when the next query takes the entry being allocated now.
   wire next_new = q_next_alloc || (c_alloc_valid && (a_id == q_next_id));
-  reg [TGW-1:0] q_head_reg;
   reg [LLW-1:0] q_local_reg;
-  reg [2:0] q_tenant_reg;
   always @(posedge clk) begin
     if (next_new) begin
-      q_local_reg  <= c_alloc_local;
-      q_tenant_reg <= a_tenant;
+      q_local_reg <= c_alloc_local;
     end else begin
-      q_local_reg  <= local_reg[q_next_id];
-      q_tenant_reg <= tenant_reg[q_next_id];
-    end
-    if (next_new) begin
-      q_head_reg <= c_alloc_tgt;
-    end else if (next_park) begin
-      q_head_reg <= c_park_tgt;
-    end else if (next_pop) begin
-      q_head_reg <= next_popped;
-    end else begin
-      q_head_reg <= next_kept;
+      q_local_reg <= local_reg[q_next_id];
     end
   end
-  assign q_head = q_head_reg;
 
-  // allocation choice: own reserved entries first, then shared
-  wire [3:0] rsv_free;
-  generate
-    for (g = 0; g < 4; g = g + 1) begin : g_rsv
-      assign rsv_free[g] = !valid_reg[{2'b00, a_tenant, g[1:0]}];
-    end
-  endgenerate
+  // target lists
+  wire [N*3-1:0] head_tenant_flat;
+  wire [  N-1:0] head_amo;
+  wire [  N-1:0] head_wbb;
 
-  wire [IDW-1:0] shared_offset;
-  wire           shared_any;
-  wire [IDW-1:0] shared_enc = shared_any ? shared_offset + `L2M_RSV : {IDW{1'b0}};
-
-  wbl_first_set #(
-      .N(N - `L2M_RSV),
-      .W(IDW)
-  ) u_shared_enc (
-      .bits (~valid_reg[N-1:`L2M_RSV]),
-      .any  (shared_any),
-      .index(shared_offset)
+  wbl_l2_mshr_targets #(
+      .N(N)
+  ) u_targets (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .c_alloc_valid(c_alloc_valid),
+      .a_id         (a_id),
+      .c_alloc_tgt  (c_alloc_tgt),
+      .c_park_valid (c_park_valid),
+      .c_park_id    (c_park_id),
+      .park_count   (count_reg[c_park_id][1:0]),
+      .c_park_tgt   (c_park_tgt),
+      .c_pop_valid  (c_pop_valid),
+      .c_pop_id     (c_pop_id),
+      .head_tenant  (head_tenant_flat),
+      .head_amo     (head_amo),
+      .head_wbb     (head_wbb),
+      .q_next_id    (q_next_id),
+      .q_next_new   (next_new),
+      .q_next_count (count_reg[q_next_id][1:0]),
+      .q_head       (q_head)
   );
-
-  reg [1:0] rsv_enc;
-  always @(*) begin
-    casez (rsv_free)
-      4'b???1: rsv_enc = 2'd0;
-      4'b??10: rsv_enc = 2'd1;
-      4'b?100: rsv_enc = 2'd2;
-      default: rsv_enc = 2'd3;
-    endcase
-  end
-
-  wire [6:0] a_quota = cfg_quota[a_tenant*`WBL_QUOTA_W+:`WBL_QUOTA_W];
-  assign a_ok = (owned_reg[a_tenant] < a_quota) && (|rsv_free || shared_any);
-  assign a_id = (|rsv_free) ? {2'b00, a_tenant, rsv_enc} : shared_enc;
-
-  generate
-    for (g = 0; g < TN; g = g + 1) begin : g_busy
-      assign tenant_busy[g] = (owned_reg[g] != 7'd0) || (parked_reg[g] != 7'd0);
-    end
-  endgenerate
 
   // free on the last answer, or when an install leaves no target
   wire pop_frees = c_pop_valid && (count_reg[c_pop_id] == 3'd1) &&
@@ -321,181 +247,225 @@ module wbl_l2_mshr #(
   // Every commit action names the queried entry, so a freed entry's line and tenant are
   // taken from the copies selected a cycle early with the head.
   assign free_local = q_local_reg;
-  assign free_tenant = q_tenant_reg;
+  assign free_tenant = q_tenant;
 
-  // fill buffer lookup
-  function fb_holds;
-    input [IDW-1:0] id;
-    integer e;
-    begin
-      fb_holds = 1'b0;
-      for (e = 0; e < FB; e = e + 1) begin
-        if (fb_full_reg[e] && (fb_id_reg[e] == id)) begin
-          fb_holds = 1'b1;
-        end
-      end
+
+  // registered state of the queried entry
+  wbl_l2_mshr_query u_query (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .next_id          (q_next_id),
+      .next_new         (next_new),
+      .base_valid       (valid_reg[q_next_id]),
+      .base_tenant      (tenant_reg[q_next_id]),
+      .base_tag_only    (tag_only_reg[q_next_id]),
+      .base_stale       (stale_reg[q_next_id]),
+      .base_sys         (sys_reg[q_next_id]),
+      .base_tag_own     (tag_own_reg[q_next_id]),
+      .base_tag_foreign (tag_foreign_reg[q_next_id]),
+      .base_tag_err     (tag_err_reg[q_next_id]),
+      .base_tag_wait    (tag_wait_reg[q_next_id]),
+      .base_data_err    (data_err_reg[q_next_id]),
+      .base_installed   (installed_reg[q_next_id]),
+      .base_done        (done_reg[q_next_id]),
+      .base_has_amo     (has_amo_reg[q_next_id]),
+      .base_alloc       (alloc_reg[q_next_id]),
+      .base_way         (way_reg[q_next_id]),
+      .base_fetched     (fetched_reg[q_next_id]),
+      .base_atags       (atags_reg[q_next_id]),
+      .base_entry       (entry_reg[q_next_id]),
+      .base_count       (count_reg[q_next_id]),
+      .a_tenant         (a_tenant),
+      .c_alloc_way_valid(c_alloc_way_valid),
+      .c_alloc_way      (c_alloc_way),
+      .c_alloc_tag_only (c_alloc_tag_only),
+      .c_alloc_tstate   (c_alloc_tstate),
+      .c_alloc_fetched  (c_alloc_fetched),
+      .c_alloc_entry    (c_alloc_entry),
+      .c_alloc_tgt_valid(c_alloc_tgt_valid),
+      .c_alloc_tgt_amo  (c_alloc_tgt[`L2T_AMO]),
+      .c_park_valid     (c_park_valid),
+      .c_park_id        (c_park_id),
+      .c_park_tgt_amo   (c_park_tgt[`L2T_AMO]),
+      .c_rearm_valid    (c_rearm_valid),
+      .c_rearm_id       (c_rearm_id),
+      .c_rearm_tstate   (c_rearm_tstate),
+      .c_inst_valid     (c_inst_valid),
+      .c_inst_id        (c_inst_id),
+      .c_inst_ok        (c_inst_ok),
+      .c_inst_atags     (c_inst_atags),
+      .c_pop_valid      (c_pop_valid),
+      .c_pop_id         (c_pop_id),
+      .c_entry_valid    (c_entry_valid),
+      .c_entry_id       (c_entry_id),
+      .c_entry          (c_entry),
+      .free_now         (free_now),
+      .freed_id         (freed_id),
+      .s_flip_valid     (s_flip_valid),
+      .s_flip_tenant    (s_flip_tenant),
+      .s_tcf_valid      (s_tcf_valid),
+      .s_tcf_id         (s_tcf_id),
+      .s_tcf_error      (s_tcf_error),
+      .s_tcl_any        (|s_tcl_wake),
+      .fill_last        (fill_fire && s_fill_last),
+      .s_fill_id        (s_fill_id),
+      .fill_err         (fill_err),
+      .q_valid          (q_valid),
+      .q_tenant         (q_tenant),
+      .q_tag_only       (q_tag_only),
+      .q_stale          (q_stale),
+      .q_done           (q_done),
+      .q_error          (q_error),
+      .q_park_ok        (q_park_ok),
+      .q_installed      (q_installed),
+      .q_has_amo        (q_has_amo),
+      .q_count          (q_count),
+      .q_alloc          (q_alloc),
+      .q_way            (q_way),
+      .q_fetched        (q_fetched),
+      .q_waiting_tags   (q_waiting_tags),
+      .q_atags          (q_atags),
+      .q_entry          (q_entry)
+  );
+
+  // allocation choice: own reserved entries first, then shared
+  wire [TN*7-1:0] owned_flat;
+  generate
+    for (g = 0; g < TN; g = g + 1) begin : g_owned
+      assign owned_flat[g*7+:7] = owned_reg[g];
     end
-  endfunction
+  endgenerate
 
-  // drain candidates, registered, then masked with live state
-  reg [N-1:0] inst_cand_reg;
-  reg [N-1:0] ans_cand_reg;
-  reg [N-1:0] talloc_cand_reg;
+  wbl_l2_mshr_alloc #(
+      .N(N)
+  ) u_alloc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_quota  (cfg_quota),
+      .valid      (valid_reg),
+      .owned      (owned_flat),
+      .a_tenant   (a_tenant),
+      .a_ok       (a_ok),
+      .a_id       (a_id),
+      .alloc_valid(c_alloc_valid),
+      .free_valid (free_now),
+      .free_id    (freed_id)
+  );
+
+  // drain offer
+  wire [   N*3-1:0] tenant_flat;
+  wire [ N*LLW-1:0] local_flat;
+  wire [     N-1:0] count_zero;
+  wire [     N-1:0] count_one;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_flat
+      assign tenant_flat[g*3+:3] = tenant_reg[g];
+      assign local_flat[g*LLW+:LLW] = local_reg[g];
+      assign count_zero[g] = (count_reg[g] == 3'd0);
+      assign count_one[g] = (count_reg[g] == 3'd1);
+    end
+  endgenerate
+
+  wire [    FB-1:0] fb_full;
+  wire [FB*IDW-1:0] fb_id;
+  wire [     N-1:0] fb_owned;
+  wire              d_release;
+  wire [  FB_W-1:0] d_fb_entry;
+  wire              d_soon;
+  wire [       2:0] d_owner;
+  wire [  FB_W-1:0] fb_rd_addr;
+
+  wbl_l2_mshr_drain #(
+      .N (N),
+      .FB(FB)
+  ) u_drain (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .valid          (valid_reg),
+      .inflight       (inflight_reg),
+      .installed      (installed_reg),
+      .tag_only       (tag_only_reg),
+      .tag_ok         (tag_ok_reg),
+      .tag_err        (tag_err_reg),
+      .tag_wait       (tag_wait_reg),
+      .tag_try        (tag_try_reg),
+      .data_err       (data_err_reg),
+      .alloc          (alloc_reg),
+      .written        (written_reg),
+      .count_zero     (count_zero),
+      .count_one      (count_one),
+      .tenant         (tenant_flat),
+      .line           (local_flat),
+      .head_tenant    (head_tenant_flat),
+      .head_amo       (head_amo),
+      .head_wbb       (head_wbb),
+      .egress_space_ok(egress_space_ok),
+      .wbb_space_ok   (wbb_space_ok),
+      .fb_full        (fb_full),
+      .fb_id          (fb_id),
+      .fb_owned       (fb_owned),
+      .c_rearm_valid  (c_rearm_valid),
+      .c_rearm_id     (c_rearm_id),
+      .free_now       (free_now),
+      .freed_id       (freed_id),
+      .d_valid        (d_valid),
+      .d_kind         (d_kind),
+      .d_amo          (d_amo),
+      .d_id           (d_id),
+      .d_tenant       (d_tenant),
+      .d_local        (d_local),
+      .d_with_data    (d_with_data),
+      .d_release      (d_release),
+      .d_fb_entry     (d_fb_entry),
+      .d_soon         (d_soon),
+      .d_owner        (d_owner),
+      .d_take         (d_take),
+      .fb_rd_addr     (fb_rd_addr)
+  );
+
+  // A drain slot that will likely free its entry at commit, three cycles ahead. The hint is
+  // registered, since a late wake only costs a replay.
+  reg free_soon_reg;
+  reg [2:0] free_soon_tenant_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
-      inst_cand_reg <= {N{1'b0}};
-      ans_cand_reg <= {N{1'b0}};
-      talloc_cand_reg <= {N{1'b0}};
+      free_soon_reg <= 1'b0;
     end else begin
-      for (i3 = 0; i3 < N; i3 = i3 + 1) begin
-        talloc_cand_reg[i3] <= valid_reg[i3] && tag_wait_reg[i3] && tag_try_reg[i3];
-        inst_cand_reg[i3] <= valid_reg[i3] && !tag_only_reg[i3] && !installed_reg[i3] && ((fb_holds(
-            i3[IDW-1:0]
-        ) && (alloc_reg[i3] || tag_ok_reg[i3] || tag_err_reg[i3] || data_err_reg[i3])) ||
-            (written_reg[i3] && (tag_ok_reg[i3] || tag_err_reg[i3])));
-        ans_cand_reg[i3] <= valid_reg[i3] && installed_reg[i3] && (count_reg[i3] != 3'd0) &&
-            egress_space_ok[head_tenant[i3]] && (!head_wbb[i3] || wbb_space_ok[head_tenant[i3]]);
-      end
+      free_soon_reg <= d_take && d_soon;
     end
+    free_soon_tenant_reg <= d_owner;
   end
 
-  wire [  N-1:0] inst_live = inst_cand_reg & ~inflight_reg & valid_reg & ~installed_reg;
-  wire [  N-1:0] ans_live = ans_cand_reg & ~inflight_reg & valid_reg;
-  wire [  N-1:0] talloc_live = talloc_cand_reg & ~inflight_reg & valid_reg & tag_wait_reg;
-  wire [IDW-1:0] inst_enc;
-  wire [IDW-1:0] ans_enc;
-  wire [IDW-1:0] talloc_enc;
-  wire           d_is_inst;
-  wire           ans_any;
-  wire           talloc_any;
+  assign free_soon = free_soon_reg;
+  assign free_soon_tenant = free_soon_tenant_reg;
 
-  wbl_first_set #(
-      .N(N),
-      .W(IDW)
-  ) u_inst_enc (
-      .bits (inst_live),
-      .any  (d_is_inst),
-      .index(inst_enc)
+  // fill buffers
+  wbl_l2_mshr_fill #(
+      .N (N),
+      .FB(FB)
+  ) u_fill (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc        (alloc_reg),
+      .s_fill_valid (s_fill_valid),
+      .s_fill_ready (s_fill_ready),
+      .s_fill_id    (s_fill_id),
+      .s_fill_half  (s_fill_half),
+      .s_fill_last  (s_fill_last),
+      .s_fill_error (s_fill_error),
+      .s_fill_data  (s_fill_data),
+      .fill_fire    (fill_fire),
+      .fill_err     (fill_err),
+      .fb_full      (fb_full),
+      .fb_id        (fb_id),
+      .fb_owned     (fb_owned),
+      .release_valid(d_take && d_release),
+      .release_entry(d_fb_entry),
+      .free_now     (free_now),
+      .freed_id     (freed_id),
+      .rd_addr      (fb_rd_addr),
+      .rd_data      (d_data)
   );
-
-  wbl_first_set #(
-      .N(N),
-      .W(IDW)
-  ) u_ans_enc (
-      .bits (ans_live),
-      .any  (ans_any),
-      .index(ans_enc)
-  );
-
-  wbl_first_set #(
-      .N(N),
-      .W(IDW)
-  ) u_talloc_enc (
-      .bits (talloc_live),
-      .any  (talloc_any),
-      .index(talloc_enc)
-  );
-
-  // installs, then answers, then tag-line allocations of waiting entries
-  wire d_is_talloc = !d_is_inst && !ans_any && talloc_any;
-  wire [IDW-1:0] d_sel = d_is_inst ? inst_enc : (d_is_talloc ? talloc_enc : ans_enc);
-
-  // Whether the offered entry holds a full buffer line is found by a second encoder over the
-  // candidates that do, so the offer does not wait for the buffer number, whose net also
-  // reaches the address pins of every buffer macro.
-  reg [N-1:0] fb_owned;
-  wire [IDW-1:0] inst_owned_enc;
-  wire [IDW-1:0] ans_owned_enc;
-  wire [IDW-1:0] talloc_owned_enc;
-  wire inst_owned_any;
-  wire ans_owned_any;
-  wire talloc_owned_any;
-  integer i6;
-  always @(*) begin
-    for (i6 = 0; i6 < N; i6 = i6 + 1) begin
-      fb_owned[i6] = fb_holds(i6[IDW-1:0]);
-    end
-  end
-
-  wbl_first_set #(
-      .N(N),
-      .W(IDW)
-  ) u_inst_owned_enc (
-      .bits (inst_live & fb_owned),
-      .any  (inst_owned_any),
-      .index(inst_owned_enc)
-  );
-
-  wbl_first_set #(
-      .N(N),
-      .W(IDW)
-  ) u_ans_owned_enc (
-      .bits (ans_live & fb_owned),
-      .any  (ans_owned_any),
-      .index(ans_owned_enc)
-  );
-
-  wbl_first_set #(
-      .N(N),
-      .W(IDW)
-  ) u_talloc_owned_enc (
-      .bits (talloc_live & fb_owned),
-      .any  (talloc_owned_any),
-      .index(talloc_owned_enc)
-  );
-
-  wire d_owned = d_is_inst ? (inst_owned_any && (inst_owned_enc == inst_enc)) :
-                 d_is_talloc ? (talloc_owned_any && (talloc_owned_enc == talloc_enc)) :
-                               (ans_owned_any && (ans_owned_enc == ans_enc));
-  wire [2:0] d_head_tenant = head_tenant[d_sel];
-  reg d_fb_owner;
-  reg [FB_W-1:0] d_fb_entry;
-  integer e0;
-  always @(*) begin
-    d_fb_owner = 1'b0;
-    d_fb_entry = {FB_W{1'b0}};
-    for (e0 = 0; e0 < FB; e0 = e0 + 1) begin
-      if (fb_full_reg[e0] && (fb_id_reg[e0] == d_sel)) begin
-        d_fb_owner = 1'b1;
-        d_fb_entry = e0[FB_W-1:0];
-      end
-    end
-  end
-
-  // A line is offered once its buffer was read in the cycle before, while it was already full.
-  // The read is matched by the entry it was made for, because the buffer number also drives the
-  // address pins of every buffer macro.
-  reg  [           IDW-1:0] fb_rd_id_reg;
-  reg                       fb_rd_full_reg;
-  wire [`WBL_LINE_BITS-1:0] fb_rd_data;
-  wire                      d_data_ready = fb_rd_full_reg && (fb_rd_id_reg == d_sel);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fb_rd_full_reg <= 1'b0;
-    end else begin
-      fb_rd_full_reg <= d_fb_owner;
-    end
-    fb_rd_id_reg <= d_sel;
-  end
-
-  assign d_valid = (d_is_inst || ans_any || d_is_talloc) && (!d_owned || d_data_ready);
-  assign d_kind = d_is_inst ? `L2K_INSTALL : (d_is_talloc ? `L2K_TALLOC : `L2K_ANSWER);
-  assign d_amo = !d_is_inst && !d_is_talloc && head_amo[d_sel];
-  assign d_id = d_sel;
-  assign d_tenant = (d_is_inst || d_is_talloc || (count_reg[d_sel] == 3'd0)) ? tenant_reg[d_sel] : d_head_tenant;
-  assign d_local = local_reg[d_sel];
-  assign d_with_data = d_owned;
-  assign d_data = fb_rd_data;
-
-  // a drain slot that will likely free its entry at commit, four cycles ahead
-  assign free_soon = d_take && !d_is_talloc &&
-      (d_is_inst ? (count_reg[d_sel] <= 3'd1) : (count_reg[d_sel] == 3'd1));
-  assign free_soon_tenant = tenant_reg[d_sel];
-
-  // the buffer is released once an allocating or failed fill carries its data into the pipe
-  wire fb_release_take = d_take && d_is_inst && d_fb_owner &&
-                         (alloc_reg[d_sel] || data_err_reg[d_sel]);
 
   // read issue: the offer is chosen again every cycle among tenants with fill-buffer space
   reg rd_valid_reg;
@@ -535,98 +505,6 @@ module wbl_l2_mshr #(
   assign m_rd_halves = halves_reg[rd_id_reg];
   assign m_rd_tenant = tenant_reg[rd_id_reg];
 
-  // fill collection: a beat joins the line collecting its read, or opens a free line
-  reg [FB-1:0] fb_join;
-  reg [FB-1:0] fb_open;
-  integer e1;
-  always @(*) begin
-    fb_join = {FB{1'b0}};
-    fb_open = {FB{1'b0}};
-    for (e1 = 0; e1 < FB; e1 = e1 + 1) begin
-      fb_join[e1] = fb_collect_reg[e1] && (fb_id_reg[e1] == s_fill_id);
-    end
-    for (e1 = FB - 1; e1 >= 0; e1 = e1 - 1) begin
-      if (!fb_collect_reg[e1] && !fb_full_reg[e1]) begin
-        fb_open = {FB{1'b0}};
-        fb_open[e1] = 1'b1;
-      end
-    end
-  end
-
-  // lines kept by misses served without allocation are capped, so other fills keep flowing
-  reg [FB_W:0] fb_noalloc;
-  integer e4;
-  always @(*) begin
-    fb_noalloc = {(FB_W + 1) {1'b0}};
-    for (e4 = 0; e4 < FB; e4 = e4 + 1) begin
-      if ((fb_collect_reg[e4] || fb_full_reg[e4]) && !alloc_reg[fb_id_reg[e4]]) begin
-        fb_noalloc = fb_noalloc + 1'b1;
-      end
-    end
-  end
-
-  wire fb_open_ok = alloc_reg[s_fill_id] || (fb_noalloc < FB_NOALLOC);
-  wire [FB-1:0] fb_take = (|fb_join) ? fb_join : (fb_open_ok ? fb_open : {FB{1'b0}});
-  assign s_fill_ready = |fb_take;
-  wire fill_fire = s_fill_valid && s_fill_ready;
-  wire fill_err = s_fill_error || (|(fb_join & fb_err_reg));
-
-  integer e2;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fb_collect_reg <= {FB{1'b0}};
-      fb_full_reg <= {FB{1'b0}};
-      fb_err_reg <= {FB{1'b0}};
-    end else begin
-      for (e2 = 0; e2 < FB; e2 = e2 + 1) begin
-        if (fill_fire && fb_take[e2]) begin
-          fb_err_reg[e2] <= fill_err;
-          fb_collect_reg[e2] <= !s_fill_last;
-          fb_full_reg[e2] <= s_fill_last;
-        end else if (fb_full_reg[e2] && (fb_id_reg[e2] == d_sel) && fb_release_take) begin
-          fb_full_reg[e2] <= 1'b0;
-        end else if (fb_full_reg[e2] && (fb_id_reg[e2] == freed_id) && free_now) begin
-          fb_full_reg[e2] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  integer e3;
-  always @(posedge clk) begin
-    for (e3 = 0; e3 < FB; e3 = e3 + 1) begin
-      if (fill_fire && fb_take[e3]) begin
-        fb_id_reg[e3] <= s_fill_id;
-      end
-    end
-  end
-
-  // Fill buffer data, written by half lines and read as whole lines. The write address leaves
-  // out the open check, which only gates the enable.
-  wire [FB-1:0] fb_wr_line = (|fb_join) ? fb_join : fb_open;
-  reg [FB_W-1:0] fb_wr_entry;
-  integer e5;
-  always @(*) begin
-    fb_wr_entry = {FB_W{1'b0}};
-    for (e5 = 0; e5 < FB; e5 = e5 + 1) begin
-      fb_wr_entry = fb_wr_entry | ({FB_W{fb_wr_line[e5]}} & e5[FB_W-1:0]);
-    end
-  end
-
-  wbl_rf_1r1w #(
-      .DEPTH (FB),
-      .WIDTH (`WBL_LINE_BITS),
-      .GROUPS(2)
-  ) u_fb_data (
-      .clk    (clk),
-      .rd_en  (1'b1),
-      .rd_addr(d_fb_entry),
-      .rd_data(fb_rd_data),
-      .wr_en  ({fill_fire && s_fill_half, fill_fire && !s_fill_half}),
-      .wr_addr(fb_wr_entry),
-      .wr_data({s_fill_data, s_fill_data})
-  );
-
   assign tag_done_event = s_tcf_valid;
 
   // A tag-only entry made done by an allocation slot that finds its tag line present, or by another
@@ -659,9 +537,52 @@ module wbl_l2_mshr #(
 
   assign tag_ready_wake = tag_ready_wake_reg;
 
-  // entry updates
+  // Entries owned and targets parked per tenant. The busy flags are registered from the counts
+  // being written, so they read the same as the counts do.
+  reg [6:0] owned_next[0:TN-1];
+  reg [6:0] parked_next[0:TN-1];
+  reg [TN-1:0] tenant_busy_reg;
+  wire [2:0] freed_tenant = tenant_reg[freed_id];
+  wire [2:0] popped_tenant = head_tenant_flat[c_pop_id*3+:3];
+  wire [2:0] park_tenant = c_park_tgt[`L2T_TENANT_LSB+:3];
+  wire [2:0] alloc_tgt_tenant = c_alloc_tgt[`L2T_TENANT_LSB+:3];
   integer t;
-  wire [1:0] park_ptr = head_reg[c_park_id] + count_reg[c_park_id][1:0];
+  always @(*) begin
+    for (t = 0; t < TN; t = t + 1) begin
+      owned_next[t] = owned_reg[t] + {6'd0, c_alloc_valid && (a_tenant == t[2:0])} -
+          {6'd0, free_now && (freed_tenant == t[2:0])};
+      if (c_alloc_valid && c_alloc_tgt_valid && (alloc_tgt_tenant == t[2:0])) begin
+        parked_next[t] = parked_reg[t] + 7'd1;
+      end else if (c_park_valid && (park_tenant == t[2:0])) begin
+        parked_next[t] = parked_reg[t] + 7'd1;
+      end else if (c_pop_valid && (popped_tenant == t[2:0])) begin
+        parked_next[t] = parked_reg[t] - 7'd1;
+      end else begin
+        parked_next[t] = parked_reg[t];
+      end
+    end
+  end
+
+  integer t1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tenant_busy_reg <= {TN{1'b0}};
+      for (t1 = 0; t1 < TN; t1 = t1 + 1) begin
+        owned_reg[t1]  <= 7'd0;
+        parked_reg[t1] <= 7'd0;
+      end
+    end else begin
+      for (t1 = 0; t1 < TN; t1 = t1 + 1) begin
+        owned_reg[t1] <= owned_next[t1];
+        parked_reg[t1] <= parked_next[t1];
+        tenant_busy_reg[t1] <= (owned_next[t1] != 7'd0) || (parked_next[t1] != 7'd0);
+      end
+    end
+  end
+
+  assign tenant_busy = tenant_busy_reg;
+
+  // entry updates
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {N{1'b0}};
@@ -683,13 +604,8 @@ module wbl_l2_mshr #(
       inflight_reg <= {N{1'b0}};
       has_amo_reg <= {N{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
-        head_reg[i]   <= 2'd0;
         count_reg[i]  <= 3'd0;
         tenant_reg[i] <= 3'd0;
-      end
-      for (t = 0; t < TN; t = t + 1) begin
-        owned_reg[t]  <= 7'd0;
-        parked_reg[t] <= 7'd0;
       end
     end else begin
       // system lines in flight for a tenant whose epoch flips are not installed
@@ -745,9 +661,9 @@ module wbl_l2_mshr #(
 
       // drain slot in flight
       if (d_take) begin
-        inflight_reg[d_sel] <= 1'b1;
-        if (d_is_talloc) begin
-          tag_try_reg[d_sel] <= 1'b0;
+        inflight_reg[d_id] <= 1'b1;
+        if (d_kind == `L2K_TALLOC) begin
+          tag_try_reg[d_id] <= 1'b0;
         end
       end
       if (c_end_valid) begin
@@ -772,19 +688,15 @@ module wbl_l2_mshr #(
 
       // answered target
       if (c_pop_valid) begin
-        head_reg[c_pop_id] <= head_reg[c_pop_id] + 2'd1;
         count_reg[c_pop_id] <= count_reg[c_pop_id] - 3'd1;
-        parked_reg[head_tenant[c_pop_id]] <= parked_reg[head_tenant[c_pop_id]] - 7'd1;
       end
 
       // park
       if (c_park_valid) begin
-        tgt_reg[{c_park_id, park_ptr}] <= c_park_tgt;
         if (c_park_tgt[`L2T_AMO]) begin
           has_amo_reg[c_park_id] <= 1'b1;
         end
         count_reg[c_park_id] <= count_reg[c_park_id] + 3'd1;
-        parked_reg[c_park_tgt[`L2T_TENANT_LSB+:3]] <= parked_reg[c_park_tgt[`L2T_TENANT_LSB+:3]] + 7'd1;
       end
 
       // tag wait rearmed
@@ -834,20 +746,8 @@ module wbl_l2_mshr #(
         installed_reg[a_id] <= 1'b0;
         done_reg[a_id] <= c_alloc_tag_only && (c_alloc_tstate == `L2TS_OK);
         inflight_reg[a_id] <= 1'b0;
-        head_reg[a_id] <= 2'd0;
         count_reg[a_id] <= {2'b00, c_alloc_tgt_valid};
-        tgt_reg[{a_id, 2'd0}] <= c_alloc_tgt;
         has_amo_reg[a_id] <= c_alloc_tgt_valid && c_alloc_tgt[`L2T_AMO];
-        if (c_alloc_tgt_valid) begin
-          parked_reg[c_alloc_tgt[`L2T_TENANT_LSB+:3]] <=
-              parked_reg[c_alloc_tgt[`L2T_TENANT_LSB+:3]] + 7'd1;
-        end
-      end
-
-      // tenant ownership
-      for (t = 0; t < TN; t = t + 1) begin
-        owned_reg[t] <= owned_reg[t] + {6'd0, c_alloc_valid && (a_tenant == t[2:0])} -
-            {6'd0, free_now && (tenant_reg[c_free_valid ? c_free_id : auto_free_id] == t[2:0])};
       end
     end
   end

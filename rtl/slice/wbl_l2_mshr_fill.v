@@ -1,0 +1,162 @@
+`include "wbl_defs.vh"
+`include "wbl_l2_fields.vh"
+
+module wbl_l2_mshr_fill #(
+    parameter N  = `L2M_N,
+    parameter FB = 8
+) (
+    input wire         clk,
+    input wire         rst_n,
+    input wire [N-1:0] alloc,
+
+    // fill beats
+    input  wire                      s_fill_valid,
+    output wire                      s_fill_ready,
+    input  wire [     `L2M_ID_W-1:0] s_fill_id,
+    input  wire                      s_fill_half,
+    input  wire                      s_fill_last,
+    input  wire                      s_fill_error,
+    input  wire [`WBL_HALF_BITS-1:0] s_fill_data,
+    output wire                      fill_fire,
+    output wire                      fill_err,
+
+    // buffer lines
+    output wire [          FB-1:0] fb_full,
+    output wire [FB*`L2M_ID_W-1:0] fb_id,
+    output reg  [           N-1:0] fb_owned,
+
+    // release by a taken install, or by the free of the entry
+    input wire                  release_valid,
+    input wire [$clog2(FB)-1:0] release_entry,
+    input wire                  free_now,
+    input wire [ `L2M_ID_W-1:0] freed_id,
+
+    // line read
+    input  wire [  $clog2(FB)-1:0] rd_addr,
+    output wire [`WBL_LINE_BITS-1:0] rd_data
+);
+
+  localparam IDW = `L2M_ID_W;
+  localparam FB_W = $clog2(FB);
+  localparam FB_NOALLOC = 2;
+
+  reg [ FB-1:0] collect_reg;
+  reg [ FB-1:0] full_reg;
+  reg [IDW-1:0] id_reg      [0:FB-1];
+  reg [ FB-1:0] err_reg;
+
+  // lines held per entry
+  integer i;
+  integer e0;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      fb_owned[i] = 1'b0;
+      for (e0 = 0; e0 < FB; e0 = e0 + 1) begin
+        if (full_reg[e0] && (id_reg[e0] == i[IDW-1:0])) begin
+          fb_owned[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < FB; g = g + 1) begin : g_id
+      assign fb_id[g*IDW+:IDW] = id_reg[g];
+    end
+  endgenerate
+  assign fb_full = full_reg;
+
+  // a beat joins the line collecting its read, or opens a free line
+  reg [FB-1:0] beat_join;
+  reg [FB-1:0] beat_open;
+  integer e1;
+  always @(*) begin
+    beat_join = {FB{1'b0}};
+    beat_open = {FB{1'b0}};
+    for (e1 = 0; e1 < FB; e1 = e1 + 1) begin
+      beat_join[e1] = collect_reg[e1] && (id_reg[e1] == s_fill_id);
+    end
+    for (e1 = FB - 1; e1 >= 0; e1 = e1 - 1) begin
+      if (!collect_reg[e1] && !full_reg[e1]) begin
+        beat_open = {FB{1'b0}};
+        beat_open[e1] = 1'b1;
+      end
+    end
+  end
+
+  // lines kept by misses served without allocation are capped, so other fills keep flowing
+  reg [FB_W:0] noalloc;
+  integer e2;
+  always @(*) begin
+    noalloc = {(FB_W + 1) {1'b0}};
+    for (e2 = 0; e2 < FB; e2 = e2 + 1) begin
+      if ((collect_reg[e2] || full_reg[e2]) && !alloc[id_reg[e2]]) begin
+        noalloc = noalloc + 1'b1;
+      end
+    end
+  end
+
+  wire open_ok = alloc[s_fill_id] || (noalloc < FB_NOALLOC);
+  wire [FB-1:0] take = (|beat_join) ? beat_join : (open_ok ? beat_open : {FB{1'b0}});
+  assign s_fill_ready = |take;
+  assign fill_fire = s_fill_valid && s_fill_ready;
+  assign fill_err = s_fill_error || (|(beat_join & err_reg));
+
+  integer e3;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      collect_reg <= {FB{1'b0}};
+      full_reg <= {FB{1'b0}};
+      err_reg <= {FB{1'b0}};
+    end else begin
+      for (e3 = 0; e3 < FB; e3 = e3 + 1) begin
+        if (fill_fire && take[e3]) begin
+          err_reg[e3] <= fill_err;
+          collect_reg[e3] <= !s_fill_last;
+          full_reg[e3] <= s_fill_last;
+        end else if (full_reg[e3] && release_valid && (release_entry == e3[FB_W-1:0])) begin
+          full_reg[e3] <= 1'b0;
+        end else if (full_reg[e3] && (id_reg[e3] == freed_id) && free_now) begin
+          full_reg[e3] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  integer e4;
+  always @(posedge clk) begin
+    for (e4 = 0; e4 < FB; e4 = e4 + 1) begin
+      if (fill_fire && take[e4]) begin
+        id_reg[e4] <= s_fill_id;
+      end
+    end
+  end
+
+  // Line data, written by half lines and read as whole lines. The write address leaves out the
+  // beat_open check, which only gates the enable.
+  wire [FB-1:0] wr_line = (|beat_join) ? beat_join : beat_open;
+  reg [FB_W-1:0] wr_entry;
+  integer e5;
+  always @(*) begin
+    wr_entry = {FB_W{1'b0}};
+    for (e5 = 0; e5 < FB; e5 = e5 + 1) begin
+      wr_entry = wr_entry | ({FB_W{wr_line[e5]}} & e5[FB_W-1:0]);
+    end
+  end
+
+  wbl_rf_1r1w #(
+      .DEPTH (FB),
+      .WIDTH (`WBL_LINE_BITS),
+      .GROUPS(2)
+  ) u_data (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data),
+      .wr_en  ({fill_fire && s_fill_half, fill_fire && !s_fill_half}),
+      .wr_addr(wr_entry),
+      .wr_data({s_fill_data, s_fill_data})
+  );
+
+endmodule
