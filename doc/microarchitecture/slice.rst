@@ -721,7 +721,11 @@ chosen twice, with and without the entry offered now, and ``d_take`` only select
 between the two. A taken offer is therefore followed by another one in the next
 cycle, and drain slots still run at one per cycle. A pick commit that rearms or
 frees the entry being loaded drops the offer for one cycle. An entry whose drain
-slot has ended is offered again two cycles after its commit.
+slot has ended is offered again two cycles after its commit. The egress space of
+each entry's head target is taken from a register, one cycle old, because the
+commit checks the space again. The fill buffer line that each entry holds is also
+registered, so a complete line is offered one cycle after its last beat, and the
+offer only selects it.
 
 The status that other units read leaves registers. The busy flag of each tenant
 (``tenant_busy``) is registered from the counts being written, so it is not late.

@@ -28,6 +28,7 @@ module wbl_l2_mshr_chk (
     input wire [ 6:0]   s_fill_id,
     input wire          d_take,
     input wire          d_valid,
+    input wire [ 6:0]   d_id,
     input wire [ 6:0]   freed_id,
     input wire [29:0]   free_local,
     input wire [55:0]   cfg_quota,
@@ -138,6 +139,11 @@ module wbl_l2_mshr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) d_take |-> d_valid)
   else $error("drain slot taken while none offered");
 
+  // the offer loaded in the cycle of a take leaves out the entry taken
+  a_drain_next :
+  assert property (@(posedge clk) disable iff (!rst_n) d_take ##1 d_valid |-> d_id != $past(d_id))
+  else $error("mshr %0d offered again right after its drain slot was taken", d_id);
+
   // the freed line is the copy selected with the head, so it must be the queried entry's
   a_free_queried :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -235,6 +241,7 @@ bind wbl_l2_mshr wbl_l2_mshr_chk u_wbl_l2_mshr_chk (
     .s_fill_id    (s_fill_id),
     .d_take       (d_take),
     .d_valid      (d_valid),
+    .d_id         (d_id),
     .freed_id     (freed_id),
     .free_local   (free_local),
     .cfg_quota      (cfg_quota),

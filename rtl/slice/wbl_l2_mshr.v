@@ -366,11 +366,8 @@ module wbl_l2_mshr #(
     end
   endgenerate
 
-  wire [    FB-1:0] fb_full;
-  wire [FB*IDW-1:0] fb_id;
   wire [     N-1:0] fb_owned;
-  wire              d_release;
-  wire [  FB_W-1:0] d_fb_entry;
+  wire [N*FB_W-1:0] fb_index;
   wire              d_soon;
   wire [       2:0] d_owner;
   wire [  FB_W-1:0] fb_rd_addr;
@@ -401,9 +398,8 @@ module wbl_l2_mshr #(
       .head_wbb       (head_wbb),
       .egress_space_ok(egress_space_ok),
       .wbb_space_ok   (wbb_space_ok),
-      .fb_full        (fb_full),
-      .fb_id          (fb_id),
       .fb_owned       (fb_owned),
+      .fb_index       (fb_index),
       .c_rearm_valid  (c_rearm_valid),
       .c_rearm_id     (c_rearm_id),
       .free_now       (free_now),
@@ -415,8 +411,6 @@ module wbl_l2_mshr #(
       .d_tenant       (d_tenant),
       .d_local        (d_local),
       .d_with_data    (d_with_data),
-      .d_release      (d_release),
-      .d_fb_entry     (d_fb_entry),
       .d_soon         (d_soon),
       .d_owner        (d_owner),
       .d_take         (d_take),
@@ -439,6 +433,12 @@ module wbl_l2_mshr #(
   assign free_soon = free_soon_reg;
   assign free_soon_tenant = free_soon_tenant_reg;
 
+  // The buffer line is released once an allocating or failed fill carries its data into the
+  // pipe. Its number is selected again from the taken entry, off the read address net.
+  wire [FB_W-1:0] d_fb_entry = fb_index[d_id*FB_W+:FB_W];
+  wire fb_release = d_take && (d_kind == `L2K_INSTALL) && d_with_data &&
+      (alloc_reg[d_id] || data_err_reg[d_id]);
+
   // fill buffers
   wbl_l2_mshr_fill #(
       .N (N),
@@ -456,10 +456,9 @@ module wbl_l2_mshr #(
       .s_fill_data  (s_fill_data),
       .fill_fire    (fill_fire),
       .fill_err     (fill_err),
-      .fb_full      (fb_full),
-      .fb_id        (fb_id),
       .fb_owned     (fb_owned),
-      .release_valid(d_take && d_release),
+      .fb_index     (fb_index),
+      .release_valid(fb_release),
       .release_entry(d_fb_entry),
       .free_now     (free_now),
       .freed_id     (freed_id),

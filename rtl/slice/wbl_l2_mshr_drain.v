@@ -31,9 +31,8 @@ module wbl_l2_mshr_drain #(
     input wire [     `WBL_NUM_TENANT-1:0] wbb_space_ok,
 
     // fill buffer lines
-    input wire [             FB-1:0] fb_full,
-    input wire [FB*`L2M_ID_W-1:0] fb_id,
     input wire [              N-1:0] fb_owned,
+    input wire [   N*$clog2(FB)-1:0] fb_index,
 
     // commit actions on entries that are not in flight
     input wire                 c_rearm_valid,
@@ -49,8 +48,6 @@ module wbl_l2_mshr_drain #(
     output wire [     `WBL_TENANT_W-1:0] d_tenant,
     output wire [ `WBL_LOCAL_LINE_W-1:0] d_local,
     output wire                          d_with_data,
-    output wire                          d_release,
-    output wire [       $clog2(FB)-1:0] d_fb_entry,
     output wire                          d_soon,
     output wire [     `WBL_TENANT_W-1:0] d_owner,
     input  wire                          d_take,
@@ -62,21 +59,29 @@ module wbl_l2_mshr_drain #(
   localparam LLW = `WBL_LOCAL_LINE_W;
   localparam FB_W = $clog2(FB);
 
-  // Candidates are formed from the entry state of this cycle. The offer register they load
-  // ends the path, so they need no register of their own.
+  // The egress space of each entry's head target is registered, which keeps the space inputs
+  // and the head selection off the encoders. The commit checks the space again.
+  reg [N-1:0] space_reg;
+  integer i;
+  always @(posedge clk) begin
+    for (i = 0; i < N; i = i + 1) begin
+      space_reg[i] <= egress_space_ok[head_tenant[i*TW+:TW]] &&
+          (!head_wbb[i] || wbb_space_ok[head_tenant[i*TW+:TW]]);
+    end
+  end
+
+  // candidates
   reg [N-1:0] inst_live;
   reg [N-1:0] ans_live;
   reg [N-1:0] talloc_live;
-  integer i;
+  integer i1;
   always @(*) begin
-    for (i = 0; i < N; i = i + 1) begin
-      talloc_live[i] = valid[i] && !inflight[i] && tag_wait[i] && tag_try[i];
-      inst_live[i] = valid[i] && !inflight[i] && !tag_only[i] && !installed[i] &&
-          ((fb_owned[i] && (alloc[i] || tag_ok[i] || tag_err[i] || data_err[i])) ||
-           (written[i] && (tag_ok[i] || tag_err[i])));
-      ans_live[i] = valid[i] && !inflight[i] && installed[i] && !count_zero[i] &&
-          egress_space_ok[head_tenant[i*TW+:TW]] &&
-          (!head_wbb[i] || wbb_space_ok[head_tenant[i*TW+:TW]]);
+    for (i1 = 0; i1 < N; i1 = i1 + 1) begin
+      talloc_live[i1] = valid[i1] && !inflight[i1] && tag_wait[i1] && tag_try[i1];
+      inst_live[i1] = valid[i1] && !inflight[i1] && !tag_only[i1] && !installed[i1] &&
+          ((fb_owned[i1] && (alloc[i1] || tag_ok[i1] || tag_err[i1] || data_err[i1])) ||
+           (written[i1] && (tag_ok[i1] || tag_err[i1])));
+      ans_live[i1] = valid[i1] && !inflight[i1] && installed[i1] && !count_zero[i1] && space_reg[i1];
     end
   end
 
@@ -121,19 +126,9 @@ module wbl_l2_mshr_drain #(
   // fields of the loaded entry
   wire load_inst = (load_kind == `L2K_INSTALL);
   wire load_ans = (load_kind == `L2K_ANSWER);
-  reg load_fb_owner;
-  reg [FB_W-1:0] load_fb_entry;
-  integer e;
-  always @(*) begin
-    load_fb_owner = 1'b0;
-    load_fb_entry = {FB_W{1'b0}};
-    for (e = 0; e < FB; e = e + 1) begin
-      if (fb_full[e] && (fb_id[e*IDW+:IDW] == load_id)) begin
-        load_fb_owner = 1'b1;
-        load_fb_entry = e[FB_W-1:0];
-      end
-    end
-  end
+  // the buffer line of both choices is selected ahead of the take
+  wire load_fb_owner = d_take ? fb_owned[next_id] : fb_owned[keep_id];
+  wire [FB_W-1:0] load_fb_entry = d_take ? fb_index[next_id*FB_W+:FB_W] : fb_index[keep_id*FB_W+:FB_W];
 
   // A pick commit can rearm or free a waiting tag-only entry that is not in flight, in the
   // cycle its offer is loaded. That offer is dropped for a cycle rather than chosen again.
@@ -147,8 +142,6 @@ module wbl_l2_mshr_drain #(
   reg [    TW-1:0] tenant_reg;
   reg [   LLW-1:0] local_reg;
   reg              with_data_reg;
-  reg              release_reg;
-  reg [  FB_W-1:0] fb_entry_reg;
   reg              soon_reg;
   reg [    TW-1:0] owner_reg;
   always @(posedge clk) begin
@@ -164,8 +157,6 @@ module wbl_l2_mshr_drain #(
         head_tenant[load_id*TW+:TW];
     local_reg <= line[load_id*LLW+:LLW];
     with_data_reg <= load_fb_owner;
-    release_reg <= load_inst && load_fb_owner && (alloc[load_id] || data_err[load_id]);
-    fb_entry_reg <= load_fb_entry;
     soon_reg <= load_inst ? (count_zero[load_id] || count_one[load_id]) : (load_ans && count_one[load_id]);
     owner_reg <= tenant[load_id*TW+:TW];
   end
@@ -180,8 +171,6 @@ module wbl_l2_mshr_drain #(
   assign d_tenant = tenant_reg;
   assign d_local = local_reg;
   assign d_with_data = with_data_reg;
-  assign d_release = release_reg;
-  assign d_fb_entry = fb_entry_reg;
   assign d_soon = soon_reg;
   assign d_owner = owner_reg;
 

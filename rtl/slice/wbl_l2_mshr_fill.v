@@ -21,9 +21,8 @@ module wbl_l2_mshr_fill #(
     output wire                      fill_err,
 
     // buffer lines
-    output wire [          FB-1:0] fb_full,
-    output wire [FB*`L2M_ID_W-1:0] fb_id,
     output reg  [           N-1:0] fb_owned,
+    output reg  [N*$clog2(FB)-1:0] fb_index,
 
     // release by a taken install, or by the free of the entry
     input wire                  release_valid,
@@ -45,27 +44,34 @@ module wbl_l2_mshr_fill #(
   reg [IDW-1:0] id_reg      [0:FB-1];
   reg [ FB-1:0] err_reg;
 
-  // lines held per entry
+  // Line held by each entry, registered so that the drain choice starts at flops. A line is
+  // seen one cycle after it is complete. A released or freed line belongs to an entry that is
+  // in flight or free, which the drain leaves out until the register has caught up.
+  reg [N-1:0] owned_next;
+  reg [N*FB_W-1:0] index_next;
   integer i;
   integer e0;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      fb_owned[i] = 1'b0;
+      owned_next[i] = 1'b0;
+      index_next[i*FB_W+:FB_W] = {FB_W{1'b0}};
       for (e0 = 0; e0 < FB; e0 = e0 + 1) begin
         if (full_reg[e0] && (id_reg[e0] == i[IDW-1:0])) begin
-          fb_owned[i] = 1'b1;
+          owned_next[i] = 1'b1;
+          index_next[i*FB_W+:FB_W] = index_next[i*FB_W+:FB_W] | e0[FB_W-1:0];
         end
       end
     end
   end
 
-  genvar g;
-  generate
-    for (g = 0; g < FB; g = g + 1) begin : g_id
-      assign fb_id[g*IDW+:IDW] = id_reg[g];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fb_owned <= {N{1'b0}};
+    end else begin
+      fb_owned <= owned_next;
     end
-  endgenerate
-  assign fb_full = full_reg;
+    fb_index <= index_next;
+  end
 
   // a beat joins the line collecting its read, or opens a free line
   reg [FB-1:0] beat_join;
