@@ -1504,8 +1504,21 @@ before figures on the main of that day. ``wbl_l2_commit`` still fails on four
 endpoints, all from the slot's tenant through the decision to the owner field of
 the tag entry. The owner is the tenant only for an allocation on the victim, and
 the same field goes to the MSHR as the entry of every allocation, so it cannot be
-taken ahead of the decision as the way was. The MSHR query from ``u_front/s4_mid``
-into the commit decision was not changed (see `Slice pipeline paths`_).
+taken ahead of the decision as the way was.
+
+``wbl_l2_mshr`` was run again before its change and failed by 36.9 ps on one
+endpoint, from ``a_tenant`` to ``a_ok`` (162,409 cells, 22,069 flops). The drain
+offer, the state of the queried entry and the allocation choice of every tenant
+are now registered with the changes of the cycle forwarded (see the microarchitecture
+of the slice, Miss handling), and the module is split into its fill buffer, drain
+offer, query, allocation and target-list blocks. The unit then fails by 7.8 ps on 16
+endpoints (174,172 cells, 22,447 flops), all from the offered entry (``d_id``)
+through the choice of the next offer and the line it holds to the read address of
+the 16 fill buffer macros, whose net is driven by one gate in the synthesized
+netlist. Two earlier versions failed by 205.1 ps (the buffer line looked up after
+the choice) and by 352.4 ps (the line of every entry formed from the buffer state
+of the same cycle). ``a_ok`` now has 236.7 ps of slack, and the worst port path is
+``c_pop_id`` to ``free_now`` (+51.1 ps).
 
 Slice modules
 ~~~~~~~~~~~~~

@@ -154,7 +154,7 @@ named test. The figures below are from the last `.ci/run` on a clean clone (comm
 | Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.9% to 100.1%, p99 at most 86 cycles; a victim on one SM 64.1% (missed), 66.6% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
 | Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 41 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
-| Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.31 GB/s | `slice/perf_miss_bw` |
+| Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.06 GB/s | `slice/perf_miss_bw` |
 | Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.21 GB/s | `top/fig_miss_bw` |
 | Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.24 GB/s (missed; the test does not yet fail on it; 19.70 without tag-line admission) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
@@ -208,7 +208,7 @@ changes:
 | `wbl_slice_egress` | -37.9 ps with the share cap | +55.1 ps | every queue's dequeue prepared from registers, the grant only selects |
 | `wbl_l2_commit` | -40.0 ps | -9.9 ps | tag write way taken from the line's presence ahead of the decision |
 | `wbl_l2_sys` | -26.3 ps | +180.6 ps | release check formed for every count of writes in flight, the late count selects |
-| `wbl_l2_mshr` | -313.7 ps, -16,123.4 ps with tree encoders | -67.0 ps | fill buffer macro enables per column, drain ownership by a second encoder, freed line selected a cycle early |
+| `wbl_l2_mshr` | -313.7 ps, -16,123.4 ps with tree encoders, -67.0 ps, -36.9 ps in a rerun | -7.8 ps | drain offer, query state, allocation choice per tenant and busy flags registered; fails only from the offered entry to the read address of the fill buffer macros |
 | `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer | -55.8 ps | offer registered per slice, both deficit rounds picked at once; checking credits before the channel pick gave -77.7 ps and was withdrawn |
 | `wbl_xbar_rsp` | -198.2 ps, +157.2 ps with the registered match | +109.2 ps | registered match, a pair matched again while its queue holds a second flit |
 
@@ -288,13 +288,15 @@ counted as failures):
 Other weaknesses:
 - Timing: the slice fails by 745.8 ps in the whole-design run at 4bf5ff5 (see Synthesis
   and layout), on paths from the MSHR drain offer into the ingress, from S1 through the
-  tag-cache lookup, and from S4 into `miss_event`. The drain offer is not registered
-  and the MSHR query from S4 into the commit decision is not registered. Alone,
+  tag-cache lookup, and from S4 into `miss_event`. The MSHR drain offer and the MSHR
+  query into the commit decision have since been registered, and the whole design
+  has not been synthesized with them. Alone,
   `wbl_l2_commit` fails by 9.9 ps (from the slot's tenant through the decision to the
   owner field of the tag entry), `wbl_xbar_req` by 55.8 ps (from the store lock of an
   output through its picks into an input's offer register; checking the credits before
-  the channel pick gave -77.7 ps and was withdrawn) and `wbl_l2_mshr` by 67.0 ps (from
-  `a_tenant` to `a_ok`). The admission fixes (a registered wake of the tag stores of a
+  the channel pick gave -77.7 ps and was withdrawn) and `wbl_l2_mshr` by 7.8 ps (from
+  the offered entry through the next drain choice to the read address of the fill
+  buffer macros). The admission fixes (a registered wake of the tag stores of a
   finished tag-only entry, the way kept pending for parked targets) were not
   synthesized.
 - Miss bandwidth with all eight slices busy is 19.18 GB/s per slice from the SM
