@@ -155,7 +155,7 @@ named test. The figures below are from the last `.ci/run` on a clean clone (comm
 | Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 41 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.06 GB/s | `slice/perf_miss_bw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.21 GB/s | `top/fig_miss_bw` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.35 GB/s | `top/fig_miss_bw` |
 | Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.24 GB/s (missed; the test does not yet fail on it; 19.70 without tag-line admission) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
