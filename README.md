@@ -161,8 +161,8 @@ named test. The figures below are from the last `.ci/run` on a clean clone (comm
 | Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.9% to 100.1%, p99 at most 86 cycles; a victim on one SM 64.1% (missed), 66.6% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
 | Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 41 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
-| Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.31 GB/s | `slice/perf_miss_bw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.21 GB/s | `top/fig_miss_bw` |
+| Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.06 GB/s | `slice/perf_miss_bw` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.35 GB/s | `top/fig_miss_bw` |
 | Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 18.97 GB/s of data lines (missed, bounded by the L1 miss entries; 19.24 with tag-line beats counted) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
@@ -215,7 +215,7 @@ changes:
 | `wbl_slice_egress` | -37.9 ps with the share cap | +55.1 ps | every queue's dequeue prepared from registers, the grant only selects |
 | `wbl_l2_commit` | -40.0 ps, -72.3 ps on the tree of af179eb | +15.5 ps | tag write way taken from the line's presence ahead of the decision, then the whole tag entry formed beside the decision and the tag compare made for both tag sources before the presence selects |
 | `wbl_l2_sys` | -26.3 ps | +180.6 ps | release check formed for every count of writes in flight, the late count selects |
-| `wbl_l2_mshr` | -313.7 ps, -16,123.4 ps with tree encoders | -67.0 ps | fill buffer macro enables per column, drain ownership by a second encoder, freed line selected a cycle early |
+| `wbl_l2_mshr` | -313.7 ps, -16,123.4 ps with tree encoders, -67.0 ps, -36.9 ps in a rerun | -7.8 ps | drain offer, query state, allocation choice per tenant and busy flags registered; fails only from the offered entry to the read address of the fill buffer macros |
 | `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer, -42.2 ps on the tree of af179eb | +175.3 ps | offer registered per slice, both deficit rounds picked at once, channel candidate picked a cycle ahead and registered; checking credits before the channel pick gave -77.7 ps and was withdrawn |
 | `wbl_xbar_rsp` | -198.2 ps, +157.2 ps with the registered match | +109.2 ps | registered match, a pair matched again while its queue holds a second flit |
 | `wbl_slice_ingress` | -254.3 ps with the pick skid | +92.0 ps | squash seen by the skid through a register, a pick of the squashed tenant taken in the squash cycle killed in S1 |
@@ -309,14 +309,14 @@ counted as failures):
 Other weaknesses:
 - Timing: the slice fails by 745.8 ps in the whole-design run at 4bf5ff5 (see Synthesis
   and layout), on paths from the MSHR drain offer into the ingress, from S1 through the
-  tag-cache lookup, and from S4 into `miss_event`. The drain offer is not registered
-  and the MSHR query from S4 into the commit decision is not registered. The S1 lookup
+  tag-cache lookup, and from S4 into `miss_event`. The MSHR drain offer and the MSHR
+  query into the commit decision have since been registered. The S1 lookup
   of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` still fails
   by 606.2 ps, from the allocation's `s_tca_local` through the way choice to
   `s_tfill_ready` and into the line states (-487.2 ps), so the allocation decision is
-  not registered either. Alone,
-  `wbl_l2_mshr` fails by 67.0 ps (from `a_tenant` to `a_ok`), while `wbl_l2_commit`
-  (+15.5 ps) and `wbl_xbar_req` (+175.3 ps) now meet the clock. The admission fixes (a registered wake of the tag stores of a
+  not registered either. Alone, `wbl_l2_mshr` fails by 7.8 ps (from the offered entry
+  through the next drain choice to the read address of the fill buffer macros), while
+  `wbl_l2_commit` (+15.5 ps) and `wbl_xbar_req` (+175.3 ps) now meet the clock. The admission fixes (a registered wake of the tag stores of a
   finished tag-only entry, the way kept pending for parked targets) were not
   synthesized.
 - Miss bandwidth with all eight slices busy is 18.97 GB/s per slice of data-line beats
