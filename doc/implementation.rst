@@ -656,9 +656,17 @@ Units not routed
   repair of that step had reached -346.0 ps after 28 minutes when the run was
   stopped, because the path is the pick handshake between the pipeline front
   and the ingress, which the RTL must take from registers (see `Slice pipeline paths`_).
-* ``wbl_xbar_req_output`` (15,170 cells) first stopped in pin placement,
-  because its 11,332 pins need a die perimeter of about 1,090 um and a core at
-  40 percent utilization gave 300 um. It is now placed at 2.5 percent.
+* ``wbl_xbar_req_output`` (RTL of commit ffce7d3, 15,170 cells) first stopped
+  in pin placement, because its 11,332 pins need a die perimeter of about
+  1,090 um and a core at 40 percent utilization gave 300 um. At 2.5 percent
+  (a die of about 288 um square) it was placed, and after CTS, with placement
+  parasitics, 365 endpoints failed setup with a worst slack of -791.9 ps at the
+  output ``m_grant``. Repair reached -595.9 ps on 285 endpoints and inserted
+  4,393 hold buffers, and the run was stopped after 115 minutes. The cells sit
+  in the middle of a die sized for the pins, so the paths to the ports cross
+  over 100 um of wire. The unit is a poor candidate for layout on its own; its
+  crossbar needs to be laid out with its inputs at a reduced size. The unit has
+  since been changed by the registered channel candidate.
 * ``wbl_l1_out`` (4,518 cells and 18 ``fakeregfile_64x64`` macros, +731.8 ps in
   synthesis) was stopped at the start of the detailed router's repair passes.
   Its first pass took 36 minutes and left 2,510 violations, mostly shorts and
