@@ -573,15 +573,26 @@ open.
        acquire fence, which starts the walk of tenant 0, then warps 2 to 5 of
        SM 0 issue a load and warps 6 to 9 a full-line store of those lines,
        and warp 1 issues a SYS acquire whose marker to slice 3 waits for that
-       walk. The acquire is a load of a line of slice 1 in the first round
-       and an atomic add in the second, so that its held answer sits on the
-       fill side and then on the acknowledgment side of the L1. Each of warps
-       2 to 9 then issues one request at a time, 8 cycles after the last
-       answer, until the acquire is answered or its lines run out.
+       walk. Warp 1's acquire follows 800 cycles after the fence, when the
+       walks of the slices other than slice 3 have ended. The acquire is a
+       load of a line of slice 1 in the first round and an atomic add in the
+       second, so that its held answer sits on the fill side and then on the
+       acknowledgment side of the L1. Each of warps 2 to 9 then issues one
+       request at a time, 8 cycles after the last answer, until the acquire
+       is answered or its lines run out.
      - At least eight answers of warps 2 to 9 arrive more than 60 cycles
        after the acquire was taken and before it is answered, and every load
        and store of those warps is answered within 150 cycles of being
        offered. The worst is printed as ``sys_acquire_other_warp_cycles``.
+   * - ``sys_acquire_behind_walk``
+     - As the first round of ``sys_acquire_other_warps``, but warp 1's SYS
+       acquire load follows SM 1's fence at once, so its markers reach every
+       slice while the walk of tenant 0 that the fence started still runs
+       there.
+     - As ``sys_acquire_other_warps``. The worst is printed as
+       ``sys_acquire_behind_walk_cycles``. It fails today (known failure):
+       each marker waits for the walk with its channel held, so the requests
+       of the other warps behind it wait too.
    * - ``sys_walk_tag_stream``
      - Tenant 0 issues two SYS acquire fences alone, then two more while SMs 4
        to 11 stream tenant 1's tag stores to eight lines it holds in set 0x5A
