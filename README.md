@@ -241,8 +241,12 @@ cells) was stopped in floorplan, `wbl_l1_out` after the first detailed routing p
 (2,510 violations open, -7.0 ps of estimated hold slack after global routing),
 `wbl_l1_data` in placement, and `wbl_l1_tags` (22,045 instances) in its second
 detailed routing pass (6,487 violations open), after global routing had estimated
--39.2 ps of setup and +25.2 ps of hold slack. `wbl_slice_ingress` and
-`wbl_xbar_req_output` were not started. The blocks over 40,000 cells (`wbl_slice`, `wbl_l1`,
+-39.2 ps of setup and +25.2 ps of hold slack. `wbl_slice_ingress` (RTL of af179eb)
+failed setup from floorplan on, at its output `m_pick_valid` (-412.6 ps on 2,050
+endpoints after CTS), and was stopped in CTS repair; that path was then taken off the
+squash input by the registered squash. `wbl_xbar_req_output` needs a die of about
+288 um square for its 11,332 pins, and after CTS failed setup to its `m_grant` ports
+by 595.9 ps, so it was stopped there. The blocks over 40,000 cells (`wbl_slice`, `wbl_l1`,
 `wbl_xbar_req`, `wbl_xbar_rsp`) are not laid out whole. The routed netlists of
 `wbl_probe_router` and `wbl_l1_scope` leave reset from unknown state with every control
 output known in Icarus (`make gates`), and that of `wbl_l1_scope` passes all 36 tests
@@ -256,8 +260,10 @@ RTL top (`make gates-top`).
 Features not built:
 - Layout sign-off: only `wbl_probe_router` and `wbl_l1_scope` are routed. `wbl_ctrl`
   needs a layout slot of more than three hours on a loaded machine, and
-  `wbl_slice_ingress`, `wbl_xbar_req_output`, `wbl_l1_tags`, `wbl_l1_rsp`, `wbl_l1_out`
-  and `wbl_l1_data` were not routed (see Synthesis and layout). `wbl_l1_out` also
+  `wbl_l1_tags`, `wbl_l1_rsp`, `wbl_l1_out` and `wbl_l1_data` were not routed (see
+  Synthesis and layout). `wbl_slice_ingress` and `wbl_xbar_req_output` failed setup
+  after CTS in their first layouts and were stopped; neither was laid out again with
+  the RTL that changed their failing paths. `wbl_l1_out` also
   ended global routing with -7.0 ps of estimated hold slack.
 - Gate-level: no routed netlist of `wbl_ctrl` exists, so its top-level tests ran on the
   synthesized netlist only.
@@ -276,16 +282,15 @@ counted as failures):
   mixes passed in 581 to 737 s (`rand_full_mix_b` 151,613 cycles, `c` 94,694, `d`
   158,475) on a machine loaded to about 20 jobs on eight cores. Their times with
   coverage were not measured after the change, so the test stays listed.
-- `top/sys_acquire_other_warps`: in its first round, loads and stores of warps 2 to 9
+- `top/sys_acquire_behind_walk`: loads and stores of warps 2 to 9
   of SM 0 offered 35 to 72 cycles after warp 1's SYS acquire load was taken took up to
   347 cycles against 150, although they went to slices other than the loaded one. SM
   1's acquire fence had just started the walk of tenant 0 in every slice. The markers
   of SM 0's acquire reached the slices about 90 cycles later, each slice squashed
   tenant 0's channel (squash reason bit 7), and the requests behind the markers were
   answered only after those walks ended, about 390 cycles after they started. The
-  walks that SM 0's own markers then started blocked nothing. In the second round,
-  which starts after the walks of SM 1's acquire have ended in the other slices, the
-  worst was 45 cycles.
+  walks that SM 0's own markers then started blocked nothing. `top/sys_acquire_other_warps`
+  runs the same rounds once the walks of SM 1's acquire have ended in the other slices.
 - `top/fig_miss_bw_all_slices`: 18.97 GB/s per slice against 25.6, bounded by the
   L1 miss entries (see below).
 - `top/maint_walk_tag_stream` does not reach the hold of the maintenance walk. A walk
@@ -418,14 +423,29 @@ Other weaknesses:
   and rows 18 and 23 are waived as equivalent, with the reason in the table.
 - `make model` passes with the current probe order and with a system release that
   waits for exactly the writes and atomics ordered before it (9,019,426 and 2,354,819
-  states, 291 s and 67 s on two threads each under a load average of 15 to 21). The
-  RTL still holds a release marker for atomics parked after it, which the
-  message-level model shows (`BUG` 9) but cannot show to be unbounded. The
-  models time neither the count of an atomic's write from S5 nor the probe's drain
-  delay.
+  states, 291 s and 67 s on two threads each under a load average of 15 to 21), so
+  the message-level model is within 10 s of the five-minute limit on a loaded
+  machine. The RTL waits for every parked system atomic of the marker's tenant, which
+  is the same set because a waiting marker holds back its channel. The message-level
+  model lets another SM's atomic park while a marker waits, so its `BUG` 9 shows the
+  older rule failing where the RTL cannot reach. The models time neither the count of
+  an atomic's write from S5 nor the probe's drain delay.
 - Files past the house limit of about 600 lines, counting their port lists:
-  `wbl_l2_pipeline`, `wbl_l2_mshr`, `wbl_l2_commit`, `wbl_l1`, `wbl_tag_cache`,
-  `wbl_l1_miss`, `wbl_l2_commit_pick` and `wbl_tenant_mgr`.
+  `wbl_l2_pipeline` (880), `wbl_l2_mshr` (754, about 430 of them logic),
+  `wbl_l1` (691), `wbl_tag_cache` (671), `wbl_l1_miss` (639), `wbl_l2_pipe_front`
+  (630), `wbl_axi_mgr` (624), `wbl_l2_commit` (619) and `wbl_tenant_mgr` (605).
+- The MSHR target slots (384 of 28 bits) are still flops. The registered query needs
+  the head row and the row after it of the next queried entry in one cycle, which one
+  read port of a register file cannot give without a new head selection.
+- `free_now` of the MSHR file is formed in the cycle of the free, because the front
+  marks the younger slots of the freed line in the same cycle. `wbl_l2_mshr` alone
+  fails by 7.8 ps, from the offered entry through the next drain choice to the read
+  address of the 16 fill buffer macros (one gate drives that net in the netlist).
+- A pick killed in S1 after its tenant's squash still makes its tag-cache lookup in
+  S1, which updates the tag cache's claim and service bookkeeping, as picks killed in
+  S1 did before.
+- No test reaches the hold of the system-acquire walk. `top/bound_sys_walk` restarts
+  one walk step at a set, and a copy without the hold passes it.
 - CI time: the last `.ci/run` took 2,585 s on eight cores shared with one other build
   and a layout, against the aim of half an hour (13,191 CPU seconds: builds 3,355,
   tests 7,524, lint, elaboration, proofs and coverage 740, mutants 1,573). The top
