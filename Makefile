@@ -94,13 +94,14 @@ $(BUILD)/model/%: model/%.m
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
 
-# every proof of dv/formal, each in its own folder; row 30's proof reads the mutated copy
+# every proof of dv/formal, each in its own folder; the proofs of rows 30 and 33 read the mutated copies
 FORMAL_DIR   := $(abspath $(BUILD))/formal
 FORMAL_JOBS  ?= 2
 
 formal:
 	@rm -rf $(FORMAL_DIR)
 	@python3 dv/formal/mutant_copy.py --id 30 --out $(FORMAL_DIR)/wbl_l2_wake_mutant.v
+	@python3 dv/formal/mutant_copy.py --id 33 --out $(FORMAL_DIR)/wbl_l2_wake_mutant33.v
 	@start=$$(date +%s); python3 dv/formal/run.py --out $(FORMAL_DIR) --jobs $(FORMAL_JOBS) || exit 1; \
 	  echo "formal: $$(( $$(date +%s) - start )) s"
 

@@ -155,6 +155,21 @@ module wbl_l2_commit_chk (
   assert property (@(posedge clk) disable iff (!rst_n) s5_amo_wbb |-> s5_wbb_tenant == s5_rsp_tenant)
   else $error("atomic result reserved for tenant %0d and pushed for tenant %0d", s5_wbb_tenant, s5_rsp_tenant);
 
+  // The reset value of tag_recent_reg in the wake unit is proved not to matter only while no slot
+  // reaches commit in the first cycles out of reset (dv/formal/wake_reset_tag.sby), so simulation
+  // checks it as well.
+  localparam int TAG_QUIET = 4;
+  int since_reset;
+
+  always @(posedge clk) begin
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < TAG_QUIET) since_reset <= since_reset + 1;
+  end
+
+  a_empty_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset < TAG_QUIET) |-> kind == 4'd0)
+  else $error("commit: slot of kind %0d %0d cycles after reset", kind, since_reset);
+
 endmodule
 
 bind wbl_l2_commit wbl_l2_commit_chk u_wbl_l2_commit_chk (

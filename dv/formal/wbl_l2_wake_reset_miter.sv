@@ -2,9 +2,12 @@
 `include "wbl_l2_fields.vh"
 
 // The original and the mutated unit share every input. Their outputs must agree in every cycle
-// out of reset, given that no squash arrives in the first QUIET cycles after reset.
+// out of reset, given that no squash arrives in the first QUIET cycles after reset. tag_event is
+// compared from TAG_QUIET cycles after reset on, because commit reads it only for a slot and no
+// slot reaches commit before then (a_empty_after_reset of wbl_l2_commit_chk).
 module wbl_l2_wake_reset_miter #(
-    parameter QUIET = 4
+    parameter QUIET = 4,
+    parameter TAG_QUIET = 0
 ) (
     input wire                       clk,
     input wire                       rst_n,
@@ -97,7 +100,9 @@ module wbl_l2_wake_reset_miter #(
     end
     if (rst_n && reset_seen_reg) begin
       assert (original_wake == mutant_wake);
-      assert (original_tag_event == mutant_tag_event);
+      if (since_reset_reg >= TAG_QUIET) begin
+        assert (original_tag_event == mutant_tag_event);
+      end
     end
   end
 

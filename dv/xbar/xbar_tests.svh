@@ -141,6 +141,42 @@ task automatic test_xbar_drr();
   if (!in_tolerance(1.0 - share, 1.0 - expected, 0.05)) fail("tenant 1 share outside 5%");
 endtask
 
+// Grants move round-robin among the positive tenants, so two tenants of equal weight that both
+// keep requests queued alternate at the slice input instead of taking their quanta in turn. With
+// quanta of two picks a refill can repeat a tenant at most once a round (a quarter of the picks),
+// and quanta taken in turn repeat half of them, so the limit lies between.
+task automatic test_drr_alternate();
+  int picks;
+  int repeats;
+  int last;
+  real fraction;
+  cfg_weight[7:0]  = 8'd16;
+  cfg_weight[15:8] = 8'd16;
+  setup_one_slice(1);
+  for (int i = 12; i < SM; i++) gen_tenant[i] = 1;
+  commit_delay = 5;
+  gen_on = 1;
+  repeat (500) @(posedge clk);
+  picks = 0;
+  repeats = 0;
+  last = -1;
+  repeat (run_cycles) begin
+    @(posedge clk);
+    if (xq_valid[0]) begin
+      automatic int tenant = xq_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB];
+      if (tenant == last) repeats++;
+      last = tenant;
+      picks++;
+    end
+  end
+  fraction = real'(repeats) / real'(picks);
+  $display("FIGURE drr_alternate_repeat_fraction %0.3f", fraction);
+  if (picks < run_cycles / 4) fail($sformatf("only %0d picks in %0d cycles", picks, run_cycles));
+  if (fraction > 0.375)
+    fail($sformatf("%0d of %0d picks repeat the tenant before them, expected them to alternate",
+                   repeats, picks));
+endtask
+
 task automatic test_ingress_drr();
   int len, total;
   int weight[4] = '{8, 16, 24, 16};
@@ -446,6 +482,7 @@ task automatic run_test();
     "store_starve": test_store_starve();
     "store_lock": test_store_lock();
     "drr_first_round": test_drr_first_round();
+    "drr_alternate": test_drr_alternate();
     "drr_first_refill": test_drr_first_refill();
     "rsp_rate": test_rsp_rate();
     "rsp_pair": test_rsp_pair();
