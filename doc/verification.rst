@@ -953,12 +953,21 @@ them with the other proofs described under Formal proofs.
        line-only sleep woken by a recent line event at the fifth cycle after
        reset, and a bounded run with a three-cycle window (task ``short``)
        must find a difference.
+   * - 33, ``tag_recent_reg`` of ``wbl_l2_wake`` reset to ones
+     - as for row 30, and no slot reaches commit in the first four cycles
+       after reset
+     - ``dv/formal/wake_reset_tag.sby``: the same miter with ``tag_event``
+       compared from the fourth cycle out of reset (``TAG_QUIET``), proved
+       unbounded by PDR in about a second. With ``tag_event`` compared from
+       the third cycle (task ``short``) a difference must be found.
 
 The mutated module is written from its table row by ``dv/formal/mutant_copy.py``,
 so the proof always checks the row's text. The assumption is also a concurrent
 assertion, ``a_quiet_after_reset`` in ``wbl_l2_wake_chk``, bound into every
 slice of the slice, smoke and top-level simulations. It holds because the
 pipeline takes no slot until the 256-cycle tag walk after reset has ended.
+The assumption of row 33 is ``a_empty_after_reset`` in
+``wbl_l2_commit_chk``, which holds for the same reason.
 
 MSHR proofs
 ~~~~~~~~~~~
@@ -1327,6 +1336,9 @@ bound checker, which every simulation of the unit runs.
    * - ``wake_reset``
      - Mutant row 30, described under Equivalence proofs.
      - Unbounded (PDR), about 4 s.
+   * - ``wake_reset_tag``
+     - Mutant row 33, described under Equivalence proofs.
+     - Unbounded (PDR), about 1 s.
    * - ``slice_ingress_flits``
      - ``wbl_slice_ingress`` with two tenants of four flit positions
        (``wbl_small_tenants.vh``). A credited source sends one- and two-flit

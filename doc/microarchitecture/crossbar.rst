@@ -594,6 +594,11 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
        the first cycle after reset
      - granted in that cycle and then in every eighth cycle, eight grants in
        64 cycles
+   * - ``drr_alternate``
+     - tenants 0 and 1 of weight 16 keep loads queued for slice 0 for 2,000
+       cycles
+     - at most 37.5% of the picks repeat the tenant before them (0.250 with
+       the round-robin, 0.499 with quanta taken in turn)
 
 .. list-table:: Measured (seed 1)
    :header-rows: 1
