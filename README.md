@@ -147,34 +147,37 @@ Yices and Python 3 must be on the path.
 ## Measured results
 
 Each figure is printed by `make check` (or `make ci`) as a `FIGURE` line of the
-named test. The figures below are from the last `.ci/run` on a clean clone (commit
-988eb6f), on a machine shared with one other build and a layout.
+named test. The figures below are from `make ci JOBS=6` on a clean clone of commit
+cc5c9bf, on a machine shared with a synthesis and other builds.
 
 | figure | target | measured | test |
 |---|---|---|---|
 | L1 hit latency | 6 cycles | 6 cycles | `top/fig_l1_hit`, `l1/hit_latency` |
-| Unloaded L2 hit at the SM port | at most 36 cycles | 29 cycles | `top/fig_l2_hit` |
+| Unloaded L2 hit at the SM port | at most 36 cycles | 30 cycles | `top/fig_l2_hit` |
 | Tag-check cost of an L2 hit (SYNC acquire against unchecked) | at most 2 cycles | 0 cycles | `top/fig_tag_check_cost` |
-| Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 94.2% | `top/fig_hit_bw_1tenant` |
-| Hit throughput, eight tenants of two SMs | at least 85% | 94.8% | `top/fig_hit_bw_8tenant` |
+| Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 93.4% | `top/fig_hit_bw_1tenant` |
+| Hit throughput, eight tenants of two SMs | at least 85% | 94.9% | `top/fig_hit_bw_8tenant` |
 | Hit throughput of one slice, eight tenants | at least 0.85 flit/cycle | 0.998 | `slice/perf_hit_tput` |
-| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.9% to 100.1%, p99 at most 86 cycles; a victim on one SM 64.1% (missed), 66.6% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
-| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 41 cycles | `top/dr9_duplicate_miss` |
+| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.8% to 100.1%, p99 at most 49 cycles; a victim on one SM 63.9% (missed), 64.9% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
+| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.7%, p99 43 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.06 GB/s | `slice/perf_miss_bw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.35 GB/s | `top/fig_miss_bw` |
-| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 18.97 GB/s of data lines (missed, bounded by the L1 miss entries; 19.24 with tag-line beats counted) | `top/fig_miss_bw_all_slices` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.40 GB/s | `top/fig_miss_bw` |
+| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.01 GB/s of data lines (missed, bounded by the L1 miss entries) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
 | Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 6.13 GB/s on every slice (5.88 with every SM starting at slice 0) | `top/fig_wb_bw` |
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
 | System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,062 cycles | `top/fig_sys_acquire_loaded` |
-| Other warps' loads and stores while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 347 cycles (missed while the other slices still walk for an earlier acquire; 45 cycles after those walks) | `top/sys_acquire_other_warps` |
+| Other warps' loads and stores while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 47 cycles (1,210 on a copy without the L1's pass-by) | `top/sys_acquire_other_warps` |
+| The same, with the acquire's markers meeting the walks of an earlier acquire | at most 150 cycles | 333 cycles (missed) | `top/sys_acquire_behind_walk` |
+| Slice's answer to a system release after the writes ahead of it | at most 64 cycles | 15 cycles | `top/bound_sys_release_atomics` |
+| Victim miss in a tag-cache set kept full of aggressors' dirty tag lines | at most 2,000 cycles | 1,082 cycles (mean 560) | `top/dr7_isolation_tag_set` |
 | Probe to a free slice while another slice is held busy | at most 400 cycles | 54 cycles | `top/probe_busy_slice` |
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.890 | `xbar/rsp_rate` |
 | Response crossbar, each slice to one L1 of its own | one flit per cycle | 1.000 | `xbar/rsp_pair` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
-| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.0% and 99.1%, every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.1% and 99.5%, every cover point hit | `make coverage` |
 
 ## Synthesis and layout
 
@@ -274,14 +277,6 @@ counted as failures):
   beside the aggressors and 66.7% alone, so the limit is its own L1, not
   isolation. Its SM port is stalled about two thirds of the time, because a missing
   load takes two L1 pipeline slots (its request and its install).
-- `top/rand_full_mix_a`: the seed-11 random mix passed with coverage in 800 s in the
-  last `.ci/run`, within 100 s of the 900 s limit. Probes are now sent without waiting
-  for the one before, and a table by probe ID, filled at the send and cleared by the
-  response, is checked at the end of each phase. The mix then took 137,627 cycles
-  (220,500 before), and each phase ends when the SMs go idle. Without coverage the four
-  mixes passed in 581 to 737 s (`rand_full_mix_b` 151,613 cycles, `c` 94,694, `d`
-  158,475) on a machine loaded to about 20 jobs on eight cores. Their times with
-  coverage were not measured after the change, so the test stays listed.
 - `top/sys_acquire_behind_walk`: loads and stores of warps 2 to 9
   of SM 0 offered 35 to 72 cycles after warp 1's SYS acquire load was taken took up to
   347 cycles against 150, although they went to slices other than the loaded one. SM
@@ -419,8 +414,13 @@ Other weaknesses:
   fails without it).
 - The top testbench builds the L1 as a hierarchical block with the internal options
   that Verilator 5.052's own hierarchical mode uses, so it is tied to that version.
-- Mutants: 30 rows, 27 run in CI and all killed in the last run. Row 30 is proved equivalent under its reset assumption by `make formal`,
-  and rows 18 and 23 are waived as equivalent, with the reason in the table.
+- Mutants: 30 rows. Rows 9 and 28, whose old text had been rewritten, and rows 14
+  and 27, whose lines are gone, left the table, and rows 32 to 35 were drawn in their
+  units. 26 rows run in CI; the 23 of them that were in CI in the last `make ci` were
+  killed there, and rows 32, 34 and 35 were killed when run alone (`make mutants`
+  with `--ids`), row 35 by the new `xbar/drr_alternate`. Rows 30 and 33 are proved
+  equivalent under their reset assumptions by `make formal`, and rows 18 and 23 are
+  waived as equivalent, with the reason in the table.
 - `make model` passes with the current probe order and with a system release that
   waits for exactly the writes and atomics ordered before it (9,019,426 and 2,354,819
   states, 291 s and 67 s on two threads each under a load average of 15 to 21), so
@@ -446,7 +446,7 @@ Other weaknesses:
   S1 did before.
 - No test reaches the hold of the system-acquire walk. `top/bound_sys_walk` restarts
   one walk step at a set, and a copy without the hold passes it.
-- CI time: the last `.ci/run` took 2,585 s on eight cores shared with one other build
-  and a layout, against the aim of half an hour (13,191 CPU seconds: builds 3,355,
-  tests 7,524, lint, elaboration, proofs and coverage 740, mutants 1,573). The top
-  build (1,185 s) followed by `top/rand_full_mix_a` (800 s) is the longest chain.
+- CI time: the last full `make ci` (`JOBS=6`, on a clean clone of cc5c9bf) took
+  1,222 s on eight cores shared with a synthesis (6,299 CPU seconds: builds 1,506,
+  tests 3,835, lint, elaboration and proofs 316, mutants 642). A machine of two cores
+  needs about 3,150 s at best.
