@@ -1891,8 +1891,67 @@ squashed tenant taken in the squash cycle is killed in S1 of the pipeline front
 ``make -C syn synth DESIGN=wbl_slice_ingress NUM_CORES=2``, the ingress meets
 timing with +92.0 ps, from the skid's slot register to ``m_pick_slot``. The next paths
 run from ``s_walk_request`` to a bank RAM address (+142.2 ps) and to
-``m_maint_grant`` (+154.3 ps). The pipeline front and the whole slice have not
-been synthesized since.
+``m_maint_grant`` (+154.3 ps).
+
+Whole slice after the pick handshake
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth DESIGN=wbl_slice NUM_CORES=2`` ran on a copy of main at commit
+c18e011, which holds the pick skid, the registered squash, the commit entry and
+counter events from flops, but not yet the registered MSHR drain offer, query and
+allocation choice, the tag victim slots or the registered tag-cache lookup. The
+slice synthesized to 593,535 cells and 136 macros and failed by 881.1 ps on 8,892
+endpoints. The group from the drain offer through the pick ready into the
+ingress is gone. The failing endpoints, grouped by the module of their start
+and of their end:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 10 10
+
+   * - From
+     - To
+     - Endpoints
+     - Worst (ps)
+   * - ``u_pipeline.u_front/s1_hdr`` (S1)
+     - ``u_mem.u_tag_cache``
+     - 5,532
+     - -881.1
+   * - ``u_mem.u_axi_mgr/out0_slot_reg``
+     - ``u_mem.u_axi_mgr``
+     - 928
+     - -516.8
+   * - ``u_mem.u_tag_cache/u_history``
+     - ``u_mem.u_tag_cache``
+     - 41
+     - -363.9
+   * - ``u_pipeline.u_resp/u_amo``
+     - ``u_pipeline.u_mshr``
+     - 56
+     - -314.9
+   * - ``u_pipeline.u_tags/walk_reg``
+     - ``u_pipeline.u_tags``
+     - 1,696
+     - -291.4
+   * - ``u_pipeline.u_front/s4_mid``
+     - ``u_mem.u_tag_cache``
+     - 520
+     - -167.7
+   * - ``u_mem.u_axi_mgr/out0_slot_reg``
+     - ``u_pipeline.u_mshr``
+     - 48
+     - -136.1
+   * - ``u_pipeline.u_front/s4_mid``
+     - ``u_mem.u_axi_mgr``
+     - 10
+     - -109.7
+   * - eight smaller groups
+     - 
+     - 61
+     - -64.7 to -12.6
+
+The groups were read from every failing endpoint of the run's ``1_synth.odb``
+with ``find_timing_paths`` at WC, one path per endpoint.
 
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~
