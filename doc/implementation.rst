@@ -1945,7 +1945,7 @@ and of their end:
      - ``u_mem.u_axi_mgr``
      - 10
      - -109.7
-   * - eight smaller groups
+   * - seven smaller groups
      - 
      - 61
      - -64.7 to -12.6
