@@ -197,13 +197,19 @@ placement, with ideal clocks and no wire load.
 | `wbl_ctrl` | 1 | 26,690 | 2 | +202.3 ps | 0 |
 | `wbl_probe_router` | 1 | 7,239 | 0 | +171.8 ps | 0 |
 
-The slice's worst path runs from the MSHR fill buffer number through the drain offer
-into the deficit state of the ingress (-745.8 ps), then from S1 through the tag-cache
-lookup into its fetch hold registers (-705.9 ps) and from S4 into `miss_event`
-(-103.5 ps). The crossbar grant into the egress now meets timing. The response
-crossbar, egress, release check and commit changes below came after that run, and
-tag-line admission was merged after it, so the slice and both crossbars have not been
-synthesized whole in their landed form. The table and the path groups are in
+In that run the slice's worst path ran from the MSHR fill buffer number through the
+drain offer into the deficit state of the ingress (-745.8 ps), then from S1 through
+the tag-cache lookup into its fetch hold registers (-705.9 ps) and from S4 into
+`miss_event` (-103.5 ps).
+
+`make synth DESIGN=wbl_slice` at commit c18e011 (pick skid, registered squash,
+commit and crossbar changes; before the MSHR and tag-cache changes) gave 593,535
+cells and 136 macros, failing by 881.1 ps on 8,892 endpoints. The group from the
+drain offer into the ingress is gone. S1 into the tag cache (5,532 endpoints,
+-881.1 ps), the AXI manager's `out0_slot_reg` (928, -516.8 ps), the tag cache's
+eviction history (-363.9 ps), the atomic unit into the MSHR file (-314.9 ps) and the
+system walk register of the tag RAM (1,696, -291.4 ps) remain. The whole design and
+both crossbars have not been synthesized whole in their landed form. The table and the path groups are in
 `doc/implementation.rst`, with the cells and flops of every module of the slice and
 the L1.
 
