@@ -1953,6 +1953,72 @@ and of their end:
 The groups were read from every failing endpoint of the run's ``1_synth.odb``
 with ``find_timing_paths`` at WC, one path per endpoint.
 
+The same target ran again at commit 9f5e74c, whose RTL also holds the
+registered MSHR drain offer, query and allocation choice, the tag victim slots,
+the fresh-line rule and the registered tag-cache lookup (the RTL of the landing).
+The slice synthesized to 617,244 cells and 136 macros and failed by 1,129.8 ps
+on 9,421 endpoints. The S1 lookup no longer reaches the tag cache, but the
+allocation that commit sends to it now does, through the way choice and the
+fresh-line state into the fetch hold registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 10 10
+
+   * - From
+     - To
+     - Endpoints
+     - Worst (ps)
+   * - ``u_pipeline.u_front/s4_hdr`` (S4, the tag-cache allocation)
+     - ``u_mem.u_tag_cache``
+     - 6,411
+     - -1,129.8
+   * - ``u_pipeline.u_front/s4_hdr``
+     - ``u_mem.u_axi_mgr``
+     - 11
+     - -725.0
+   * - ``u_mem.u_axi_mgr/out0_slot_reg``
+     - ``u_mem.u_axi_mgr``
+     - 911
+     - -500.2
+   * - ``u_mem.u_tag_cache/u_history``
+     - ``u_mem.u_tag_cache``
+     - 25
+     - -478.6
+   * - ``u_pipeline.u_tags/walk_reg``
+     - ``u_pipeline.u_tags``
+     - 1,696
+     - -291.4
+   * - ``u_pipeline.u_resp/u_amo``
+     - ``u_pipeline.u_mshr``
+     - 136
+     - -254.5
+   * - ``u_mem.u_wbb/u_track``
+     - ``u_mem.u_wbb``
+     - 27
+     - -149.3
+   * - ``u_mem.u_axi_mgr/out0_slot_reg``
+     - ``u_pipeline.u_mshr``
+     - 48
+     - -146.6
+   * - ``u_pipeline.u_resp/u_amo``
+     - ``u_mem.u_wbb``
+     - 24
+     - -98.9
+   * - ``u_pipeline.u_mshr/u_drain``
+     - ``u_pipeline.u_mshr``
+     - 48
+     - -87.1
+   * - five smaller groups
+     - 
+     - 84
+     - -54.2 to -21.3
+
+The MSHR drain group is the fill-buffer read address that fails alone by
+7.8 ps. The tag-cache allocation decision is the next change the slice needs: it
+must be taken from registers a cycle ahead of the fetch hold, as the S1 lookup
+now is.
+
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~
 

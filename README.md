@@ -208,8 +208,13 @@ cells and 136 macros, failing by 881.1 ps on 8,892 endpoints. The group from the
 drain offer into the ingress is gone. S1 into the tag cache (5,532 endpoints,
 -881.1 ps), the AXI manager's `out0_slot_reg` (928, -516.8 ps), the tag cache's
 eviction history (-363.9 ps), the atomic unit into the MSHR file (-314.9 ps) and the
-system walk register of the tag RAM (1,696, -291.4 ps) remain. The whole design and
-both crossbars have not been synthesized whole in their landed form. The table and the path groups are in
+system walk register of the tag RAM (1,696, -291.4 ps) remain. The same target at
+commit 9f5e74c, with the RTL of this landing, gave 617,244 cells and 136 macros,
+failing by 1,129.8 ps on 9,421 endpoints: the S1 lookup no longer reaches the tag
+cache, but the allocation that commit sends it does (6,411 endpoints, -1,129.8 ps,
+through the way choice and the fresh-line state into the fetch hold registers). The
+whole design and both crossbars have not been synthesized whole in their landed
+form. The table and the path groups are in
 `doc/implementation.rst`, with the cells and flops of every module of the slice and
 the L1.
 
@@ -313,10 +318,13 @@ counted as failures):
   cycles after the fence, reads its line only 20 cycles after that write's response,
   so it never parks while the marker waits.
 Other weaknesses:
-- Timing: the slice fails by 745.8 ps in the whole-design run at 4bf5ff5 (see Synthesis
-  and layout), on paths from the MSHR drain offer into the ingress, from S1 through the
-  tag-cache lookup, and from S4 into `miss_event`. The MSHR drain offer and the MSHR
-  query into the commit decision have since been registered. The S1 lookup
+- Timing: the slice fails by 1,129.8 ps alone at 9f5e74c (`make synth
+  DESIGN=wbl_slice`, see Synthesis and layout), worst from the tag-cache allocation
+  of S4 into the fetch hold registers, then the AXI manager's slot register
+  (-500.2 ps), the tag cache's eviction history (-478.6 ps), the system walk register
+  of the tag RAM (-291.4 ps) and the atomic unit into the MSHR file (-254.5 ps). The
+  MSHR drain offer, the pick handshake and the MSHR query into the commit decision
+  are registered, and their groups are gone. The S1 lookup
   of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` still fails
   by 606.2 ps, from the allocation's `s_tca_local` through the way choice to
   `s_tfill_ready` and into the line states (-487.2 ps), so the allocation decision is
