@@ -44,7 +44,9 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   shared pool from the weights, so a tenant holding the pool leaves every other tenant
   its weight share of response flits.
 - L2 slice: ingress buffers in RAM with deficit round-robin over tenants and a charge
-  for every pipeline cycle, an eight-stage pipeline with commit as the single point of
+  for every pipeline cycle, a two-entry pick skid so that the arbiter never waits on
+  the pipeline's ready, a slot choice made from registers (the MSHR drain offer, the
+  probe offer and the hold terms), an eight-stage pipeline with commit as the single point of
   state change, squash and replay, 96 MSHRs (four reserved per tenant, 64 shared under
   quota), way masks and ownership on every fill, write-around of partial stores,
   store tag checks before commit, tag-only MSHRs, system-attribute lines written
@@ -52,7 +54,8 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   of the system write-throughs, which count a system atomic's write from S5 until its
   write response. A marker also waits while an atomic of its tenant with a result for
   memory is parked, which can only be one accepted before it. The MSHR fill buffers
-  are a one-read one-write register file.
+  are a one-read one-write register file, and the MSHR state that commit reads comes
+  from registers loaded a stage ahead, with the changes of the cycle between forwarded.
 - Tag-line admission: a load or atomic whose tag line is refused (its tenant already
   has one pending in that tag-cache set) takes its MSHR and parks instead of stopping
   its channel. The MSHR holds its data read until an allocation slot of its tenant in
