@@ -433,9 +433,8 @@ Other weaknesses:
   that Verilator 5.052's own hierarchical mode uses, so it is tied to that version.
 - Mutants: 30 rows. Rows 9 and 28, whose old text had been rewritten, and rows 14
   and 27, whose lines are gone, left the table, and rows 32 to 35 were drawn in their
-  units. 26 rows run in CI; the 23 of them that were in CI in the last `make ci` were
-  killed there, and rows 32, 34 and 35 were killed when run alone (`make mutants`
-  with `--ids`), row 35 by the new `xbar/drr_alternate`. Rows 30 and 33 are proved
+  units. The 26 rows that run in CI were all killed in the last `.ci/run`, row 35 by
+  the new `xbar/drr_alternate`. Rows 30 and 33 are proved
   equivalent under their reset assumptions by `make formal`, and rows 18 and 23 are
   waived as equivalent, with the reason in the table.
 - `make model` passes with the current probe order and with a system release that
@@ -463,7 +462,8 @@ Other weaknesses:
   S1 did before.
 - No test reaches the hold of the system-acquire walk. `top/bound_sys_walk` restarts
   one walk step at a set, and a copy without the hold passes it.
-- CI time: the last full `make ci` (`JOBS=6`, on a clean clone of cc5c9bf) took
-  1,222 s on eight cores shared with a synthesis (6,299 CPU seconds: builds 1,506,
-  tests 3,835, lint, elaboration and proofs 316, mutants 642). A machine of two cores
-  needs about 3,150 s at best.
+- CI time: the last `.ci/run` (empty HOME, clean clone of bddb34f) took 936 s on
+  eight cores shared with a synthesis: 277 passed, 0 failed, 5 known failures, 26 of
+  26 mutant rows killed (6,322 CPU seconds: builds 1,442, tests 3,878, lint,
+  elaboration and proofs 289, mutants 713). A machine of two cores needs about
+  3,160 s at best.
