@@ -237,7 +237,8 @@ Setting                     Value and reason
 ``CORNER``, ``CORNERS``     ``WC``, and ``WC BC``
 ``WC_LIB_FILES``            Platform WC cells and ``ADDITIONAL_LIBS``
 ``BC_LIB_FILES``            Platform BC cells and ``ADDITIONAL_LIBS``
-``MACRO_PLACE_HALO``        ``2 2``
+``MACRO_PLACE_HALO``        ``2 2``, or ``WBL_HALO_<unit>`` (``6 6`` for
+                            ``wbl_l1_out``)
 ``GDS_ALLOW_EMPTY``         ``fake.*``
 ``CORE_UTILIZATION``        40 percent, overridable on the command line. A
                             unit whose pins do not fit around a core of that
