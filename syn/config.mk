@@ -119,8 +119,10 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 # wbl_l1_out packs 18 register-file macros, and with 2 um between them its first routing
-# pass left 2,510 shorts and spacing faults in the channels
+# pass left 2,510 shorts and spacing faults in the channels, so it gets wider channels and
+# the core area to hold them
 WBL_HALO_wbl_l1_out = 6 6
+WBL_UTILIZATION_wbl_l1_out = 25
 export MACRO_PLACE_HALO ?= $(or $(WBL_HALO_$(DESIGN_NAME)),2 2)
 
 # the reset exception is lifted once placement has buffered rst_n
