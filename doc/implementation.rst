@@ -244,7 +244,7 @@ Setting                     Value and reason
                             unit whose pins do not fit around a core of that
                             size has its own value in ``WBL_UTILIZATION_<unit>``
                             (10 percent for ``wbl_probe_router``, 25 for
-                            ``wbl_l1_out``)
+                            ``wbl_l1_out``, 11 for ``wbl_l1_pipe``)
 ``PRE_CTS_TCL``             ``syn/pre_cts.tcl`` (see `Reset`_)
 ``POST_FINAL_REPORT_TCL``   ``syn/signoff.tcl``, which writes the routed nets
                             and the worst and total negative setup and hold

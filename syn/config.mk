@@ -114,6 +114,8 @@ WBL_UTILIZATION_wbl_probe_router = 10
 # 11,332 pins need a die perimeter of about 1,090 um, so this 2,000 um2 unit sits in a
 # core of about 280 um square
 WBL_UTILIZATION_wbl_xbar_req_output = 2.5
+# 6,791 pins need a die perimeter of about 652 um
+WBL_UTILIZATION_wbl_l1_pipe = 11
 export CORE_UTILIZATION ?= $(or $(WBL_UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
