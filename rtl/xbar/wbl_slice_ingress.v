@@ -312,9 +312,13 @@ module wbl_slice_ingress (
     bank_arrival_write[arrival_bank] = arrival_write;
   end
 
+  // The write data and address pick the staged flit from registers alone. When the read takes
+  // the staged flit's bank nothing is written there, so the arbiter's late decision only gates
+  // the enables and never steers the wide data.
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bank
       wire write = bank_stage_write[b] || bank_arrival_write[b];
+      wire stage_here = stage_valid_reg && ((b == 0) ? !stage_bank_reg : stage_bank_reg);
 
       wbl_ram_sp #(
           .DEPTH(BANK_DEPTH),
@@ -323,8 +327,8 @@ module wbl_slice_ingress (
           .clk(clk),
           .en(bank_read[b] || write),
           .we(write),
-          .addr (bank_read[b] ? bank_read_addr[b] : bank_stage_write[b] ? stage_addr_reg : arrival_addr),
-          .wdata(bank_stage_write[b] ? stage_flit_reg : arrive_flit_reg),
+          .addr (bank_read[b] ? bank_read_addr[b] : stage_here ? stage_addr_reg : arrival_addr),
+          .wdata(stage_here ? stage_flit_reg : arrive_flit_reg),
           .rdata(rdata[b])
       );
     end
