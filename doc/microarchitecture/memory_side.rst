@@ -178,8 +178,8 @@ condition per tenant, so that the pipeline can present a read of a tenant that c
 take one. The pipeline may change the read it presents while ``s_rd_ready`` is low.
 
 The counts are kept per tenant, and the shared use is a running count that changes
-by at most one in a cycle. A line freed by the last taken beat of its read is counted
-in the cycle after the take. The counts therefore never show less use than the
+by at most one in a cycle. A line freed by the last taken beat of its read is released
+in the cycle after the take and counted in the cycle after that. The counts therefore never show less use than the
 buffer has, and a read that they accept always finds a free line.
 
 The data is kept in two ``wbl_ram_sp`` banks of 76 words of 512 bits. A line lives in
@@ -199,11 +199,21 @@ two cycles later. Half 0 of a two-beat read is always offered before half 1, and
 ``m_fill_last`` marks the final beat. Beats of different reads interleave freely.
 
 An offer that is not taken (``m_fill_valid`` high and ``m_fill_ready`` low) is
-withdrawn in the next cycle and offered again later. A beat already read behind it
-moves up to the output register in its place, unless that beat is half 1 of the same
-read, which goes back to the buffer with half 0. A refusal therefore never costs
-another read its turn. ``m_fill`` is consequently not a hold-until-ready interface,
-and the pipeline must decide from the offer of the current cycle.
+withdrawn in the next cycle and offered again later. The output register is loaded in
+every cycle, taken or not, with the beat read behind it or with the R beat, so a
+refusal never costs another read its turn. ``m_fill`` is consequently not a
+hold-until-ready interface, and the pipeline must decide from the offer of the current
+cycle. Every field of the offer, ``m_fill_id`` and ``m_fill_last`` included, is driven
+from a register.
+
+``m_fill_ready`` loads only the output register and the two flops that hold the
+outcome of the offer. The slot state (half taken, line freed, line refused, beat back
+in the buffer) is updated from those flops in the next cycle, and the beat stays
+marked as queued until then, so the arbiter never sees it twice. The round robin and
+its requests thus never wait for the pipeline's ready. Because of this delay, half 1
+can be read while half 0 is still on offer or has just been refused. It enters the
+output register only if half 0 has been taken or is taken in the same cycle, and
+otherwise goes back to the buffer.
 
 The arbiter chooses in three priority classes:
 
@@ -560,9 +570,9 @@ Checker                   Properties
                           reservation is counted a cycle late. A victim slot holds one
                           write-back at a time.
 ``wbl_axi_mgr_chk``       Every R beat lands in a line its read owns. The tag fill
-                          queue never overflows. No beat is read in a refused cycle. A
-                          refusal moves the beat behind it up unless it belongs to the
-                          same read.
+                          queue never overflows. A refusal moves the beat behind it
+                          up unless that beat is held back. Half 1 is offered only
+                          after half 0 of its read was taken.
 ``wbl_axi_issue_chk``     The tag-read queue never overflows. AR stays valid with a
                           stable payload until ready.
 ``wbl_tag_ops_chk``       The op queue never overflows. A queued write-back is found

@@ -311,13 +311,24 @@ module wbl_axi_mgr (
   reg               out0_valid_reg;
   reg  [SLOT_W-1:0] out0_slot_reg;
   reg               out0_half_reg;
+  reg  [  ID_W-1:0] out0_id_reg;
+  reg               out0_last_reg;
+  reg               out0_error_reg;
   reg  [DATA_W-1:0] out0_data_reg;
-  wire              refuse;
   wire              take;
-  wire              drop_read;
 
-  assign take   = out0_valid_reg && m_fill_ready;
-  assign refuse = out0_valid_reg && !m_fill_ready;
+  assign take = out0_valid_reg && m_fill_ready;
+
+  // The outcome of an offer reaches the slot state a cycle late, so the pipeline's ready
+  // drives only the offer register and these flops. Until then the beat stays queued.
+  reg               settle_valid_reg;
+  reg               settle_taken_reg;
+  reg               settle_last_reg;
+  reg  [SLOT_W-1:0] settle_slot_reg;
+  reg               settle_half_reg;
+  reg               drop_valid_reg;
+  reg  [SLOT_W-1:0] drop_slot_reg;
+  reg               drop_half_reg;
 
   // The requests are formed from the next state of every slot and registered, so the
   // round robin starts from a flop. They equal the requests of the current state.
@@ -359,8 +370,8 @@ module wbl_axi_mgr (
     end
   end
 
-  assign offer_read = selectable_any_reg && !refuse && !direct
-      && ({1'b0, out0_valid_reg} + {1'b0, read_valid_reg} - {1'b0, take} < 2'd2);
+  // the offer register empties every cycle, so a read never waits for it
+  assign offer_read = selectable_any_reg && !direct;
 
   wbl_rr_arb #(
       .N(SLOTS)
@@ -406,61 +417,92 @@ module wbl_axi_mgr (
 
   // an r beat goes straight to the offer register when nothing else is waiting for it
   wire              in_order;
+  wire              arriving;
   wire              incoming;
   wire [DATA_W-1:0] incoming_data;
   wire [SLOT_W-1:0] incoming_slot;
   wire              incoming_half;
+  wire              settle_first;
+  wire              take_first;
+  wire              read_first_done;
+  wire              r_first_done;
+  wire              hold_back;
 
   assign in_order = !r_half || !slot_halves_reg[r_slot][0] || slot_queued_reg[r_slot][0]
       || slot_done_reg[r_slot][0];
   assign direct = r_fill && in_order && !preferred_any_reg && !continuing_any_reg
-      && !read_valid_reg && (!out0_valid_reg || take);
+      && !read_valid_reg;
 
-  // a refused offer moves out and the read behind it moves up, unless that read is the
-  // second beat of the same line
-  assign drop_read = refuse && read_valid_reg && (read_slot_reg == out0_slot_reg);
-  assign incoming = (read_valid_reg && !drop_read) || direct;
+  assign arriving = read_valid_reg || direct;
   assign incoming_data = direct ? r_data_reg : bank_rdata[read_slot_reg[0]];
   assign incoming_slot = direct ? r_slot : read_slot_reg;
   assign incoming_half = direct ? r_half : read_half_reg;
 
-  // one offer register, every offer is taken or refused in its cycle
+  // A second beat enters the offer register only behind its taken first beat. One read
+  // while the first was still on offer goes back to the buffer if the first is refused.
+  // Both sources are looked up in parallel, so the direct decision only selects.
+  assign settle_first = settle_valid_reg && settle_taken_reg && !settle_half_reg;
+  assign take_first = take && !out0_half_reg;
+  assign read_first_done = !read_half_reg || !slot_halves_reg[read_slot_reg][0]
+      || slot_done_reg[read_slot_reg][0] || (settle_first && (settle_slot_reg == read_slot_reg))
+      || (take_first && (out0_slot_reg == read_slot_reg));
+  assign r_first_done = !r_half || !slot_halves_reg[r_slot][0] || slot_done_reg[r_slot][0]
+      || (settle_first && (settle_slot_reg == r_slot)) || (take_first && (out0_slot_reg == r_slot));
+  assign hold_back = direct ? !r_first_done : !read_first_done;
+  assign incoming = arriving && !hold_back;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_valid_reg <= 1'b0;
-      out0_valid_reg <= 1'b0;
+      read_valid_reg   <= 1'b0;
+      out0_valid_reg   <= 1'b0;
+      settle_valid_reg <= 1'b0;
+      drop_valid_reg   <= 1'b0;
     end else begin
-      read_valid_reg <= offer_read;
-      out0_valid_reg <= incoming;
+      read_valid_reg   <= offer_read;
+      out0_valid_reg   <= incoming;
+      settle_valid_reg <= out0_valid_reg;
+      drop_valid_reg   <= arriving && hold_back;
     end
   end
 
   always @(posedge clk) begin
-    read_slot_reg <= offer_slot;
-    read_half_reg <= offer_half;
+    read_slot_reg    <= offer_slot;
+    read_half_reg    <= offer_half;
+    settle_taken_reg <= m_fill_ready;
+    settle_last_reg  <= out0_last_reg;
+    settle_slot_reg  <= out0_slot_reg;
+    settle_half_reg  <= out0_half_reg;
+    drop_slot_reg    <= incoming_slot;
+    drop_half_reg    <= incoming_half;
     if (incoming) begin
-      out0_slot_reg <= incoming_slot;
-      out0_half_reg <= incoming_half;
-      out0_data_reg <= incoming_data;
+      out0_slot_reg  <= incoming_slot;
+      out0_half_reg  <= incoming_half;
+      out0_id_reg    <= direct ? slot_id_reg[r_slot] : slot_id_reg[read_slot_reg];
+      out0_last_reg  <= direct ? (r_half || (slot_halves_reg[r_slot] != 2'b11))
+          : (read_half_reg || (slot_halves_reg[read_slot_reg] != 2'b11));
+      out0_error_reg <= direct ? r_error_reg : slot_error_reg[read_slot_reg][read_half_reg];
+      out0_data_reg  <= incoming_data;
     end
   end
 
   assign m_fill_valid = out0_valid_reg;
-  assign m_fill_id    = slot_id_reg[out0_slot_reg];
+  assign m_fill_id    = out0_id_reg;
   assign m_fill_half  = out0_half_reg;
-  assign m_fill_last  = out0_half_reg || (slot_halves_reg[out0_slot_reg] != 2'b11);
-  assign m_fill_error = slot_error_reg[out0_slot_reg][out0_half_reg];
+  assign m_fill_last  = out0_last_reg;
+  assign m_fill_error = out0_error_reg;
   assign m_fill_data  = out0_data_reg;
 
   // slot state
   wire [`WBL_TENANT_W-1:0] free_tenant;
   wire                     slot_free;
-  wire [              1:0] take_mask;
+  wire                     settle_take;
+  wire                     settle_refuse;
 
-  assign take_mask = out0_half_reg ? 2'b10 : 2'b01;
-  assign slot_free   = take && ((slot_done_reg[out0_slot_reg] | take_mask)
-                                == slot_halves_reg[out0_slot_reg]);
-  assign free_tenant = slot_tenant_reg[out0_slot_reg];
+  // beats are taken in order, so the last one frees the line
+  assign settle_take   = settle_valid_reg && settle_taken_reg;
+  assign settle_refuse = settle_valid_reg && !settle_taken_reg;
+  assign slot_free     = settle_take && settle_last_reg;
+  assign free_tenant   = slot_tenant_reg[settle_slot_reg];
 
   always @(*) begin : b_step_5
     integer i;
@@ -485,13 +527,13 @@ module wbl_axi_mgr (
       slot_done_next[i]    = slot_done_reg[i];
     end
 
-    // a refused beat and a second beat of its line behind it go back to the buffer
-    if (refuse) begin
-      refused_next[out0_slot_reg] = 1'b1;
-      slot_queued_next[out0_slot_reg][out0_half_reg] = 1'b0;
+    // a refused beat and a second beat held back behind it go back to the buffer
+    if (settle_refuse) begin
+      refused_next[settle_slot_reg] = 1'b1;
+      slot_queued_next[settle_slot_reg][settle_half_reg] = 1'b0;
     end
-    if (drop_read) begin
-      slot_queued_next[read_slot_reg][read_half_reg] = 1'b0;
+    if (drop_valid_reg) begin
+      slot_queued_next[drop_slot_reg][drop_half_reg] = 1'b0;
     end
 
     for (i = 0; i < SLOTS; i = i + 1) begin
@@ -504,13 +546,13 @@ module wbl_axi_mgr (
       slot_queued_next[r_slot][r_half] = 1'b1;
     end
 
-    if (take) begin
-      slot_queued_next[out0_slot_reg][out0_half_reg] = 1'b0;
-      slot_done_next[out0_slot_reg][out0_half_reg]   = 1'b1;
+    if (settle_take) begin
+      slot_queued_next[settle_slot_reg][settle_half_reg] = 1'b0;
+      slot_done_next[settle_slot_reg][settle_half_reg]   = 1'b1;
     end
 
     if (slot_free) begin
-      slot_busy_next[out0_slot_reg] = 1'b0;
+      slot_busy_next[settle_slot_reg] = 1'b0;
     end
 
     if (r_fill) begin
@@ -570,8 +612,8 @@ module wbl_axi_mgr (
   end
 
   // space accounting, shared use is every line a tenant holds beyond its reserved one
-  // A freed line is counted a cycle late, which only holds space back, so the count stays off
-  // the slot lookup of the taken offer.
+  // A freed line is counted a cycle after its release, which only holds space back, so the
+  // count stays off the tenant lookup of the released line.
   reg                     release_valid_reg;
   reg [`WBL_TENANT_W-1:0] release_tenant_reg;
 
