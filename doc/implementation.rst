@@ -2020,6 +2020,97 @@ The MSHR drain group is the fill-buffer read address that fails alone by
 must be taken from registers a cycle ahead of the fetch hold, as the S1 lookup
 now is.
 
+Fill offer outcome
+~~~~~~~~~~~~~~~~~~
+
+In both whole-slice runs two groups start at ``u_mem.u_axi_mgr/out0_slot_reg``, at
+9f5e74c one into the AXI manager (911 endpoints, -500.2 ps) and one into the write
+address of the MSHR fill buffer macros (48 endpoints, -146.6 ps). The slot of the
+offered beat selected ``m_fill_id`` out of the 76 slot registers, the MSHR fill
+buffer decoded it into ``m_fill_ready`` and its register-file write address, and
+the ready came back through the taken and refused slot state into the
+next offer requests (``offer_req_reg``), the round-robin mask and the offer
+register. In ``make -C syn synth DESIGN=wbl_axi_mgr NUM_CORES=2``, where each port
+keeps 30 percent of the period outside, ``m_fill_id`` arrived 848.1 ps after the
+clock (depth 16), and ``m_fill_ready`` took 945.0 ps (depth 21) to reach
+``offer_req_reg``.
+
+The offer register now holds the MSHR number, the last flag and the error of the
+beat beside its slot, looked up when the beat is loaded. The pipeline's ready loads
+only the offer register and the registered outcome of the offer, and the slot state
+is updated from that outcome a cycle later (Memory side, Offering fills). The offer
+read no longer waits for a take or a refusal. A second beat read while its first is
+on offer goes back to the buffer when the first is refused, as it did before. The
+line is freed and counted one cycle later than before. ``wbl_axi_mgr_chk`` checks
+that half 1 is offered only after half 0 was taken. With the hold-back of half 1
+tied off on a scratch copy, ``l2mem/read_pressure``, ``l2mem/random_mix`` and
+``l2mem/fill_collect`` failed on that assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14
+
+   * - Figure
+     - Before
+     - After
+     - Target
+     - Run
+   * - Cells
+     - 60,492
+     - 62,103
+     - 
+     - unit synthesis
+   * - Worst slack, WC (ps)
+     - +170.4
+     - +152.5
+     - 0
+     - unit synthesis
+   * - Failing endpoints
+     - 0
+     - 0
+     - 0
+     - unit synthesis
+   * - ``m_fill_id`` arrival (ps)
+     - 848.1
+     - 104.4
+     - 
+     - unit synthesis
+   * - ``m_fill_ready`` to a register (ps)
+     - 945.0
+     - 438.4
+     - 
+     - unit synthesis
+   * - ``l2mem/miss_bw`` (GB/s)
+     - 26.45
+     - 26.45
+     - 25.6
+     - unit test
+   * - ``slice/perf_miss_bw`` (GB/s)
+     - 26.06
+     - 26.06
+     - 25.6
+     - unit test
+   * - ``top/fig_miss_bw`` (GB/s)
+     - 26.40
+     - 26.40
+     - 25.6
+     - top-level test
+
+The arrival and ready figures were read from the run's ``1_synth.odb`` with
+``find_timing_paths`` at WC. After the change the ready ends at the load enable of
+the offer data (depth 10), and the worst path of the unit is the one it had
+before, from ``m_axi_rid`` through the bank of the arriving beat into
+``offer_req_reg`` (depth 23). The whole slice has not been synthesized with this
+change. Going by the figures above, the path through the MSHR fill buffer should
+shorten by about 1,250 ps, but whether both groups close in the slice is not known.
+
+With the change, every test of ``l2mem``, ``slice`` and ``slice_smoke`` passed
+(``python3 scripts/run_tests.py --units l2mem,slice,slice_smoke``), and so did
+``top/fig_miss_bw``, ``top/fig_wb_bw`` (6.13 GB/s per slice, as before), the error
+tests ``mem_read_error``, ``mem_write_error``, ``dr4_amo_read_error``,
+``dr7_tag_store_read_error``, ``probe_errors`` and ``cc_err_status_races``, and
+``top/rand_full_mix_b``. The rest of the top-level list was not run.
+
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -2309,7 +2400,11 @@ kept in registers for the reasons given:
      - 8
      - 520
      - 4,160
-     - FIFO pushed and popped in the same cycle.
+     - Tag fill queue, 64 bits over the limit. As ``wbl_rf_1r1w`` it would
+       take nine ``fakeregfile_64x64`` macros with 8 of their 64 rows used
+       (11 percent of their bits), 2,107 um2 before halos against 1,213 um2
+       for its 4,160 ``DFFHQNx1`` flops, and its registered read would delay
+       every tag fill by a cycle.
 
 The MSHR row is from ``make synth DESIGN=wbl_l2_mshr`` after the target slots
 grew to 28 bits. The MSHR fill buffers and the L1's outgoing request queue

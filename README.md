@@ -227,6 +227,7 @@ changes:
 | unit | before | after | change |
 |---|---|---|---|
 | `wbl_axi_mgr` | -416.6 ps | +156.5 ps | offer requests registered from the next slot state, grant numbers from OR trees, freed lines counted a cycle late |
+| `wbl_axi_mgr` | +170.4 ps | +152.5 ps | fill id, last and error flags from the offer register, the pipeline's ready reaches the slot state a cycle later; `m_fill_id` from 848.1 ps to 104.4 ps, `m_fill_ready` to a register from 945.0 ps to 438.4 ps |
 | `wbl_l2_data` | +141.4 ps (one address net on all 64 macros) | +360.9 ps | address and control registered per group of four macros |
 | `wbl_l2_resp` | +439.3 ps | +462.1 ps | as above |
 | `wbl_slice_egress` | -37.9 ps with the share cap | +55.1 ps | every queue's dequeue prepared from registers, the grant only selects |
@@ -324,7 +325,7 @@ Other weaknesses:
 - Timing: the slice fails by 1,129.8 ps alone at 9f5e74c (`make synth
   DESIGN=wbl_slice`, see Synthesis and layout), worst from the tag-cache allocation
   of S4 into the fetch hold registers, then the AXI manager's slot register
-  (-500.2 ps), the tag cache's eviction history (-478.6 ps), the system walk register
+  (-500.2 ps, since cut in the RTL but not synthesized whole), the tag cache's eviction history (-478.6 ps), the system walk register
   of the tag RAM (-291.4 ps) and the atomic unit into the MSHR file (-254.5 ps). The
   MSHR drain offer, the pick handshake and the MSHR query into the commit decision
   are registered, and their groups are gone. The S1 lookup
@@ -449,7 +450,7 @@ Other weaknesses:
 - Files past the house limit of about 600 lines, counting their port lists:
   `wbl_l2_pipeline` (880), `wbl_l2_mshr` (754, about 430 of them logic),
   `wbl_l1` (691), `wbl_tag_cache` (671), `wbl_l1_miss` (639), `wbl_l2_pipe_front`
-  (630), `wbl_axi_mgr` (624), `wbl_l2_commit` (619) and `wbl_tenant_mgr` (605).
+  (630), `wbl_axi_mgr` (666, about 505 of them logic), `wbl_l2_commit` (619) and `wbl_tenant_mgr` (605).
 - The MSHR target slots (384 of 28 bits) are still flops. The registered query needs
   the head row and the row after it of the next queried entry in one cycle, which one
   read port of a register file cannot give without a new head selection.
