@@ -16,8 +16,11 @@ module wbl_l2_mshr_chk (
     input wire [ 2:0]   q_count,
     input wire [ 6:0]   q_id,
     input wire [27:0]   q_head,
-    input wire [27:0]   tgt_reg[0:383],
+    input wire [111:0]  tgt_row[0:95],
     input wire [ 1:0]   head_reg[0:95],
+    input wire [ 2:0]   head_tenant_reg[0:95],
+    input wire [95:0]   head_amo_reg,
+    input wire [95:0]   head_wbb_reg,
     input wire          c_free_valid,
     input wire          free_now,
     input wire          m_rd_valid,
@@ -129,11 +132,39 @@ module wbl_l2_mshr_chk (
       s_fill_valid && s_fill_ready |-> valid_reg[s_fill_id] && !tag_only_reg[s_fill_id])
   else $error("fill beat for idle or tag-only mshr %0d", s_fill_id);
 
-  // the head selected a cycle early is the head of the entry queried now
+  // the head read a cycle early is the head of the entry queried now
   a_head_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_reg[q_id] && (q_count != 3'd0) |-> q_head == tgt_reg[{q_id, head_reg[q_id]}])
-  else $error("head of mshr %0d selected early does not match its target list", q_id);
+      valid_reg[q_id] && (q_count != 3'd0) |-> q_head == tgt_row[q_id][head_reg[q_id]*28+:28])
+  else $error("head of mshr %0d read early does not match its target list", q_id);
+
+  // one slot write per cycle, and every list change names the queried entry
+  a_one_slot_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(c_alloc_valid && c_park_valid))
+  else $error("park and allocation in one cycle");
+
+  a_pop_queried :
+  assert property (@(posedge clk) disable iff (!rst_n) c_pop_valid |-> c_pop_id == q_id)
+  else $error("answer popped from mshr %0d while %0d is queried", c_pop_id, q_id);
+
+  // the head fields kept for the drain follow the head of every list
+  logic head_fields_ok;
+  always_comb begin
+    head_fields_ok = 1'b1;
+    for (int i = 0; i < 96; i++) begin
+      if (valid_reg[i] && (count_reg[i] != 3'd0)) begin
+        if ((head_tenant_reg[i] != tgt_row[i][head_reg[i]*28+11+:3]) ||
+            (head_amo_reg[i] != tgt_row[i][head_reg[i]*28+23]) ||
+            (head_wbb_reg[i] != tgt_row[i][head_reg[i]*28+24])) begin
+          head_fields_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_head_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) head_fields_ok)
+  else $error("head fields of an mshr differ from its target list");
 
   a_drain_take :
   assert property (@(posedge clk) disable iff (!rst_n) d_take |-> d_valid)
@@ -229,8 +260,11 @@ bind wbl_l2_mshr wbl_l2_mshr_chk u_wbl_l2_mshr_chk (
     .q_count      (q_count),
     .q_id         (q_id),
     .q_head       (q_head),
-    .tgt_reg      (u_targets.tgt_reg),
+    .tgt_row      (u_targets.u_slots.g_flop.mem),
     .head_reg     (u_targets.head_reg),
+    .head_tenant_reg(u_targets.head_tenant_reg),
+    .head_amo_reg (u_targets.head_amo_reg),
+    .head_wbb_reg (u_targets.head_wbb_reg),
     .c_free_valid (c_free_valid),
     .free_now     (free_now),
     .m_rd_valid   (m_rd_valid),

@@ -232,7 +232,6 @@ module wbl_l2_mshr #(
       .head_wbb     (head_wbb),
       .q_next_id    (q_next_id),
       .q_next_new   (next_new),
-      .q_next_count (count_reg[q_next_id][1:0]),
       .q_head       (q_head)
   );
 

@@ -26,56 +26,80 @@ module wbl_l2_mshr_targets #(
     // head of the entry queried next
     input  wire [`L2M_ID_W-1:0] q_next_id,
     input  wire                 q_next_new,
-    input  wire [          1:0] q_next_count,
-    output reg  [   `L2T_W-1:0] q_head
+    output wire [   `L2T_W-1:0] q_head
 );
 
   localparam IDW = `L2M_ID_W;
   localparam TGW = `L2T_W;
   localparam TW = `WBL_TENANT_W;
+  localparam RW = $clog2(N);
 
-  // four slots per entry in arrival order from the head
-  reg [TGW-1:0] tgt_reg [0:4*N-1];
-  reg [    1:0] head_reg[  0:N-1];
+  // list pointers and the head fields that the drain reads of every entry
+  reg [ 1:0] head_reg       [0:N-1];
+  reg [TW-1:0] head_tenant_reg[0:N-1];
+  reg [N-1:0] head_amo_reg;
+  reg [N-1:0] head_wbb_reg;
 
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_head
-      wire [IDW+1:0] row = {g[IDW-1:0], head_reg[g]};
-      assign head_tenant[g*TW+:TW] = tgt_reg[row][`L2T_TENANT_LSB+:TW];
-      assign head_amo[g] = tgt_reg[row][`L2T_AMO];
-      assign head_wbb[g] = tgt_reg[row][`L2T_WBB];
+      assign head_tenant[g*TW+:TW] = head_tenant_reg[g];
     end
   endgenerate
 
-  // The head for the next query is selected a cycle early and corrected for this cycle's
-  // answer, park and allocation.
-  wire [TGW-1:0] next_row[0:3];
-  generate
-    for (g = 0; g < 4; g = g + 1) begin : g_next_row
-      assign next_row[g] = tgt_reg[{q_next_id, g[1:0]}];
-    end
-  endgenerate
+  assign head_amo = head_amo_reg;
+  assign head_wbb = head_wbb_reg;
 
-  wire [1:0] next_ptr = head_reg[q_next_id];
-  wire [TGW-1:0] next_kept = next_row[next_ptr];
-  wire [TGW-1:0] next_popped = next_row[next_ptr+2'd1];
-  wire next_pop = c_pop_valid && (c_pop_id == q_next_id);
-  wire next_park = c_park_valid && (c_park_id == q_next_id) && (q_next_count == {1'b0, next_pop});
+  // Four slots per entry in arrival order from the head, one row per entry with a write group
+  // per slot. The commit parks or allocates, never both, so one write port is enough.
+  wire [    1:0] park_ptr = head_reg[c_park_id] + park_count;
+  wire           wr_any = c_alloc_valid || c_park_valid;
+  wire [IDW-1:0] wr_id = c_alloc_valid ? a_id : c_park_id;
+  wire [    1:0] wr_slot = c_alloc_valid ? 2'd0 : park_ptr;
+  wire [TGW-1:0] wr_tgt = c_alloc_valid ? c_alloc_tgt : c_park_tgt;
+  wire [4*TGW-1:0] row;
+
+  wbl_rf_1r1w #(
+      .DEPTH (N),
+      .WIDTH (4 * TGW),
+      .GROUPS(4)
+  ) u_slots (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(q_next_id[RW-1:0]),
+      .rd_data(row),
+      .wr_en  ({4{wr_any}} & (4'b0001 << wr_slot)),
+      .wr_addr(wr_id[RW-1:0]),
+      .wr_data({4{wr_tgt}})
+  );
+
+  // The row of the entry queried next is read a cycle early, so it misses the write of that
+  // cycle. That write is kept with the head pointer and replaces the slot it lands in.
+  wire           next_pop = c_pop_valid && (c_pop_id == q_next_id);
+  wire           next_write = q_next_new || (c_park_valid && (c_park_id == q_next_id));
+  wire [    1:0] next_slot = q_next_new ? 2'd0 : park_ptr;
+  wire [    1:0] next_ptr = q_next_new ? 2'd0 : head_reg[q_next_id] + {1'b0, next_pop};
+  reg  [    1:0] ptr_reg;
+  reg            head_fwd_reg;
+  reg            second_fwd_reg;
+  reg  [TGW-1:0] fwd_tgt_reg;
   always @(posedge clk) begin
-    if (q_next_new) begin
-      q_head <= c_alloc_tgt;
-    end else if (next_park) begin
-      q_head <= c_park_tgt;
-    end else if (next_pop) begin
-      q_head <= next_popped;
-    end else begin
-      q_head <= next_kept;
-    end
+    ptr_reg <= next_ptr;
+    head_fwd_reg <= next_write && (next_slot == next_ptr);
+    second_fwd_reg <= next_write && (next_slot == next_ptr + 2'd1);
+    fwd_tgt_reg <= q_next_new ? c_alloc_tgt : c_park_tgt;
   end
 
+  wire [1:0] second_ptr = ptr_reg + 2'd1;
+  // the target behind the head gives the head fields after an answer, and nothing else
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TGW-1:0] second = second_fwd_reg ? fwd_tgt_reg : row[second_ptr*TGW+:TGW];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign q_head = head_fwd_reg ? fwd_tgt_reg : row[ptr_reg*TGW+:TGW];
+
   // list updates
-  wire [1:0] park_ptr = head_reg[c_park_id] + park_count;
+  // An answer names the queried entry, whose next target is the second slot of its row.
+  wire park_head = c_park_valid && (park_count == {1'b0, c_pop_valid && (c_pop_id == c_park_id)});
   integer i;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -93,11 +117,20 @@ module wbl_l2_mshr_targets #(
   end
 
   always @(posedge clk) begin
-    if (c_park_valid) begin
-      tgt_reg[{c_park_id, park_ptr}] <= c_park_tgt;
+    if (c_pop_valid) begin
+      head_tenant_reg[c_pop_id] <= second[`L2T_TENANT_LSB+:TW];
+      head_amo_reg[c_pop_id] <= second[`L2T_AMO];
+      head_wbb_reg[c_pop_id] <= second[`L2T_WBB];
+    end
+    if (park_head) begin
+      head_tenant_reg[c_park_id] <= c_park_tgt[`L2T_TENANT_LSB+:TW];
+      head_amo_reg[c_park_id] <= c_park_tgt[`L2T_AMO];
+      head_wbb_reg[c_park_id] <= c_park_tgt[`L2T_WBB];
     end
     if (c_alloc_valid) begin
-      tgt_reg[{a_id, 2'd0}] <= c_alloc_tgt;
+      head_tenant_reg[a_id] <= c_alloc_tgt[`L2T_TENANT_LSB+:TW];
+      head_amo_reg[a_id] <= c_alloc_tgt[`L2T_AMO];
+      head_wbb_reg[a_id] <= c_alloc_tgt[`L2T_WBB];
     end
   end
 
