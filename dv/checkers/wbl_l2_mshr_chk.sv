@@ -16,7 +16,7 @@ module wbl_l2_mshr_chk (
     input wire [ 2:0]   q_count,
     input wire [ 6:0]   q_id,
     input wire [27:0]   q_head,
-    input wire [111:0]  tgt_row[0:95],
+    input wire [127:0]  tgt_row[0:95],
     input wire [ 1:0]   head_reg[0:95],
     input wire [ 2:0]   head_tenant_reg[0:95],
     input wire [95:0]   head_amo_reg,

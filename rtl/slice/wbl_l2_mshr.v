@@ -223,7 +223,7 @@ module wbl_l2_mshr #(
       .c_alloc_tgt  (c_alloc_tgt),
       .c_park_valid (c_park_valid),
       .c_park_id    (c_park_id),
-      .park_count   (count_reg[c_park_id][1:0]),
+      .q_count      (q_count[1:0]),
       .c_park_tgt   (c_park_tgt),
       .c_pop_valid  (c_pop_valid),
       .c_pop_id     (c_pop_id),

@@ -13,7 +13,7 @@ module wbl_l2_mshr_targets #(
     input wire [   `L2T_W-1:0] c_alloc_tgt,
     input wire                 c_park_valid,
     input wire [`L2M_ID_W-1:0] c_park_id,
-    input wire [          1:0] park_count,
+    input wire [          1:0] q_count,
     input wire [   `L2T_W-1:0] c_park_tgt,
     input wire                 c_pop_valid,
     input wire [`L2M_ID_W-1:0] c_pop_id,
@@ -33,6 +33,7 @@ module wbl_l2_mshr_targets #(
   localparam TGW = `L2T_W;
   localparam TW = `WBL_TENANT_W;
   localparam RW = $clog2(N);
+  localparam PAD_W = 128 - 4 * TGW;
 
   // list pointers and the head fields that the drain reads of every entry
   reg [ 1:0] head_reg       [0:N-1];
@@ -50,27 +51,48 @@ module wbl_l2_mshr_targets #(
   assign head_amo = head_amo_reg;
   assign head_wbb = head_wbb_reg;
 
-  // Four slots per entry in arrival order from the head, one row per entry with a write group
-  // per slot. The commit parks or allocates, never both, so one write port is enough.
-  wire [    1:0] park_ptr = head_reg[c_park_id] + park_count;
+  // Four slots per entry in arrival order from the head, one row per entry. A park names the
+  // queried entry, so its slot follows from the queried head pointer and count, and it writes
+  // that entry's row as read with the new slot in place. The whole row is written, because a
+  // slot's write enable would drive 28 mask pins of the macro. The commit parks or allocates,
+  // never both, so one write port is enough.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      127:0] row_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [4*TGW-1:0] row;
+  reg  [      1:0] ptr_reg;
+  reg              fwd_valid_reg;
+  reg  [      1:0] fwd_slot_reg;
+  reg  [  TGW-1:0] fwd_tgt_reg;
+  reg  [4*TGW-1:0] park_row;
+  wire [      1:0] park_ptr = ptr_reg + q_count;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < 4; k = k + 1) begin
+      if (c_park_valid && (park_ptr == k[1:0])) begin
+        park_row[k*TGW+:TGW] = c_park_tgt;
+      end else begin
+        park_row[k*TGW+:TGW] = row[k*TGW+:TGW];
+      end
+    end
+  end
+
   wire           wr_any = c_alloc_valid || c_park_valid;
   wire [IDW-1:0] wr_id = c_alloc_valid ? a_id : c_park_id;
-  wire [    1:0] wr_slot = c_alloc_valid ? 2'd0 : park_ptr;
-  wire [TGW-1:0] wr_tgt = c_alloc_valid ? c_alloc_tgt : c_park_tgt;
-  wire [4*TGW-1:0] row;
+  wire [4*TGW-1:0] wr_row = c_alloc_valid ? {4{c_alloc_tgt}} : park_row;
 
   wbl_rf_1r1w #(
       .DEPTH (N),
-      .WIDTH (4 * TGW),
-      .GROUPS(4)
+      .WIDTH (128),
+      .GROUPS(1)
   ) u_slots (
       .clk    (clk),
       .rd_en  (1'b1),
       .rd_addr(q_next_id[RW-1:0]),
-      .rd_data(row),
-      .wr_en  ({4{wr_any}} & (4'b0001 << wr_slot)),
+      .rd_data(row_read),
+      .wr_en  (wr_any),
       .wr_addr(wr_id[RW-1:0]),
-      .wr_data({4{wr_tgt}})
+      .wr_data({{PAD_W{1'b0}}, wr_row})
   );
 
   // The row of the entry queried next is read a cycle early, so it misses the write of that
@@ -79,27 +101,31 @@ module wbl_l2_mshr_targets #(
   wire           next_write = q_next_new || (c_park_valid && (c_park_id == q_next_id));
   wire [    1:0] next_slot = q_next_new ? 2'd0 : park_ptr;
   wire [    1:0] next_ptr = q_next_new ? 2'd0 : head_reg[q_next_id] + {1'b0, next_pop};
-  reg  [    1:0] ptr_reg;
-  reg            head_fwd_reg;
-  reg            second_fwd_reg;
-  reg  [TGW-1:0] fwd_tgt_reg;
   always @(posedge clk) begin
     ptr_reg <= next_ptr;
-    head_fwd_reg <= next_write && (next_slot == next_ptr);
-    second_fwd_reg <= next_write && (next_slot == next_ptr + 2'd1);
+    fwd_valid_reg <= next_write;
+    fwd_slot_reg <= next_slot;
     fwd_tgt_reg <= q_next_new ? c_alloc_tgt : c_park_tgt;
   end
+
+  genvar s0;
+  generate
+    for (s0 = 0; s0 < 4; s0 = s0 + 1) begin : g_slot
+      assign row[s0*TGW+:TGW] = (fwd_valid_reg && (fwd_slot_reg == s0)) ? fwd_tgt_reg :
+          row_read[s0*TGW+:TGW];
+    end
+  endgenerate
 
   wire [1:0] second_ptr = ptr_reg + 2'd1;
   // the target behind the head gives the head fields after an answer, and nothing else
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [TGW-1:0] second = second_fwd_reg ? fwd_tgt_reg : row[second_ptr*TGW+:TGW];
+  wire [TGW-1:0] second = row[second_ptr*TGW+:TGW];
   /* verilator lint_on UNUSEDSIGNAL */
-  assign q_head = head_fwd_reg ? fwd_tgt_reg : row[ptr_reg*TGW+:TGW];
+  assign q_head = row[ptr_reg*TGW+:TGW];
 
   // list updates
   // An answer names the queried entry, whose next target is the second slot of its row.
-  wire park_head = c_park_valid && (park_count == {1'b0, c_pop_valid && (c_pop_id == c_park_id)});
+  wire park_head = c_park_valid && (q_count == {1'b0, c_pop_valid && (c_pop_id == c_park_id)});
   integer i;
   always @(posedge clk) begin
     if (!rst_n) begin
