@@ -32,6 +32,12 @@ module wbl_l2_mshr_chk (
     input wire          d_take,
     input wire          d_valid,
     input wire [ 6:0]   d_id,
+    input wire          d_with_data,
+    input wire [1023:0] d_data,
+    input wire [1023:0] fb_mem[0:7],
+    input wire [287:0]  fb_index,
+    input wire [95:0]   inflight_reg,
+    input wire          c_inst_valid,
     input wire [ 6:0]   freed_id,
     input wire [29:0]   free_local,
     input wire [55:0]   cfg_quota,
@@ -175,6 +181,17 @@ module wbl_l2_mshr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) d_take ##1 d_valid |-> d_id != $past(d_id))
   else $error("mshr %0d offered again right after its drain slot was taken", d_id);
 
+  // an offer with data carries the buffer line of its entry
+  a_drain_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid && d_with_data |-> d_data == fb_mem[fb_index[d_id*3+:3]])
+  else $error("drain offer of mshr %0d carries another buffer line", d_id);
+
+  // answers and installs free entries in flight, which the drain offer never loads
+  a_drain_commit_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) c_pop_valid || c_inst_valid |-> inflight_reg[q_id])
+  else $error("answer or install committed for mshr %0d, which has no drain slot", q_id);
+
   // the freed line is the copy selected with the head, so it must be the queried entry's
   a_free_queried :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -276,10 +293,16 @@ bind wbl_l2_mshr wbl_l2_mshr_chk u_wbl_l2_mshr_chk (
     .d_take       (d_take),
     .d_valid      (d_valid),
     .d_id         (d_id),
+    .d_with_data  (d_with_data),
+    .d_data       (d_data),
+    .fb_mem       (u_fill.u_data.g_flop.mem),
+    .fb_index     (u_fill.fb_index),
+    .inflight_reg (inflight_reg),
+    .c_inst_valid (c_inst_valid),
     .freed_id     (freed_id),
     .free_local   (free_local),
     .cfg_quota      (cfg_quota),
-    .owned_reg      (owned_reg),
+    .owned_reg      (u_tenants.owned_reg),
     .tenant_reg     (tenant_reg),
     .stale_reg      (stale_reg),
     .done_reg       (done_reg),

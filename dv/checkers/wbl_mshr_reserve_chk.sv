@@ -61,7 +61,7 @@ bind wbl_l2_mshr wbl_mshr_reserve_chk u_wbl_mshr_reserve_chk (
     .a_ok         (a_ok),
     .a_id         (a_id),
     .c_alloc_valid(c_alloc_valid),
-    .owned_reg    (owned_reg),
+    .owned_reg    (u_tenants.owned_reg),
     .tenant_reg   (tenant_reg),
     .valid_reg    (valid_reg)
 );

@@ -327,7 +327,7 @@ module wbl_l2_mshr_harness #(
 
       // a tenant below its reserve gets an entry whenever its quota allows one
       always @(*) begin
-        if (reset_seen_reg && (held < RESERVE) && (u_mshr.owned_reg[a_tenant] < a_quota)) begin
+        if (reset_seen_reg && (held < RESERVE) && (u_mshr.u_tenants.owned_reg[a_tenant] < a_quota)) begin
           assert (a_ok);
         end
       end

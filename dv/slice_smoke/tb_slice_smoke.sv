@@ -562,7 +562,7 @@ module tb_slice_smoke;
   // why tenant 0 is below its quota while misses wait in its channel
   int below_asleep = 0, below_blocked = 0, below_nopick = 0, below_pickflow = 0;
   always @(posedge clk) begin
-    if (probe && rst_n && u_dut.u_pipeline.u_mshr.owned_reg[0] < 7'd68 && u_dut.u_ingress.occupied[0]) begin
+    if (probe && rst_n && u_dut.u_pipeline.u_mshr.u_tenants.owned_reg[0] < 7'd68 && u_dut.u_ingress.occupied[0]) begin
       if (u_dut.u_ingress.asleep_reg[0]) below_asleep++;
       else if (u_dut.pick_valid && !u_dut.pick_ready) below_blocked++;
       else if (!u_dut.pick_valid) below_nopick++;
@@ -577,7 +577,7 @@ module tb_slice_smoke;
   always @(posedge clk) begin
     if (trace_occ && rst_n)
       $display("%0d occ owned %0d asleep %b unread %0d pv %b pr %b dv %b dk %0d wr %0d s1 %0d s4 %0d sq %b free %b wake %b",
-               cycle, u_dut.u_pipeline.u_mshr.owned_reg[0], u_dut.u_ingress.asleep_reg[0], u_dut.u_ingress.unread[0],
+               cycle, u_dut.u_pipeline.u_mshr.u_tenants.owned_reg[0], u_dut.u_ingress.asleep_reg[0], u_dut.u_ingress.unread[0],
                u_dut.pick_valid, u_dut.pick_ready, u_dut.u_pipeline.drain_valid, u_dut.u_pipeline.drain_kind, u_dut.u_pipeline.u_front.wr_valid_reg,
                u_dut.u_pipeline.u_front.s1_kind, u_dut.u_pipeline.u_commit.kind, u_dut.squash_valid, u_dut.u_pipeline.free_now, u_dut.wake[0]);
   end
@@ -1130,7 +1130,7 @@ module tb_slice_smoke;
         win_start = cycle;
         while (flits_seen - flits_base < window_last) begin
           @(posedge clk);
-          busy_sum += longint'(u_dut.u_pipeline.u_mshr.owned_reg[0]);
+          busy_sum += longint'(u_dut.u_pipeline.u_mshr.u_tenants.owned_reg[0]);
         end
         win_end = cycle;
       end

@@ -8,6 +8,8 @@ rtl/slice/wbl_l2_mshr_fill.v
 rtl/slice/wbl_l2_mshr_query.v
 rtl/slice/wbl_l2_mshr_alloc.v
 rtl/slice/wbl_l2_mshr_targets.v
+rtl/slice/wbl_l2_mshr_reads.v
+rtl/slice/wbl_l2_mshr_tenants.v
 rtl/slice/wbl_l2_mshr.v
 rtl/slice/wbl_l2_pipe_front.v
 rtl/slice/wbl_l2_commit_entry.v

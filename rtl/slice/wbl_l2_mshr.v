@@ -159,8 +159,6 @@ module wbl_l2_mshr #(
   // owner to epoch fields of the pending way, rewritten by the install
   reg [   28:0] entry_reg       [  0:N-1];
   reg [    2:0] count_reg       [  0:N-1];
-  reg [    6:0] owned_reg       [ 0:TN-1];
-  reg [    6:0] parked_reg      [ 0:TN-1];
 
   // fill buffer lines
   localparam FB = 8;
@@ -173,15 +171,13 @@ module wbl_l2_mshr #(
   // line match
   reg     [  N-1:0] match_reg;
   integer           i;
-  integer           i0;
-  integer           i5;
   genvar            g;
   always @(posedge clk) begin
     if (!rst_n) begin
       match_reg <= {N{1'b0}};
     end else begin
-      for (i0 = 0; i0 < N; i0 = i0 + 1) begin
-        match_reg[i0] <= lookup_valid && valid_reg[i0] && (local_reg[i0] == lookup_local);
+      for (i = 0; i < N; i = i + 1) begin
+        match_reg[i] <= lookup_valid && valid_reg[i] && (local_reg[i] == lookup_local);
       end
     end
   end
@@ -195,8 +191,8 @@ module wbl_l2_mshr #(
       .index(match_id)
   );
 
-  // The commit stage reads the queried entry from registers, so its head and state are selected
-  // a cycle early from q_next_id and corrected for this cycle's changes. The front passes
+  // The commit stage reads the queried entry from registers, so its state is selected and its
+  // target row read a cycle early from q_next_id, and corrected for this cycle's changes. The front passes
   // q_next_alloc when the next query takes the entry being allocated now.
   wire next_new = q_next_alloc || (c_alloc_valid && (a_id == q_next_id));
   reg [LLW-1:0] q_local_reg;
@@ -235,14 +231,31 @@ module wbl_l2_mshr #(
       .q_head       (q_head)
   );
 
-  // free on the last answer, or when an install leaves no target
-  wire pop_frees = c_pop_valid && (count_reg[c_pop_id] == 3'd1) &&
-                   (installed_reg[c_pop_id] || (c_inst_valid && c_inst_ok && (c_inst_id == c_pop_id)));
-  wire inst_frees = c_inst_valid && c_inst_ok && !c_pop_valid && (count_reg[c_inst_id] == 3'd0);
+  // Free on the last answer, or when an install leaves no target. Answers and installs name the
+  // queried entry, so its count and install come from the registered query.
+  wire pop_frees = c_pop_valid && (q_count == 3'd1) && (q_installed || (c_inst_valid && c_inst_ok));
+  wire inst_frees = c_inst_valid && c_inst_ok && !c_pop_valid && (q_count == 3'd0);
   wire [IDW-1:0] auto_free_id = c_pop_valid ? c_pop_id : c_inst_id;
   wire auto_free = pop_frees || inst_frees;
   wire [IDW-1:0] freed_id = c_free_valid ? c_free_id : auto_free_id;
   assign free_now = auto_free || c_free_valid;
+
+  // The free leaves the module and clears the entry in its own cycle, because the front marks
+  // the younger slots of the line and the next lookup must not match the entry. The allocation
+  // choice also takes it at once, so that a tenant below its reserve gets the entry in the next
+  // cycle. The tenant counts and the fill buffer line take it a cycle late from this register.
+  reg free_late_reg;
+  reg [IDW-1:0] freed_late_id_reg;
+  reg [2:0] freed_late_tenant_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_late_reg <= 1'b0;
+    end else begin
+      free_late_reg <= free_now;
+    end
+    freed_late_id_reg <= freed_id;
+    freed_late_tenant_reg <= tenant_reg[freed_id];
+  end
   // Every commit action names the queried entry, so a freed entry's line and tenant are
   // taken from the copies selected a cycle early with the head.
   assign free_local = q_local_reg;
@@ -329,11 +342,6 @@ module wbl_l2_mshr #(
 
   // allocation choice: own reserved entries first, then shared
   wire [TN*7-1:0] owned_flat;
-  generate
-    for (g = 0; g < TN; g = g + 1) begin : g_owned
-      assign owned_flat[g*7+:7] = owned_reg[g];
-    end
-  endgenerate
 
   wbl_l2_mshr_alloc #(
       .N(N)
@@ -367,9 +375,9 @@ module wbl_l2_mshr #(
 
   wire [     N-1:0] fb_owned;
   wire [N*FB_W-1:0] fb_index;
-  wire              d_soon;
-  wire [       2:0] d_owner;
-  wire [  FB_W-1:0] fb_rd_addr;
+  wire [  FB_W-1:0] fb_line;
+  wire              load_with_data;
+  wire [  FB_W-1:0] load_line;
 
   wbl_l2_mshr_drain #(
       .N (N),
@@ -399,10 +407,11 @@ module wbl_l2_mshr #(
       .wbb_space_ok   (wbb_space_ok),
       .fb_owned       (fb_owned),
       .fb_index       (fb_index),
+      .fb_line        (fb_line),
       .c_rearm_valid  (c_rearm_valid),
       .c_rearm_id     (c_rearm_id),
-      .free_now       (free_now),
-      .freed_id       (freed_id),
+      .c_free_valid   (c_free_valid),
+      .c_free_id      (c_free_id),
       .d_valid        (d_valid),
       .d_kind         (d_kind),
       .d_amo          (d_amo),
@@ -410,31 +419,15 @@ module wbl_l2_mshr #(
       .d_tenant       (d_tenant),
       .d_local        (d_local),
       .d_with_data    (d_with_data),
-      .d_soon         (d_soon),
-      .d_owner        (d_owner),
+      .free_soon      (free_soon),
+      .free_soon_tenant(free_soon_tenant),
       .d_take         (d_take),
-      .fb_rd_addr     (fb_rd_addr)
+      .load_with_data (load_with_data),
+      .load_line      (load_line)
   );
 
-  // A drain slot that will likely free its entry at commit, three cycles ahead. The hint is
-  // registered, since a late wake only costs a replay.
-  reg free_soon_reg;
-  reg [2:0] free_soon_tenant_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_soon_reg <= 1'b0;
-    end else begin
-      free_soon_reg <= d_take && d_soon;
-    end
-    free_soon_tenant_reg <= d_owner;
-  end
 
-  assign free_soon = free_soon_reg;
-  assign free_soon_tenant = free_soon_tenant_reg;
-
-  // The buffer line is released once an allocating or failed fill carries its data into the
-  // pipe. Its number is selected again from the taken entry, off the read address net.
-  wire [FB_W-1:0] d_fb_entry = fb_index[d_id*FB_W+:FB_W];
+  // the buffer line is released once an allocating or failed fill carries its data into the pipe
   wire fb_release = d_take && (d_kind == `L2K_INSTALL) && d_with_data &&
       (alloc_reg[d_id] || data_err_reg[d_id]);
 
@@ -457,128 +450,74 @@ module wbl_l2_mshr #(
       .fill_err     (fill_err),
       .fb_owned     (fb_owned),
       .fb_index     (fb_index),
-      .release_valid(fb_release),
-      .release_entry(d_fb_entry),
-      .free_now     (free_now),
-      .freed_id     (freed_id),
-      .rd_addr      (fb_rd_addr),
-      .rd_data      (d_data)
+      .release_valid (fb_release),
+      .free_late     (free_late_reg),
+      .freed_late_id (freed_late_id_reg),
+      .load_with_data(load_with_data),
+      .load_line     (load_line),
+      .rd_line       (fb_line),
+      .rd_data       (d_data)
   );
 
-  // read issue: the offer is chosen again every cycle among tenants with fill-buffer space
-  reg rd_valid_reg;
-  reg [IDW-1:0] rd_id_reg;
-  wire rd_fire = rd_valid_reg && m_rd_ready;
-  reg [N-1:0] rd_cand;
-  wire [IDW-1:0] rd_enc;
-  wire rd_any;
-  always @(*) begin
-    for (i5 = 0; i5 < N; i5 = i5 + 1) begin
-      rd_cand[i5] = rd_pend_reg[i5] && rd_space_ok[tenant_reg[i5]] && !(rd_fire && (rd_id_reg == i5[IDW-1:0]));
+  // line reads
+  wire [N*2-1:0] halves_flat;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_halves
+      assign halves_flat[g*2+:2] = halves_reg[g];
     end
-  end
+  endgenerate
 
-  wbl_first_set #(
-      .N(N),
-      .W(IDW)
-  ) u_rd_enc (
-      .bits (rd_cand),
-      .any  (rd_any),
-      .index(rd_enc)
+  wire rd_fire;
+
+  wbl_l2_mshr_reads #(
+      .N(N)
+  ) u_reads (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_pend    (rd_pend_reg),
+      .tenant     (tenant_flat),
+      .line       (local_flat),
+      .halves     (halves_flat),
+      .rd_space_ok(rd_space_ok),
+      .m_rd_valid (m_rd_valid),
+      .m_rd_ready (m_rd_ready),
+      .m_rd_id    (m_rd_id),
+      .m_rd_local (m_rd_local),
+      .m_rd_halves(m_rd_halves),
+      .m_rd_tenant(m_rd_tenant),
+      .rd_fire    (rd_fire)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_valid_reg <= 1'b0;
-      rd_id_reg <= {IDW{1'b0}};
-    end else begin
-      rd_valid_reg <= rd_any;
-      rd_id_reg <= rd_enc;
-    end
-  end
-
-  assign m_rd_valid = rd_valid_reg;
-  assign m_rd_id = rd_id_reg;
-  assign m_rd_local = local_reg[rd_id_reg];
-  assign m_rd_halves = halves_reg[rd_id_reg];
-  assign m_rd_tenant = tenant_reg[rd_id_reg];
 
   assign tag_done_event = s_tcf_valid;
 
-  // A tag-only entry made done by an allocation slot that finds its tag line present, or by another
-  // tenant's refusal, wakes its own tenant here. Nothing else would wake the store that sleeps on
-  // it. The pulse comes a cycle late, when a replay can see the entry done.
-  reg [TN-1:0] foreign_tonly;
-  integer i7;
-  always @(*) begin
-    foreign_tonly = {TN{1'b0}};
-    for (i7 = 0; i7 < N; i7 = i7 + 1) begin
-      if (valid_reg[i7] && tag_only_reg[i7] && tag_foreign_reg[i7]) begin
-        foreign_tonly[tenant_reg[i7]] = 1'b1;
-      end
-    end
-  end
-
+  // tag-only entries made done without a completion
   wire rearm_ready = c_rearm_valid && tag_only_reg[c_rearm_id] && (c_rearm_tstate == `L2TS_OK);
-  reg [TN-1:0] tag_ready_wake_reg;
-  integer t7;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tag_ready_wake_reg <= {TN{1'b0}};
-    end else begin
-      for (t7 = 0; t7 < TN; t7 = t7 + 1) begin
-        tag_ready_wake_reg[t7] <= ((|s_tcl_wake) && foreign_tonly[t7]) ||
-            (rearm_ready && (tenant_reg[c_rearm_id] == t7[2:0]));
-      end
-    end
-  end
 
-  assign tag_ready_wake = tag_ready_wake_reg;
-
-  // Entries owned and targets parked per tenant. The busy flags are registered from the counts
-  // being written, so they read the same as the counts do.
-  reg [6:0] owned_next[0:TN-1];
-  reg [6:0] parked_next[0:TN-1];
-  reg [TN-1:0] tenant_busy_reg;
-  wire [2:0] freed_tenant = tenant_reg[freed_id];
-  wire [2:0] popped_tenant = head_tenant_flat[c_pop_id*3+:3];
-  wire [2:0] park_tenant = c_park_tgt[`L2T_TENANT_LSB+:3];
-  wire [2:0] alloc_tgt_tenant = c_alloc_tgt[`L2T_TENANT_LSB+:3];
-  integer t;
-  always @(*) begin
-    for (t = 0; t < TN; t = t + 1) begin
-      owned_next[t] = owned_reg[t] + {6'd0, c_alloc_valid && (a_tenant == t[2:0])} -
-          {6'd0, free_now && (freed_tenant == t[2:0])};
-      if (c_alloc_valid && c_alloc_tgt_valid && (alloc_tgt_tenant == t[2:0])) begin
-        parked_next[t] = parked_reg[t] + 7'd1;
-      end else if (c_park_valid && (park_tenant == t[2:0])) begin
-        parked_next[t] = parked_reg[t] + 7'd1;
-      end else if (c_pop_valid && (popped_tenant == t[2:0])) begin
-        parked_next[t] = parked_reg[t] - 7'd1;
-      end else begin
-        parked_next[t] = parked_reg[t];
-      end
-    end
-  end
-
-  integer t1;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tenant_busy_reg <= {TN{1'b0}};
-      for (t1 = 0; t1 < TN; t1 = t1 + 1) begin
-        owned_reg[t1]  <= 7'd0;
-        parked_reg[t1] <= 7'd0;
-      end
-    end else begin
-      for (t1 = 0; t1 < TN; t1 = t1 + 1) begin
-        owned_reg[t1] <= owned_next[t1];
-        parked_reg[t1] <= parked_next[t1];
-        tenant_busy_reg[t1] <= (owned_next[t1] != 7'd0) || (parked_next[t1] != 7'd0);
-      end
-    end
-  end
-
-  assign tenant_busy = tenant_busy_reg;
+  // entries and targets per tenant
+  wbl_l2_mshr_tenants #(
+      .N(N)
+  ) u_tenants (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (c_alloc_valid),
+      .alloc_tenant    (a_tenant),
+      .free_late       (free_late_reg),
+      .free_late_tenant(freed_late_tenant_reg),
+      .alloc_tgt_valid (c_alloc_tgt_valid),
+      .alloc_tgt_tenant(c_alloc_tgt[`L2T_TENANT_LSB+:3]),
+      .park_valid      (c_park_valid),
+      .park_tenant     (c_park_tgt[`L2T_TENANT_LSB+:3]),
+      .pop_valid       (c_pop_valid),
+      .pop_tenant      (head_tenant_flat[c_pop_id*3+:3]),
+      .foreign_tonly   (valid_reg & tag_only_reg & tag_foreign_reg),
+      .tenant          (tenant_flat),
+      .tcl_any         (|s_tcl_wake),
+      .rearm_ready     (rearm_ready),
+      .rearm_tenant    (tenant_reg[c_rearm_id]),
+      .owned           (owned_flat),
+      .tenant_busy     (tenant_busy),
+      .tag_ready_wake  (tag_ready_wake)
+  );
 
   // entry updates
   always @(posedge clk) begin
@@ -654,7 +593,7 @@ module wbl_l2_mshr #(
 
       // read issue
       if (rd_fire) begin
-        rd_pend_reg[rd_id_reg] <= 1'b0;
+        rd_pend_reg[m_rd_id] <= 1'b0;
       end
 
       // drain slot in flight

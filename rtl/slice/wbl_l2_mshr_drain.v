@@ -30,15 +30,16 @@ module wbl_l2_mshr_drain #(
     input wire [     `WBL_NUM_TENANT-1:0] egress_space_ok,
     input wire [     `WBL_NUM_TENANT-1:0] wbb_space_ok,
 
-    // fill buffer lines
+    // fill buffer lines, and the line read now
     input wire [              N-1:0] fb_owned,
     input wire [   N*$clog2(FB)-1:0] fb_index,
+    input wire [     $clog2(FB)-1:0] fb_line,
 
-    // commit actions on entries that are not in flight
+    // pick commit actions on entries that are not in flight
     input wire                 c_rearm_valid,
     input wire [`L2M_ID_W-1:0] c_rearm_id,
-    input wire                 free_now,
-    input wire [`L2M_ID_W-1:0] freed_id,
+    input wire                 c_free_valid,
+    input wire [`L2M_ID_W-1:0] c_free_id,
 
     // offer
     output wire                          d_valid,
@@ -48,10 +49,11 @@ module wbl_l2_mshr_drain #(
     output wire [     `WBL_TENANT_W-1:0] d_tenant,
     output wire [ `WBL_LOCAL_LINE_W-1:0] d_local,
     output wire                          d_with_data,
-    output wire                          d_soon,
-    output wire [     `WBL_TENANT_W-1:0] d_owner,
+    output wire                          free_soon,
+    output wire [     `WBL_TENANT_W-1:0] free_soon_tenant,
     input  wire                          d_take,
-    output wire [       $clog2(FB)-1:0] fb_rd_addr
+    output wire                          load_with_data,
+    output wire [       $clog2(FB)-1:0] load_line
 );
 
   localparam IDW = `L2M_ID_W;
@@ -131,8 +133,13 @@ module wbl_l2_mshr_drain #(
   wire [FB_W-1:0] load_fb_entry = d_take ? fb_index[next_id*FB_W+:FB_W] : fb_index[keep_id*FB_W+:FB_W];
 
   // A pick commit can rearm or free a waiting tag-only entry that is not in flight, in the
-  // cycle its offer is loaded. That offer is dropped for a cycle rather than chosen again.
-  wire load_kill = (c_rearm_valid && (c_rearm_id == load_id)) || (free_now && (freed_id == load_id));
+  // cycle its offer is loaded. That offer is dropped for a cycle rather than chosen again. The
+  // frees of answers and installs name entries in flight, which are never loaded.
+  wire load_kill = (c_rearm_valid && (c_rearm_id == load_id)) || (c_free_valid && (c_free_id == load_id));
+
+  // An offer with data is valid once the buffer line read in this cycle is its own, so that the
+  // line comes with the offer. Otherwise it is loaded again in the next cycle with its line read.
+  wire load_ready = !load_fb_owner || (fb_line == load_fb_entry);
 
   // offer register
   reg              valid_reg;
@@ -148,7 +155,7 @@ module wbl_l2_mshr_drain #(
     if (!rst_n) begin
       valid_reg <= 1'b0;
     end else begin
-      valid_reg <= load_any && !load_kill;
+      valid_reg <= load_any && !load_kill && load_ready;
     end
     kind_reg <= load_kind;
     amo_reg <= load_ans && head_amo[load_id];
@@ -161,8 +168,8 @@ module wbl_l2_mshr_drain #(
     owner_reg <= tenant[load_id*TW+:TW];
   end
 
-  // the buffer line is read in the cycle the offer is loaded, so its data comes with the offer
-  assign fb_rd_addr = load_fb_entry;
+  assign load_with_data = load_fb_owner;
+  assign load_line = load_fb_entry;
 
   assign d_valid = valid_reg;
   assign d_kind = kind_reg;
@@ -171,7 +178,21 @@ module wbl_l2_mshr_drain #(
   assign d_tenant = tenant_reg;
   assign d_local = local_reg;
   assign d_with_data = with_data_reg;
-  assign d_soon = soon_reg;
-  assign d_owner = owner_reg;
+
+  // A drain slot that will likely free its entry at commit, three cycles ahead. The hint is
+  // registered, since a late wake only costs a replay.
+  reg free_soon_reg;
+  reg [TW-1:0] free_soon_tenant_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_soon_reg <= 1'b0;
+    end else begin
+      free_soon_reg <= d_take && soon_reg;
+    end
+    free_soon_tenant_reg <= owner_reg;
+  end
+
+  assign free_soon = free_soon_reg;
+  assign free_soon_tenant = free_soon_tenant_reg;
 
 endmodule

@@ -24,14 +24,15 @@ module wbl_l2_mshr_fill #(
     output reg  [           N-1:0] fb_owned,
     output reg  [N*$clog2(FB)-1:0] fb_index,
 
-    // release by a taken install, or by the free of the entry
-    input wire                  release_valid,
-    input wire [$clog2(FB)-1:0] release_entry,
-    input wire                  free_now,
-    input wire [ `L2M_ID_W-1:0] freed_id,
+    // release by a taken install with data, or a cycle after the free of the entry
+    input wire                 release_valid,
+    input wire                 free_late,
+    input wire [`L2M_ID_W-1:0] freed_late_id,
 
-    // line read
-    input  wire [  $clog2(FB)-1:0] rd_addr,
+    // line read for the drain offer being loaded
+    input  wire                      load_with_data,
+    input  wire [    $clog2(FB)-1:0] load_line,
+    output wire [    $clog2(FB)-1:0] rd_line,
     output wire [`WBL_LINE_BITS-1:0] rd_data
 );
 
@@ -43,20 +44,27 @@ module wbl_l2_mshr_fill #(
   reg [ FB-1:0] full_reg;
   reg [IDW-1:0] id_reg      [0:FB-1];
   reg [ FB-1:0] err_reg;
+  reg [FB_W-1:0] rd_line_reg;
 
   // Line held by each entry, registered so that the drain choice starts at flops. A line is
   // seen one cycle after it is complete. A released or freed line belongs to an entry that is
-  // in flight or free, which the drain leaves out until the register has caught up.
+  // in flight or free, which the drain leaves out until the register has caught up. The line of
+  // a freed entry stays full a cycle longer, and is left out here in that cycle because the
+  // entry can be allocated again.
+  reg [FB-1:0] line_kept;
   reg [N-1:0] owned_next;
   reg [N*FB_W-1:0] index_next;
   integer i;
   integer e0;
   always @(*) begin
+    for (e0 = 0; e0 < FB; e0 = e0 + 1) begin
+      line_kept[e0] = full_reg[e0] && !(free_late && (id_reg[e0] == freed_late_id));
+    end
     for (i = 0; i < N; i = i + 1) begin
       owned_next[i] = 1'b0;
       index_next[i*FB_W+:FB_W] = {FB_W{1'b0}};
       for (e0 = 0; e0 < FB; e0 = e0 + 1) begin
-        if (full_reg[e0] && (id_reg[e0] == i[IDW-1:0])) begin
+        if (line_kept[e0] && (id_reg[e0] == i[IDW-1:0])) begin
           owned_next[i] = 1'b1;
           index_next[i*FB_W+:FB_W] = index_next[i*FB_W+:FB_W] | e0[FB_W-1:0];
         end
@@ -121,9 +129,9 @@ module wbl_l2_mshr_fill #(
           err_reg[e3] <= fill_err;
           collect_reg[e3] <= !s_fill_last;
           full_reg[e3] <= s_fill_last;
-        end else if (full_reg[e3] && release_valid && (release_entry == e3[FB_W-1:0])) begin
+        end else if (full_reg[e3] && release_valid && (rd_line_reg == e3[FB_W-1:0])) begin
           full_reg[e3] <= 1'b0;
-        end else if (full_reg[e3] && (id_reg[e3] == freed_id) && free_now) begin
+        end else if (full_reg[e3] && free_late && (id_reg[e3] == freed_late_id)) begin
           full_reg[e3] <= 1'b0;
         end
       end
@@ -151,6 +159,32 @@ module wbl_l2_mshr_fill #(
     end
   end
 
+  // The read address is a register, which follows the line of the offer being loaded. Between
+  // offers with data it moves to a line that has just become full, so that line is read in the
+  // cycle before its entry can first be loaded. A taken offer with data releases the line read.
+  reg [FB-1:0] full_seen_reg;
+  reg [FB_W-1:0] new_line;
+  integer e6;
+  always @(*) begin
+    new_line = {FB_W{1'b0}};
+    for (e6 = FB - 1; e6 >= 0; e6 = e6 - 1) begin
+      if (full_reg[e6] && !full_seen_reg[e6]) begin
+        new_line = e6[FB_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    full_seen_reg <= full_reg;
+    if (load_with_data) begin
+      rd_line_reg <= load_line;
+    end else if (|(full_reg & ~full_seen_reg)) begin
+      rd_line_reg <= new_line;
+    end
+  end
+
+  assign rd_line = rd_line_reg;
+
   wbl_rf_1r1w #(
       .DEPTH (FB),
       .WIDTH (`WBL_LINE_BITS),
@@ -158,7 +192,7 @@ module wbl_l2_mshr_fill #(
   ) u_data (
       .clk    (clk),
       .rd_en  (1'b1),
-      .rd_addr(rd_addr),
+      .rd_addr(rd_line_reg),
       .rd_data(rd_data),
       .wr_en  ({fill_fire && s_fill_half, fill_fire && !s_fill_half}),
       .wr_addr(wr_entry),
