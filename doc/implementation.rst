@@ -267,6 +267,7 @@ Unit                    Macros
 ``wbl_l1_miss``         ``fakeram7_64x256``
 ``wbl_l1_out``          ``fakeregfile_64x64``
 ``wbl_l1_queue``        ``fakeregfile_64x64``
+``wbl_l2_mshr``         ``fakeregfile_64x64``, ``fakeregfile_128x64``
 ``wbl_ctrl``            ``fakeram7_256x32``
 ``wbl_fault_unit``      ``fakeram7_256x32``
 Other listed units      None
@@ -1115,7 +1116,105 @@ their 64 rows used). ``make -C syn synth-arrays DESIGN=wbl_l2_mshr`` then lists
 only ``tgt_reg``. The read port follows the line of the offered drain slot, so
 a slot with fill data is offered one cycle after its line is chosen (L2 slice,
 Miss handling). With this change
-``slice/perf_miss_bw`` gave 26.31 GB/s.
+``slice/perf_miss_bw`` gave 26.31 GB/s. The read address has since moved into a
+register (see `MSHR target slots`_).
+
+MSHR target slots
+~~~~~~~~~~~~~~~~~
+
+The 384 target slots of ``wbl_l2_mshr`` (``tgt_reg``, 28 bits each, 10,752
+bits) were flops, because the drain reads the head of every list in every cycle.
+The drain only needs the tenant, atomic and write-back flags of each head, so
+these 5 bits per entry stay in flops. The slots are now a ``wbl_rf_1r1w`` of 96
+rows of 128 bits (four slots side by side, 16 bits unused), which maps to two
+``fakeregfile_128x64`` macros. The row of the entry queried next is read a cycle
+early, and it holds both the head and the target behind it, so the query needs
+neither a second bank nor a second read port (L2 slice, Miss handling). A park
+rewrites the whole row of the queried entry. In the first run each slot had its
+own write enable, and the gate of that enable drove the 28 mask pins of its slot
+alone (904 ps), which failed by 356.5 ps from ``c_park_id``.
+
+Three more changes were made with it:
+
+#. The fill buffer read address comes from a register (``u_fill.rd_line_reg``).
+   An offer with data is made valid only once its line has been read, and
+   between such offers the register moves to a line that has just become full,
+   so a new line is read before its entry can first be offered. This removes the
+   path from the offered entry through the next drain choice to the read
+   address pins of the sixteen buffer macros (-7.8 ps alone, -87.1 ps in the
+   whole slice).
+#. The frees of answers and installs take the count and install flag of the
+   queried entry from the registered query, in place of a 96-way selection by
+   ``c_pop_id``, which failed by 7.9 ps into ``free_now`` in the first run. The
+   owned counts and the fill buffer line take the free a cycle late. The other
+   users still take it in its own cycle, for the reasons given in L2 slice, Miss
+   handling.
+#. The line-read offer (``wbl_l2_mshr_reads``) and the counts and tag wake of each
+   tenant (``wbl_l2_mshr_tenants``) are modules of their own, and the early free
+   hint is formed in the drain. ``wbl_l2_mshr`` has 592 lines of logic (647
+   before).
+
+Each row was measured by ``make -C syn synth DESIGN=wbl_l2_mshr NUM_CORES=2``.
+Before is commit dfc98ae.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 10 8 10 10
+
+   * - Version
+     - Cells
+     - Flops
+     - Macros
+     - Slack (ps)
+     - Failing endpoints
+   * - before
+     - 174,172
+     - 22,447
+     - 16
+     - -7.8
+     - 16
+   * - first run, a write enable per slot
+     - 106,618
+     - 12,193
+     - 18
+     - -356.5
+     - 59
+   * - after
+     - 107,583
+     - 12,202
+     - 18
+     - -1.8
+     - 1
+
+After the change one endpoint fails, from ``s_fill_id`` through the allocation
+flag of the beat's entry to ``s_fill_ready`` (-1.8 ps, depth 16), an
+input-to-output path that this round did not change. Before, that path was not
+among the failing ones. The register paths have +458.1 ps, the fill buffer write
+address +97.6 ps and ``free_now`` +477.3 ps (+51.1 ps before). The head target
+leaves the register file's read register through the forwarding multiplexers, and
+every output from a register has at least +370.5 ps.
+``make -C syn synth-arrays DESIGN=wbl_l2_mshr`` lists no array. The whole slice
+has not been synthesized with this change.
+
+On this version ``slice/*`` and ``slice_smoke/*`` pass (68 tests) with the same
+hit latency (14 cycles) and hit throughput (0.998), and the ``mshr_line`` and
+``mshr_reserve`` proofs pass. ``slice/perf_miss_bw`` gave 25.93 GB/s, against
+26.06 GB/s with the register file alone. On a scratch copy whose owned counts
+took the free at once it gave 25.93 GB/s as well, so the difference comes from
+the fill buffer read, where an offer with data that directly follows another one
+waits a cycle for its line. At the top level ``top/fig_l2_hit``
+(30 cycles), ``top/fig_miss_bw`` (26.20 GB/s), ``top/fig_hit_bw_8tenant``
+(95.0 percent), ``top/dr9_duplicate_miss`` (99.8 percent, p99 42 cycles) and
+``top/rand_full_mix_c`` pass. No other top-level test was run.
+
+The bound checker of ``wbl_l2_mshr`` gained five assertions: the head fields of
+every entry against its row (``a_head_fields``), the line of an offer with data
+against the buffer (``a_drain_data``), one slot write per cycle, answers that name
+the queried entry, and answers and installs only for entries in flight. Each of the
+first two was tried once on a scratch copy. Without the readiness check of the
+offer, ``slice/perf_miss_bw`` stopped on ``a_drain_data``. Without the atomic flag
+taken from the target behind the head after an answer,
+``slice/pm_atomic_park_order`` stopped on ``a_head_fields``.
 
 L1 request queue
 ~~~~~~~~~~~~~~~~
@@ -2016,9 +2115,9 @@ fresh-line state into the fetch hold registers:
      - -54.2 to -21.3
 
 The MSHR drain group is the fill-buffer read address that fails alone by
-7.8 ps. The tag-cache allocation decision is the next change the slice needs: it
-must be taken from registers a cycle ahead of the fetch hold, as the S1 lookup
-now is.
+7.8 ps. That address now comes from a register (see `MSHR target slots`_). The
+tag-cache allocation decision is the next change the slice needs: it must be
+taken from registers a cycle ahead of the fetch hold, as the S1 lookup now is.
 
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~
@@ -2171,8 +2270,9 @@ The MSHR file takes a third of the slice. Each of its 96 entries is matched agai
 the line of the request being looked up, and it held the eight fill buffers of
 1,024 bits in flops at that commit. The fill buffers have since moved into a
 register file (see `MSHR fill buffers`_), which removes 8,192 of its flops and
-their multiplexers. The remaining entry state, the 384 target slots of 28 bits
-and the match logic are kept, because every entry is matched in one cycle.
+their multiplexers, and so have the 384 target slots of 28 bits (see `MSHR target
+slots`_). The remaining entry state and the match logic are kept in flops,
+because every entry is matched in one cycle.
 The write tracking table and the egress follow. The tag FIFO of the AXI manager
 (eight rows of 520 bits) is in flops because it is pushed and popped in one
 cycle. The breakdown of ``wbl_l1`` follows.
@@ -2292,12 +2392,6 @@ kept in registers for the reasons given:
      - 4,424
      - Input registers, every row is loaded and read every cycle.
    * - ``wbl_slice``
-     - ``u_pipeline.u_mshr.tgt_reg``
-     - 384
-     - 28
-     - 10,752
-     - The heads of all MSHR target lists are read in parallel every cycle.
-   * - ``wbl_slice``
      - ``u_egress.pending_flit_reg``
      - 8
      - 553
@@ -2311,10 +2405,11 @@ kept in registers for the reasons given:
      - 4,160
      - FIFO pushed and popped in the same cycle.
 
-The MSHR row is from ``make synth DESIGN=wbl_l2_mshr`` after the target slots
-grew to 28 bits. The MSHR fill buffers and the L1's outgoing request queue
-(``u_out.u_queue.mem``, 8 x 1,220 bits) were listed here until they moved into
-register files (see `MSHR fill buffers`_ and `L1 request queue`_).
+The MSHR fill buffers, the MSHR target slots (``u_pipeline.u_mshr.tgt_reg``,
+384 x 28 bits) and the L1's outgoing request queue (``u_out.u_queue.mem``, 8 x
+1,220 bits) were listed here until they moved into register files (see `MSHR
+fill buffers`_, `MSHR target slots`_ and `L1 request queue`_).
+``make -C syn synth-arrays DESIGN=wbl_l2_mshr`` now lists no array.
 ``make -C syn synth-arrays DESIGN=wbl_l1_out`` now lists no array. The other slice rows were taken from an earlier
 synthesis of ``wbl_slice`` and have not been listed again.
 

@@ -789,7 +789,7 @@ Miss handling
      - tag-only MSHR and its completion
    * - targets
      - four slots in arrival order: source, rid, tenant, sectors, acquire check, pointer
-       tag
+       tag, atomic and write-back flags, operand slot
    * - allocation tags
      - captured at install for the answers
 
@@ -826,16 +826,69 @@ offer only selects it.
 The status that other units read leaves registers. The busy flag of each tenant
 (``tenant_busy``) is registered from the counts being written, so it is not late.
 The early free hint (``free_soon``) follows the taken drain slot by one cycle, which
-only delays a wake, and ``tag_ready_wake`` is registered as before. The free itself
-(``free_now`` with ``free_local``) stays combinational, because the front marks the
-younger slots of the freed line in the same cycle.
+only delays a wake, and ``tag_ready_wake`` is registered as before.
+
+The free itself (``free_now`` with ``free_local``) is combinational, and its users
+take it as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - user
+     - free taken
+     - reason
+   * - front, wake, probes (``free_now`` port)
+     - same cycle
+     - the front marks the younger slots of the freed line in that cycle
+   * - entry valid bit
+     - same cycle
+     - the lookup of the next cycle must not match an entry that can be allocated
+       again
+   * - allocation choice
+     - same cycle
+     - a tenant below its reserve must get the freed entry in the next cycle
+   * - queried state
+     - same cycle
+     - the registered state must equal the entry
+   * - owned count, ``tenant_busy``
+     - one cycle late
+     - the count is one high for a cycle, which can only refuse an allocation or
+       hold the busy flag a cycle longer
+   * - fill buffer line
+     - one cycle late
+     - the line stays full a cycle longer and is left out of the ownership of that
+       cycle, because the entry can be allocated again
+   * - drain offer
+     - not taken
+     - answers and installs free entries in flight, which are never loaded, so only
+       the pick commit's free (``c_free``) drops the offer being loaded
 
 The fill buffer data is kept in a register file with one read and one write port
 (``wbl_rf_1r1w``, eight rows of 1,024 bits with a write enable per half). A beat
-writes its half while another line is read. The read port is addressed with the
-line of the offer being loaded, so the line is returned (``d_data``) in the cycle
-the offer is presented. Only a complete line is offered with data, and a complete
-line is never written.
+writes its half while another line is read. The read address is a register. It
+takes the line of the offer being loaded when that offer carries data, and
+otherwise a line that has just become full, so a new line is read in the cycle
+before its entry can first be loaded. An offer with data is made valid only when the line read in its loading
+cycle is its own. Otherwise it is loaded again in the next cycle, now with its line
+read, and is presented a cycle later. The line is returned (``d_data``) in the
+cycle the offer is presented. A taken offer with data releases the line read. Only
+a complete line is offered with data, and a complete line is never written.
+
+The four target slots of every entry are kept in a second register file
+(``wbl_rf_1r1w``, 96 rows of four 28-bit slots). The row of the entry queried next
+(``q_next_id``) is read a cycle early. The one row holds both the head and the
+target behind it, so the query needs no second bank or read port. The write of that
+cycle is not in the row read, and is kept in a register with the head pointer, so
+the head (``q_head``) and the target behind it come from the register file's output
+or from that register. A park names the queried entry, so it writes the row just
+read with its target in the slot behind the last one (the queried head pointer plus
+the queried count). An allocation writes its target into slot 0 of its row. Whole
+rows are written, because a write enable per slot would drive the 28 mask pins of
+that slot from one gate. A commit never parks and allocates together, so one write
+port is enough. The drain needs the tenant, atomic and write-back flags of every
+head at once. These 5 bits per entry are kept in flops, loaded by the allocation,
+by a park into an empty list and, after an answer, from the target behind the head.
 
 Line reads are offered on ``s_rd`` from a register that is chosen again every
 cycle: the lowest MSHR with a read pending whose tenant has fill-buffer space in
@@ -996,7 +1049,8 @@ multiplexer to the RAM write data. The line read offer masks the 96 pending read
 their tenants' ``m_rd_space_ok`` ahead of a 96-entry priority encoder, all from
 registers. The S0 pick decision depends on the previous slot only, never on the header
 of the offered pick. The operand slot of a parked atomic is read at commit through
-the head target of the 96-way multiplexer and an 8:1 multiplexer of 138 bits. The
+the head target, which comes from the register file's read register, and an 8:1
+multiplexer of 138 bits. The
 commit decision also compares the slot's line with the four probe entries. These
 paths have not been timed.
 

@@ -54,8 +54,9 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   of the system write-throughs, which count a system atomic's write from S5 until its
   write response. A marker also waits while an atomic of its tenant with a result for
   memory is parked, which can only be one accepted before it. The MSHR fill buffers
-  are a one-read one-write register file, and the MSHR state that commit reads comes
-  from registers loaded a stage ahead, with the changes of the cycle between forwarded.
+  and target slots are one-read one-write register files, and the MSHR state that
+  commit reads comes from registers loaded a stage ahead, with the changes of the
+  cycle between forwarded.
 - Tag-line admission: a load or atomic whose tag line is refused (its tenant already
   has one pending in that tag-cache set) takes its MSHR and parks instead of stopping
   its channel. The MSHR holds its data read until an allocation slot of its tenant in
@@ -232,7 +233,7 @@ changes:
 | `wbl_slice_egress` | -37.9 ps with the share cap | +55.1 ps | every queue's dequeue prepared from registers, the grant only selects |
 | `wbl_l2_commit` | -40.0 ps, -72.3 ps on the tree of af179eb | +15.5 ps | tag write way taken from the line's presence ahead of the decision, then the whole tag entry formed beside the decision and the tag compare made for both tag sources before the presence selects |
 | `wbl_l2_sys` | -26.3 ps | +180.6 ps | release check formed for every count of writes in flight, the late count selects |
-| `wbl_l2_mshr` | -313.7 ps, -16,123.4 ps with tree encoders, -67.0 ps, -36.9 ps in a rerun | -7.8 ps | drain offer, query state, allocation choice per tenant and busy flags registered; fails only from the offered entry to the read address of the fill buffer macros |
+| `wbl_l2_mshr` | -313.7 ps, -16,123.4 ps with tree encoders, -67.0 ps, -36.9 ps in a rerun, -7.8 ps | -1.8 ps | drain offer, query state, allocation choice per tenant and busy flags registered, target slots in a register file, fill buffer read address from a register; fails only from `s_fill_id` to `s_fill_ready` |
 | `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer, -42.2 ps on the tree of af179eb | +175.3 ps | offer registered per slice, both deficit rounds picked at once, channel candidate picked a cycle ahead and registered; checking credits before the channel pick gave -77.7 ps and was withdrawn |
 | `wbl_xbar_rsp` | -198.2 ps, +157.2 ps with the registered match | +109.2 ps | registered match, a pair matched again while its queue holds a second flit |
 | `wbl_slice_ingress` | -254.3 ps with the pick skid | +92.0 ps | squash seen by the skid through a register, a pick of the squashed tenant taken in the squash cycle killed in S1 |
@@ -331,8 +332,8 @@ Other weaknesses:
   of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` still fails
   by 606.2 ps, from the allocation's `s_tca_local` through the way choice to
   `s_tfill_ready` and into the line states (-487.2 ps), so the allocation decision is
-  not registered either. Alone, `wbl_l2_mshr` fails by 7.8 ps (from the offered entry
-  through the next drain choice to the read address of the fill buffer macros), while
+  not registered either. Alone, `wbl_l2_mshr` fails by 1.8 ps on one endpoint (from
+  `s_fill_id` through the allocation flag of the beat's entry to `s_fill_ready`), while
   `wbl_l2_commit` (+15.5 ps) and `wbl_xbar_req` (+175.3 ps) now meet the clock. The admission fixes (a registered wake of the tag stores of a
   finished tag-only entry, the way kept pending for parked targets) were not
   synthesized.
@@ -447,16 +448,18 @@ Other weaknesses:
   older rule failing where the RTL cannot reach. The models time neither the count of
   an atomic's write from S5 nor the probe's drain delay.
 - Files past the house limit of about 600 lines, counting their port lists:
-  `wbl_l2_pipeline` (880), `wbl_l2_mshr` (754, about 430 of them logic),
+  `wbl_l2_pipeline` (880), `wbl_l2_mshr` (692, 592 of them neither blank nor comments),
   `wbl_l1` (691), `wbl_tag_cache` (671), `wbl_l1_miss` (639), `wbl_l2_pipe_front`
   (630), `wbl_axi_mgr` (624), `wbl_l2_commit` (619) and `wbl_tenant_mgr` (605).
-- The MSHR target slots (384 of 28 bits) are still flops. The registered query needs
-  the head row and the row after it of the next queried entry in one cycle, which one
-  read port of a register file cannot give without a new head selection.
+- The MSHR fill buffer is read at an address taken from a register, so a drain offer
+  with fill data that directly follows another one waits a cycle for its line.
+  `slice/perf_miss_bw` gives 25.93 GB/s against 26.06 before, and `top/fig_miss_bw`
+  26.20 GB/s (`top/fig_l2_hit` 30 cycles, `top/fig_hit_bw_8tenant` 95.0%,
+  `top/dr9_duplicate_miss` 99.8% with p99 42 cycles).
 - `free_now` of the MSHR file is formed in the cycle of the free, because the front
-  marks the younger slots of the freed line in the same cycle. `wbl_l2_mshr` alone
-  fails by 7.8 ps, from the offered entry through the next drain choice to the read
-  address of the 16 fill buffer macros (one gate drives that net in the netlist).
+  marks the younger slots of the freed line in the same cycle, and the allocation
+  choice and the entry's valid bit take it in that cycle too. Only the owned counts and
+  the fill buffer line take it a cycle late.
 - A pick killed in S1 after its tenant's squash still makes its tag-cache lookup in
   S1, which updates the tag cache's claim and service bookkeeping, as picks killed in
   S1 did before.
