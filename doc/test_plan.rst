@@ -437,20 +437,22 @@ memory holds. Every line written is then loaded again and checked by the model.
        later flushes every dirty tag line. Acquire loads then read the model's
        tags.
    * - ``maint_walk_tag_stream``
-     - Tenant 0 has four dirty lines in set 0x5A of slice 0, and tenants 1
-       to 4 hold three lines each of that set. A flush of tenant 0 runs
-       alone, then again with new dirty lines while SMs 4 to 15 stream the
-       four tenants' tag stores to the last of tenant 0's lines, which the
-       walk works on last. A walk slot there is stale when a tag write
-       commits one or two slots ahead of it. The streamed flush is repeated
-       with the stream and walker weights of up to eight tries (16 and 16,
-       1 and 16, 2 and 16, 4 and 16, 1 and 1, 16 and 1, 2 and 4, 8 and 2)
-       until one meets four stale slots in a row.
+     - Tenant 0 has four dirty lines in set 0x5A of each of slices 0 to 3,
+       and tenant *t* of 1 to 4 holds three lines of that set in slice
+       *t* - 1. A flush of tenant 0 runs alone, then again with new dirty
+       lines while each of tenants 1 to 4 streams tag stores from three SMs
+       to the last of tenant 0's lines in its slice, the line the walk works
+       on last. A walk slot is stale when a tag write of its way commits one
+       or two slots ahead of it, and tag stores of one tag line commit at
+       least three slots apart, so each slice meets one streaming tenant.
+       The streamed flush is repeated with the stream and walker weights of up
+       to eight tries (1 and 1, 16 and 16, 1 and 16, 2 and 4, 16 and 1, 4
+       and 4, 2 and 1, 1 and 2) until the walk of slice 0 takes the hold.
      - Every streamed flush completes within 30,000 cycles and meets at
-       most six stale slots in a row in slice 0, and one of them meets at
-       least four. The longest flush is printed as
-       ``maint_walk_tag_stream_cycles``, with the longest run of stale walk
-       slots and the number of holds of each try.
+       most six stale slots in a row in slice 0, one of them meets four and
+       takes the hold, and every flushed line is in memory. The longest
+       flush is printed as ``maint_walk_tag_stream_cycles``, with the walk
+       slots of slice 0 by result in each try.
    * - ``maint_reset_mid_flush``
      - A flush of everything is reset 600 cycles after its start, with an SM
        load and an APB read of ``MAINT_START`` in the first cycle after reset.
@@ -1062,6 +1064,23 @@ line only.
        most (256 + 4 x 36) *W* / *w* + *W* + 400 cycles after the first,
        where *w* is tenant 0's weight and *W* the sum of the weights of
        tenants 0 and 1.
+   * - ``bound_sys_walk_hold``
+     - Tenant 0 holds twelve clean system lines in one set of slice 0, and
+       tenant 1 the other four ways, to which SMs 4 to 11 store 32 lines in
+       turn while tenant 0 issues two SYS acquire fences back to back. After
+       the flip every allocation of the stores takes the lowest of tenant
+       0's old ways, and a step at the set is stale when such a store
+       commits one or two slots ahead of it. A step that finds the set
+       unchanged clears every old way there, so the set lies within a few
+       steps of the start. The tries use sets 4, 8, 12, 5, 6, 0, 4 and 8 with
+       weights of tenants 0 and 1 of 16 and 16 in the first five, then 1
+       and 4, 8 and 16, and 4 and 16, until the walk takes the hold.
+     - The walk of slice 0 rewinds four times in a row at the set and takes
+       the hold in one try, and no try rewinds one set more than six times
+       in a row. In every try the walk takes at most 256 + 4 x 36 steps and
+       the second acquire is answered within the bound of
+       ``bound_sys_walk``. The longest answer and walk are printed as
+       ``bound_sys_walk_hold_cycles`` and ``bound_sys_walk_hold_steps``.
    * - ``bound_l1_queue``
      - Tenant 2 has a quota of four MSHRs, and the memory latency is a fixed
        3,000 cycles. SMs 1 to 7 of tenant 2 fill tenant 2's channel in slice 5

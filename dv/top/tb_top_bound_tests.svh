@@ -319,12 +319,12 @@
   // two system acquires of tenant 0 back to back beside the stream; the second waits for the walk
   // of the first
   task automatic acquire_beside_stream(input string name, input int kind, output longint latency,
-                                       output longint steps);
+                                       output longint steps, input int own = WALK_OWN);
     wbl_rsp_t rsp;
     longint offered;
     longint first_answered;
     longint answered;
-    for (int k = 0; k < WALK_OWN; k++) do_req(0, stim.rq_load(0, 1, walk_sys_line(k)), rsp);
+    for (int k = 0; k < own; k++) do_req(0, stim.rq_load(0, 1, walk_sys_line(k)), rsp);
     walk_stream_start(kind);
     repeat (400) @(posedge clk);
     while (sys_trace_walking[0]) @(posedge clk);
@@ -422,6 +422,99 @@
         fail($sformatf("second system acquire beside stream %0d took %0d cycles, above %0d", k,
                        latency[k], bound));
     end
+    mem_set_latency(150, 400, 0);
+  endtask
+
+  // Tenant 0 holds twelve clean system lines in a set of slice 0 and tenant 1 the other four
+  // ways, to which it stores 32 lines in turn. After the flip every allocation of the stores takes
+  // the lowest of tenant 0's old ways, so a step at the set is stale whenever such a store commits
+  // one or two slots ahead of it, and the walk restarts there. A step that finds the set unchanged
+  // clears every old way there, so the set lies within a few steps of the start, where most old
+  // ways are left. The tries vary the set and the weights of tenants 0 and 1, which space the
+  // steps and the stores.
+  localparam int SYS_HOLD_OWN = 12;
+  localparam int SYS_HOLD_TRIES = 8;
+
+  function automatic int sys_hold_try(input int k, input int field);
+    int sets[SYS_HOLD_TRIES] = '{4, 8, 12, 5, 6, 0, 4, 8};
+    int own[SYS_HOLD_TRIES] = '{16, 16, 16, 16, 16, 1, 8, 4};
+    int other[SYS_HOLD_TRIES] = '{16, 16, 16, 16, 16, 4, 16, 16};
+    case (field)
+      0: return sets[k];
+      1: return own[k];
+      default: return other[k];
+    endcase
+  endfunction
+
+  task automatic t_bound_sys_walk_hold();
+    localparam int STEPS = 256;
+    longint latency;
+    longint steps;
+    longint worst_latency;
+    longint worst_steps;
+    longint weight_own;
+    longint weight_stream;
+    longint bound;
+    longint flush_cycles;
+    int only;
+    int rewind_worst;
+    int holds;
+    int tries;
+    mem_set_latency(0, 0, walk_latency);
+    set_sys_window(0, BOUND_REGION + 30'(32 * 256), SYS_HOLD_OWN * 256);
+    maint_program(MAINT_FLUSH, SEL_TENANT, 1, '0, '0, 16);
+
+    // +sys_hold_try=k runs one try only, and its settings can be given as plusargs
+    only = -1;
+    void'($value$plusargs("sys_hold_try=%d", only));
+    worst_latency = 0;
+    worst_steps = 0;
+    rewind_worst = 0;
+    holds = 0;
+    tries = 0;
+    for (int k = 0; k < SYS_HOLD_TRIES && holds == 0; k++) begin
+      if (only >= 0 && k != only) continue;
+      walk_set = 8'(sys_hold_try(k, 0));
+      weight_own = sys_hold_try(k, 1);
+      weight_stream = sys_hold_try(k, 2);
+      void'($value$plusargs("sys_hold_set=%d", walk_set));
+      void'($value$plusargs("sys_hold_weight_own=%d", weight_own));
+      void'($value$plusargs("sys_hold_weight_stream=%d", weight_stream));
+      set_weight(0, int'(weight_own));
+      set_weight(1, int'(weight_stream));
+      // tenant 1's lines of the last try leave the set, so that tenant 0 can fill it
+      maint_run(40_000, flush_cycles);
+      bound = (STEPS + 4 * WALK_STALE_RUN) * (weight_own + weight_stream) / weight_own +
+          (weight_own + weight_stream) + 400;
+      acquire_beside_stream($sformatf("stores at set %0d, try %0d (weights %0d and %0d)", walk_set, k,
+                                      weight_own, weight_stream), STREAM_STORES, latency, steps,
+                            SYS_HOLD_OWN);
+      tries++;
+      holds += sys_holds;
+      if (sys_rewind_worst > rewind_worst) rewind_worst = sys_rewind_worst;
+      if (latency > worst_latency) worst_latency = latency;
+      if (steps > worst_steps) worst_steps = steps;
+      if (steps > STEPS + 4 * WALK_STALE_RUN)
+        fail($sformatf("walk of slice 0 took %0d steps beside the stores, above %0d", steps,
+                       STEPS + 4 * WALK_STALE_RUN));
+      if (latency > bound)
+        fail($sformatf("second system acquire beside the stores took %0d cycles, above %0d", latency,
+                       bound));
+      // the step after the hold starts may still meet a store taken before it, the next one may not
+      if (sys_rewind_worst > 6)
+        fail($sformatf("%0d rewinds of one set in a row, the hold after four allows six",
+                       sys_rewind_worst));
+    end
+    set_weight(0, 16);
+    set_weight(1, 16);
+    walk_set = walk_sys_set(0);
+    $display("FIGURE bound_sys_walk_hold_cycles %0d", worst_latency);
+    $display("FIGURE bound_sys_walk_hold_steps %0d", worst_steps);
+    $display("INFO %0d tries, at most %0d rewinds of one set in a row, %0d holds", tries, rewind_worst,
+             holds);
+    if (holds == 0)
+      fail($sformatf("at most %0d rewinds of one set in a row and no hold, so the walk never held a set",
+                     rewind_worst));
     mem_set_latency(150, 400, 0);
   endtask
 
@@ -750,6 +843,7 @@
     case (name)
       "bound_maint_walk": t_bound_maint_walk();
       "bound_sys_walk": t_bound_sys_walk();
+      "bound_sys_walk_hold": t_bound_sys_walk_hold();
       "bound_l1_queue": t_bound_l1_queue();
       "bound_sys_release_atomics": t_bound_sys_release_atomics();
       "bound_probe_loaded": t_bound_probe_loaded();

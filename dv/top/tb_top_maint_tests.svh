@@ -412,11 +412,166 @@
     expect_unmapped(12'h200);
   endtask
 
+  // Tenant 0 has four dirty lines in set STREAM_SET of each of slices 0 to 3. Tenant t of 1 to 4
+  // holds three lines of that set in slice t - 1 and streams tag stores from three sms to the last
+  // of tenant 0's lines there, the line the flush works on last in that slice.
+  localparam int MAINT_STREAM_OWN = 4;
+  localparam int MAINT_STREAM_SMS = 3;
+  bit maint_tag_stream_on = 0;
+  longint maint_tag_stream_count = 0;
+  int maint_tag_stream_depth = 32;
+
+  initial void'($value$plusargs("maint_stream_depth=%d", maint_tag_stream_depth));
+
+  function automatic logic [32:0] maint_walk_line(input int slice, input int k);
+    return stim.ln(slice, STREAM_REGION + 30'(k * 256) + 30'(STREAM_SET));
+  endfunction
+
+  function automatic logic [32:0] maint_walk_own_line(input int slice, input int k);
+    return maint_walk_line(slice, 12 + k);
+  endfunction
+
+  task automatic maint_tag_stream_start();
+    wbl_rsp_t rsp;
+    for (int t = 1; t <= 4; t++) begin
+      automatic int s = 4 + (t - 1) * MAINT_STREAM_SMS;
+      for (int k = 0; k < 3; k++) begin
+        do_req(s, stim.rq_load(t, 0, maint_walk_line(t - 1, k)), rsp);
+        do_req(s, stim.rq_tag_store(t, 0, maint_walk_line(t - 1, k), 4'hf, 4'h1), rsp);
+      end
+      do_req(s, stim.rq_tag_store(t, 0, maint_walk_own_line(t - 1, MAINT_STREAM_OWN - 1), 4'hf, 4'h1),
+             rsp);
+    end
+    wait_idle();
+    maint_tag_stream_on = 1;
+    maint_tag_stream_count = 0;
+    fork
+      begin
+        int n[NSM];
+        foreach (n[s]) n[s] = 0;
+        while (maint_tag_stream_on) begin
+          for (int s = 4; s < 4 + 4 * MAINT_STREAM_SMS; s++) begin
+            automatic int t = 1 + (s - 4) / MAINT_STREAM_SMS;
+            while (agents[s].queued < maint_tag_stream_depth) begin
+              push(s, stim.rq_tag_store(t, n[s] % 48, maint_walk_own_line(t - 1, MAINT_STREAM_OWN - 1),
+                                        4'(1 << (n[s] % 4)), 4'(n[s] % 16)));
+              n[s]++;
+              maint_tag_stream_count++;
+            end
+          end
+          @(posedge clk);
+        end
+      end
+    join_none
+  endtask
+
+  // results of the walk slots of slice 0 by kind: clean, done, retry, stale
+  longint maint_walk_results[4];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.g_slice[0].u_slice.u_maint.s_result_valid)
+      maint_walk_results[u_dut.g_slice[0].u_slice.u_maint.s_result]++;
+  end
+
+  task automatic maint_tag_stream_stop();
+    maint_tag_stream_on = 0;
+    @(posedge clk);
+    for (int s = 4; s < 4 + 4 * MAINT_STREAM_SMS; s++) drop_queued(s);
+    wait_idle();
+  endtask
+
+  // A walk slot is stale when a tag write of the way it works on commits one or two slots ahead
+  // of it, and tag stores of one tag line commit at least three slots apart, so each slice meets
+  // the tag stores of one tenant only. Whether a store keeps landing just ahead of the walker's
+  // slot depends on how the deficit round-robin spaces their picks, so the tries vary the weights
+  // of the streaming tenants and the walker.
+  localparam int MAINT_WALK_TRIES = 8;
+  localparam int MAINT_STREAM_BOUND = 30_000;
+
+  function automatic int maint_walk_try(input int k, input bit walker);
+    int stream[MAINT_WALK_TRIES] = '{1, 16, 1, 2, 16, 4, 2, 1};
+    int walk[MAINT_WALK_TRIES] = '{1, 16, 16, 4, 1, 4, 1, 2};
+    return walker ? walk[k] : stream[k];
+  endfunction
+
+  task automatic t_maint_walk_tag_stream();
+    wbl_rsp_t rsp;
+    longint quiet_cycles;
+    longint cycles;
+    longint worst_cycles;
+    int weight_stream;
+    int weight_walker;
+    int only;
+    int stale_worst;
+    int holds;
+    int tries;
+    for (int sl = 0; sl < 4; sl++)
+      for (int k = 0; k < MAINT_STREAM_OWN; k++)
+        do_req(0, stim.rq_store(0, 0, maint_walk_own_line(sl, k), '1, stim.random_line()), rsp);
+    wait_idle();
+    maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, 16);
+    maint_run(20_000, quiet_cycles);
+    $display("INFO flush of tenant 0 without the stream: %0d cycles", quiet_cycles);
+
+    // +maint_try=k runs one try only, and its weights can be given as plusargs
+    only = -1;
+    void'($value$plusargs("maint_try=%d", only));
+    worst_cycles = 0;
+    stale_worst = 0;
+    holds = 0;
+    tries = 0;
+    for (int k = 0; k < MAINT_WALK_TRIES && holds == 0; k++) begin
+      if (only >= 0 && k != only) continue;
+      weight_stream = maint_walk_try(k, 0);
+      weight_walker = maint_walk_try(k, 1);
+      void'($value$plusargs("maint_weight_stream=%d", weight_stream));
+      void'($value$plusargs("maint_weight_walker=%d", weight_walker));
+      for (int t = 1; t <= 4; t++) set_weight(t, weight_stream);
+      maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, weight_walker);
+      for (int sl = 0; sl < 4; sl++)
+        for (int j = 0; j < MAINT_STREAM_OWN; j++)
+          do_req(0, stim.rq_store(0, 0, maint_walk_own_line(sl, j), '1, stim.random_line()), rsp);
+      wait_idle();
+      maint_tag_stream_start();
+      repeat (300) @(posedge clk);
+      maint_stale_worst = 0;
+      maint_holds = 0;
+      foreach (maint_walk_results[r]) maint_walk_results[r] = 0;
+      maint_run(MAINT_STREAM_BOUND / 4, cycles);
+      maint_tag_stream_stop();
+      tries++;
+      $display("INFO try %0d (weights %0d and walker %0d): flush %0d cycles, %0d tag stores, %0d stale walk slots in a row at worst, %0d holds",
+               k, weight_stream, weight_walker, cycles, maint_tag_stream_count, maint_stale_worst,
+               maint_holds);
+      $display("INFO try %0d: walk slots of slice 0 %0d clean, %0d done, %0d retried, %0d stale", k,
+               maint_walk_results[0], maint_walk_results[1], maint_walk_results[2],
+               maint_walk_results[3]);
+      if (cycles > worst_cycles) worst_cycles = cycles;
+      if (maint_stale_worst > stale_worst) stale_worst = maint_stale_worst;
+      holds += maint_holds;
+      if (cycles > MAINT_STREAM_BOUND)
+        fail($sformatf("flush beside a tag-store stream took %0d cycles, above %0d", cycles,
+                       MAINT_STREAM_BOUND));
+      // the slot after the hold starts may still see a tag write queued before it, the next one may not
+      if (maint_stale_worst > 6)
+        fail($sformatf("%0d stale walk slots in a row, the hold after four allows six", maint_stale_worst));
+    end
+    for (int t = 1; t <= 4; t++) set_weight(t, 16);
+    $display("FIGURE maint_walk_tag_stream_cycles %0d", worst_cycles);
+    $display("INFO %0d tries, %0d stale walk slots in a row at worst, %0d holds", tries, stale_worst, holds);
+    if (stale_worst < 4 || holds == 0)
+      fail($sformatf("at most %0d stale walk slots in a row and %0d holds, so the walk never held a set kept stale",
+                     stale_worst, holds));
+    for (int sl = 0; sl < 4; sl++)
+      for (int k = 0; k < MAINT_STREAM_OWN; k++)
+        expect_in_memory(maint_walk_own_line(sl, k), "flushed line");
+  endtask
+
   function automatic bit maint_test_known(input string name);
     return name == "maint_flush_tenant" || name == "maint_flush_range" || name == "maint_flush_all" ||
            name == "maint_inval_tenant" || name == "maint_inval_range" || name == "maint_inval_all" ||
            name == "maint_reset_mid_flush" || name == "cc_way_mask_shrink" ||
-           name == "reset_check_waiting";
+           name == "reset_check_waiting" || name == "maint_walk_tag_stream";
   endfunction
 
   task automatic run_maint_test(input string name);
@@ -430,6 +585,7 @@
       "maint_reset_mid_flush": t_maint_reset_mid_flush();
       "cc_way_mask_shrink": t_cc_way_mask_shrink();
       "reset_check_waiting": t_reset_check_waiting();
+      "maint_walk_tag_stream": t_maint_walk_tag_stream();
       default: ;
     endcase
   endtask

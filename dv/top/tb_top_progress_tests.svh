@@ -229,10 +229,7 @@
     return 1 + (s - 4) / (stream_sms / stream_tenants);
   endfunction
 
-  int stream_own = 1;
   int stream_target_own = 0;
-
-  initial void'($value$plusargs("stream_own=%d", stream_own));
 
   function automatic logic [32:0] stream_tenant_line(input int t, input int k);
     if (stream_target_own > 0) return stream_line(16 - 1 - k % stream_target_own);
@@ -301,70 +298,6 @@
     maint_hold_seen = u_dut.g_slice[0].u_slice.u_maint.m_hold;
   end
 
-  // A flush of tenant 0 walks the set where it has four dirty lines, and tenants 1 to 4 keep
-  // writing the tags of the last of them. A slot that works on that line is stale when one of the
-  // tag writes commits just ahead of it, and four stale slots in a row make the walk hold the set.
-  // The flush is tried with the weights of stale_try_weight until one meets four in a row.
-  localparam int MAINT_STREAM_BOUND = 30_000;
-  localparam int MAINT_STREAM_OWN = 4;
-
-  task automatic t_maint_walk_tag_stream();
-    wbl_rsp_t rsp;
-    longint quiet_cycles;
-    longint cycles;
-    longint worst_cycles;
-    int stale_worst;
-    int holds;
-    int tries;
-    logic [32:0] own[MAINT_STREAM_OWN];
-    for (int k = 0; k < MAINT_STREAM_OWN; k++) begin
-      own[k] = stream_line(12 + k);
-      do_req(0, stim.rq_store(0, 0, own[k], '1, stim.random_line()), rsp);
-    end
-    wait_idle();
-    maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, 16);
-    maint_run(20_000, quiet_cycles);
-    $display("INFO flush of tenant 0 without the stream: %0d cycles", quiet_cycles);
-
-    worst_cycles = 0;
-    stale_worst = 0;
-    holds = 0;
-    tries = 0;
-    for (int k = 0; k < STALE_TRIES && stale_worst < 4; k++) begin
-      for (int t = 1; t <= 4; t++) set_weight(t, stale_try_weight(k, 0));
-      maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, stale_try_weight(k, 1));
-      for (int j = 0; j < MAINT_STREAM_OWN; j++)
-        do_req(0, stim.rq_store(0, 0, own[j], '1, stim.random_line()), rsp);
-      wait_idle();
-      tag_stream_start(4, stream_own);
-      repeat (300) @(posedge clk);
-      maint_stale_worst = 0;
-      maint_holds = 0;
-      maint_run(MAINT_STREAM_BOUND / 4, cycles);
-      tag_stream_stop();
-      wait_idle();
-      tries++;
-      $display("INFO try %0d (weights %0d and %0d): flush %0d cycles, %0d tag stores, %0d stale walk slots in a row at worst, %0d holds",
-               k, stale_try_weight(k, 0), stale_try_weight(k, 1), cycles, tag_stream_count,
-               maint_stale_worst, maint_holds);
-      if (cycles > worst_cycles) worst_cycles = cycles;
-      if (maint_stale_worst > stale_worst) stale_worst = maint_stale_worst;
-      holds += maint_holds;
-      if (cycles > MAINT_STREAM_BOUND)
-        fail($sformatf("flush beside a tag-store stream took %0d cycles, above %0d", cycles,
-                       MAINT_STREAM_BOUND));
-      // the slot after the hold starts may still see a tag write queued before it, the next one may not
-      if (maint_stale_worst > 6)
-        fail($sformatf("%0d stale walk slots in a row, the hold after four allows six", maint_stale_worst));
-    end
-    for (int t = 1; t <= 4; t++) set_weight(t, 16);
-    $display("FIGURE maint_walk_tag_stream_cycles %0d", worst_cycles);
-    $display("INFO %0d tries, %0d stale walk slots in a row at worst, %0d holds", tries, stale_worst, holds);
-    if (stale_worst < 4)
-      fail($sformatf("at most %0d stale walk slots in a row, so the walk never met a set kept stale",
-                     stale_worst));
-  endtask
-
   // the second of two system acquires of tenant 0 waits for the walk of the first, which passes
   // the set that tenant 1 keeps writing in slice 0
   localparam int SYS_STREAM_BOUND = 6_000;
@@ -412,7 +345,6 @@
       "probe_busy_slice": t_probe_busy_slice();
       "sys_acquire_other_warps": t_sys_acquire_other_warps();
       "sys_acquire_behind_walk": t_sys_acquire_behind_walk();
-      "maint_walk_tag_stream": t_maint_walk_tag_stream();
       "sys_walk_tag_stream": t_sys_walk_tag_stream();
       default: found = 0;
     endcase
