@@ -302,18 +302,6 @@ counted as failures):
   runs the same rounds once the walks of SM 1's acquire have ended in the other slices.
 - `top/fig_miss_bw_all_slices`: 18.97 GB/s per slice against 25.6, bounded by the
   L1 miss entries (see below).
-- `top/maint_walk_tag_stream` does not reach the hold of the maintenance walk. A walk
-  slot is stale only when a write of the way it works on commits one or two slots ahead
-  of it (or an epoch flips), so the walk tests now stream tag stores to the walked line
-  itself. Tag stores of one tag line commit at least three slots apart, and with the
-  four streaming tenants of this test no more than one walk slot in a row was stale in
-  any of its eight weight settings (every flush kept its bound, at most 6,224 cycles
-  against 30,000). `top/bound_maint_walk`, with one streaming tenant, meets four stale
-  slots in a row and one hold when the tenant and the walker both have weight 1, and
-  passes. `top/bound_sys_walk` passes because stores that take the old ways of the
-  walking tenant restart its walk when the walk reaches the set early (at set 8, 259
-  steps against 256 beside loads), but no set was restarted twice in a row, so no test
-  reaches the system walk's hold.
 - `top/pm_release_later_atomic`: the test of the release rule that a SYS release waits
   only for the writes ordered before it does not reach that rule. With no write
   outstanding the fence is answered before the later atomic misses. With a
@@ -387,15 +375,20 @@ Other weaknesses:
   per-slice buffering and the maintenance walk's hold removed together,
   `top/probe_busy_slice` failed (1,810 cycles against 400), but the earlier form of
   `top/sys_acquire_other_warps` passed with the same 31 cycles, so it did not show its
-  mechanism. `top/maint_walk_tag_stream` was not run on the copy, since it does not
-  reach its case on this RTL. The test now issues other warps' loads and stores just
-  before the acquire and holds an acquire load and an acquire atomic in turn. A copy
+  mechanism. The test now issues other warps' loads and stores just before the acquire
+  and holds an acquire load and an acquire atomic in turn. A copy
   with only the pass-by removed (a held offer of the target and acknowledgment
   arbiters no longer steps aside) was made, but its build did not finish, so the new
   form has not been run without the pass-by.
   On a copy whose S3 no longer squashes the picks of a
   held set, `top/bound_maint_walk` failed on the maintenance checker's bound (37 stale
   walk slots in a row at one set, in the try with weights 1 and 1).
+- On a copy of the RTL with both walk holds removed (the maintenance walker never sets
+  its hold, and no system walk claims one), `top/maint_walk_tag_stream` stopped on the
+  maintenance checker's `a_hold_at_limit` in its seventh try, when slice 0 met four
+  stale walk slots in a row, and `top/bound_sys_walk_hold` stopped on the system
+  checker's `a_hold_claimed` in its sixth try, at the fourth rewind of set 0. Neither
+  ran on to the test's own checks of the hold count and the stale run.
 - A system release beside a stream of parked atomics of its tenant from other SMs took
   1,185 and 1,288 cycles against 281 alone. Of that, slice 6 waited 1,111 and 1,146
   cycles for the write responses of the atomics taken before the marker and answered
@@ -460,8 +453,23 @@ Other weaknesses:
 - A pick killed in S1 after its tenant's squash still makes its tag-cache lookup in
   S1, which updates the tag cache's claim and service bookkeeping, as picks killed in
   S1 did before.
-- No test reaches the hold of the system-acquire walk. `top/bound_sys_walk` restarts
-  one walk step at a set, and a copy without the hold passes it.
+- The walk holds are reached only at a few weight settings. A walk slot or step is
+  stale only when a tag write of what it reads commits one or two slots ahead of it, so
+  the deficit round-robin's spacing of the walk and the stream decides. In
+  `top/maint_walk_tag_stream` (each of tenants 1 to 4 streaming tag stores to the
+  walked line of its own slice) only the try with stream weight 2 and walker weight 1
+  met four stale slots in a row at slice 0, the seventh of eight. In
+  `top/bound_sys_walk_hold` (tenant 1's stores taking tenant 0's old ways) only set 0
+  with weights 1 and 4 rewound a set four times in a row, after five tries with
+  weights 16 and 16 at sets 4, 8, 12, 5 and 6 that rewound a set at most once.
+  `top/bound_sys_walk` restarts one walk step at a set, and a copy without the hold
+  passes it.
+- A tenant weight below 8 (the cost of one pick) leaves slice cycles idle, because a
+  refill adds the weight once per cycle in which no requester has credit. With the
+  stimulus of `top/bound_sys_walk_hold` at set 0, the second SYS acquire was answered
+  2,064 cycles after the first with weights 1 and 1, against 1,202 from the bound of
+  `top/bound_sys_walk` ((256 + 4 x 36) *W* / *w* + *W* + 400), and 1,037 against 1,003
+  with weights 2 and 1. Neither setting is among the tries of a test.
 - CI time: the last `.ci/run` (empty HOME, clean clone of bddb34f) took 936 s on
   eight cores shared with a synthesis: 277 passed, 0 failed, 5 known failures, 26 of
   26 mutant rows killed (6,322 CPU seconds: builds 1,442, tests 3,878, lint,
