@@ -520,9 +520,10 @@ module wbl_l2_pipe_front (
   wire [WAYS-1:0] s3_watch = s3_maint ? (16'd1 << s3_mpick) :
                              (s3_kind == `L2K_WALK) ? s3_old_ways : (s3_hit_ways | s3_victim_ways);
   wire s3_reads = (s3_kind == `L2K_PICK) || (s3_kind == `L2K_WALK) || s3_maint || (s3_kind == `L2K_PROBE);
-  wire wr_same_line = ((|wr_entry_reg[`L2E_VALID_LSB+:4]) || wr_entry_reg[`L2E_PEND]) &&
+  // Walk and maintenance slots carry a set and no tag, so only lookups compare lines.
+  wire wr_same_line = s3_looks_up && ((|wr_entry_reg[`L2E_VALID_LSB+:4]) || wr_entry_reg[`L2E_PEND]) &&
                       (wr_entry_reg[`L2E_TAG_LSB+:`L2E_TAG_W] == s3_ltag);
-  wire tw_same_line = ((|tw_entry[`L2E_VALID_LSB+:4]) || tw_entry[`L2E_PEND]) &&
+  wire tw_same_line = s3_looks_up && ((|tw_entry[`L2E_VALID_LSB+:4]) || tw_entry[`L2E_PEND]) &&
                       (tw_entry[`L2E_TAG_LSB+:`L2E_TAG_W] == s3_ltag);
   wire s3_wr_hazard = wr_valid_reg && (wr_set_reg == s3_local[7:0]) &&
                       ((|(wr_ways_reg & s3_watch)) || wr_same_line);
