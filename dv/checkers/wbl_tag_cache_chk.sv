@@ -2,6 +2,7 @@ module wbl_tag_cache_chk (
     input wire         clk,
     input wire         rst_n,
     input wire         s_tcu_valid,
+    input wire         u_valid_reg,
     input wire         u_enqueue,
     input wire         u_redirect,
     input wire         s_tca_valid,
@@ -14,6 +15,11 @@ module wbl_tag_cache_chk (
     input wire [  6:0] fill_index,
     input wire [127:0] pending_reg,
     input wire [127:0] valid_reg,
+    input wire [127:0] dirty_reg,
+    input wire [127:0] fetch_held,
+    input wire         q_valid,
+    input wire [  2:0] q_tenant,
+    input wire [  6:0] a_join_index,
     input wire         lookup_read,
     input wire         op_port,
     input wire         fill_write,
@@ -23,6 +29,8 @@ module wbl_tag_cache_chk (
     input wire [  7:0] a_pending,
     input wire [  7:0] a_protect,
     input wire [  7:0] a_dirty,
+    input wire [  7:0] a_dirty_line,
+    input wire [  7:0] a_fresh,
     input wire [  6:0] a_index,
     input wire         find_hit,
     input wire         fetch_load,
@@ -40,7 +48,7 @@ module wbl_tag_cache_chk (
 
   // a tag store only goes to a present tag line
   a_store_present :
-  assert property (@(posedge clk) disable iff (!rst_n) s_tcu_valid |-> u_enqueue || u_redirect)
+  assert property (@(posedge clk) disable iff (!rst_n) u_valid_reg |-> u_enqueue || u_redirect)
   else $error("tag store to a tag line that is not present");
 
   // an allocation always finds a way (or the line)
@@ -55,10 +63,22 @@ module wbl_tag_cache_chk (
   ))
   else $error("tag store and victim in one cycle");
 
-  // a redirected tag store and an allocation never share a cycle, so one way hold is set at a time
+  // A tag store and an allocation never share a cycle in s4, so in s5 one op is queued and one
+  // way hold is set at a time.
   a_store_or_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) !(s_tcu_valid && s_tca_valid))
   else $error("tag store and tag allocation in one cycle");
+
+  // a join goes to a line still pending, whose fill then drains it
+  a_join_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) a_join |-> pending_reg[a_join_index])
+  else $error("tag-line join to a line that is not pending");
+
+  // every allocation in s5 acts or completes
+  a_s5_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_valid |-> $onehot({a_alloc, a_join, tcf_imm}))
+  else $error("tag allocation in s5 without exactly one action");
 
   a_fill_pending :
   assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> pending_reg[fill_index])
@@ -73,13 +93,22 @@ module wbl_tag_cache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({lookup_read, op_port, fill_write}))
   else $error("two tag ram accesses in one cycle");
 
-  // a dirty way is taken only when no invalid or clean way is free, so a fetch waits behind a
+  // a dirty way is chosen only when no invalid or clean way is free, so a fetch waits behind a
   // write-back only when the set offers nothing clean
   wire [7:0] free_ways = ~a_pending & ~a_protect;
+  wire       chose_dirty = s_tca_valid && !(|a_present) && !(|a_waiting) && a_victim[3] &&
+      a_dirty[a_victim[2:0]];
   a_clean_victim_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      a_dirty_victim |-> ((free_ways & ~a_dirty) == 8'd0))
-  else $error("dirty tag-line victim taken beside a free clean way");
+      chose_dirty |-> ((free_ways & ~a_dirty) == 8'd0))
+  else $error("dirty tag-line victim chosen beside a free clean way");
+
+  // with its slot held, a tenant takes a clean way that no lookup in flight has hit if it can
+  wire [7:0] clean_free = free_ways & ~a_dirty_line & ~a_fresh;
+  a_slot_wait_unprotected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tca_valid && a_slot_wait && (clean_free != 8'd0) |-> a_victim[3] && clean_free[a_victim[2:0]])
+  else $error("held-slot allocation took a protected clean way beside a free one");
 
   // A line allocated over a clean way, with no write-back of its own tag line queued, waits for
   // no write-back. Its read request is loaded within FETCH_BOUND cycles in which the memory side
@@ -99,7 +128,8 @@ module wbl_tag_cache_chk (
         if (fetch_wait_on[i] && !read_blocked) fetch_wait[i] <= fetch_wait[i] + 1;
       end
       if (fetch_load) fetch_wait_on[fetch_index] <= 1'b0;
-      if (a_alloc && !a_dirty[a_victim[2:0]] && !find_hit) begin
+      if (a_alloc && !(valid_reg[a_index] && (dirty_reg[a_index] || fetch_held[a_index])) &&
+          !find_hit) begin
         fetch_wait_on[a_index] <= 1'b1;
         fetch_wait[a_index] <= 0;
       end
@@ -119,8 +149,8 @@ module wbl_tag_cache_chk (
 
   // a dirty victim is taken only while its tenant's slot is free
   a_victim_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) a_dirty_victim |-> !slot_busy[s_tca_tenant])
-  else $error("dirty tag-line victim of tenant %0d taken with its slot held", s_tca_tenant);
+  assert property (@(posedge clk) disable iff (!rst_n) a_dirty_victim |-> !slot_busy[q_tenant])
+  else $error("dirty tag-line victim of tenant %0d taken with its slot held", q_tenant);
 
   // A dirty victim waits for no room, because its slot is free. Its write-back enters the
   // write-back buffer within VICTIM_BOUND cycles, not counting the cycles in which a pipeline
@@ -167,27 +197,35 @@ bind wbl_tag_cache wbl_tag_cache_chk u_wbl_tag_cache_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_tcu_valid   (s_tcu_valid),
+    .u_valid_reg   (u_valid_reg),
     .u_enqueue     (u_enqueue),
     .u_redirect    (u_redirect),
     .s_tca_valid   (s_tca_valid),
-    .a_present     (a_present),
-    .a_waiting     (a_waiting),
-    .a_victim      (a_victim),
+    .a_present     (u_alloc.d_present),
+    .a_waiting     (u_alloc.d_waiting),
+    .a_victim      (u_alloc.d_victim),
     .a_join        (a_join),
     .a_dirty_victim(a_dirty_victim),
     .fill_done     (fill_done),
     .fill_index    (fill_index),
     .pending_reg   (pending_reg),
     .valid_reg     (valid_reg),
+    .dirty_reg     (dirty_reg),
+    .fetch_held    (fetch_held),
+    .q_valid       (q_valid),
+    .q_tenant      (q_tenant),
+    .a_join_index  (a_join_index),
     .lookup_read   (lookup_read),
     .op_port       (op_port),
     .fill_write    (fill_write),
     .tcf_imm       (tcf_imm),
     .a_alloc       (a_alloc),
-    .a_valid       (a_valid),
-    .a_pending     (a_pending),
+    .a_valid       (u_alloc.d_valid),
+    .a_pending     (u_alloc.d_pending),
     .a_protect     (a_protect),
-    .a_dirty       (a_dirty),
+    .a_dirty       (u_alloc.d_dirty),
+    .a_dirty_line  (u_alloc.d_dirty_line),
+    .a_fresh       (u_alloc.d_fresh),
     .a_index       (a_index),
     .find_hit      (find_hit),
     .fetch_load    (fetch_load),
@@ -195,9 +233,9 @@ bind wbl_tag_cache wbl_tag_cache_chk u_wbl_tag_cache_chk (
     .m_trd_valid   (m_trd_valid),
     .m_trd_ready   (m_trd_ready),
     .s_tca_tenant  (s_tca_tenant),
-    .a_slot_wait   (a_slot_wait),
+    .a_slot_wait   (u_alloc.d_slot_wait),
     .slot_busy     (slot_busy),
-    .slot_claim_reg(u_victim.slot_claim_reg),
+    .slot_claim_reg(u_alloc.u_victim.slot_claim_reg),
     .m_wb_valid    (m_wb_valid),
     .m_wb_ready    (m_wb_ready),
     .m_wb_pool     (m_wb_pool)

@@ -610,13 +610,12 @@ end
 always @(posedge clk) begin
   if (trace && rst_n) begin
     if (s_tca_valid)
+      $display("%0d TCA id %0d t%0d line %h tln %h", cycle, s_tca_id, s_tca_tenant, s_tca_local,
+               s_tca_local[29:5]);
+    if (dut.u_tag_cache.q_valid)
       $display(
-          "%0d TCA id %0d t%0d line %h tln %h imm %0d join %0d alloc %0d idx %0d",
+          "%0d   s5 imm %0d join %0d alloc %0d idx %0d",
           cycle,
-          s_tca_id,
-          s_tca_tenant,
-          s_tca_local,
-          s_tca_local[29:5],
           dut.u_tag_cache.tcf_imm,
           dut.u_tag_cache.a_join,
           dut.u_tag_cache.a_alloc,
@@ -628,14 +627,15 @@ always @(posedge clk) begin
   end
 end
 always @(posedge clk) begin
-  if (trace && rst_n && s_tcu_valid)
-    $display("%0d TCU line %h present %b", cycle, s_tcu_local, dut.u_tag_cache.u_present);
+  if (trace && rst_n && dut.u_tag_cache.u_valid_reg)
+    $display("%0d TCU line %h present %b", cycle, dut.u_tag_cache.u_local_reg,
+             dut.u_tag_cache.u_store.present);
   if (trace && rst_n && s_tca_valid)
     $display(
         "%0d   victim_free %h any %h protect %b pending %b",
         cycle,
-        dut.u_tag_cache.u_victim.victim_free,
-        dut.u_tag_cache.u_victim.victim_any,
+        dut.u_tag_cache.u_alloc.u_victim.victim_free,
+        dut.u_tag_cache.u_alloc.u_victim.victim_any,
         dut.u_tag_cache.a_protect,
         dut.u_tag_cache.a_pending
     );

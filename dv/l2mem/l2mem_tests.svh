@@ -737,7 +737,8 @@ task automatic test_tag_hit_rate();
 endtask
 
 // Background work that waits for the data ram from cycle w is served by refusing the lookup in
-// s1 in cycle w+8. A tag store committed in cycle t waits from t+1, so that lookup is in t+9.
+// s1 in cycle w+8. A tag store committed in cycle t is queued in s5 and waits from t+2, so that
+// lookup is in t+10.
 task automatic test_tag_starve_count();
   logic [15:0] tags;
   logic [15:0] value;
@@ -774,8 +775,8 @@ task automatic test_tag_starve_count();
   s_tcu_valid = 1'b0;
   repeat (10) @(posedge clk);
   $display("FIGURE tag_starve_first_refusal_after_store %0d", first_refused - store_cycle);
-  if (first_refused != store_cycle + 9) begin
-    fail($sformatf("first refused lookup %0d cycles after the tag store, expected 9",
+  if (first_refused != store_cycle + 10) begin
+    fail($sformatf("first refused lookup %0d cycles after the tag store, expected 10",
                    first_refused - store_cycle));
   end
   tc_get(3'd4, target + 30'd2, 7'd12, tags, was_hit);
@@ -1009,16 +1010,17 @@ task automatic test_tag_room_claim();
   set_fixed_latency(200);
   for (int k = 0; k < 8; k++) tc_get(3'(k), 30'(same_set_tln(9, k) * 32), 7'(k), tags, was_hit);
 
-  // eight tag stores in eight cycles outpace the read-modify-writes of the op queue, and the
-  // lookup right behind them finds it at its refusal level
+  // Eight tag stores in eight cycles outpace the read-modify-writes of the op queue, and the
+  // lookup right behind them finds it at its refusal level. They go to six of the eight lines,
+  // so the set keeps two clean ways and no clean op refuses the lookups below.
   for (int k = 0; k < 8; k++) begin
     logic [15:0] value;
-    value = ref_tags(30'(same_set_tln(9, k) * 32));
+    value = ref_tags(30'(same_set_tln(9, k % 6) * 32));
     value[7:4] = 4'(k + 3);
-    ref_tag_store[30'(same_set_tln(9, k) * 32)] = value;
+    ref_tag_store[30'(same_set_tln(9, k % 6) * 32)] = value;
     @(posedge clk);
     s_tcu_valid   <= 1'b1;
-    s_tcu_local   <= 30'(same_set_tln(9, k) * 32);
+    s_tcu_local   <= 30'(same_set_tln(9, k % 6) * 32);
     s_tcu_sectors <= 4'b0010;
     s_tcu_tag     <= 4'(k + 3);
   end

@@ -12,6 +12,8 @@ rtl/l2mem/wbl_tag_fetch.v
 rtl/l2mem/wbl_tag_clean.v
 rtl/l2mem/wbl_tag_scrub.v
 rtl/l2mem/wbl_tag_victim.v
+rtl/l2mem/wbl_tag_alloc.v
+rtl/l2mem/wbl_tag_store.v
 rtl/l2mem/wbl_tag_done.v
 rtl/l2mem/wbl_tag_state.v
 rtl/l2mem/wbl_tag_cache.v

@@ -135,12 +135,18 @@ module wbl_tag_cache (
   wire                          s2_pending_reg;
   wire                          s2_alloc_reg;
   wire [           INDEX_W-1:0] s2_index_reg;
+  wire [             OFF_W-1:0] s2_off_reg;
   wire                          s3_valid_reg;
   wire                          s3_refused_reg;
   wire                          s3_hit_reg;
   wire [           INDEX_W-1:0] s3_index_reg;
   wire [             OFF_W-1:0] s3_off_reg;
   wire [     `WBL_TENANT_W-1:0] s3_tenant_reg;
+  wire [             TLN_W-1:0] s3_tln_reg;
+  wire                          q_valid;
+  wire [             TLN_W-1:0] q_number;
+  wire [     `WBL_TENANT_W-1:0] q_tenant;
+  wire                          u_valid_reg;
 
   always @(*) begin : b_step_1
     integer i;
@@ -169,24 +175,29 @@ module wbl_tag_cache (
       .s_way_clean      (l_clean),
       .s_way_fresh      (l_fresh),
       .s_slot_busy      (slot_busy),
-      .s_op_count       (op_count),
+      .s_op_count       (op_count + {3'b000, q_valid || u_valid_reg}),
       .s_op_hold        (clean_hold),
       .s_background_wait(background_wait),
       .s_tca_valid      (s_tca_valid),
       .s_tca_number     (s_tca_local[29:5]),
       .s_tca_tenant     (s_tca_tenant),
+      .s_s5_valid       (q_valid),
+      .s_s5_number      (q_number),
+      .s_s5_tenant      (q_tenant),
       .s2_valid_reg     (s2_valid_reg),
       .s2_refused_reg   (s2_refused_reg),
       .s2_hit_reg       (s2_hit_reg),
       .s2_pending_reg   (s2_pending_reg),
       .s2_alloc_reg     (s2_alloc_reg),
       .s2_index_reg     (s2_index_reg),
+      .s2_off_reg       (s2_off_reg),
       .s3_valid_reg     (s3_valid_reg),
       .s3_refused_reg   (s3_refused_reg),
       .s3_hit_reg       (s3_hit_reg),
       .s3_index_reg     (s3_index_reg),
       .s3_off_reg       (s3_off_reg),
-      .s3_tenant_reg    (s3_tenant_reg)
+      .s3_tenant_reg    (s3_tenant_reg),
+      .s3_tln_reg       (s3_tln_reg)
   );
 
   assign m_tcl_hit      = s2_valid_reg && s2_hit_reg;
@@ -232,13 +243,13 @@ module wbl_tag_cache (
   wire               joins_full;
   wire               join_drain;
   wire [ DATA_W-1:0] ram_rdata;
-  wire [  TLN_W-1:0] fill_tln;
   wire [INDEX_W-1:0] fill_index;
 
   assign lookup_read = s2_valid_reg && s2_hit_reg;
   assign fill_index = s_tfill_line;
-  assign fill_tln = wbl_tag_number(atag_reg[fill_index], fill_index[INDEX_W-1:WAY_W]);
-  assign fill_blocked = tcf_imm || join_drain || (s_tca_valid && (s_tca_local[29:5] == fill_tln));
+  // A fill waits while an allocation is in s5, which may join the line or complete at once, so
+  // the ready comes from registers.
+  assign fill_blocked = q_valid || join_drain;
   assign fill_wants_port = s_tfill_valid && !fill_blocked;
   assign op_port = !lookup_read && op_wants_port && (!fill_wants_port || !turn_reg);
   assign fill_port = !lookup_read && fill_wants_port && !op_port;
@@ -268,35 +279,28 @@ module wbl_tag_cache (
     end
   end
 
-  // s4 actions on the line state
-  wire [ ATAG_W-1:0] a_atag;
+  // allocation, way choice in s4 and action in s5
+  wire [  SET_W-1:0] a_set;
   reg  [   WAYS-1:0] a_valid;
   reg  [   WAYS-1:0] a_pending;
   reg  [   WAYS-1:0] a_used;
   reg  [   WAYS-1:0] a_dirty;
-  reg  [   WAYS-1:0] a_present;
-  reg  [   WAYS-1:0] a_waiting;
+  reg  [   WAYS-1:0] a_dirty_line;
   reg  [   WAYS-1:0] a_protect;
   reg  [   WAYS-1:0] a_fresh;
-  wire [    WAY_W:0] a_victim;
-  wire [    WAY_W:0] a_victim_aged;
-  reg  [   WAYS-1:0] a_dirty_line;
-  wire               a_slot_wait;
+  reg  [WAYS*ATAG_W-1:0] a_atag;
+  wire [   ID_W-1:0] q_id;
   wire [INDEX_W-1:0] a_index;
   wire               a_alloc;
   wire               a_dirty_victim;
   wire               a_join;
+  wire [INDEX_W-1:0] a_join_index;
+  wire               a_imm_error;
+  wire               aged_set;
+  wire [INDEX_W-1:0] aged_index;
   wire [  SET_W-1:0] u_set;
-  reg  [   WAYS-1:0] u_present;
-  reg  [  WAY_W-1:0] u_way;
   wire [INDEX_W-1:0] u_index;
   wire               u_enqueue;
-
-  wire [  SET_W-1:0] a_set;
-  wire [        4:0] unused_tca_off;
-  assign unused_tca_off = s_tca_local[4:0];
-  assign a_set = wbl_tag_set(s_tca_local[16:5]);
-  assign a_atag = s_tca_local[29:9];
 
   always @(*) begin : b_step_2
     integer i;
@@ -308,8 +312,7 @@ module wbl_tag_cache (
       a_dirty[i] = valid_reg[{a_set, i[WAY_W-1:0]}] &&
           (dirty_reg[{a_set, i[WAY_W-1:0]}] || fetch_held[{a_set, i[WAY_W-1:0]}]);
       a_dirty_line[i] = valid_reg[{a_set, i[WAY_W-1:0]}] && dirty_reg[{a_set, i[WAY_W-1:0]}];
-      a_present[i] = a_valid[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
-      a_waiting[i] = a_pending[i] && (atag_reg[{a_set, i[WAY_W-1:0]}] == a_atag);
+      a_atag[i*ATAG_W+:ATAG_W] = atag_reg[{a_set, i[WAY_W-1:0]}];
       a_fresh[i] = fresh_reg[{a_set, i[WAY_W-1:0]}];
       a_protect[i] = a_fresh[i]
           || (s2_valid_reg && s2_hit_reg && (s2_index_reg == {a_set, i[WAY_W-1:0]}))
@@ -321,9 +324,14 @@ module wbl_tag_cache (
   // requests may still send a tag store. The lookup in S1 is left out, so that its result is
   // registered before it meets an allocation, and its tag store reaches an evicted way through
   // the history.
-  wbl_tag_victim u_victim (
+  wbl_tag_alloc u_alloc (
       .clk             (clk),
       .rst_n           (rst_n),
+      .s_tca_valid     (s_tca_valid),
+      .s_tca_local     (s_tca_local),
+      .s_tca_tenant    (s_tca_tenant),
+      .s_tca_id        (s_tca_id),
+      .m_s4_set        (a_set),
       .s_way_valid     (a_valid),
       .s_way_pending   (a_pending),
       .s_way_used      (a_used),
@@ -331,11 +339,24 @@ module wbl_tag_cache (
       .s_way_dirty_line(a_dirty_line),
       .s_way_protect   (a_protect),
       .s_way_fresh     (a_fresh),
-      .s_alloc_tenant  (s_tca_tenant),
-      .m_victim        (a_victim),
-      .m_victim_aged   (a_victim_aged),
-      .m_slot_wait     (a_slot_wait),
-      .s_claim_valid   (a_dirty_victim),
+      .s_way_atag      (a_atag),
+      .s_line_valid    (valid_reg),
+      .s_line_pending  (pending_reg),
+      .s_line_dirty    (dirty_reg),
+      .s_joins_full    (joins_full),
+      .m_valid_reg     (q_valid),
+      .m_number_reg    (q_number),
+      .m_tenant_reg    (q_tenant),
+      .m_id_reg        (q_id),
+      .m_index         (a_index),
+      .m_alloc         (a_alloc),
+      .m_dirty_victim  (a_dirty_victim),
+      .m_join          (a_join),
+      .m_join_index    (a_join_index),
+      .m_imm           (tcf_imm),
+      .m_imm_error     (a_imm_error),
+      .m_aged_set      (aged_set),
+      .m_aged_index    (aged_index),
       .s_release_valid (wb_pop && m_wb_pool[4]),
       .s_release_tenant(m_wb_pool[`WBL_TENANT_W-1:0]),
       .s_slot_free     (s_wb_slot_free),
@@ -343,60 +364,54 @@ module wbl_tag_cache (
       .m_slot_freed    (slot_freed)
   );
 
-  assign a_index = {a_set, a_victim[WAY_W-1:0]};
-  // An allocation that finds its line pending while the join table is full completes at once
-  // without error. Its mshr then finds the line pending at its install and waits for the fetch
-  // like any other request that meets a pending line.
-  assign tcf_imm        = s_tca_valid && ((|a_present) || ((|a_waiting) && joins_full) ||
-                                          (!(|a_waiting) && !a_victim[WAY_W]));
-  assign a_join = s_tca_valid && (|a_waiting) && !joins_full;
-  assign a_alloc = s_tca_valid && !(|a_present) && !(|a_waiting) && a_victim[WAY_W];
-  assign a_dirty_victim = a_alloc && valid_reg[a_index] && dirty_reg[a_index];
-
-  // tag store target
-  assign u_set = wbl_tag_set(s_tcu_local[16:5]);
+  // Tag stores act in s5 like allocations, which they never share a cycle with in s4, so one op
+  // is queued per cycle.
+  wire                         u_redirect;
+  wire [            LINES-1:0] history_mask;
+  wire [          INDEX_W-1:0] history_index;
+  wire                         a_evict;
+  wire [            TLN_W-1:0] a_evict_tln;
+  wire [`WBL_LOCAL_LINE_W-1:0] u_local_reg;
+  wire [     `WBL_SECTORS-1:0] u_sectors_reg;
+  wire [      `WBL_ATAG_W-1:0] u_tag_reg;
+  reg  [             WAYS-1:0] u_valid;
+  reg  [      WAYS*ATAG_W-1:0] u_atag;
 
   always @(*) begin : b_step_3
     integer i;
 
-    u_way = {WAY_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
-      u_present[i] = valid_reg[{u_set, i[WAY_W-1:0]}]
-          && (atag_reg[{u_set, i[WAY_W-1:0]}] == s_tcu_local[29:9]);
-      if (u_present[i]) begin
-        u_way = i[WAY_W-1:0];
-      end
+      u_valid[i] = valid_reg[{u_set, i[WAY_W-1:0]}];
+      u_atag[i*ATAG_W+:ATAG_W] = atag_reg[{u_set, i[WAY_W-1:0]}];
     end
   end
 
-  assign u_index   = {u_set, u_way};
-  assign u_enqueue = s_tcu_valid && (|u_present);
-
-  // lines evicted in the last three cycles. A tag store from a request that hit one of them
-  // before the eviction is applied to the old copy, which is then written back.
-  wire               history_match;
-  wire [INDEX_W-1:0] history_index;
-  wire [  LINES-1:0] history_mask;
-  wire               u_redirect;
-  wire               a_evict;
-  wire [  TLN_W-1:0] a_evict_tln;
-
   assign a_evict     = a_alloc && valid_reg[a_index];
-  assign a_evict_tln = wbl_tag_number(atag_reg[a_index], a_set);
+  assign a_evict_tln = wbl_tag_number(atag_reg[a_index], a_index[INDEX_W-1:WAY_W]);
 
-  wbl_tag_history u_history (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_evict_valid (a_evict),
-      .s_evict_index (a_index),
-      .s_evict_tln   (a_evict_tln),
-      .s_store_tln   (s_tcu_local[29:5]),
-      .m_store_match (history_match),
-      .m_store_index (history_index),
-      .m_evicted_mask(history_mask)
+  wbl_tag_store u_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_tcu_valid     (s_tcu_valid),
+      .s_tcu_local     (s_tcu_local),
+      .s_tcu_sectors   (s_tcu_sectors),
+      .s_tcu_tag       (s_tcu_tag),
+      .m_s5_set        (u_set),
+      .s_way_valid     (u_valid),
+      .s_way_atag      (u_atag),
+      .s_evict_valid   (a_evict),
+      .s_evict_index   (a_index),
+      .s_evict_tln     (a_evict_tln),
+      .m_evicted_mask  (history_mask),
+      .m_valid_reg     (u_valid_reg),
+      .m_local_reg     (u_local_reg),
+      .m_sectors_reg   (u_sectors_reg),
+      .m_tag_reg       (u_tag_reg),
+      .m_enqueue       (u_enqueue),
+      .m_index         (u_index),
+      .m_redirect      (u_redirect),
+      .m_redirect_index(history_index)
   );
-
-  assign u_redirect = s_tcu_valid && !(|u_present) && history_match;
 
   // fetch requests. A way waits while a write-back of its old line or of its new tag line is
   // still queued, because the fill would overwrite the old copy before it is read and the read
@@ -405,6 +420,7 @@ module wbl_tag_cache (
   wire               fetch_load;
   wire [INDEX_W-1:0] fetch_index;
   wire [  TLN_W-1:0] fetch_tln;
+  wire [INDEX_W-1:0] fetch_pick;
   wire               find_hit;
   wire [        2:0] find_slot;
   wire               push_wb;
@@ -419,7 +435,7 @@ module wbl_tag_cache (
   assign wb_pop      = m_wb_valid && m_wb_ready;
 
   assign fetch_ready = fetch_reg & ~history_mask;
-  assign fetch_tln   = wbl_tag_number(atag_reg[fetch_index], fetch_index[INDEX_W-1:WAY_W]);
+  assign fetch_tln   = wbl_tag_number(atag_reg[fetch_pick], fetch_pick[INDEX_W-1:WAY_W]);
 
   wbl_tag_fetch u_fetch (
       .clk            (clk),
@@ -428,6 +444,7 @@ module wbl_tag_cache (
       .s_ready        (fetch_ready),
       .m_load         (fetch_load),
       .m_index        (fetch_index),
+      .m_number_index (fetch_pick),
       .s_number       (fetch_tln),
       .s_hold_valid   (hold_valid),
       .s_hold_index   (hold_index),
@@ -473,9 +490,9 @@ module wbl_tag_cache (
 
   always @(posedge clk) begin
     if (a_alloc) begin
-      atag_reg[a_index]  <= a_atag;
-      owner_reg[a_index] <= s_tca_tenant;
-      mshr_reg[a_index]  <= s_tca_id;
+      atag_reg[a_index]  <= q_number[TLN_W-1:SET_W];
+      owner_reg[a_index] <= q_tenant;
+      mshr_reg[a_index]  <= q_id;
     end
   end
 
@@ -485,18 +502,33 @@ module wbl_tag_cache (
   wire [TLN_W-1:0] flush_tln;
   wire             clean_room;
   wire [TLN_W-1:0] clean_tln;
+  wire [TLN_W-1:0] aged_tln;
+  wire [TLN_W-1:0] scrub_tln;
   wire [      4:0] clean_load;
   wire [      3:0] shared_count;
+  reg              s4_live_reg;
 
+  // the number of every candidate is read in parallel, so the flush decision only selects
   assign flush_tln = wbl_tag_number(atag_reg[flush_index], flush_index[INDEX_W-1:WAY_W]);
-  assign clean_tln = wbl_tag_number(atag_reg[clean_index], clean_index[INDEX_W-1:WAY_W]);
+  assign aged_tln = wbl_tag_number(atag_reg[aged_index_reg], aged_index_reg[INDEX_W-1:WAY_W]);
+  assign scrub_tln = wbl_tag_number(atag_reg[scrub_index], scrub_index[INDEX_W-1:WAY_W]);
+  assign clean_tln = flush_want ? flush_tln : (aged_want ? aged_tln : scrub_tln);
   assign clean_load = {1'b0, op_count} + {4'd0, s2_valid_reg && !s2_refused_reg}
-      + {4'd0, s3_valid_reg && !s3_refused_reg};
+      + {4'd0, s3_valid_reg && !s3_refused_reg} + {4'd0, s4_live_reg};
   // a clean op also needs a tracking entry of the shared tag pool for itself and every shared
   // write-back queued ahead of it, so it never waits for the pool at the head of the queue
   assign clean_room = (clean_load < 5'd8) && (shared_count < {1'b0, s_wb_track_free});
   assign clean_hold = clean_want && clean_room;
-  assign clean_push = clean_hold && !s_tca_valid && !s_tcu_valid;
+  assign clean_push = clean_hold && !q_valid && !u_valid_reg;
+
+  // accepted lookup in s4, whose op is queued in s5
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s4_live_reg <= 1'b0;
+    end else begin
+      s4_live_reg <= s3_valid_reg && !s3_refused_reg;
+    end
+  end
 
   wbl_tag_clean u_clean (
       .clk     (clk),
@@ -533,10 +565,6 @@ module wbl_tag_cache (
 
   // The way that recency alone would have chosen is written back when it is dirty and a clean way
   // was taken instead, so dirty lines still leave a set that only clean misses go through.
-  wire [INDEX_W-1:0] aged_index = {a_set, a_victim_aged[WAY_W-1:0]};
-  wire aged_set = a_alloc && a_victim_aged[WAY_W] && (aged_index != a_index) &&
-      valid_reg[aged_index] && dirty_reg[aged_index];
-
   always @(posedge clk) begin
     if (!rst_n) begin
       aged_valid_reg <= 1'b0;
@@ -568,11 +596,13 @@ module wbl_tag_cache (
       clean_push ? KIND_CLEAN : KIND_STORE;
   assign op_push_index = a_dirty_victim ? a_index : u_redirect ? history_index :
       clean_push ? clean_index : u_index;
-  assign op_tln = a_dirty_victim ? wbl_tag_number(
-      atag_reg[a_index], a_set
-  ) : clean_push ? clean_tln : s_tcu_local[29:5];
-  assign op_sectors = clean_push ? {`WBL_SECTORS{1'b0}} : s_tcu_sectors;
+  assign op_tln = a_dirty_victim ? a_evict_tln : clean_push ? clean_tln : u_local_reg[29:5];
+  assign op_sectors = clean_push ? {`WBL_SECTORS{1'b0}} : u_sectors_reg;
   assign s3_ram_tags = ram_rdata[{s3_off_reg, 4'b0000}+:TAGS_W];
+
+  // The tag store in s5 is queued only at the end of the cycle, so it is merged by its local
+  // line. It goes either to the line the lookup hit or, through the history, to its old copy.
+  wire store_young = u_valid_reg && (u_local_reg == {s3_tln_reg, s3_off_reg});
 
   wbl_tag_ops u_ops (
       .clk           (clk),
@@ -581,20 +611,23 @@ module wbl_tag_cache (
       .s_op_valid    (op_push),
       .s_op_kind     (op_kind),
       .s_op_index    (op_push_index),
-      .s_op_off      (s_tcu_local[4:0]),
+      .s_op_off      (u_local_reg[4:0]),
       .s_op_sectors  (op_sectors),
-      .s_op_tag      (s_tcu_tag),
+      .s_op_tag      (u_tag_reg),
       .s_op_tln      (op_tln),
-      .s_op_tenant   (s_tca_tenant),
+      .s_op_tenant   (q_tenant),
       .m_port_request(op_wants_port),
       .s_port_grant  (op_port),
       .m_ram_write   (op_write),
       .m_ram_index   (op_index),
       .m_ram_wdata   (op_wdata),
       .s_ram_rdata   (ram_rdata),
-      .s_merge_index (s3_index_reg),
-      .s_merge_off   (s3_off_reg),
+      .s_scan_index  (s2_index_reg),
+      .s_scan_off    (s2_off_reg),
       .s_merge_tags  (s3_ram_tags),
+      .s_young_valid (store_young),
+      .s_young_sectors(u_sectors_reg),
+      .s_young_tag   (u_tag_reg),
       .m_merge_tags  (m_tcl_tags),
       .m_count       (op_count),
       .m_pop         (op_pop),
@@ -602,7 +635,7 @@ module wbl_tag_cache (
       .m_tail        (op_tail),
       .m_shared_count(shared_count),
       .s_find_index  (a_index),
-      .s_find_number (s_tca_local[29:5]),
+      .s_find_number (q_number),
       .m_find_hit    (find_hit),
       .m_find_slot   (find_slot),
       .m_wb_valid    (m_wb_valid),
@@ -614,27 +647,15 @@ module wbl_tag_cache (
   );
 
   // joins of raced allocations
-  reg  [WAY_W-1:0] a_wait_way;
-  wire [ ID_W-1:0] join_id;
-  wire             join_error;
-
-  always @(*) begin : b_step_8
-    integer i;
-
-    a_wait_way = {WAY_W{1'b0}};
-    for (i = 0; i < WAYS; i = i + 1) begin
-      if (a_waiting[i]) begin
-        a_wait_way = i[WAY_W-1:0];
-      end
-    end
-  end
+  wire [ID_W-1:0] join_id;
+  wire            join_error;
 
   wbl_tag_joins u_joins (
       .clk            (clk),
       .rst_n          (rst_n),
       .s_join_valid   (a_join),
-      .s_join_index   ({a_set, a_wait_way}),
-      .s_join_id      (s_tca_id),
+      .s_join_index   (a_join_index),
+      .s_join_id      (q_id),
       .s_fill_done    (fill_done),
       .s_fill_index   (fill_index),
       .s_fill_error   (s_tfill_error),
@@ -650,8 +671,8 @@ module wbl_tag_cache (
       .clk             (clk),
       .rst_n           (rst_n),
       .s_imm_valid     (tcf_imm),
-      .s_imm_id        (s_tca_id),
-      .s_imm_error     (!(|a_present) && !(|a_waiting) && !a_slot_wait),
+      .s_imm_id        (q_id),
+      .s_imm_error     (a_imm_error),
       .s_join_valid    (join_drain),
       .s_join_id       (join_id),
       .s_join_error    (join_error),

@@ -10,6 +10,7 @@ module wbl_tag_fetch (
     input  wire [127:0] s_ready,
     output wire         m_load,
     output reg  [  6:0] m_index,
+    output wire [  6:0] m_number_index,
     input  wire [ 24:0] s_number,
 
     // a way waits for a queued write-back of its old line or of its new tag line
@@ -31,12 +32,14 @@ module wbl_tag_fetch (
 
   localparam LINES = 128;
   localparam INDEX_W = 7;
-  localparam TLN_W = 25;
   localparam SLOT_W = 3;
 
+  reg                pick_valid_reg;
+  reg  [INDEX_W-1:0] pick_line_reg;
+  wire               pick_take;
   reg                trd_valid_reg;
   reg  [INDEX_W-1:0] trd_line_reg;
-  reg  [  TLN_W-1:0] trd_tln_reg;
+  reg  [`WBL_AXI_ADDR_W-1:0] trd_addr_reg;
   wire [  LINES-1:0] grant;
   reg  [  LINES-1:0] hold_reg;
   reg  [ SLOT_W-1:0] hold_slot_reg [0:LINES-1];
@@ -67,7 +70,7 @@ module wbl_tag_fetch (
 
   assign request = s_ready & ~hold_reg;
   assign m_held  = hold_reg;
-  assign m_load  = (|request) && (!trd_valid_reg || m_trd_ready);
+  assign m_load  = (|request) && (!pick_valid_reg || pick_take);
 
   // round robin, so a line is never passed over by later allocations
   wbl_rr_arb #(
@@ -91,25 +94,42 @@ module wbl_tag_fetch (
     end
   end
 
+  // The picked line is registered before its tag-line number and address are formed, so the
+  // pick and the address tag read fall in different cycles. The number stays valid, because a
+  // pending line keeps its address tag.
+  assign pick_take = pick_valid_reg && (!trd_valid_reg || m_trd_ready);
+  assign m_number_index = pick_line_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      trd_valid_reg <= 1'b0;
-    end else if (m_load) begin
-      trd_valid_reg <= 1'b1;
-    end else if (m_trd_ready) begin
-      trd_valid_reg <= 1'b0;
+      pick_valid_reg <= 1'b0;
+      trd_valid_reg  <= 1'b0;
+    end else begin
+      if (m_load) begin
+        pick_valid_reg <= 1'b1;
+      end else if (pick_take) begin
+        pick_valid_reg <= 1'b0;
+      end
+      if (pick_take) begin
+        trd_valid_reg <= 1'b1;
+      end else if (m_trd_ready) begin
+        trd_valid_reg <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (m_load) begin
-      trd_line_reg <= m_index;
-      trd_tln_reg  <= s_number;
+      pick_line_reg <= m_index;
+    end
+    if (pick_take) begin
+      trd_line_reg <= pick_line_reg;
+      trd_addr_reg <= wbl_tag_line_addr(cfg_tag_base, {s_number, 5'b0});
     end
   end
 
   assign m_trd_valid = trd_valid_reg;
   assign m_trd_line  = trd_line_reg;
-  assign m_trd_addr  = wbl_tag_line_addr(cfg_tag_base, {trd_tln_reg, 5'b0});
+  assign m_trd_addr  = trd_addr_reg;
 
 endmodule

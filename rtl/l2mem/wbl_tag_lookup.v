@@ -28,6 +28,9 @@ module wbl_tag_lookup (
     input wire                     s_tca_valid,
     input wire [             24:0] s_tca_number,
     input wire [`WBL_TENANT_W-1:0] s_tca_tenant,
+    input wire                     s_s5_valid,
+    input wire [             24:0] s_s5_number,
+    input wire [`WBL_TENANT_W-1:0] s_s5_tenant,
 
     // s2 and s3 stages
     output reg                     s2_valid_reg,
@@ -36,12 +39,14 @@ module wbl_tag_lookup (
     output reg                     s2_pending_reg,
     output reg                     s2_alloc_reg,
     output reg [              6:0] s2_index_reg,
+    output reg [              4:0] s2_off_reg,
     output reg                     s3_valid_reg,
     output reg                     s3_refused_reg,
     output reg                     s3_hit_reg,
     output reg [              6:0] s3_index_reg,
     output reg [              4:0] s3_off_reg,
-    output reg [`WBL_TENANT_W-1:0] s3_tenant_reg
+    output reg [`WBL_TENANT_W-1:0] s3_tenant_reg,
+    output reg [             24:0] s3_tln_reg
 );
 
   `include "wbl_functions.vh"
@@ -52,7 +57,6 @@ module wbl_tag_lookup (
   localparam WAY_W = 3;
   localparam ATAG_W = 21;
   localparam TLN_W = ATAG_W + SET_W;
-  localparam OFF_W = 5;
 
   // background ops: tag stores and dirty victims, eight in the queue
   localparam [3:0] OP_REFUSE = 4'd5;
@@ -65,15 +69,14 @@ module wbl_tag_lookup (
   localparam [STARVE_W-1:0] STARVE_LIMIT = 4'd8;
 
   reg  [     STARVE_W-1:0] starve_reg;
-  reg  [        OFF_W-1:0] s2_off_reg;
   reg  [`WBL_TENANT_W-1:0] s2_tenant_reg;
   reg  [        TLN_W-1:0] s2_tln_reg;
   reg                      s3_alloc_reg;
-  reg  [        TLN_W-1:0] s3_tln_reg;
 
   // s1 compare
   wire [        SET_W-1:0] l_set;
   wire [        SET_W-1:0] a_set;
+  wire [        SET_W-1:0] q_set;
   wire [       ATAG_W-1:0] l_atag;
   wire [        TLN_W-1:0] l_tln;
   reg  [         WAYS-1:0] l_match;
@@ -88,6 +91,7 @@ module wbl_tag_lookup (
 
   assign l_set  = wbl_tag_set(s_tcl_local[16:5]);
   assign a_set  = wbl_tag_set(s_tca_number[11:0]);
+  assign q_set  = wbl_tag_set(s_s5_number[11:0]);
   assign l_atag = s_tcl_local[29:9];
   assign l_tln  = s_tcl_local[29:5];
 
@@ -115,7 +119,9 @@ module wbl_tag_lookup (
       || (s3_valid_reg && s3_alloc_reg && (s3_tenant_reg == s_tcl_tenant)
           && (s3_index_reg[INDEX_W-1:WAY_W] == l_set) && (s3_tln_reg != l_tln))
       || (s_tca_valid && (s_tca_tenant == s_tcl_tenant) && (a_set == l_set)
-          && (s_tca_number != l_tln));
+          && (s_tca_number != l_tln))
+      || (s_s5_valid && (s_s5_tenant == s_tcl_tenant) && (q_set == l_set)
+          && (s_s5_number != l_tln));
 
   // Op-queue room is claimed in rounds. A tenant refused for room claims it unless it was served
   // in the current round, and while claims are open only claimants are let in, so every tenant

@@ -24,10 +24,13 @@ module wbl_tag_ops (
     output wire [`WBL_AXI_DATA_W-1:0] m_ram_wdata,
     input  wire [`WBL_AXI_DATA_W-1:0] s_ram_rdata,
 
-    // queued tag stores merged into the s3 tags of a lookup
-    input  wire [                 6:0] s_merge_index,
-    input  wire [                 4:0] s_merge_off,
+    // queued tag stores, found for a lookup in s2 and merged into its tags in s3
+    input  wire [                 6:0] s_scan_index,
+    input  wire [                 4:0] s_scan_off,
     input  wire [`WBL_LINE_ATAG_W-1:0] s_merge_tags,
+    input  wire                        s_young_valid,
+    input  wire [    `WBL_SECTORS-1:0] s_young_sectors,
+    input  wire [     `WBL_ATAG_W-1:0] s_young_tag,
     output reg  [`WBL_LINE_ATAG_W-1:0] m_merge_tags,
 
     // occupancy
@@ -211,19 +214,64 @@ module wbl_tag_ops (
     end
   end
 
-  // queued tag stores of the same local line, applied in order
+  // The youngest queued store of each sector is found in s2, counting the one queued in that
+  // cycle, and registered. The entries stay in place through s3, because the hit in s2 keeps
+  // the ram port from the queue.
   reg [PTR_W-1:0] scan;
+  reg [`WBL_SECTORS-1:0] last_valid;
+  reg [`WBL_SECTORS-1:0] last_valid_reg;
+  reg [PTR_W-1:0] last_slot[0:`WBL_SECTORS-1];
+  reg [PTR_W-1:0] last_slot_reg[0:`WBL_SECTORS-1];
 
   always @(*) begin
-    m_merge_tags = s_merge_tags;
+    for (j = 0; j < `WBL_SECTORS; j = j + 1) begin
+      last_valid[j] = 1'b0;
+      last_slot[j]  = {PTR_W{1'b0}};
+    end
     for (i = 0; i < OPS; i = i + 1) begin
       scan = head_reg + i[PTR_W-1:0];
-      if (valid_reg[scan] && (kind_reg[scan] == KIND_STORE) && (index_reg[scan] == s_merge_index)
-          && (off_reg[scan] == s_merge_off)) begin
+      if (valid_reg[scan] && (kind_reg[scan] == KIND_STORE) && (index_reg[scan] == s_scan_index)
+          && (off_reg[scan] == s_scan_off)) begin
         for (j = 0; j < `WBL_SECTORS; j = j + 1) begin
           if (sectors_reg[scan][j]) begin
-            m_merge_tags[{j[1:0], 2'b00}+:`WBL_ATAG_W] = tag_reg[scan];
+            last_valid[j] = 1'b1;
+            last_slot[j]  = scan;
           end
+        end
+      end
+    end
+    if (push && (s_op_kind == KIND_STORE) && (s_op_index == s_scan_index)
+        && (s_op_off == s_scan_off)) begin
+      for (j = 0; j < `WBL_SECTORS; j = j + 1) begin
+        if (s_op_sectors[j]) begin
+          last_valid[j] = 1'b1;
+          last_slot[j]  = tail_reg;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_last
+    integer k;
+
+    last_valid_reg <= last_valid;
+    for (k = 0; k < `WBL_SECTORS; k = k + 1) begin
+      last_slot_reg[k] <= last_slot[k];
+    end
+  end
+
+  // s3 merge, then the store not yet queued
+  always @(*) begin
+    m_merge_tags = s_merge_tags;
+    for (j = 0; j < `WBL_SECTORS; j = j + 1) begin
+      if (last_valid_reg[j]) begin
+        m_merge_tags[{j[1:0], 2'b00}+:`WBL_ATAG_W] = tag_reg[last_slot_reg[j]];
+      end
+    end
+    if (s_young_valid) begin
+      for (j = 0; j < `WBL_SECTORS; j = j + 1) begin
+        if (s_young_sectors[j]) begin
+          m_merge_tags[{j[1:0], 2'b00}+:`WBL_ATAG_W] = s_young_tag;
         end
       end
     end

@@ -13,8 +13,10 @@ module wbl_tag_victim (
     input wire [7:0] s_way_protect,
     input wire [7:0] s_way_fresh,
 
-    // way choice of the allocation
+    // way choice of the allocation, with the claim of the allocation ahead of it
     input  wire [`WBL_TENANT_W-1:0] s_alloc_tenant,
+    input  wire                     s_claim_ahead,
+    input  wire [`WBL_TENANT_W-1:0] s_claim_tenant,
     output wire [              3:0] m_victim,
     output wire [              3:0] m_victim_aged,
     output wire                     m_slot_wait,
@@ -68,6 +70,9 @@ module wbl_tag_victim (
   wire [WAY_W:0] victim_any;
   wire [WAY_W:0] victim_base;
   wire [WAY_W:0] victim_clean;
+  wire [WAY_W:0] victim_clean_free;
+  wire [WAY_W:0] victim_clean_any;
+  wire           slot_held;
   reg  [TENANTS-1:0] slot_claim_reg;
   reg  [TENANTS-1:0] slot_busy_reg;
 
@@ -80,10 +85,18 @@ module wbl_tag_victim (
   // A dirty victim is copied out through its tenant's slot. While the slot holds the tenant's
   // previous victim only a clean way may be taken, and without one the allocation completes
   // at once and its mshr tries again.
-  assign victim_clean = victim_of(s_way_valid, s_way_pending | s_way_dirty_line | s_way_fresh,
-                                  s_way_used, s_way_dirty);
-  assign m_slot_wait = victim_base[WAY_W] && s_way_dirty_line[victim_base[WAY_W-1:0]] &&
-      m_slot_busy[s_alloc_tenant];
+  // at preference, clean ways not hit by the lookups in flight
+  assign victim_clean_free = victim_of(
+      s_way_valid, s_way_pending | s_way_dirty_line | s_way_fresh | s_way_protect, s_way_used,
+      s_way_dirty
+  );
+  assign victim_clean_any = victim_of(
+      s_way_valid, s_way_pending | s_way_dirty_line | s_way_fresh, s_way_used, s_way_dirty
+  );
+  assign victim_clean = victim_clean_free[WAY_W] ? victim_clean_free : victim_clean_any;
+  assign slot_held = m_slot_busy[s_alloc_tenant] ||
+      (s_claim_ahead && (s_claim_tenant == s_alloc_tenant));
+  assign m_slot_wait = victim_base[WAY_W] && s_way_dirty_line[victim_base[WAY_W-1:0]] && slot_held;
   assign m_victim = m_slot_wait ? victim_clean : victim_base;
 
   // the way that recency alone would have chosen
@@ -100,7 +113,7 @@ module wbl_tag_victim (
       slot_busy_reg  <= {TENANTS{1'b0}};
     end else begin
       for (i = 0; i < TENANTS; i = i + 1) begin
-        if (s_claim_valid && (s_alloc_tenant == i[`WBL_TENANT_W-1:0])) begin
+        if (s_claim_valid && (s_claim_tenant == i[`WBL_TENANT_W-1:0])) begin
           slot_claim_reg[i] <= 1'b1;
         end else if (s_release_valid && (s_release_tenant == i[`WBL_TENANT_W-1:0])) begin
           slot_claim_reg[i] <= 1'b0;
