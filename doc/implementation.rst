@@ -2020,6 +2020,57 @@ The MSHR drain group is the fill-buffer read address that fails alone by
 must be taken from registers a cycle ahead of the fetch hold, as the S1 lookup
 now is.
 
+Tag-cache allocation stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three tag-cache groups of the run at 9f5e74c were changed in the RTL of the
+tag cache. An allocation now chooses its way in S4, from the ways of its set and
+the registered hits of S2 and S3, and registers the choice. It acts in S5 on that
+choice, with the allocation of the cycle between forwarded into the S4 choice (see
+the memory side description). Tag stores are registered for S5 as well, so S5 still
+queues at most one op per cycle. The fill ready depends only on the S5 register
+and the join table. The eviction mask that the fetch pick reads is a register, and
+the picked way is registered before its tag-line number is read and its address
+formed. Two further unit paths were moved: the youngest queued tag store of each
+sector is found in S2 and registered, so S3 only selects it for ``m_tcl_tags``,
+and the cleaner's tag-line number is read for each candidate before the choice.
+
+Each row was measured by ``make -C syn synth DESIGN=wbl_tag_cache NUM_CORES=2``.
+Before is commit dfc98ae, after is the branch head.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 12 38
+
+   * - Version
+     - Cells
+     - Slack (ps)
+     - Failing
+     - Worst path
+   * - Before
+     - 81,932
+     - -606.2
+     - 6,516
+     - ``s_tca_local`` through the way choice to ``s_tfill_ready``, -487.2 ps
+       into the line states, -196.4 ps from the op-queue head to
+       ``m_tcl_tags``, -28.8 ps from the cleaner into the op queue
+   * - S4 choice and S5 action, merge scan still in S3
+     - 87,117
+     - -20.2
+     - 15
+     - op-queue head to ``m_tcl_tags``, ``s_tca_local`` into the S4 choice at
+       +1.0 ps
+   * - After
+     - 87,599
+     - +33.5
+     - 0
+     - ``s_tca_local`` through the S4 way choice into ``q_take_reg``, register
+       paths +428.5 ps
+
+The whole slice has not been synthesized with this change, and neither has
+``wbl_l2_mem``. The S4 way choice starts at the port, so in the slice it starts at
+``s4_hdr`` of the front, after one gate of the commit stage.
+
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~
 

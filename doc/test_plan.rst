@@ -1178,7 +1178,8 @@ request must be answered. In ``dv/l2mem`` ``tag_dirty_refetch`` the lines of the
 target's set are dirtied until the target has been written back and evicted, and the
 refetch must return the stored tags while write responses come 600 cycles late.
 ``tag_room_claim`` fills the op queue to its refusal level with eight tag stores in
-eight cycles. The assertion ``a_clean_fetch_bound`` of the ``wbl_tag_cache`` checker
+eight cycles, made to six lines of one set so that the set keeps two clean ways and no
+clean op refuses the lookups that follow. The assertion ``a_clean_fetch_bound`` of the ``wbl_tag_cache`` checker
 runs in every unit and top-level test, and ``a_clean_victim_first`` fails a test in
 which a dirty victim is taken beside a free clean way.
 
@@ -1188,7 +1189,9 @@ shared tag tracking entries are full. Every fetch must complete within 1,000 cyc
 a tenant with a held slot must be refused a dirty way and woken when the slot is
 freed, and another tenant must not be refused. ``a_victim_slot_free`` and
 ``a_victim_slot_bound`` of the ``wbl_tag_cache`` checker run in every unit and
-top-level test. ``dr7_isolation_tag_set`` gives the top-level bound, but it also
+top-level test, as does ``a_slot_wait_unprotected``, which requires a tenant with a
+held slot to take a clean way that the lookups in S2 and S3 have not hit when the set
+has one. No directed test reaches that case yet. ``dr7_isolation_tag_set`` gives the top-level bound, but it also
 passed on a copy without the slots (1,602 cycles at most against 1,262), so only
 ``tag_pool_bound`` fails without them. The same test failed with the slots and without
 the fresh-line rule (3,207 cycles), because the victim's two tag lines of the set

@@ -9,12 +9,13 @@ write-throughs and tag-line write-backs, drives the AXI write channels and track
 every write until its response. The tag cache (``wbl_tag_cache``) holds 128 tag lines
 of 64 B and answers the pipeline's tag lookups before commit. The lookup stages and
 their refusal rules are placed in ``wbl_tag_lookup``, the line states in
-``wbl_tag_state``, the way choice of an allocation and the victim slots in
-``wbl_tag_victim``, the completions and wake pulses in ``wbl_tag_done`` and the fetch
+``wbl_tag_state``, the two stages of an allocation in ``wbl_tag_alloc`` with its
+way choice and the victim slots in ``wbl_tag_victim``, the tag-store stage in
+``wbl_tag_store``, the completions and wake pulses in ``wbl_tag_done`` and the fetch
 arbiter in ``wbl_tag_fetch``. Tag stores and write-backs run through an op queue kept in its own
 module (``wbl_tag_ops``), a flush writes back dirty tag lines through ``wbl_tag_clean``,
 and allocations that find their tag line pending wait in a join table
-(``wbl_tag_joins``). The ways evicted in the last three cycles are kept in
+(``wbl_tag_joins``). The ways evicted in the last four cycles are kept in
 ``wbl_tag_history``. The write-back buffer keeps its write-tracking table, the write
 responses and the system sequence counters in ``wbl_wbb_track``, and its per-pool
 buffer and tracking counts and the ``m_space_ok`` flags in ``wbl_wbb_space``. All
@@ -46,7 +47,8 @@ Ports
 
 Widths follow ``wbl_defs.vh``. Per-tenant buses carry tenant *t* at bits
 ``[t*W +: W]``. Stage names refer to the slice pipeline (S1 tag read, S2 compare, S3
-tag-cache data, S4 commit).
+tag-cache data, S4 commit). S5 is the cycle after S4, in which the tag cache acts on
+the commit.
 
 ==========================  ======  ====  ==================================================
 Signal                      Dir     Bits  Meaning
@@ -355,14 +357,32 @@ every tag store committed up to the cycle before its S3. A lookup sees the line
 states as of the end of the previous cycle, so a completion (``m_tcf_valid`` in cycle
 *t*) is seen by lookups from S1 in cycle *t*.
 
-The address tags are flops. They are read in S1 by the lookup and in S4 by an
-allocation and a tag store, and they are written only by an allocation, at the end of
-its S4 cycle. The lookup result is registered at the end of S1, and the allocation
-compares its victim only with the registered hits of the lookups in S2 and S3, so no
-path runs from the S1 compare into the fetch holds or the op queue. A lookup in S1
-that hits the way an allocation takes in the same cycle still reads the old copy in
-S2, because no fill can replace it that early, and its tag store is applied to the
-old copy through the eviction history (see tag stores below).
+The address tags are flops. They are read in S1 by the lookup, in S4 by the way
+choice of an allocation, and in S5 by a tag store, by the eviction of an allocation
+and by the fetch of a picked way. They are written only by an allocation, at the end
+of its S5 cycle. The lookup result is registered at the end of S1, and the way choice
+at the end of S4, so no path runs from the S1 compare or from the commit stage into
+the fetch holds, the op queue or the fill ready. A lookup in S1 that hits the way an
+allocation takes in S5 of the same cycle still reads the old copy in S2, because no
+fill can replace it that early, and its tag store is applied to the old copy through
+the eviction history (see tag stores below).
+
+Commit actions reach the tag cache in S4 and act in S5:
+
+=============  =========================================  ==============================
+Action         S4                                         S5
+=============  =========================================  ==============================
+``s_tca``      Reads its set, chooses the way, registers  Rechecks the chosen way, then
+               present, pending and the victim            allocates, joins or completes
+``s_tcu``      Registered                                 Finds its way, queues the store
+=============  =========================================  ==============================
+
+An allocation and a tag store never share an S4 cycle, so S5 queues at most one op
+per cycle. The allocation in S5 writes its way only at the end of its cycle, so the
+way choice in S4 sees that way as pending with its new tag line, and sees the
+tenant's victim slot as held when the way in S5 is dirty. A tag store reaches the op
+queue at the end of its S5 cycle, so a lookup in S3 in that cycle takes its tags when
+the local lines agree.
 
 ``m_tcl_alloc_ok`` is high when the tag line is neither present nor pending, the
 tenant holds no pending line in the set, and the set has a way that is not pending.
@@ -377,13 +397,13 @@ pending and alloc_ok all low and is not counted in ``tc_lookups``.
 =====================================  =================================================
 Refusal                                Reason
 =====================================  =================================================
-Op queue holds five or more entries    Room for the tag stores and victims of the
-                                       three older requests in flight
+Op queue and S5 hold five or more      Room for the tag stores and victims of the
+ops                                    four older requests in flight
 Room claimed by other tenants          Claim order on op-queue room, see below
 Background work waited 8 cycles        Tag fills, tag stores and victim reads get the
                                        data RAM
-Same tenant, same set, other tag line  An older request in S2, S3 or S4 may allocate
-allocatable in S2, S3 or S4            that set, and the one-pending rule must hold
+Same tenant, same set, other tag line  An older request in S2 to S5 may allocate
+allocatable in S2 to S5                that set, and the one-pending rule must hold
 A flush clean op enters the queue      The clean op takes the room of this lookup
 =====================================  =================================================
 
@@ -405,13 +425,13 @@ therefore always tries again.
 Allocation and fetch
 ~~~~~~~~~~~~~~~~~~~~
 
-``s_tca`` in S4 allocates the tag line for MSHR ``s_tca_id``. The victim is never a
-pending way. In order of preference it is an invalid way, a clean way not recently
+``s_tca`` in S4 allocates the tag line for MSHR ``s_tca_id``. Its way is chosen in S4
+and taken in S5. The victim is never a pending way. In order of preference it is an invalid way, a clean way not recently
 used, a clean way, a dirty way not recently used, then any way. A way whose clean op
 is still in the op queue counts as dirty here, because its fetch would wait for that
 write-back. Ways hit by the
-lookups now in S2 and S3 are avoided while another way exists, because their
-requests may still send a tag store. The line becomes pending and waits for its
+lookups in S2 and S3 during the allocation's S4 are avoided while another way exists,
+because their requests may still send a tag store. The line becomes pending and waits for its
 fetch. A dirty victim is queued for write-back through the victim slot of the
 allocating tenant.
 
@@ -419,8 +439,10 @@ Each tenant has one victim slot. It is claimed in the tag cache by a dirty victi
 passes to the write-back buffer when the victim's write-back is pushed, where it stays
 held until the write response. A dirty victim is taken only while its tenant's slot is
 free. If the way chosen above is dirty and the slot is held, a way that is neither
-pending nor dirty is taken instead, and without one the ``s_tca`` completes in the next
-cycle without error and allocates nothing. Its MSHR then finds the tag line absent at
+pending, dirty nor fresh is taken instead, first one that the lookups in S2 and S3 have
+not hit. Without one the ``s_tca`` completes after its S5 without error and allocates
+nothing. The same happens when the way chosen clean in S4 has taken a tag store by
+S5 and the slot is held. Its MSHR then finds the tag line absent at
 its install and tries again. The lookup rule above makes this rare, because it offers
 no allocation to a tenant with a held slot in a set without such a way.
 
@@ -445,17 +467,22 @@ queue slot of the youngest such op at allocation, or when such an op is queued l
 and is released when that op leaves the queue for the write-back buffer. From then on
 the read gate holds a refetch behind its write. A fetch therefore waits only for
 write-backs of its own way and tag line, never for another tenant's. Fetches are
-picked in round robin among the ways not held and enter the AXI manager's tag-read
-queue. A way whose old line was evicted in the last three cycles is not fetched yet
-(see tag stores below).
+picked in round robin among the ways not held. The picked way is registered, its
+tag-line address is formed from that register in the next cycle, and the read then
+enters the AXI manager's tag-read queue. A way whose old line was evicted in the last
+four cycles is not fetched yet (see tag stores below). This mask is a register,
+updated with each eviction.
 
 An ``s_tca`` for a tag line that became present in the window the lookup could not
-see completes in the next cycle. One for a tag line that is already pending joins it
-and completes with the fill. The join table holds four joins. When it is full the
-``s_tca`` completes in the next cycle without error although the line is still
-pending, and the MSHR finds the line pending at its install and waits for the fetch
-as any request does that meets a pending line. Every ``s_tca`` gives exactly one
-``m_tcf_valid`` with its id.
+see completes after its S5. One for a tag line that is already pending joins it in S5
+and completes with the fill. Fills wait while an allocation is in S5, so a fill never
+meets the join of its own line. A line found pending in S4 and filled before S5 is
+not joined, and the ``s_tca`` completes after its S5 without error. The join table
+holds four joins. When it is full the ``s_tca`` completes after its S5 without error
+although the line is still pending, and the MSHR finds the line pending at its
+install and waits for the fetch as any request does that meets a pending line. Every
+``s_tca`` gives exactly one ``m_tcf_valid`` with its id, in the cycle after its S5 at
+the earliest.
 
 The fill is written into the data RAM when the RAM is free, the line becomes valid,
 clean and fresh, and ``m_tcf_valid`` is raised in the next cycle. A fresh line is kept
@@ -489,7 +516,7 @@ queued without the room check, so it can wait at the head for a shared tracking 
 The checker asserts that a victim is in the write-back buffer within 128 cycles of its
 allocation, not counting cycles in which a pipeline push takes the buffer's port.
 
-A tag store whose line was evicted in the three cycles since its lookup is applied to
+A tag store whose line was evicted in the four cycles before its S5 is applied to
 the old copy, which is still in the RAM because the new line is not fetched yet, and
 that copy is written back. The data-RAM port serves in order of priority the S2
 lookup read, then the op queue and tag fills in turn.
@@ -510,8 +537,9 @@ so the range test on ``MAINT_BASE >> 8`` and ``MAINT_LIMIT >> 8`` selects every 
 line that holds a tag of a selected line. A flush by tenant or of the whole cache
 writes back every dirty tag line, because tag lines have no owner.
 
-A clean op enters the queue only in a cycle without a tag store or allocation, only
-while the queue, plus the accepted lookups in S2 and S3, holds seven entries or fewer,
+A clean op enters the queue only in a cycle without a tag store or allocation in S5,
+only while the queue, plus the accepted lookups in S2, S3 and S4, holds seven entries
+or fewer,
 and only while the shared tag tracking entries have room for it (see above). The lookup in S1 is refused in that cycle, so the room kept for the requests in
 flight is never used. After the last way the cleaner counts the ops then in the
 queue and pulses ``m_tag_clean_done`` once that many have left, because the queue is
@@ -620,7 +648,7 @@ tag_stress             Back-to-back lookups of eight tenants on four sets with
                        allocations, tag stores, evictions, joins and refusals
 tag_starve             Hits in every cycle give the data RAM to a waiting tag store
 tag_starve_count       With hits in every cycle, the first refused lookup is in S1
-                       nine cycles after the tag store's S4
+                       ten cycles after the tag store's S4
 wt_quota               Quota limit of one tenant, shared tracking use, reserved
                        entries of the others
 fill_hang              90 refused fills returned long before their tag line, ``RREADY``
@@ -644,8 +672,8 @@ tag_pool_bound         With write responses 3000 cycles late and the shared tag
                        every fetch completes within 1000 cycles. A tenant with a held
                        slot is refused a dirty way while another is not, and it is
                        woken and let in once its write response frees the slot
-tag_room_claim         Eight tag stores in eight cycles bring the op queue to its
-                       refusal level. A tenant refused for room is let in before one
+tag_room_claim         Eight tag stores in eight cycles to six lines of a set bring the
+                       op queue to its refusal level. A tenant refused for room is let in before one
                        that asks only after room returns
 =====================  ================================================================
 
@@ -672,7 +700,7 @@ Limitations
   stream whose every miss needs a new tag line is limited to about one tag fetch per
   35 cycles at a 275-cycle mean latency.
 * A tag store must follow its hit lookup by exactly three cycles (S1 to S4). A later
-  tag store may find its line evicted beyond the three-cycle history, and the checker
+  tag store may find its line evicted beyond the four-cycle history, and the checker
   flags it.
 * ``m_wt_busy`` and the read gate see pushed writes only. Writes reserved but not yet
   pushed must be covered by the pipeline's own in-flight checks.

@@ -236,7 +236,7 @@ changes:
 | `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer, -42.2 ps on the tree of af179eb | +175.3 ps | offer registered per slice, both deficit rounds picked at once, channel candidate picked a cycle ahead and registered; checking credits before the channel pick gave -77.7 ps and was withdrawn |
 | `wbl_xbar_rsp` | -198.2 ps, +157.2 ps with the registered match | +109.2 ps | registered match, a pair matched again while its queue holds a second flit |
 | `wbl_slice_ingress` | -254.3 ps with the pick skid | +92.0 ps | squash seen by the skid through a register, a pick of the squashed tenant taken in the squash cycle killed in S1 |
-| `wbl_tag_cache` | -895.5 ps with the victim slots and before the fresh-line rule (from `s_tcl_local` through the victim choice to `s_tfill_ready`; -727.4 ps into the op queue) | -606.2 ps (from the allocation's `s_tca_local` to `s_tfill_ready`; -487.2 ps into the line states; no failing path from `s_tcl_local`) | the S1 lookup no longer compared with the allocation, only the registered hits of S2 and S3 |
+| `wbl_tag_cache` | -895.5 ps with the victim slots and before the fresh-line rule, -606.2 ps with the registered lookup (from the allocation's `s_tca_local` to `s_tfill_ready`; -487.2 ps into the line states) | +33.5 ps | the S1 lookup compared only with the registered hits of S2 and S3; the allocation's way chosen in S4 and taken in S5, tag stores queued in S5, fill ready, eviction mask and fetch pick from registers |
 
 Layout runs one unit at a time through `make pnr DESIGN=<unit> NUM_CORES=2` from one
 `syn/config.mk` and one `syn/constraints.sdc`, whose port delays are counted from a
@@ -328,10 +328,9 @@ Other weaknesses:
   of the tag RAM (-291.4 ps) and the atomic unit into the MSHR file (-254.5 ps). The
   MSHR drain offer, the pick handshake and the MSHR query into the commit decision
   are registered, and their groups are gone. The S1 lookup
-  of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` still fails
-  by 606.2 ps, from the allocation's `s_tca_local` through the way choice to
-  `s_tfill_ready` and into the line states (-487.2 ps), so the allocation decision is
-  not registered either. Alone, `wbl_l2_mshr` fails by 7.8 ps (from the offered entry
+  of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` now meets
+  timing (+33.5 ps), because an allocation chooses its way in S4 and acts in S5, but
+  the slice has not been synthesized with that change. Alone, `wbl_l2_mshr` fails by 7.8 ps (from the offered entry
   through the next drain choice to the read address of the fill buffer macros), while
   `wbl_l2_commit` (+15.5 ps) and `wbl_xbar_req` (+175.3 ps) now meet the clock. The admission fixes (a registered wake of the tag stores of a
   finished tag-only entry, the way kept pending for parked targets) were not
