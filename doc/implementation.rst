@@ -2071,6 +2071,23 @@ The whole slice has not been synthesized with this change, and neither has
 ``wbl_l2_mem``. The S4 way choice starts at the port, so in the slice it starts at
 ``s4_hdr`` of the front, after one gate of the commit stage.
 
+With this change every test of the l2mem, slice and slice_smoke units passed
+(``python3 scripts/run_tests.py --units l2mem,slice,slice_smoke --jobs 2``).
+``l2mem/miss_bw`` gave 26.45 GB/s, ``slice/perf_miss_bw`` 26.06 GB/s and
+``top/fig_miss_bw`` 26.36 GB/s (26.40 GB/s before). A tag store now reaches the op
+queue a cycle later, so ``l2mem/tag_starve_count`` expects the first refused lookup
+ten cycles after the store instead of nine.
+At the top level, ``fig_miss_bw``, ``fig_l2_hit`` (30 cycles), ``fig_tag_cache``
+(96.9 percent), ``dr7_isolation_tag_set`` (1,171 cycles at most), the tag-line
+admission tests ``tr1_one_way_tag_set``, ``tr4_sys_tag_store_pending`` and
+``tr5_tag_store_then_acquire``, and the tag tests ``dr5_tag_miss``,
+``pm_tag_store_shared_tag_line``, ``dr6_wrong_tag_absent``, ``tag_modes``,
+``rand_tags``, ``tag_base``, ``pm_sys_tags``, ``cc_tag_store_vs_acquire``,
+``fig_tag_check_cost``, ``cc_tag_store_vs_sys_acquire``, ``sr1_noway_fill_tag_wait``,
+``dr7_tag_store_read_error``, ``maint_flush_tags``, ``sys_walk_tag_stream`` and
+``cc_tag_refetch_hit`` passed with seed 1. ``maint_walk_tag_stream`` failed as listed
+in the known failures. The rest of the top-level list was not run.
+
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -353,14 +353,16 @@ A lookup compares the eight ways of its set in S1 and registers ``m_tcl_hit``,
 ``m_tcl_pending`` and ``m_tcl_alloc_ok`` for S2. A hit reads the data RAM in S2 and
 ``m_tcl_tags`` is selected from the RAM output in S3. Tag stores still waiting in the
 op queue (see below) are merged into ``m_tcl_tags`` in queue order, so a lookup sees
-every tag store committed up to the cycle before its S3. A lookup sees the line
+every tag store committed up to the cycle before its S3. The youngest queued store of
+each sector is found in S2, counting the store queued in that cycle, and only read
+from the queue in S3. A lookup sees the line
 states as of the end of the previous cycle, so a completion (``m_tcf_valid`` in cycle
 *t*) is seen by lookups from S1 in cycle *t*.
 
 The address tags are flops. They are read in S1 by the lookup, in S4 by the way
-choice of an allocation, and in S5 by a tag store, by the eviction of an allocation
-and by the fetch of a picked way. They are written only by an allocation, at the end
-of its S5 cycle. The lookup result is registered at the end of S1, and the way choice
+choice of an allocation, in S5 by a tag store and by the eviction of an allocation,
+and by a fetch in the cycle after its way is picked. They are written only by an
+allocation, at the end of its S5 cycle. The lookup result is registered at the end of S1, and the way choice
 at the end of S4, so no path runs from the S1 compare or from the commit stage into
 the fetch holds, the op queue or the fill ready. A lookup in S1 that hits the way an
 allocation takes in S5 of the same cycle still reads the old copy in S2, because no

@@ -165,7 +165,7 @@ cc5c9bf, on a machine shared with a synthesis and other builds.
 | Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.7%, p99 43 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.06 GB/s | `slice/perf_miss_bw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.40 GB/s | `top/fig_miss_bw` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.36 GB/s | `top/fig_miss_bw` |
 | Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.01 GB/s of data lines (missed, bounded by the L1 miss entries) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
@@ -175,7 +175,7 @@ cc5c9bf, on a machine shared with a synthesis and other builds.
 | Other warps' loads and stores while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 47 cycles (1,210 on a copy without the L1's pass-by) | `top/sys_acquire_other_warps` |
 | The same, with the acquire's markers meeting the walks of an earlier acquire | at most 150 cycles | 333 cycles (missed) | `top/sys_acquire_behind_walk` |
 | Slice's answer to a system release after the writes ahead of it | at most 64 cycles | 15 cycles | `top/bound_sys_release_atomics` |
-| Victim miss in a tag-cache set kept full of aggressors' dirty tag lines | at most 2,000 cycles | 1,082 cycles (mean 560) | `top/dr7_isolation_tag_set` |
+| Victim miss in a tag-cache set kept full of aggressors' dirty tag lines | at most 2,000 cycles | 1,171 cycles (mean 558) | `top/dr7_isolation_tag_set` |
 | Probe to a free slice while another slice is held busy | at most 400 cycles | 54 cycles | `top/probe_busy_slice` |
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.890 | `xbar/rsp_rate` |
 | Response crossbar, each slice to one L1 of its own | one flit per cycle | 1.000 | `xbar/rsp_pair` |
