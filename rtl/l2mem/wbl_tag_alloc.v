@@ -171,10 +171,10 @@ module wbl_tag_alloc (
     end
   end
 
-  // s5 decision on the current line state
-  // A way found pending in s4 may have been filled since, and a way found clean may have taken a
-  // tag store. The first completes at once and its mshr finds the line at its install; the
-  // second is not taken while the tenant's slot is held, and completes at once as well.
+  // A way found pending in s4 may have been filled since, and the allocation then completes at
+  // once and its mshr finds the line at its install. A way found clean may have taken a tag store
+  // since, and it is not taken while the tenant's slot is held, so the allocation completes at
+  // once as well.
   wire wait_live;
   wire slot_fail;
 
