@@ -84,8 +84,7 @@ module wbl_tag_victim (
 
   // A dirty victim is copied out through its tenant's slot. While the slot holds the tenant's
   // previous victim only a clean way may be taken, and without one the allocation completes
-  // at once and its mshr tries again.
-  // clean ways that no lookup in flight has hit come first
+  // at once and its mshr tries again. Clean ways that no lookup in flight has hit come first.
   assign victim_clean_free = victim_of(
       s_way_valid, s_way_pending | s_way_dirty_line | s_way_fresh | s_way_protect, s_way_used,
       s_way_dirty
