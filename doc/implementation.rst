@@ -2067,9 +2067,18 @@ Before is commit dfc98ae, after is the branch head.
      - ``s_tca_local`` through the S4 way choice into ``q_take_reg``, register
        paths +428.5 ps
 
-The whole slice has not been synthesized with this change, and neither has
-``wbl_l2_mem``. The S4 way choice starts at the port, so in the slice it starts at
-``s4_hdr`` of the front, after one gate of the commit stage.
+The whole slice has not been synthesized with this change. ``make -C syn synth
+DESIGN=wbl_l2_mem NUM_CORES=2`` on the branch head gave 209,333 cells and 12 macros
+and failed by 435.2 ps on 886 endpoints, and ``wbl_l2_mem`` was not synthesized
+before the change. Inside the wrapper the S4 way choice was mapped deeper than in the
+unit run and fails from ``s_tca_local`` into ``q_way_reg`` (-435.2 ps, 5 endpoints).
+The other tag-cache endpoints start at the cleaner's index (431), at
+``cfg_tag_base`` (12, into the tag-read address) and at the registered fetch pick
+(6). The remaining endpoints start in the write-back buffer (``s_wbb_push_valid``,
+300, and ``b_id_reg``, 24, with the worst register path at -133.6 ps) and in the AXI
+manager (``slot_issue_reg``, 39). In the slice the S4 way choice starts at
+``s4_hdr`` of the front, after one gate of the commit stage, instead of after the
+input delay of 30 percent of the period (521.7 ps) that the unit runs assume.
 
 With this change every test of the l2mem, slice and slice_smoke units passed
 (``python3 scripts/run_tests.py --units l2mem,slice,slice_smoke --jobs 2``).

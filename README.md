@@ -330,7 +330,8 @@ Other weaknesses:
   are registered, and their groups are gone. The S1 lookup
   of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` now meets
   timing (+33.5 ps), because an allocation chooses its way in S4 and acts in S5, but
-  the slice has not been synthesized with that change. Alone, `wbl_l2_mshr` fails by 7.8 ps (from the offered entry
+  inside `wbl_l2_mem` the S4 way choice still fails by 435.2 ps from the port, and the
+  slice has not been synthesized with that change. Alone, `wbl_l2_mshr` fails by 7.8 ps (from the offered entry
   through the next drain choice to the read address of the fill buffer macros), while
   `wbl_l2_commit` (+15.5 ps) and `wbl_xbar_req` (+175.3 ps) now meet the clock. The admission fixes (a registered wake of the tag stores of a
   finished tag-only entry, the way kept pending for parked targets) were not
