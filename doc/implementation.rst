@@ -2211,6 +2211,83 @@ tests ``mem_read_error``, ``mem_write_error``, ``dr4_amo_read_error``,
 ``dr7_tag_store_read_error``, ``probe_errors`` and ``cc_err_status_races``, and
 ``top/rand_full_mix_b``. The rest of the top-level list was not run.
 
+Tag-cache allocation stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three tag-cache groups of the run at 9f5e74c were changed in the RTL of the
+tag cache. An allocation now chooses its way in S4, from the ways of its set and
+the registered hits of S2 and S3, and registers the choice. It acts in S5 on that
+choice, with the allocation of the cycle between forwarded into the S4 choice (see
+the memory side description). Tag stores are registered for S5 as well, so S5 still
+queues at most one op per cycle. The fill ready depends only on the S5 register
+and the join table. The eviction mask that the fetch pick reads is a register, and
+the picked way is registered before its tag-line number is read and its address
+formed. Two further unit paths were moved: the youngest queued tag store of each
+sector is found in S2 and registered, so S3 only selects it for ``m_tcl_tags``,
+and the cleaner's tag-line number is read for each candidate before the choice.
+
+Each row was measured by ``make -C syn synth DESIGN=wbl_tag_cache NUM_CORES=2``.
+Before is commit dfc98ae, after is the branch head.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 12 38
+
+   * - Version
+     - Cells
+     - Slack (ps)
+     - Failing
+     - Worst path
+   * - Before
+     - 81,932
+     - -606.2
+     - 6,516
+     - ``s_tca_local`` through the way choice to ``s_tfill_ready``, -487.2 ps
+       into the line states, -196.4 ps from the op-queue head to
+       ``m_tcl_tags``, -28.8 ps from the cleaner into the op queue
+   * - S4 choice and S5 action, merge scan still in S3
+     - 87,117
+     - -20.2
+     - 15
+     - op-queue head to ``m_tcl_tags``, ``s_tca_local`` into the S4 choice at
+       +1.0 ps
+   * - After
+     - 87,599
+     - +33.5
+     - 0
+     - ``s_tca_local`` through the S4 way choice into ``q_take_reg``, register
+       paths +428.5 ps
+
+The whole slice has not been synthesized with this change. ``make -C syn synth
+DESIGN=wbl_l2_mem NUM_CORES=2`` on the branch head gave 209,333 cells and 12 macros
+and failed by 435.2 ps on 886 endpoints, and ``wbl_l2_mem`` was not synthesized
+before the change. Inside the wrapper the S4 way choice was mapped deeper than in the
+unit run and fails from ``s_tca_local`` into ``q_way_reg`` (-435.2 ps, 5 endpoints).
+The other tag-cache endpoints start at the cleaner's index (431), at
+``cfg_tag_base`` (12, into the tag-read address) and at the registered fetch pick
+(6). The remaining endpoints start in the write-back buffer (``s_wbb_push_valid``,
+300, and ``b_id_reg``, 24, with the worst register path at -133.6 ps) and in the AXI
+manager (``slot_issue_reg``, 39). In the slice the S4 way choice starts at
+``s4_hdr`` of the front, after one gate of the commit stage, instead of after the
+input delay of 30 percent of the period (521.7 ps) that the unit runs assume.
+
+With this change every test of the l2mem, slice and slice_smoke units passed
+(``python3 scripts/run_tests.py --units l2mem,slice,slice_smoke --jobs 2``).
+``l2mem/miss_bw`` gave 26.45 GB/s, ``slice/perf_miss_bw`` 26.06 GB/s and
+``top/fig_miss_bw`` 26.36 GB/s (26.40 GB/s before). A tag store now reaches the op
+queue a cycle later, so ``l2mem/tag_starve_count`` expects the first refused lookup
+ten cycles after the store instead of nine.
+At the top level, ``fig_miss_bw``, ``fig_l2_hit`` (30 cycles), ``fig_tag_cache``
+(96.9 percent), ``dr7_isolation_tag_set`` (1,171 cycles at most), the tag-line
+admission tests ``tr1_one_way_tag_set``, ``tr4_sys_tag_store_pending`` and
+``tr5_tag_store_then_acquire``, and the tag tests ``dr5_tag_miss``,
+``pm_tag_store_shared_tag_line``, ``dr6_wrong_tag_absent``, ``tag_modes``,
+``rand_tags``, ``tag_base``, ``pm_sys_tags``, ``cc_tag_store_vs_acquire``,
+``fig_tag_check_cost``, ``cc_tag_store_vs_sys_acquire``, ``sr1_noway_fill_tag_wait``,
+``dr7_tag_store_read_error``, ``maint_flush_tags``, ``sys_walk_tag_stream`` and
+``cc_tag_refetch_hit`` passed with seed 1. ``maint_walk_tag_stream`` failed as listed
+in the known failures. The rest of the top-level list was not run.
+
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~
 

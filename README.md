@@ -166,7 +166,7 @@ cc5c9bf, on a machine shared with a synthesis and other builds.
 | Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.7%, p99 43 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.06 GB/s | `slice/perf_miss_bw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.40 GB/s | `top/fig_miss_bw` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.36 GB/s | `top/fig_miss_bw` |
 | Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.01 GB/s of data lines (missed, bounded by the L1 miss entries) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
@@ -176,7 +176,7 @@ cc5c9bf, on a machine shared with a synthesis and other builds.
 | Other warps' loads and stores while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 47 cycles (1,210 on a copy without the L1's pass-by) | `top/sys_acquire_other_warps` |
 | The same, with the acquire's markers meeting the walks of an earlier acquire | at most 150 cycles | 333 cycles (missed) | `top/sys_acquire_behind_walk` |
 | Slice's answer to a system release after the writes ahead of it | at most 64 cycles | 15 cycles | `top/bound_sys_release_atomics` |
-| Victim miss in a tag-cache set kept full of aggressors' dirty tag lines | at most 2,000 cycles | 1,082 cycles (mean 560) | `top/dr7_isolation_tag_set` |
+| Victim miss in a tag-cache set kept full of aggressors' dirty tag lines | at most 2,000 cycles | 1,171 cycles (mean 558) | `top/dr7_isolation_tag_set` |
 | Probe to a free slice while another slice is held busy | at most 400 cycles | 54 cycles | `top/probe_busy_slice` |
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.890 | `xbar/rsp_rate` |
 | Response crossbar, each slice to one L1 of its own | one flit per cycle | 1.000 | `xbar/rsp_pair` |
@@ -238,7 +238,7 @@ changes:
 | `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer, -42.2 ps on the tree of af179eb | +175.3 ps | offer registered per slice, both deficit rounds picked at once, channel candidate picked a cycle ahead and registered; checking credits before the channel pick gave -77.7 ps and was withdrawn |
 | `wbl_xbar_rsp` | -198.2 ps, +157.2 ps with the registered match | +109.2 ps | registered match, a pair matched again while its queue holds a second flit |
 | `wbl_slice_ingress` | -254.3 ps with the pick skid | +92.0 ps | squash seen by the skid through a register, a pick of the squashed tenant taken in the squash cycle killed in S1 |
-| `wbl_tag_cache` | -895.5 ps with the victim slots and before the fresh-line rule (from `s_tcl_local` through the victim choice to `s_tfill_ready`; -727.4 ps into the op queue) | -606.2 ps (from the allocation's `s_tca_local` to `s_tfill_ready`; -487.2 ps into the line states; no failing path from `s_tcl_local`) | the S1 lookup no longer compared with the allocation, only the registered hits of S2 and S3 |
+| `wbl_tag_cache` | -895.5 ps with the victim slots and before the fresh-line rule, -606.2 ps with the registered lookup (from the allocation's `s_tca_local` to `s_tfill_ready`; -487.2 ps into the line states) | +33.5 ps | the S1 lookup compared only with the registered hits of S2 and S3; the allocation's way chosen in S4 and taken in S5, tag stores queued in S5, fill ready, eviction mask and fetch pick from registers |
 
 Layout runs one unit at a time through `make pnr DESIGN=<unit> NUM_CORES=2` from one
 `syn/config.mk` and one `syn/constraints.sdc`, whose port delays are counted from a
@@ -318,10 +318,10 @@ Other weaknesses:
   of the tag RAM (-291.4 ps) and the atomic unit into the MSHR file (-254.5 ps). The
   MSHR drain offer, the pick handshake and the MSHR query into the commit decision
   are registered, and their groups are gone. The S1 lookup
-  of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` still fails
-  by 606.2 ps, from the allocation's `s_tca_local` through the way choice to
-  `s_tfill_ready` and into the line states (-487.2 ps), so the allocation decision is
-  not registered either. Alone, `wbl_l2_mshr` fails by 1.8 ps on one endpoint (from
+  of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` now meets
+  timing (+33.5 ps), because an allocation chooses its way in S4 and acts in S5, but
+  inside `wbl_l2_mem` the S4 way choice still fails by 435.2 ps from the port, and the
+  slice has not been synthesized with that change. Alone, `wbl_l2_mshr` fails by 1.8 ps on one endpoint (from
   `s_fill_id` through the allocation flag of the beat's entry to `s_fill_ready`), while
   `wbl_l2_commit` (+15.5 ps) and `wbl_xbar_req` (+175.3 ps) now meet the clock. The admission fixes (a registered wake of the tag stores of a
   finished tag-only entry, the way kept pending for parked targets) were not
