@@ -706,7 +706,10 @@ Target           Check
 netlist's port list. It starts every register at an unknown value, holds
 ``rst_n`` low for 64 cycles with every input at zero, and then checks for 32
 cycles that every control output (valid, ready, grant, credit, done, idle,
-event and interrupt ports) is known. The check was run once on a copy of the
+event and interrupt ports) is known. A field that extends the name of such an
+event (``inst_done_entry`` beside ``inst_done``, ``m_credit_count`` beside
+``m_credit_valid``) is payload and is checked only while its event is not
+zero. The check was run once on a copy of the
 probe router's testbench that never asserts ``rst_n``, and it failed with
 ``m_slice_valid`` unknown in every cycle.
 

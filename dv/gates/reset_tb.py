@@ -35,12 +35,26 @@ def vector(width):
     return f"[{width - 1}:0] " if width > 1 else ""
 
 
+def qualifier(name, outputs):
+    # A field of an event (inst_done_entry beside inst_done, m_credit_count beside
+    # m_credit_valid) is payload, so it must be known only while its event is asserted.
+    names = {p[0] for p in outputs if p[2] == 1}
+    words = name.split("_")
+    for end in range(len(words) - 1, 0, -1):
+        stem = "_".join(words[:end])
+        for candidate in (stem, stem + "_valid"):
+            if candidate in names and candidate != name and CONTROL.search(candidate):
+                return candidate
+    return None
+
+
 def write_tb(design, ports, reset_cycles, check_cycles):
     inputs = [p for p in ports if p[1] == "input" and p[0] not in ("clk", "rst_n")]
     outputs = [p for p in ports if p[1] == "output"]
     control = [p for p in outputs if CONTROL.search(p[0])]
     if not control:
         sys.exit(f"reset_tb: {design} has no control output")
+    qualifiers = {name: qualifier(name, outputs) for name, _, _ in control}
 
     lines = ["`timescale 1ns/10ps", "", "module tb_gates;", "",
              "  reg clk;", "  reg rst_n;"]
@@ -61,7 +75,10 @@ def write_tb(design, ports, reset_cycles, check_cycles):
               f"    for (cycle = 0; cycle < {check_cycles}; cycle = cycle + 1) begin",
               "      @(negedge clk);"]
     for name, _, _ in control:
-        lines += [f"      if ((^{name}) === 1'bx) begin",
+        known = f"((^{name}) === 1'bx)"
+        if qualifiers[name]:
+            known = f"({qualifiers[name]} !== 1'b0) && {known}"
+        lines += [f"      if ({known}) begin",
                   "        unknown = unknown + 1;",
                   f"        $display(\"gates: {name} unknown %b, cycle %0d after reset\", {name}, cycle);",
                   "      end"]
@@ -89,6 +106,10 @@ def main():
     args.out.write_text(text)
     print(f"reset_tb: {args.design}, {len(ports)} ports, checking "
           + " ".join(name for name, _, _ in control))
+    outputs = [p for p in ports if p[1] == "output"]
+    qualified = [name for name, _, _ in control if qualifier(name, outputs)]
+    if qualified:
+        print("reset_tb: checked only while their event is asserted: " + " ".join(qualified))
 
 
 if __name__ == "__main__":
