@@ -931,6 +931,19 @@ address multiplexer is late. The ALU's write flag now gates the enables of the
 write slot alone, because a compare-swap that fails must not write. No cycle is
 added to any access.
 
+The atomic's write-back push and answer are foreseen the same way. A copy of the
+ALU's valid chain in ``wbl_l2_amo`` raises ``m_wbb_soon`` and ``m_rsp_soon`` in the
+cycle before the result, and ``wbl_l2_resp`` registers from them the push valid,
+tenant, local line, system flag and atomic flag of ``m_wbb_push_*``, a separate
+select for the push data and strobes, and the select of the S7 answer registers.
+The element's fields stay in the atomic unit from the ALU input to the result, so the
+tenant, line and system flag of the push are known a cycle early. The ALU's own
+result valid then drives no select outside the atomic unit, and the push reaches the
+write-back buffer, the release check and the line gate of commit from registers. The
+push and answer cycles are unchanged. ``wbl_l2_resp_chk`` asserts that the registered
+push and answer selects equal the ALU's result in every cycle and that no atomic
+reaches S6 while another is in the ALU.
+
 Squash and wake
 ~~~~~~~~~~~~~~~
 

@@ -32,16 +32,16 @@ module wbl_l2_amo (
     output wire [  1:0] m_write_sector,
     output reg  [255:0] m_write_data,
 
-    // write-around or write-through
-    output wire                         m_wbb_valid,
+    // write-around or write-through, its push foreseen a cycle ahead
+    output wire                         m_wbb_soon,
     output wire [    `WBL_TENANT_W-1:0] m_wbb_tenant,
     output wire [`WBL_LOCAL_LINE_W-1:0] m_wbb_local,
     output wire [   `WBL_LINE_BITS-1:0] m_wbb_data,
     output reg  [  `WBL_LINE_BYTES-1:0] m_wbb_strb,
     output wire                         m_wbb_sys,
 
-    // answer
-    output wire                        m_rsp_valid,
+    // answer, foreseen a cycle ahead
+    output wire                        m_rsp_soon,
     output wire [   `WBL_TENANT_W-1:0] m_rsp_tenant,
     output wire [       `WBL_SM_W-1:0] m_rsp_dst,
     output wire [      `WBL_RID_W-1:0] m_rsp_rid,
@@ -91,11 +91,18 @@ module wbl_l2_amo (
   reg                         sys_reg;
   reg [`WBL_LOCAL_LINE_W-1:0] local_reg;
 
+  // The alu has a fixed latency, so a copy of its valid chain foresees the result. The
+  // consumers of the push and answer select take registers loaded from it, and the alu's own
+  // result valid drives none of them.
+  reg [1:0] ahead_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       alu_valid_reg <= 1'b0;
+      ahead_reg <= 2'd0;
     end else begin
       alu_valid_reg <= s_valid;
+      ahead_reg <= {ahead_reg[0], alu_valid_reg};
     end
   end
 
@@ -168,8 +175,9 @@ module wbl_l2_amo (
     end
   end
 
-  assign m_wbb_valid = result_valid && wbb_reg;
-  assign m_wbb_tenant = result_tag[TAG_W-`WBL_ATAG_W-1-:`WBL_TENANT_W];
+  // the element's fields stay in place from the alu input to the result
+  assign m_wbb_soon = ahead_reg[1] && wbb_reg;
+  assign m_wbb_tenant = alu_tag_reg[TAG_W-`WBL_ATAG_W-1-:`WBL_TENANT_W];
   assign m_wbb_local = local_reg;
   assign m_wbb_data = {(`WBL_LINE_BITS / SECTOR_BITS) {m_write_data}};
   assign m_wbb_sys = sys_reg;
@@ -179,7 +187,7 @@ module wbl_l2_amo (
   assign m_write_way = way_reg;
   assign m_write_sector = word_reg[4:3];
 
-  assign m_rsp_valid = result_valid;
+  assign m_rsp_soon = ahead_reg[1];
   assign {m_rsp_tenant, m_rsp_dst, m_rsp_rid} = result_tag[TAG_W-`WBL_ATAG_W-1:0];
   assign m_rsp_half = word_reg[4];
 

@@ -75,12 +75,10 @@ module wbl_l2_resp #(
   reg [                  3:0] s6_pipe_mask;
   reg [  `WBL_LINE_BYTES-1:0] s6_be;
   reg [   `WBL_LINE_BITS-1:0] s6_data;
-  reg                         s6_wbb_valid;
   reg                         s6_wbb_victim;
   reg [`WBL_LOCAL_LINE_W-1:0] s6_wbb_local;
   reg [                  3:0] s6_wbb_mask;
   reg                         s6_wbb_sys;
-  reg [                  2:0] s6_wbb_tenant;
   reg                         s6_rsp_valid;
   reg [                  2:0] s6_rsp_tenant;
   reg [                  3:0] s6_rsp_dst;
@@ -102,6 +100,7 @@ module wbl_l2_resp #(
   reg                         s6_amo_fill;
 
   // s7 registers
+  reg                         rsp_amo_reg;
   reg                         s7_valid;
   reg [                  2:0] s7_tenant;
   reg                         s7_two;
@@ -136,13 +135,13 @@ module wbl_l2_resp #(
   wire [                  3:0] amo_write_way;
   wire [                  1:0] amo_write_sector;
   wire [                255:0] amo_write_data;
-  wire                         amo_wbb_valid;
+  wire                         amo_wbb_soon;
   wire [    `WBL_TENANT_W-1:0] amo_wbb_tenant;
   wire [`WBL_LOCAL_LINE_W-1:0] amo_wbb_local;
   wire [   `WBL_LINE_BITS-1:0] amo_wbb_data;
   wire [  `WBL_LINE_BYTES-1:0] amo_wbb_strb;
   wire                         amo_wbb_sys;
-  wire                         amo_rsp_valid;
+  wire                         amo_rsp_soon;
   wire [    `WBL_TENANT_W-1:0] amo_rsp_tenant;
   wire [        `WBL_SM_W-1:0] amo_rsp_dst;
   wire [       `WBL_RID_W-1:0] amo_rsp_rid;
@@ -177,13 +176,13 @@ module wbl_l2_resp #(
       .m_write_way   (amo_write_way),
       .m_write_sector(amo_write_sector),
       .m_write_data  (amo_write_data),
-      .m_wbb_valid   (amo_wbb_valid),
+      .m_wbb_soon    (amo_wbb_soon),
       .m_wbb_tenant  (amo_wbb_tenant),
       .m_wbb_local   (amo_wbb_local),
       .m_wbb_data    (amo_wbb_data),
       .m_wbb_strb    (amo_wbb_strb),
       .m_wbb_sys     (amo_wbb_sys),
-      .m_rsp_valid   (amo_rsp_valid),
+      .m_rsp_soon    (amo_rsp_soon),
       .m_rsp_tenant  (amo_rsp_tenant),
       .m_rsp_dst     (amo_rsp_dst),
       .m_rsp_rid     (amo_rsp_rid),
@@ -266,17 +265,46 @@ module wbl_l2_resp #(
   assign ram_rd_way = s6_way;
 
   // write-back push in s6, or an atomic's result in a slot its gap left free
-  assign m_wbb_push_valid = s6_wbb_valid || amo_wbb_valid;
-  assign m_wbb_push_tenant = amo_wbb_valid ? amo_wbb_tenant : s6_wbb_tenant;
-  assign m_wbb_push_local = amo_wbb_valid ? amo_wbb_local : s6_wbb_local;
-  assign m_wbb_push_data = amo_wbb_valid ? amo_wbb_data : s6_wbb_victim ? ram_rdata : s6_data;
-  assign m_wbb_push_strb = amo_wbb_valid ? amo_wbb_strb : s6_wbb_victim ? sector_bytes(
+  //
+  // The push control reaches the write-back buffer, the release check and the line gate of
+  // commit, so it is chosen a cycle ahead and leaves from registers. The data and strobe select
+  // has its own copy, because its load is the width of the line, and both copies are kept.
+  reg                         push_valid_reg;
+  (* keep *) reg              push_amo_reg;
+  reg [    `WBL_TENANT_W-1:0] push_tenant_reg;
+  reg [`WBL_LOCAL_LINE_W-1:0] push_local_reg;
+  reg                         push_sys_reg;
+  (* keep *) reg              push_data_amo_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid_reg    <= 1'b0;
+      push_amo_reg      <= 1'b0;
+      push_data_amo_reg <= 1'b0;
+    end else begin
+      push_valid_reg    <= s5_wbb_valid || amo_wbb_soon;
+      push_amo_reg      <= amo_wbb_soon;
+      push_data_amo_reg <= amo_wbb_soon;
+    end
+  end
+
+  always @(posedge clk) begin
+    push_tenant_reg <= amo_wbb_soon ? amo_wbb_tenant : s5_wbb_tenant;
+    push_local_reg  <= amo_wbb_soon ? amo_wbb_local : s5_wbb_local;
+    push_sys_reg    <= amo_wbb_soon ? amo_wbb_sys : s5_wbb_sys;
+  end
+
+  assign m_wbb_push_valid = push_valid_reg;
+  assign m_wbb_push_tenant = push_tenant_reg;
+  assign m_wbb_push_local = push_local_reg;
+  assign m_wbb_push_data = push_data_amo_reg ? amo_wbb_data : s6_wbb_victim ? ram_rdata : s6_data;
+  assign m_wbb_push_strb = push_data_amo_reg ? amo_wbb_strb : s6_wbb_victim ? sector_bytes(
       s6_wbb_mask
   ) : (s6_be & sector_bytes(
       s6_wbb_mask
   ));
-  assign m_wbb_push_sys = amo_wbb_valid ? amo_wbb_sys : s6_wbb_sys;
-  assign m_wbb_push_amo = amo_wbb_valid;
+  assign m_wbb_push_sys = push_sys_reg;
+  assign m_wbb_push_amo = push_amo_reg;
 
   // response flits
   wire h0 = |s6_rsp_sect[1:0];
@@ -302,15 +330,13 @@ module wbl_l2_resp #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s6_wbb_valid <= 1'b0;
       s6_rsp_valid <= 1'b0;
       s6_amo_valid <= 1'b0;
       s7_valid <= 1'b0;
     end else begin
-      s6_wbb_valid <= s5_wbb_valid;
       s6_rsp_valid <= s5_rsp_valid;
       s6_amo_valid <= s5_amo_valid;
-      s7_valid <= s6_rsp_valid || amo_rsp_valid;
+      s7_valid <= s6_rsp_valid || rsp_amo_reg;
     end
   end
 
@@ -324,7 +350,6 @@ module wbl_l2_resp #(
     s6_wbb_local <= s5_wbb_local;
     s6_wbb_mask <= s5_wbb_mask;
     s6_wbb_sys <= s5_wbb_sys;
-    s6_wbb_tenant <= s5_wbb_tenant;
     s6_rsp_tenant <= s5_rsp_tenant;
     s6_rsp_dst <= s5_rsp_dst;
     s6_rsp_rid <= s5_rsp_rid;
@@ -345,7 +370,15 @@ module wbl_l2_resp #(
 
   // an atomic answer comes back from the alu in a slot that the atomic's gap left free
   always @(posedge clk) begin
-    if (amo_rsp_valid) begin
+    if (!rst_n) begin
+      rsp_amo_reg <= 1'b0;
+    end else begin
+      rsp_amo_reg <= amo_rsp_soon;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_amo_reg) begin
       s7_tenant <= amo_rsp_tenant;
       s7_two <= 1'b0;
       s7_flit0 <= flit(
