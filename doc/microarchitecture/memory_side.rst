@@ -283,7 +283,9 @@ Write order
 Two writes of one 128 B line are never on AXI at once, and they go out in push order.
 At push the line is compared with the tracking table. The newest write of the same line
 becomes the predecessor of the new write, which is issued only after the predecessor's
-write response. Writes of different lines are issued in round robin among eligible
+write response. The pipeline's line and the tag cache's line are both compared,
+and the push source selects one result, because that source is known late in the
+cycle. Writes of different lines are issued in round robin among eligible
 entries.
 
 A tenant's system write-throughs go out in push order on ``AWID {1'b1, 4'b0, tenant}``.
@@ -318,6 +320,13 @@ the tracking entry named by its ID. A response on a system ID frees the oldest
 outstanding system write of that tenant. A response with ``BRESP[1]`` set (SLVERR or
 DECERR) gives a one-cycle ``m_error_valid`` two cycles after the handshake, with the
 ``AWADDR`` of the write in ``m_error_addr``. A failed write is not retried.
+
+The response is registered in the cycle after the handshake and looked up in the
+next. The entry it finds and that entry's pool are registered once more before they
+free the entry, release the writes chained behind it and return the space, so the
+table lookup never reaches the space counts. The system response count
+(``sys_done_seq``) and the error report still come from the lookup cycle, so a second
+system response of the tenant in the next cycle finds its own entry.
 
 Write-tracking check
 ~~~~~~~~~~~~~~~~~~~~
@@ -554,7 +563,8 @@ Checker                   Properties
 ``wbl_wbb_chk``           A push always finds a free buffer entry. No queue overflows
                           and no staged half is lost.
 ``wbl_wbb_track_chk``     A push always finds a free tracking entry. A line has one
-                          chain tail. Every response matches a tracked write.
+                          chain tail. Every response matches a tracked write, and
+                          the registered response frees a valid entry.
 ``wbl_wbb_space_chk``     A reservation comes only with space, and the shared buffer
                           and tracking pools are never overdrawn although the
                           reservation is counted a cycle late. A victim slot holds one

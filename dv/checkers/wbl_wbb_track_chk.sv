@@ -2,10 +2,12 @@ module wbl_wbb_track_chk (
     input wire        clk,
     input wire        rst_n,
     input wire        s_push_valid,
-    input wire [99:0] tt_valid_reg,
-    input wire [99:0] tail_match,
-    input wire        b_valid_reg,
-    input wire        b_found
+    input wire [107:0] tt_valid_reg,
+    input wire [107:0] tail_match,
+    input wire         b_valid_reg,
+    input wire         b_found,
+    input wire         m_resp_free,
+    input wire [  6:0] m_resp_track
 );
 
   // reservations guarantee a tracking entry for every push
@@ -23,6 +25,11 @@ module wbl_wbb_track_chk (
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_reg |-> b_found)
   else $error("write response without a tracked write");
 
+  // a registered response frees an entry that is still valid
+  a_free_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_resp_free |-> tt_valid_reg[m_resp_track])
+  else $error("write response frees an idle tracking entry");
+
 endmodule
 
 bind wbl_wbb_track wbl_wbb_track_chk u_wbl_wbb_track_chk (
@@ -30,7 +37,9 @@ bind wbl_wbb_track wbl_wbb_track_chk u_wbl_wbb_track_chk (
     .rst_n       (rst_n),
     .s_push_valid(s_push_valid),
     .tt_valid_reg(tt_valid_reg),
-    .tail_match  (tail_match),
+    .tail_match  (s_push_pipe ? tail_pipe : tail_tag),
     .b_valid_reg (b_valid_reg),
-    .b_found     (b_found)
+    .b_found     (b_found),
+    .m_resp_free (m_resp_free),
+    .m_resp_track(m_resp_track)
 );

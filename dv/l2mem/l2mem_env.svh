@@ -587,7 +587,7 @@ always @(posedge clk) begin
           s_wbb_push_local,
           dut.u_wbb.free_entry,
           dut.u_wbb.free_track,
-          |dut.u_wbb.u_track.tail_match,
+          dut.u_wbb.tail_valid,
           dut.u_wbb.tail_index
       );
     if (dut.u_wbb.b_free) $display("%0d FREE track %0d", cycle, dut.u_wbb.b_track);

@@ -118,8 +118,9 @@ module wbl_wbb (
   assign push = s_push_valid || push_tag;
   assign push_pool = s_push_valid ? {2'b00, s_push_tenant} : s_tag_push_pool;
   assign push_line = s_push_valid ? s_push_local : s_tag_push_local;
-  assign push_data = s_push_valid ? s_push_data : s_tag_push_data;
-  assign push_strb = s_push_valid ? s_push_strb : s_tag_push_strb;
+  // the line-wide selects take the tag push, to keep their load off the pipeline's push valid
+  assign push_data = push_tag ? s_tag_push_data : s_push_data;
+  assign push_strb = push_tag ? s_tag_push_strb : s_push_strb;
   assign push_sys = s_push_valid && s_push_sys;
   assign push_tenant = s_push_tenant;
 
@@ -157,6 +158,9 @@ module wbl_wbb (
       .clk             (clk),
       .rst_n           (rst_n),
       .s_push_valid    (push),
+      .s_push_pipe     (s_push_valid),
+      .s_pipe_line     (s_push_local),
+      .s_tag_line      (s_tag_push_local),
       .s_push_tenant   (push_tenant),
       .s_push_line     (push_line),
       .s_push_pool     (push_pool),

@@ -4,8 +4,11 @@ module wbl_wbb_track (
     input wire clk,
     input wire rst_n,
 
-    // new write at push
+    // new write at push, from the pipeline or a tag-line write-back
     input  wire                         s_push_valid,
+    input  wire                         s_push_pipe,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] s_pipe_line,
+    input  wire [`WBL_LOCAL_LINE_W-1:0] s_tag_line,
     input  wire [    `WBL_TENANT_W-1:0] s_push_tenant,
     input  wire [`WBL_LOCAL_LINE_W-1:0] s_push_line,
     input  wire [                  4:0] s_push_pool,
@@ -21,7 +24,7 @@ module wbl_wbb_track (
     input  wire [`WBL_AXI_ID_W-1:0] m_axi_bid,
     input  wire [              1:0] m_axi_bresp,
     output wire                     m_resp_free,
-    output reg  [              6:0] m_resp_track,
+    output wire [              6:0] m_resp_track,
     output wire [              4:0] m_resp_pool,
 
     // lookups
@@ -76,27 +79,43 @@ module wbl_wbb_track (
   end
 
   // tail of the push line's write chain
-  reg [TRACK-1:0] tail_match;
+  //
+  // Both candidate lines are looked up and the push source picks one result at the end,
+  // because the source is known late and its select has the load of the whole line.
+  reg [  TRACK-1:0] tail_pipe;
+  reg [  TRACK-1:0] tail_tag;
+  reg [TRACK_W-1:0] pipe_index;
+  reg [TRACK_W-1:0] tag_index;
 
   always @(*) begin : b_tail
     integer i;
 
-    m_tail_index = {TRACK_W{1'b0}};
+    pipe_index = {TRACK_W{1'b0}};
+    tag_index  = {TRACK_W{1'b0}};
     for (i = 0; i < TRACK; i = i + 1) begin
-      tail_match[i] = tt_valid_reg[i] && !tt_succ_reg[i] && (tt_line_reg[i] == s_push_line);
-      if (tail_match[i]) begin
-        m_tail_index = i[TRACK_W-1:0];
+      tail_pipe[i] = tt_valid_reg[i] && !tt_succ_reg[i] && (tt_line_reg[i] == s_pipe_line);
+      tail_tag[i]  = tt_valid_reg[i] && !tt_succ_reg[i] && (tt_line_reg[i] == s_tag_line);
+      if (tail_pipe[i]) begin
+        pipe_index = i[TRACK_W-1:0];
+      end
+      if (tail_tag[i]) begin
+        tag_index = i[TRACK_W-1:0];
       end
     end
   end
 
-  assign m_tail_valid = |tail_match;
+  assign m_tail_valid = s_push_pipe ? (|tail_pipe) : (|tail_tag);
+
+  always @(*) begin
+    m_tail_index = s_push_pipe ? pipe_index : tag_index;
+  end
 
   // write responses
   reg                      b_valid_reg;
   reg  [`WBL_AXI_ID_W-1:0] b_id_reg;
   reg                      b_error_reg;
   reg                      b_found;
+  reg  [      TRACK_W-1:0] b_track;
   wire [`WBL_TENANT_W-1:0] b_tenant;
   wire                     b_is_sys;
   reg                      bready_reg;
@@ -112,21 +131,18 @@ module wbl_wbb_track (
   always @(*) begin : b_resp
     integer i;
 
-    m_resp_track = b_id_reg[TRACK_W-1:0];
+    b_track = b_id_reg[TRACK_W-1:0];
     b_found = !b_is_sys;
     if (b_is_sys) begin
       for (i = 0; i < TRACK; i = i + 1) begin
         if (tt_valid_reg[i] && tt_sys_reg[i] && (tt_pool_reg[i] == {2'b00, b_tenant})
             && (tt_seq_reg[i] == sys_done_reg[b_tenant])) begin
-          m_resp_track = i[TRACK_W-1:0];
+          b_track = i[TRACK_W-1:0];
           b_found = 1'b1;
         end
       end
     end
   end
-
-  assign m_resp_free = b_valid_reg && b_found;
-  assign m_resp_pool = tt_pool_reg[m_resp_track];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -142,6 +158,30 @@ module wbl_wbb_track (
     end
   end
 
+  // The found entry and its pool are registered before they free anything, to keep the lookup
+  // off the space counts. The system sequence still counts in the lookup cycle, so the next
+  // response of the tenant finds its own entry while this one is still valid.
+  reg               free_valid_reg;
+  reg [TRACK_W-1:0] free_track_reg;
+  reg [ POOL_W-1:0] free_pool_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_reg <= 1'b0;
+    end else begin
+      free_valid_reg <= b_valid_reg && b_found;
+    end
+  end
+
+  always @(posedge clk) begin
+    free_track_reg <= b_track;
+    free_pool_reg  <= tt_pool_reg[b_track];
+  end
+
+  assign m_resp_free  = free_valid_reg;
+  assign m_resp_track = free_track_reg;
+  assign m_resp_pool  = free_pool_reg;
+
   // error report
   reg                       error_valid_reg;
   reg [`WBL_AXI_ADDR_W-1:0] error_addr_reg;
@@ -151,9 +191,9 @@ module wbl_wbb_track (
       error_valid_reg <= 1'b0;
       error_addr_reg  <= {`WBL_AXI_ADDR_W{1'b0}};
     end else begin
-      error_valid_reg <= m_resp_free && b_error_reg;
-      if (m_resp_free && b_error_reg) begin
-        error_addr_reg <= {tt_line_reg[m_resp_track], tt_high_reg[m_resp_track], 6'b0};
+      error_valid_reg <= b_valid_reg && b_found && b_error_reg;
+      if (b_valid_reg && b_found && b_error_reg) begin
+        error_addr_reg <= {tt_line_reg[b_track], tt_high_reg[b_track], 6'b0};
       end
     end
   end
@@ -225,7 +265,7 @@ module wbl_wbb_track (
       if (s_push_valid && s_push_sys) begin
         sys_accepted_reg[s_push_tenant] <= sys_accepted_reg[s_push_tenant] + 1'b1;
       end
-      if (m_resp_free && b_is_sys) begin
+      if (b_valid_reg && b_found && b_is_sys) begin
         sys_done_reg[b_tenant] <= sys_done_reg[b_tenant] + 1'b1;
       end
     end
@@ -246,8 +286,10 @@ module wbl_wbb_track (
   always @(*) begin : b_lookup
     integer i;
 
-    check_match = s_push_valid && (s_push_line == s_check_local);
-    gate_match  = s_push_valid && (s_push_line == s_gate_local);
+    check_match = (s_push_pipe && (s_pipe_line == s_check_local)) ||
+        (s_push_valid && !s_push_pipe && (s_tag_line == s_check_local));
+    gate_match = (s_push_pipe && (s_pipe_line == s_gate_local)) ||
+        (s_push_valid && !s_push_pipe && (s_tag_line == s_gate_local));
     for (i = 0; i < TRACK; i = i + 1) begin
       if (tt_valid_reg[i] && (tt_line_reg[i] == s_check_local)) begin
         check_match = 1'b1;
