@@ -219,6 +219,13 @@ entries in pick order, and ``m_pick_ready`` changes only the skid control.
 Charges on ``s_charge`` are registered and reach the deficits one cycle after
 their slot.
 
+Eligibility needs no subtraction of positions. Each channel keeps its read
+position and, in a second register, the position one flit ahead of it. The channel
+has a readable flit when its visible position differs from the read position, and a
+readable pair when it also differs from the position ahead. Both registers are
+loaded together at a pick and at a squash, and ``wbl_slice_ingress_chk`` asserts at
+every pick that they are one flit apart.
+
 .. list-table:: Pick payload
    :header-rows: 1
 

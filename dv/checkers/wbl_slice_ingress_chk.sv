@@ -36,7 +36,8 @@ module wbl_slice_ingress_chk (
     input wire                       pick_two,
     input wire                       pick_walk,
     input wire                       maint_grant,
-    input wire                       pick_space
+    input wire                       pick_space,
+    input wire [                4:0] pick_ahead
 );
 
   localparam int CHANNELS = `WBL_NUM_TENANT;
@@ -268,6 +269,14 @@ module wbl_slice_ingress_chk (
   cp_negative_deficit :
   cover property (@(posedge clk) disable iff (!rst_n) deficit_sign != '0);
 
+  // the registered position one flit ahead of the read position
+  wire [4:0] pick_next = (pick_pos[3:0] == `WBL_CHANNEL_FLITS - 1) ? {!pick_pos[4], 4'd0} :
+      {pick_pos[4], pick_pos[3:0] + 4'd1};
+
+  a_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> (pick_ahead == pick_next))
+  else $error("read position ahead differs from the read position plus one");
+
 endmodule
 
 bind wbl_slice_ingress wbl_slice_ingress_chk u_wbl_slice_ingress_chk (
@@ -316,5 +325,6 @@ bind wbl_slice_ingress wbl_slice_ingress_chk u_wbl_slice_ingress_chk (
     .pick_two        (pick_two),
     .pick_walk       (pick_walk),
     .maint_grant     (maint_grant),
-    .pick_space      (pick_space)
+    .pick_space      (pick_space),
+    .pick_ahead      (read_ahead_reg[pick_channel])
 );

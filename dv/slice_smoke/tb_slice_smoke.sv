@@ -576,8 +576,8 @@ module tb_slice_smoke;
   initial trace_occ = $test$plusargs("trace_occ");
   always @(posedge clk) begin
     if (trace_occ && rst_n)
-      $display("%0d occ owned %0d asleep %b unread %0d pv %b pr %b dv %b dk %0d wr %0d s1 %0d s4 %0d sq %b free %b wake %b",
-               cycle, u_dut.u_pipeline.u_mshr.owned_reg[0], u_dut.u_ingress.asleep_reg[0], u_dut.u_ingress.unread[0],
+      $display("%0d occ owned %0d asleep %b read %0d visible %0d pv %b pr %b dv %b dk %0d wr %0d s1 %0d s4 %0d sq %b free %b wake %b",
+               cycle, u_dut.u_pipeline.u_mshr.owned_reg[0], u_dut.u_ingress.asleep_reg[0], u_dut.u_ingress.read_reg[0], u_dut.u_ingress.visible_reg[0],
                u_dut.pick_valid, u_dut.pick_ready, u_dut.u_pipeline.drain_valid, u_dut.u_pipeline.drain_kind, u_dut.u_pipeline.u_front.wr_valid_reg,
                u_dut.u_pipeline.u_front.s1_kind, u_dut.u_pipeline.u_commit.kind, u_dut.squash_valid, u_dut.u_pipeline.free_now, u_dut.wake[0]);
   end

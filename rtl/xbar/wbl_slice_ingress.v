@@ -66,18 +66,6 @@ module wbl_slice_ingress (
     end
   endfunction
 
-  function [IDX_W:0] pos_dist;
-    input [POS_W-1:0] ahead;
-    input [POS_W-1:0] behind;
-    begin
-      if (ahead[LAP] == behind[LAP]) begin
-        pos_dist = {1'b0, ahead[IDX_W-1:0]} - {1'b0, behind[IDX_W-1:0]};
-      end else begin
-        pos_dist = {1'b0, ahead[IDX_W-1:0]} + {1'b0, DEPTH_IDX} - {1'b0, behind[IDX_W-1:0]};
-      end
-    end
-  endfunction
-
   function [ADDR_W-1:0] row_addr;
     input [`WBL_TENANT_W-1:0] channel;
     input [IDX_W-2:0] row;
@@ -91,6 +79,7 @@ module wbl_slice_ingress (
   reg     [        POS_W-1:0] alloc_reg          [0:CHANNELS-1];
   reg     [        POS_W-1:0] visible_reg        [0:CHANNELS-1];
   reg     [        POS_W-1:0] read_reg           [0:CHANNELS-1];
+  reg     [        POS_W-1:0] read_ahead_reg     [0:CHANNELS-1];
   reg     [        POS_W-1:0] commit_reg         [0:CHANNELS-1];
   reg     [        DEPTH-1:0] two_reg            [0:CHANNELS-1];
   reg     [     CHANNELS-1:0] asleep_reg;
@@ -129,7 +118,6 @@ module wbl_slice_ingress (
   reg     [              1:0] credit_count_reg;
 
   // eligibility
-  reg     [          IDX_W:0] unread             [0:CHANNELS-1];
   reg     [     CHANNELS-1:0] head_two;
   reg     [     CHANNELS-1:0] eligible;
   reg     [     CHANNELS-1:0] occupied;
@@ -194,10 +182,12 @@ module wbl_slice_ingress (
     integer c;
 
     for (c = 0; c < CHANNELS; c = c + 1) begin
-      unread[c]   = pos_dist(visible_reg[c], read_reg[c]);
+      // the read position one flit ahead is kept in a register, so the flits left are known
+      // from two compares with no subtraction before the arbiter
       head_two[c] = two_reg[c][read_reg[c][IDX_W-1:0]];
       occupied[c] = (alloc_reg[c] != commit_reg[c]);
-      eligible[c] = !asleep_reg[c] && (unread[c] != 5'd0) && (!head_two[c] || (unread[c] >= 5'd2));
+      eligible[c] = !asleep_reg[c] && (visible_reg[c] != read_reg[c]) &&
+          (!head_two[c] || (visible_reg[c] != read_ahead_reg[c]));
 
       // a read may hold back the staged flit for one cycle when the arriving flit still finds a bank
       if (stage_valid_reg && (head_two[c] || (read_reg[c][0] == stage_bank_reg)) &&
@@ -339,6 +329,7 @@ module wbl_slice_ingress (
         alloc_reg[c]   <= {POS_W{1'b0}};
         visible_reg[c] <= {POS_W{1'b0}};
         read_reg[c]    <= {POS_W{1'b0}};
+        read_ahead_reg[c] <= {{(POS_W - 1) {1'b0}}, 1'b1};
         commit_reg[c]  <= {POS_W{1'b0}};
       end
       asleep_reg <= {CHANNELS{1'b0}};
@@ -361,10 +352,12 @@ module wbl_slice_ingress (
         );
         if (s_squash_valid && (s_squash_tenant == c[`WBL_TENANT_W-1:0])) begin
           read_reg[c]   <= s_squash_slot;
+          read_ahead_reg[c] <= pos_add(s_squash_slot, 2'd1);
           asleep_reg[c] <= !s_wake[c];
         end else begin
           if (pick && grant[c] && !walk_sel[c]) begin
             read_reg[c] <= pos_add(read_reg[c], pick_two ? 2'd2 : 2'd1);
+            read_ahead_reg[c] <= pos_add(read_reg[c], pick_two ? 2'd3 : 2'd2);
           end
           if (s_wake[c]) begin
             asleep_reg[c] <= 1'b0;
