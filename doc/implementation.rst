@@ -2020,6 +2020,68 @@ The MSHR drain group is the fill-buffer read address that fails alone by
 must be taken from registers a cycle ahead of the fetch hold, as the S1 lookup
 now is.
 
+Atomic result, write responses and ingress eligibility
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three groups of the 9f5e74c run were then changed in the RTL.
+
+* The atomic unit's result valid (``u_pipeline.u_resp/u_amo/u_alu/m_valid``, 220
+  endpoints) reached the MSHR allocation, its busy and owned flags and the fill
+  count, the chain flags of the write-back buffer, the commit wake, the probe counts
+  and the ingress sleep state. Every one of these paths ran through the write-back
+  push, whose valid, tenant, line, system flag and atomic flag the result valid
+  selected, on a net that also drove the line-wide data and strobe selects. The push
+  control and the answer select are now registered a cycle ahead from a copy of the
+  ALU's valid chain, and the push data select has its own register. Inside the
+  write-back buffer the tail lookup compares both candidate lines and the push
+  source picks the result at the end, and the line-wide data and strobe selects take
+  the tag push in place of the pipeline's push valid.
+* The write response register (``u_mem.u_wbb/u_track/b_id_reg``, 27 endpoints)
+  reached the space flags through the system lookup, the found entry's pool and the
+  counts. The found entry and its pool are now registered before they free
+  anything.
+* The read position of an ingress channel (``u_ingress/pos_dist.behind`` and
+  ``read_reg``, 24 endpoints) reached the deficit arbiter through a subtraction of
+  positions. Eligibility now compares the visible position with the read position
+  and with a registered position one flit ahead.
+
+The units were synthesized before and after with ``make -C syn synth
+DESIGN=<unit> NUM_CORES=2`` and unchanged port budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 26 28
+
+   * - Unit
+     - Before
+     - After
+     - Path of the change
+   * - ``wbl_wbb``
+     - -279.7 ps, 315 failing endpoints
+     - -58.2 ps, 1 failing endpoint
+     - worst ``in2reg`` from -279.7 ps (``s_push_valid`` to
+       ``wb_pred_valid_reg``) to +143.3 ps, worst ``reg2reg`` from -63.3 ps
+       (``b_id_reg`` to the space flags) to +496.0 ps
+   * - ``wbl_l2_resp``
+     - +462.1 ps
+     - +462.1 ps
+     - the five push control ports, 5 to 8 cells behind the ALU result valid
+       and the held fields (+861.3 ps), now come straight from their own
+       registers (+1,114.2 ps)
+   * - ``wbl_slice_ingress``
+     - +92.0 ps
+     - +86.3 ps
+     - read position to ``u_drr.current``, +541.2 ps before and +496.6 ps
+       after
+
+The one failing path left in ``wbl_wbb`` runs from ``s_push_local`` through the
+compare with ``s_gate_local`` to ``m_gate_busy``, input to output inside one
+period. It failed before by 83.1 ps from ``s_push_valid``, and it is not part of
+this change. Alone, ``wbl_slice_ingress`` flattens the arbiter into the
+eligibility and shows no gain on the read-position path, which fails only in the
+whole slice. The whole slice has not been synthesized again, so the three groups
+are not measured there.
+
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~
 
