@@ -268,23 +268,24 @@ module wbl_l2_resp #(
   //
   // The push control reaches the write-back buffer, the release check and the line gate of
   // commit, so it is chosen a cycle ahead and leaves from registers. The data and strobe select
-  // has its own copy, because its load is the width of the line, and both copies are kept.
+  // has its own register, because its load is the width of the line. It holds the inverse of
+  // the atomic flag, so that synthesis does not merge the two.
   reg                         push_valid_reg;
-  (* keep *) reg              push_amo_reg;
+  reg                         push_amo_reg;
   reg [    `WBL_TENANT_W-1:0] push_tenant_reg;
   reg [`WBL_LOCAL_LINE_W-1:0] push_local_reg;
   reg                         push_sys_reg;
-  (* keep *) reg              push_data_amo_reg;
+  reg                         push_data_pipe_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      push_valid_reg    <= 1'b0;
-      push_amo_reg      <= 1'b0;
-      push_data_amo_reg <= 1'b0;
+      push_valid_reg     <= 1'b0;
+      push_amo_reg       <= 1'b0;
+      push_data_pipe_reg <= 1'b1;
     end else begin
-      push_valid_reg    <= s5_wbb_valid || amo_wbb_soon;
-      push_amo_reg      <= amo_wbb_soon;
-      push_data_amo_reg <= amo_wbb_soon;
+      push_valid_reg     <= s5_wbb_valid || amo_wbb_soon;
+      push_amo_reg       <= amo_wbb_soon;
+      push_data_pipe_reg <= !amo_wbb_soon;
     end
   end
 
@@ -297,12 +298,12 @@ module wbl_l2_resp #(
   assign m_wbb_push_valid = push_valid_reg;
   assign m_wbb_push_tenant = push_tenant_reg;
   assign m_wbb_push_local = push_local_reg;
-  assign m_wbb_push_data = push_data_amo_reg ? amo_wbb_data : s6_wbb_victim ? ram_rdata : s6_data;
-  assign m_wbb_push_strb = push_data_amo_reg ? amo_wbb_strb : s6_wbb_victim ? sector_bytes(
+  assign m_wbb_push_data = push_data_pipe_reg ? (s6_wbb_victim ? ram_rdata : s6_data) : amo_wbb_data;
+  assign m_wbb_push_strb = push_data_pipe_reg ? (s6_wbb_victim ? sector_bytes(
       s6_wbb_mask
   ) : (s6_be & sector_bytes(
       s6_wbb_mask
-  ));
+  ))) : amo_wbb_strb;
   assign m_wbb_push_sys = push_sys_reg;
   assign m_wbb_push_amo = push_amo_reg;
 
