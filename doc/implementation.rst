@@ -2020,6 +2020,30 @@ The MSHR drain group is the fill-buffer read address that fails alone by
 must be taken from registers a cycle ahead of the fetch hold, as the S1 lookup
 now is.
 
+Tag RAM write enables
+~~~~~~~~~~~~~~~~~~~~~
+
+``wbl_l2_tags`` alone (``make -C syn synth DESIGN=wbl_l2_tags NUM_CORES=2``)
+failed on the same 1,696 endpoints as in the slice, the write enable and the 52
+mask pins of each of its 32 register-file macros. The worst register path
+(-279.3 ps) ran from ``walk_reg[8]`` through four gates into ``wen_in``, and the
+worst input path (-649.4 ps) from ``wr_set[0]``. Of the 1,972 ps of the register
+path, 1,713 ps were the last gate, one AO21 cell driving the enable and the whole
+mask of its macro (53 pins). A 52-bit row in one write group does not fill the
+64-bit column, so ``wbl_rf_1r1w`` drives the column's mask from the enable bit by
+bit.
+
+Each bank now holds its own copy of the walk flag and of its walk write, loaded
+from the next count and marked ``keep`` so that synthesis does not merge the 32
+copies. With the copies alone the register path still failed by 283.2 ps, through
+the same gate. Every row is also padded with zeros to 64 bits, so the write group
+fills the column, the mask is tied high and the enable drives the macro's enable
+pin alone. The unit then has no failing endpoint. Its worst path is the pseudo-LRU
+read from ``plru_set`` to ``plru_bits`` (+271.5 ps), the worst register path has
++1,209.1 ps and the worst input path into a macro +653.2 ps. It has 31,158 cells
+(28,627 before) and 32 macros. The whole slice has not been synthesized with this
+change.
+
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~
 

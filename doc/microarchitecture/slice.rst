@@ -46,8 +46,9 @@ its sector state.
    * - ``wbl_l2_amo_slots``
      - eight operand slots of parked atomics, written and read by the commit
    * - ``wbl_l2_tags``
-     - tag RAM (per way two single-port RAMs of 128 x 52 bits, for even and odd
-       sets), tree pseudo-LRU flops, reset walk
+     - tag RAM (per way two one-read one-write register files of 128 rows, for
+       even and odd sets, each 52-bit entry padded to 64 bits), tree pseudo-LRU
+       flops, reset walk
    * - ``wbl_l2_data``
      - data array of 64 single-port RAMs of 256 x 256 bits, RAM (sector, way)
    * - ``wbl_l2_mshr``
@@ -303,7 +304,9 @@ line. It never matches and
 counts as an invalid way for the victim choice. A tag write carries a 16-bit way
 mask, so a walk step can clear several ways of a set at once. After reset the tags module writes zero entries into all 256 sets, one set
 per cycle, and holds ``ready`` low until the walk ends. The pipeline takes no slot
-before ``ready``.
+before ``ready``. Each of the 32 banks holds its own copy of the walk flag and of its
+walk write, loaded from the next count, so that its write enable comes from a flop
+of its own.
 
 Commit
 ------

@@ -20,24 +20,32 @@ module wbl_l2_tags (
 );
 
   localparam ENTRY_BITS = `L2E_W;
+  // A row is padded to the 64 bits of the macro, so that its one write group spans the whole
+  // column and a write enable drives the macro's enable pin alone, with the bit mask tied high.
+  localparam ROW_BITS = 64;
   localparam SETS = 256;
   localparam WAYS = `WBL_WAYS_L2;
   localparam NODES = WAYS - 1;
 
-  reg  [      8:0] walk_reg;
-  reg  [NODES-1:0] plru_reg    [0:SETS-1];
-  reg              rd_bank_reg;
-  wire             walking;
+  reg  [       8:0] walk_reg;
+  reg  [ NODES-1:0] plru_reg      [0:SETS-1];
+  reg               rd_bank_reg;
+  wire              walking;
+  wire [       8:0] walk_next;
+  wire [2*WAYS-1:0] bank_walking;
+  wire [2*WAYS-1:0] bank_clearing;
 
   // reset walk
   assign walking = !walk_reg[8];
-  assign ready   = !walking;
+  assign ready = !walking;
+
+  assign walk_next = walking ? walk_reg + 9'd1 : walk_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       walk_reg <= 9'd0;
-    end else if (walking) begin
-      walk_reg <= walk_reg + 9'd1;
+    end else begin
+      walk_reg <= walk_next;
     end
   end
 
@@ -53,27 +61,54 @@ module wbl_l2_tags (
   genvar w, b;
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_way
-      wire [`L2E_W-1:0] bank_rdata[0:1];
+      // the padding bits of a row are written as zeros and never read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ROW_BITS-1:0] bank_rdata[0:1];
+      /* verilator lint_on UNUSEDSIGNAL */
 
       for (b = 0; b < 2; b = b + 1) begin : g_bank
-        wire bank_we = walking ? (walk_reg[0] == b) : (wr_en && wr_ways[w] && (wr_set[0] == b));
+        reg                 walking_reg;
+        reg                 clear_reg;
+        wire                bank_we;
+        wire [ROW_BITS-1:0] bank_wdata;
+
+        // Every bank keeps its own copy of the walk state, loaded from the next count, so that
+        // its write enable comes from a flop beside the macro. The copies are kept apart in
+        // synthesis, which would otherwise merge them into one flop for all banks.
+        (* keep *)
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            walking_reg <= 1'b1;
+            clear_reg   <= (b == 0);
+          end else begin
+            walking_reg <= !walk_next[8];
+            clear_reg   <= !walk_next[8] && (walk_next[0] == b);
+          end
+        end
+
+        assign bank_walking[w*2+b] = walking_reg;
+        assign bank_clearing[w*2+b] = clear_reg;
+        assign bank_we = bank_walking[w*2+b] ? bank_clearing[w*2+b] :
+            (wr_en && wr_ways[w] && (wr_set[0] == b));
+        assign bank_wdata = bank_walking[w*2+b] ? {ROW_BITS{1'b0}} :
+            {{(ROW_BITS - ENTRY_BITS) {1'b0}}, wr_entry};
 
         wbl_rf_1r1w #(
             .DEPTH (SETS / 2),
-            .WIDTH (ENTRY_BITS),
+            .WIDTH (ROW_BITS),
             .GROUPS(1)
         ) u_ram (
             .clk    (clk),
-            .rd_en  (rd_en && !walking && (rd_set[0] == b)),
+            .rd_en  (rd_en && !bank_walking[w*2+b] && (rd_set[0] == b)),
             .rd_addr(rd_set[7:1]),
             .rd_data(bank_rdata[b]),
             .wr_en  (bank_we),
-            .wr_addr(walking ? walk_reg[7:1] : wr_set[7:1]),
-            .wr_data(walking ? {ENTRY_BITS{1'b0}} : wr_entry)
+            .wr_addr(bank_walking[w*2+b] ? walk_reg[7:1] : wr_set[7:1]),
+            .wr_data(bank_wdata)
         );
       end
 
-      assign rd_entries[w*ENTRY_BITS+:ENTRY_BITS] = bank_rdata[rd_bank_reg];
+      assign rd_entries[w*ENTRY_BITS+:ENTRY_BITS] = bank_rdata[rd_bank_reg][ENTRY_BITS-1:0];
     end
   endgenerate
 

@@ -236,6 +236,7 @@ changes:
 | `wbl_xbar_req` | -214.4 ps, -71.0 ps with the registered offer, -42.2 ps on the tree of af179eb | +175.3 ps | offer registered per slice, both deficit rounds picked at once, channel candidate picked a cycle ahead and registered; checking credits before the channel pick gave -77.7 ps and was withdrawn |
 | `wbl_xbar_rsp` | -198.2 ps, +157.2 ps with the registered match | +109.2 ps | registered match, a pair matched again while its queue holds a second flit |
 | `wbl_slice_ingress` | -254.3 ps with the pick skid | +92.0 ps | squash seen by the skid through a register, a pick of the squashed tenant taken in the squash cycle killed in S1 |
+| `wbl_l2_tags` | -649.4 ps on 1,696 endpoints (-279.3 ps from `walk_reg` to the macro write enables, -649.4 ps from `wr_set` with the input budget) | +271.5 ps (no failing endpoint) | the walk flag and walk write copied into a flop per bank, and every row padded to the 64 bits of the macro so that an enable drives the macro's enable pin alone instead of 52 mask pins as well |
 | `wbl_tag_cache` | -895.5 ps with the victim slots and before the fresh-line rule (from `s_tcl_local` through the victim choice to `s_tfill_ready`; -727.4 ps into the op queue) | -606.2 ps (from the allocation's `s_tca_local` to `s_tfill_ready`; -487.2 ps into the line states; no failing path from `s_tcl_local`) | the S1 lookup no longer compared with the allocation, only the registered hits of S2 and S3 |
 
 Layout runs one unit at a time through `make pnr DESIGN=<unit> NUM_CORES=2` from one
@@ -325,7 +326,8 @@ Other weaknesses:
   DESIGN=wbl_slice`, see Synthesis and layout), worst from the tag-cache allocation
   of S4 into the fetch hold registers, then the AXI manager's slot register
   (-500.2 ps), the tag cache's eviction history (-478.6 ps), the system walk register
-  of the tag RAM (-291.4 ps) and the atomic unit into the MSHR file (-254.5 ps). The
+  of the tag RAM (-291.4 ps, changed since in `wbl_l2_tags` and not yet measured in
+  the slice) and the atomic unit into the MSHR file (-254.5 ps). The
   MSHR drain offer, the pick handshake and the MSHR query into the commit decision
   are registered, and their groups are gone. The S1 lookup
   of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` still fails
