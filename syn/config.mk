@@ -75,6 +75,8 @@ WBL_MACROS_wbl_l1_scope        =
 WBL_MACROS_wbl_tenant_mgr      =
 WBL_MACROS_wbl_l2_mshr         = fakeregfile_64x64
 WBL_MACROS_wbl_l2_tags         = fakeregfile_128x64
+WBL_MACROS_wbl_l2_lookup       = fakeregfile_64x64 fakeregfile_128x64
+WBL_MACROS_wbl_l2_back         = fakeram7_256x256
 WBL_ALL_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
                  fakeregfile_64x64 fakeregfile_128x64
 ifeq ($(origin WBL_MACROS_$(DESIGN_NAME)),undefined)

@@ -16,9 +16,15 @@ its sector state.
    * - module
      - contents
    * - ``wbl_l2_pipeline``
-     - the pipeline with its tag, data and MSHR state (front, commit, response,
-       tags, data, MSHRs and the system-scope counters). ``wbl_slice`` connects it
-       to the ingress, the egress and the memory side
+     - the pipeline with its tag, data and MSHR state, in two halves
+       (``wbl_l2_lookup`` and ``wbl_l2_back``) beside the probe engine.
+       ``wbl_slice`` connects it to the ingress, the egress and the memory side
+   * - ``wbl_l2_lookup``
+     - S0 to S3 with the tag RAM and the MSHRs (``wbl_l2_pipe_front``,
+       ``wbl_l2_tags``, ``wbl_l2_mshr`` and the quota register)
+   * - ``wbl_l2_back``
+     - S4 to S7 with the data RAMs and the system-scope counters
+       (``wbl_l2_commit``, ``wbl_l2_sys``, ``wbl_l2_resp`` and ``wbl_l2_data``)
    * - ``wbl_l2_pipe_front``
      - S0 to S3: slot select, tag read, tag write port and forwarding, way compare,
        victim choice

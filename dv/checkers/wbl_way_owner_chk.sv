@@ -90,7 +90,7 @@ module wbl_way_owner_chk (
 
 endmodule
 
-bind wbl_l2_pipeline wbl_way_owner_chk u_wbl_way_owner_chk (
+bind wbl_l2_lookup wbl_way_owner_chk u_wbl_way_owner_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .tag_ready   (ready),

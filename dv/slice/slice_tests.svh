@@ -1089,8 +1089,8 @@ task automatic t_pm_dr3_walk_wait();
   walk_picks = 0;
   fork
     begin
-      while (!u_slice.u_pipeline.walk_busy[0]) @(posedge clk);
-      while (u_slice.u_pipeline.walk_busy[0]) begin
+      while (!u_slice.u_pipeline.u_back.walk_busy[0]) @(posedge clk);
+      while (u_slice.u_pipeline.u_back.walk_busy[0]) begin
         if (u_slice.pick_valid && u_slice.pick_ready && u_slice.pick_walk) walk_picks++;
         @(posedge clk);
       end
@@ -1158,7 +1158,7 @@ task automatic t_reset_mid_walk();
     marker(0, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS);
     random_ops(100, 4, 0);
     wait_cycles(350 + 40 * round);
-    if (!u_slice.u_pipeline.walk_busy[0]) fail("walk already over at reset");
+    if (!u_slice.u_pipeline.u_back.walk_busy[0]) fail("walk already over at reset");
     rst_n <= 0;
     wait_cycles(2);
     clear_state();

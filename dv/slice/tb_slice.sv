@@ -653,24 +653,24 @@ slice_model model;
   initial void'($value$plusargs("trace_id=%d", trace_id));
   always @(posedge clk) begin
     if (rst_n && trace_line != '1) begin
-      if (u_slice.u_pipeline.u_commit.local_line == trace_line && u_slice.u_pipeline.u_commit.kind != 0)
+      if (u_slice.u_pipeline.u_back.u_commit.local_line == trace_line && u_slice.u_pipeline.u_back.u_commit.kind != 0)
         $display("[%0d] TL s4 kind %0d t%0d commit %b squash %b mid %0d alloc %b id %0d way %b/%0d ts %0d park %b rearm %b/%0d inst %b ok %b pop %b free %b tw %b ways %h ent %h tc hit %b pend %b aok %b same %b",
-                 cycle, u_slice.u_pipeline.u_commit.kind, u_slice.u_pipeline.u_commit.tenant,
-                 u_slice.u_pipeline.u_commit.commit, u_slice.u_pipeline.u_commit.squash,
-                 u_slice.u_pipeline.u_commit.s4_mshr_id, u_slice.u_pipeline.u_commit.mshr_alloc_valid,
-                 u_slice.u_pipeline.u_commit.alloc_id, u_slice.u_pipeline.u_commit.mshr_alloc_way_valid,
-                 u_slice.u_pipeline.u_commit.mshr_alloc_way, u_slice.u_pipeline.u_commit.mshr_alloc_tag_state,
-                 u_slice.u_pipeline.u_commit.mshr_park_valid, u_slice.u_pipeline.u_commit.mshr_rearm_valid,
-                 u_slice.u_pipeline.u_commit.mshr_rearm_tag_state, u_slice.u_pipeline.u_commit.mshr_install_valid,
-                 u_slice.u_pipeline.u_commit.mshr_install_ok, u_slice.u_pipeline.u_commit.mshr_pop_valid,
-                 u_slice.u_pipeline.u_commit.mshr_free_valid, u_slice.u_pipeline.u_commit.tag_write_valid,
-                 u_slice.u_pipeline.u_commit.tag_write_ways, u_slice.u_pipeline.u_commit.tag_write_entry,
-                 u_slice.u_pipeline.u_commit.s4_tag_cache_hit, u_slice.u_pipeline.u_commit.s4_tag_cache_pending,
-                 u_slice.u_pipeline.u_commit.s4_tag_cache_alloc_ok, u_slice.u_pipeline.u_commit.s4_tag_cache_same);
-      else if (u_slice.u_pipeline.u_commit.set == trace_line[7:0] && u_slice.u_pipeline.u_commit.tag_write_valid)
-        $display("[%0d] TL set write kind %0d local %h ways %h ent %h", cycle, u_slice.u_pipeline.u_commit.kind,
-                 u_slice.u_pipeline.u_commit.local_line, u_slice.u_pipeline.u_commit.tag_write_ways,
-                 u_slice.u_pipeline.u_commit.tag_write_entry);
+                 cycle, u_slice.u_pipeline.u_back.u_commit.kind, u_slice.u_pipeline.u_back.u_commit.tenant,
+                 u_slice.u_pipeline.u_back.u_commit.commit, u_slice.u_pipeline.u_back.u_commit.squash,
+                 u_slice.u_pipeline.u_back.u_commit.s4_mshr_id, u_slice.u_pipeline.u_back.u_commit.mshr_alloc_valid,
+                 u_slice.u_pipeline.u_back.u_commit.alloc_id, u_slice.u_pipeline.u_back.u_commit.mshr_alloc_way_valid,
+                 u_slice.u_pipeline.u_back.u_commit.mshr_alloc_way, u_slice.u_pipeline.u_back.u_commit.mshr_alloc_tag_state,
+                 u_slice.u_pipeline.u_back.u_commit.mshr_park_valid, u_slice.u_pipeline.u_back.u_commit.mshr_rearm_valid,
+                 u_slice.u_pipeline.u_back.u_commit.mshr_rearm_tag_state, u_slice.u_pipeline.u_back.u_commit.mshr_install_valid,
+                 u_slice.u_pipeline.u_back.u_commit.mshr_install_ok, u_slice.u_pipeline.u_back.u_commit.mshr_pop_valid,
+                 u_slice.u_pipeline.u_back.u_commit.mshr_free_valid, u_slice.u_pipeline.u_back.u_commit.tag_write_valid,
+                 u_slice.u_pipeline.u_back.u_commit.tag_write_ways, u_slice.u_pipeline.u_back.u_commit.tag_write_entry,
+                 u_slice.u_pipeline.u_back.u_commit.s4_tag_cache_hit, u_slice.u_pipeline.u_back.u_commit.s4_tag_cache_pending,
+                 u_slice.u_pipeline.u_back.u_commit.s4_tag_cache_alloc_ok, u_slice.u_pipeline.u_back.u_commit.s4_tag_cache_same);
+      else if (u_slice.u_pipeline.u_back.u_commit.set == trace_line[7:0] && u_slice.u_pipeline.u_back.u_commit.tag_write_valid)
+        $display("[%0d] TL set write kind %0d local %h ways %h ent %h", cycle, u_slice.u_pipeline.u_back.u_commit.kind,
+                 u_slice.u_pipeline.u_back.u_commit.local_line, u_slice.u_pipeline.u_back.u_commit.tag_write_ways,
+                 u_slice.u_pipeline.u_back.u_commit.tag_write_entry);
       if (u_slice.u_pipeline.s_tag_fill_valid && u_slice.u_pipeline.s_tag_fill_id == trace_id)
         $display("[%0d] TL tcf id %0d err %b", cycle, trace_id, u_slice.u_pipeline.s_tag_fill_error);
       if (u_slice.u_pipeline.s_fill_valid && u_slice.u_pipeline.s_fill_id == trace_id)

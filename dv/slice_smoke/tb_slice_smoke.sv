@@ -509,32 +509,32 @@ module tb_slice_smoke;
   // optional trace of commit decisions
   always @(posedge clk) begin
     if (trace && rst_n) begin
-      if (u_dut.u_pipeline.u_commit.m_commit_valid)
-        $display("%0d commit t%0d kind %0d op %0d ll %h", cycle, u_dut.u_pipeline.u_commit.tenant, u_dut.u_pipeline.u_commit.kind,
-                 u_dut.u_pipeline.u_commit.op, u_dut.u_pipeline.u_commit.local_line);
-      if (u_dut.u_pipeline.u_commit.m_squash_valid)
-        $display("%0d squash t%0d ll %h reason %b slot %0d tc %b%b%b mhit %b tcl_wake %b", cycle, u_dut.u_pipeline.u_commit.tenant,
-                 u_dut.u_pipeline.u_commit.local_line, u_dut.u_pipeline.u_commit.reason, u_dut.u_pipeline.u_commit.m_squash_slot,
-                 u_dut.u_pipeline.u_commit.s4_tag_cache_hit, u_dut.u_pipeline.u_commit.s4_tag_cache_pending, u_dut.u_pipeline.u_commit.s4_tag_cache_alloc_ok,
-                 u_dut.u_pipeline.u_commit.s4_mshr_hit, u_dut.tag_lookup_wake);
-      if (u_dut.u_pipeline.u_commit.kind == 3'd2 || u_dut.u_pipeline.u_commit.kind == 3'd3)
-        $display("%0d drain kind %0d mid %0d ll %h pop %b inst %b ok %b", cycle, u_dut.u_pipeline.u_commit.kind,
-                 u_dut.u_pipeline.u_commit.s4_mshr_id, u_dut.u_pipeline.u_commit.local_line, u_dut.u_pipeline.u_commit.mshr_pop_valid,
-                 u_dut.u_pipeline.u_commit.mshr_install_valid, u_dut.u_pipeline.u_commit.mshr_install_ok);
+      if (u_dut.u_pipeline.u_back.u_commit.m_commit_valid)
+        $display("%0d commit t%0d kind %0d op %0d ll %h", cycle, u_dut.u_pipeline.u_back.u_commit.tenant, u_dut.u_pipeline.u_back.u_commit.kind,
+                 u_dut.u_pipeline.u_back.u_commit.op, u_dut.u_pipeline.u_back.u_commit.local_line);
+      if (u_dut.u_pipeline.u_back.u_commit.m_squash_valid)
+        $display("%0d squash t%0d ll %h reason %b slot %0d tc %b%b%b mhit %b tcl_wake %b", cycle, u_dut.u_pipeline.u_back.u_commit.tenant,
+                 u_dut.u_pipeline.u_back.u_commit.local_line, u_dut.u_pipeline.u_back.u_commit.reason, u_dut.u_pipeline.u_back.u_commit.m_squash_slot,
+                 u_dut.u_pipeline.u_back.u_commit.s4_tag_cache_hit, u_dut.u_pipeline.u_back.u_commit.s4_tag_cache_pending, u_dut.u_pipeline.u_back.u_commit.s4_tag_cache_alloc_ok,
+                 u_dut.u_pipeline.u_back.u_commit.s4_mshr_hit, u_dut.tag_lookup_wake);
+      if (u_dut.u_pipeline.u_back.u_commit.kind == 3'd2 || u_dut.u_pipeline.u_back.u_commit.kind == 3'd3)
+        $display("%0d drain kind %0d mid %0d ll %h pop %b inst %b ok %b", cycle, u_dut.u_pipeline.u_back.u_commit.kind,
+                 u_dut.u_pipeline.u_back.u_commit.s4_mshr_id, u_dut.u_pipeline.u_back.u_commit.local_line, u_dut.u_pipeline.u_back.u_commit.mshr_pop_valid,
+                 u_dut.u_pipeline.u_back.u_commit.mshr_install_valid, u_dut.u_pipeline.u_back.u_commit.mshr_install_ok);
       if (u_dut.pick_valid || req_valid)
         $display("%0d s0 pick_valid %b ready %b tenant %0d | flit in %b t%0d | s1 kind %0d s4 kind %0d",
                  cycle, u_dut.pick_valid, u_dut.pick_ready, u_dut.pick_tenant, req_valid,
-                 req_flit[639:637], u_dut.u_pipeline.u_front.s1_kind, u_dut.u_pipeline.u_commit.kind);
+                 req_flit[639:637], u_dut.u_pipeline.u_lookup.u_front.s1_kind, u_dut.u_pipeline.u_back.u_commit.kind);
       if (u_dut.fill_valid)
         $display("%0d fill id %0d half %b last %b ready %b | fb full %b collect %b id %0d", cycle, u_dut.fill_id,
-                 u_dut.fill_half, u_dut.fill_last, u_dut.fill_ready, u_dut.u_pipeline.u_mshr.u_fill.full_reg[0],
-                 u_dut.u_pipeline.u_mshr.u_fill.collect_reg[0], u_dut.u_pipeline.u_mshr.u_fill.id_reg[0]);
+                 u_dut.fill_half, u_dut.fill_last, u_dut.fill_ready, u_dut.u_pipeline.u_lookup.u_mshr.u_fill.full_reg[0],
+                 u_dut.u_pipeline.u_lookup.u_mshr.u_fill.collect_reg[0], u_dut.u_pipeline.u_lookup.u_mshr.u_fill.id_reg[0]);
       if (eg_valid) $display("%0d egress out", cycle);
       if (rvalid) $display("%0d R id %0d last %b ready %b", cycle, rid, rlast, rready);
       if (u_dut.tag_fill_valid) $display("%0d tcf id %0d err %b", cycle, u_dut.tag_fill_id, u_dut.tag_fill_error);
       if (u_dut.tag_alloc_valid) $display("%0d tca id %0d", cycle, u_dut.tag_alloc_id);
       if (u_dut.rd_valid && u_dut.rd_ready) $display("%0d rd id %0d halves %b", cycle, u_dut.rd_id, u_dut.rd_halves);
-      if (|u_dut.u_pipeline.u_commit.m_wake) $display("%0d wake %b", cycle, u_dut.u_pipeline.u_commit.m_wake);
+      if (|u_dut.u_pipeline.u_back.u_commit.m_wake) $display("%0d wake %b", cycle, u_dut.u_pipeline.u_back.u_commit.m_wake);
     end
   end
 
@@ -547,22 +547,22 @@ module tb_slice_smoke;
     if (u_dut.rd_valid && u_dut.rd_ready) rd_count++;
     if (arvalid && arready) ar_count++;
     if (probe && cycle % 100 == 0)
-      $display("%0d mshrs %0d reads %0d ar %0d fb %b/%b fill v%b r%b", cycle, $countones(u_dut.u_pipeline.u_mshr.valid_reg),
-               rd_count, ar_count, u_dut.u_pipeline.u_mshr.u_fill.collect_reg, u_dut.u_pipeline.u_mshr.u_fill.full_reg, u_dut.fill_valid,
+      $display("%0d mshrs %0d reads %0d ar %0d fb %b/%b fill v%b r%b", cycle, $countones(u_dut.u_pipeline.u_lookup.u_mshr.valid_reg),
+               rd_count, ar_count, u_dut.u_pipeline.u_lookup.u_mshr.u_fill.collect_reg, u_dut.u_pipeline.u_lookup.u_mshr.u_fill.full_reg, u_dut.fill_valid,
                u_dut.fill_ready);
   end
 
   longint occ_sum = 0;
   int occ_n = 0;
-  always @(posedge clk) if (probe && rst_n && $countones(u_dut.u_pipeline.u_mshr.valid_reg) != 0) begin
-    occ_sum += $countones(u_dut.u_pipeline.u_mshr.valid_reg);
+  always @(posedge clk) if (probe && rst_n && $countones(u_dut.u_pipeline.u_lookup.u_mshr.valid_reg) != 0) begin
+    occ_sum += $countones(u_dut.u_pipeline.u_lookup.u_mshr.valid_reg);
     occ_n++;
   end
   final if (probe && occ_n > 0) $display("average mshrs in use %0d over %0d cycles", occ_sum / occ_n, occ_n);
   // why tenant 0 is below its quota while misses wait in its channel
   int below_asleep = 0, below_blocked = 0, below_nopick = 0, below_pickflow = 0;
   always @(posedge clk) begin
-    if (probe && rst_n && u_dut.u_pipeline.u_mshr.owned_reg[0] < 7'd68 && u_dut.u_ingress.occupied[0]) begin
+    if (probe && rst_n && u_dut.u_pipeline.u_lookup.u_mshr.owned_reg[0] < 7'd68 && u_dut.u_ingress.occupied[0]) begin
       if (u_dut.u_ingress.asleep_reg[0]) below_asleep++;
       else if (u_dut.pick_valid && !u_dut.pick_ready) below_blocked++;
       else if (!u_dut.pick_valid) below_nopick++;
@@ -577,21 +577,21 @@ module tb_slice_smoke;
   always @(posedge clk) begin
     if (trace_occ && rst_n)
       $display("%0d occ owned %0d asleep %b unread %0d pv %b pr %b dv %b dk %0d wr %0d s1 %0d s4 %0d sq %b free %b wake %b",
-               cycle, u_dut.u_pipeline.u_mshr.owned_reg[0], u_dut.u_ingress.asleep_reg[0], u_dut.u_ingress.unread[0],
-               u_dut.pick_valid, u_dut.pick_ready, u_dut.u_pipeline.drain_valid, u_dut.u_pipeline.drain_kind, u_dut.u_pipeline.u_front.wr_valid_reg,
-               u_dut.u_pipeline.u_front.s1_kind, u_dut.u_pipeline.u_commit.kind, u_dut.squash_valid, u_dut.u_pipeline.free_now, u_dut.wake[0]);
+               cycle, u_dut.u_pipeline.u_lookup.u_mshr.owned_reg[0], u_dut.u_ingress.asleep_reg[0], u_dut.u_ingress.unread[0],
+               u_dut.pick_valid, u_dut.pick_ready, u_dut.u_pipeline.u_lookup.drain_valid, u_dut.u_pipeline.u_lookup.drain_kind, u_dut.u_pipeline.u_lookup.u_front.wr_valid_reg,
+               u_dut.u_pipeline.u_lookup.u_front.s1_kind, u_dut.u_pipeline.u_back.u_commit.kind, u_dut.squash_valid, u_dut.u_pipeline.free_now, u_dut.wake[0]);
   end
   bit trace_eg = 0;
   initial trace_eg = $test$plusargs("trace_eg");
   always @(posedge clk) begin
     if (trace_eg && rst_n)
       $display("%0d eg s0 %0d s4 %0d commit %b squash %b rsv %b/%0d push %b/%b space %b pend %0d mask %b nonempty %h grant %b out %b",
-               cycle, u_dut.u_pipeline.u_front.s1_kind, u_dut.u_pipeline.u_commit.kind, u_dut.commit_valid, u_dut.squash_valid,
+               cycle, u_dut.u_pipeline.u_lookup.u_front.s1_kind, u_dut.u_pipeline.u_back.u_commit.kind, u_dut.commit_valid, u_dut.squash_valid,
                u_dut.reserve_valid, u_dut.reserve_flits, u_dut.push_valid, u_dut.push_two, u_dut.egress_space_ok[2],
                u_dut.u_egress.pending_count_reg, u_dut.u_egress.mask_reg, egress_nonempty, grant_valid, eg_valid);
   end
   int kind_count[16];
-  always @(posedge clk) if (probe && rst_n) kind_count[u_dut.u_pipeline.u_front.s1_kind]++;
+  always @(posedge clk) if (probe && rst_n) kind_count[u_dut.u_pipeline.u_lookup.u_front.s1_kind]++;
   final if (probe)
     $display("s1 slots: none %0d pick %0d install %0d answer %0d gap %0d tag alloc %0d", kind_count[0],
              kind_count[1], kind_count[2], kind_count[3], kind_count[5], kind_count[9]);
@@ -1079,17 +1079,17 @@ module tb_slice_smoke;
         foreach (pend_tab[key]) $display("  pending src %0d rid %0d kind %0d ll %h", key / 128, key % 128,
                                          pend_tab[key].kind, pend_tab[key].ll);
         for (int m = 0; m < 96; m++) begin
-          if (u_dut.u_pipeline.u_mshr.valid_reg[m])
+          if (u_dut.u_pipeline.u_lookup.u_mshr.valid_reg[m])
             $display("  mshr %0d t%0d ll %h alloc %b tonly %b tag ok/own/for/err %b%b%b%b rd %b dataerr %b written %b inst %b done %b infl %b count %0d",
-                     m, u_dut.u_pipeline.u_mshr.tenant_reg[m], u_dut.u_pipeline.u_mshr.local_reg[m], u_dut.u_pipeline.u_mshr.alloc_reg[m],
-                     u_dut.u_pipeline.u_mshr.tag_only_reg[m], u_dut.u_pipeline.u_mshr.tag_ok_reg[m], u_dut.u_pipeline.u_mshr.tag_own_reg[m],
-                     u_dut.u_pipeline.u_mshr.tag_foreign_reg[m], u_dut.u_pipeline.u_mshr.tag_err_reg[m], u_dut.u_pipeline.u_mshr.rd_pend_reg[m],
-                     u_dut.u_pipeline.u_mshr.data_err_reg[m], u_dut.u_pipeline.u_mshr.written_reg[m], u_dut.u_pipeline.u_mshr.installed_reg[m],
-                     u_dut.u_pipeline.u_mshr.done_reg[m], u_dut.u_pipeline.u_mshr.inflight_reg[m], u_dut.u_pipeline.u_mshr.count_reg[m]);
+                     m, u_dut.u_pipeline.u_lookup.u_mshr.tenant_reg[m], u_dut.u_pipeline.u_lookup.u_mshr.local_reg[m], u_dut.u_pipeline.u_lookup.u_mshr.alloc_reg[m],
+                     u_dut.u_pipeline.u_lookup.u_mshr.tag_only_reg[m], u_dut.u_pipeline.u_lookup.u_mshr.tag_ok_reg[m], u_dut.u_pipeline.u_lookup.u_mshr.tag_own_reg[m],
+                     u_dut.u_pipeline.u_lookup.u_mshr.tag_foreign_reg[m], u_dut.u_pipeline.u_lookup.u_mshr.tag_err_reg[m], u_dut.u_pipeline.u_lookup.u_mshr.rd_pend_reg[m],
+                     u_dut.u_pipeline.u_lookup.u_mshr.data_err_reg[m], u_dut.u_pipeline.u_lookup.u_mshr.written_reg[m], u_dut.u_pipeline.u_lookup.u_mshr.installed_reg[m],
+                     u_dut.u_pipeline.u_lookup.u_mshr.done_reg[m], u_dut.u_pipeline.u_lookup.u_mshr.inflight_reg[m], u_dut.u_pipeline.u_lookup.u_mshr.count_reg[m]);
         end
         for (int e = 0; e < 4; e++)
-          $display("  fb %0d collect %b full %b id %0d", e, u_dut.u_pipeline.u_mshr.u_fill.collect_reg[e], u_dut.u_pipeline.u_mshr.u_fill.full_reg[e],
-                   u_dut.u_pipeline.u_mshr.u_fill.id_reg[e]);
+          $display("  fb %0d collect %b full %b id %0d", e, u_dut.u_pipeline.u_lookup.u_mshr.u_fill.collect_reg[e], u_dut.u_pipeline.u_lookup.u_mshr.u_fill.full_reg[e],
+                   u_dut.u_pipeline.u_lookup.u_mshr.u_fill.id_reg[e]);
         $display("  egress space %b fill valid %b id %0d", u_dut.egress_space_ok, u_dut.fill_valid, u_dut.fill_id);
         $fatal(1, "random traffic stalled");
       end
@@ -1130,7 +1130,7 @@ module tb_slice_smoke;
         win_start = cycle;
         while (flits_seen - flits_base < window_last) begin
           @(posedge clk);
-          busy_sum += longint'(u_dut.u_pipeline.u_mshr.owned_reg[0]);
+          busy_sum += longint'(u_dut.u_pipeline.u_lookup.u_mshr.owned_reg[0]);
         end
         win_end = cycle;
       end

@@ -86,20 +86,20 @@
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.g_slice[0].u_slice.u_pipeline.u_sys.rewinding[0]) begin
+      if (u_dut.g_slice[0].u_slice.u_pipeline.u_back.u_sys.rewinding[0]) begin
         sys_rewinds++;
-        if (u_dut.g_slice[0].u_slice.u_pipeline.u_sys.s4_set == sys_rewind_set) sys_rewind_run++;
+        if (u_dut.g_slice[0].u_slice.u_pipeline.u_back.u_sys.s4_set == sys_rewind_set) sys_rewind_run++;
         else sys_rewind_run = 1;
-        sys_rewind_set = u_dut.g_slice[0].u_slice.u_pipeline.u_sys.s4_set;
+        sys_rewind_set = u_dut.g_slice[0].u_slice.u_pipeline.u_back.u_sys.s4_set;
         if (sys_rewind_run > sys_rewind_worst) sys_rewind_worst = sys_rewind_run;
-      end else if (u_dut.g_slice[0].u_slice.u_pipeline.u_sys.walk_step &&
-                   u_dut.g_slice[0].u_slice.u_pipeline.u_sys.s4_tenant == 3'd0 &&
-                   !u_dut.g_slice[0].u_slice.u_pipeline.u_sys.s4_stale &&
-                   u_dut.g_slice[0].u_slice.u_pipeline.u_sys.s4_set == sys_rewind_set) begin
+      end else if (u_dut.g_slice[0].u_slice.u_pipeline.u_back.u_sys.walk_step &&
+                   u_dut.g_slice[0].u_slice.u_pipeline.u_back.u_sys.s4_tenant == 3'd0 &&
+                   !u_dut.g_slice[0].u_slice.u_pipeline.u_back.u_sys.s4_stale &&
+                   u_dut.g_slice[0].u_slice.u_pipeline.u_back.u_sys.s4_set == sys_rewind_set) begin
         sys_rewind_run = 0;
       end
-      if (u_dut.g_slice[0].u_slice.u_pipeline.u_sys.hold_valid_reg && !sys_hold_seen) sys_holds++;
-      sys_hold_seen = u_dut.g_slice[0].u_slice.u_pipeline.u_sys.hold_valid_reg;
+      if (u_dut.g_slice[0].u_slice.u_pipeline.u_back.u_sys.hold_valid_reg && !sys_hold_seen) sys_holds++;
+      sys_hold_seen = u_dut.g_slice[0].u_slice.u_pipeline.u_back.u_sys.hold_valid_reg;
     end
   end
 

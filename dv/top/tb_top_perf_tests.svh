@@ -275,18 +275,18 @@
     while (!shared_full && waited < 2000) begin
       @(posedge clk);
       waited++;
-      shared_full = &u_dut.g_slice[0].u_slice.u_pipeline.u_mshr.valid_reg[95:32];
+      shared_full = &u_dut.g_slice[0].u_slice.u_pipeline.u_lookup.u_mshr.valid_reg[95:32];
     end
     if (!shared_full) fail("the aggressors never held all 64 shared mshrs");
     for (int k = 0; k < 4; k++) push(0, stim.rq_load(0, k, stim.ln(0, REGION + 30'h5_8000 + 30'(k))));
     waited = 0;
-    while (!(&u_dut.g_slice[0].u_slice.u_pipeline.u_mshr.valid_reg[3:0]) && waited < 300) begin
+    while (!(&u_dut.g_slice[0].u_slice.u_pipeline.u_lookup.u_mshr.valid_reg[3:0]) && waited < 300) begin
       @(posedge clk);
       waited++;
     end
     $display("FIGURE mshr_reserved_alloc_cycles %0d", waited);
     if (waited >= 300) fail("the victim's four reserved mshrs were not all allocated within 300 cycles");
-    if (!(&u_dut.g_slice[0].u_slice.u_pipeline.u_mshr.valid_reg[95:32]))
+    if (!(&u_dut.g_slice[0].u_slice.u_pipeline.u_lookup.u_mshr.valid_reg[95:32]))
       fail("a shared mshr was freed before the victim allocated");
 
     // only the allocation is bounded, the full miss time is printed
@@ -448,7 +448,7 @@
   for (genvar sl = 0; sl < NSLICE; sl++) begin : g_mbw
     always @(posedge clk) begin
       if (rst_n && mbw_on) begin
-        automatic longint used = longint'($countones(u_dut.g_slice[sl].u_slice.u_pipeline.u_mshr.valid_reg));
+        automatic longint used = longint'($countones(u_dut.g_slice[sl].u_slice.u_pipeline.u_lookup.u_mshr.valid_reg));
         mbw_mshr_sum[sl] += used;
         if (used > mbw_mshr_max[sl]) mbw_mshr_max[sl] = used;
       end

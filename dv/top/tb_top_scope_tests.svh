@@ -226,17 +226,17 @@
         if (u_dut.g_slice[sl].u_slice.u_pipeline.m_squash_valid &&
             u_dut.g_slice[sl].u_slice.u_pipeline.m_squash_tenant == 3'd0)
           $display("TRACE %0d slice %0d squash of tenant 0, reason %b", cycle - sys_trace_start, sl,
-                   u_dut.g_slice[sl].u_slice.u_pipeline.u_commit.reason);
-        if (u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.s_flip_valid &&
-            u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.s4_tenant == 3'd0)
+                   u_dut.g_slice[sl].u_slice.u_pipeline.u_back.u_commit.reason);
+        if (u_dut.g_slice[sl].u_slice.u_pipeline.u_back.u_sys.s_flip_valid &&
+            u_dut.g_slice[sl].u_slice.u_pipeline.u_back.u_sys.s4_tenant == 3'd0)
           $display("TRACE %0d slice %0d flip, walk starts", cycle - sys_trace_start, sl);
-        if (sys_trace_walking[sl] && !u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.walk_busy[0])
+        if (sys_trace_walking[sl] && !u_dut.g_slice[sl].u_slice.u_pipeline.u_back.u_sys.walk_busy[0])
           $display("TRACE %0d slice %0d walk ends", cycle - sys_trace_start, sl);
-        if (u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.s_walk_take &&
-            u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.s_walk_take_tenant == 3'd0)
+        if (u_dut.g_slice[sl].u_slice.u_pipeline.u_back.u_sys.s_walk_take &&
+            u_dut.g_slice[sl].u_slice.u_pipeline.u_back.u_sys.s_walk_take_tenant == 3'd0)
           sys_walk_steps[sl]++;
       end
-      sys_trace_walking[sl] <= u_dut.g_slice[sl].u_slice.u_pipeline.u_sys.walk_busy[0];
+      sys_trace_walking[sl] <= u_dut.g_slice[sl].u_slice.u_pipeline.u_back.u_sys.walk_busy[0];
     end
   end
 

@@ -22,5 +22,7 @@ rtl/slice/wbl_l2_resp.v
 rtl/slice/wbl_l2_sys.v
 rtl/slice/wbl_slice_maint.v
 rtl/slice/wbl_slice_probe.v
+rtl/slice/wbl_l2_lookup.v
+rtl/slice/wbl_l2_back.v
 rtl/slice/wbl_l2_pipeline.v
 rtl/slice/wbl_slice.v
