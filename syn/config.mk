@@ -10,7 +10,8 @@ WBL_ROOT ?= $(abspath $(WBL_SYN)/..)
 WBL_XBAR_UNITS = wbl_xbar_req wbl_xbar_req_input wbl_xbar_req_output \
                  wbl_xbar_rsp wbl_slice_ingress wbl_slice_egress wbl_drr_arb
 WBL_L1_UNITS   = wbl_l1 wbl_l1_tags wbl_l1_data wbl_l1_pipe wbl_l1_miss \
-                 wbl_l1_tgt wbl_l1_ack wbl_l1_out wbl_l1_queue wbl_l1_rsp wbl_l1_scope
+                 wbl_l1_tgt wbl_l1_ack wbl_l1_out wbl_l1_queue wbl_l1_rsp wbl_l1_scope \
+                 wbl_l1_return
 WBL_CTRL_UNITS = wbl_ctrl wbl_fault_unit wbl_tenant_mgr
 WBL_MEM_UNITS  = wbl_l2_mem wbl_tag_cache wbl_wbb wbl_axi_mgr
 WBL_LIB_UNITS  = wbl_ram_sp wbl_fifo wbl_rr_arb wbl_credit_counter
@@ -71,6 +72,7 @@ WBL_MACROS_wbl_l1_ack          =
 WBL_MACROS_wbl_l1_out          = fakeregfile_64x64
 WBL_MACROS_wbl_l1_queue        = fakeregfile_64x64
 WBL_MACROS_wbl_l1_rsp          =
+WBL_MACROS_wbl_l1_return       = fakeram7_64x256
 WBL_MACROS_wbl_l1_scope        =
 WBL_MACROS_wbl_tenant_mgr      =
 WBL_MACROS_wbl_l2_mshr         = fakeregfile_64x64

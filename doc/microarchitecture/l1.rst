@@ -36,6 +36,7 @@ Module                Contents
 ``wbl_l1_tag_check``  P2 tag compare, allocation-tag check and miss-entry line match
 ``wbl_l1_tags``       Four address-and-allocation-tag RAMs, sector valid flops, victim pointers
 ``wbl_l1_data``       Eight data RAMs and the way select
+``wbl_l1_return``     Return path from the response crossbar: miss entries, targets, responses
 ``wbl_l1_miss``       32 miss entries, fill intake, response register, install slots
 ``wbl_l1_lbuf``       Line buffer RAMs, their bank choice and the readers' held data
 ``wbl_l1_tgt``        64 target slots (loads waiting on an entry) and their arbiter

@@ -17,5 +17,6 @@ rtl/l1/wbl_l1_scope.v
 rtl/l1/wbl_l1_queue.v
 rtl/l1/wbl_l1_out.v
 rtl/l1/wbl_l1_rsp.v
+rtl/l1/wbl_l1_return.v
 rtl/l1/wbl_l1_lookup.v
 rtl/l1/wbl_l1.v

@@ -84,13 +84,8 @@ module wbl_l1 (
   wire [ENT_N-1:0] ent_open;
   wire [ENT_N-1:0] ent_stale;
   wire [ENT_N-1:0] ent_installable;
-  wire [ENT_N-1:0] ent_idle;
   wire [ENT_N*4-1:0] ent_covered;
   wire [ENT_N*4-1:0] ent_arrived;
-  wire [ENT_N*4-1:0] ent_avail;
-  wire [ENT_N*4-1:0] ent_errors;
-  wire [ENT_N*`WBL_STATUS_W-1:0] ent_status;
-  wire [ENT_N*ATAG_W-1:0] ent_atags;
   wire [ENT_W-1:0] free_entry;
   wire entry_room;
   wire entry_any;
@@ -120,26 +115,10 @@ module wbl_l1 (
   wire inst_done;
   wire [ENT_W-1:0] inst_done_entry;
   wire inst_done_ok;
-  wire arrive_valid;
-  wire [ENT_W-1:0] arrive_entry;
-  wire [3:0] arrive_sectors;
-  wire [3:0] arrive_errors;
-  wire [3:0] arrive_tagged;
-  wire [ATAG_W-1:0] arrive_atags;
-  wire arrive_idle;
-  wire [`WBL_STATUS_W-1:0] arrive_status;
   wire copy_valid;
   wire [ENT_W-1:0] copy_entry;
   wire [3:0] copy_sectors;
   wire [ATAG_W-1:0] copy_atags;
-  wire rbuf_ready;
-  wire [`WBL_LINE_BITS-1:0] rbuf_data;
-  wire [LINE_W-1:0] rbuf_line;
-  wire [ATAG_W-1:0] rbuf_atags;
-  wire [3:0] rbuf_errors;
-  wire [`WBL_STATUS_W-1:0] rbuf_status;
-  wire [1:0] rbuf_fault_sector;
-  wire [`WBL_ATAG_W-1:0] rbuf_fault_atag;
 
   // targets
   wire [TGT_W-1:0] free_target;
@@ -154,18 +133,6 @@ module wbl_l1 (
   wire [`WBL_MODE_W-1:0] tgt_mode;
   wire [`WBL_SCOPE_W-1:0] tgt_scope;
   wire tgt_bypass;
-  wire offer_valid;
-  wire [ENT_W-1:0] offer_entry;
-  wire [`WBL_ID_W-1:0] offer_id;
-  wire [`WBL_WARP_W-1:0] offer_warp;
-  wire [3:0] offer_sectors;
-  wire [`WBL_ATAG_W-1:0] offer_ptag;
-  wire [`WBL_MODE_W-1:0] offer_mode;
-  wire [`WBL_SCOPE_W-1:0] offer_scope;
-  wire offer_bypass;
-  wire [TGT_W-1:0] offer_slot;
-  wire offer_hold;
-  wire tgt_take;
 
   // acknowledgments
   wire [ACK_W-1:0] free_ack;
@@ -213,7 +180,6 @@ module wbl_l1 (
   wire outstanding;
   wire rec_valid;
   wire [`WBL_FAULT_REC_W-1:0] rec;
-  wire record_blocked;
   wire fault_busy;
   wire flash_acquire;
   wire waiting;
@@ -387,142 +353,130 @@ module wbl_l1 (
       .p5_copy_sectors(copy_sectors),
       .p5_copy_atags  (copy_atags)
   );
-  wbl_l1_miss #(
-      .ENT_N(ENT_N),
-      .ENT_W(ENT_W)
-  ) u_miss (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .alloc_valid      (alloc_valid),
-      .alloc_entry      (alloc_entry),
-      .alloc_line       (alloc_line),
-      .alloc_sectors    (alloc_sectors),
-      .alloc_bypass     (alloc_bypass),
-      .claim_sectors    (claim_sectors),
-      .alloc_present    (alloc_present),
-      .alloc_way        (alloc_way),
-      .alloc_atags      (alloc_atags),
-      .merge_valid      (merge_valid),
-      .merge_entry      (merge_entry),
-      .merge_sectors    (merge_sectors),
-      .stale_mask       (stale_mask),
-      .flash            (flash),
-      .inst_start       (inst_go),
-      .inst_start_entry (inst_cand_entry),
-      .inst_done        (inst_done),
-      .inst_done_entry  (inst_done_entry),
-      .inst_done_ok     (inst_done_ok),
-      .tag_wr_valid     (tag_wr_en),
-      .tag_wr_set       (tag_wr_set),
-      .tag_wr_way       (tag_wr_way),
-      .tgt_add          (tgt_valid),
-      .tgt_add_entry    (tgt_entry),
-      .tgt_done         (tgt_take),
-      .tgt_done_entry   (offer_entry),
-      .copy_valid       (copy_valid),
-      .copy_entry       (copy_entry),
-      .copy_sectors     (copy_sectors),
-      .copy_data        (line_data),
-      .copy_atags       (copy_atags),
-      .fill_valid       (s_xrsp_valid),
-      .fill_flit        (s_xrsp_flit),
-      .ent_line         (ent_line),
-      .ent_valid        (ent_valid),
-      .ent_open         (ent_open),
-      .ent_stale        (ent_stale),
-      .ent_installable  (ent_installable),
-      .ent_idle         (ent_idle),
-      .ent_covered      (ent_covered),
-      .ent_arrived      (ent_arrived),
-      .ent_avail        (ent_avail),
-      .ent_errors       (ent_errors),
-      .ent_status       (ent_status),
-      .ent_atags        (ent_atags),
-      .free_entry       (free_entry),
-      .free_ok          (entry_room),
-      .any_valid        (entry_any),
-      .inst_cand        (inst_cand),
-      .inst_cand_entry  (inst_cand_entry),
-      .inst_cand_line   (inst_cand_line),
-      .inst_cand_present(inst_cand_present),
-      .inst_cand_way    (inst_cand_way),
-      .inst_cand_keep_atags(inst_cand_keep_atags),
-      .inst_cand_atags  (inst_cand_atags),
-      .inst_cand_sectors(inst_cand_sectors),
-      .ibuf_entry       (buf_entry),
-      .ibuf_data        (buf_data),
-      .rbuf_valid       (offer_valid),
-      .rbuf_entry       (offer_entry),
-      .rbuf_sectors     (offer_sectors),
-      .rbuf_ready       (rbuf_ready),
-      .rbuf_data        (rbuf_data),
-      .rbuf_line        (rbuf_line),
-      .rbuf_atags       (rbuf_atags),
-      .rbuf_errors      (rbuf_errors),
-      .rbuf_status      (rbuf_status),
-      .rbuf_fault_sector(rbuf_fault_sector),
-      .rbuf_fault_atag  (rbuf_fault_atag),
-      .arrive_valid     (arrive_valid),
-      .arrive_entry     (arrive_entry),
-      .arrive_sectors   (arrive_sectors),
-      .arrive_errors    (arrive_errors),
-      .arrive_tagged    (arrive_tagged),
-      .arrive_atags     (arrive_atags),
-      .arrive_idle      (arrive_idle),
-      .arrive_status    (arrive_status)
-  );
 
-  wbl_l1_tgt #(
+  wbl_l1_return #(
       .ENT_N(ENT_N),
       .ENT_W(ENT_W),
       .TGT_N(TGT_N),
-      .TGT_W(TGT_W)
-  ) u_tgt (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .add_valid     (tgt_valid),
-      .add_slot      (tgt_slot),
-      .add_entry     (tgt_entry),
-      .add_id        (tgt_id),
-      .add_warp      (tgt_warp),
-      .add_sectors   (tgt_sectors),
-      .add_ptag      (tgt_ptag),
-      .add_mode      (tgt_mode),
-      .add_scope     (tgt_scope),
-      .add_bypass    (tgt_bypass),
-      .ent_valid     (ent_valid),
-      .ent_idle      (ent_idle),
-      .ent_avail     (ent_avail),
-      .ent_errors    (ent_errors),
-      .ent_status    (ent_status),
-      .ent_atags     (ent_atags),
-      .arrive_valid  (arrive_valid),
-      .arrive_entry  (arrive_entry),
-      .arrive_sectors(arrive_sectors),
-      .arrive_errors (arrive_errors),
-      .arrive_tagged (arrive_tagged),
-      .arrive_atags  (arrive_atags),
-      .arrive_idle   (arrive_idle),
-      .arrive_status (arrive_status),
-      .copy_valid    (copy_valid),
-      .copy_entry    (copy_entry),
-      .copy_sectors  (copy_sectors),
-      .copy_atags    (copy_atags),
-      .record_blocked(record_blocked),
-      .offer_valid   (offer_valid),
-      .offer_entry   (offer_entry),
-      .offer_id      (offer_id),
-      .offer_warp    (offer_warp),
-      .offer_sectors (offer_sectors),
-      .offer_ptag    (offer_ptag),
-      .offer_mode    (offer_mode),
-      .offer_scope   (offer_scope),
-      .offer_bypass  (offer_bypass),
-      .offer_slot    (offer_slot),
-      .offer_hold    (offer_hold),
-      .offer_take    (tgt_take),
-      .free_slot     (free_target),
-      .free_ok       (target_room)
+      .TGT_W(TGT_W),
+      .ACK_N(ACK_N),
+      .ACK_W(ACK_W)
+  ) u_return (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_sm_index        (cfg_sm_index),
+      .m_rsp_valid         (m_rsp_valid),
+      .m_rsp_id            (m_rsp_id),
+      .m_rsp_warp          (m_rsp_warp),
+      .m_rsp_status        (m_rsp_status),
+      .m_rsp_sectors       (m_rsp_sectors),
+      .m_rsp_data          (m_rsp_data),
+      .m_rsp_atags         (m_rsp_atags),
+      .m_rsp_fault_addr    (m_rsp_fault_addr),
+      .m_rsp_fault_scope   (m_rsp_fault_scope),
+      .m_rsp_fault_ptag    (m_rsp_fault_ptag),
+      .m_rsp_fault_atag    (m_rsp_fault_atag),
+      .s_xrsp_valid        (s_xrsp_valid),
+      .s_xrsp_flit         (s_xrsp_flit),
+      .m_fault_valid       (m_fault_valid),
+      .m_fault_ready       (m_fault_ready),
+      .m_fault_rec         (m_fault_rec),
+      .cfg_check_mode      (cfg_check_mode),
+      .tenant              (tenant_reg),
+      .tag_wr_en           (tag_wr_en),
+      .tag_wr_set          (tag_wr_set),
+      .tag_wr_way          (tag_wr_way),
+      .line_data           (line_data),
+      .ent_line            (ent_line),
+      .ent_valid           (ent_valid),
+      .ent_open            (ent_open),
+      .ent_stale           (ent_stale),
+      .ent_installable     (ent_installable),
+      .ent_covered         (ent_covered),
+      .ent_arrived         (ent_arrived),
+      .free_entry          (free_entry),
+      .entry_room          (entry_room),
+      .entry_any           (entry_any),
+      .inst_cand           (inst_cand),
+      .inst_cand_entry     (inst_cand_entry),
+      .inst_cand_line      (inst_cand_line),
+      .inst_cand_present   (inst_cand_present),
+      .inst_cand_way       (inst_cand_way),
+      .inst_cand_keep_atags(inst_cand_keep_atags),
+      .inst_cand_atags     (inst_cand_atags),
+      .inst_cand_sectors   (inst_cand_sectors),
+      .buf_entry           (buf_entry),
+      .buf_data            (buf_data),
+      .alloc_valid         (alloc_valid),
+      .alloc_entry         (alloc_entry),
+      .alloc_line          (alloc_line),
+      .alloc_sectors       (alloc_sectors),
+      .alloc_bypass        (alloc_bypass),
+      .claim_sectors       (claim_sectors),
+      .alloc_present       (alloc_present),
+      .alloc_way           (alloc_way),
+      .alloc_atags         (alloc_atags),
+      .merge_valid         (merge_valid),
+      .merge_entry         (merge_entry),
+      .merge_sectors       (merge_sectors),
+      .stale_mask          (stale_mask),
+      .inst_done           (inst_done),
+      .inst_done_entry     (inst_done_entry),
+      .inst_done_ok        (inst_done_ok),
+      .copy_valid          (copy_valid),
+      .copy_entry          (copy_entry),
+      .copy_sectors        (copy_sectors),
+      .copy_atags          (copy_atags),
+      .free_target         (free_target),
+      .target_room         (target_room),
+      .tgt_valid           (tgt_valid),
+      .tgt_slot            (tgt_slot),
+      .tgt_entry           (tgt_entry),
+      .tgt_id              (tgt_id),
+      .tgt_warp            (tgt_warp),
+      .tgt_sectors         (tgt_sectors),
+      .tgt_ptag            (tgt_ptag),
+      .tgt_mode            (tgt_mode),
+      .tgt_scope           (tgt_scope),
+      .tgt_bypass          (tgt_bypass),
+      .free_ack            (free_ack),
+      .ack_room            (ack_room),
+      .ack_any             (ack_any),
+      .ack_valid           (ack_valid),
+      .ack_slot            (ack_slot),
+      .ack_id              (ack_id),
+      .ack_warp            (ack_warp),
+      .ack_op              (ack_op),
+      .ack_line            (ack_line),
+      .ack_scope           (ack_scope),
+      .ack_ptag            (ack_ptag),
+      .ack_sectors         (ack_sectors),
+      .ack_acquire         (ack_acquire),
+      .acked               (acked),
+      .acked_warp          (acked_warp),
+      .acquire_start       (acquire_start),
+      .acquire_warp        (acquire_warp),
+      .acquire_taken       (acquire_taken),
+      .acquire_busy        (acquire_busy),
+      .acquire_done        (acquire_done),
+      .acquire_status      (acquire_status),
+      .rec_valid           (rec_valid),
+      .rec                 (rec),
+      .fault_busy          (fault_busy),
+      .flash_acquire       (flash_acquire),
+      .waiting             (waiting),
+      .p5_rsp_valid        (p5_rsp_valid),
+      .p5_id               (p5_id),
+      .p5_warp             (p5_warp),
+      .p5_status           (p5_status),
+      .p5_sectors          (p5_sectors),
+      .p5_atags            (p5_atags),
+      .p5_fault_addr       (p5_fault_addr),
+      .p5_fault_scope      (p5_fault_scope),
+      .p5_fault_ptag       (p5_fault_ptag),
+      .p5_fault_atag       (p5_fault_atag),
+      .flash               (flash),
+      .inst_go             (inst_go)
   );
 
   // port check, so a malformed request never reaches the scope engine
@@ -601,91 +555,6 @@ module wbl_l1 (
       .m_xreq_flit (m_xreq_flit),
       .rsp_last    (s_xrsp_valid && s_xrsp_flit[`WBL_RS_LAST]),
       .outstanding (outstanding)
-  );
-
-  wbl_l1_rsp #(
-      .ACK_N(ACK_N),
-      .ACK_W(ACK_W),
-      .TGT_W(TGT_W)
-  ) u_rsp (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_sm_index     (cfg_sm_index),
-      .tenant           (tenant_reg),
-      .pipe_valid       (p5_rsp_valid),
-      .pipe_id          (p5_id),
-      .pipe_warp        (p5_warp),
-      .pipe_status      (p5_status),
-      .pipe_sectors     (p5_sectors),
-      .pipe_atags       (p5_atags),
-      .pipe_fault_addr  (p5_fault_addr),
-      .pipe_fault_scope (p5_fault_scope),
-      .pipe_fault_ptag  (p5_fault_ptag),
-      .pipe_fault_atag  (p5_fault_atag),
-      .pipe_data        (line_data),
-      .tgt_valid        (offer_valid),
-      .tgt_id           (offer_id),
-      .tgt_warp         (offer_warp),
-      .tgt_sectors      (offer_sectors),
-      .tgt_ptag         (offer_ptag),
-      .tgt_mode         (offer_mode),
-      .tgt_scope        (offer_scope),
-      .tgt_bypass       (offer_bypass),
-      .tgt_slot         (offer_slot),
-      .tgt_aside        (offer_hold),
-      .buf_ready        (rbuf_ready),
-      .buf_data         (rbuf_data),
-      .buf_line         (rbuf_line),
-      .buf_atags        (rbuf_atags),
-      .buf_errors       (rbuf_errors),
-      .buf_status       (rbuf_status),
-      .buf_fault_sector (rbuf_fault_sector),
-      .buf_fault_atag   (rbuf_fault_atag),
-      .tgt_take         (tgt_take),
-      .add_valid        (ack_valid),
-      .add_slot         (ack_slot),
-      .add_id           (ack_id),
-      .add_warp         (ack_warp),
-      .add_op           (ack_op),
-      .add_line         (ack_line),
-      .add_scope        (ack_scope),
-      .add_ptag         (ack_ptag),
-      .add_sectors      (ack_sectors),
-      .add_acquire      (ack_acquire),
-      .async_mode       (cfg_check_mode[tenant_reg*2+:2] == `WBL_MODE_ASYNC),
-      .flit_valid       (s_xrsp_valid),
-      .flit             (s_xrsp_flit),
-      .acked            (acked),
-      .acked_warp       (acked_warp),
-      .free_ack         (free_ack),
-      .ack_room         (ack_room),
-      .ack_any          (ack_any),
-      .pipe_rec_valid   (rec_valid),
-      .pipe_rec         (rec),
-      .record_blocked   (record_blocked),
-      .fault_busy       (fault_busy),
-      .acquire_busy     (acquire_busy),
-      .acquire_done     (acquire_done),
-      .acquire_status   (acquire_status),
-      .acquire_start    (acquire_start),
-      .acquire_warp     (acquire_warp),
-      .acquire_taken    (acquire_taken),
-      .flash_acquire    (flash_acquire),
-      .waiting          (waiting),
-      .m_rsp_valid      (m_rsp_valid),
-      .m_rsp_id         (m_rsp_id),
-      .m_rsp_warp       (m_rsp_warp),
-      .m_rsp_status     (m_rsp_status),
-      .m_rsp_sectors    (m_rsp_sectors),
-      .m_rsp_data       (m_rsp_data),
-      .m_rsp_atags      (m_rsp_atags),
-      .m_rsp_fault_addr (m_rsp_fault_addr),
-      .m_rsp_fault_scope(m_rsp_fault_scope),
-      .m_rsp_fault_ptag (m_rsp_fault_ptag),
-      .m_rsp_fault_atag (m_rsp_fault_atag),
-      .m_fault_valid    (m_fault_valid),
-      .m_fault_ready    (m_fault_ready),
-      .m_fault_rec      (m_fault_rec)
   );
 
 endmodule

@@ -449,8 +449,8 @@ Other weaknesses:
   older rule failing where the RTL cannot reach. The models time neither the count of
   an atomic's write from S5 nor the probe's drain delay.
 - Files past the house limit of about 600 lines, counting their port lists:
-  `wbl_l2_mshr` (754, about 430 of them logic), `wbl_l1` (691), `wbl_tag_cache`
-  (671), `wbl_l1_miss` (639), `wbl_l2_pipe_front` (630), `wbl_axi_mgr` (624),
+  `wbl_l2_mshr` (754, about 430 of them logic), `wbl_tag_cache` (671),
+  `wbl_l1_miss` (639), `wbl_l2_pipe_front` (630), `wbl_axi_mgr` (624),
   `wbl_l2_commit` (619) and `wbl_tenant_mgr` (605).
 - The MSHR target slots (384 of 28 bits) are still flops. The registered query needs
   the head row and the row after it of the next queried entry in one cycle, which one
