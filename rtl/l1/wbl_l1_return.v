@@ -125,7 +125,7 @@ module wbl_l1_return #(
     input  wire                     acquire_done,
     input  wire [`WBL_STATUS_W-1:0] acquire_status,
 
-    // outgoing queue, responses, faults
+    // hit responses and fault records
     input  wire                        rec_valid,
     input  wire [`WBL_FAULT_REC_W-1:0] rec,
     output wire                        fault_busy,
@@ -142,7 +142,7 @@ module wbl_l1_return #(
     input  wire [     `WBL_ATAG_W-1:0] p5_fault_ptag,
     input  wire [     `WBL_ATAG_W-1:0] p5_fault_atag,
 
-    // intake
+    // flash and install start
     input wire flash,
     input wire inst_go
 );
@@ -187,7 +187,7 @@ module wbl_l1_return #(
   wire                           offer_hold;
   wire                           tgt_take;
 
-  // outgoing queue, responses, faults
+  // fault records
   wire                           record_blocked;
 
   wbl_l1_miss #(

@@ -69,11 +69,11 @@ module wbl_l2_back (
     input  wire probe_block,
     input  wire probe_release,
 
-    // system scope
+    // system epoch
     output wire                       flip_valid,
     output wire [`WBL_NUM_TENANT-1:0] epoch,
 
-    // maintenance walk
+    // system walk
     output wire [`WBL_NUM_TENANT*8-1:0] walk_set,
     output wire                         walk_hold_valid,
     output wire [                  7:0] walk_hold_set,

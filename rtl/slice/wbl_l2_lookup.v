@@ -81,11 +81,11 @@ module wbl_l2_lookup (
     input  wire [           `L2P_W-1:0] probe_slot_index,
     output wire                         probe_slot_take,
 
-    // system scope
+    // system epoch
     input wire                       flip_valid,
     input wire [`WBL_NUM_TENANT-1:0] epoch,
 
-    // maintenance walk
+    // system walk
     input  wire [`WBL_NUM_TENANT*8-1:0] walk_set,
     input  wire                         walk_hold_valid,
     input  wire [                  7:0] walk_hold_set,
@@ -192,7 +192,7 @@ module wbl_l2_lookup (
   localparam LOCAL_LINE_W = `WBL_LOCAL_LINE_W;
   localparam MSHR_ID_W = `L2M_ID_W;
 
-  // host probe
+  // mshr match
   wire [       LOCAL_LINE_W-1:0] lookup_local;
 
   // tag ram
