@@ -301,7 +301,7 @@ bind wbl_l1 wbl_l1_chk u_wbl_l1_chk (
     .ent_valid      (ent_valid),
     .ent_open       (ent_open),
     .ent_stale      (ent_stale),
-    .ent_idle       (ent_idle),
+    .ent_idle       (u_return.ent_idle),
     .ent_line       (ent_line),
     .alloc_valid    (alloc_valid),
     .alloc_entry    (alloc_entry),
