@@ -2044,6 +2044,22 @@ read from ``plru_set`` to ``plru_bits`` (+271.5 ps), the worst register path has
 (28,627 before) and 32 macros. The whole slice has not been synthesized with this
 change.
 
+Module split
+~~~~~~~~~~~~
+
+``wbl_l2_pipeline`` and ``wbl_l1`` were split along their functions, with every
+instance moved whole. In the slice, ``u_pipeline.u_front``, ``u_tags`` and
+``u_mshr`` now sit under ``u_pipeline.u_lookup``, and ``u_commit``, ``u_sys``,
+``u_resp`` and ``u_data`` under ``u_pipeline.u_back``. In the L1, ``u_miss``,
+``u_tgt`` and ``u_rsp`` sit under ``u_return``. The tables of this chapter keep the
+instance names of the runs they come from.
+
+``make -C syn synth DESIGN=wbl_l1 NUM_CORES=2`` after the split gave 166,821 cells
+and 42 macros with no failing endpoint. The worst path (+27.4 ps) runs from an
+install slot's entry (``u_return.u_miss/read_entry``) to ``s_req_ready``, and the
+worst register path (+57.2 ps) from the same register into the scope engine's
+request counts, the paths named in `Results`_ for the whole L1.
+
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~
 
