@@ -1575,6 +1575,31 @@ each with the 30 percent port budget, hide the paths between its modules.
      - 4
      - +156.5
      - ``make -C syn synth DESIGN=wbl_axi_mgr NUM_CORES=2``
+   * - ``wbl_l2_tags``, before
+     - 28,627
+     - 32
+     - -649.4
+     - ``make -C syn synth DESIGN=wbl_l2_tags NUM_CORES=2``
+   * - ``wbl_l2_tags``, walk copies and padded rows
+     - 31,158
+     - 32
+     - +271.5
+     - ``make -C syn synth DESIGN=wbl_l2_tags NUM_CORES=2``
+   * - ``wbl_l2_lookup``
+     - 219,385
+     - 48
+     - +9.4
+     - ``make -C syn synth DESIGN=wbl_l2_lookup NUM_CORES=2``
+   * - ``wbl_l2_back``
+     - 78,734
+     - 64
+     - -627.5
+     - ``make -C syn synth DESIGN=wbl_l2_back NUM_CORES=2``
+   * - ``wbl_l2_back``, hierarchical
+     - 78,887
+     - 64
+     - -411.8
+     - ``make -C syn synth DESIGN=wbl_l2_back SYNTH_HIERARCHICAL=1 NUM_CORES=2``
 
 Every failing path of ``wbl_l2_commit`` (4 endpoints, 42 before the tag write
 way was taken ahead of the decision and 63 before the module was split into its
@@ -2059,6 +2084,21 @@ and 42 macros with no failing endpoint. The worst path (+27.4 ps) runs from an
 install slot's entry (``u_return.u_miss/read_entry``) to ``s_req_ready``, and the
 worst register path (+57.2 ps) from the same register into the scope engine's
 request counts, the paths named in `Results`_ for the whole L1.
+
+The pipeline itself was not synthesized after the split, only its two halves
+(table in `Slice modules`_). ``wbl_l2_lookup`` has no failing endpoint. Its worst
+path runs from ``query_id`` to ``free_now`` (+9.4 ps, input to output), and the
+worst register path from the MSHR drain offer to the fill buffer's read address
+(+22.6 ps). ``wbl_l2_back`` synthesized flat fails by 627.5 ps on 536 endpoints,
+512 of them the address pins of the 64 data macros. There one cell drives an
+address bit of all 64 macros, because the per-group address registers of
+``wbl_l2_resp`` are merged once the flat netlist is optimized. Synthesized
+hierarchically, as the slice is (``SYNTH_HIERARCHICAL=1``), it has 78,887 cells and
+that group is gone (worst register path +162.2 ps). It then fails on 21 endpoints,
+all at its ports: from ``sys_accepted_sequence`` to ``m_wake`` (-411.8 ps, input to
+output) and into the release targets of ``wbl_l2_sys`` (-13.2 ps), and from the
+atomics ALU's ``m_valid`` to ``m_wake`` (-236.5 ps). The last is the group from
+``u_pipeline.u_resp`` into ``u_ingress`` that the whole slice already fails.
 
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~
