@@ -2083,7 +2083,12 @@ instance names of the runs they come from.
 and 42 macros with no failing endpoint. The worst path (+27.4 ps) runs from an
 install slot's entry (``u_return.u_miss/read_entry``) to ``s_req_ready``, and the
 worst register path (+57.2 ps) from the same register into the scope engine's
-request counts, the paths named in `Results`_ for the whole L1.
+request counts, the paths named in `Results`_ for the whole L1. Alone,
+``wbl_l1_return`` (``make -C syn synth DESIGN=wbl_l1_return NUM_CORES=2``, 109,702
+cells and 8 macros) fails by 8.9 ps on 6 endpoints, all from ``s_xrsp_flit`` to
+``acked_warp``, an input to output path timed against 40 percent of the period.
+Inside the L1 that path ends at registers of the scope engine, and the whole L1
+meets timing.
 
 The pipeline itself was not synthesized after the split, only its two halves
 (table in `Slice modules`_). ``wbl_l2_lookup`` has no failing endpoint. Its worst
