@@ -1678,6 +1678,31 @@ each with the 30 percent port budget, hide the paths between its modules.
      - 4
      - +156.5
      - ``make -C syn synth DESIGN=wbl_axi_mgr NUM_CORES=2``
+   * - ``wbl_l2_tags``, before
+     - 28,627
+     - 32
+     - -649.4
+     - ``make -C syn synth DESIGN=wbl_l2_tags NUM_CORES=2``
+   * - ``wbl_l2_tags``, walk copies and padded rows
+     - 31,158
+     - 32
+     - +271.5
+     - ``make -C syn synth DESIGN=wbl_l2_tags NUM_CORES=2``
+   * - ``wbl_l2_lookup``
+     - 219,385
+     - 48
+     - +9.4
+     - ``make -C syn synth DESIGN=wbl_l2_lookup NUM_CORES=2``
+   * - ``wbl_l2_back``
+     - 78,734
+     - 64
+     - -627.5
+     - ``make -C syn synth DESIGN=wbl_l2_back NUM_CORES=2``
+   * - ``wbl_l2_back``, hierarchical
+     - 78,887
+     - 64
+     - -411.8
+     - ``make -C syn synth DESIGN=wbl_l2_back SYNTH_HIERARCHICAL=1 NUM_CORES=2``
 
 Every failing path of ``wbl_l2_commit`` (4 endpoints, 42 before the tag write
 way was taken ahead of the decision and 63 before the module was split into its
@@ -2352,6 +2377,66 @@ this change. Alone, ``wbl_slice_ingress`` flattens the arbiter into the
 eligibility and shows no gain on the read-position path, which fails only in the
 whole slice. The whole slice has not been synthesized again, so the three groups
 are not measured there.
+
+Tag RAM write enables
+~~~~~~~~~~~~~~~~~~~~~
+
+``wbl_l2_tags`` alone (``make -C syn synth DESIGN=wbl_l2_tags NUM_CORES=2``)
+failed on the same 1,696 endpoints as in the slice, the write enable and the 52
+mask pins of each of its 32 register-file macros. The worst register path
+(-279.3 ps) ran from ``walk_reg[8]`` through four gates into ``wen_in``, and the
+worst input path (-649.4 ps) from ``wr_set[0]``. Of the 1,972 ps of the register
+path, 1,713 ps were the last gate, one AO21 cell driving the enable and the whole
+mask of its macro (53 pins). A 52-bit row in one write group does not fill the
+64-bit column, so ``wbl_rf_1r1w`` drives the column's mask from the enable bit by
+bit.
+
+Each bank now holds its own copy of the walk flag and of its walk write, loaded
+from the next count and marked ``keep`` so that synthesis does not merge the 32
+copies. With the copies alone the register path still failed by 283.2 ps, through
+the same gate. Every row is also padded with zeros to 64 bits, so the write group
+fills the column, the mask is tied high and the enable drives the macro's enable
+pin alone. The unit then has no failing endpoint. Its worst path is the pseudo-LRU
+read from ``plru_set`` to ``plru_bits`` (+271.5 ps), the worst register path has
++1,209.1 ps and the worst input path into a macro +653.2 ps. It has 31,158 cells
+(28,627 before) and 32 macros. The whole slice has not been synthesized with this
+change.
+
+Module split
+~~~~~~~~~~~~
+
+``wbl_l2_pipeline`` and ``wbl_l1`` were split along their functions, with every
+instance moved whole. In the slice, ``u_pipeline.u_front``, ``u_tags`` and
+``u_mshr`` now sit under ``u_pipeline.u_lookup``, and ``u_commit``, ``u_sys``,
+``u_resp`` and ``u_data`` under ``u_pipeline.u_back``. In the L1, ``u_miss``,
+``u_tgt`` and ``u_rsp`` sit under ``u_return``. The tables of this chapter keep the
+instance names of the runs they come from.
+
+``make -C syn synth DESIGN=wbl_l1 NUM_CORES=2`` after the split gave 166,821 cells
+and 42 macros with no failing endpoint. The worst path (+27.4 ps) runs from an
+install slot's entry (``u_return.u_miss/read_entry``) to ``s_req_ready``, and the
+worst register path (+57.2 ps) from the same register into the scope engine's
+request counts, the paths named in `Results`_ for the whole L1. Alone,
+``wbl_l1_return`` (``make -C syn synth DESIGN=wbl_l1_return NUM_CORES=2``, 109,702
+cells and 8 macros) fails by 8.9 ps on 6 endpoints, all from ``s_xrsp_flit`` to
+``acked_warp``, an input to output path timed against 40 percent of the period.
+Inside the L1 that path ends at registers of the scope engine, and the whole L1
+meets timing.
+
+The pipeline itself was not synthesized after the split, only its two halves
+(table in `Slice modules`_). ``wbl_l2_lookup`` has no failing endpoint. Its worst
+path runs from ``query_id`` to ``free_now`` (+9.4 ps, input to output), and the
+worst register path from the MSHR drain offer to the fill buffer's read address
+(+22.6 ps). ``wbl_l2_back`` synthesized flat fails by 627.5 ps on 536 endpoints,
+512 of them the address pins of the 64 data macros. There one cell drives an
+address bit of all 64 macros, because the per-group address registers of
+``wbl_l2_resp`` are merged once the flat netlist is optimized. Synthesized
+hierarchically, as the slice is (``SYNTH_HIERARCHICAL=1``), it has 78,887 cells and
+that group is gone (worst register path +162.2 ps). It then fails on 21 endpoints,
+all at its ports: from ``sys_accepted_sequence`` to ``m_wake`` (-411.8 ps, input to
+output) and into the release targets of ``wbl_l2_sys`` (-13.2 ps), and from the
+atomics ALU's ``m_valid`` to ``m_wake`` (-236.5 ps). The last is the group from
+``u_pipeline.u_resp`` into ``u_ingress`` that the whole slice already fails.
 
 Slice area by module
 ~~~~~~~~~~~~~~~~~~~~

@@ -16,9 +16,15 @@ its sector state.
    * - module
      - contents
    * - ``wbl_l2_pipeline``
-     - the pipeline with its tag, data and MSHR state (front, commit, response,
-       tags, data, MSHRs and the system-scope counters). ``wbl_slice`` connects it
-       to the ingress, the egress and the memory side
+     - the pipeline with its tag, data and MSHR state, in two halves
+       (``wbl_l2_lookup`` and ``wbl_l2_back``) beside the probe engine.
+       ``wbl_slice`` connects it to the ingress, the egress and the memory side
+   * - ``wbl_l2_lookup``
+     - S0 to S3 with the tag RAM and the MSHRs (``wbl_l2_pipe_front``,
+       ``wbl_l2_tags``, ``wbl_l2_mshr`` and the quota register)
+   * - ``wbl_l2_back``
+     - S4 to S7 with the data RAMs and the system-scope counters
+       (``wbl_l2_commit``, ``wbl_l2_sys``, ``wbl_l2_resp`` and ``wbl_l2_data``)
    * - ``wbl_l2_pipe_front``
      - S0 to S3: slot select, tag read, tag write port and forwarding, way compare,
        victim choice
@@ -46,8 +52,9 @@ its sector state.
    * - ``wbl_l2_amo_slots``
      - eight operand slots of parked atomics, written and read by the commit
    * - ``wbl_l2_tags``
-     - tag RAM (per way two single-port RAMs of 128 x 52 bits, for even and odd
-       sets), tree pseudo-LRU flops, reset walk
+     - tag RAM (per way two one-read one-write register files of 128 rows, for
+       even and odd sets, each 52-bit entry padded to 64 bits), tree pseudo-LRU
+       flops, reset walk
    * - ``wbl_l2_data``
      - data array of 64 single-port RAMs of 256 x 256 bits, RAM (sector, way)
    * - ``wbl_l2_mshr``
@@ -303,7 +310,9 @@ line. It never matches and
 counts as an invalid way for the victim choice. A tag write carries a 16-bit way
 mask, so a walk step can clear several ways of a set at once. After reset the tags module writes zero entries into all 256 sets, one set
 per cycle, and holds ``ready`` low until the walk ends. The pipeline takes no slot
-before ``ready``.
+before ``ready``. Each of the 32 banks holds its own copy of the walk flag and of its
+walk write, loaded from the next count, so that its write enable comes from a flop
+of its own.
 
 Commit
 ------

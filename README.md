@@ -239,6 +239,7 @@ changes:
 | `wbl_xbar_rsp` | -198.2 ps, +157.2 ps with the registered match | +109.2 ps | registered match, a pair matched again while its queue holds a second flit |
 | `wbl_slice_ingress` | -254.3 ps with the pick skid | +92.0 ps | squash seen by the skid through a register, a pick of the squashed tenant taken in the squash cycle killed in S1 |
 | `wbl_wbb` | -279.7 ps (315 endpoints) | -58.2 ps (1 endpoint, `s_push_local` to `m_gate_busy`, -83.1 ps before) | tail lookup made for both push sources, the source selects at the end; a write response's entry and pool registered before they free it |
+| `wbl_l2_tags` | -649.4 ps on 1,696 endpoints (-279.3 ps from `walk_reg` to the macro write enables, -649.4 ps from `wr_set` with the input budget) | +271.5 ps (no failing endpoint) | the walk flag and walk write copied into a flop per bank, and every row padded to the 64 bits of the macro so that an enable drives the macro's enable pin alone instead of 52 mask pins as well |
 | `wbl_tag_cache` | -895.5 ps with the victim slots and before the fresh-line rule, -606.2 ps with the registered lookup (from the allocation's `s_tca_local` to `s_tfill_ready`; -487.2 ps into the line states) | +33.5 ps | the S1 lookup compared only with the registered hits of S2 and S3; the allocation's way chosen in S4 and taken in S5, tag stores queued in S5, fill ready, eviction mask and fetch pick from registers |
 
 Layout runs one unit at a time through `make pnr DESIGN=<unit> NUM_CORES=2` from one
@@ -316,7 +317,8 @@ Other weaknesses:
   DESIGN=wbl_slice`, see Synthesis and layout), worst from the tag-cache allocation
   of S4 into the fetch hold registers, then the AXI manager's slot register
   (-500.2 ps, since cut in the RTL but not synthesized whole), the tag cache's eviction history (-478.6 ps), the system walk register
-  of the tag RAM (-291.4 ps) and the atomic unit into the MSHR file (-254.5 ps). The
+  of the tag RAM (-291.4 ps, changed since in `wbl_l2_tags` and not yet measured in
+  the slice) and the atomic unit into the MSHR file (-254.5 ps). The
   atomic unit's push and answer selects, the write-back buffer's response free and the
   ingress eligibility have since been registered or shortened, but the whole slice has
   not been synthesized again with them (see Implementation, "Atomic result, write
@@ -446,10 +448,11 @@ Other weaknesses:
   model lets another SM's atomic park while a marker waits, so its `BUG` 9 shows the
   older rule failing where the RTL cannot reach. The models time neither the count of
   an atomic's write from S5 nor the probe's drain delay.
-- Files past the house limit of about 600 lines, counting their port lists:
-  `wbl_l2_pipeline` (880), `wbl_l2_mshr` (692, 592 of them neither blank nor comments),
-  `wbl_l1` (691), `wbl_tag_cache` (671), `wbl_l1_miss` (639), `wbl_l2_pipe_front`
-  (630), `wbl_axi_mgr` (666, about 505 of them logic), `wbl_l2_commit` (619) and `wbl_tenant_mgr` (605).
+- Files of more than 600 lines with their port lists and comments, each with fewer
+  than 600 lines of logic: `wbl_tag_cache` (692, 593 of logic), `wbl_l2_mshr` (692,
+  591), `wbl_axi_mgr` (666, 546), `wbl_l1_miss` (639, 539), `wbl_l2_pipe_front` (631,
+  536), `wbl_l2_commit` (619, 562), `wbl_tenant_mgr` (605, 532) and `wbl_l2_pipeline`
+  (601, 562).
 - The MSHR fill buffer is read at an address taken from a register, so a drain offer
   with fill data that directly follows another one waits a cycle for its line.
   `slice/perf_miss_bw` gives 25.93 GB/s against 26.06 before, and `top/fig_miss_bw`
