@@ -1099,6 +1099,86 @@ line only.
        for each line state, because the specification gives no probe bound
        for a loaded slice.
 
+Directed tests of the pick skid, the MSHR query and the tag-cache slots
+-----------------------------------------------------------------------
+
+These tests aim at the slice changes most likely to hide a fault: the pick skid
+and the squash taken in the pick cycle, the registered MSHR query with its
+forwarding, the tag victim slot per tenant with the fresh-line rule, the
+registered candidates of the request crossbar, and the probe order. Every response is checked by the reference model, and each test
+ends with a flush of every line, after which memory is checked against the
+model (with tags, except in ``vf_probe_behind_writes``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``vf_flush_tenant_stream``
+     - Tenant 1 on SMs 0 to 11 streams loads, acquire loads, stores,
+       write-arounds, atomics and tag stores to 16 lines of slice 3 with no
+       gaps, and tenant 2 on SMs 12 to 15 streams to 16 lines of its own
+       there. 24 further lines of tenant 1 in slice 3 are made dirty before
+       each round and only loaded during it. A flush of tenant 1 starts 100
+       to 500 cycles into the stream, in four rounds with walk weights 1,
+       16, 4 and 64.
+     - Every request is answered once with the model's data, and at the end
+       of each flush memory holds every dirty line that was not written
+       during it. The flush length of each round is printed.
+   * - ``vf_acquire_squash_stream``
+     - Tenant 1 on SMs 0 to 9 streams as above to eight ordinary and eight
+       system lines of slice 3, while SM 10 issues SYS acquire fences and
+       SYS release stores and SM 11 SYS acquire loads and ACQ_REL atomics of
+       the system lines, 24 of each in every round of three, so that
+       markers squash tenant 1's channel while its picks stream. Tenant 2
+       streams beside it.
+     - Every request is answered once with the model's data and status.
+   * - ``vf_fill_race_ops``
+     - At a fixed memory latency of 300 cycles, a load, an atomic or a
+       write-around starts the miss of a new line, and 0 to 6 cycles later
+       SMs 1 to 8 send a store, two atomic adds on the same element, GPU
+       acquire loads, a write-around, a tag store, and from SM 6 a load, a
+       write-around, an atomic and a load back to back, in 36 rounds over
+       all slices.
+     - Every answer as the model gives it, the atomic adds chained, and a
+       final GPU acquire load and memory as the model gives them.
+   * - ``vf_fill_return_window``
+     - At a fixed memory latency of 200 cycles, a load, an atomic or a GPU
+       acquire load misses a new line, and a store, a load, an atomic, a
+       write-around and a GPU acquire load of that line follow from SMs 1 to
+       5, with a miss and a write-around of a second new line of the slice,
+       150 to 330 cycles later in steps of 3, so that they meet the fill,
+       the install and the free of the first MSHR at every offset.
+     - As ``vf_fill_race_ops``.
+   * - ``vf_tag_alias_tenants``
+     - Tenants 1 and 2 in SYNC mode tag-store 12 lines each in slice 6 whose
+       tag lines share one tag-cache set (tag-line numbers 4,096 apart), then
+       SMs 0 to 7 (tenant 1) and 8 to 15 (tenant 2) stream tag stores, acquire
+       and relaxed loads and stores of their lines, with a wrong pointer tag
+       in one request of ten, and loads and stores of new lines of the same
+       tag-cache set checked with the tags memory holds.
+     - Every answer and fault as the model gives it, and the tags in memory
+       after the final flush.
+   * - ``vf_probe_behind_writes``
+     - While tenant 2 on SMs 8 to 15 streams full-line stores and
+       write-arounds to slice 5, a line of slice 5 is written by a full-line
+       store, a write-around, a system write-through, a system atomic, or a
+       write-around that meets the line's pending fill, and is probed as soon
+       as the write is answered, in 30 rounds.
+     - Every probe is answered OKAY with memory holding the line and no
+       write of the line outstanding, and a GPU acquire load after it
+       returns the model's data. The stream must still have writes queued
+       after the last probe.
+   * - ``vf_xbar_weights_stream``
+     - Eight tenants on two SMs each stream as in ``vf_flush_tenant_stream``
+       through slice 1 with no gaps, 250 requests per SM, on eight lines of
+       their own and four lines that every tenant writes, while the weight
+       of one tenant at a time is applied, six times.
+     - Every request is answered once with the model's data, and ``WEIGHT``
+       shows each applied value.
+
 Constrained-random test
 -----------------------
 

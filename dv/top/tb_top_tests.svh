@@ -1373,6 +1373,7 @@
         if (!found) fork race_test(test_name, found); join
         if (!found) fork bound_test(test_name, found); join
         if (!found) fork model_test(test_name, found); join
+        if (!found) fork verify_test(test_name, found); join
         if (!found && probe_test_known(test_name)) begin
           fork run_probe_test(test_name); join
           found = 1;
