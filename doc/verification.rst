@@ -558,6 +558,140 @@ idle, except one that waited 2,000 cycles more for its flush. The four regressio
 158,475 cycles (581 to 737 s). None of them has been timed with coverage since
 the change.
 
+Seed campaign and directed tests of the slice changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The four regression mixes were run on further seeds, without coverage, by
+running the top-level simulator directly with ``+test=rand_full_mix_a`` to
+``_d``, ``+seed=<n> +ops=240 +verilator+seed+1 +verilator+rand+reset+2``
+(``run_tests.py --seed`` sets only the Verilator seed, and the mixes take their
+stimulus from ``+seed``). The build was of the RTL at dfc98ae, two jobs at a
+time on a machine shared with other builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 10 22 22
+
+   * - Test
+     - Seed
+     - Result
+     - Requests
+     - Cycles
+   * - rand_full_mix_a
+     - 101
+     - pass
+     - 4,102
+     - 88,368
+   * - rand_full_mix_b
+     - 102
+     - pass
+     - 4,200
+     - 158,508
+   * - rand_full_mix_c
+     - 103
+     - pass
+     - 4,050
+     - 141,338
+   * - rand_full_mix_d
+     - 104
+     - pass
+     - 4,203
+     - 93,373
+   * - rand_full_mix_a
+     - 201
+     - pass
+     - 4,173
+     - 146,094
+   * - rand_full_mix_b
+     - 202
+     - pass
+     - 4,091
+     - 157,490
+   * - rand_full_mix_c
+     - 203
+     - pass
+     - 4,110
+     - 147,583
+   * - rand_full_mix_d
+     - 204
+     - pass
+     - 4,087
+     - 133,421
+   * - rand_full_mix_a
+     - 301
+     - pass
+     - 4,101
+     - 147,752
+   * - rand_full_mix_b
+     - 302
+     - pass
+     - 4,129
+     - 178,058
+   * - rand_full_mix_c
+     - 303
+     - pass
+     - 4,126
+     - 149,581
+   * - rand_full_mix_d
+     - 304
+     - pass
+     - 4,160
+     - 152,018
+
+Each run took 150 to 300 s. The request count includes the requests that the
+reset in the middle of each mix discards.
+
+The ``vf_`` tests of the verification plan aim at the pick skid and the squash
+taken in the pick cycle, the registered MSHR query and its forwarding, the tag
+victim slot per tenant and the fresh-line rule, the request crossbar's
+registered candidates and the probe order. They were run once each on the
+same RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Test
+     - Result
+     - Run
+   * - vf_flush_tenant_stream
+     - pass
+     - 19,392 requests in 55,733 cycles. The four flushes of tenant 1 took
+       8,380 cycles at walk weight 1 and 3,464 to 3,572 at 4, 16 and 64, and
+       every cold line was in memory at the end of each.
+   * - vf_acquire_squash_stream
+     - pass
+     - 10,788 requests in 138,529 cycles, about 45,000 cycles per round, most
+       of it the 24 system acquire fences of SM 10 in turn, each behind the
+       walks of the one before.
+   * - vf_fill_race_ops
+     - pass
+     - 468 requests in 21,819 cycles.
+   * - vf_fill_return_window
+     - pass
+     - 610 requests in 36,734 cycles.
+   * - vf_tag_alias_tenants
+     - pass
+     - 1,304 requests (195 answered TAG_FAULT) in 154,121 cycles, 450 of them
+       misses of new lines of the shared tag-cache set, and 212 s. A first
+       form with three times the requests passed in 447,292 cycles and 818 s,
+       too close to the 900 s limit of one test, and was shortened. Both
+       tenants' misses of the set go one tag-line fetch at a time, as the
+       per-tenant pending limit of the tag cache allows.
+   * - vf_probe_behind_writes
+     - pass
+     - 902 requests and 30 probes in 35,187 cycles. Tenant 2's background
+       stream to slice 5 had about 800 of its 12,000 writes answered in that
+       time, so it was still queued at the last probe. Its rate was not
+       traced, and the specification gives no bound for it.
+   * - vf_xbar_weights_stream
+     - pass
+     - 4,000 requests in 13,677 cycles with six applies.
+
+No run found a fault of the design. No test was tried on a copy of the RTL
+with its mechanism removed, so it is not shown that each of them fails without
+the mechanism it aims at.
+
 Figures
 -------
 
