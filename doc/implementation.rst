@@ -671,12 +671,27 @@ Units not routed
   crossbar needs to be laid out with its inputs at a reduced size. The unit has
   since been changed by the registered channel candidate.
 * ``wbl_l1_out`` (4,518 cells and 18 ``fakeregfile_64x64`` macros, +731.8 ps in
-  synthesis) was stopped at the start of the detailed router's repair passes.
-  Its first pass took 36 minutes and left 2,510 violations, mostly shorts and
-  spacing on M2 to M7 between the macros. After global routing it had
-  +404.9 ps of setup and -7.0 ps of hold slack with estimated parasitics
-  (``5_1_grt.json``), so the hold repair of that step left a failing path that
-  must be looked at before the unit can sign off.
+  synthesis) failed twice. The first run, with a 2 um macro halo at 40 percent,
+  was stopped at the start of the detailed router's repair passes: its first
+  pass took 36 minutes and left 2,510 violations, mostly shorts and spacing on
+  M2 to M7 between the macros, and global routing had estimated +404.9 ps of
+  setup and -7.0 ps of hold slack. The second run (commit dfc98ae, a 6 um halo
+  at 25 percent, a die of 142 um square) had no setup violation after CTS but
+  failed hold on 972 endpoints by up to 68.5 ps, every one a write data pin of
+  the register-file macros. Their hold time is 50 ps, while the write data come
+  from the unit's inputs with the 20 ps minimum input delay of the port budget.
+  The hold repair inserted 2,628 buffers, reached -26.0 ps and stopped at the
+  resizer's buffer limit (``RSZ-0060``), which ended the run in CTS. The unit
+  needs its write data from its own registers before it can sign off alone.
+* ``wbl_l1_pipe`` (18,872 cells, +219.9 ps in synthesis) has 6,791 pins and is
+  placed at 11 percent on a die of about 163 um square (commit dfc98ae). After
+  CTS 48 endpoints failed setup, and after global routing the worst slack was
+  -148.9 ps at WC (-2,481 ps in total) with +3.3 ps of hold slack. The worst
+  paths run from the input ``ent_open`` through the push decision to the output
+  ``push_valid`` in one cycle, so they get only the time between the two 30
+  percent port budgets, across a die sized for the pins. The run was stopped in
+  detailed routing, where it had reached 13 GB, because routing cannot recover
+  that slack. A registered ``push_valid`` would remove the path.
 * ``wbl_l1_data`` (6,639 cells and eight ``fakeram7_256x256`` macros, +987.2 ps
   in synthesis) was stopped in global placement. Its 2,065 pins and macros give
   a die of 245 um square, over twice the side of the probe router's, so its

@@ -368,7 +368,11 @@ Other weaknesses:
   waits instead of hitting.
 - A host probe now waits for every request that reached its slice before it, also
   those of other lines, which is stronger than the line order needs and adds latency
-  to probes under load. Only `top/probe_busy_slice` bounds a probe's latency.
+  to probes under load. Only `top/probe_busy_slice` bounds a probe's latency. In
+  `top/vf_probe_behind_writes`, which sends 30 probes each as soon as a write to its
+  line is answered, another tenant streaming writes into the same slice had about 800
+  of its 12,000 queued writes answered in 35,000 cycles. The specification sets no
+  bound for that case, and the cause was not traced.
 - A system release marker waits while any atomic of its tenant with a result for
   memory is parked in the slice. Every such atomic reached the slice before the marker,
   because a waiting marker holds back the rest of its channel, so atomics from other
