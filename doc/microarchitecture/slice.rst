@@ -273,8 +273,9 @@ entry. A slot therefore misses up to four writes in its entries:
        stale, so it squashes at commit and replays
 
 A write to another way of the set that does not put the slot's line in that way leaves
-the slot alone. A maintenance slot or walk step carries only its set number, so its line
-compare uses the tag 0, and a write of the set's line with tag 0 also marks it. The
+the slot alone. A maintenance slot or walk step carries only its set number, so only
+picks and probes make the line compare, and those two kinds are marked by writes of
+their watched ways alone. The
 checker of ``wbl_l2_pipe_front`` keeps the pending bits of every way as written through
 the port and asserts that no pick writes a pending way.
 
@@ -749,9 +750,8 @@ A step is stale when an epoch flip commits while it is in S1 to S3, or when a sl
 just ahead of it writes one of the old ways it clears. The only such write is the
 allocation of a request that takes the old way as its victim, since an old way is
 invalid to the victim choice and never hits. The way then holds a line of the new
-epoch or of another owner and stops being an old way of the tenant. Apart from flips
-and the tag 0 compare above, the restarts at one set are therefore limited to the
-tenant's old ways there.
+epoch or of another owner and stops being an old way of the tenant. Apart from flips,
+the restarts at one set are therefore limited to the tenant's old ways there.
 
 Each tenant counts the restarts of its walk at one set in a row. When the count
 reaches four, the tenant claims the slice's single walk hold for that set, and a
