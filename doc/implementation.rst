@@ -2163,6 +2163,48 @@ The MSHR drain group is the fill-buffer read address that fails alone by
 tag-cache allocation decision is the next change the slice needs: it must be
 taken from registers a cycle ahead of the fetch hold, as the S1 lookup now is.
 
+Whole slice after the registered allocation and push
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth DESIGN=wbl_slice NUM_CORES=3`` ran uninterrupted on a copy of main
+at commit 0454eef, which holds every change of the sections that follow: the
+fill offer outcome, the tag-cache allocation stage, the atomic push from
+registers, the write-response free, the MSHR target slots in a register file,
+the tag RAM write enables and the module split. It took 21.5 minutes with a
+peak of 2.9 GB. The slice synthesized to 563,464 cells and 138 macros (617,244
+and 136 before) and failed by 89.5 ps on 54 endpoints, with -1,128.7 ps of total
+negative slack. Every group of the two runs above is gone. The failing
+endpoints, read as before:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 10 10
+
+   * - From
+     - To
+     - Endpoints
+     - Worst (ps)
+   * - ``u_ingress/read_reg``
+     - ``u_ingress/u_drr/current`` (the deficits)
+     - 23
+     - -89.5
+   * - ``u_mem.u_wbb/u_space/reserve_tenant_reg``
+     - ``u_pipeline.u_lookup.u_mshr/u_alloc`` (``id_reg``, ``avail_reg``)
+     - 31
+     - -47.4
+
+The first group is the ingress eligibility, which depends on the read positions
+that this cycle's pick moves, and goes on through the arbiter's grant to the
+deficit update (depth 39). Two changes have shortened it (the pick skid and the
+registered position one flit ahead), so it is left with this figure. Taking it
+from registers needs eligibility computed a cycle ahead for both outcomes of the
+pick. The second group runs from the write-back buffer's reserve flags through
+the commit's space check into the MSHR allocation choice, which takes the free
+of the same cycle (see `MSHR target slots`_). Its best figure is this first one.
+The only register arrays over 4,096 bits that this run lists are the AXI
+manager's tag fill queue and the egress pending write queue, both with their
+reasons in `Register arrays`_.
+
 Fill offer outcome
 ~~~~~~~~~~~~~~~~~~
 
@@ -2748,8 +2790,9 @@ The MSHR fill buffers, the MSHR target slots (``u_pipeline.u_mshr.tgt_reg``,
 1,220 bits) were listed here until they moved into register files (see `MSHR
 fill buffers`_, `MSHR target slots`_ and `L1 request queue`_).
 ``make -C syn synth-arrays DESIGN=wbl_l2_mshr`` now lists no array.
-``make -C syn synth-arrays DESIGN=wbl_l1_out`` now lists no array. The other slice rows were taken from an earlier
-synthesis of ``wbl_slice`` and have not been listed again.
+``make -C syn synth-arrays DESIGN=wbl_l1_out`` now lists no array. The slice
+rows are those that ``make synth DESIGN=wbl_slice`` listed at commit 0454eef
+(see `Whole slice after the registered allocation and push`_).
 
 The target table of ``wbl_l1_tgt`` stays in registers. Its 64 slots hold 31
 bits of payload each (1,984 bits) and 14 bits of state that are matched or
