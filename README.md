@@ -206,21 +206,16 @@ drain offer into the deficit state of the ingress (-745.8 ps), then from S1 thro
 the tag-cache lookup into its fetch hold registers (-705.9 ps) and from S4 into
 `miss_event` (-103.5 ps).
 
-`make synth DESIGN=wbl_slice` at commit c18e011 (pick skid, registered squash,
-commit and crossbar changes; before the MSHR and tag-cache changes) gave 593,535
-cells and 136 macros, failing by 881.1 ps on 8,892 endpoints. The group from the
-drain offer into the ingress is gone. S1 into the tag cache (5,532 endpoints,
--881.1 ps), the AXI manager's `out0_slot_reg` (928, -516.8 ps), the tag cache's
-eviction history (-363.9 ps), the atomic unit into the MSHR file (-314.9 ps) and the
-system walk register of the tag RAM (1,696, -291.4 ps) remain. The same target at
-commit 9f5e74c, with the RTL of this landing, gave 617,244 cells and 136 macros,
-failing by 1,129.8 ps on 9,421 endpoints: the S1 lookup no longer reaches the tag
-cache, but the allocation that commit sends it does (6,411 endpoints, -1,129.8 ps,
-through the way choice and the fresh-line state into the fetch hold registers). The
-whole design and both crossbars have not been synthesized whole in their landed
-form. The table and the path groups are in
-`doc/implementation.rst`, with the cells and flops of every module of the slice and
-the L1.
+`make synth DESIGN=wbl_slice` at commit 0454eef, with every change of the table
+below, gave 563,464 cells and 138 macros, failing by 89.5 ps on 54 endpoints (it
+failed by 1,129.8 ps on 9,421 endpoints at 9f5e74c and by 881.1 ps on 8,892 at
+c18e011). Two groups are left: the ingress read positions through the eligibility
+and the arbiter's grant into the deficits (23 endpoints, -89.5 ps), and the
+write-back buffer's reserve flags through the commit's space check into the MSHR
+allocation choice (31 endpoints, -47.4 ps). The whole design and both crossbars
+have not been synthesized whole in their landed form. The tables and the path
+groups are in `doc/implementation.rst`, with the cells and flops of every module of
+the slice and the L1.
 
 Single-unit runs of `make -C syn synth DESIGN=<unit> NUM_CORES=2` after the timing
 changes:
@@ -313,26 +308,15 @@ counted as failures):
   cycles after the fence, reads its line only 20 cycles after that write's response,
   so it never parks while the marker waits.
 Other weaknesses:
-- Timing: the slice fails by 1,129.8 ps alone at 9f5e74c (`make synth
-  DESIGN=wbl_slice`, see Synthesis and layout), worst from the tag-cache allocation
-  of S4 into the fetch hold registers, then the AXI manager's slot register
-  (-500.2 ps, since cut in the RTL but not synthesized whole), the tag cache's eviction history (-478.6 ps), the system walk register
-  of the tag RAM (-291.4 ps, changed since in `wbl_l2_tags` and not yet measured in
-  the slice) and the atomic unit into the MSHR file (-254.5 ps). The
-  atomic unit's push and answer selects, the write-back buffer's response free and the
-  ingress eligibility have since been registered or shortened, but the whole slice has
-  not been synthesized again with them (see Implementation, "Atomic result, write
-  responses and ingress eligibility"). The
-  MSHR drain offer, the pick handshake and the MSHR query into the commit decision
-  are registered, and their groups are gone. The S1 lookup
-  of the tag cache no longer reaches the allocation. Alone, `wbl_tag_cache` now meets
-  timing (+33.5 ps), because an allocation chooses its way in S4 and acts in S5, but
-  inside `wbl_l2_mem` the S4 way choice still fails by 435.2 ps from the port, and the
-  slice has not been synthesized with that change. Alone, `wbl_l2_mshr` fails by 1.8 ps on one endpoint (from
-  `s_fill_id` through the allocation flag of the beat's entry to `s_fill_ready`), while
-  `wbl_l2_commit` (+15.5 ps) and `wbl_xbar_req` (+175.3 ps) now meet the clock. The admission fixes (a registered wake of the tag stores of a
-  finished tag-only entry, the way kept pending for parked targets) were not
-  synthesized.
+- Timing: the slice fails by 89.5 ps on 54 endpoints alone at 0454eef (`make synth
+  DESIGN=wbl_slice`, see Synthesis and layout), in the ingress eligibility into the
+  deficits (-89.5 ps), which two changes have shortened, and from the write-back
+  buffer's reserve flags into the MSHR allocation choice (-47.4 ps), which still takes
+  the free of its own cycle. Alone, `wbl_l2_mshr` fails by 1.8 ps from `s_fill_id`
+  to `s_fill_ready`, `wbl_wbb` by 58.2 ps from `s_push_local` to `m_gate_busy`, and
+  `wbl_l2_mem` by 435.2 ps from the port into the tag cache's S4 way choice; inside
+  the slice these ports are driven from registers and none of them fails there. The
+  whole design has not been synthesized since 4bf5ff5.
 - Miss bandwidth with all eight slices busy is 18.97 GB/s per slice of data-line beats
   against 25.6 (`top/fig_miss_bw_all_slices`). The sixteen L1s' 32 miss entries bound
   it. In the 3,000-cycle window the L1s held 448 of their 512 misses on average,
