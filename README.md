@@ -314,8 +314,8 @@ Other weaknesses:
   buffer's reserve flags into the MSHR allocation choice (-47.4 ps), which still takes
   the free of its own cycle. Alone, `wbl_l2_mshr` fails by 1.8 ps from `s_fill_id`
   to `s_fill_ready`, `wbl_wbb` by 58.2 ps from `s_push_local` to `m_gate_busy`, and
-  `wbl_l2_mem` by 435.2 ps from the port into the tag cache's S4 way choice; inside
-  the slice these ports are driven from registers and none of them fails there. The
+  `wbl_l2_mem` by 435.2 ps from the port into the tag cache's S4 way choice, against
+  the unit runs' port budgets; none of these paths fails in the slice run. The
   whole design has not been synthesized since 4bf5ff5.
 - Miss bandwidth with all eight slices busy is 18.97 GB/s per slice of data-line beats
   against 25.6 (`top/fig_miss_bw_all_slices`). The sixteen L1s' 32 miss entries bound
