@@ -652,13 +652,24 @@ Units not routed
   violations open, after about two hours. Global routing had estimated -39.2 ps
   of setup and +25.2 ps of hold slack at WC, so it would not have signed off
   without a change.
-* ``wbl_slice_ingress`` (RTL of commit af179eb, 25,806 cells after placement)
-  failed setup from floorplan on. Its output ``m_pick_valid`` missed its port
-  budget by 259.6 ps before placement, and after CTS, with placement
-  parasitics, 2,050 endpoints failed with a worst slack of -412.6 ps. The
-  repair of that step had reached -346.0 ps after 28 minutes when the run was
-  stopped, because the path is the pick handshake between the pipeline front
-  and the ingress, which the RTL must take from registers (see `Slice pipeline paths`_).
+* ``wbl_slice_ingress`` failed three times. The first run (RTL of commit
+  af179eb, 25,806 cells after placement) failed setup from floorplan on at its
+  output ``m_pick_valid`` (-412.6 ps on 2,050 endpoints after CTS) and was stopped
+  in CTS repair, because the path was the pick handshake between the pipeline
+  front and the ingress, which the RTL then took from registers (see `Slice
+  pipeline paths`_). The second run (commit dfc98ae) failed setup after CTS by
+  325.9 ps on 2,063 endpoints, every one a data pin of the bank RAMs: the
+  arbiter's grant chose between the staged and the arriving flit for the write
+  data of both banks. Repair reached -153.2 ps, and the run was stopped. The
+  write data and address were then steered from registers alone (commit
+  676de64), and the third run (36,889 cells, a die of 189 um square) ended
+  global routing with -7.3 ps of setup slack at WC (-47.9 ps in total) and no
+  hold violation. Its worst path runs from the input ``s_walk_again`` through the
+  arbiter to the load enable of ``stage_flit_reg``. The first detailed routing
+  pass left 10,621 violations, and the run was stopped in the first repair
+  iteration, because its detailed routing could not have ended within the time
+  of this run. The staging register's load enable must also come from registers
+  before the unit can sign off.
 * ``wbl_xbar_req_output`` (RTL of commit ffce7d3, 15,170 cells) first stopped
   in pin placement, because its 11,332 pins need a die perimeter of about
   1,090 um and a core at 40 percent utilization gave 300 um. At 2.5 percent
