@@ -799,8 +799,13 @@ where it says routed.
        ``counters`` not run
      - ``apb_regs`` and ``maint_flush_all`` pass
    * - ``wbl_slice_ingress``
-     - synthesized, earlier RTL
-     - 5 control outputs known
+     - synthesized, commit 676de64
+     - 5 control outputs known (2 of them fields of ``m_credit_valid``)
+     - all 17 tests of ``tb_xbar`` pass
+     - not set up
+   * - ``wbl_l1_pipe``
+     - synthesized, commit dfc98ae
+     - 15 control outputs known (2 of them fields of ``inst_done``)
      - not run
      - not set up
 
