@@ -250,37 +250,48 @@ no DRC violation and no negative slack in either corner:
 | `wbl_l1_scope` | 5,943 | 47 um square | 5,566 | +409.2 / +51.3 ps | +560.4 / +33.6 ps |
 
 The probe router's netlist predates the FIFO pointer core that `wbl_fifo` now uses.
-`wbl_ctrl` (30,087 instances after CTS) was stopped in global routing, because its pin
+`wbl_ctrl` (30,087 instances after CTS) was stopped twice in routing, because its pin
 access alone would have run past the time of these runs. After CTS it had +19.5 ps of
-setup and +0.1 ps of hold slack with placement parasitics. `wbl_l1_rsp` (now 30,061
-cells) was stopped in floorplan, `wbl_l1_out` after the first detailed routing pass
-(2,510 violations open, -7.0 ps of estimated hold slack after global routing),
-`wbl_l1_data` in placement, and `wbl_l1_tags` (22,045 instances) in its second
-detailed routing pass (6,487 violations open), after global routing had estimated
--39.2 ps of setup and +25.2 ps of hold slack. `wbl_slice_ingress` (RTL of af179eb)
-failed setup from floorplan on, at its output `m_pick_valid` (-412.6 ps on 2,050
-endpoints after CTS), and was stopped in CTS repair; that path was then taken off the
-squash input by the registered squash. `wbl_xbar_req_output` needs a die of about
-288 um square for its 11,332 pins, and after CTS failed setup to its `m_grant` ports
-by 595.9 ps, so it was stopped there. The blocks over 40,000 cells (`wbl_slice`, `wbl_l1`,
+setup and +0.1 ps of hold slack with placement parasitics. `wbl_slice_ingress` failed
+in three runs: at its output `m_pick_valid` (-412.6 ps after CTS, since taken from
+registers), at the bank RAMs' write data chosen by the arbiter's grant (-153.2 ps
+after CTS repair, since steered from registers), and at commit 676de64 with -7.3 ps
+of setup slack after global routing (from `s_walk_again` to the load enable of the
+staging register), where it was stopped in detailed routing with 10,621 violations
+open. `wbl_l1_out` failed twice: with a 2 um macro halo its first routing pass left
+2,510 violations between the 18 register-file macros, and with a 6 um halo at 25%
+its register-file write data, which come from its inputs, failed hold after CTS by
+68.5 ps against the macros' 50 ps hold time (-26.0 ps after 2,628 hold buffers, at the
+resizer's buffer limit). `wbl_l1_pipe` (6,791 pins on a die of about 163 um) had
+-148.9 ps of setup slack after global routing on its input-to-output path from
+`ent_open` to `push_valid` and was stopped in detailed routing. `wbl_l1_rsp` (now
+30,061 cells) was stopped in floorplan, `wbl_l1_data` in placement, and `wbl_l1_tags`
+(22,045 instances) in its second detailed routing pass (6,487 violations open), after
+global routing had estimated -39.2 ps of setup and +25.2 ps of hold slack.
+`wbl_xbar_req_output` needs a die of about 288 um square for its 11,332 pins, and
+after CTS failed setup to its `m_grant` ports by 595.9 ps, so it was stopped there.
+The blocks over 40,000 cells (`wbl_slice`, `wbl_l1`,
 `wbl_xbar_req`, `wbl_xbar_rsp`) are not laid out whole. The routed netlists of
 `wbl_probe_router` and `wbl_l1_scope` leave reset from unknown state with every control
 output known in Icarus (`make gates`), and that of `wbl_l1_scope` passes all 36 tests
 of the L1 testbench in place of its RTL (`make gates-unit`). The routed probe router passes
 the five probe tests of the top-level testbench in place of its RTL. The
 synthesized netlist of `wbl_ctrl` passes `apb_regs` and `maint_flush_all` inside the
-RTL top (`make gates-top`).
+RTL top (`make gates-top`). The synthesized netlist of `wbl_slice_ingress` at 676de64
+passes all 17 crossbar unit tests in place of its RTL, and those of the ingress and
+of `wbl_l1_pipe` leave reset with every control output known.
 
 ## Known issues
 
 Features not built:
-- Layout sign-off: only `wbl_probe_router` and `wbl_l1_scope` are routed. `wbl_ctrl`
-  needs a layout slot of more than three hours on a loaded machine, and
-  `wbl_l1_tags`, `wbl_l1_rsp`, `wbl_l1_out` and `wbl_l1_data` were not routed (see
-  Synthesis and layout). `wbl_slice_ingress` and `wbl_xbar_req_output` failed setup
-  after CTS in their first layouts and were stopped; neither was laid out again with
-  the RTL that changed their failing paths. `wbl_l1_out` also
-  ended global routing with -7.0 ps of estimated hold slack.
+- Layout sign-off: only `wbl_probe_router` and `wbl_l1_scope` are routed. The other
+  units laid out failed or were stopped (see Synthesis and layout):
+  `wbl_slice_ingress` three times (best -7.3 ps of setup slack after global routing),
+  `wbl_l1_out` twice (hold at its register-file write data, -26.0 ps after repair),
+  `wbl_ctrl` twice for time, `wbl_l1_pipe` once (-148.9 ps on an input-to-output
+  path), `wbl_xbar_req_output` once (-595.9 ps to its ports), and `wbl_l1_tags`,
+  `wbl_l1_data` and `wbl_l1_rsp` once each before routing ended. The blocks over
+  40,000 cells are not laid out whole or at reduced sizes.
 - Gate-level: no routed netlist of `wbl_ctrl` exists, so its top-level tests ran on the
   synthesized netlist only.
 
