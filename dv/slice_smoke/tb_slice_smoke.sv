@@ -1142,6 +1142,10 @@ module tb_slice_smoke;
              real'(busy_sum) / real'(win_end - win_start));
     $display("FIGURE slice_miss_bw_gbps %0.2f", window_bpc * 0.575);
     $display("FIGURE slice_miss_bw_whole_run_gbps %0.2f", whole_bpc * 0.575);
+    if (window_bpc * 0.575 < 25.6) begin
+      $display("ERROR miss bandwidth %0.2f GB/s in the steady window, below 25.6", window_bpc * 0.575);
+      errors++;
+    end
   endtask
 
   task automatic latency();
