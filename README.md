@@ -151,8 +151,9 @@ Yices and Python 3 must be on the path.
 ## Measured results
 
 Each figure is printed by `make check` (or `make ci`) as a `FIGURE` line of the
-named test. The figures below are from `make ci JOBS=6` on a clean clone of commit
-cc5c9bf, on a machine shared with a synthesis and other builds.
+named test. The figures below are from `.ci/run` (`make ci` on eight cores) on a
+clean clone of commit fa45fa4 with an empty HOME, on a machine shared with a layout
+run for its first minutes.
 
 | figure | target | measured | test |
 |---|---|---|---|
@@ -160,28 +161,28 @@ cc5c9bf, on a machine shared with a synthesis and other builds.
 | Unloaded L2 hit at the SM port | at most 36 cycles | 30 cycles | `top/fig_l2_hit` |
 | Tag-check cost of an L2 hit (SYNC acquire against unchecked) | at most 2 cycles | 0 cycles | `top/fig_tag_check_cost` |
 | Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 93.4% | `top/fig_hit_bw_1tenant` |
-| Hit throughput, eight tenants of two SMs | at least 85% | 94.9% | `top/fig_hit_bw_8tenant` |
+| Hit throughput, eight tenants of two SMs | at least 85% | 95.0% | `top/fig_hit_bw_8tenant` |
 | Hit throughput of one slice, eight tenants | at least 0.85 flit/cycle | 0.998 | `slice/perf_hit_tput` |
-| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.8% to 100.1%, p99 at most 49 cycles; a victim on one SM 63.9% (missed), 64.9% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
-| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.7%, p99 43 cycles | `top/dr9_duplicate_miss` |
+| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.9% to 100.1%, p99 at most 97 cycles (dirty evictions; 38 to 50 for the others); a victim on one SM 63.4% (missed), 64.9% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
+| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.8%, p99 42 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
-| Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.06 GB/s | `slice/perf_miss_bw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.36 GB/s | `top/fig_miss_bw` |
-| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.01 GB/s of data lines (missed, bounded by the L1 miss entries) | `top/fig_miss_bw_all_slices` |
+| Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.02 GB/s; 25.58 in the smoke bench (missed) | `slice/perf_miss_bw`, `slice_smoke/missbw` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.14 GB/s | `top/fig_miss_bw` |
+| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.02 GB/s of data lines (missed, bounded by the L1 miss entries) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
-| Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.99 GB/s | `l2mem/wb_bw` |
-| Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 6.13 GB/s on every slice (5.88 with every SM starting at slice 0) | `top/fig_wb_bw` |
+| Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.79 GB/s | `l2mem/wb_bw` |
+| Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 6.16 GB/s on every slice | `top/fig_wb_bw` |
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
 | System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,062 cycles | `top/fig_sys_acquire_loaded` |
 | Other warps' loads and stores while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 47 cycles (1,210 on a copy without the L1's pass-by) | `top/sys_acquire_other_warps` |
-| The same, with the acquire's markers meeting the walks of an earlier acquire | at most 150 cycles | 333 cycles (missed) | `top/sys_acquire_behind_walk` |
+| The same, with the acquire's markers meeting the walks of an earlier acquire | at most 150 cycles | 336 cycles (missed) | `top/sys_acquire_behind_walk` |
 | Slice's answer to a system release after the writes ahead of it | at most 64 cycles | 15 cycles | `top/bound_sys_release_atomics` |
-| Victim miss in a tag-cache set kept full of aggressors' dirty tag lines | at most 2,000 cycles | 1,171 cycles (mean 558) | `top/dr7_isolation_tag_set` |
-| Probe to a free slice while another slice is held busy | at most 400 cycles | 54 cycles | `top/probe_busy_slice` |
+| Victim miss in a tag-cache set kept full of aggressors' dirty tag lines | at most 2,000 cycles | 1,440 cycles (mean 577) | `top/dr7_isolation_tag_set` |
+| Probe to a free slice while another slice is held busy | at most 400 cycles | 53 cycles | `top/probe_busy_slice` |
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.890 | `xbar/rsp_rate` |
 | Response crossbar, each slice to one L1 of its own | one flit per cycle | 1.000 | `xbar/rsp_pair` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
-| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.1% and 99.5%, every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.3% and 99.5%, every one of 65 cover points hit | `make coverage` |
 
 ## Synthesis and layout
 
@@ -312,6 +313,9 @@ counted as failures):
   runs the same rounds once the walks of SM 1's acquire have ended in the other slices.
 - `top/fig_miss_bw_all_slices`: 18.97 GB/s per slice against 25.6, bounded by the
   L1 miss entries (see below).
+- `slice_smoke/missbw`: the slice smoke bench's miss bandwidth window gives 25.58
+  GB/s against 25.6 (25.60 before the MSHR fill buffer was read at an address from a
+  register, see below). It printed the figure without checking it until now.
 - `top/pm_release_later_atomic`: the test of the release rule that a SYS release waits
   only for the writes ordered before it does not reach that rule. With no write
   outstanding the fence is answered before the later atomic misses. With a
@@ -454,9 +458,12 @@ Other weaknesses:
   (601, 562).
 - The MSHR fill buffer is read at an address taken from a register, so a drain offer
   with fill data that directly follows another one waits a cycle for its line.
-  `slice/perf_miss_bw` gives 25.93 GB/s against 26.06 before, and `top/fig_miss_bw`
-  26.20 GB/s (`top/fig_l2_hit` 30 cycles, `top/fig_hit_bw_8tenant` 95.0%,
-  `top/dr9_duplicate_miss` 99.8% with p99 42 cycles).
+  `slice/perf_miss_bw` gives 26.02 GB/s against 26.06 before, and the smoke bench's
+  window 25.58 against 25.60 (`slice_smoke/missbw`, a known failure).
+- In `top/fig_isolation` the victim's p99 beside aggressors that evict dirty lines rose
+  from 47 to 97 cycles in this round (target 120). The tag-cache allocation stage and
+  the atomic push from registers each give 98 on their own branch, and the branches
+  without either give 47. The cause was not traced.
 - `free_now` of the MSHR file is formed in the cycle of the free, because the front
   marks the younger slots of the freed line in the same cycle, and the allocation
   choice and the entry's valid bit take it in that cycle too. Only the owned counts and
