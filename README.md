@@ -488,9 +488,9 @@ Other weaknesses:
   2,064 cycles after the first with weights 1 and 1, against 1,202 from the bound of
   `top/bound_sys_walk` ((256 + 4 x 36) *W* / *w* + *W* + 400), and 1,037 against 1,003
   with weights 2 and 1. Neither setting is among the tries of a test.
-- CI time: the last `.ci/run` (empty HOME, clean clone of fa45fa4) took 1,158 s on
-  eight cores, shared with a layout run for its first minutes: 286 passed, 0 failed,
-  4 known failures, 26 of 26 mutant rows killed (8,672 CPU seconds: builds 1,897,
-  tests 5,568, lint, elaboration, proofs and coverage 379, mutants 827). A machine of
-  two cores needs about 4,340 s at best, past the half hour aimed at. The commits
-  after fa45fa4 change documents and the smoke bench's miss check only.
+- CI time: the last `.ci/run` (empty HOME, clean clone of 177327e) took 1,182 s on
+  eight cores: 285 passed, 0 failed, 5 known failures, 26 of 26 mutant rows killed,
+  coverage target met (8,846 CPU seconds: builds 1,872, tests 5,715, lint,
+  elaboration, proofs and coverage 380, mutants 879). A machine of two cores needs
+  about 4,420 s at best, past the half hour aimed at. The measured results above are
+  from the run before it at fa45fa4, which differs only in the smoke bench's miss check.
