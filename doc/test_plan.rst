@@ -25,7 +25,8 @@ Invariants
      - The scoreboard matches each response to an outstanding ID and fails on
        an unknown or repeated ID. The watchdog and the end-of-test drain fail
        on a missing one. ``wbl_one_response_chk``, bound to ``wbl_top``,
-       asserts the same at the SM ports. The protocol models check it on every
+       asserts at the SM ports that an ID is never answered more often than
+       it was requested. The protocol models check it on every
        path.
      - every top-level test and both models
    * - A GPU-scope acquire sees every write and tag store released before it.

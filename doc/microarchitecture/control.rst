@@ -227,7 +227,8 @@ The bound checkers ``wbl_tenant_mgr_chk`` and ``wbl_fault_unit_chk`` check:
 
 * ``PREADY`` only in an access phase and never in its first cycle,
   ``PSLVERR`` only with ``PREADY``, and every transfer done within 320 cycles.
-* The manager side of APB (setup before access, address and data stable).
+* The manager side of APB (setup before access, address, direction and select
+  stable in every access, write data and strobes stable in a write access).
 * Head data exactly one cycle after a head read is taken, and head and pop
   requests held until taken.
 * Mode never 3, weight never 0, quota within 4..68, ``irq_error`` equal to the

@@ -450,7 +450,7 @@ Request port
 ``s_req_ready`` is high when all of the following hold:
 
 * ``rst_n`` and ``enable`` are high,
-* the request's tenant is the current tenant,
+* the request's tenant is the current tenant, or the request is malformed,
 * each of the miss entries, target slots and acknowledgment slots has at least
   five free, and the outgoing queue has room for five descriptors,
 * P1 to P3 are not held for a fault record,
@@ -462,9 +462,9 @@ Request port
 
 The reserve of five covers the requests in P1 to P3, the one being accepted
 and one cycle of lag in the registered counts, so P3 never finds a resource
-missing. The ready output depends combinationally on ``s_req_tenant``,
-``s_req_op``, ``s_req_sem`` and ``s_req_scope``. A request held by the scope
-engine must stay presented, unchanged, until it is accepted.
+missing. The ready output depends combinationally on ``s_req_tenant`` and on
+every field of the malformed check. A request held by the scope engine must
+stay presented, unchanged, until it is accepted.
 
 A request is accepted in the first cycle that ``rst_n`` and ``enable`` are
 both high.
@@ -472,11 +472,17 @@ both high.
 Tenant switch
 -------------
 
-A request whose tenant differs from the current tenant waits. When every
-request of the SM has been answered, no miss entry or acknowledgment slot is
-in use, the outgoing queue is empty, the scope engine is idle and the fault
-record register is empty, the L1 flash-invalidates and takes the new tenant in one cycle. The waiting request
-is accepted in the next cycle. The current tenant is 0 after reset.
+A well-formed request whose tenant differs from the current tenant waits. When
+every request of the SM has been answered, no miss entry or acknowledgment slot
+is in use, the outgoing queue is empty, the scope engine is idle and the fault
+record register is empty, the L1 flash-invalidates and takes the new tenant in
+one cycle. The waiting request is accepted in the next cycle. The current tenant
+is 0 after reset.
+
+A malformed request of another tenant does not wait and causes no switch. It is
+accepted like a request of the current tenant and answered REQ_ERROR, and the
+L1's lines, its current tenant and its outstanding requests are left as they
+were.
 
 Requests answered with REQ_ERROR
 --------------------------------
@@ -560,7 +566,8 @@ response of every request when the L1 accepts it, from a second image updated
 in SM port order, and lists the fault records that must appear. Writes made
 behind the L1's back (as by another SM) are allowed to be missed until an
 acquire responds or the tenant changes. The bound checker ``wbl_l1_chk``
-asserts the handshakes, one response per request ID, back-to-back store
+asserts the handshakes, no more responses of an ID than requests of it,
+every request answered at a tenant switch, back-to-back store
 flits, the tenant hold, tenant idle, reserved landing places for fills and
 acknowledgments, one live entry per line, a stale state for every entry after a
 flash, the single-port rule of the arrays, a line present in at most one way,
@@ -592,6 +599,8 @@ malformed           Every malformed request, atomic element and opcode rules, no
 malformed_release   Malformed release store, tag store and atomics of a warp with a slow
                     store outstanding: answered REQ_ERROR before the store's
                     acknowledgment, no marker, write count unchanged
+malformed_tenant    Malformed requests of other tenants while a load is held: answered
+                    REQ_ERROR at once, no switch or flash, a later hit in 6 cycles
 tag_sync            Hit and fill tag faults in sync mode, record register full
 tag_async           The same in async mode
 acquire_fault       Acquire TAG_FAULT leaves lines valid, BUS_ERROR lines

@@ -94,28 +94,35 @@ module wbl_l1_chk (
       .data (m_fault_rec)
   );
 
-  // exactly one response per request id
-  bit id_busy[256];
+  // one response per request, counted per id because ids may repeat
+  int unsigned id_open[256];
+  int unsigned open_total;
   wire accept = s_req_valid && s_req_ready;
-  wire rsp_orphan = m_rsp_valid && !id_busy[m_rsp_id];
-  wire id_reused = accept && id_busy[s_req_id];
+  wire rsp_orphan = m_rsp_valid && (id_open[m_rsp_id] == 0);
+  wire rsp_counted = m_rsp_valid && !rsp_orphan;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int k = 0; k < 256; k++) id_busy[k] <= 1'b0;
+      for (int k = 0; k < 256; k++) id_open[k] <= 0;
+      open_total <= 0;
     end else begin
-      if (m_rsp_valid) id_busy[m_rsp_id] <= 1'b0;
-      if (accept) id_busy[s_req_id] <= 1'b1;
+      if (rsp_counted) id_open[m_rsp_id] <= id_open[m_rsp_id] - 1;
+      if (accept) begin
+        id_open[s_req_id] <= id_open[s_req_id] + 1 - int'(rsp_counted && (m_rsp_id == s_req_id));
+      end
+      open_total <= open_total + int'(accept) - int'(rsp_counted);
     end
   end
 
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) !rsp_orphan)
-  else $error("response for id %0d that has no request", m_rsp_id);
+  else $error("response for id %0d that has no request outstanding", m_rsp_id);
 
-  a_id_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) !id_reused)
-  else $error("id %0d reused before its response", s_req_id);
+  // a switch waits until every request has been answered
+  a_switch_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      switch_tenant |-> (open_total == int'(rsp_counted)))
+  else $error("tenant switch with %0d requests unanswered", open_total);
 
   // two-flit stores travel back to back
   wire first_half_sent = m_xreq_valid && m_xreq_ready && m_xreq_flit[`WBL_RQ_TWO] &&

@@ -6,6 +6,7 @@ module wbl_tenant_mgr_chk (
     input wire        s_apb_pwrite,
     input wire [11:0] s_apb_paddr,
     input wire [31:0] s_apb_pwdata,
+    input wire [ 3:0] s_apb_pstrb,
     input wire        s_apb_pready,
     input wire        s_apb_pslverr,
     input wire [15:0] cfg_check_mode,
@@ -56,9 +57,19 @@ module wbl_tenant_mgr_chk (
   ) && $stable(
       s_apb_pwrite
   ) && $stable(
-      s_apb_pwdata
+      s_apb_psel
   ))
-  else $error("apb address or data changed during access");
+  else $error("apb address, direction or select changed during access");
+
+  // write data and strobes are driven only in write transfers
+  a_wdata_stable_in_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !s_apb_pready && s_apb_pwrite |=> $stable(
+      s_apb_pwdata
+  ) && $stable(
+      s_apb_pstrb
+  ))
+  else $error("apb write data or strobes changed during a write access");
 
   // fault queue read: data exactly one cycle after the read is taken
   a_fq_read_held :
@@ -141,6 +152,7 @@ bind wbl_tenant_mgr wbl_tenant_mgr_chk u_wbl_tenant_mgr_chk (
     .s_apb_pwrite   (s_apb_pwrite),
     .s_apb_paddr    (s_apb_paddr),
     .s_apb_pwdata   (s_apb_pwdata),
+    .s_apb_pstrb    (s_apb_pstrb),
     .s_apb_pready   (s_apb_pready),
     .s_apb_pslverr  (s_apb_pslverr),
     .cfg_check_mode (cfg_check_mode),

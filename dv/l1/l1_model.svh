@@ -216,7 +216,7 @@ task automatic ref_accept(req_t r);
   e.accepted = cycle;
   e.warp = r.warp;
   e.blocking = (r.sem != `WBL_SEM_RELAXED) || (r.op == `WBL_OP_FENCE);
-  if (r.tenant != ref_tenant) begin
+  if (r.tenant != ref_tenant && !malformed(r)) begin
     if (outstanding != 0) fail("new tenant accepted with requests outstanding");
     if (m_fault_valid) fail("new tenant accepted with a fault record pending");
     clear_alt();

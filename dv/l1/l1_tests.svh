@@ -455,6 +455,54 @@ task automatic t_malformed_release();
   if (int'(dut.u_scope.writes_reg[5]) != 0) fail("warp 5 write count not zero when quiet");
 endtask
 
+// malformed requests of other tenants are answered at once, with no drain, switch or flash
+task automatic t_malformed_tenant();
+  line_t x = mkline(56, 85);
+  line_t y = mkline(57, 86);
+  req_t bad[4];
+  int base_flashes;
+  int base_flits;
+  int base_responses;
+  longint sent_at;
+  cur_tenant = 3'd1;
+  send(ld(x, 4'hf));
+  wait_quiet();
+  bad[0] = st(y, 128'd0, rand_data(), 2);
+  bad[0].tenant = 3'd5;
+  bad[1] = fence(`WBL_SEM_RELAXED, `WBL_SCOPE_GPU, 3);
+  bad[1].tenant = 3'd6;
+  bad[2] = st(y, 128'hff, rand_data(), 4);
+  bad[2].sem = `WBL_SEM_ACQ_REL;
+  bad[2].scope = `WBL_SCOPE_SYS;
+  bad[2].tenant = 3'd0;
+  bad[3] = tst(y, 4'b0000, 4'h3, 5);
+  bad[3].sem = `WBL_SEM_RELEASE;
+  bad[3].scope = `WBL_SCOPE_GPU;
+  bad[3].tenant = 3'd7;
+  forced_delay.push_back(500);
+  send(ld(y, 4'b0001, 1));
+  wait_flits(1);
+  base_flashes = flashes;
+  base_flits = flits_sent;
+  foreach (bad[k]) begin
+    base_responses = responses;
+    sent_at = cycle;
+    send(bad[k]);
+    while (responses == base_responses && cycle - sent_at < 600) @(posedge clk);
+    if (cycle - sent_at > 12)
+      fail($sformatf("malformed request %0d of tenant %0d answered after %0d cycles", k,
+                     bad[k].tenant, cycle - sent_at));
+    if (outstanding != 1) fail($sformatf("malformed request %0d waited for the held load", k));
+    if (dut.tenant_reg !== 3'd1) fail($sformatf("malformed request %0d switched the tenant", k));
+    if (flashes != base_flashes) fail($sformatf("malformed request %0d invalidated the l1", k));
+  end
+  if (tenant_idle !== 8'hfd) fail($sformatf("tenant idle %b with a load of tenant 1 outstanding", tenant_idle));
+  send(ld(x, 4'hf, 6), 1);
+  wait_quiet();
+  if (flits_sent != base_flits) fail("a malformed request or the hit reached the crossbar");
+  if (dut.tenant_reg !== 3'd1) fail("tenant changed without a request of another tenant");
+endtask
+
 // tag checks in sync and async mode, on hits and at fill time
 task automatic t_tag_check(int mode);
   line_t x = mkline(60, 90);
@@ -1183,6 +1231,7 @@ initial begin
     "tenant_switch": t_tenant_switch();
     "malformed": t_malformed();
     "malformed_release": t_malformed_release();
+    "malformed_tenant": t_malformed_tenant();
     "tag_sync": t_tag_check(`WBL_MODE_SYNC);
     "tag_async": t_tag_check(`WBL_MODE_ASYNC);
     "acquire_fault": t_acquire_fault();

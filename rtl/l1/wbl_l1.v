@@ -195,11 +195,14 @@ module wbl_l1 (
   wire [`WBL_ATAG_W-1:0] p5_fault_atag;
 
   // intake
+  // a malformed request of another tenant is answered under the current one, without a drain
+  wire port_malformed;
   wire tenant_match = (s_req_tenant == tenant_reg);
+  wire tenant_ok = tenant_match || port_malformed;
   wire room = entry_room && target_room && ack_room && queue_room;
   wire drained = !pipe_busy && !entry_any && !ack_any && queue_empty && !outstanding &&
       !m_fault_valid && scope_idle;
-  wire switch_tenant = rst_n && enable && s_req_valid && !tenant_match && drained;
+  wire switch_tenant = rst_n && enable && s_req_valid && !tenant_ok && drained;
   wire flash = switch_tenant || acquire_flash_reg || fence_flash;
   wire accept;
   wire inst_go;
@@ -251,7 +254,7 @@ module wbl_l1 (
       .s_req_be       (s_req_be),
       .s_req_data     (s_req_data),
       .s_req_ptag     (s_req_ptag),
-      .tenant_ok      (tenant_match),
+      .tenant_ok      (tenant_ok),
       .tenant         (tenant_reg),
       .mode           (cfg_check_mode[tenant_reg*2+:2]),
       .room           (room),
@@ -479,8 +482,7 @@ module wbl_l1 (
       .inst_go             (inst_go)
   );
 
-  // port check, so a malformed request never reaches the scope engine
-  wire       port_malformed;
+  // port check, so a malformed request never reaches the scope engine or switches the tenant
   wire [3:0] unused_port_kind;
 
   wbl_l1_decode u_port_decode (

@@ -22,9 +22,9 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   hits, tag checks against the L1's tag copy in OFF, SYNC and ASYNC modes, one tenant
   per SM with drain and flash invalidate on a switch. A missing load takes two L1
   pipeline slots, its request and its install. A malformed request is caught at the
-  port and answered REQ_ERROR with no marker, drain or write count. The outgoing
-  request queue keeps its headers in flops and its byte enables and data in a
-  one-read one-write register file.
+  port and answered REQ_ERROR with no marker, drain, tenant switch or write count.
+  The outgoing request queue keeps its headers in flops and its byte enables and
+  data in a one-read one-write register file.
 - Scope engine in the L1: per-warp write counters, release stores, tag stores,
   atomics and fences at CTA, GPU and SYS scope with one release marker per slice,
   GPU-scope acquire loads checked at the slice with a flash invalidate, and the
