@@ -610,9 +610,11 @@ Ordering
    * - Register write and requests
      - A changed ``CHECK_MODE`` or system window applies to requests that
        reach the slice after the write completes. Requests already in flight
-       may see either value. A way mask, weight or quota applied with
-       ``APPLY`` applies to every request of the tenant that reaches an L1's
-       crossbar port after the apply starts, and to none before.
+       may see either value, and a request's check, effect, response and fault
+       record all follow the same check mode. A way mask, weight or quota
+       applied with ``APPLY`` applies to every request of the tenant that
+       reaches an L1's crossbar port after the apply starts, and to none
+       before.
 
 A way mask that shrinks does not evict anything. Lines of the tenant already
 held in removed ways stay valid, and dirty lines there are written back when

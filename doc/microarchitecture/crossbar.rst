@@ -267,7 +267,7 @@ Buffer and queues
 ~~~~~~~~~~~~~~~~~
 
 The egress keeps 32 response flits in two banks of ``wbl_ram_sp`` (16 words by
-553 bits each). An entry is named by its row and bank. Each of the sixteen
+554 bits each). An entry is named by its row and bank. Each of the sixteen
 destinations has a linked-list queue (head, tail and count registers, and one
 link register per entry), and each bank has a free-row bit map. Sixteen lines
 cover the hit loop of one tenant (about ten flits from reserve to release at

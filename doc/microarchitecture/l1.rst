@@ -366,24 +366,21 @@ sector's allocation tag.
 
 Acquire loads of GPU and system scope, stores, tag stores and atomics are
 checked by the slice, which returns TAG_FAULT with the first faulting sector (``fsect``) and
-its allocation tag (``fatag``). The L1 turns such a response into an SM
-response and a fault record as follows.
+its allocation tag (``fatag``). The flit's ``async`` bit is set when the slice
+performed the faulting access, which happens only for a store in ASYNC mode. The
+L1 turns such a response into an SM response and a fault record as follows.
 
 =========================  ======================================  ====================
-Request                    SM response                             Fault record
+Flit                       SM response                             Fault record
 =========================  ======================================  ====================
-STORE, ASYNC mode          OKAY (the slice performed the store)    ``async`` = 1
-STORE, other modes         TAG_FAULT with fault fields             ``async`` = 0
-TAG_STORE                  TAG_FAULT with fault fields             ``async`` = 0
-Acquire load               TAG_FAULT with fault fields             ``async`` = 0
-ATOMIC, any mode           TAG_FAULT with fault fields             ``async`` = 0
+TAG_FAULT, ``async`` = 1   OKAY (the slice performed the store)    ``async`` = 1
+TAG_FAULT, ``async`` = 0   TAG_FAULT with fault fields             ``async`` = 0
 =========================  ======================================  ====================
 
-The mode of a store is the current tenant's ``cfg_check_mode`` in the cycle the
-acknowledgment flit arrives, which is when the slot records its status. A check
-mode should therefore be changed only while the tenant has no write in flight,
-because the slice and the L1 read the mode at different times. Every record
-carries the request's ``op``.
+The L1 reads no check mode for these requests. The answer and the record follow
+the decision that the slice took with its own read of the mode, so a
+``CHECK_MODE`` write while the write is in flight gives one outcome or the
+other as a whole. Every record carries the request's ``op``.
 
 The L1 has one pending fault record register toward the fault unit. A fault
 that finds it full waits. A hit in P3 holds P1 to P3 and the request port
@@ -524,7 +521,7 @@ Port                     Dir      Width  Meaning
 ``m_xreq_valid/ready``   out/in   1      Request flit handshake
 ``m_xreq_flit``          out      651    Request flit
 ``s_xrsp_valid``         in       1      Response flit, always accepted
-``s_xrsp_flit``          in       553    Response flit
+``s_xrsp_flit``          in       554    Response flit
 ``m_fault_valid/ready``  out/in   1      Fault record handshake
 ``m_fault_rec``          out      67     Fault record
 ``cfg_check_mode``       in       16     Check mode per tenant
@@ -596,6 +593,8 @@ tag_sync            Hit and fill tag faults in sync mode, record register full
 tag_async           The same in async mode
 acquire_fault       Acquire TAG_FAULT leaves lines valid, BUS_ERROR lines
 store_fault         Store faults in each mode, one- and two-flit stores, tag store first
+store_mode_flip     Check mode changed between SYNC and ASYNC while a faulting store waits
+                    for its answer, which with its record follows the slice's mode
 acquire_async       CTA-scope acquire hit and miss faults in ASYNC mode, GPU acquire
 release_wait        GPU release store waits for a slow earlier store, release tag store,
                     CTA release store

@@ -408,11 +408,12 @@ enabled byte.
      - TAG_FAULT, ``fsect`` and ``fatag``
    * - ASYNC, mismatch
      - performed
-     - TAG_FAULT, ``fsect`` and ``fatag``
+     - TAG_FAULT with ``async`` set, ``fsect`` and ``fatag``
 
-``fsect`` is the lowest mismatching sector and ``fatag`` its allocation tag. The L1
-tells the two TAG_FAULT cases apart by the tenant's mode. An ASYNC fault is answered
-OKAY to the SM and reported as a fault record. A store performs as follows.
+``fsect`` is the lowest mismatching sector and ``fatag`` its allocation tag. The
+mode is read once, as the slot enters S4, and the ``async`` bit of the flit carries
+the decision to the L1, which answers such a fault OKAY to the SM and reports it as
+a fault record. Every other flit has ``async`` clear. A store performs as follows.
 
 .. list-table::
    :header-rows: 1

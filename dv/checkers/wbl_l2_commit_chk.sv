@@ -34,7 +34,10 @@ module wbl_l2_commit_chk (
     input wire [4:0] pick_slot,
     input wire       s5_amo_wbb,
     input wire [2:0] s5_wbb_tenant,
-    input wire [2:0] s5_rsp_tenant
+    input wire [2:0] s5_rsp_tenant,
+    input wire       s5_rsp_valid,
+    input wire [1:0] s5_rsp_status,
+    input wire       s5_rsp_async
 );
 
   localparam [2:0] PICK = 3'd1;
@@ -155,6 +158,12 @@ module wbl_l2_commit_chk (
   assert property (@(posedge clk) disable iff (!rst_n) s5_amo_wbb |-> s5_wbb_tenant == s5_rsp_tenant)
   else $error("atomic result reserved for tenant %0d and pushed for tenant %0d", s5_wbb_tenant, s5_rsp_tenant);
 
+  // a performed fault is still answered TAG_FAULT, so the l1 can record it
+  a_async_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (s5_rsp_valid && s5_rsp_async) |-> (s5_rsp_status == `WBL_ST_TAG_FAULT))
+  else $error("answer marked async with status %0d", s5_rsp_status);
+
   // The reset value of tag_recent_reg in the wake unit is proved not to matter only while no slot
   // reaches commit in the first cycles out of reset (dv/formal/wake_reset_tag.sby), so simulation
   // checks it as well.
@@ -205,5 +214,8 @@ bind wbl_l2_commit wbl_l2_commit_chk u_wbl_l2_commit_chk (
     .pick_slot           (m_squash_slot),
     .s5_amo_wbb          (s5_amo_wbb),
     .s5_wbb_tenant       (s5_wbb_tenant),
-    .s5_rsp_tenant       (s5_rsp_tenant)
+    .s5_rsp_tenant       (s5_rsp_tenant),
+    .s5_rsp_valid        (s5_rsp_valid),
+    .s5_rsp_status       (s5_rsp_status),
+    .s5_rsp_async        (s5_rsp_async)
 );

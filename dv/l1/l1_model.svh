@@ -469,11 +469,13 @@ bit half_held = 0;
 function automatic logic [`WBL_RSP_FLIT_W-1:0] rsp_flit(logic [6:0] rid, logic [1:0] status,
                                                        bit half, bit last, logic [3:0] sect,
                                                        logic [15:0] atags, logic [1:0] fsect,
-                                                       logic [3:0] fatag, logic [511:0] data);
+                                                       logic [3:0] fatag, logic [511:0] data,
+                                                       bit async = 0);
   logic [`WBL_RSP_FLIT_W-1:0] f = '0;
   f[`WBL_RS_DST_MSB:`WBL_RS_DST_LSB] = 4'(SM);
   f[`WBL_RS_RID_MSB:`WBL_RS_RID_LSB] = rid;
   f[`WBL_RS_STATUS_MSB:`WBL_RS_STATUS_LSB] = status;
+  f[`WBL_RS_ASYNC] = async;
   f[`WBL_RS_HALF] = half;
   f[`WBL_RS_LAST] = last;
   f[`WBL_RS_SECT_MSB:`WBL_RS_SECT_LSB] = sect;
@@ -601,7 +603,8 @@ task automatic xbar_receive(logic [`WBL_REQ_FLIT_W-1:0] f);
         p.count = 1;
         p.flit[0] = rsp_flit(rid, status, 0, 1, 4'd0, 16'd0,
                              (status == `WBL_ST_TAG_FAULT) ? 2'(first_bit(mism)) : 2'd0,
-                             (status == `WBL_ST_TAG_FAULT) ? t[first_bit(mism)*4+:4] : 4'd0, '0);
+                             (status == `WBL_ST_TAG_FAULT) ? t[first_bit(mism)*4+:4] : 4'd0, '0,
+                             (status == `WBL_ST_TAG_FAULT) && perform);
         pend.push_back(p);
       end
     end

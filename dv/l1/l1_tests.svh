@@ -542,6 +542,31 @@ task automatic t_store_fault();
   cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_OFF;
 endtask
 
+// a check mode written while a faulting store waits for its answer: the answer and the
+// record follow the mode that the slice used
+task automatic t_store_mode_flip();
+  line_t x = mkline(86, 111);
+  req_t r;
+  int sent;
+  for (int dir = 0; dir < 2; dir++) begin
+    cfg_check_mode[cur_tenant*2+:2] <= dir ? `WBL_MODE_ASYNC : `WBL_MODE_SYNC;
+    send(ld(x, 4'hf));
+    wait_quiet();
+    forced_delay.push_back(60);
+    r = st(x, {64'd0, 32'h00ff_ff00, 32'h0000_0ff0}, rand_data(), 1);
+    r.ptag = r.ptag ^ 4'h5;
+    sent = flits_sent;
+    send(r);
+    while (flits_sent == sent) @(posedge clk);
+    repeat (5) @(posedge clk);
+    cfg_check_mode[cur_tenant*2+:2] <= dir ? `WBL_MODE_SYNC : `WBL_MODE_ASYNC;
+    wait_quiet();
+    send(ld(x, 4'hf, 2));
+    wait_quiet();
+  end
+  cfg_check_mode[cur_tenant*2+:2] <= `WBL_MODE_OFF;
+endtask
+
 // acquire loads fault as in sync mode when the tenant is in async mode
 task automatic t_acquire_async();
   line_t x = mkline(78, 102);
@@ -1187,6 +1212,7 @@ initial begin
     "tag_async": t_tag_check(`WBL_MODE_ASYNC);
     "acquire_fault": t_acquire_fault();
     "store_fault": t_store_fault();
+    "store_mode_flip": t_store_mode_flip();
     "acquire_async": t_acquire_async();
     "release_wait": t_release_wait();
     "release_markers": t_release_markers();

@@ -294,8 +294,9 @@ class slice_env;
       a.fault_scope = r.scope;
       a.fault_ptag  = r.ptag;
     end
-    if (a.status == `WBL_ST_TAG_FAULT && mode == `WBL_MODE_ASYNC &&
-        (r.op == `WBL_OP_STORE || l1_checked))
+    // the l1 answers OKAY when the slice performed the faulting store
+    if (a.status == `WBL_ST_TAG_FAULT &&
+        ((r.op == `WBL_OP_STORE && r.rsp_async) || (l1_checked && mode == `WBL_MODE_ASYNC)))
       a.status = `WBL_ST_OKAY;
     for (int s = 0; s < 4; s++) begin
       if (!a.sectors[s] && r.op == `WBL_OP_LOAD) begin
@@ -347,6 +348,7 @@ class slice_env;
     int rid = int'(f[`WBL_RS_RID_MSB:`WBL_RS_RID_LSB]);
     int k = key_of(dst, rid);
     logic [1:0] status = f[`WBL_RS_STATUS_MSB:`WBL_RS_STATUS_LSB];
+    bit async = f[`WBL_RS_ASYNC];
     int half = int'(f[`WBL_RS_HALF]);
     bit last = f[`WBL_RS_LAST];
     logic [3:0] sect = f[`WBL_RS_SECT_MSB:`WBL_RS_SECT_LSB];
@@ -393,9 +395,12 @@ class slice_env;
     for (int s = 0; s < 4; s++) if (sect[s]) r.rsp_atags[4*s+:4] = atags[4*s+:4];
     r.rsp_fsect = f[`WBL_RS_FSECT_MSB:`WBL_RS_FSECT_LSB];
     r.rsp_fatag = f[`WBL_RS_FATAG_MSB:`WBL_RS_FATAG_LSB];
+    r.rsp_async = async;
     r.rsp_old   = data[63:0];
     if (status != r.exp_status)
       fail($sformatf("%s: status %0d, expected %0d", who, status, r.exp_status));
+    else if (async != r.exp_async)
+      fail($sformatf("%s: async %0b, expected %0b", who, async, r.exp_async));
     else if (status == `WBL_ST_TAG_FAULT) begin
       if (f[`WBL_RS_FSECT_MSB:`WBL_RS_FSECT_LSB] != r.exp_fsect ||
           f[`WBL_RS_FATAG_MSB:`WBL_RS_FATAG_LSB] != r.exp_fatag)

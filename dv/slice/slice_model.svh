@@ -16,6 +16,7 @@ typedef struct {
   logic [3:0] ptag;
   bit check_data;
   logic [1:0] exp_status;
+  bit exp_async;
   logic [1023:0] exp_data;
   logic [15:0] exp_atags;
   logic [1:0] exp_fsect;
@@ -29,6 +30,7 @@ typedef struct {
   logic [15:0] rsp_atags;
   logic [1:0] rsp_fsect;
   logic [3:0] rsp_fatag;
+  bit rsp_async;
   logic [63:0] rsp_old;
 } req_t;
 
@@ -102,6 +104,7 @@ class slice_model;
     logic [15:0] t = get_tags(r.local_line);
     logic [3:0] m;
     r.exp_status = `WBL_ST_OKAY;
+    r.exp_async  = 0;
     r.exp_data   = d;
     r.exp_atags  = t;
     r.exp_fsect  = 0;
@@ -120,6 +123,7 @@ class slice_model;
           if (m != 0) begin
             set_fault(r, m);
             perform = (mode[r.tenant] == 2'd2);
+            r.exp_async = perform;
           end
         end
         if (perform && force_status < 0) begin
@@ -153,6 +157,9 @@ class slice_model;
       end
       default: ;
     endcase
-    if (force_status >= 0) r.exp_status = 2'(force_status);
+    if (force_status >= 0) begin
+      r.exp_status = 2'(force_status);
+      r.exp_async  = 0;
+    end
   endfunction
 endclass

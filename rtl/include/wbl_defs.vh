@@ -127,11 +127,13 @@
 `define WBL_RS_HALF           539
 `define WBL_RS_STATUS_LSB     540
 `define WBL_RS_STATUS_MSB     541
-`define WBL_RS_RID_LSB        542
-`define WBL_RS_RID_MSB        548
-`define WBL_RS_DST_LSB        549
-`define WBL_RS_DST_MSB        552
-`define WBL_RSP_FLIT_W        553
+// set with TAG_FAULT when the faulting store was performed
+`define WBL_RS_ASYNC          542
+`define WBL_RS_RID_LSB        543
+`define WBL_RS_RID_MSB        549
+`define WBL_RS_DST_LSB        550
+`define WBL_RS_DST_MSB        553
+`define WBL_RSP_FLIT_W        554
 
 // fault record from an l1
 `define WBL_FR_ASYNC          0

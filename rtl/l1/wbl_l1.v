@@ -381,7 +381,6 @@ module wbl_l1 (
       .m_fault_valid       (m_fault_valid),
       .m_fault_ready       (m_fault_ready),
       .m_fault_rec         (m_fault_rec),
-      .cfg_check_mode      (cfg_check_mode),
       .tenant              (tenant_reg),
       .tag_wr_en           (tag_wr_en),
       .tag_wr_set          (tag_wr_set),

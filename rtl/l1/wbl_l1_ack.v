@@ -20,7 +20,6 @@ module wbl_l1_ack #(
     input wire                    add_acquire,
 
     // acknowledgment flits
-    input wire                       async_mode,
     input wire                       flit_valid,
     // an acknowledgment carries at most an atomic's old value
     /* verilator lint_off UNUSEDSIGNAL */
@@ -86,9 +85,8 @@ module wbl_l1_ack #(
   wire [ACK_W-1:0] ack_slot = flit[`WBL_RS_RID_LSB+:ACK_W];
   wire [`WBL_STATUS_W-1:0] ack_status = flit[`WBL_RS_STATUS_MSB:`WBL_RS_STATUS_LSB];
 
-  // an async store fault was performed by the slice, so the sm sees OKAY and only a record follows
-  wire ack_async = async_mode && (ack_status == `WBL_ST_TAG_FAULT) &&
-      (op_reg[ack_slot] == `WBL_OP_STORE);
+  // a fault that the slice performed anyway is answered OKAY, and only a record follows
+  wire ack_async = (ack_status == `WBL_ST_TAG_FAULT) && flit[`WBL_RS_ASYNC];
 
   // the allocation tag of an atomic's sector, when the slice returns it
   wire [`WBL_LINE_ATAG_W-1:0] ack_atags = flit[`WBL_RS_ATAGS_MSB:`WBL_RS_ATAGS_LSB];

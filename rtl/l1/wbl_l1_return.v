@@ -35,8 +35,7 @@ module wbl_l1_return #(
     output wire [`WBL_FAULT_REC_W-1:0] m_fault_rec,
 
     // configuration and status
-    input wire [`WBL_NUM_TENANT*2-1:0] cfg_check_mode,
-    input wire [    `WBL_TENANT_W-1:0] tenant,
+    input wire [`WBL_TENANT_W-1:0] tenant,
 
     // lookup
     input wire                      tag_wr_en,
@@ -377,7 +376,6 @@ module wbl_l1_return #(
       .add_ptag         (ack_ptag),
       .add_sectors      (ack_sectors),
       .add_acquire      (ack_acquire),
-      .async_mode       (cfg_check_mode[tenant*2+:2] == `WBL_MODE_ASYNC),
       .flit_valid       (s_xrsp_valid),
       .flit             (s_xrsp_flit),
       .acked            (acked),

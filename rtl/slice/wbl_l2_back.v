@@ -215,6 +215,7 @@ module wbl_l2_back (
   wire [                         15:0] s5_rsp_atags;
   wire [                          1:0] s5_rsp_fault_sector;
   wire [                          3:0] s5_rsp_fault_atag;
+  wire                                 s5_rsp_async;
   wire                                 s5_amo_valid;
   wire [               `WBL_AMO_W-1:0] s5_amo_op;
   wire                                 s5_amo_wide;
@@ -385,6 +386,7 @@ module wbl_l2_back (
       .s5_rsp_atags           (s5_rsp_atags),
       .s5_rsp_fault_sector    (s5_rsp_fault_sector),
       .s5_rsp_fault_atag      (s5_rsp_fault_atag),
+      .s5_rsp_async           (s5_rsp_async),
       .s5_amo_valid           (s5_amo_valid),
       .s5_amo_op              (s5_amo_op),
       .s5_amo_wide            (s5_amo_wide),
@@ -465,6 +467,7 @@ module wbl_l2_back (
       .s5_rsp_atags     (s5_rsp_atags),
       .s5_rsp_fsect     (s5_rsp_fault_sector),
       .s5_rsp_fatag     (s5_rsp_fault_atag),
+      .s5_rsp_async     (s5_rsp_async),
       .s5_amo_valid     (s5_amo_valid),
       .s5_amo_op        (s5_amo_op),
       .s5_amo_wide      (s5_amo_wide),

@@ -173,6 +173,7 @@ module wbl_l2_commit (
     output reg [ `WBL_LINE_ATAG_W-1:0] s5_rsp_atags,
     output reg [                  1:0] s5_rsp_fault_sector,
     output reg [      `WBL_ATAG_W-1:0] s5_rsp_fault_atag,
+    output reg                         s5_rsp_async,
     output reg                         s5_amo_valid,
     output wire [      `WBL_AMO_W-1:0] s5_amo_op,
     output wire                        s5_amo_wide,
@@ -235,6 +236,7 @@ module wbl_l2_commit (
   wire [`WBL_LINE_ATAG_W-1:0] pick_rsp_atags;
   wire [1:0] pick_rsp_fault_sector;
   wire [`WBL_ATAG_W-1:0] pick_rsp_fault_atag;
+  wire pick_rsp_async;
   wire pick_amo_valid;
   wire pick_amo_ram;
   wire pick_amo_wbb;
@@ -342,6 +344,7 @@ module wbl_l2_commit (
       .rsp_atags              (pick_rsp_atags),
       .rsp_fault_sector       (pick_rsp_fault_sector),
       .rsp_fault_atag         (pick_rsp_fault_atag),
+      .rsp_async              (pick_rsp_async),
       .amo_valid              (pick_amo_valid),
       .amo_ram                (pick_amo_ram),
       .amo_wbb                (pick_amo_wbb),
@@ -443,6 +446,8 @@ module wbl_l2_commit (
   wire [`WBL_LINE_ATAG_W-1:0] rsp_atags = is_drain ? drain_rsp_atags : pick_rsp_atags;
   wire [1:0] rsp_fault_sector = is_drain ? drain_rsp_fault_sector : pick_rsp_fault_sector;
   wire [`WBL_ATAG_W-1:0] rsp_fault_atag = is_drain ? drain_rsp_fault_atag : pick_rsp_fault_atag;
+  // drained answers are loads and atomics, which are never performed with a fault
+  wire rsp_async = !is_drain && pick_rsp_async;
   wire amo = pick_amo_valid || drain_amo_valid;
   wire amo_ram = pick_amo_ram || drain_amo_ram;
   wire amo_wbb = pick_amo_wbb || drain_amo_wbb;
@@ -613,6 +618,7 @@ module wbl_l2_commit (
     s5_rsp_atags <= rsp_atags;
     s5_rsp_fault_sector <= rsp_fault_sector;
     s5_rsp_fault_atag <= rsp_fault_atag;
+    s5_rsp_async <= rsp_async;
     s5_amo_fill <= amo_fill;
   end
 

@@ -75,6 +75,7 @@ module wbl_l2_commit_pick (
     output reg  [ `WBL_LINE_ATAG_W-1:0] rsp_atags,
     output reg  [                  1:0] rsp_fault_sector,
     output reg  [      `WBL_ATAG_W-1:0] rsp_fault_atag,
+    output reg                          rsp_async,
     output reg                          amo_valid,
     output reg                          amo_ram,
     output reg                          amo_wbb,
@@ -289,6 +290,7 @@ module wbl_l2_commit_pick (
     rsp_atags = 16'd0;
     rsp_fault_sector = 2'd0;
     rsp_fault_atag = 4'd0;
+    rsp_async = 1'b0;
     amo_valid = 1'b0;
     amo_ram = 1'b0;
     amo_wbb = 1'b0;
@@ -482,11 +484,12 @@ module wbl_l2_commit_pick (
       end else begin
         commit = 1'b1;
         rsp_valid = 1'b1;
-        // async mode performs the store and still reports the fault to the l1
+        // async mode performs the store, and the answer tells the l1 so
         if (check_on && (|store_mismatch)) begin
           rsp_status = `WBL_ST_TAG_FAULT;
           rsp_fault_sector = store_fault_sector;
           rsp_fault_atag = store_atags[4*store_fault_sector+:4];
+          rsp_async = 1'b1;
         end
         if (s4_present) begin
           read_mask = store_update;

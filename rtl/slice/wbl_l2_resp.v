@@ -30,6 +30,7 @@ module wbl_l2_resp #(
     input wire [ `WBL_LINE_ATAG_W-1:0] s5_rsp_atags,
     input wire [                  1:0] s5_rsp_fsect,
     input wire [      `WBL_ATAG_W-1:0] s5_rsp_fatag,
+    input wire                         s5_rsp_async,
     input wire                         s5_amo_valid,
     input wire [       `WBL_AMO_W-1:0] s5_amo_op,
     input wire                         s5_amo_wide,
@@ -88,6 +89,7 @@ module wbl_l2_resp #(
   reg [                 15:0] s6_rsp_atags;
   reg [                  1:0] s6_rsp_fsect;
   reg [                  3:0] s6_rsp_fatag;
+  reg                         s6_rsp_async;
 
   reg                         s6_amo_valid;
   reg [       `WBL_AMO_W-1:0] s6_amo_op;
@@ -317,6 +319,7 @@ module wbl_l2_resp #(
     input [3:0] dst;
     input [6:0] rid;
     input [1:0] status;
+    input async;
     input half;
     input last;
     input [3:0] sect;
@@ -325,7 +328,7 @@ module wbl_l2_resp #(
     input [3:0] fatag;
     input [HB-1:0] data;
     begin
-      flit = {dst, rid, status, half, last, sect, atags, fsect, fatag, data};
+      flit = {dst, rid, async, status, half, last, sect, atags, fsect, fatag, data};
     end
   endfunction
 
@@ -359,6 +362,7 @@ module wbl_l2_resp #(
     s6_rsp_atags <= s5_rsp_atags;
     s6_rsp_fsect <= s5_rsp_fsect;
     s6_rsp_fatag <= s5_rsp_fatag;
+    s6_rsp_async <= s5_rsp_async;
     s6_amo_op <= s5_amo_op;
     s6_amo_wide <= s5_amo_wide;
     s6_amo_word <= s5_amo_word;
@@ -386,6 +390,7 @@ module wbl_l2_resp #(
           amo_rsp_dst,
           amo_rsp_rid,
           `WBL_ST_OKAY,
+          1'b0,
           amo_rsp_half,
           1'b1,
           4'd0,
@@ -403,6 +408,7 @@ module wbl_l2_resp #(
           s6_rsp_dst,
           s6_rsp_rid,
           s6_rsp_status,
+          s6_rsp_async,
           first_half,
           !(h0 && h1),
           s6_rsp_sect & (first_half ? 4'b1100 : 4'b0011),
@@ -416,6 +422,7 @@ module wbl_l2_resp #(
         s6_rsp_dst,
         s6_rsp_rid,
         s6_rsp_status,
+        s6_rsp_async,
         1'b1,
         1'b1,
         s6_rsp_sect & 4'b1100,
