@@ -2774,20 +2774,20 @@ kept in registers for the reasons given:
    * - ``wbl_xbar_rsp``
      - ``out_flit_reg``
      - 16
-     - 553
-     - 8,848
+     - 554
+     - 8,864
      - Output registers, every row is loaded and driven every cycle.
    * - ``wbl_xbar_rsp``
      - ``in_flit_reg``
      - 8
-     - 553
-     - 4,424
+     - 554
+     - 4,432
      - Input registers, every row is loaded and read every cycle.
    * - ``wbl_slice``
      - ``u_egress.pending_flit_reg``
      - 8
-     - 553
-     - 4,424
+     - 554
+     - 4,432
      - Pending write queue of the egress, two flits pushed and two read in one
        cycle.
    * - ``wbl_slice``
