@@ -65,7 +65,8 @@ module wbl_l2_mshr_harness #(
     input wire s_tcf_valid,
     input wire [`L2M_ID_W-1:0] s_tcf_id,
     input wire s_tcf_error,
-    input wire [`WBL_NUM_TENANT-1:0] s_tcl_wake
+    input wire [`WBL_NUM_TENANT-1:0] s_tcl_wake,
+    input wire [`WBL_NUM_TENANT-1:0] s_tcl_room
 );
 
   // properties
@@ -222,6 +223,7 @@ module wbl_l2_mshr_harness #(
       .s_tcf_id(s_tcf_id),
       .s_tcf_error(s_tcf_error),
       .s_tcl_wake(s_tcl_wake),
+      .s_tcl_room(s_tcl_room),
       .tenant_busy(tenant_busy),
       .tag_done_event(tag_done_event),
       .tag_ready_wake(tag_ready_wake)

@@ -1792,6 +1792,37 @@ task automatic t_answer_after_install();
   drain();
 endtask
 
+// write responses drawn from 150 to 400 cycles while reads take 20 to 60
+bit write_jitter = 0;
+always @(posedge clk) if (write_jitter) u_mem.set_write_delay($urandom_range(130, 340));
+
+// Tag stores to more tag lines than the tag cache holds, each to a new tag line of the tenant,
+// so that dirty tag lines leave through the tenant's victim slot while its tag-only MSHRs wait
+// for their allocations. Every store must be answered.
+task automatic tag_line_stream(input int tenants, input int count, input bit acquire);
+  u_mem.set_latency(20, 60, 0);
+  write_jitter = 1;
+  for (int k = 0; k < count; k++) begin
+    for (int t = 0; t < tenants; t++) begin
+      logic [29:0] a = 30'((t + 1) * 30'h100_0000 + 32 * k + $urandom_range(31));
+      tag_store(t, a, 4'hF, 4'(k + t));
+      if (acquire && (k % 3 == 2)) load(t, a, 4'hF, `WBL_SEM_ACQUIRE);
+    end
+  end
+  drain(30000);
+  write_jitter = 0;
+  u_mem.set_write_delay(0);
+  u_mem.set_latency(150, 400, 0);
+endtask
+
+task automatic t_tag_victim_wait();
+  tag_line_stream(1, 200, 0);
+endtask
+
+task automatic t_tag_victim_wait_acquire();
+  tag_line_stream(3, 72, 1);
+endtask
+
 task automatic check_event_counts();
   longint loads[NT];
   foreach (loads[t]) loads[t] = 0;
@@ -1854,6 +1885,8 @@ task automatic run_test(input string name);
     "tr3_tag_store_vs_allocation": t_tr3_tag_store_vs_allocation();
     "tag_store_stream": t_tag_store_stream();
     "answer_after_install": t_answer_after_install();
+    "tag_victim_wait": t_tag_victim_wait();
+    "tag_victim_wait_acquire": t_tag_victim_wait_acquire();
     default: $fatal(1, "TEST FAILED: unknown test %s", name);
   endcase
   if (name != "reset_mid" && name != "reset_mid_walk") check_event_counts();

@@ -16,6 +16,7 @@ module wbl_l2_mem (
     output wire                         m_tcl_alloc_ok,
     output wire [ `WBL_LINE_ATAG_W-1:0] m_tcl_tags,
     output wire [  `WBL_NUM_TENANT-1:0] m_tcl_wake,
+    output wire [  `WBL_NUM_TENANT-1:0] m_tcl_room,
 
     // tag cache commit actions
     input  wire                         s_tcu_valid,
@@ -163,6 +164,7 @@ module wbl_l2_mem (
       .m_tcl_alloc_ok (m_tcl_alloc_ok),
       .m_tcl_tags     (m_tcl_tags),
       .m_tcl_wake     (m_tcl_wake),
+      .m_tcl_room     (m_tcl_room),
       .s_tcu_valid    (s_tcu_valid),
       .s_tcu_local    (s_tcu_local),
       .s_tcu_sectors  (s_tcu_sectors),

@@ -15,6 +15,7 @@ module wbl_tag_cache (
     output wire                         m_tcl_alloc_ok,
     output wire [ `WBL_LINE_ATAG_W-1:0] m_tcl_tags,
     output wire [  `WBL_NUM_TENANT-1:0] m_tcl_wake,
+    output wire [  `WBL_NUM_TENANT-1:0] m_tcl_room,
 
     // commit actions
     input  wire                         s_tcu_valid,
@@ -683,10 +684,13 @@ module wbl_tag_cache (
       .s_refused_tenant(s3_tenant_reg),
       .s_slot_freed    (slot_freed),
       .s_fresh_end     (fresh_end),
+      .s_clean_valid   (clean_push),
+      .s_slot_busy     (slot_busy),
       .m_tcf_valid     (m_tcf_valid),
       .m_tcf_id        (m_tcf_id),
       .m_tcf_error     (m_tcf_error),
-      .m_wake          (m_tcl_wake)
+      .m_wake          (m_tcl_wake),
+      .m_room          (m_tcl_room)
   );
 
 endmodule

@@ -20,11 +20,14 @@ module wbl_tag_done (
     input wire [  `WBL_TENANT_W-1:0] s_refused_tenant,
     input wire [`WBL_NUM_TENANT-1:0] s_slot_freed,
     input wire                       s_fresh_end,
+    input wire                       s_clean_valid,
+    input wire [`WBL_NUM_TENANT-1:0] s_slot_busy,
 
     output wire                       m_tcf_valid,
     output wire [     `WBL_RID_W-1:0] m_tcf_id,
     output wire                       m_tcf_error,
-    output wire [`WBL_NUM_TENANT-1:0] m_wake
+    output wire [`WBL_NUM_TENANT-1:0] m_wake,
+    output wire [`WBL_NUM_TENANT-1:0] m_room
 );
 
   localparam ID_W = `WBL_RID_W;
@@ -34,6 +37,7 @@ module wbl_tag_done (
   reg [   ID_W-1:0] tcf_id_reg;
   reg               tcf_error_reg;
   reg [TENANTS-1:0] wake_reg;
+  reg [TENANTS-1:0] room_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -41,6 +45,7 @@ module wbl_tag_done (
       tcf_id_reg    <= {ID_W{1'b0}};
       tcf_error_reg <= 1'b0;
       wake_reg      <= {TENANTS{1'b0}};
+      room_reg      <= {TENANTS{1'b0}};
     end else begin
       tcf_valid_reg <= s_imm_valid || s_join_valid || s_fill_valid;
       if (s_imm_valid) begin
@@ -64,6 +69,11 @@ module wbl_tag_done (
           wake_reg[s_refused_tenant] <= 1'b1;
         end
       end
+
+      // Room for a waiting allocation: a freed slot, the end of a fresh line, or a way made clean
+      // for a tenant whose slot is held. No refusal or retry causes it, so the retries it starts
+      // never feed each other.
+      room_reg <= s_slot_freed | {TENANTS{s_fresh_end}} | ({TENANTS{s_clean_valid}} & s_slot_busy);
     end
   end
 
@@ -71,5 +81,6 @@ module wbl_tag_done (
   assign m_tcf_id    = tcf_id_reg;
   assign m_tcf_error = tcf_error_reg;
   assign m_wake      = wake_reg;
+  assign m_room      = room_reg;
 
 endmodule

@@ -47,6 +47,7 @@ module wbl_l2_lookup (
     input  wire                         s_tag_lookup_alloc_ok,
     input  wire [                 15:0] s_tag_lookup_tags,
     input  wire [  `WBL_NUM_TENANT-1:0] s_tag_lookup_wake,
+    input  wire [  `WBL_NUM_TENANT-1:0] s_tag_lookup_room,
     input  wire                         m_tag_update_valid,
     input  wire                         m_tag_alloc_valid,
     input  wire                         s_tag_fill_valid,
@@ -458,6 +459,7 @@ module wbl_l2_lookup (
       .s_tcf_id         (s_tag_fill_id),
       .s_tcf_error      (s_tag_fill_error),
       .s_tcl_wake       (s_tag_lookup_wake),
+      .s_tcl_room       (s_tag_lookup_room),
       .tenant_busy      (tenant_busy),
       .tag_done_event   (tag_done_event),
       .tag_ready_wake   (tag_ready_wake)

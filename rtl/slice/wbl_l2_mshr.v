@@ -120,6 +120,7 @@ module wbl_l2_mshr #(
     input  wire [      `L2M_ID_W-1:0] s_tcf_id,
     input  wire                       s_tcf_error,
     input  wire [`WBL_NUM_TENANT-1:0] s_tcl_wake,
+    input  wire [`WBL_NUM_TENANT-1:0] s_tcl_room,
 
     // status
     output wire [`WBL_NUM_TENANT-1:0] tenant_busy,
@@ -494,6 +495,8 @@ module wbl_l2_mshr #(
   wire rearm_ready = c_rearm_valid && tag_only_reg[c_rearm_id] && (c_rearm_tstate == `L2TS_OK);
 
   // entries and targets per tenant
+  wire [TN-1:0] room_seen;
+
   wbl_l2_mshr_tenants #(
       .N(N)
   ) u_tenants (
@@ -512,11 +515,13 @@ module wbl_l2_mshr #(
       .foreign_tonly   (valid_reg & tag_only_reg & tag_foreign_reg),
       .tenant          (tenant_flat),
       .tcl_any         (|s_tcl_wake),
+      .tcl_room        (s_tcl_room),
       .rearm_ready     (rearm_ready),
       .rearm_tenant    (tenant_reg[c_rearm_id]),
       .owned           (owned_flat),
       .tenant_busy     (tenant_busy),
-      .tag_ready_wake  (tag_ready_wake)
+      .tag_ready_wake  (tag_ready_wake),
+      .room_seen       (room_seen)
   );
 
   // entry updates
@@ -554,11 +559,12 @@ module wbl_l2_mshr #(
         end
       end
 
-      // Waiting entries try their tag-line allocation again after any completion, which can leave
-      // room in a set. A refused lookup retries only the entry it was made for, because waking
-      // every entry of the tenant let refusals among its own allocation slots feed each other.
+      // Waiting entries try their tag-line allocation again after any completion and after room
+      // for their tenant, which can each leave a way for them. A refused lookup retries only the
+      // entry it was made for, because waking every entry of the tenant let refusals among its
+      // own allocation slots feed each other.
       for (i = 0; i < N; i = i + 1) begin
-        if (valid_reg[i] && tag_wait_reg[i] && s_tcf_valid) begin
+        if (valid_reg[i] && tag_wait_reg[i] && (s_tcf_valid || s_tcl_room[tenant_reg[i]])) begin
           tag_try_reg[i] <= 1'b1;
         end
       end
@@ -645,7 +651,8 @@ module wbl_l2_mshr #(
         tag_err_reg[c_rearm_id] <= 1'b0;
         tag_wait_reg[c_rearm_id] <= (c_rearm_tstate == `L2TS_WAIT);
         if (c_rearm_tstate == `L2TS_WAIT) begin
-          tag_try_reg[c_rearm_id] <= c_tag_try || s_tcf_valid || s_tcl_wake[tenant_reg[c_rearm_id]];
+          tag_try_reg[c_rearm_id] <= c_tag_try || s_tcf_valid || s_tcl_wake[tenant_reg[c_rearm_id]] ||
+              room_seen[tenant_reg[c_rearm_id]];
         end else if (tag_wait_reg[c_rearm_id]) begin
           rd_pend_reg[c_rearm_id] <= !tag_only_reg[c_rearm_id];
         end
@@ -672,7 +679,8 @@ module wbl_l2_mshr #(
         tag_foreign_reg[a_id] <= (c_alloc_tstate == `L2TS_FOREIGN);
         tag_err_reg[a_id] <= 1'b0;
         tag_wait_reg[a_id] <= (c_alloc_tstate == `L2TS_WAIT);
-        tag_try_reg[a_id] <= c_tag_try || s_tcf_valid || s_tcl_wake[a_tenant];
+        tag_try_reg[a_id] <= c_tag_try || s_tcf_valid || s_tcl_wake[a_tenant] ||
+            room_seen[a_tenant];
         halves_reg[a_id] <= c_alloc_halves;
         fetched_reg[a_id] <= c_alloc_fetched;
         entry_reg[a_id] <= c_alloc_entry;

@@ -25,12 +25,14 @@ module wbl_l2_mshr_tenants #(
     input wire [              N-1:0] foreign_tonly,
     input wire [N*`WBL_TENANT_W-1:0] tenant,
     input wire                       tcl_any,
+    input wire [  `WBL_NUM_TENANT-1:0] tcl_room,
     input wire                       rearm_ready,
     input wire [  `WBL_TENANT_W-1:0] rearm_tenant,
 
     output wire [`WBL_NUM_TENANT*7-1:0] owned,
     output wire [  `WBL_NUM_TENANT-1:0] tenant_busy,
-    output wire [  `WBL_NUM_TENANT-1:0] tag_ready_wake
+    output wire [  `WBL_NUM_TENANT-1:0] tag_ready_wake,
+    output wire [  `WBL_NUM_TENANT-1:0] room_seen
 );
 
   localparam TN = `WBL_NUM_TENANT;
@@ -113,5 +115,26 @@ module wbl_l2_mshr_tenants #(
   end
 
   assign tag_ready_wake = tag_ready_wake_reg;
+
+  // Room pulses of the last four cycles. A lookup from S1 may have missed them, so an entry that
+  // starts or goes on waiting in S4 is retried when its tenant had one.
+  localparam RECENT = 4;
+  reg [RECENT-1:0] room_recent_reg[0:TN-1];
+  integer t3;
+  always @(posedge clk) begin
+    for (t3 = 0; t3 < TN; t3 = t3 + 1) begin
+      if (!rst_n) begin
+        room_recent_reg[t3] <= {RECENT{1'b0}};
+      end else begin
+        room_recent_reg[t3] <= {room_recent_reg[t3][RECENT-2:0], tcl_room[t3]};
+      end
+    end
+  end
+
+  generate
+    for (g = 0; g < TN; g = g + 1) begin : g_room
+      assign room_seen[g] = tcl_room[g] || (|room_recent_reg[g]);
+    end
+  endgenerate
 
 endmodule

@@ -139,6 +139,7 @@ module wbl_slice (
   wire                        tag_lookup_alloc_ok;
   wire [                15:0] tag_lookup_tags;
   wire [      NUM_TENANT-1:0] tag_lookup_wake;
+  wire [      NUM_TENANT-1:0] tag_lookup_room;
   wire                        tag_update_valid;
   wire [    LOCAL_LINE_W-1:0] tag_update_local;
   wire [                 3:0] tag_update_sectors;
@@ -335,6 +336,7 @@ module wbl_slice (
       .s_tag_lookup_alloc_ok(tag_lookup_alloc_ok),
       .s_tag_lookup_tags    (tag_lookup_tags),
       .s_tag_lookup_wake    (tag_lookup_wake),
+      .s_tag_lookup_room    (tag_lookup_room),
       .m_tag_update_valid   (tag_update_valid),
       .m_tag_update_local   (tag_update_local),
       .m_tag_update_sectors (tag_update_sectors),
@@ -425,6 +427,7 @@ module wbl_slice (
       .m_tcl_alloc_ok      (tag_lookup_alloc_ok),
       .m_tcl_tags          (tag_lookup_tags),
       .m_tcl_wake          (tag_lookup_wake),
+      .m_tcl_room          (tag_lookup_room),
       .s_tcu_valid         (tag_update_valid),
       .s_tcu_local         (tag_update_local),
       .s_tcu_sectors       (tag_update_sectors),
