@@ -66,6 +66,8 @@ Signal                      Dir     Bits  Meaning
                                           hit
 ``m_tcl_wake``              out     8     Wake pulse for channels that sleep on the tag
                                           cache
+``m_tcl_room``              out     8     Room pulse for MSHRs that wait for a tag-line
+                                          allocation
 ``s_tcu_valid``             in      1     Tag store into a present tag line (S4)
 ``s_tcu_local``             in      30    Local line of the tag store
 ``s_tcu_sectors``           in      4     Sectors whose tag is set
@@ -426,6 +428,9 @@ Background work waited 8 cycles        Tag fills, tag stores and victim reads ge
 Same tenant, same set, other tag line  An older request in S2 to S5 may allocate
 allocatable in S2 to S5                that set, and the one-pending rule must hold
 A flush clean op enters the queue      The clean op takes the room of this lookup
+Allocation in the same set in S2 to    A tag store of the lookup may be redirected (see
+S5, and no room in the shared tag      tag stores below)
+tracking entries
 =====================================  =================================================
 
 Room in the op queue is claimed in rounds. A lookup refused because the queue is at
@@ -439,9 +444,16 @@ tenant that stops looking up cannot block the others.
 
 ``m_tcl_wake[t]`` is pulsed for tenant *t* in the S4 cycle of each of its refused
 lookups and in the cycle after its victim slot is freed, and for all tenants with every
-``m_tcf_valid``. A channel that sleeps, or an
-MSHR that waits for its tag line, after a refusal or a low ``m_tcl_alloc_ok``
+``m_tcf_valid``. A channel that sleeps after a refusal or a low ``m_tcl_alloc_ok``
 therefore always tries again.
+
+``m_tcl_room[t]`` is pulsed for tenant *t* in the cycle after an event that can turn
+its ``m_tcl_alloc_ok`` high without a completion: its victim slot is freed, a fresh
+line ends (all tenants), or a way is made clean by a clean op while its slot is held.
+An MSHR waiting for its tag-line allocation is retried on every ``m_tcf_valid`` and on
+every room pulse of its tenant. No refusal and no lookup that finds no way causes a
+room pulse, so these retries never feed one another. Lookups see the event no later
+than the cycle of its pulse.
 
 Allocation and fetch
 ~~~~~~~~~~~~~~~~~~~~
@@ -527,20 +539,26 @@ order, so a victim always carries the stores queued before its eviction. A victi
 read from the RAM and pushed to the write-back buffer as a one-beat write in its half
 of the 128 B line, charged to the tag pools.
 
-The op queue is served in order. A victim's write-back uses its tenant's slot, and a
-clean op is queued only when the shared tag tracking entries have room for it and for
-every queued op ahead of it that uses them (clean ops and redirected tag stores). The
-head therefore waits for the RAM port, and a clean op also for one of the two shared
-tag buffer entries, which are freed at the last W beat of their writes unless the write
-is chained behind an earlier write of its tag line. Only a redirected tag store is
-queued without the room check, so it can wait at the head for a shared tracking entry.
+The op queue is served in order. A victim's write-back uses its tenant's slot. A clean
+op and a redirected tag store (see below) use the shared tag tracking entries, and
+each has its entry counted before it is queued. A clean op is queued only when the
+entries have room for it, for every queued op ahead of it that uses them and for every
+claim of a redirect. The head therefore waits for the RAM port, and a shared write-back
+also for one of the two shared tag buffer entries, which are freed at the last W beat
+of their writes unless the write is chained behind an earlier write of its tag line.
 The checker asserts that a victim is in the write-back buffer within 128 cycles of its
 allocation, not counting cycles in which a pipeline push takes the buffer's port.
 
 A tag store whose line was evicted in the four cycles before its S5 is applied to
 the old copy, which is still in the RAM because the new line is not fetched yet, and
-that copy is written back. The data-RAM port serves in order of priority the S2
-lookup read, then the op queue and tag fills in turn.
+that copy is written back. Only an allocation of the lookup's set in S2 to S5 during the
+lookup's S1 can cause this. Such a lookup that hits claims one shared tracking entry
+until its S5, where a redirected store takes the claim over into the queue, and the
+lookup is refused while the entries have no room beyond the queued shared write-backs
+and the claims. A redirected store therefore never waits at the head for a tracking
+entry, and the fetch of the way it was evicted from waits only for its read and push.
+The data-RAM port serves in order of priority the S2 lookup read, then the op queue and
+tag fills in turn.
 
 Flush of dirty tag lines
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -628,7 +646,9 @@ Checker                   Properties
                           is taken only with its tenant's slot free
                           (``a_victim_slot_free``) and is pushed within 128 cycles
                           not counting pipeline pushes
-                          (``a_victim_slot_bound``).
+                          (``a_victim_slot_bound``). A shared write-back at the
+                          head of the op queue always has a tracking entry
+                          (``a_shared_wb_track``).
 ``wbl_tag_joins_chk``     The join table never overflows.
 ========================  ============================================================
 
@@ -697,6 +717,10 @@ tag_pool_bound         With write responses 3000 cycles late and the shared tag
 tag_room_claim         Eight tag stores in eight cycles to six lines of a set bring the
                        op queue to its refusal level. A tenant refused for room is let in before one
                        that asks only after room returns
+tag_redirect_room      With slow clean write-backs holding the shared tag entries, a
+                       lookup in S1 beside an allocation in S4 that takes its clean way
+                       is refused, the allocation's fetch completes at the read
+                       latency, and the store lands once it is looked up again
 =====================  ================================================================
 
 Measured results at 575 MHz with a fixed memory latency of 173 cycles (300 ns):
@@ -727,9 +751,10 @@ Limitations
 * ``m_wt_busy`` and the read gate see pushed writes only. Writes reserved but not yet
   pushed must be covered by the pipeline's own in-flight checks.
 * The wait for a tenant's victim slot is one write round trip of its previous victim,
-  which depends on the memory and on the W channel shared with data write-backs. A
-  redirected tag store is queued without a claim on the shared tag entries and can hold
-  the op queue until one is free.
+  which depends on the memory and on the W channel shared with data write-backs.
+* While clean write-backs hold every shared tag tracking entry, every lookup in a set
+  with an allocation in S2 to S5 is refused, also one that misses and could never be
+  redirected, because the hit is known too late in S1 to refuse on it.
 * A set whose ways are all pending or fresh admits no allocation until a fresh line is
   used or ages out, at most 1,024 cycles after its fill.
 * A range clean works on whole tag lines, so a dirty tag line that holds the tags of

@@ -449,10 +449,14 @@ Tag-line allocation
 An MSHR whose tag line was refused at its allocation is marked waiting. It issues no
 line read, so no fill ever waits in the fill buffer for a tag line that is not being
 fetched. A waiting MSHR becomes ready to try again on any tag-line completion
-(``m_tcf_valid``), and when its own lookup was refused (``m_tcl_wake`` in the cycle of
-its commit) or a completion fell between that lookup and the commit. A refusal wakes
-only the MSHR it was made for, because waking every waiting MSHR of the tenant let
-their allocation slots refuse one another without end. A ready MSHR is offered as a
+(``m_tcf_valid``), on any room pulse of its tenant (``m_tcl_room``: its victim slot
+freed, a fresh line ended, or a way made clean while its slot is held), and when its
+own lookup was refused (``m_tcl_wake`` in the cycle of its commit) or a completion or a
+room pulse of its tenant fell in the four cycles before the commit, which its lookup
+may have missed. A refusal wakes only the MSHR it was made for, because waking every
+waiting MSHR of the tenant let their allocation slots refuse one another without end.
+Neither a refusal nor a failed retry causes a completion or a room pulse, so each such
+event retries every waiting MSHR at most once. A ready MSHR is offered as a
 tag-line allocation slot after installs and answers, and the slot is charged to the
 MSHR's tenant.
 

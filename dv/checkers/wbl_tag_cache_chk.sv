@@ -43,7 +43,8 @@ module wbl_tag_cache_chk (
     input wire [  7:0] slot_claim_reg,
     input wire         m_wb_valid,
     input wire         m_wb_ready,
-    input wire [  4:0] m_wb_pool
+    input wire [  4:0] m_wb_pool,
+    input wire [  2:0] s_wb_track_free
 );
 
   // a tag store only goes to a present tag line
@@ -180,6 +181,13 @@ module wbl_tag_cache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !victim_late)
   else $error("dirty tag-line victim not in the write-back buffer within %0d cycles", VICTIM_BOUND);
 
+  // Every shared write-back (clean op or redirected tag store) had its tracking entry counted
+  // before it was queued, so the head of the op queue never waits for one.
+  a_shared_wb_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_wb_valid && !m_wb_pool[4] |-> s_wb_track_free != 3'd0)
+  else $error("shared tag write-back at the head of the op queue without a tracking entry");
+
   c_slot_wait :
   cover property (@(posedge clk) disable iff (!rst_n) s_tca_valid && a_slot_wait);
   c_join :
@@ -238,5 +246,6 @@ bind wbl_tag_cache wbl_tag_cache_chk u_wbl_tag_cache_chk (
     .slot_claim_reg(u_alloc.u_victim.slot_claim_reg),
     .m_wb_valid    (m_wb_valid),
     .m_wb_ready    (m_wb_ready),
-    .m_wb_pool     (m_wb_pool)
+    .m_wb_pool     (m_wb_pool),
+    .s_wb_track_free(s_wb_track_free)
 );

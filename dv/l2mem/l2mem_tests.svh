@@ -1051,6 +1051,103 @@ task automatic test_tag_room_claim();
   end
 endtask
 
+// A tag store whose lookup in S1 meets the allocation in S4 that evicts its line is applied to
+// the old copy and written back through the shared tag pool. With that pool held by slow clean
+// write-backs, the allocation's fetch over the clean way must still start at the read latency,
+// so the store may not sit at the head of the op queue waiting for a pool entry.
+task automatic test_tag_redirect_room();
+  logic [15:0] tags;
+  logic [15:0] value;
+  bit was_hit;
+  bit hit;
+  bit pending;
+  bit alloc_ok;
+  bit store_hit;
+  int cycles;
+  int waited;
+  logic [29:0] x;
+  logic [29:0] fresh_line;
+  x = 30'(same_set_tln(3, 0) * 32 + 5);
+  fresh_line = 30'(same_set_tln(3, 20) * 32);
+  set_fixed_latency(200);
+  for (int k = 0; k < 8; k++) tc_get(3'd0, 30'(same_set_tln(3, k) * 32), 7'(k), tags, was_hit);
+  for (int set = 9; set <= 10; set++) begin
+    for (int k = 0; k < 8; k++) begin
+      tc_get(3'(k), 30'(same_set_tln(set, k) * 32), 7'(10 + k), tags, was_hit);
+      tc_store(30'(same_set_tln(set, k) * 32), 4'b0011, 4'(k + 2));
+    end
+  end
+  repeat (1500) @(posedge clk);
+  wait_memory_idle();
+
+  // slow clean write-backs hold every shared tag entry
+  u_mem.set_write_delay(3000);
+  for (int set = 9; set <= 10; set++) begin
+    for (int k = 0; k < 8; k++) begin
+      tc_store(30'(same_set_tln(set, k) * 32 + 1), 4'b0100, 4'(k + 5));
+      repeat (4) @(posedge clk);
+    end
+  end
+  waited = 0;
+  while (dut.u_tag_cache.s_wb_track_free != 0 && waited < 500) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (dut.u_tag_cache.s_wb_track_free != 0) fail("shared tag entries not all held");
+
+  // set 3 keeps one clean way, the line of x, which the next allocation there takes
+  for (int k = 1; k < 8; k++) tc_store(30'(same_set_tln(3, k) * 32), 4'b1000, 4'(k));
+  repeat (20) @(posedge clk);
+  tc_lookup(3'd0, x, hit, pending, alloc_ok, tags);
+  if (!hit) fail("line of x not present");
+
+  // the lookup of x in S1 beside the allocation in S4, and its tag store three cycles later
+  tc_lookup(3'd1, fresh_line, hit, pending, alloc_ok, tags);
+  if (!alloc_ok) fail("allocation in set 3 refused");
+  @(posedge clk);
+  tcf_seen[40]  = 1'b0;
+  s_tca_valid  <= 1'b1;
+  s_tca_local  <= fresh_line;
+  s_tca_tenant <= 3'd1;
+  s_tca_id     <= 7'd40;
+  s_tcl_valid  <= 1'b1;
+  s_tcl_local  <= x;
+  s_tcl_tenant <= 3'd0;
+  @(posedge clk);
+  s_tca_valid <= 1'b0;
+  s_tcl_valid <= 1'b0;
+  @(negedge clk);
+  store_hit = m_tcl_hit;
+  @(posedge clk);
+  @(posedge clk);
+  if (store_hit) begin
+    value = ref_tags(x);
+    value[3:0] = 4'hc;
+    ref_tag_store[x] = value;
+    s_tcu_valid   <= 1'b1;
+    s_tcu_local   <= x;
+    s_tcu_sectors <= 4'b0001;
+    s_tcu_tag     <= 4'hc;
+    @(posedge clk);
+    s_tcu_valid <= 1'b0;
+  end
+  wait_tcf(7'd40, 600);
+  $display("INFO tag_redirect_room: lookup of x %s", store_hit ? "hit" : "refused");
+
+  // a refused store finds its line again once the pool has room
+  if (!store_hit) begin
+    tc_get(3'd0, x, 7'd41, tags, was_hit);
+    tc_store(x, 4'b0001, 4'hc);
+  end
+  u_mem.set_write_delay(0);
+  wait_memory_idle(10000);
+  tc_clean(1'b0, 0, 0, cycles);
+  wait_memory_idle();
+  if (!tag_line_written(int'(x[29:5]))) fail("tag line of x not in memory after the clean");
+  tc_get(3'd0, x, 7'd42, tags, was_hit);
+  if (tags !== ref_tags(x)) fail("tags of x wrong after refetch");
+endtask
+
 // every buffer entry taken with the W channel stalled: the eight tenant entries, the six shared
 // ones and both tag-line entries; further writes and the third dirty tag line wait for W beats
 task automatic test_wbb_full();
@@ -1156,6 +1253,7 @@ initial begin
     "tag_pool_bound":      test_tag_pool_bound();
     "tag_room_claim":      test_tag_room_claim();
     "wbb_full":            test_wbb_full();
+    "tag_redirect_room":   test_tag_redirect_room();
     default:               fail($sformatf("unknown test %s", name));
   endcase
   repeat (10) @(posedge clk);

@@ -148,6 +148,8 @@ module wbl_tag_cache (
   wire [             TLN_W-1:0] q_number;
   wire [     `WBL_TENANT_W-1:0] q_tenant;
   wire                          u_valid_reg;
+  wire                          wb_room;
+  wire [                   3:0] shared_count;
 
   always @(*) begin : b_step_1
     integer i;
@@ -185,6 +187,9 @@ module wbl_tag_cache (
       .s_s5_valid       (q_valid),
       .s_s5_number      (q_number),
       .s_s5_tenant      (q_tenant),
+      .s_shared_count   (shared_count),
+      .s_track_free     (s_wb_track_free),
+      .m_wb_room        (wb_room),
       .s2_valid_reg     (s2_valid_reg),
       .s2_refused_reg   (s2_refused_reg),
       .s2_hit_reg       (s2_hit_reg),
@@ -506,7 +511,6 @@ module wbl_tag_cache (
   wire [TLN_W-1:0] aged_tln;
   wire [TLN_W-1:0] scrub_tln;
   wire [      4:0] clean_load;
-  wire [      3:0] shared_count;
   reg              s4_live_reg;
 
   // the number of every candidate is read in parallel, so the flush decision only selects
@@ -516,9 +520,10 @@ module wbl_tag_cache (
   assign clean_tln = flush_want ? flush_tln : (aged_want ? aged_tln : scrub_tln);
   assign clean_load = {1'b0, op_count} + {4'd0, s2_valid_reg && !s2_refused_reg}
       + {4'd0, s3_valid_reg && !s3_refused_reg} + {4'd0, s4_live_reg};
-  // a clean op also needs a tracking entry of the shared tag pool for itself and every shared
-  // write-back queued ahead of it, so it never waits for the pool at the head of the queue
-  assign clean_room = (clean_load < 5'd8) && (shared_count < {1'b0, s_wb_track_free});
+  // A clean op also needs a tracking entry of the shared tag pool for itself, every shared
+  // write-back queued ahead of it and every lookup that may yet redirect a tag store, so it
+  // never waits for the pool at the head of the queue.
+  assign clean_room = (clean_load < 5'd8) && wb_room;
   assign clean_hold = clean_want && clean_room;
   assign clean_push = clean_hold && !q_valid && !u_valid_reg;
 
@@ -684,8 +689,7 @@ module wbl_tag_cache (
       .s_refused_tenant(s3_tenant_reg),
       .s_slot_freed    (slot_freed),
       .s_fresh_end     (fresh_end),
-      .s_clean_valid   (clean_push),
-      .s_slot_busy     (slot_busy),
+      .s_clean_room    ({TENANTS{clean_push}} & slot_busy),
       .m_tcf_valid     (m_tcf_valid),
       .m_tcf_id        (m_tcf_id),
       .m_tcf_error     (m_tcf_error),

@@ -20,8 +20,7 @@ module wbl_tag_done (
     input wire [  `WBL_TENANT_W-1:0] s_refused_tenant,
     input wire [`WBL_NUM_TENANT-1:0] s_slot_freed,
     input wire                       s_fresh_end,
-    input wire                       s_clean_valid,
-    input wire [`WBL_NUM_TENANT-1:0] s_slot_busy,
+    input wire [`WBL_NUM_TENANT-1:0] s_clean_room,
 
     output wire                       m_tcf_valid,
     output wire [     `WBL_RID_W-1:0] m_tcf_id,
@@ -73,7 +72,7 @@ module wbl_tag_done (
       // Room for a waiting allocation: a freed slot, the end of a fresh line, or a way made clean
       // for a tenant whose slot is held. No refusal or retry causes it, so the retries it starts
       // never feed each other.
-      room_reg <= s_slot_freed | {TENANTS{s_fresh_end}} | ({TENANTS{s_clean_valid}} & s_slot_busy);
+      room_reg <= s_slot_freed | {TENANTS{s_fresh_end}} | s_clean_room;
     end
   end
 

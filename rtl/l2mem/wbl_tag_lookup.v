@@ -32,6 +32,11 @@ module wbl_tag_lookup (
     input wire [             24:0] s_s5_number,
     input wire [`WBL_TENANT_W-1:0] s_s5_tenant,
 
+    // shared tag pool: queued write-backs, free tracking entries, room for one more
+    input  wire [3:0] s_shared_count,
+    input  wire [2:0] s_track_free,
+    output wire       m_wb_room,
+
     // s2 and s3 stages
     output reg                     s2_valid_reg,
     output reg                     s2_refused_reg,
@@ -173,7 +178,17 @@ module wbl_tag_lookup (
     end
   end
 
-  assign l_refused  = starving || room_refused || s_op_hold || l_conflict;
+  // A hit line may be evicted by an allocation of its set in S2 to S5 before the request's tag
+  // store reaches S5, and the store then writes the old copy back through the shared tag pool.
+  // Such a lookup claims an entry of the pool until its S5, and it is refused while the pool has
+  // none left, so the redirected store never waits for one at the head of the op queue.
+  wire l_wb_risk =
+      (s2_valid_reg && s2_alloc_reg && (s2_index_reg[INDEX_W-1:WAY_W] == l_set))
+      || (s3_valid_reg && s3_alloc_reg && (s3_index_reg[INDEX_W-1:WAY_W] == l_set))
+      || (s_tca_valid && (a_set == l_set)) || (s_s5_valid && (q_set == l_set));
+
+  assign l_refused  = starving || room_refused || s_op_hold || l_conflict ||
+      (l_wb_risk && !m_wb_room);
   // A way must be left that is neither pending nor freshly filled, and a tenant whose victim slot
   // is held also needs it clean.
   assign l_alloc_ok = !l_hit && !l_is_pending && !(|l_tenant_pending) &&
@@ -196,15 +211,23 @@ module wbl_tag_lookup (
   assign starving = (starve_reg >= STARVE_LIMIT);
 
   // s2 and s3
+  reg [3:0] claim_stage_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_reg <= 1'b0;
       s3_valid_reg <= 1'b0;
+      claim_stage_reg <= 4'b0000;
     end else begin
       s2_valid_reg <= s_tcl_valid;
       s3_valid_reg <= s2_valid_reg;
+      claim_stage_reg <= {claim_stage_reg[2:0], s_tcl_valid && l_wb_risk && l_hit && !l_refused};
     end
   end
+
+  wire [4:0] wb_claimed = {1'b0, s_shared_count} + {4'd0, claim_stage_reg[0]} +
+      {4'd0, claim_stage_reg[1]} + {4'd0, claim_stage_reg[2]} + {4'd0, claim_stage_reg[3]};
+  assign m_wb_room = wb_claimed < {2'b00, s_track_free};
 
   always @(posedge clk) begin
     s2_refused_reg <= l_refused;

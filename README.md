@@ -68,7 +68,9 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   need. Tag RAM writes have their own port, forwarded by set and
   way to the requests between read and commit, so they take no pipeline slot. A tag
   store refused for op-queue room waits on a tag-only MSHR, whose completion wakes its
-  channel also when no tag line is fetched.
+  channel also when no tag line is fetched. An MSHR waiting for its tag-line allocation
+  is retried on every tag-line completion and whenever its tenant's victim slot is
+  freed, a fresh tag line ends or a way is made clean while its slot is held.
 - System scope in the slice: the system-acquire marker flips the tenant's system
   epoch, so its older system lines miss, marks its pending system MSHRs stale (they
   answer what is parked and are not installed), and starts a per-tenant walk that
@@ -101,7 +103,8 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   strided streams spread over its sets, with a per-tenant pending limit, a dirty tag
   victim copied out through a write-back slot of the allocating tenant, other dirty
   tag lines written back through a shared pool that they claim before they are
-  queued, and op-queue room claimed in rounds over the tenants, write-back buffer
+  queued (a tag store redirected to an evicted tag line by a claim of its lookup), and
+  op-queue room claimed in rounds over the tenants, write-back buffer
   with write tracking, AXI4 manager whose RREADY never waits on the pipeline.
 - Lines shared by tenants: a line with dirty sectors is never treated as an old
   system line, so neither a walk, a stale MSHR nor a system acquire load drops
@@ -360,7 +363,8 @@ Other weaknesses:
   rate the dirty victims leave. What holds the slice at about 19 writes in flight was
   not traced further.
 - A tag store whose tag line is not in the tag cache holds its tenant's channel for one
-  tag-line round trip, and a refused one waits for an allocation slot of its own
+  tag-line round trip, and one that finds no way to take waits on a tag-only MSHR for an
+  allocation slot of its own, offered again on every event that can leave it a way
   (review row TR5, built otherwise than the architecture asks).
 - An install that leaves parked targets keeps its way pending until the last of them
   is answered, so a request of the line that arrives in between parks on the MSHR or
@@ -423,8 +427,9 @@ Other weaknesses:
   between commit and squash free.
 - The wait for a tenant's tag victim slot is one write round trip of its previous
   victim, so it depends on memory latency and on the data write-backs on the W
-  channel. A tag store redirected to an evicted tag line is queued without a claim on
-  the shared tag pool and can hold the op queue for a write round trip.
+  channel. While clean write-backs hold the whole shared tag pool, a tag-cache lookup
+  in a set with an allocation in flight is refused, because its tag store could be
+  redirected to the evicted tag line, and misses are refused with the hits.
 - A tenant's requests to another tenant's copy of a line in its system window read
   the clean sectors from memory every time. The message-level model has one tenant,
   so shared lines are not model-checked.
@@ -451,11 +456,11 @@ Other weaknesses:
   model lets another SM's atomic park while a marker waits, so its `BUG` 9 shows the
   older rule failing where the RTL cannot reach. The models time neither the count of
   an atomic's write from S5 nor the probe's drain delay.
-- Files of more than 600 lines with their port lists and comments, each with fewer
-  than 600 lines of logic: `wbl_tag_cache` (692, 593 of logic), `wbl_l2_mshr` (692,
-  591), `wbl_axi_mgr` (666, 546), `wbl_l1_miss` (639, 539), `wbl_l2_pipe_front` (631,
+- Files of more than 600 lines with their port lists and comments, each with at most
+  600 lines of logic: `wbl_tag_cache` (700, 600 of logic), `wbl_l2_mshr` (700,
+  597), `wbl_axi_mgr` (666, 546), `wbl_l1_miss` (639, 539), `wbl_l2_pipe_front` (631,
   536), `wbl_l2_commit` (619, 562), `wbl_tenant_mgr` (605, 532) and `wbl_l2_pipeline`
-  (601, 562).
+  (603, 564).
 - The MSHR fill buffer is read at an address taken from a register, so a drain offer
   with fill data that directly follows another one waits a cycle for its line.
   `slice/perf_miss_bw` gives 26.02 GB/s against 26.06 before, and the smoke bench's
