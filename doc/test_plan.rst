@@ -220,7 +220,8 @@ The table gives the tests that check each rule.
      - tag-line write-back pool, the victim slot of each tenant and the room
        claims of the tag lookups
      - ``sr5_two_writeback_entries``, ``dr7_isolation_tag_set``, and
-       ``dv/l2mem`` ``tag_pool_bound`` and ``tag_room_claim``
+       ``dv/l2mem`` ``tag_pool_bound``, ``tag_room_claim`` and
+       ``tag_redirect_room``
 
 Cover points
 ------------
@@ -1295,6 +1296,22 @@ passed on a copy without the slots (1,602 cycles at most against 1,262), so only
 ``tag_pool_bound`` fails without them. The same test failed with the slots and without
 the fresh-line rule (3,207 cycles), because the victim's two tag lines of the set
 took each other's way.
+
+In ``dv/slice`` ``tag_victim_wait`` tenant 0 sends 200 tag stores, each to a new tag
+line (local line 0x1000000 + 32 *k* + *r*, *r* random below 32), with reads answered in
+20 to 60 cycles and writes in 150 to 400. Dirty tag lines leave through the tenant's
+victim slot, so tag-only MSHRs wait for their allocation while the slot is held.
+``tag_victim_wait_acquire`` does the same with tenants 0 to 2, 72 stores each, and a
+GPU-scope acquire load of the stored line after every third. Every request must be
+answered. Both hang on a copy whose waiting MSHRs are retried only on tag-line
+completions. ``dv/l2mem`` ``tag_redirect_room`` fills the shared tag tracking entries with clean
+write-backs whose responses come 3,000 cycles late, then looks up a line in S1 beside
+an allocation in S4 that takes its clean way. The allocation's fetch must complete
+within 600 cycles, and the line's tags must reach memory. On a copy whose lookups claim
+no entry, the redirected store waits at the head of the op queue and
+``a_shared_wb_track`` and ``a_clean_fetch_bound`` fire. ``a_shared_wb_track`` of the ``wbl_tag_cache`` checker
+requires every shared write-back at the head of the op queue to have its tracking
+entry.
 
 .. list-table::
    :header-rows: 1

@@ -651,8 +651,8 @@ module wbl_l2_mshr #(
         tag_err_reg[c_rearm_id] <= 1'b0;
         tag_wait_reg[c_rearm_id] <= (c_rearm_tstate == `L2TS_WAIT);
         if (c_rearm_tstate == `L2TS_WAIT) begin
-          tag_try_reg[c_rearm_id] <= c_tag_try || s_tcf_valid || s_tcl_wake[tenant_reg[c_rearm_id]] ||
-              room_seen[tenant_reg[c_rearm_id]];
+          tag_try_reg[c_rearm_id] <= c_tag_try || s_tcf_valid ||
+              s_tcl_wake[tenant_reg[c_rearm_id]] || room_seen[tenant_reg[c_rearm_id]];
         end else if (tag_wait_reg[c_rearm_id]) begin
           rd_pend_reg[c_rearm_id] <= !tag_only_reg[c_rearm_id];
         end

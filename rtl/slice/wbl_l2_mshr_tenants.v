@@ -25,7 +25,7 @@ module wbl_l2_mshr_tenants #(
     input wire [              N-1:0] foreign_tonly,
     input wire [N*`WBL_TENANT_W-1:0] tenant,
     input wire                       tcl_any,
-    input wire [  `WBL_NUM_TENANT-1:0] tcl_room,
+    input wire [`WBL_NUM_TENANT-1:0] tcl_room,
     input wire                       rearm_ready,
     input wire [  `WBL_TENANT_W-1:0] rearm_tenant,
 
