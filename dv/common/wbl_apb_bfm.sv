@@ -18,6 +18,10 @@ module wbl_apb_bfm (
   longint transfers;
   longint wait_states;
 
+  // with read_noise set, a read drives new PWDATA and PSTRB in every cycle of its transfer
+  bit read_noise = 0;
+  logic [31:0] noise_state = 32'h1357_9BDF;
+
   initial begin
     m_apb_psel = 0;
     m_apb_penable = 0;
@@ -30,6 +34,13 @@ module wbl_apb_bfm (
     wait_states = 0;
   end
 
+  // PWDATA and PSTRB carry no meaning in a read, so they may take any value in any cycle
+  task automatic drive_noise();
+    noise_state = noise_state * 32'd1664525 + 32'd1013904223;
+    m_apb_pwdata <= {noise_state[31:1], ~m_apb_pwdata[0]};
+    m_apb_pstrb <= m_apb_pstrb + 4'd1;
+  endtask
+
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
     int waited;
@@ -41,8 +52,10 @@ module wbl_apb_bfm (
     m_apb_pwdata <= write ? wdata : 32'h0;
     m_apb_pstrb <= write ? strb : 4'h0;
     m_apb_pprot <= 3'b000;
+    if (!write && read_noise) drive_noise();
     @(posedge clk);
     m_apb_penable <= 1;
+    if (!write && read_noise) drive_noise();
     waited = 0;
     do begin
       @(posedge clk);
@@ -50,6 +63,7 @@ module wbl_apb_bfm (
         waited++;
         wait_states++;
         if (waited > MAX_WAIT) $fatal(1, "apb: no PREADY within %0d cycles at 0x%h", MAX_WAIT, addr);
+        if (!write && read_noise) drive_noise();
       end
     end while (!s_apb_pready);
     rdata = s_apb_prdata;

@@ -8,15 +8,22 @@ package wbl_sm_agent_pkg;
     typedef struct {
       wbl_req_t req;
       bit       hold;
+      bit       keep_id;
     } item_t;
+
+    // one request in flight; an id can have several, told apart by warp
+    typedef struct {
+      int     warp;
+      longint start;
+      bit     blocks;
+    } flight_t;
 
     int sm;
     item_t queue[NUM_WARP][$];
     bit blocked[NUM_WARP];
     bit id_busy[NUM_IDS];
-    int id_warp[NUM_IDS];
-    longint id_start[NUM_IDS];
-    bit id_blocks[NUM_IDS];
+    flight_t in_flight[NUM_IDS][$];
+    bit presented_blocks;
     wbl_rsp_t responses[NUM_WARP][$];
     int next_warp;
     int next_id;
@@ -88,20 +95,23 @@ package wbl_sm_agent_pkg;
       end
       for (int i = 0; i < NUM_IDS; i++) begin
         id_busy[i] = 0;
-        id_blocks[i] = 0;
+        in_flight[i].delete();
       end
       presenting = 0;
+      presented_blocks = 0;
       next_warp = 0;
       next_id = 0;
       outstanding = 0;
       queued = 0;
     endfunction
 
-    function void push(input wbl_req_t req, input bit hold = 0);
+    // with keep_id the request goes out with its own id, even one already in flight
+    function void push(input wbl_req_t req, input bit hold = 0, input bit keep_id = 0);
       item_t it;
       it.req = req;
       it.req.sm = sm;
       it.hold = hold;
+      it.keep_id = keep_id;
       queue[req.warp].push_back(it);
       queued++;
     endfunction
@@ -141,14 +151,25 @@ package wbl_sm_agent_pkg;
     function void on_response(input wbl_rsp_t r, input longint cycle);
       int i;
       int w;
+      int k;
       longint lat;
+      flight_t f;
       i = int'(r.id);
-      if (!id_busy[i]) return;
-      w = id_warp[i];
-      lat = cycle - id_start[i];
-      id_busy[i] = 0;
+      if (in_flight[i].size() == 0) return;
+      k = 0;
+      for (int j = 0; j < in_flight[i].size(); j++) begin
+        if (in_flight[i][j].warp == int'(r.warp)) begin
+          k = j;
+          break;
+        end
+      end
+      f = in_flight[i][k];
+      in_flight[i].delete(k);
+      w = f.warp;
+      lat = cycle - f.start;
+      id_busy[i] = in_flight[i].size() > 0;
       outstanding--;
-      if (id_blocks[i]) blocked[w] = 0;
+      if (f.blocks) blocked[w] = 0;
       responses[w].push_back(r);
       answered++;
       last_latency = lat;
@@ -167,18 +188,24 @@ package wbl_sm_agent_pkg;
     function void on_accept(input longint cycle);
       int i;
       int w;
+      flight_t f;
       i = int'(presented.id);
       w = int'(presented.warp);
       // a warp that issued an acquire, release or fence has nothing else in flight until its answer
       for (int k = 0; k < NUM_IDS; k++) begin
-        if (id_busy[k] && id_warp[k] == w && id_blocks[k]) begin
-          rule_errors++;
-          $error("sm %0d: warp %0d issued while waiting for an ordering response", sm, w);
+        if (!id_busy[k]) continue;
+        for (int j = 0; j < in_flight[k].size(); j++) begin
+          if (in_flight[k][j].warp == w && in_flight[k][j].blocks) begin
+            rule_errors++;
+            $error("sm %0d: warp %0d issued while waiting for an ordering response", sm, w);
+          end
         end
       end
+      f.warp = w;
+      f.start = cycle;
+      f.blocks = presented_blocks;
+      in_flight[i].push_back(f);
       id_busy[i] = 1;
-      id_warp[i] = w;
-      id_start[i] = cycle;
       outstanding++;
       issued++;
       presenting = 0;
@@ -194,15 +221,16 @@ package wbl_sm_agent_pkg;
       if (gap_pct > 0 && int'(next_rand() % 100) < gap_pct) return 0;
       w = pick_warp();
       if (w < 0) return 0;
-      i = free_id();
+      if (queue[w][0].keep_id) i = int'(queue[w][0].req.id);
+      else i = free_id();
       if (i < 0) return 0;
       it = queue[w].pop_front();
       queued--;
       presented = it.req;
       presented.id = 8'(i);
       presenting = 1;
-      id_blocks[i] = must_wait(it.req) || it.hold;
-      if (id_blocks[i]) blocked[w] = 1;
+      presented_blocks = must_wait(it.req) || it.hold;
+      if (presented_blocks) blocked[w] = 1;
       return 1;
     endfunction
   endclass

@@ -310,8 +310,9 @@ module tb_top;
 
   // reference model and scoreboard
   wbl_ref_model model;
-  int handle_of[NSM][256];
-  bit busy[NSM][256];
+  // model handles of the requests in flight by sm and id; ids may repeat, and a response
+  // takes the oldest handle of its warp
+  int handles[NSM][256][$];
   longint sb_requests;
   longint sb_responses;
   longint last_response_cycle;
@@ -329,7 +330,6 @@ module tb_top;
     sb_errors = 0;
     sb_inflight = 0;
     last_response_cycle = 0;
-    foreach (busy[s, i]) busy[s][i] = 0;
   end
 
   function automatic void sb_error(input string msg);
@@ -376,16 +376,26 @@ module tb_top;
       for (int s = 0; s < NSM; s++) begin
         if (sm_rsp_valid[s]) begin
           automatic int id = int'(sm_rsp_id[8*s+:8]);
+          automatic int pick = 0;
+          automatic int handle;
           sb_responses++;
           last_response_cycle = cycle;
-          if (!busy[s][id]) sb_error($sformatf("sm %0d: response for id %0d with no request", s, id));
+          if (handles[s][id].size() == 0) sb_error($sformatf("sm %0d: response for id %0d with no request", s, id));
           else begin
-            if (model.txns.exists(handle_of[s][id]) && model.txns[handle_of[s][id]].req.line == trace_line)
+            for (int k = 0; k < handles[s][id].size(); k++) begin
+              if (model.txns.exists(handles[s][id][k]) &&
+                  model.txns[handles[s][id][k]].req.warp == sm_rsp_warp[6*s+:6]) begin
+                pick = k;
+                break;
+              end
+            end
+            handle = handles[s][id][pick];
+            handles[s][id].delete(pick);
+            if (model.txns.exists(handle) && model.txns[handle].req.line == trace_line)
               $display("TRACE @%0d answer sm %0d id %0d status %0d atags %h data[255:0] %h", cycle, s,
                        id, sm_rsp_status[2*s+:2], sm_rsp_atags[16*s+:16], sm_rsp_data[1024*s+:256]);
-            busy[s][id] = 0;
             sb_inflight--;
-            model.answer(handle_of[s][id], port_rsp(s), cycle);
+            model.answer(handle, port_rsp(s), cycle);
           end
         end
       end
@@ -393,10 +403,8 @@ module tb_top;
         if (sm_req_valid[s] && sm_req_ready[s]) begin
           automatic int id = int'(sm_req_id[8*s+:8]);
           sb_requests++;
-          if (busy[s][id]) sb_error($sformatf("sm %0d: id %0d reused while in flight", s, id));
-          busy[s][id] = 1;
           sb_inflight++;
-          handle_of[s][id] = model.accept(port_req(s), cycle);
+          handles[s][id].push_back(model.accept(port_req(s), cycle));
           if (sm_req_line[33*s+:33] == trace_line)
             $display("TRACE @%0d accept sm %0d id %0d op %0d sem %0d sect %b ptag %h be %h data[255:0] %h",
                      cycle, s, id, sm_req_op[3*s+:3], sm_req_sem[2*s+:2], sm_req_sectors[4*s+:4],
@@ -468,6 +476,7 @@ module tb_top;
   `include "tb_top_admit_tests.svh"
   `include "tb_top_model_tests.svh"
   `include "tb_top_verify_tests.svh"
+  `include "tb_top_port_rule_tests.svh"
 
   // progress watchdog over everything the testbench can wait for
   // Any handshake that moves work on counts as progress (an sm response, a probe taken or

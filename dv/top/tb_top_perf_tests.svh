@@ -260,13 +260,27 @@
     wait_idle();
   endtask
 
-  // aggressors hold every shared mshr of slice 0 for 1500 cycles, and the victim's four misses
-  // still allocate its reserved entries at once
+  // Aggressors hold every shared mshr of slice 0 for 1500 cycles, and the victim's four misses
+  // still allocate its reserved entries at once and complete within one memory latency and 300
+  // cycles, because their tag line is read beside their data. The victim alone is the control.
+  localparam int MSHR_RESERVED_MEMORY = 1500;
+  localparam int MSHR_RESERVED_MARGIN = 300;
+
   task automatic t_inv_mshr_reserved();
     int waited;
     bit shared_full;
     longint latency;
-    mem_set_latency(1500, 1500, 1500);
+    longint alone;
+    mem_set_latency(MSHR_RESERVED_MEMORY, MSHR_RESERVED_MEMORY, MSHR_RESERVED_MEMORY);
+
+    // control: four cold lines of another cold tag line, with slice 0 idle
+    agents[0].clear_stats();
+    for (int k = 0; k < 4; k++) push(0, stim.rq_load(0, k, stim.ln(0, REGION + 30'h5_8100 + 30'(k))));
+    wait_sm(0, 5000);
+    alone = agents[0].latency_max;
+    $display("FIGURE mshr_reserved_victim_alone_latency_cycles %0d", alone);
+    wait_idle(100_000);
+
     for (int s = 2; s < NSM; s++)
       for (int k = 0; k < 32; k++)
         push(s, stim.rq_load(s / 2, k, stim.ln(0, REGION + 30'h5_0000 + 30'(s * 256 + k))));
@@ -278,6 +292,7 @@
       shared_full = &u_dut.g_slice[0].u_slice.u_pipeline.u_lookup.u_mshr.valid_reg[95:32];
     end
     if (!shared_full) fail("the aggressors never held all 64 shared mshrs");
+    agents[0].clear_stats();
     for (int k = 0; k < 4; k++) push(0, stim.rq_load(0, k, stim.ln(0, REGION + 30'h5_8000 + 30'(k))));
     waited = 0;
     while (!(&u_dut.g_slice[0].u_slice.u_pipeline.u_lookup.u_mshr.valid_reg[3:0]) && waited < 300) begin
@@ -288,11 +303,12 @@
     if (waited >= 300) fail("the victim's four reserved mshrs were not all allocated within 300 cycles");
     if (!(&u_dut.g_slice[0].u_slice.u_pipeline.u_lookup.u_mshr.valid_reg[95:32]))
       fail("a shared mshr was freed before the victim allocated");
-
-    // only the allocation is bounded, the full miss time is printed
-    wait_sm(0, 8000);
+    wait_sm(0, 5000);
     latency = agents[0].latency_max;
     $display("FIGURE mshr_reserved_victim_latency_cycles %0d", latency);
+    if (latency > MSHR_RESERVED_MEMORY + MSHR_RESERVED_MARGIN)
+      fail($sformatf("victim miss took %0d cycles with the shared mshrs full, above %0d (%0d alone)",
+                     latency, MSHR_RESERVED_MEMORY + MSHR_RESERVED_MARGIN, alone));
     wait_idle(100_000);
     mem_set_latency(150, 400, 0);
   endtask

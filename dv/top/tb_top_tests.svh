@@ -241,7 +241,7 @@
     for (int s = 0; s < NSM; s++) begin
       agents[s].flush();
     end
-    foreach (busy[s, i]) busy[s][i] = 0;
+    foreach (handles[s, i]) handles[s][i].delete();
     sb_inflight = 0;
     if (first_cycle_access) begin
       for (int s = 0; s < NSM; s++) begin
@@ -1374,6 +1374,7 @@
         if (!found) fork bound_test(test_name, found); join
         if (!found) fork model_test(test_name, found); join
         if (!found) fork verify_test(test_name, found); join
+        if (!found) fork port_rule_test(test_name, found); join
         if (!found && probe_test_known(test_name)) begin
           fork run_probe_test(test_name); join
           found = 1;
