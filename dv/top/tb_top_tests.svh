@@ -1374,6 +1374,7 @@
         if (!found) fork bound_test(test_name, found); join
         if (!found) fork model_test(test_name, found); join
         if (!found) fork verify_test(test_name, found); join
+        if (!found) fork port_case_test(test_name, found); join
         if (!found && probe_test_known(test_name)) begin
           fork run_probe_test(test_name); join
           found = 1;
