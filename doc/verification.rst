@@ -1414,7 +1414,7 @@ are not reported.
        ``cp_atomic_mismatch_async``, ``cp_atomic_mismatch_off``,
        ``cp_cas_mismatch_async``, ``cp_tag_store_meets_acquire``,
        ``cp_hit_meets_tag_cache_miss``, ``cp_sys_acquire_during_walk``,
-       ``cp_sys_marker_waits_walk``, ``cp_sys_release_waits_writes``,
+       ``cp_sys_marker_parks``, ``cp_sys_release_waits_writes``,
        ``cp_probe_fill_pending``, ``cp_probe_dirty_line``
    * - ``wbl_mshr_reserve_chk``
      - ``cp_reserved_under_full``, ``cp_tenant_at_quota``

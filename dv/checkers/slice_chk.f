@@ -7,6 +7,7 @@ dv/checkers/wbl_l2_wake_chk.sv
 dv/checkers/wbl_l2_amo_slots_chk.sv
 dv/checkers/wbl_l2_resp_chk.sv
 dv/checkers/wbl_l2_sys_chk.sv
+dv/checkers/wbl_l2_sys_markers_chk.sv
 dv/checkers/wbl_l2_release_chk.sv
 dv/checkers/wbl_slice_chk.sv
 dv/checkers/wbl_slice_maint_chk.sv

@@ -162,10 +162,10 @@ module wbl_l2_commit_cover_chk (
   cp_sys_acquire_during_walk :
   cover property (@(posedge clk) disable iff (!rst_n)
       pick && (sem == `WBL_SEM_ACQUIRE) && (scope == `WBL_SCOPE_SYS) && walk_busy[tenant]);
-  cp_sys_marker_waits_walk :
+  cp_sys_marker_parks :
   cover property (@(posedge clk) disable iff (!rst_n)
-      squash && marker && (sem == `WBL_SEM_ACQUIRE) && (scope == `WBL_SCOPE_SYS) &&
-      reason[`L2W_WALK]);
+      commit && marker && (sem == `WBL_SEM_ACQUIRE) && (scope == `WBL_SCOPE_SYS) &&
+      walk_busy[tenant]);
   cp_sys_release_waits_writes :
   cover property (@(posedge clk) disable iff (!rst_n)
       squash && marker && (sem == `WBL_SEM_RELEASE) && (scope == `WBL_SCOPE_SYS) &&

@@ -54,7 +54,7 @@ module wbl_l2_pipe_front_chk (
 
   // every slot reaching commit carries a defined kind
   a_commit_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_kind <= `L2K_TALLOC)
+  assert property (@(posedge clk) disable iff (!rst_n) s4_kind <= `L2K_MARKER)
   else $error("undefined slot kind %0d at commit", s4_kind);
 
   // A request picked in or before the cycle its tenant is squashed used the old read position.

@@ -40,6 +40,10 @@ module wbl_l2_pipe_order (
     input wire  p_valid,
     input wire [`WBL_LOCAL_LINE_W-1:0] p_local,
     input wire [           `L2P_W-1:0] p_index,
+    input wire  a_valid,
+    input wire [                  4:0] a_index,
+    input wire [    `WBL_TENANT_W-1:0] a_tenant,
+    input wire [       `WBL_RID_W-1:0] a_rid,
     input wire  b_valid,
     input wire [`WBL_LOCAL_LINE_W-1:0] b_local,
     input wire  b_alloc,
@@ -85,6 +89,7 @@ module wbl_l2_pipe_order (
   wire  m_walk_take;
   wire  d_take;
   wire  p_take;
+  wire  a_take;
   wire  tag_rd_en;
   wire [                    7:0] tag_rd_set;
   wire                           tag_wr_en;
@@ -174,6 +179,11 @@ module wbl_l2_pipe_order (
       .p_local        (p_local),
       .p_index        (p_index),
       .p_take         (p_take),
+      .a_valid        (a_valid),
+      .a_index        (a_index),
+      .a_tenant       (a_tenant),
+      .a_rid          (a_rid),
+      .a_take         (a_take),
       .b_valid        (b_valid),
       .b_local        (b_local),
       .b_alloc        (b_alloc),

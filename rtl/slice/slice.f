@@ -22,6 +22,7 @@ rtl/slice/wbl_l2_amo_slots.v
 rtl/slice/wbl_l2_amo.v
 rtl/slice/wbl_l2_resp.v
 rtl/slice/wbl_l2_sys.v
+rtl/slice/wbl_l2_sys_markers.v
 rtl/slice/wbl_slice_maint.v
 rtl/slice/wbl_slice_probe.v
 rtl/slice/wbl_l2_lookup.v

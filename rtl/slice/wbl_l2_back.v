@@ -73,6 +73,14 @@ module wbl_l2_back (
     output wire                       flip_valid,
     output wire [`WBL_NUM_TENANT-1:0] epoch,
 
+    // parked system-acquire markers
+    output wire                         marker_offer_valid,
+    output wire [                  4:0] marker_offer_index,
+    output wire [                  2:0] marker_offer_tenant,
+    output wire [       `WBL_RID_W-1:0] marker_offer_rid,
+    input  wire                         marker_offer_take,
+    output wire [  `WBL_NUM_TENANT-1:0] marker_busy,
+
     // system walk
     output wire [`WBL_NUM_TENANT*8-1:0] walk_set,
     output wire                         walk_hold_valid,
@@ -186,6 +194,10 @@ module wbl_l2_back (
   wire [               NUM_TENANT-1:0] through_busy;
   wire                                 wbb_push_amo;
   wire [               NUM_TENANT-1:0] walk_busy;
+  wire [              `WBL_NUM_SM-1:0] marker_room;
+  wire                                 marker_ready;
+  wire                                 marker_park;
+  wire                                 marker_answer;
 
   // maintenance walk
   wire                                 clear_valid;
@@ -352,6 +364,10 @@ module wbl_l2_back (
       .walk_clear_valid       (clear_valid),
       .walk_clear_ways        (clear_ways),
       .m_flip_valid           (flip_valid),
+      .marker_room            (marker_room),
+      .marker_ready           (marker_ready),
+      .m_marker_park          (marker_park),
+      .m_marker_answer        (marker_answer),
       .m_tag_update_valid     (m_tag_update_valid),
       .m_tag_update_local     (m_tag_update_local),
       .m_tag_update_sectors   (m_tag_update_sectors),
@@ -435,6 +451,29 @@ module wbl_l2_back (
       .m_clear_ways      (clear_ways),
       .m_hold_valid      (walk_hold_valid),
       .m_hold_set        (walk_hold_set)
+  );
+
+  wbl_l2_sys_markers u_markers (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s4_kind        (s4_header[`L2H_KIND_LSB+:`L2K_W]),
+      .s4_tenant      (s4_header[`L2H_TENANT_LSB+:`WBL_TENANT_W]),
+      .s4_src         (s4_header[`L2H_SRC_LSB+:`WBL_SM_W]),
+      .s4_rid         (s4_header[`L2H_RID_LSB+:`WBL_RID_W]),
+      .s4_index       (s4_header[`L2H_PSLOT_LSB+:5]),
+      .s_park_valid   (marker_park),
+      .s_answer_valid (marker_answer),
+      .s_flip_valid   (flip_valid),
+      .walk_busy      (walk_busy),
+      .egress_space_ok(egress_space_ok),
+      .m_room         (marker_room),
+      .m_ready        (marker_ready),
+      .m_busy         (marker_busy),
+      .m_offer_valid  (marker_offer_valid),
+      .m_offer_index  (marker_offer_index),
+      .m_offer_tenant (marker_offer_tenant),
+      .m_offer_rid    (marker_offer_rid),
+      .s_offer_take   (marker_offer_take)
   );
 
   wbl_l2_resp #(

@@ -52,6 +52,8 @@ module wbl_l2_commit_pick (
     input wire [`WBL_NUM_TENANT-1:0] epoch,
     input wire [`WBL_NUM_TENANT-1:0] walk_busy,
     input wire [`WBL_NUM_TENANT-1:0] through_busy,
+    input wire [    `WBL_NUM_SM-1:0] marker_room,
+    input wire                       marker_ready,
     input wire                       slot_ok,
     input wire [        `L2A_W-1:0] slot_free,
 
@@ -62,6 +64,8 @@ module wbl_l2_commit_pick (
     output reg                          hit,
     output reg                          miss,
     output reg                          flip,
+    output reg                          marker_park,
+    output reg                          marker_answer,
     output reg  [           `L2R_W-1:0] maint_result,
     output reg                          probe_acted,
     output reg                          probe_line_wait,
@@ -125,6 +129,7 @@ module wbl_l2_commit_pick (
   wire [1:0] scope = s4_header[`L2H_SCOPE_LSB+:2];
   wire [3:0] sect = s4_header[`L2H_SECT_LSB+:4];
   wire [3:0] ptag = s4_header[`L2H_PTAG_LSB+:4];
+  wire [3:0] src = s4_header[`L2H_SRC_LSB+:4];
   wire [`WBL_LOCAL_LINE_W-1:0] local_line = s4_header[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W];
   wire [7:0] set = local_line[7:0];
   wire [1:0] mode = cfg_check_mode[tenant*`WBL_MODE_W+:`WBL_MODE_W];
@@ -138,6 +143,7 @@ module wbl_l2_commit_pick (
   wire is_lined = is_load || is_store || is_tstore || is_atomic;
   wire is_maint = (kind == `L2K_MAINT);
   wire is_probe = (kind == `L2K_PROBE);
+  wire is_marker = (kind == `L2K_MARKER);
 
   // line state
   wire [3:0] entry_valid = s4_entry[`L2E_VALID_LSB+:4];
@@ -293,6 +299,8 @@ module wbl_l2_commit_pick (
     amo_ram = 1'b0;
     amo_wbb = 1'b0;
     flip = 1'b0;
+    marker_park = 1'b0;
+    marker_answer = 1'b0;
     wbb_valid = 1'b0;
     wbb_victim = 1'b0;
     wbb_local = local_line;
@@ -343,9 +351,20 @@ module wbl_l2_commit_pick (
           read_mask = entry_written;
         end
       end
+    end else if (is_marker) begin
+      // a parked system-acquire marker; without a flip since it parked, its answer flips
+      if (space && (marker_ready || !walk_busy[tenant])) begin
+        marker_answer = 1'b1;
+        rsp_valid = 1'b1;
+        flip = !marker_ready;
+      end
     end else if (is_pick && !is_lined) begin
       // markers and anything else answer at once
-      if (!space) begin
+      if (acquire_marker && walk_busy[tenant] && marker_room[src]) begin
+        // parked until a flip after the walk, so the channel goes on
+        commit = 1'b1;
+        marker_park = 1'b1;
+      end else if (!space) begin
         squash = 1'b1;
         reason[`L2W_EGRESS] = 1'b1;
       end else if ((op == `WBL_OP_MARKER) && (sem == `WBL_SEM_RELEASE) && (scope == `WBL_SCOPE_SYS) &&
@@ -353,7 +372,8 @@ module wbl_l2_commit_pick (
         squash = 1'b1;
         reason[`L2W_WRITES] = 1'b1;
       end else if (acquire_marker && walk_busy[tenant]) begin
-        // one epoch bit tells lines apart only once the walk of the last flip has cleared them
+        // With no entry free it waits in the channel. One epoch bit tells lines apart only once
+        // the walk of the last flip has cleared them.
         squash = 1'b1;
         reason[`L2W_WALK] = 1'b1;
       end else begin

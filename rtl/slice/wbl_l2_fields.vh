@@ -24,6 +24,7 @@
 `define L2K_MAINT         4'd7
 `define L2K_PROBE         4'd8
 `define L2K_TALLOC        4'd9
+`define L2K_MARKER        4'd10
 
 // slot header from select to commit
 `define L2H_KIND_LSB      0

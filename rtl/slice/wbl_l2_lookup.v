@@ -81,6 +81,13 @@ module wbl_l2_lookup (
     input  wire [           `L2P_W-1:0] probe_slot_index,
     output wire                         probe_slot_take,
 
+    // parked system-acquire markers
+    input  wire                     marker_slot_valid,
+    input  wire [              4:0] marker_slot_index,
+    input  wire [              2:0] marker_slot_tenant,
+    input  wire [   `WBL_RID_W-1:0] marker_slot_rid,
+    output wire                     marker_slot_take,
+
     // system epoch
     input wire                       flip_valid,
     input wire [`WBL_NUM_TENANT-1:0] epoch,
@@ -289,6 +296,11 @@ module wbl_l2_lookup (
       .p_local        (probe_slot_local),
       .p_index        (probe_slot_index),
       .p_take         (probe_slot_take),
+      .a_valid        (marker_slot_valid),
+      .a_index        (marker_slot_index),
+      .a_tenant       (marker_slot_tenant),
+      .a_rid          (marker_slot_rid),
+      .a_take         (marker_slot_take),
       .b_valid        (broadcast_valid),
       .b_local        (broadcast_local),
       .b_alloc        (broadcast_alloc),

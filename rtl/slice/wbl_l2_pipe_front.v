@@ -62,6 +62,13 @@ module wbl_l2_pipe_front (
     input  wire [           `L2P_W-1:0] p_index,
     output wire                         p_take,
 
+    // answer slots of parked system-acquire markers
+    input  wire                     a_valid,
+    input  wire [              4:0] a_index,
+    input  wire [`WBL_TENANT_W-1:0] a_tenant,
+    input  wire [   `WBL_RID_W-1:0] a_rid,
+    output wire                     a_take,
+
     // commit broadcast
     input wire                         b_valid,
     input wire [`WBL_LOCAL_LINE_W-1:0] b_local,
@@ -249,10 +256,11 @@ module wbl_l2_pipe_front (
   wire sel_bubble = ready && hold_reg;
   wire sel_drain = ready && !hold_reg && d_valid;
   wire sel_probe = ready && !hold_reg && !d_valid && p_valid;
+  wire sel_marker = ready && !hold_reg && !d_valid && !p_valid && a_valid;
   // the egress writes one flit per cycle beside its read, so a load of both halves is not followed
   // by another pick and the hit stream matches the egress rate without squashes
-  wire pick_ok = ready && !hold_reg && !after_line_reg && !d_valid && !p_valid;
-  wire line_gap = ready && !hold_reg && after_line_reg && !d_valid && !p_valid;
+  wire pick_ok = ready && !hold_reg && !after_line_reg && !d_valid && !p_valid && !a_valid;
+  wire line_gap = ready && !hold_reg && after_line_reg && !d_valid && !p_valid && !a_valid;
   wire pick_fire = pick_ok && s_pick_valid;
   wire pick_request = pick_fire && !s_pick_walk && !s_pick_maint;
   wire maint_fire = pick_fire && s_pick_maint;
@@ -265,8 +273,9 @@ module wbl_l2_pipe_front (
   assign m_walk_take = pick_fire && s_pick_walk;
   assign d_take = sel_drain;
   assign p_take = sel_probe;
-  assign m_charge_valid = sel_bubble || sel_drain || line_gap;
-  assign m_charge_tenant = (sel_bubble || line_gap) ? last_tenant_reg : d_tenant;
+  assign a_take = sel_marker;
+  assign m_charge_valid = sel_bubble || sel_drain || line_gap || sel_marker;
+  assign m_charge_tenant = (sel_bubble || line_gap) ? last_tenant_reg : sel_marker ? a_tenant : d_tenant;
 
   reg [HW-1:0] s0_hdr;
   always @(*) begin
@@ -284,6 +293,12 @@ module wbl_l2_pipe_front (
       s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_PROBE;
       s0_hdr[`L2H_LINE_LSB+3+:`WBL_LOCAL_LINE_W] = p_local;
       s0_hdr[`L2H_RID_LSB+:`L2P_W] = p_index;
+    end else if (sel_marker) begin
+      s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_MARKER;
+      s0_hdr[`L2H_TENANT_LSB+:3] = a_tenant;
+      s0_hdr[`L2H_PSLOT_LSB+:5] = a_index;
+      s0_hdr[`L2H_SRC_LSB+:4] = a_index[4:1];
+      s0_hdr[`L2H_RID_LSB+:7] = a_rid;
     end else if (maint_fire) begin
       s0_hdr[`L2H_KIND_LSB+:`L2K_W] = `L2K_MAINT;
       s0_hdr[`L2H_LINE_LSB+3+:8] = maint_set;

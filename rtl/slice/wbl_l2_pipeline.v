@@ -151,6 +151,15 @@ module wbl_l2_pipeline (
   wire                       flip_valid;
   wire [     NUM_TENANT-1:0] epoch;
 
+  // parked system-acquire markers
+  wire                       marker_offer_valid;
+  wire [                4:0] marker_offer_index;
+  wire [                2:0] marker_offer_tenant;
+  wire [     `WBL_RID_W-1:0] marker_offer_rid;
+  wire                       marker_offer_take;
+  wire [     NUM_TENANT-1:0] marker_busy;
+  wire [     NUM_TENANT-1:0] mshr_busy;
+
   // maintenance walk
   wire [   NUM_TENANT*8-1:0] walk_set;
   wire                       walk_hold_valid;
@@ -312,11 +321,16 @@ module wbl_l2_pipeline (
       .s_fill_last            (s_fill_last),
       .s_fill_error           (s_fill_error),
       .s_fill_data            (s_fill_data),
-      .tenant_busy            (tenant_busy),
+      .tenant_busy            (mshr_busy),
       .probe_slot_valid       (probe_slot_valid),
       .probe_slot_local       (probe_slot_local),
       .probe_slot_index       (probe_slot_index),
       .probe_slot_take        (probe_slot_take),
+      .marker_slot_valid      (marker_offer_valid),
+      .marker_slot_index      (marker_offer_index),
+      .marker_slot_tenant     (marker_offer_tenant),
+      .marker_slot_rid        (marker_offer_rid),
+      .marker_slot_take       (marker_offer_take),
       .flip_valid             (flip_valid),
       .epoch                  (epoch),
       .walk_set               (walk_set),
@@ -414,6 +428,9 @@ module wbl_l2_pipeline (
       .s4_tag_cache_same      (s4_tag_cache_same)
   );
 
+  // a parked marker keeps its tenant busy
+  assign tenant_busy = mshr_busy | marker_busy;
+
   wbl_l2_back u_back (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -466,6 +483,12 @@ module wbl_l2_pipeline (
       .probe_block            (probe_block),
       .probe_release          (probe_release),
       .flip_valid             (flip_valid),
+      .marker_offer_valid     (marker_offer_valid),
+      .marker_offer_index     (marker_offer_index),
+      .marker_offer_tenant    (marker_offer_tenant),
+      .marker_offer_rid       (marker_offer_rid),
+      .marker_offer_take      (marker_offer_take),
+      .marker_busy            (marker_busy),
       .epoch                  (epoch),
       .walk_set               (walk_set),
       .walk_hold_valid        (walk_hold_valid),
