@@ -520,7 +520,10 @@ Acquire
   `Lines shared by tenants`_. The slice then clears those
   lines in 256 steps of one set each, every step taking a pipeline slot from
   the tenant's own share, and acknowledges a further system-acquire marker of
-  the tenant only after the last step. A step that finds its set changed by a
+  the tenant only after the last step and a new flip. Such a marker leaves the
+  tenant's channel while it waits, so it holds back no later request of the
+  tenant. One flip after the walk covers every marker of the tenant that
+  arrived during it. A step that finds its set changed by a
   tag write is repeated. After four repeats of one set in a row, the requests
   of every tenant to that set are replayed without effect until the step
   reads the set unchanged. A SYS-scope acquire load of a

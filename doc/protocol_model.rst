@@ -43,7 +43,7 @@ which is how lost responses and hangs are reported.
 
 Each model also lists cover statements for the situations its run must reach
 (for example a stale MSHR holding parked requests, a system-acquire marker
-waiting for the walk, a probe waiting for a write response, a stale request
+parked behind the walk, a probe waiting for a write response, a stale request
 reaching commit, a fill committing while a younger request of its line is in
 flight). A cover that is never reached fails the run, so a rule that is never
 exercised cannot pass unnoticed. With ``BUG`` 0 every cover is reached.
@@ -63,18 +63,18 @@ gave the following. Both models found no error and reached every cover.
      - rules fired
      - time (s)
    * - ``scope_protocol.m``
-     - 9,019,426
-     - 33,130,148
-     - 291
+     - 10,208,093
+     - 37,669,694
+     - 269
    * - ``slice_pipeline.m``
      - 2,354,819
      - 5,565,727
-     - 67
+     - 68
 
 The times are the verifiers' own wall-clock figures on the shared eight-core
-machine, whose load average was between 15 and 21 during the run. The whole
-target, both translations and compilations included, took 380 s of wall-clock
-time and 222 s of CPU time. An earlier run of the same message-level model at
+machine, whose load average was between 8 and 11 during the run. The whole
+target, both translations and compilations included, took 376 s of wall-clock
+time and 254 s of CPU time. An earlier run of the same message-level model at
 a load average of about 8 took 101 s. Both models stay under five minutes on
 two threads, so neither was cut down further than described under What it
 leaves out.
@@ -144,6 +144,13 @@ A run that finds an error stops at the first one.
        commits after it, and the release is answered before the atomic has
        been performed
      - 44,225, 0 s
+   * - ``scope_protocol.m``
+     - 11
+     - SM 1's acquire starts the walk, SM 0 then misses on the line, which is
+       installed in the new epoch, the host writes memory, and SM 0's acquire
+       marker is parked and answered after the walk without a flip, so SM 0's
+       next load hits the line and misses the host write
+     - 3,707,792, 36 s
    * - ``slice_pipeline.m``
      - 1
      - two back-to-back load misses to different lines of one set take the same
@@ -248,8 +255,10 @@ entries and a scope engine.
        write-back buffer at its commit have their responses, and the atomics
        parked on the MSHR at its commit have been performed and their writes
        have their responses. Acquire markers flip the epoch, mark a system
-       line's MSHR stale and start the walk, and a further marker waits for
-       the walk.
+       line's MSHR stale and start the walk. A further marker that meets the
+       walk leaves the channel and is parked. A parked marker is answered once
+       a flip has covered it, or after the walk with a flip of its own that
+       covers every other parked marker.
    * - host
      - One write to memory of a system-attribute line, made only while no GPU
        write of the line is in flight, and one probe of a line outside the

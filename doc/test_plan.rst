@@ -346,18 +346,18 @@ Directed tests from the protocol models
 Each counterexample of the protocol models becomes a top-level test, with the
 stimulus and expected outcome given with the model results. The tests
 ``dr1_stale_entry``, ``pm_dr2_stale_mshr``, ``pm_dr3_marker_ack``,
-``pm_dr3_walk_wait``, ``pm_tag_store_shared_tag_line``, ``pm_same_set_misses``,
-``pm_fill_meets_parking_load``, ``pm_probe_write_around``,
+``pm_dr3_walk_wait``, ``pm_parked_marker_flip``, ``pm_tag_store_shared_tag_line``,
+``pm_same_set_misses``, ``pm_fill_meets_parking_load``, ``pm_probe_write_around``,
 ``pm_probe_load_order``, ``pm_release_parked_atomic`` and
 ``pm_release_later_atomic`` exist.
 The counterexamples that concern system scope are message-level ``BUG`` 2
 (``pm_dr2_stale_mshr``), ``BUG`` 3 and 7 (``pm_dr3_marker_ack``, whose second
 round also needs the wait for the walk), ``BUG`` 4 (``pm_dr3_walk_wait``),
-``BUG`` 9 (``pm_release_later_atomic``) and ``BUG`` 10
-(``pm_release_parked_atomic``). Message-level ``BUG`` 8 and pipeline ``BUG`` 4
+``BUG`` 9 (``pm_release_later_atomic``), ``BUG`` 10
+(``pm_release_parked_atomic``) and ``BUG`` 11 (``pm_parked_marker_flip``). Message-level ``BUG`` 8 and pipeline ``BUG`` 4
 are checked for a load by ``pm_probe_load_order``.
 ``make model`` runs both models with ``BUG`` 0, and the switches
-(message-level model ``BUG`` 1 to 10, pipeline model ``BUG`` 1 to 4) are run
+(message-level model ``BUG`` 1 to 11, pipeline model ``BUG`` 1 to 4) are run
 by hand. Each must fail except message-level ``BUG`` 7, which no longer finds
 an error because system-acquire markers commit in channel order (see the
 protocol model results).
@@ -535,6 +535,13 @@ open.
      - Every load returns the host data. The second acquire is answered more
        than 256 cycles after the first was offered, because it waits for a
        walk of 256 steps.
+   * - ``pm_parked_marker_flip``
+     - Four rounds while four other tenants keep slice 4 busy. SM 1 issues a
+       SYS acquire fence, SM 0 then loads a system line of slice 4, which is
+       filled during the walk, the host writes the line, and SM 0 issues a
+       SYS acquire fence and loads the line again.
+     - The marker of SM 0's fence is parked in slice 4 in every round, and
+       every load after the fence returns the host data.
    * - ``pm_release_parked_atomic``
      - Reads take 20 cycles, except 600 for an absent system line X of slice
        6, and write responses are delayed by 400 cycles. SM 1 of tenant 3
@@ -592,9 +599,7 @@ open.
        slice while the walk of tenant 0 that the fence started still runs
        there.
      - As ``sys_acquire_other_warps``. The worst is printed as
-       ``sys_acquire_behind_walk_cycles``. It fails today (known failure):
-       each marker waits for the walk with its channel held, so the requests
-       of the other warps behind it wait too.
+       ``sys_acquire_behind_walk_cycles``.
    * - ``sys_walk_tag_stream``
      - Tenant 0 issues two SYS acquire fences alone, then two more while SMs 4
        to 11 stream tenant 1's tag stores to eight lines it holds in set 0x5A

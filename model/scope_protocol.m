@@ -26,6 +26,7 @@ const
   --   8 a probe waits only for the line's mshr and blocks every request of the line
   --   9 a system release marker waits for every parked system atomic
   --  10 a system release marker does not wait for parked system atomics
+  --  11 a parked system-acquire marker is answered after the walk without a flip
   BUG: 0;
 
 type
@@ -133,7 +134,7 @@ type
   pst_t: enum {P_QUEUED, P_WAIT};
 
   act_t: enum {A_WAIT, A_HIT, A_PARK, A_MISS, A_TAGMSHR, A_PARK_OTHER, A_WRITE,
-               A_TSTORE, A_MARKER_ACK, A_SYSREL, A_ACQMK};
+               A_TSTORE, A_MARKER_ACK, A_SYSREL, A_ACQMK, A_PARKMK};
 
 var
   sysline: boolean;
@@ -174,6 +175,8 @@ var
   memv: ver_t;
   memt: tv_t;
   srm: array [sm_t] of boolean;
+  pm: array [sm_t] of boolean;
+  pr: array [sm_t] of boolean;
   sfloor: array [sm_t] of ver_t;
   envleft: 0..ENV;
   tleft: 0..1;
@@ -559,7 +562,7 @@ begin
     if r.scope = GPU then return A_MARKER_ACK; end;
     return A_SYSREL;
   case K_ACQMK:
-    if walk & BUG != 3 & BUG != 4 then return A_WAIT; end;
+    if walk & BUG != 3 & BUG != 4 then return A_PARKMK; end;
     return A_ACQMK;
   end;
   return A_WAIT;
@@ -605,6 +608,19 @@ begin
   tct := t;
   tcdirty := true;
   if l2v then l2t := t; end;
+end;
+
+-- a flip covers every system-acquire marker parked before it
+procedure Flip();
+begin
+  ep := !ep;
+  if mv then
+    if mshr.kind = MK_DATA & sysline then mshr.stale := true; end;
+  end;
+  walk := true;
+  for p: sm_t do
+    if pm[p] then pr[p] := true; end;
+  end;
 end;
 
 procedure Commit0(s: sm_t; na: boolean);
@@ -666,12 +682,12 @@ begin
     sfloor[s] := gver;
     srm[s] := true;
   case A_ACQMK:
-    ep := !ep;
-    if mv then
-      if mshr.kind = MK_DATA & sysline then mshr.stale := true; end;
-    end;
-    walk := true;
+    Flip();
     if BUG != 3 & BUG != 7 then SendMack(s); end;
+  case A_PARKMK:
+    assert !pm[s] "second parked system-acquire marker of an sm";
+    pm[s] := true;
+    pr[s] := false;
   else
     error "commit without an action";
   end;
@@ -807,6 +823,8 @@ startstate "line outside the system window"
     ch[s].n := 0; undefine ch[s].q;
     srm[s] := false;
     undefine sfloor[s];
+    pm[s] := false;
+    pr[s] := false;
   end;
   l2v := false; undefine l2d; undefine l2t; undefine l2dirty; undefine l2ep;
   ep := false; walk := false;
@@ -836,6 +854,8 @@ startstate "line inside the system window"
     ch[s].n := 0; undefine ch[s].q;
     srm[s] := false;
     undefine sfloor[s];
+    pm[s] := false;
+    pr[s] := false;
   end;
   l2v := false; undefine l2d; undefine l2t; undefine l2dirty; undefine l2ep;
   ep := false; walk := false;
@@ -1079,6 +1099,18 @@ ruleset s: sm_t do
     assert memv >= sfloor[s] "system release answered before an earlier system write reached memory";
     srm[s] := false;
     undefine sfloor[s];
+    SendMack(s);
+  end;
+
+  -- the first answer after the walk flips the epoch, and the flip covers the
+  -- other parked markers
+  rule "parked system-acquire marker answered"
+    pm[s] & (pr[s] | !walk)
+  ==>
+  begin
+    if !pr[s] & BUG != 11 then Flip(); end;
+    pm[s] := false;
+    pr[s] := false;
     SendMack(s);
   end;
 
@@ -1332,8 +1364,14 @@ cover "a request waits on a stale mshr"
 cover "an old-epoch line waits for the walk"
   l2v & sysline & l2ep != ep;
 
-cover "a system-acquire marker waits for the walk"
+cover "a system-acquire marker reaches the slice during the walk"
   walk & exists s: sm_t do ch[s].n > 0 & ch[s].q[0].kind = K_ACQMK end;
+
+cover "a system-acquire marker is parked behind the walk"
+  walk & exists s: sm_t do pm[s] & !pr[s] end;
+
+cover "a flip covers a parked system-acquire marker"
+  exists s: sm_t do pm[s] & pr[s] end;
 
 cover "a system release waits for write responses"
   exists s: sm_t do srm[s] & exists i: wbi_t do i < dn & dwq[i].rb[s] end end;

@@ -65,6 +65,8 @@ its sector state.
    * - ``wbl_l2_sys``
      - per-tenant system scope state: system writes in flight, release marker
        targets, system epoch, walk pointer
+   * - ``wbl_l2_sys_markers``
+     - system-acquire markers parked behind a walk, answer slot offer
    * - ``wbl_slice_probe``
      - four host probe entries, probe slot offer, line block, write tracking check
 
@@ -88,8 +90,8 @@ instead of waiting in place.
    * - S0
      - select
      - Chooses the slot source in priority order: store gap, MSHR drain slot (install,
-       tag-line allocation or answer), host probe, ingress pick (a request or a walk
-       step). No pick is taken in the slot right after a load of both halves, and
+       tag-line allocation or answer), host probe, marker answer, ingress pick (a
+       request or a walk step). No pick is taken in the slot right after a load of both halves, and
        neither a pick nor a drain slot in the five slots after an atomic pick. Charges
        every slot that is not a pick to its tenant on ``s_charge``.
    * - S1
@@ -170,6 +172,10 @@ Slot kinds
      - host probe entry in the issue state
      - read
      - read of the dirty sectors that are written back
+   * - marker answer
+     - parked system-acquire marker that a flip has covered or whose walk has ended
+     - none
+     - none
 
 The egress writes one flit per cycle beside its read, so a full-line load answered
 every cycle would fill its pending queue, drop ``space_ok`` and squash. The slot
@@ -640,7 +646,8 @@ Markers and other operations
        for memory is parked, else the channel sleeps (see `System release`_)
    * - MARKER, ACQUIRE, SYS
      - OKAY at commit, which flips the tenant's system epoch and starts its walk.
-       While the tenant's walk runs, the marker squashes and the channel sleeps.
+       While the tenant's walk runs, the marker is parked and answered later (see
+       `System epoch and walk`_).
 
 A write or marker answer is one flit with ``sect`` = 0 and ``last`` = 1. A
 TAG_FAULT or BUS_ERROR answer to a load is also a single flit.
@@ -764,10 +771,26 @@ slots already past S3 when the hold starts, one step of each other walk, the fou
 probe entries and the flips of the other tenants. A walk therefore restarts at most
 36 times in a row at one set, which ``wbl_l2_sys_chk`` asserts.
 
-The walk ends when the step of set 255 has been taken and no step is in flight. A
-further system-acquire marker of the tenant squashes with the walk reason until the
-walk has ended, because a second flip would make the lines left from two epochs ago
-match again.
+The walk ends when the step of set 255 has been taken and no step is in flight. The
+epoch does not flip again before that, because a second flip would make the lines
+left from two epochs ago match again. A further system-acquire marker of the tenant
+that reaches commit during the walk therefore commits without an answer into one of
+the parked entries of ``wbl_l2_sys_markers``, and the channel goes on with the
+requests behind it. Each SM has two entries, one for each marker round that its L1
+can run (the scope engine's and that of an answered acquire), and an entry holds the
+tenant and the ``rid`` of the marker. A marker that finds both entries of its SM
+taken squashes with the walk reason and the channel sleeps until the walk has ended.
+
+An entry is covered by the first flip of its tenant after it parked. A covered entry,
+or one whose tenant's walk has ended, is offered from a register as a marker answer
+slot when its tenant has egress room. The slot is charged to the tenant, reads no
+RAM and answers the marker OKAY at commit. When the entry is not yet covered, the
+same commit flips the epoch and starts the next walk, and that flip covers every
+other parked entry of the tenant, so one flip serves every marker that arrived
+during the last walk. A marker of the channel that meets no walk flips in the same
+way and covers the parked entries too. An answer slot that finds no egress room
+leaves its entry parked, and the entry is offered again. A tenant with a parked
+entry is busy to the tenant manager.
 
 A system line of the tenant that another tenant has written (outside that tenant's
 own window, so not written through) holds dirty sectors and is never old. The walk
@@ -1045,7 +1068,8 @@ raises the wake when it holds. A wake in the squash cycle leaves the channel awa
      - system release marker with writes outstanding
      - ``m_tenant_busy[t]`` low
    * - walk
-     - system-acquire marker while the tenant's walk runs
+     - system-acquire marker while the tenant's walk runs and both parked entries of
+       its SM are taken
      - the walk has ended
 
 A channel that squashed for want of an MSHR owns at least four live entries (its

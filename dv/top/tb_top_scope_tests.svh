@@ -430,6 +430,47 @@
     wait_idle();
   endtask
 
+  // A marker that meets the walk is parked and answered only after a flip of its own, so a line
+  // that was filled during the walk, before a host write, misses after the acquire.
+  int parked_markers = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.g_slice[4].u_slice.u_pipeline.u_back.u_markers.s_park_valid &&
+        u_dut.g_slice[4].u_slice.u_pipeline.u_back.u_markers.s4_tenant == 3'd3)
+      parked_markers++;
+  end
+
+  task automatic t_pm_parked_marker_flip();
+    logic [32:0] x;
+    logic [1023:0] host;
+    int parked_before;
+    wbl_rsp_t rsp;
+    set_sys_window(3, SCOPE_REGION + 30'h380, 16);
+    aggressors_start(8, 4, 4, SCOPE_REGION + 30'h1180);
+    repeat (200) @(posedge clk);
+    for (int k = 0; k < 4; k++) begin
+      x = stim.ln(4, SCOPE_REGION + 30'h380 + 30'(k));
+      do_req(1, stim.rq_fence(3, 1, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      expect_okay(rsp, "system acquire that starts the walk");
+      do_req(0, stim.rq_load(3, 0, x), rsp);
+      expect_okay(rsp, "load during the walk");
+      host = stim.random_line();
+      host_write(x, '1, host);
+      parked_before = parked_markers;
+      do_req(0, stim.rq_fence(3, 0, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      expect_okay(rsp, "system acquire behind the walk");
+      if (parked_markers == parked_before)
+        fail($sformatf("round %0d: the marker of slice 4 met no walk", k));
+      do_req(0, stim.rq_load(3, 0, x), rsp);
+      expect_okay(rsp, "load after the acquire");
+      if (rsp.status == ST_OKAY && rsp.data !== host)
+        fail($sformatf("round %0d: load after the parked acquire missed the host write", k));
+    end
+    $display("INFO %0d markers of tenant 3 parked in slice 4", parked_markers);
+    aggressors_stop();
+    wait_idle();
+  endtask
+
   // a tag store to a system line is seen by another sm through a system release and acquire,
   // and the release writes no tag line to memory
   task automatic t_pm_sys_tags();
@@ -983,6 +1024,7 @@
       "pm_dr2_stale_mshr": t_pm_dr2_stale_mshr();
       "pm_dr3_marker_ack": t_pm_dr3_marker_ack();
       "pm_dr3_walk_wait": t_pm_dr3_walk_wait();
+      "pm_parked_marker_flip": t_pm_parked_marker_flip();
       "pm_sys_tags": t_pm_sys_tags();
       "cc_tag_store_vs_acquire": t_cc_tag_store_vs_acquire();
       "fig_sys_acquire_loaded": t_fig_sys_acquire_loaded();

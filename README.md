@@ -73,7 +73,8 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   epoch, so its older system lines miss, marks its pending system MSHRs stale (they
   answer what is parked and are not installed), and starts a per-tenant walk that
   clears the old lines one set per step, each step a pick of that tenant in the
-  round-robin. A further marker of the tenant waits for its walk. SYS-scope acquire
+  round-robin. A further marker of the tenant waits for that walk parked beside the
+  channel, and one flip after the walk answers every marker parked there. SYS-scope acquire
   loads of system lines always read memory and are tag-checked at the slice.
 - Host probe: `wbl_probe_router` routes each probe by the address hash to its slice
   and answers in any order, with several outstanding. It holds four waiting probes per
@@ -175,7 +176,7 @@ run for its first minutes.
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
 | System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,062 cycles | `top/fig_sys_acquire_loaded` |
 | Other warps' loads and stores while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 47 cycles (1,210 on a copy without the L1's pass-by) | `top/sys_acquire_other_warps` |
-| The same, with the acquire's markers meeting the walks of an earlier acquire | at most 150 cycles | 336 cycles (missed) | `top/sys_acquire_behind_walk` |
+| The same, with the acquire's markers meeting the walks of an earlier acquire | at most 150 cycles | 46 cycles | `top/sys_acquire_behind_walk` |
 | Slice's answer to a system release after the writes ahead of it | at most 64 cycles | 15 cycles | `top/bound_sys_release_atomics` |
 | Victim miss in a tag-cache set kept full of aggressors' dirty tag lines | at most 2,000 cycles | 1,440 cycles (mean 577) | `top/dr7_isolation_tag_set` |
 | Probe to a free slice while another slice is held busy | at most 400 cycles | 53 cycles | `top/probe_busy_slice` |
@@ -302,15 +303,6 @@ counted as failures):
   beside the aggressors and 66.7% alone, so the limit is its own L1, not
   isolation. Its SM port is stalled about two thirds of the time, because a missing
   load takes two L1 pipeline slots (its request and its install).
-- `top/sys_acquire_behind_walk`: loads and stores of warps 2 to 9
-  of SM 0 offered 35 to 72 cycles after warp 1's SYS acquire load was taken took up to
-  347 cycles against 150, although they went to slices other than the loaded one. SM
-  1's acquire fence had just started the walk of tenant 0 in every slice. The markers
-  of SM 0's acquire reached the slices about 90 cycles later, each slice squashed
-  tenant 0's channel (squash reason bit 7), and the requests behind the markers were
-  answered only after those walks ended, about 390 cycles after they started. The
-  walks that SM 0's own markers then started blocked nothing. `top/sys_acquire_other_warps`
-  runs the same rounds once the walks of SM 1's acquire have ended in the other slices.
 - `top/fig_miss_bw_all_slices`: 18.97 GB/s per slice against 25.6, bounded by the
   L1 miss entries (see below).
 - `slice_smoke/missbw`: the slice smoke bench's miss bandwidth window gives 25.58
