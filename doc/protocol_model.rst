@@ -585,6 +585,12 @@ returns are set per test with the memory model's controls.
        SM 0 then loads X.
      - SM 0's load returns the host's data, and the second acquire responds
        only after the first walk
+   * - ``pm_parked_marker_flip``
+     - ``BUG`` 11. X is a system-attribute line. SM 1 issues a system-scope
+       acquire, SM 0 then loads X, which is filled during the walk, the host
+       writes X, and SM 0 issues a system-scope acquire whose marker is
+       parked, while other tenants keep the slice busy. SM 0 then loads X.
+     - SM 0's load returns the host's data
    * - ``pm_tag_store_shared_tag_line``
      - ``BUG`` 5. Line 40 is present with tag 1 and its tag line absent. A load
        of line 41 (same tag line) misses and its tag-line read is delayed. SM 0

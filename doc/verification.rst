@@ -407,7 +407,8 @@ keeps data away from the tag carve-out at any ``TAG_BASE`` the tests use.
        system acquire, and both walks beside a stream of tag stores to the walked
        set, as given in the verification plan.
    * - sys_msg_pass, pm_dr2_stale_mshr, pm_dr3_marker_ack, pm_dr3_walk_wait,
-       pm_sys_tags, cc_tag_store_vs_acquire, sys_reset_marker, sys_shared_line
+       pm_parked_marker_flip, pm_sys_tags, cc_tag_store_vs_acquire,
+       sys_reset_marker, sys_shared_line
      - System scope, tag coherence through system release and acquire, and
        reset during marker rounds, as given in the verification plan.
    * - amo_ops, amo_malformed, amo_fp32_vectors, amo_contention,

@@ -790,7 +790,9 @@ other parked entry of the tenant, so one flip serves every marker that arrived
 during the last walk. A marker of the channel that meets no walk flips in the same
 way and covers the parked entries too. An answer slot that finds no egress room
 leaves its entry parked, and the entry is offered again. A tenant with a parked
-entry is busy to the tenant manager.
+entry is busy to the tenant manager. ``wbl_l2_sys_markers_chk`` asserts that a
+marker parks only while its tenant's walk runs and that every answer comes with
+or after a flip of the tenant that followed the park.
 
 A system line of the tenant that another tenant has written (outside that tenant's
 own window, so not written through) holds dirty sectors and is never old. The walk
