@@ -719,9 +719,12 @@ slot is held, a tenant is offered no dirty way (``alloc_ok`` stays low in a set 
 a clean way), and it is woken when the slot is free. The wait for room is therefore at
 most one tag-line round trip (the tenant's previous victim write, from issue to
 response), whatever other tenants write. The tag-line read is then started within 128
-cycles in which the memory side accepts tag reads, and the miss waits for that read's
-round trip. A slice has at most eight tag-line reads in flight, so while more tag lines
-are being fetched the read also waits for its place among them. A miss whose tag line
+cycles in which the memory side accepts tag reads and its tenant has a place among the
+tag-line reads in flight, and the miss waits for that read's round trip. A slice has
+16 places for tag-line reads in flight, one for each tenant and eight shared. A tenant
+takes a place while it has no tag-line read in flight or while fewer than eight shared
+places are in use, so one tenant has at most nine tag-line reads in flight, and a
+tenant's first tag-line read never waits for the reads of other tenants. A miss whose tag line
 is refused never stops its tenant's channel. It takes its MSHR, issues no line read,
 and retries the tag line in a pipeline slot of its own tenant after a tag-line
 completion or the refusal of its own retry.

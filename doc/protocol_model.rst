@@ -522,7 +522,7 @@ other two cases are fixed by rules M9 and M10 above. The numbers follow the
 review cases SR1 to SR6.
 
 S1. Every data read owns a fill-buffer line from the cycle it is issued until
-the pipeline takes its last beat. Each tenant has one fill-buffer line of its
+the pipeline takes its last beat. Each tenant has four fill-buffer lines of its
 own, and tag-line reads land in a tag fill queue of their own, so RREADY never
 drops and a fill waiting for its tag line never blocks that tag line.
 

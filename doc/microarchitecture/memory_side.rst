@@ -138,9 +138,9 @@ the tail of the tag-read queue), so a held read never blocks reads of other line
 other tenants. The issue stage holds its request while ``ARREADY`` is low, and the
 gate stalls behind it.
 
-The gate, the tag-read queue, the check and issue stages and the count of places in
-the tag fill queue are placed in their own module (``wbl_axi_issue``) inside the AXI
-manager. The manager keeps the fill buffer, the slot state and the fill offer.
+The gate, the tag-read queue and the check and issue stages are placed in their own
+module (``wbl_axi_issue``) inside the AXI manager. The manager keeps the fill buffer,
+the slot state, the fill offer and the tag fill queue.
 
 The gate compares against writes that have been pushed. A write committed before a
 read of the same line must therefore be pushed no later than the cycle of ``s_rd``.
@@ -164,17 +164,19 @@ Fill buffer
 
 ``RREADY`` is high in every cycle after reset. A read owns a line of the fill buffer
 from the cycle it is accepted on ``s_rd`` until its last beat is taken on ``m_fill``,
-so every R beat has a place to land whatever the pipeline does. Tag-line reads take a
-place in an 8-beat tag fill queue when they enter the gate, for the same reason. A
+so every R beat has a place to land whatever the pipeline does. For the same reason
+the tag fill queue has 16 beats, one for each of the 16 tag-line reads that a slice
+can have in flight (see `Allocation and fetch`_). A
 fill that the pipeline refuses therefore never stops ``RREADY``, and a tag-line beat
 that such a fill waits for always arrives.
 The fill of an MSHR made stale by a system epoch flip is taken like any other,
 because the slice writes it into its pending way, so it holds a line here no longer
 than a current fill.
 
-The fill buffer has 76 lines. Each tenant has one line of its own and may use the
-68 shared lines beyond it, so one tenant can hold 69 lines, one more than its largest
-MSHR quota. ``s_rd_ready`` is low while the read's tenant has no line, and it depends
+The fill buffer has 100 lines. Each tenant has four lines of its own and may use the
+68 shared lines beyond them, so one tenant can hold 72 lines, four more than its
+largest MSHR quota. The four reserved MSHRs of a tenant therefore always find lines,
+whatever the other tenants hold. ``s_rd_ready`` is low while the read's tenant has no line, and it depends
 on ``s_rd_tenant`` and registered state only. ``m_rd_space_ok`` gives the same
 condition per tenant, so that the pipeline can present a read of a tenant that can
 take one. The pipeline may change the read it presents while ``s_rd_ready`` is low.
@@ -184,12 +186,20 @@ by at most one in a cycle. A line freed by the last taken beat of its read is re
 in the cycle after the take and counted in the cycle after that. The counts therefore never show less use than the
 buffer has, and a read that they accept always finds a free line.
 
-The data is kept in two ``wbl_ram_sp`` banks of 76 words of 512 bits. A line lives in
+The data is kept in two ``wbl_ram_sp`` banks of 100 words of 512 bits. A line lives in
 the bank given by its index parity, half *h* at word ``{index[6:1], h}``. Lines are
 given out alternately from the two banks, and a beat is read for the pipeline only
 from the bank that the incoming R beat does not write in that cycle. The fill flag of
 the beat and the bank it writes are registered with the beat, so that this mask comes
 from flops.
+
+The tag fill queue (``wbl_tag_fill_queue``) keeps the beat data in one ``wbl_ram_sp``
+of 16 words of 512 bits, and the line index and error flag of each beat in flops. A
+tag-line beat goes to the output register in the cycle after it arrives when nothing
+is queued ahead of it, and is otherwise written to the RAM. The RAM is read only in a
+cycle without a write, into a read stage from which the output register is loaded.
+Whether to read is decided from registers alone, so ``m_tfill_ready`` loads only the
+output register and the read stage. ``m_tfill`` holds its beat until it is taken.
 
 Offering fills
 ~~~~~~~~~~~~~~
@@ -488,9 +498,23 @@ queue slot of the youngest such op at allocation, or when such an op is queued l
 and is released when that op leaves the queue for the write-back buffer. From then on
 the read gate holds a refetch behind its write. A fetch therefore waits only for
 write-backs of its own way and tag line, never for another tenant's. Fetches are
-picked in round robin among the ways not held. The picked way is registered, its
-tag-line address is formed from that register in the next cycle, and the read then
-enters the AXI manager's tag-read queue. A way whose old line was evicted in the last
+picked in round robin among the ways not held whose tenant has a place among the
+tag-line reads in flight. The picked way is registered, its tag-line address is formed
+from that register in the next cycle, and the read then enters the AXI manager's
+tag-read queue.
+
+A slice has 16 places for tag-line reads in flight, one for each tenant and eight
+shared, in the way that MSHRs are reserved. A fetch takes a place of the tenant that
+owns the way when the way is picked, and frees it when the fill is taken from the tag
+fill queue. A tenant may take a place while it holds none or while fewer than eight
+shared places are in use, so one tenant can have nine reads in flight, and the first
+read of every tenant finds a place whatever the other tenants fetch. The place is
+counted in the cycle after the pick, from the tenant registered with the pick, and a
+freed place is counted in the cycle after the fill. Three flags per tenant are
+registered from the counts: the flag as it is, the flag after one more shared place
+taken by another tenant and the flag after one more place of its own. The pending
+claim selects among them, so the pick of the next cycle sees the claim without
+waiting for the counts. A way whose old line was evicted in the last
 four cycles is not fetched yet (see tag stores below). This mask is a register,
 updated with each eviction.
 
@@ -624,7 +648,9 @@ Checker                   Properties
                           dirty victim is taken only when no invalid or clean way
                           is free. A line allocated over a clean way has its read
                           loaded within 128 cycles in which the tag-read queue
-                          takes requests (``a_clean_fetch_bound``). A dirty victim
+                          takes requests and its tenant has a place
+                          (``a_clean_fetch_bound``). At most eight tag-line reads
+                          in flight use shared places (``a_shared_places``). A dirty victim
                           is taken only with its tenant's slot free
                           (``a_victim_slot_free``) and is pushed within 128 cycles
                           not counting pipeline pushes
@@ -718,9 +744,9 @@ round trip, and the four-tenant figure approaches the 36.8 GB/s of the W channel
 Limitations
 -----------
 
-* Tag-line reads in flight are limited to the eight places of the tag fill queue. A
-  stream whose every miss needs a new tag line is limited to about one tag fetch per
-  35 cycles at a 275-cycle mean latency.
+* One tenant has at most nine tag-line reads in flight. A stream whose every miss
+  needs a new tag line is limited to about one tag fetch per 31 cycles at a 275-cycle
+  mean latency.
 * A tag store must follow its hit lookup by exactly three cycles (S1 to S4). A later
   tag store may find its line evicted beyond the four-cycle history, and the checker
   flags it.

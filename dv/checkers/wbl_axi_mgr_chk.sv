@@ -3,7 +3,7 @@ module wbl_axi_mgr_chk (
     input wire        rst_n,
     input wire        r_fill,
     input wire [ 6:0] r_slot,
-    input wire [75:0] slot_busy_reg,
+    input wire [99:0] slot_busy_reg,
     input wire        rd_take,
     input wire [ 6:0] free_slot,
     input wire        tag_fifo_push,
@@ -52,7 +52,7 @@ module wbl_axi_mgr_chk (
   else $error("read behind a refused offer was dropped");
 
   // lines of two beats whose first beat the pipeline has not taken
-  reg [75:0] first_open;
+  reg [99:0] first_open;
 
   always @(posedge clk) begin
     if (!rst_n) begin

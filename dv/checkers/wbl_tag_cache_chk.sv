@@ -43,7 +43,8 @@ module wbl_tag_cache_chk (
     input wire [  7:0] slot_claim_reg,
     input wire         m_wb_valid,
     input wire         m_wb_ready,
-    input wire [  4:0] m_wb_pool
+    input wire [  4:0] m_wb_pool,
+    input wire [  7:0] place_ok
 );
 
   // a tag store only goes to a present tag line
@@ -110,10 +111,51 @@ module wbl_tag_cache_chk (
       s_tca_valid && a_slot_wait && (clean_free != 8'd0) |-> a_victim[3] && clean_free[a_victim[2:0]])
   else $error("held-slot allocation took a protected clean way beside a free one");
 
+  // tag-line reads in flight, from the pick of the line to the fill taken
+  localparam int OWN_PLACES = 1;
+  localparam int SHARED_PLACES = 8;
+  bit       in_flight[128];
+  bit [2:0] line_tenant[128];
+  int       flight_count[8];
+  int       flight_shared;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (in_flight[i]) in_flight[i] <= 1'b0;
+    end else begin
+      if (fill_done) in_flight[fill_index] <= 1'b0;
+      if (fetch_load) in_flight[fetch_index] <= 1'b1;
+    end
+    if (a_alloc) line_tenant[a_index] <= q_tenant;
+  end
+
+  always_comb begin
+    foreach (flight_count[t]) flight_count[t] = 0;
+    foreach (in_flight[i]) if (in_flight[i]) flight_count[line_tenant[i]] += 1;
+    flight_shared = 0;
+    foreach (flight_count[t])
+      if (flight_count[t] > OWN_PLACES) flight_shared += flight_count[t] - OWN_PLACES;
+  end
+
+  a_fetch_twice :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_load |-> !in_flight[fetch_index])
+  else $error("tag line %0d picked while its read is in flight", fetch_index);
+
+  a_fill_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> in_flight[fill_index])
+  else $error("tag fill of line %0d without a read in flight", fill_index);
+
+  a_shared_places :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_shared <= SHARED_PLACES)
+  else $error("%0d tag-line reads in flight beyond the tenants' own places", flight_shared);
+
+  cp_shared_places_full :
+  cover property (@(posedge clk) disable iff (!rst_n) flight_shared == SHARED_PLACES);
+
   // A line allocated over a clean way, with no write-back of its own tag line queued, waits for
   // no write-back. Its read request is loaded within FETCH_BOUND cycles in which the memory side
-  // takes tag reads, so its miss waits for its place among the tag reads in flight and then one
-  // tag-line round trip.
+  // takes tag reads and its tenant has a place among the tag reads in flight, so its miss waits
+  // for that place and then one tag-line round trip.
   localparam int FETCH_BOUND = 128;
   bit          fetch_wait_on[128];
   int unsigned fetch_wait   [128];
@@ -125,7 +167,8 @@ module wbl_tag_cache_chk (
       foreach (fetch_wait_on[i]) fetch_wait_on[i] <= 1'b0;
     end else begin
       foreach (fetch_wait_on[i]) begin
-        if (fetch_wait_on[i] && !read_blocked) fetch_wait[i] <= fetch_wait[i] + 1;
+        if (fetch_wait_on[i] && !read_blocked && place_ok[line_tenant[i]])
+          fetch_wait[i] <= fetch_wait[i] + 1;
       end
       if (fetch_load) fetch_wait_on[fetch_index] <= 1'b0;
       if (a_alloc && !(valid_reg[a_index] && (dirty_reg[a_index] || fetch_held[a_index])) &&
@@ -238,5 +281,6 @@ bind wbl_tag_cache wbl_tag_cache_chk u_wbl_tag_cache_chk (
     .slot_claim_reg(u_alloc.u_victim.slot_claim_reg),
     .m_wb_valid    (m_wb_valid),
     .m_wb_ready    (m_wb_ready),
-    .m_wb_pool     (m_wb_pool)
+    .m_wb_pool     (m_wb_pool),
+    .place_ok      (u_fetch.place_ok)
 );

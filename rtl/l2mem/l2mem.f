@@ -3,6 +3,7 @@ rtl/l2mem/wbl_wbb_space.v
 rtl/l2mem/wbl_wbb_track.v
 rtl/l2mem/wbl_wbb.v
 rtl/l2mem/wbl_axi_issue.v
+rtl/l2mem/wbl_tag_fill_queue.v
 rtl/l2mem/wbl_axi_mgr.v
 rtl/l2mem/wbl_tag_ops.v
 rtl/l2mem/wbl_tag_history.v

@@ -21,7 +21,6 @@ module wbl_axi_issue #(
     output wire                       s_trd_ready,
     input  wire [                6:0] s_trd_line,
     input  wire [`WBL_AXI_ADDR_W-1:0] s_trd_addr,
-    input  wire                       tfill_take,
 
     // write tracking gate
     output wire [`WBL_LOCAL_LINE_W-1:0] m_gate_local,
@@ -38,13 +37,8 @@ module wbl_axi_issue #(
   localparam ADDR_W = `WBL_AXI_ADDR_W;
   localparam ID_W = `WBL_RID_W;
 
-  // tag-line fill queue, a place taken when the read enters the gate
-  localparam TAG_CNT_W = 4;
-  localparam [TAG_CNT_W-1:0] TAG_LIMIT = 4'd8;
   localparam TRD_DEPTH = 2;
   localparam [2:0] TRD_LIMIT = 3'd2;
-
-  reg  [TAG_CNT_W-1:0] tag_count_reg;
 
   // tag-line reads wait in a queue with room for their own recirculated requests
   wire [    REQ_W-1:0] trd_new;
@@ -75,8 +69,7 @@ module wbl_axi_issue #(
   assign trd_held = {1'b0, trd_count} + {2'b00, c_valid_reg && c_tag}
       + {2'b00, d_valid_reg && d_tag};
 
-  assign s_trd_ready = rst_n && (trd_held < TRD_LIMIT) && !(recirc && d_tag)
-      && (tag_count_reg < TAG_LIMIT);
+  assign s_trd_ready = rst_n && (trd_held < TRD_LIMIT) && !(recirc && d_tag);
   assign trd_take = s_trd_valid && s_trd_ready;
   assign trd_push = (recirc && d_tag) || trd_take;
 
@@ -94,14 +87,6 @@ module wbl_axi_issue #(
       .m_data (trd_head),
       .count  (trd_count)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tag_count_reg <= {TAG_CNT_W{1'b0}};
-    end else begin
-      tag_count_reg <= tag_count_reg + {3'b000, trd_take} - {3'b000, tfill_take};
-    end
-  end
 
   // source pick into the check stage
   wire [1:0] pick;

@@ -53,20 +53,21 @@ module wbl_axi_mgr (
     input  wire                       m_axi_rlast
 );
 
-  // fill buffer: one line reserved per tenant, the rest shared
+  // fill buffer: four lines reserved per tenant, the rest shared
   localparam TENANTS = `WBL_NUM_TENANT;
-  localparam SLOTS = 76;
+  localparam SLOTS = 100;
   localparam SLOT_W = 7;
   localparam HALF_SLOTS = SLOTS / 2;
   localparam BANK_DEPTH = SLOTS;
   localparam CNT_W = 7;
   localparam [CNT_W-1:0] SHARED = 7'd68;
+  localparam [CNT_W-1:0] RESERVED = 7'd4;
   localparam IDS = 128;
   localparam DATA_W = `WBL_AXI_DATA_W;
   localparam ADDR_W = `WBL_AXI_ADDR_W;
   localparam ID_W = `WBL_RID_W;
   localparam LINE_W = `WBL_LOCAL_LINE_W;
-  localparam TAG_DEPTH = 8;
+  localparam TAG_DEPTH = 16;
 
   // read request: tag flag, id, address, two beats, fill-buffer line
   localparam REQ_W = 1 + ID_W + ADDR_W + 1 + SLOT_W;
@@ -88,7 +89,6 @@ module wbl_axi_mgr (
   wire              direct;
   wire              rd_take;
   wire              unused_tag_ready;
-  wire [       3:0] unused_tag_count;
   wire              unused_rresp;
 
   // a read takes its fill-buffer line when it is accepted
@@ -96,7 +96,7 @@ module wbl_axi_mgr (
   generate
     for (gt = 0; gt < TENANTS; gt = gt + 1) begin : g_space
       assign m_rd_space_ok[gt] = rst_n
-          && ((fill_count_reg[gt] == {CNT_W{1'b0}}) || (shared_reg < SHARED));
+          && ((fill_count_reg[gt] < RESERVED) || (shared_reg < SHARED));
     end
   endgenerate
 
@@ -119,7 +119,6 @@ module wbl_axi_mgr (
       .s_trd_ready   (s_trd_ready),
       .s_trd_line    (s_trd_line),
       .s_trd_addr    (s_trd_addr),
-      .tfill_take    (m_tfill_valid && m_tfill_ready),
       .m_gate_local  (m_gate_local),
       .s_gate_busy   (s_gate_busy),
       .m_axi_arvalid (m_axi_arvalid),
@@ -273,19 +272,21 @@ module wbl_axi_mgr (
   assign unused_rlast = m_axi_rlast;
   assign unused_rresp = m_axi_rresp[0];
 
-  wbl_fifo #(
-      .DEPTH(TAG_DEPTH),
-      .WIDTH(7 + 1 + DATA_W)
+  // one place per tag-line read in flight
+  wbl_tag_fill_queue #(
+      .DEPTH (TAG_DEPTH),
+      .SIDE_W(7 + 1)
   ) u_tag_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(tag_fifo_push),
       .s_ready(unused_tag_ready),
-      .s_data ({r_id_reg[6:0], r_error_reg, r_data_reg}),
+      .s_side ({r_id_reg[6:0], r_error_reg}),
+      .s_data (r_data_reg),
       .m_valid(m_tfill_valid),
       .m_ready(m_tfill_ready),
-      .m_data ({m_tfill_line, m_tfill_error, m_tfill_data}),
-      .count  (unused_tag_count)
+      .m_side ({m_tfill_line, m_tfill_error}),
+      .m_data (m_tfill_data)
   );
 
   // offer selection
@@ -611,7 +612,7 @@ module wbl_axi_mgr (
     end
   end
 
-  // space accounting, shared use is every line a tenant holds beyond its reserved one
+  // space accounting, shared use is every line a tenant holds beyond its reserved four
   // A freed line is counted a cycle after its release, which only holds space back, so the
   // count stays off the tenant lookup of the released line.
   reg                     release_valid_reg;
@@ -627,9 +628,9 @@ module wbl_axi_mgr (
   end
 
   wire release_same = rd_take && release_valid_reg && (s_rd_tenant == release_tenant_reg);
-  wire shared_up = rd_take && !release_same && (fill_count_reg[s_rd_tenant] != {CNT_W{1'b0}});
+  wire shared_up = rd_take && !release_same && (fill_count_reg[s_rd_tenant] >= RESERVED);
   wire shared_down = release_valid_reg && !release_same
-      && (fill_count_reg[release_tenant_reg] > 7'd1);
+      && (fill_count_reg[release_tenant_reg] > RESERVED);
 
   always @(*) begin : b_step_7
     integer i;

@@ -427,6 +427,15 @@ module wbl_tag_cache (
   wire               hold_valid;
   wire [INDEX_W-1:0] hold_index;
   wire [        2:0] hold_slot;
+  reg  [LINES*`WBL_TENANT_W-1:0] fetch_owner;
+
+  always @(*) begin : b_fetch_owner
+    integer i;
+
+    for (i = 0; i < LINES; i = i + 1) begin
+      fetch_owner[i*`WBL_TENANT_W+:`WBL_TENANT_W] = owner_reg[i];
+    end
+  end
 
   assign push_wb     = op_push && (op_kind != KIND_STORE);
   assign hold_valid  = push_wb || (a_alloc && find_hit);
@@ -442,6 +451,7 @@ module wbl_tag_cache (
       .rst_n          (rst_n),
       .cfg_tag_base   (cfg_tag_base),
       .s_ready        (fetch_ready),
+      .s_owner        (fetch_owner),
       .m_load         (fetch_load),
       .m_index        (fetch_index),
       .m_number_index (fetch_pick),
@@ -455,7 +465,9 @@ module wbl_tag_cache (
       .m_trd_valid    (m_trd_valid),
       .m_trd_ready    (m_trd_ready),
       .m_trd_line     (m_trd_line),
-      .m_trd_addr     (m_trd_addr)
+      .m_trd_addr     (m_trd_addr),
+      .s_fill_valid   (fill_done),
+      .s_fill_index   (fill_index)
   );
 
   // Line state updates. A filled line is kept for the request that fetched it, which would

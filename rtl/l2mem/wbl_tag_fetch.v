@@ -7,11 +7,12 @@ module wbl_tag_fetch (
     input wire [`WBL_AXI_ADDR_W-1:0] cfg_tag_base,
 
     // lines waiting for their fetch
-    input  wire [127:0] s_ready,
-    output wire         m_load,
-    output reg  [  6:0] m_index,
-    output wire [  6:0] m_number_index,
-    input  wire [ 24:0] s_number,
+    input  wire [                  127:0] s_ready,
+    input  wire [128*`WBL_TENANT_W-1:0] s_owner,
+    output wire                           m_load,
+    output reg  [                    6:0] m_index,
+    output wire [                    6:0] m_number_index,
+    input  wire [                   24:0] s_number,
 
     // a way waits for a queued write-back of its old line or of its new tag line
     input  wire         s_hold_valid,
@@ -25,7 +26,11 @@ module wbl_tag_fetch (
     output wire                       m_trd_valid,
     input  wire                       m_trd_ready,
     output wire [                6:0] m_trd_line,
-    output wire [`WBL_AXI_ADDR_W-1:0] m_trd_addr
+    output wire [`WBL_AXI_ADDR_W-1:0] m_trd_addr,
+
+    // tag-line fills taken, each freeing its place
+    input wire       s_fill_valid,
+    input wire [6:0] s_fill_index
 );
 
   `include "wbl_functions.vh"
@@ -33,6 +38,12 @@ module wbl_tag_fetch (
   localparam LINES = 128;
   localparam INDEX_W = 7;
   localparam SLOT_W = 3;
+  localparam TENANTS = `WBL_NUM_TENANT;
+  localparam TENANT_W = `WBL_TENANT_W;
+
+  // places among the tag-line reads in flight: one per tenant, eight shared
+  localparam PLACE_W = 4;
+  localparam [PLACE_W-1:0] SHARED_PLACES = 4'd8;
 
   reg                pick_valid_reg;
   reg  [INDEX_W-1:0] pick_line_reg;
@@ -68,9 +79,57 @@ module wbl_tag_fetch (
     end
   end
 
-  assign request = s_ready & ~hold_reg;
-  assign m_held  = hold_reg;
-  assign m_load  = (|request) && (!pick_valid_reg || pick_take);
+  // place counts
+  reg  [PLACE_W-1:0] own_reg         [0:TENANTS-1];
+  reg  [PLACE_W-1:0] own_next        [0:TENANTS-1];
+  reg  [PLACE_W-1:0] shared_reg;
+  reg  [PLACE_W-1:0] shared_next;
+  reg                claim_valid_reg;
+  reg  [TENANT_W-1:0] claim_tenant_reg;
+  reg                release_valid_reg;
+  reg  [TENANT_W-1:0] release_tenant_reg;
+  reg  [TENANTS-1:0] ok_reg;
+  reg  [TENANTS-1:0] ok_after_shared_reg;
+  reg  [TENANTS-1:0] ok_after_own_reg;
+  reg  [TENANTS-1:0] uses_shared_reg;
+  reg  [TENANTS-1:0] ok_next;
+  reg  [TENANTS-1:0] ok_after_shared_next;
+  reg  [TENANTS-1:0] ok_after_own_next;
+  reg  [TENANTS-1:0] uses_shared_next;
+  reg  [TENANTS-1:0] place_ok;
+  reg  [  LINES-1:0] line_ok;
+  reg  [TENANT_W-1:0] grant_tenant;
+
+  // A pick claims its place in the next cycle, when its tenant is known from a register. The
+  // flags are registered from the counts, and the pending claim selects among them, so a pick
+  // never sees a place that the claim of the cycle before has taken.
+  always @(*) begin : b_place_ok
+    integer t;
+
+    for (t = 0; t < TENANTS; t = t + 1) begin
+      if (!claim_valid_reg) begin
+        place_ok[t] = ok_reg[t];
+      end else if (claim_tenant_reg == t[TENANT_W-1:0]) begin
+        place_ok[t] = ok_after_own_reg[t];
+      end else if (uses_shared_reg[claim_tenant_reg]) begin
+        place_ok[t] = ok_after_shared_reg[t];
+      end else begin
+        place_ok[t] = ok_reg[t];
+      end
+    end
+  end
+
+  always @(*) begin : b_line_ok
+    integer i;
+
+    for (i = 0; i < LINES; i = i + 1) begin
+      line_ok[i] = place_ok[s_owner[i*TENANT_W+:TENANT_W]];
+    end
+  end
+
+  assign request    = s_ready & ~hold_reg & line_ok;
+  assign m_held     = hold_reg;
+  assign m_load     = (|request) && (!pick_valid_reg || pick_take);
 
   // round robin, so a line is never passed over by later allocations
   wbl_rr_arb #(
@@ -87,10 +146,76 @@ module wbl_tag_fetch (
     integer i;
 
     m_index = {INDEX_W{1'b0}};
+    grant_tenant = {TENANT_W{1'b0}};
     for (i = 0; i < LINES; i = i + 1) begin
       if (grant[i]) begin
         m_index = i[INDEX_W-1:0];
       end
+      grant_tenant = grant_tenant | ({TENANT_W{grant[i]}} & s_owner[i*TENANT_W+:TENANT_W]);
+    end
+  end
+
+  // a place is freed a cycle after its fill is taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      claim_valid_reg   <= 1'b0;
+      release_valid_reg <= 1'b0;
+    end else begin
+      claim_valid_reg   <= m_load;
+      release_valid_reg <= s_fill_valid;
+    end
+    claim_tenant_reg   <= grant_tenant;
+    release_tenant_reg <= s_owner[s_fill_index*TENANT_W+:TENANT_W];
+  end
+
+  wire release_same = claim_valid_reg && release_valid_reg
+      && (claim_tenant_reg == release_tenant_reg);
+  wire shared_up = claim_valid_reg && !release_same && uses_shared_reg[claim_tenant_reg];
+  wire shared_down = release_valid_reg && !release_same
+      && (own_reg[release_tenant_reg] > {{(PLACE_W - 1) {1'b0}}, 1'b1});
+
+  always @(*) begin : b_count
+    integer t;
+
+    shared_next = shared_reg + {{(PLACE_W - 1) {1'b0}}, shared_up}
+        - {{(PLACE_W - 1) {1'b0}}, shared_down};
+    for (t = 0; t < TENANTS; t = t + 1) begin
+      own_next[t] = own_reg[t];
+      if (claim_valid_reg && (claim_tenant_reg == t[TENANT_W-1:0])) begin
+        own_next[t] = own_next[t] + 1'b1;
+      end
+      if (release_valid_reg && (release_tenant_reg == t[TENANT_W-1:0])) begin
+        own_next[t] = own_next[t] - 1'b1;
+      end
+      uses_shared_next[t] = (own_next[t] != {PLACE_W{1'b0}});
+      ok_next[t] = !uses_shared_next[t] || (shared_next < SHARED_PLACES);
+      ok_after_shared_next[t] = !uses_shared_next[t] || (shared_next < SHARED_PLACES - 1'b1);
+      ok_after_own_next[t] = uses_shared_next[t] ? (shared_next < SHARED_PLACES - 1'b1)
+          : (shared_next < SHARED_PLACES);
+    end
+  end
+
+  always @(posedge clk) begin : b_count_reg
+    integer t;
+
+    if (!rst_n) begin
+      for (t = 0; t < TENANTS; t = t + 1) begin
+        own_reg[t] <= {PLACE_W{1'b0}};
+      end
+      shared_reg          <= {PLACE_W{1'b0}};
+      ok_reg              <= {TENANTS{1'b1}};
+      ok_after_shared_reg <= {TENANTS{1'b1}};
+      ok_after_own_reg    <= {TENANTS{1'b1}};
+      uses_shared_reg     <= {TENANTS{1'b0}};
+    end else begin
+      for (t = 0; t < TENANTS; t = t + 1) begin
+        own_reg[t] <= own_next[t];
+      end
+      shared_reg          <= shared_next;
+      ok_reg              <= ok_next;
+      ok_after_shared_reg <= ok_after_shared_next;
+      ok_after_own_reg    <= ok_after_own_next;
+      uses_shared_reg     <= uses_shared_next;
     end
   end
 
