@@ -7,12 +7,12 @@ module wbl_tag_fetch (
     input wire [`WBL_AXI_ADDR_W-1:0] cfg_tag_base,
 
     // lines waiting for their fetch
-    input  wire [                  127:0] s_ready,
+    input  wire [                127:0] s_ready,
     input  wire [128*`WBL_TENANT_W-1:0] s_owner,
-    output wire                           m_load,
-    output reg  [                    6:0] m_index,
-    output wire [                    6:0] m_number_index,
-    input  wire [                   24:0] s_number,
+    output wire                         m_load,
+    output reg  [                  6:0] m_index,
+    output wire [                  6:0] m_number_index,
+    input  wire [                 24:0] s_number,
 
     // a way waits for a queued write-back of its old line or of its new tag line
     input  wire         s_hold_valid,
@@ -80,24 +80,24 @@ module wbl_tag_fetch (
   end
 
   // place counts
-  reg  [PLACE_W-1:0] own_reg         [0:TENANTS-1];
-  reg  [PLACE_W-1:0] own_next        [0:TENANTS-1];
-  reg  [PLACE_W-1:0] shared_reg;
-  reg  [PLACE_W-1:0] shared_next;
-  reg                claim_valid_reg;
+  reg  [ PLACE_W-1:0] own_reg  [0:TENANTS-1];
+  reg  [ PLACE_W-1:0] own_next [0:TENANTS-1];
+  reg  [ PLACE_W-1:0] shared_reg;
+  reg  [ PLACE_W-1:0] shared_next;
+  reg                 claim_valid_reg;
   reg  [TENANT_W-1:0] claim_tenant_reg;
-  reg                release_valid_reg;
+  reg                 release_valid_reg;
   reg  [TENANT_W-1:0] release_tenant_reg;
-  reg  [TENANTS-1:0] ok_reg;
-  reg  [TENANTS-1:0] ok_after_shared_reg;
-  reg  [TENANTS-1:0] ok_after_own_reg;
-  reg  [TENANTS-1:0] uses_shared_reg;
-  reg  [TENANTS-1:0] ok_next;
-  reg  [TENANTS-1:0] ok_after_shared_next;
-  reg  [TENANTS-1:0] ok_after_own_next;
-  reg  [TENANTS-1:0] uses_shared_next;
-  reg  [TENANTS-1:0] place_ok;
-  reg  [  LINES-1:0] line_ok;
+  reg  [ TENANTS-1:0] ok_reg;
+  reg  [ TENANTS-1:0] ok_after_shared_reg;
+  reg  [ TENANTS-1:0] ok_after_own_reg;
+  reg  [ TENANTS-1:0] uses_shared_reg;
+  reg  [ TENANTS-1:0] ok_next;
+  reg  [ TENANTS-1:0] ok_after_shared_next;
+  reg  [ TENANTS-1:0] ok_after_own_next;
+  reg  [ TENANTS-1:0] uses_shared_next;
+  reg  [ TENANTS-1:0] place_ok;
+  reg  [   LINES-1:0] line_ok;
   reg  [TENANT_W-1:0] grant_tenant;
 
   // A pick claims its place in the next cycle, when its tenant is known from a register. The
