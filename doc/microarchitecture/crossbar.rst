@@ -116,9 +116,13 @@ The request crossbar outputs and the slice ingress use the same arbiter
 (``wbl_drr_arb``). Each tenant has a signed deficit, which is zero after
 reset. A tenant with a positive
 deficit is served, and the grants move round-robin among the positive
-requesters. When no eligible requester is positive, every tenant is refilled
-by its weight in the same cycle, and a grant is made among the requesters that
-are positive after the refill.
+requesters. When no eligible requester is positive, a new round starts. The
+refill adds to every tenant the weight times the number of rounds that the
+nearest requester needs to turn positive, and a grant is made in the same
+cycle among the requesters that this refill makes positive. A waiting request
+is therefore granted in every cycle whatever the weights, and every tenant
+gains the same number of weights in a refill, so the shares still follow the
+weights. With no eligible request a refill adds one weight.
 
 .. list-table:: Deficit rules
    :header-rows: 1
@@ -129,26 +133,38 @@ are positive after the refill.
      - minus 8 per flit (crossbar) or 8 per pick (ingress)
    * - ``s_charge`` (ingress)
      - minus 8
-   * - refill, deficit at or below zero
-     - plus the weight, so a debt is kept
-   * - refill, positive, tenant backlogged
-     - plus the weight, at most twice the weight
-   * - refill, positive, tenant idle
-     - set to the weight
+   * - refill of *k* rounds, tenant backlogged
+     - plus *k* times the weight, at most twice the weight
+   * - refill of *k* rounds, tenant idle
+     - plus *k* times the weight, at most the weight
 
-Each arbiter copies ``cfg_weight`` into a register of its own, so a refill
-starts from flops and a new weight takes effect one cycle after it is written.
-In the request crossbar the four possible refill outcomes are computed from the
-registers with the late charge already subtracted, and the grant only selects
-among them.
+A debt is kept, because a refill that leaves a tenant at or below zero never
+reaches the limit. The limits of a refill are applied in the cycle after it.
+In that cycle a tenant that was charged in the refill cycle can still be seen
+with the credit it had before the limit, so it can overdraw by one grant. The
+debt is kept, and the long-run share does not change.
 
-Costs are eight times the flit count while a refill adds the plain weight, so
+The arbiter keeps a deficit as the whole rounds that the tenant owes and a rest
+below one weight. A round counter advances by *k* at a refill, and each tenant
+holds the round at which it owes nothing, so the refill changes only the
+counter, and the requester nearest to positive is the one with the lowest such
+round, found by a compare of every pair of tenants. A charge of one to three
+picks is split into whole rounds and a rest by a table that is formed from the
+weights, so no division is made at run time. The weights are copied into a
+register of their own and the tables are formed from the copy, so a refill
+starts from flops and a new weight takes effect two cycles after it is written.
+A new weight keeps the rounds that a tenant owes and drops its rest. A tenant
+of weight 0 is never granted. In the request crossbar the charge of a grant is
+applied a cycle late, and every charge outcome is formed from the registers,
+so the grant only selects among them.
+
+Costs are eight times the flit count while a round adds the plain weight, so
 deficits are kept in eighths of a flit. A round therefore gives a tenant one
 eighth of its weight in flits, and the long-run share is still exactly
 proportional to the weights. The short rounds keep the heaviest tenant's run at
 the end of a round shorter than its credit loop, so the shape of the schedule
-never stalls it on credits. Deficits saturate at the most negative value of the
-register (-2048 at the ingress, 256 picks of debt).
+never stalls it on credits. The rounds owed saturate at 1,022 at the ingress
+and 62 at the crossbar outputs, where a deficit never owes more than 23.
 
 A tenant counts as backlogged when it has work in hand, which is a request at
 this output for the crossbar and any uncommitted flit of its channel for the
@@ -599,8 +615,22 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
    * - ``drr_first_refill``
      - the maintenance walker of one ingress, weight 1, requests alone from
        the first cycle after reset
-     - granted in that cycle and then in every eighth cycle, eight grants in
-       64 cycles
+     - granted in that cycle and in every cycle after it, 64 grants in 64
+       cycles
+   * - ``drr_small_weight_equal``, ``drr_small_weight_equal_60``
+     - eight tenants of weight 1 on two L1s each, loads to slice 0, pipeline
+       ready 100 and 60 percent
+     - no cycle at an output or the ingress without a grant while a request
+       waits, picks in at least 95 percent of the ready cycles, pick share
+       within 5 percent
+   * - ``drr_small_weight_mix``
+     - tenants of weights 1 and 255 on eight L1s each, pipeline ready 60
+       percent, 40,000 cycles
+     - as above
+   * - ``drr_small_weight_ingress``
+     - as ``ingress_drr_charge`` with weights 1:2:3:2
+     - as ``ingress_drr_charge``, and no ingress cycle without a pick while a
+       channel is eligible
    * - ``drr_alternate``
      - tenants 0 and 1 of weight 16 keep loads queued for slice 0 for 2,000
        cycles

@@ -2,7 +2,7 @@
 
 module wbl_drr_arb #(
     parameter N           = `WBL_NUM_TENANT,
-    parameter DEFICIT_W   = 12,
+    parameter ROUND_W     = 12,
     parameter COST_SHIFT  = 3,
     parameter LATE_CHARGE = 0
 ) (
@@ -19,63 +19,146 @@ module wbl_drr_arb #(
     output wire [              N-1:0] grant
 );
 
-  localparam WIDE_W = DEFICIT_W + 2;
-  localparam signed [WIDE_W-1:0] DEFICIT_MIN = -(1 <<< (DEFICIT_W - 1));
+  localparam WEIGHT_W = `WBL_WEIGHT_W;
+  localparam REST_W = WEIGHT_W + 1;
+  localparam WHOLE_W = 5;
+  localparam [ROUND_W-1:0] OWED_MAX = (1 << (ROUND_W - 2)) - 2;
 
-  reg signed [      DEFICIT_W-1:0] deficit_reg     [0:N-1];
-  reg signed [      DEFICIT_W-1:0] deficit_next    [0:N-1];
-  reg        [N*`WBL_WEIGHT_W-1:0] weight_reg;
-  reg signed [         WIDE_W-1:0] debit_reg       [0:N-1];
-  reg signed [         WIDE_W-1:0] debit_next      [0:N-1];
+  // A deficit is kept as whole rounds owed plus a rest below one weight, so that the number of
+  // refills a requester needs is known without a division. A tenant owes due_reg - round_reg
+  // rounds and its deficit is -(owed * weight + rest) in eighths of a flit. It is positive when
+  // it owes a negative number of rounds.
+  reg        [      ROUND_W-1:0] round_reg;
+  reg        [      ROUND_W-1:0] due_reg        [0:N-1];
+  reg        [       REST_W-1:0] rest_reg       [0:N-1];
+  reg        [      ROUND_W-1:0] due_next       [0:N-1];
+  reg        [       REST_W-1:0] rest_next      [0:N-1];
+  reg        [      ROUND_W-1:0] round_next;
 
+  // weights, then the debit of one to three picks in whole rounds and rest
+  reg        [   N*WEIGHT_W-1:0] weight_reg;
+  reg        [     WEIGHT_W-1:0] quantum_reg    [0:N-1];
+  reg        [      WHOLE_W-1:0] whole_reg      [0:N-1][1:3];
+  reg        [       REST_W-1:0] part_reg       [0:N-1][1:3];
+  reg        [      WHOLE_W-1:0] whole_next     [0:N-1][1:3];
+  reg        [       REST_W-1:0] part_next      [0:N-1][1:3];
+
+  // caps of the last refill, applied in the cycle after it
+  reg                              capping_reg;
+  reg        [              N-1:0] wide_reg;
+  reg        [                1:0] taken_reg      [0:N-1];
+  reg        [                1:0] debit_reg      [0:N-1];
+
+  reg        [              N-1:0] live;
   reg        [              N-1:0] positive;
-  reg        [              N-1:0] refill_positive;
-  reg        [              N-1:0] within_carry;
-  reg signed [         WIDE_W-1:0] refilled        [0:N-1];
-  reg signed [         WIDE_W-1:0] current         [0:N-1];
-  reg signed [         WIDE_W-1:0] weight          [0:N-1];
-  reg signed [         WIDE_W-1:0] keep_value      [0:N-1];
-  reg signed [         WIDE_W-1:0] refill_value    [0:N-1];
-  reg signed [         WIDE_W-1:0] carry_value     [0:N-1];
-  reg signed [         WIDE_W-1:0] reset_value     [0:N-1];
-  reg signed [         WIDE_W-1:0] charged;
-  reg signed [         WIDE_W-1:0] debit;
-  reg signed [         WIDE_W-1:0] late_debit;
+  reg signed [      ROUND_W-1:0] owed           [0:N-1];
+  reg        [              N-1:0] ahead          [0:N-1];
+  reg        [              N-1:0] least;
+  reg        [      ROUND_W-1:0] least_due;
+  reg        [                1:0] debit          [0:N-1];
+  reg        [                1:0] taken          [0:N-1];
+  // read by the ingress checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg        [              N-1:0] in_debt;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg        [              N-1:0] pointer_reg;
+  wire       [              N-1:0] live_req;
   wire       [              N-1:0] positive_req;
-  wire       [              N-1:0] refill_req;
+  wire       [              N-1:0] least_req;
   wire       [              N-1:0] positive_grant;
   wire       [              N-1:0] refill_grant;
   wire       [              N-1:0] rr_grant;
   wire                             any_positive;
   wire                             refill;
 
-  // local copy of the weights, so the refill starts from flops
-  always @(posedge clk) begin
-    weight_reg <= cfg_weight;
-  end
-
-  // quantum left now, and after a refill
-  always @(*) begin : b_quantum
+  // The weights are copied into flops, and the debit tables are formed from the copy a cycle
+  // later, so a new weight takes effect two cycles after it is written.
+  always @(*) begin : b_table
     integer i;
+    integer n;
+    reg [WEIGHT_W-1:0] weight;
+    reg [WEIGHT_W-1:0] amount;
+    reg [WEIGHT_W-1:0] whole;
 
     for (i = 0; i < N; i = i + 1) begin
-      positive[i] = (deficit_reg[i] > 0);
-      current[i] = $signed({{2{deficit_reg[i][DEFICIT_W-1]}}, deficit_reg[i]});
-      weight[i] =
-          $signed({{(WIDE_W - `WBL_WEIGHT_W) {1'b0}}, weight_reg[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]});
-      refilled[i] = current[i] + weight[i];
-      refill_positive[i] = (refilled[i] > 0);
-      within_carry[i] = (refilled[i] <= (weight[i] <<< 1));
+      weight = weight_reg[i*WEIGHT_W+:WEIGHT_W];
+      for (n = 1; n < 4; n = n + 1) begin
+        amount = n[WEIGHT_W-1:0] << COST_SHIFT;
+        whole_next[i][n] = {WHOLE_W{1'b0}};
+        part_next[i][n]  = {REST_W{1'b0}};
+        if (weight != {WEIGHT_W{1'b0}}) begin
+          whole = amount / weight;
+          whole_next[i][n] = whole[WHOLE_W-1:0];
+          part_next[i][n]  = {1'b0, amount % weight};
+        end
+      end
     end
   end
 
-  // A new round starts when no requester has quantum left. Both rounds are picked at once and
-  // the late request only selects one, to keep the round decision off the pick.
-  assign positive_req = {N{enable}} & req & positive;
-  assign refill_req = {N{enable}} & req & refill_positive;
-  assign any_positive = |(req & positive);
+  always @(posedge clk) begin : b_weight
+    integer i;
+    integer n;
+
+    weight_reg <= cfg_weight;
+    for (i = 0; i < N; i = i + 1) begin
+      quantum_reg[i] <= weight_reg[i*WEIGHT_W+:WEIGHT_W];
+      for (n = 1; n < 4; n = n + 1) begin
+        whole_reg[i][n] <= whole_next[i][n];
+        part_reg[i][n]  <= part_next[i][n];
+      end
+    end
+  end
+
+  // rounds owed now, and which requester needs fewer refills than which
+  always @(*) begin : b_owed
+    integer i;
+    integer j;
+    reg [ROUND_W-1:0] gap;
+
+    for (i = 0; i < N; i = i + 1) begin
+      live[i] = (quantum_reg[i] != {WEIGHT_W{1'b0}});
+      owed[i] = $signed(due_reg[i] - round_reg);
+      positive[i] = owed[i][ROUND_W-1];
+      in_debt[i] = !positive[i] && ((owed[i] != 0) || (rest_reg[i] != {REST_W{1'b0}}));
+      ahead[i][i] = 1'b0;
+    end
+    for (i = 0; i < N; i = i + 1) begin
+      for (j = i + 1; j < N; j = j + 1) begin
+        gap = due_reg[i] - due_reg[j];
+        ahead[i][j] = gap[ROUND_W-1];
+        ahead[j][i] = !gap[ROUND_W-1] && (gap != {ROUND_W{1'b0}});
+      end
+    end
+  end
+
+  // A new round starts when no requester has quantum left. It refills every tenant by as many
+  // weights as the nearest requester needs to turn positive, so a waiting request is granted in
+  // every cycle whatever the weights. Both rounds are picked at once and the late request only
+  // selects one.
+  assign live_req = req & live;
+
+  always @(*) begin : b_least
+    integer i;
+    integer j;
+
+    least_due = {ROUND_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      least[i] = live_req[i];
+      for (j = 0; j < N; j = j + 1) begin
+        if (live_req[j] && ahead[j][i]) begin
+          least[i] = 1'b0;
+        end
+      end
+      if (least[i]) begin
+        least_due = least_due | due_reg[i];
+      end
+    end
+  end
+
+  assign positive_req = {N{enable}} & live_req & positive;
+  assign least_req = {N{enable}} & least;
+  assign any_positive = |(live_req & positive);
   assign refill = enable && !any_positive;
   assign rr_grant = any_positive ? positive_grant : refill_grant;
   assign grant = rr_grant;
@@ -91,10 +174,21 @@ module wbl_drr_arb #(
   wbl_rr_pick #(
       .N(N)
   ) u_refill_pick (
-      .req  (refill_req),
+      .req  (least_req),
       .mask (pointer_reg),
       .grant(refill_grant)
   );
+
+  // with no request waiting a refill adds a single weight
+  always @(*) begin
+    if (!refill) begin
+      round_next = round_reg;
+    end else if (|live_req) begin
+      round_next = least_due + 1'b1;
+    end else begin
+      round_next = round_reg + 1'b1;
+    end
+  end
 
   // pointer moves past the granted requester
   always @(posedge clk) begin
@@ -105,75 +199,100 @@ module wbl_drr_arb #(
     end
   end
 
-  // debit of this cycle's grant and charge
+  // picks charged to each tenant in this cycle
   always @(*) begin : b_debit
     integer i;
 
     for (i = 0; i < N; i = i + 1) begin
-      debit = {WIDE_W{1'b0}};
+      debit[i] = 2'd0;
       if (advance && rr_grant[i]) begin
-        debit = debit + ($signed({{(WIDE_W - 2) {1'b0}}, cost}) <<< COST_SHIFT);
+        debit[i] = debit[i] + cost;
       end
       if (charge_valid && (charge_index == i[$clog2(N)-1:0])) begin
-        debit = debit + (1 <<< COST_SHIFT);
+        debit[i] = debit[i] + 2'd1;
       end
-      debit_next[i] = debit;
+      taken[i] = (LATE_CHARGE != 0) ? debit_reg[i] : debit[i];
     end
   end
 
-  // the four refill outcomes, debited before the late select
-  always @(*) begin : b_outcome
+  // The last refill left a backlogged tenant at most two weights and an idle one at most one,
+  // less what it was charged in that cycle. Every debit outcome is formed from registers, and
+  // the late grant only selects one.
+  always @(*) begin : b_charge
     integer i;
+    integer n;
+    reg signed [ROUND_W-1:0] cap_owed;
+    reg        [ REST_W-1:0] cap_rest;
+    reg                      over;
+    reg        [ROUND_W-1:0] base_due;
+    reg        [ REST_W-1:0] base_rest;
+    reg        [ REST_W-1:0] sum;
+    reg                      carry;
+    reg signed [ROUND_W-1:0] owed_after;
+    reg        [ROUND_W-1:0] due_out     [0:3];
+    reg        [ REST_W-1:0] rest_out    [0:3];
 
     for (i = 0; i < N; i = i + 1) begin
-      late_debit = (LATE_CHARGE != 0) ? debit_reg[i] : {WIDE_W{1'b0}};
-      keep_value[i] = current[i] - late_debit;
-      refill_value[i] = refilled[i] - late_debit;
-      if (keep_value[i] < DEFICIT_MIN) begin
-        keep_value[i] = DEFICIT_MIN;
+      cap_owed = wide_reg[i] ? -2 : -1;
+      cap_rest = {REST_W{1'b0}};
+      if (taken_reg[i] != 2'd0) begin
+        cap_owed = cap_owed + $signed({{(ROUND_W - WHOLE_W) {1'b0}}, whole_reg[i][taken_reg[i]]});
+        cap_rest = part_reg[i][taken_reg[i]];
       end
-      if (refill_value[i] < DEFICIT_MIN) begin
-        refill_value[i] = DEFICIT_MIN;
-      end
-      carry_value[i] = (weight[i] <<< 1) - late_debit;
-      reset_value[i] = weight[i] - late_debit;
-    end
-  end
+      over = capping_reg && ((owed[i] < cap_owed) || ((owed[i] == cap_owed) && (rest_reg[i] < cap_rest)));
+      base_due = over ? round_reg + cap_owed : due_reg[i];
+      base_rest = over ? cap_rest : rest_reg[i];
 
-  // refill keeps debt, and carries credit over for a backlogged tenant up to two quanta
-  always @(*) begin : b_refill
-    integer i;
-
-    for (i = 0; i < N; i = i + 1) begin
-      if (refill && (!positive[i] || (backlog[i] && within_carry[i]))) begin
-        charged = refill_value[i];
-      end else if (refill && backlog[i]) begin
-        charged = carry_value[i];
-      end else if (refill) begin
-        charged = reset_value[i];
-      end else begin
-        charged = keep_value[i];
-      end
-      if (LATE_CHARGE == 0) begin
-        charged = charged - debit_next[i];
-        if (charged < DEFICIT_MIN) begin
-          charged = DEFICIT_MIN;
+      due_out[0]  = base_due;
+      rest_out[0] = base_rest;
+      for (n = 1; n < 4; n = n + 1) begin
+        sum = base_rest + part_reg[i][n];
+        carry = (sum >= {1'b0, quantum_reg[i]});
+        rest_out[n] = carry ? sum - {1'b0, quantum_reg[i]} : sum;
+        due_out[n] = base_due + {{(ROUND_W - WHOLE_W) {1'b0}}, whole_reg[i][n]} + carry;
+        owed_after = $signed(due_out[n] - round_reg);
+        if (owed_after > $signed(OWED_MAX)) begin
+          due_out[n] = round_reg + OWED_MAX;
         end
       end
-      deficit_next[i] = $signed(charged[DEFICIT_W-1:0]);
+
+      if (!live[i]) begin
+        due_next[i]  = round_reg;
+        rest_next[i] = {REST_W{1'b0}};
+      end else begin
+        due_next[i]  = due_out[taken[i]];
+        rest_next[i] = rest_out[taken[i]];
+      end
+
+      // a new weight keeps the whole rounds owed and drops the rest
+      if (weight_reg[i*WEIGHT_W+:WEIGHT_W] != quantum_reg[i]) begin
+        rest_next[i] = {REST_W{1'b0}};
+      end
     end
   end
 
   always @(posedge clk) begin : b_deficit
     integer i;
 
-    for (i = 0; i < N; i = i + 1) begin
-      if (!rst_n) begin
-        deficit_reg[i] <= {DEFICIT_W{1'b0}};
-        debit_reg[i]   <= {WIDE_W{1'b0}};
-      end else begin
-        deficit_reg[i] <= deficit_next[i];
-        debit_reg[i]   <= (LATE_CHARGE != 0) ? debit_next[i] : {WIDE_W{1'b0}};
+    if (!rst_n) begin
+      round_reg   <= {ROUND_W{1'b0}};
+      capping_reg <= 1'b0;
+      wide_reg    <= {N{1'b0}};
+      for (i = 0; i < N; i = i + 1) begin
+        due_reg[i]   <= {ROUND_W{1'b0}};
+        rest_reg[i]  <= {REST_W{1'b0}};
+        taken_reg[i] <= 2'd0;
+        debit_reg[i] <= 2'd0;
+      end
+    end else begin
+      round_reg   <= round_next;
+      capping_reg <= refill;
+      wide_reg    <= backlog;
+      for (i = 0; i < N; i = i + 1) begin
+        due_reg[i]   <= due_next[i];
+        rest_reg[i]  <= rest_next[i];
+        taken_reg[i] <= taken[i];
+        debit_reg[i] <= (LATE_CHARGE != 0) ? debit[i] : 2'd0;
       end
     end
   end
