@@ -154,17 +154,18 @@ weights, so no division is made at run time. The weights are copied into a
 register of their own and the tables are formed from the copy, so a refill
 starts from flops and a new weight takes effect two cycles after it is written.
 A new weight keeps the rounds that a tenant owes and drops its rest. A tenant
-of weight 0 is never granted. In the request crossbar the charge of a grant is
-applied a cycle late, and every charge outcome is formed from the registers,
-so the grant only selects among them.
+of weight 0 is never granted. Every charge outcome is formed from registers,
+and the grant only selects one. In the request crossbar the charge of a grant
+is applied a cycle late.
 
 Costs are eight times the flit count while a round adds the plain weight, so
 deficits are kept in eighths of a flit. A round therefore gives a tenant one
 eighth of its weight in flits, and the long-run share is still exactly
 proportional to the weights. The short rounds keep the heaviest tenant's run at
 the end of a round shorter than its credit loop, so the shape of the schedule
-never stalls it on credits. The rounds owed saturate at 1,022 at the ingress
-and 62 at the crossbar outputs, where a deficit never owes more than 23.
+never stalls it on credits. A tenant that owes more than 990 rounds at the
+ingress, or more than 30 at a crossbar output, is charged no further. A
+deficit at a crossbar output never owes more than 23 rounds.
 
 A tenant counts as backlogged when it has work in hand, which is a request at
 this output for the crossbar and any uncommitted flit of its channel for the
@@ -498,10 +499,10 @@ from the offer of one input through an output's channel round-robin, credit
 check and tenant pick, the merge of the outputs' grants and the case select of
 another input's offer. Two cuts shorten it without a new stage. Each input
 registers its request per slice, so an output reads its requests without the
-slice compare. The deficit arbiter picks among the tenants with quantum left
-and among those that would have quantum after a refill at the same time, and
-whether any requester has quantum left only selects the pick. Its pointer is
-kept inside ``wbl_drr_arb`` in place of a ``wbl_rr_arb`` instance. After
+slice compare. The deficit arbiter orders the tenants from registers, those
+with quantum left first and the others by the refills they need, each in
+round-robin order, and the requests only mask the order. Its pointer is kept
+inside ``wbl_drr_arb`` in place of a ``wbl_rr_arb`` instance. After
 these changes ``wbl_xbar_rsp`` meets the clock with +157.2 ps and
 ``wbl_xbar_req`` fails by 55.8 ps (Implementation, Registered offer and
 response match).
@@ -581,10 +582,12 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
      - output share within 5 percent (relative) of the weight share
    * - ``ingress_drr``
      - four tenants, weights 8:16:24:16, pipeline ready 60 percent
-     - pick share within 5 percent
+     - pick share within 5 percent, no cycle without a pick while a channel
+       is eligible
    * - ``ingress_drr_charge``
      - as above, ready except for charges of tenant 2 in 20 percent of cycles
-     - share of picks and charges within 5 percent, tenant 2 below zero
+     - share of picks and charges within 5 percent, tenant 2 below zero, no
+       cycle without a pick while a channel is eligible
    * - ``store_starve``
      - one L1 sends two-flit stores, fifteen send loads on the same channel,
        one pick every other cycle
@@ -651,7 +654,14 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
    * - ingress share, weights 8:16:24:16
      - 0.125, 0.250, 0.374, 0.250
    * - ingress share with charges, weights 8:16:24:16
-     - 0.125, 0.250, 0.375, 0.250 (tenant 2 down to -56, seven picks of debt)
+     - 0.126, 0.249, 0.375, 0.250 (tenant 2 down to -48, six picks of debt)
+   * - eight tenants of weight 1, pipeline ready 100 / 60 percent
+     - 1.000 / 0.598 picks per cycle, every share 0.125, no cycle without a
+       grant while a request waits
+   * - weights 1 and 255, pipeline ready 60 percent
+     - 0.604 picks per cycle, shares 0.0040 and 0.9960
+   * - ingress share with charges, weights 1:2:3:2
+     - 0.126, 0.251, 0.372, 0.251, busy 1.000
    * - two-flit store among fifteen loaders
      - 125 stores in 4000 cycles, longest wait 32 cycles
    * - starved store behind fourteen loads, a credit every 12 cycles

@@ -213,6 +213,7 @@ task automatic test_drr_small_weight();
   int weight[TN];
   int wsum;
   real share, expected, rate, pick_rate;
+  string tag;
   tenants = 8;
   ready = 100;
   void'($value$plusargs("tenants=%d", tenants));
@@ -242,10 +243,11 @@ task automatic test_drr_small_weight();
   end
   rate = real'(total) / real'(len);
   pick_rate = real'(picked) / real'(len);
-  $display("FIGURE drr_small_weight_ready_%0d_output_flits_per_cycle %0.3f", ready, rate);
-  $display("FIGURE drr_small_weight_ready_%0d_ingress_picks_per_cycle %0.3f", ready, pick_rate);
-  $display("FIGURE drr_small_weight_ready_%0d_idle_output_cycles %0d", ready, drr_lost_out);
-  $display("FIGURE drr_small_weight_ready_%0d_idle_ingress_cycles %0d", ready, drr_lost_in);
+  tag = $sformatf("drr_small_weight_%0d_tenants_ready_%0d", tenants, ready);
+  $display("FIGURE %s_output_flits_per_cycle %0.3f", tag, rate);
+  $display("FIGURE %s_ingress_picks_per_cycle %0.3f", tag, pick_rate);
+  $display("FIGURE %s_idle_output_cycles %0d", tag, drr_lost_out);
+  $display("FIGURE %s_idle_ingress_cycles %0d", tag, drr_lost_in);
   if (drr_lost_out != 0)
     fail($sformatf("outputs granted nothing in %0d cycles with a channel eligible", drr_lost_out));
   if (drr_lost_in != 0)
@@ -255,7 +257,7 @@ task automatic test_drr_small_weight();
   for (int t = 0; t < tenants; t++) begin
     share = real'(win_picks[0][t]) / real'(picked);
     expected = real'(weight[t]) / real'(wsum);
-    $display("FIGURE drr_small_weight_ready_%0d_share_t%0d_w%0d %0.4f", ready, t, weight[t], share);
+    $display("FIGURE %s_share_t%0d_w%0d %0.4f", tag, t, weight[t], share);
     if (!in_tolerance(share, expected, 0.05))
       fail($sformatf("tenant %0d share %0.4f, expected %0.4f within 5%%", t, share, expected));
   end

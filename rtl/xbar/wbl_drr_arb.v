@@ -23,6 +23,7 @@ module wbl_drr_arb #(
   localparam REST_W = WEIGHT_W + 1;
   localparam WHOLE_W = 5;
   localparam [ROUND_W-1:0] OWED_MAX = (1 << (ROUND_W - 2)) - 2;
+  localparam [ROUND_W-1:0] OWED_FULL = OWED_MAX - 32;
 
   // A deficit is kept as whole rounds owed plus a rest below one weight, so that the number of
   // refills a requester needs is known without a division. A tenant owes due_reg - round_reg
@@ -43,17 +44,19 @@ module wbl_drr_arb #(
   reg        [      WHOLE_W-1:0] whole_next     [0:N-1][1:3];
   reg        [       REST_W-1:0] part_next      [0:N-1][1:3];
 
-  // caps of the last refill, applied in the cycle after it
-  reg                              capping_reg;
-  reg        [              N-1:0] wide_reg;
-  reg        [                1:0] taken_reg      [0:N-1];
+  // limits of the last refill, applied in the cycle after it
+  reg                              limiting_reg;
+  reg signed [      ROUND_W-1:0] limit_owed_reg [0:N-1];
+  reg        [       REST_W-1:0] limit_rest_reg [0:N-1];
+  reg signed [      ROUND_W-1:0] limit_owed_next[0:N-1];
+  reg        [       REST_W-1:0] limit_rest_next[0:N-1];
   reg        [                1:0] debit_reg      [0:N-1];
 
   reg        [              N-1:0] live;
   reg        [              N-1:0] positive;
   reg signed [      ROUND_W-1:0] owed           [0:N-1];
   reg        [              N-1:0] ahead          [0:N-1];
-  reg        [              N-1:0] least;
+  reg        [              N-1:0] beaten         [0:N-1];
   reg        [      ROUND_W-1:0] least_due;
   reg        [                1:0] debit          [0:N-1];
   reg        [                1:0] taken          [0:N-1];
@@ -64,11 +67,7 @@ module wbl_drr_arb #(
 
   reg        [              N-1:0] pointer_reg;
   wire       [              N-1:0] live_req;
-  wire       [              N-1:0] positive_req;
-  wire       [              N-1:0] least_req;
-  wire       [              N-1:0] positive_grant;
-  wire       [              N-1:0] refill_grant;
-  wire       [              N-1:0] rr_grant;
+  reg        [              N-1:0] rr_grant;
   wire                             any_positive;
   wire                             refill;
 
@@ -79,8 +78,14 @@ module wbl_drr_arb #(
     integer n;
     reg [WEIGHT_W-1:0] weight;
     reg [WEIGHT_W-1:0] amount;
+    // a charge is at most 24, so its whole rounds fit the table
+    /* verilator lint_off UNUSEDSIGNAL */
     reg [WEIGHT_W-1:0] whole;
+    /* verilator lint_on UNUSEDSIGNAL */
 
+    weight = {WEIGHT_W{1'b0}};
+    amount = {WEIGHT_W{1'b0}};
+    whole  = {WEIGHT_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       weight = weight_reg[i*WEIGHT_W+:WEIGHT_W];
       for (n = 1; n < 4; n = n + 1) begin
@@ -134,50 +139,45 @@ module wbl_drr_arb #(
 
   // A new round starts when no requester has quantum left. It refills every tenant by as many
   // weights as the nearest requester needs to turn positive, so a waiting request is granted in
-  // every cycle whatever the weights. Both rounds are picked at once and the late request only
-  // selects one.
-  assign live_req = req & live;
-
-  always @(*) begin : b_least
+  // every cycle whatever the weights. The requesters with quantum left come first in
+  // round-robin order, then the others by the round at which they turn positive, with ties in
+  // round-robin order. The order is formed from registers and the late requests only mask it.
+  always @(*) begin : b_order
     integer i;
     integer j;
+    reg     first;
+
+    for (i = 0; i < N; i = i + 1) begin
+      for (j = 0; j < N; j = j + 1) begin
+        first = (pointer_reg[i] && !pointer_reg[j]) || ((pointer_reg[i] == pointer_reg[j]) && (i < j));
+        if (i == j) begin
+          beaten[j][i] = 1'b0;
+        end else if (positive[i]) begin
+          beaten[j][i] = !positive[j] || first;
+        end else begin
+          beaten[j][i] = !positive[j] && (ahead[i][j] || (!ahead[j][i] && first));
+        end
+      end
+    end
+  end
+
+  assign live_req = req & live;
+  assign any_positive = |(live_req & positive);
+  assign refill = enable && !any_positive;
+
+  always @(*) begin : b_pick
+    integer i;
 
     least_due = {ROUND_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      least[i] = live_req[i];
-      for (j = 0; j < N; j = j + 1) begin
-        if (live_req[j] && ahead[j][i]) begin
-          least[i] = 1'b0;
-        end
-      end
-      if (least[i]) begin
+      rr_grant[i] = enable && live_req[i] && !(|(live_req & beaten[i]));
+      if (rr_grant[i]) begin
         least_due = least_due | due_reg[i];
       end
     end
   end
 
-  assign positive_req = {N{enable}} & live_req & positive;
-  assign least_req = {N{enable}} & least;
-  assign any_positive = |(live_req & positive);
-  assign refill = enable && !any_positive;
-  assign rr_grant = any_positive ? positive_grant : refill_grant;
   assign grant = rr_grant;
-
-  wbl_rr_pick #(
-      .N(N)
-  ) u_positive_pick (
-      .req  (positive_req),
-      .mask (pointer_reg),
-      .grant(positive_grant)
-  );
-
-  wbl_rr_pick #(
-      .N(N)
-  ) u_refill_pick (
-      .req  (least_req),
-      .mask (pointer_reg),
-      .grant(refill_grant)
-  );
 
   // with no request waiting a refill adds a single weight
   always @(*) begin
@@ -215,45 +215,62 @@ module wbl_drr_arb #(
     end
   end
 
-  // The last refill left a backlogged tenant at most two weights and an idle one at most one,
-  // less what it was charged in that cycle. Every debit outcome is formed from registers, and
-  // the late grant only selects one.
+  // The limit of a refill is applied in the next cycle, less the charge of the refill cycle,
+  // which is registered with it. Every charge outcome is formed from registers, and the late
+  // grant only selects one. A tenant close to the most rounds owed is charged no further.
   always @(*) begin : b_charge
     integer i;
     integer n;
-    reg signed [ROUND_W-1:0] cap_owed;
-    reg        [ REST_W-1:0] cap_rest;
+    reg signed [ROUND_W-1:0] limit_owed [0:3];
+    reg        [ REST_W-1:0] limit_rest [0:3];
+    reg        [ROUND_W-1:0] limit_due;
     reg                      over;
-    reg        [ROUND_W-1:0] base_due;
-    reg        [ REST_W-1:0] base_rest;
+    reg                      full;
     reg        [ REST_W-1:0] sum;
     reg                      carry;
-    reg signed [ROUND_W-1:0] owed_after;
-    reg        [ROUND_W-1:0] due_out     [0:3];
-    reg        [ REST_W-1:0] rest_out    [0:3];
+    reg        [ROUND_W-1:0] due_keep;
+    reg        [ REST_W-1:0] rest_keep;
+    reg        [ROUND_W-1:0] due_limit;
+    reg        [ REST_W-1:0] rest_limit;
+    reg        [ROUND_W-1:0] due_out    [0:3];
+    reg        [ REST_W-1:0] rest_out   [0:3];
 
     for (i = 0; i < N; i = i + 1) begin
-      cap_owed = wide_reg[i] ? -2 : -1;
-      cap_rest = {REST_W{1'b0}};
-      if (taken_reg[i] != 2'd0) begin
-        cap_owed = cap_owed + $signed({{(ROUND_W - WHOLE_W) {1'b0}}, whole_reg[i][taken_reg[i]]});
-        cap_rest = part_reg[i][taken_reg[i]];
-      end
-      over = capping_reg && ((owed[i] < cap_owed) || ((owed[i] == cap_owed) && (rest_reg[i] < cap_rest)));
-      base_due = over ? round_reg + cap_owed : due_reg[i];
-      base_rest = over ? cap_rest : rest_reg[i];
-
-      due_out[0]  = base_due;
-      rest_out[0] = base_rest;
+      // limit of a refill in this cycle
+      limit_owed[0] = backlog[i] ? -2 : -1;
+      limit_rest[0] = {REST_W{1'b0}};
       for (n = 1; n < 4; n = n + 1) begin
-        sum = base_rest + part_reg[i][n];
+        limit_owed[n] = limit_owed[0] + $signed({{(ROUND_W - WHOLE_W) {1'b0}}, whole_reg[i][n]});
+        limit_rest[n] = part_reg[i][n];
+      end
+      limit_owed_next[i] = limit_owed[taken[i]];
+      limit_rest_next[i] = limit_rest[taken[i]];
+
+      // limit of the last refill
+      over = limiting_reg && ((owed[i] < limit_owed_reg[i]) ||
+          ((owed[i] == limit_owed_reg[i]) && (rest_reg[i] < limit_rest_reg[i])));
+      full = (owed[i] > $signed(OWED_FULL));
+      limit_due = round_reg + limit_owed_reg[i];
+
+      due_out[0]  = over ? limit_due : due_reg[i];
+      rest_out[0] = over ? limit_rest_reg[i] : rest_reg[i];
+      for (n = 1; n < 4; n = n + 1) begin
+        sum = rest_reg[i] + part_reg[i][n];
         carry = (sum >= {1'b0, quantum_reg[i]});
-        rest_out[n] = carry ? sum - {1'b0, quantum_reg[i]} : sum;
-        due_out[n] = base_due + {{(ROUND_W - WHOLE_W) {1'b0}}, whole_reg[i][n]} + carry;
-        owed_after = $signed(due_out[n] - round_reg);
-        if (owed_after > $signed(OWED_MAX)) begin
-          due_out[n] = round_reg + OWED_MAX;
+        rest_keep = carry ? sum - {1'b0, quantum_reg[i]} : sum;
+        due_keep = due_reg[i] + {{(ROUND_W - WHOLE_W) {1'b0}}, whole_reg[i][n]} + carry;
+        if (full) begin
+          rest_keep = rest_reg[i];
+          due_keep  = due_reg[i];
         end
+
+        sum = limit_rest_reg[i] + part_reg[i][n];
+        carry = (sum >= {1'b0, quantum_reg[i]});
+        rest_limit = carry ? sum - {1'b0, quantum_reg[i]} : sum;
+        due_limit = limit_due + {{(ROUND_W - WHOLE_W) {1'b0}}, whole_reg[i][n]} + carry;
+
+        due_out[n]  = over ? due_limit : due_keep;
+        rest_out[n] = over ? rest_limit : rest_keep;
       end
 
       if (!live[i]) begin
@@ -275,24 +292,24 @@ module wbl_drr_arb #(
     integer i;
 
     if (!rst_n) begin
-      round_reg   <= {ROUND_W{1'b0}};
-      capping_reg <= 1'b0;
-      wide_reg    <= {N{1'b0}};
+      round_reg    <= {ROUND_W{1'b0}};
+      limiting_reg <= 1'b0;
       for (i = 0; i < N; i = i + 1) begin
-        due_reg[i]   <= {ROUND_W{1'b0}};
-        rest_reg[i]  <= {REST_W{1'b0}};
-        taken_reg[i] <= 2'd0;
-        debit_reg[i] <= 2'd0;
+        due_reg[i]        <= {ROUND_W{1'b0}};
+        rest_reg[i]       <= {REST_W{1'b0}};
+        limit_owed_reg[i] <= {ROUND_W{1'b0}};
+        limit_rest_reg[i] <= {REST_W{1'b0}};
+        debit_reg[i]      <= 2'd0;
       end
     end else begin
-      round_reg   <= round_next;
-      capping_reg <= refill;
-      wide_reg    <= backlog;
+      round_reg    <= round_next;
+      limiting_reg <= refill;
       for (i = 0; i < N; i = i + 1) begin
-        due_reg[i]   <= due_next[i];
-        rest_reg[i]  <= rest_next[i];
-        taken_reg[i] <= taken[i];
-        debit_reg[i] <= (LATE_CHARGE != 0) ? debit[i] : 2'd0;
+        due_reg[i]        <= due_next[i];
+        rest_reg[i]       <= rest_next[i];
+        limit_owed_reg[i] <= limit_owed_next[i];
+        limit_rest_reg[i] <= limit_rest_next[i];
+        debit_reg[i]      <= (LATE_CHARGE != 0) ? debit[i] : 2'd0;
       end
     end
   end
