@@ -44,9 +44,7 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   shared pool from the weights, so a tenant holding the pool leaves every other tenant
   its weight share of response flits.
 - L2 slice: ingress buffers in RAM with deficit round-robin over tenants and a charge
-  for every pipeline cycle (both deficit arbiters refill by as many rounds as the
-  nearest requester needs, so a waiting request is granted in every cycle at any
-  weight from 1 to 255), a two-entry pick skid so that the arbiter never waits on
+  for every pipeline cycle, a two-entry pick skid so that the arbiter never waits on
   the pipeline's ready, a slot choice made from registers (the MSHR drain offer, the
   probe offer and the hold terms), an eight-stage pipeline with commit as the single point of
   state change, squash and replay, 96 MSHRs (four reserved per tenant, 64 shared under
@@ -481,6 +479,12 @@ Other weaknesses:
   weights 16 and 16 at sets 4, 8, 12, 5 and 6 that rewound a set at most once.
   `top/bound_sys_walk` restarts one walk step at a set, and a copy without the hold
   passes it.
+- A tenant weight below 8 (the cost of one pick) leaves slice cycles idle, because a
+  refill adds the weight once per cycle in which no requester has credit. With the
+  stimulus of `top/bound_sys_walk_hold` at set 0, the second SYS acquire was answered
+  2,064 cycles after the first with weights 1 and 1, against 1,202 from the bound of
+  `top/bound_sys_walk` ((256 + 4 x 36) *W* / *w* + *W* + 400), and 1,037 against 1,003
+  with weights 2 and 1. Neither setting is among the tries of a test.
 - CI time: the last `.ci/run` (empty HOME, clean clone of 177327e) took 1,182 s on
   eight cores: 285 passed, 0 failed, 5 known failures, 26 of 26 mutant rows killed,
   coverage target met (8,846 CPU seconds: builds 1,872, tests 5,715, lint,
