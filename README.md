@@ -211,16 +211,25 @@ drain offer into the deficit state of the ingress (-745.8 ps), then from S1 thro
 the tag-cache lookup into its fetch hold registers (-705.9 ps) and from S4 into
 `miss_event` (-103.5 ps).
 
-`make synth DESIGN=wbl_slice` at commit 0454eef, with every change of the table
-below, gave 563,464 cells and 138 macros, failing by 89.5 ps on 54 endpoints (it
-failed by 1,129.8 ps on 9,421 endpoints at 9f5e74c and by 881.1 ps on 8,892 at
-c18e011). Two groups are left: the ingress read positions through the eligibility
-and the arbiter's grant into the deficits (23 endpoints, -89.5 ps), and the
-write-back buffer's reserve flags through the commit's space check into the MSHR
-allocation choice (31 endpoints, -47.4 ps). The whole design and both crossbars
-have not been synthesized whole in their landed form. The tables and the path
-groups are in `doc/implementation.rst`, with the cells and flops of every module of
-the slice and the L1.
+The blocks changed since were synthesized again one at a time with
+`make synth DESIGN=<block>`:
+
+| block | commit | cells | macros | slack | failing endpoints |
+|---|---|---|---|---|---|
+| `wbl_slice` | da5842f | 580,741 | 140 | -277.2 ps | 234 |
+| `wbl_l1` | 9ec7482 | 168,408 | 42 | +2.0 ps | 0 |
+| `wbl_xbar_req` | 8ec194d | 315,937 | 0 | +175.3 ps | 0 |
+| `wbl_xbar_rsp` | da5842f | 97,585 | 0 | +118.3 ps | 0 |
+
+The slice fails on four groups: from the tag fetch's pending place claim through the
+place mask into the fetch round-robin and its fetch registers (132 endpoints,
+-277.2 ps), the write-back buffer's reserve flags through the commit's space check
+into the MSHR allocation choice (64 endpoints), the ingress arrival flit into the
+eligibility (33 endpoints) and the ingress deficit rounds (5 endpoints). The slice
+RTL after da5842f adds only the four-cycle hold of the tag-lookup wake. The whole
+design has not been synthesized whole since 4bf5ff5. The tables and the path groups
+of earlier runs are in `doc/implementation.rst`, with the cells and flops of every
+module of the slice and the L1.
 
 Single-unit runs of `make -C syn synth DESIGN=<unit> NUM_CORES=2` after the timing
 changes:
@@ -318,15 +327,16 @@ counted as failures):
   cycles after the fence, reads its line only 20 cycles after that write's response,
   so it never parks while the marker waits.
 Other weaknesses:
-- Timing: the slice fails by 89.5 ps on 54 endpoints alone at 0454eef (`make synth
-  DESIGN=wbl_slice`, see Synthesis and layout), in the ingress eligibility into the
-  deficits (-89.5 ps), which two changes have shortened, and from the write-back
-  buffer's reserve flags into the MSHR allocation choice (-47.4 ps), which still takes
-  the free of its own cycle. Alone, `wbl_l2_mshr` fails by 1.8 ps from `s_fill_id`
-  to `s_fill_ready`, `wbl_wbb` by 58.2 ps from `s_push_local` to `m_gate_busy`, and
-  `wbl_l2_mem` by 435.2 ps from the port into the tag cache's S4 way choice, against
-  the unit runs' port budgets; none of these paths fails in the slice run. The
-  whole design has not been synthesized since 4bf5ff5.
+- Timing: the slice fails by 277.2 ps on 234 endpoints at da5842f (`make synth
+  DESIGN=wbl_slice`, see Synthesis and layout). The worst group comes from the
+  per-tenant tag-read places: the place mask is selected in the cycle of the pick from
+  the pending claim and feeds the 128-line fetch round-robin. The others are the
+  write-back buffer's reserve flags into the MSHR allocation choice, which still takes
+  the free of its own cycle, and the ingress arrival flit and deficit rounds. Alone,
+  `wbl_l2_mshr` failed by 1.8 ps from `s_fill_id` to `s_fill_ready`, `wbl_wbb` by
+  58.2 ps from `s_push_local` to `m_gate_busy`, and `wbl_l2_mem` by 435.2 ps from the
+  port into the tag cache's S4 way choice, against the unit runs' port budgets, when
+  they were last run alone.
 - Miss bandwidth with all eight slices busy is 18.97 GB/s per slice of data-line beats
   against 25.6 (`top/fig_miss_bw_all_slices`). The sixteen L1s' 32 miss entries bound
   it. In the 3,000-cycle window the L1s held 448 of their 512 misses on average,
