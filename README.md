@@ -218,7 +218,6 @@ The blocks changed since were synthesized again one at a time with
 |---|---|---|---|---|---|
 | `wbl_slice` | da5842f | 580,741 | 140 | -277.2 ps | 234 |
 | `wbl_l1` | 9ec7482 | 168,408 | 42 | +2.0 ps | 0 |
-| `wbl_xbar_req` | 8ec194d | 315,937 | 0 | +175.3 ps | 0 |
 | `wbl_xbar_rsp` | da5842f | 97,585 | 0 | +118.3 ps | 0 |
 
 The slice fails on four groups: from the tag fetch's pending place claim through the
@@ -254,14 +253,15 @@ changes:
 Layout runs one unit at a time through `make pnr DESIGN=<unit> NUM_CORES=2` from one
 `syn/config.mk` and one `syn/constraints.sdc`, whose port delays are counted from a
 register's clock pin so that they carry the clock tree's insertion delay, with separate
-minimum and maximum delays and the port budgets of `doc/implementation.rst`. Two units
-of the RTL at commit 4bf5ff5 are routed and sign off at 575 MHz with every net routed,
-no DRC violation and no negative slack in either corner:
+minimum and maximum delays and the port budgets of `doc/implementation.rst`. Two units are
+routed and sign off at 575 MHz with every net routed, no DRC violation and no
+negative slack in either corner, the probe router at commit 4bf5ff5 and the L1 scope
+engine, with its 554-bit response flit input, at commit da5842f:
 
 | unit | cells | die | nets | setup / hold WC | setup / hold BC |
 |---|---|---|---|---|---|
 | `wbl_probe_router` | 8,727 | 103 um square (10% utilization) | 7,510 | +65.3 / +35.8 ps | +296.2 / +22.8 ps |
-| `wbl_l1_scope` | 5,943 | 47 um square | 5,566 | +409.2 / +51.3 ps | +560.4 / +33.6 ps |
+| `wbl_l1_scope` | 5,935 | 47 um square | 5,565 | +409.9 / +53.2 ps | +560.2 / +34.4 ps |
 
 The probe router's netlist predates the FIFO pointer core that `wbl_fifo` now uses.
 `wbl_ctrl` (30,087 instances after CTS) was stopped twice in routing, because its pin
@@ -287,7 +287,7 @@ after CTS failed setup to its `m_grant` ports by 595.9 ps, so it was stopped the
 The blocks over 40,000 cells (`wbl_slice`, `wbl_l1`,
 `wbl_xbar_req`, `wbl_xbar_rsp`) are not laid out whole. The routed netlists of
 `wbl_probe_router` and `wbl_l1_scope` leave reset from unknown state with every control
-output known in Icarus (`make gates`), and that of `wbl_l1_scope` passes all 36 tests
+output known in Icarus (`make gates`), and that of `wbl_l1_scope` passes all 38 tests
 of the L1 testbench in place of its RTL (`make gates-unit`). The routed probe router passes
 the five probe tests of the top-level testbench in place of its RTL. The
 synthesized netlist of `wbl_ctrl` passes `apb_regs` and `maint_flush_all` inside the
@@ -311,6 +311,9 @@ Features not built:
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
 counted as failures):
+- `top/hit_bw_weight1_1tenant` and `top/hit_bw_weight1_8tenant`: with every WEIGHT
+  applied as 1 the slices deliver 12.5% and 74.0% of 64 B per cycle against 85%,
+  because the deficit arbiters leave cycles idle at weights below 8 (see below).
 - `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 63.8% of its share
   beside the aggressors and 66.7% alone, so the limit is its own L1, not
   isolation. Its SM port is stalled about two thirds of the time, because a missing
@@ -490,7 +493,12 @@ Other weaknesses:
   `top/bound_sys_walk` restarts one walk step at a set, and a copy without the hold
   passes it.
 - A tenant weight below 8 (the cost of one pick) leaves slice cycles idle, because a
-  refill adds the weight once per cycle in which no requester has credit. With the
+  refill adds the weight once per cycle in which no requester has credit
+  (`top/hit_bw_weight1_1tenant` and `top/hit_bw_weight1_8tenant`, see Failing tests).
+  A refill by as many rounds as the nearest requester needs was built and measured
+  91.7% and 95.5% there, but with it `top/bound_maint_walk` and
+  `top/maint_walk_tag_stream` no longer reached four stale maintenance-walk slots in a
+  row at any weight tried, so it is not in this RTL. With the
   stimulus of `top/bound_sys_walk_hold` at set 0, the second SYS acquire was answered
   2,064 cycles after the first with weights 1 and 1, against 1,202 from the bound of
   `top/bound_sys_walk` ((256 + 4 x 36) *W* / *w* + *W* + 400), and 1,037 against 1,003
