@@ -522,11 +522,11 @@ fill queue. A tenant may take a place while it holds none or while fewer than ei
 shared places are in use, so one tenant can have nine reads in flight, and the first
 read of every tenant finds a place whatever the other tenants fetch. The place is
 counted in the cycle after the pick, from the tenant registered with the pick, and a
-freed place is counted in the cycle after the fill. Three flags per tenant are
-registered from the counts: the flag as it is, the flag after one more shared place
-taken by another tenant and the flag after one more place of its own. The pending
-claim selects among them, so the pick of the next cycle sees the claim without
-waiting for the counts. A way whose old line was evicted in the last
+freed place is counted in the cycle after the fill. The round robin reads a place mask
+with one register per way. The mask is formed from the counts after the pending claim,
+from the tenant of the pick of the same cycle and from the owner that the way will
+have, so the arbiter starts from registers and every pick still sees every place
+taken before it. A way whose old line was evicted in the last
 four cycles is not fetched yet (see tag stores below). This mask is a register,
 updated with each eviction.
 
@@ -668,7 +668,10 @@ Checker                   Properties
                           loaded within 128 cycles in which the tag-read queue
                           takes requests and its tenant has a place
                           (``a_clean_fetch_bound``). At most eight tag-line reads
-                          in flight use shared places (``a_shared_places``). A dirty victim
+                          in flight use shared places (``a_shared_places``) and
+                          at most 16 are in flight (``a_reads_in_flight``). The
+                          place mask of each way matches its tenant's place
+                          (``a_line_place``). A dirty victim
                           is taken only with its tenant's slot free
                           (``a_victim_slot_free``) and is pushed within 128 cycles
                           not counting pipeline pushes

@@ -45,7 +45,8 @@ module wbl_tag_cache_chk (
     input wire         m_wb_ready,
     input wire [  4:0] m_wb_pool,
     input wire [  2:0] s_wb_track_free,
-    input wire [  7:0] place_ok
+    input wire [  7:0] place_next,
+    input wire [127:0] line_place_reg
 );
 
   // a tag store only goes to a present tag line
@@ -119,6 +120,7 @@ module wbl_tag_cache_chk (
   bit [2:0] line_tenant[128];
   int       flight_count[8];
   int       flight_shared;
+  int       flight_total;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -134,6 +136,8 @@ module wbl_tag_cache_chk (
     foreach (flight_count[t]) flight_count[t] = 0;
     foreach (in_flight[i]) if (in_flight[i]) flight_count[line_tenant[i]] += 1;
     flight_shared = 0;
+    flight_total  = 0;
+    foreach (flight_count[t]) flight_total += flight_count[t];
     foreach (flight_count[t])
       if (flight_count[t] > OWN_PLACES) flight_shared += flight_count[t] - OWN_PLACES;
   end
@@ -145,6 +149,36 @@ module wbl_tag_cache_chk (
   a_fill_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> in_flight[fill_index])
   else $error("tag fill of line %0d without a read in flight", fill_index);
+
+  // the registered mask follows the place flag of each line's owner
+  bit [  7:0] place_ok;
+  bit [127:0] owned;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      place_ok <= 8'hff;
+      owned    <= '0;
+    end else begin
+      place_ok <= place_next;
+      if (a_alloc) owned[a_index] <= 1'b1;
+    end
+  end
+
+  wire [127:0] owner_place;
+
+  for (genvar i = 0; i < 128; i++) begin : g_owner_place
+    assign owner_place[i] = place_ok[line_tenant[i]];
+  end
+
+  a_line_place :
+  assert property (@(posedge clk) disable iff (!rst_n) (line_place_reg & owned) ==
+      (owner_place & owned))
+  else $error("tag-line place mask differs from the place of the line's tenant");
+
+  a_reads_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_total <= 8 * OWN_PLACES + SHARED_PLACES)
+  else $error("more than %0d tag-line reads in flight", 8 * OWN_PLACES + SHARED_PLACES);
 
   a_shared_places :
   assert property (@(posedge clk) disable iff (!rst_n) flight_shared <= SHARED_PLACES)
@@ -291,5 +325,6 @@ bind wbl_tag_cache wbl_tag_cache_chk u_wbl_tag_cache_chk (
     .m_wb_ready    (m_wb_ready),
     .m_wb_pool     (m_wb_pool),
     .s_wb_track_free(s_wb_track_free),
-    .place_ok      (u_fetch.place_ok)
+    .place_next    (u_fetch.place_next),
+    .line_place_reg(u_fetch.line_place_reg)
 );

@@ -473,7 +473,10 @@ module wbl_tag_cache (
       .m_trd_line     (m_trd_line),
       .m_trd_addr     (m_trd_addr),
       .s_fill_valid   (fill_done),
-      .s_fill_index   (fill_index)
+      .s_fill_index   (fill_index),
+      .s_alloc_valid  (a_alloc),
+      .s_alloc_index  (a_index),
+      .s_alloc_owner  (q_tenant)
   );
 
   // Line state updates. A filled line is kept for the request that fetched it, which would

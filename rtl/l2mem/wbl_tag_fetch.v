@@ -30,7 +30,12 @@ module wbl_tag_fetch (
 
     // tag-line fills taken, each freeing its place
     input wire       s_fill_valid,
-    input wire [6:0] s_fill_index
+    input wire [6:0] s_fill_index,
+
+    // an allocation sets the owner of its way
+    input wire                     s_alloc_valid,
+    input wire [              6:0] s_alloc_index,
+    input wire [`WBL_TENANT_W-1:0] s_alloc_owner
 );
 
   `include "wbl_functions.vh"
@@ -88,46 +93,17 @@ module wbl_tag_fetch (
   reg  [TENANT_W-1:0] claim_tenant_reg;
   reg                 release_valid_reg;
   reg  [TENANT_W-1:0] release_tenant_reg;
-  reg  [ TENANTS-1:0] ok_reg;
-  reg  [ TENANTS-1:0] ok_after_shared_reg;
-  reg  [ TENANTS-1:0] ok_after_own_reg;
   reg  [ TENANTS-1:0] uses_shared_reg;
-  reg  [ TENANTS-1:0] ok_next;
-  reg  [ TENANTS-1:0] ok_after_shared_next;
-  reg  [ TENANTS-1:0] ok_after_own_next;
   reg  [ TENANTS-1:0] uses_shared_next;
-  reg  [ TENANTS-1:0] place_ok;
-  reg  [   LINES-1:0] line_ok;
+  reg  [ TENANTS-1:0] place_next;
+  reg  [   LINES-1:0] line_place_reg;
+  reg  [   LINES-1:0] line_place_next;
   reg  [TENANT_W-1:0] grant_tenant;
+  wire                pick_shared;
+  wire                shared_room;
+  wire                shared_room_after;
 
-  // A pick claims its place in the next cycle, when its tenant is known from a register. The
-  // flags are registered from the counts, and the pending claim selects among them, so a pick
-  // never sees a place that the claim of the cycle before has taken.
-  always @(*) begin : b_place_ok
-    integer t;
-
-    for (t = 0; t < TENANTS; t = t + 1) begin
-      if (!claim_valid_reg) begin
-        place_ok[t] = ok_reg[t];
-      end else if (claim_tenant_reg == t[TENANT_W-1:0]) begin
-        place_ok[t] = ok_after_own_reg[t];
-      end else if (uses_shared_reg[claim_tenant_reg]) begin
-        place_ok[t] = ok_after_shared_reg[t];
-      end else begin
-        place_ok[t] = ok_reg[t];
-      end
-    end
-  end
-
-  always @(*) begin : b_line_ok
-    integer i;
-
-    for (i = 0; i < LINES; i = i + 1) begin
-      line_ok[i] = place_ok[s_owner[i*TENANT_W+:TENANT_W]];
-    end
-  end
-
-  assign request    = s_ready & ~hold_reg & line_ok;
+  assign request    = s_ready & ~hold_reg & line_place_reg;
   assign m_held     = hold_reg;
   assign m_load     = (|request) && (!pick_valid_reg || pick_take);
 
@@ -188,10 +164,6 @@ module wbl_tag_fetch (
         own_next[t] = own_next[t] - 1'b1;
       end
       uses_shared_next[t] = (own_next[t] != {PLACE_W{1'b0}});
-      ok_next[t] = !uses_shared_next[t] || (shared_next < SHARED_PLACES);
-      ok_after_shared_next[t] = !uses_shared_next[t] || (shared_next < SHARED_PLACES - 1'b1);
-      ok_after_own_next[t] = uses_shared_next[t] ? (shared_next < SHARED_PLACES - 1'b1)
-          : (shared_next < SHARED_PLACES);
     end
   end
 
@@ -202,20 +174,51 @@ module wbl_tag_fetch (
       for (t = 0; t < TENANTS; t = t + 1) begin
         own_reg[t] <= {PLACE_W{1'b0}};
       end
-      shared_reg          <= {PLACE_W{1'b0}};
-      ok_reg              <= {TENANTS{1'b1}};
-      ok_after_shared_reg <= {TENANTS{1'b1}};
-      ok_after_own_reg    <= {TENANTS{1'b1}};
-      uses_shared_reg     <= {TENANTS{1'b0}};
+      shared_reg      <= {PLACE_W{1'b0}};
+      uses_shared_reg <= {TENANTS{1'b0}};
     end else begin
       for (t = 0; t < TENANTS; t = t + 1) begin
         own_reg[t] <= own_next[t];
       end
-      shared_reg          <= shared_next;
-      ok_reg              <= ok_next;
-      ok_after_shared_reg <= ok_after_shared_next;
-      ok_after_own_reg    <= ok_after_own_next;
-      uses_shared_reg     <= uses_shared_next;
+      shared_reg      <= shared_next;
+      uses_shared_reg <= uses_shared_next;
+    end
+  end
+
+  // The place mask of the next pick is registered per line. It is formed from the counts after
+  // the pending claim and from the tenant of this cycle's pick, so the arbiter starts from a
+  // register and the next pick still sees every place taken before it.
+  assign pick_shared       = m_load && uses_shared_next[grant_tenant];
+  assign shared_room       = (shared_next < SHARED_PLACES);
+  assign shared_room_after = (shared_next < SHARED_PLACES - 1'b1);
+
+  always @(*) begin : b_place
+    integer t;
+
+    for (t = 0; t < TENANTS; t = t + 1) begin
+      place_next[t] = (!uses_shared_next[t] && !(m_load && (grant_tenant == t[TENANT_W-1:0])))
+          || (pick_shared ? shared_room_after : shared_room);
+    end
+  end
+
+  // an allocation gives its way a new owner in this cycle
+  always @(*) begin : b_line_place
+    integer i;
+
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (s_alloc_valid && (s_alloc_index == i[INDEX_W-1:0])) begin
+        line_place_next[i] = place_next[s_alloc_owner];
+      end else begin
+        line_place_next[i] = place_next[s_owner[i*TENANT_W+:TENANT_W]];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_place_reg <= {LINES{1'b1}};
+    end else begin
+      line_place_reg <= line_place_next;
     end
   end
 
