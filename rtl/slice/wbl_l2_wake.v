@@ -48,20 +48,6 @@ module wbl_l2_wake (
     end
   end
 
-  // A tenant's tag-lookup wake can come before the squash of the request it answers, so it is
-  // kept for as many cycles as the tag completions are.
-  reg [RECENT-1:0] tcl_recent_reg[0:TN-1];
-  integer t;
-  always @(posedge clk) begin
-    for (t = 0; t < TN; t = t + 1) begin
-      if (!rst_n) begin
-        tcl_recent_reg[t] <= {RECENT{1'b0}};
-      end else begin
-        tcl_recent_reg[t] <= {tcl_recent_reg[t][RECENT-2:0], tcl_wake[t]};
-      end
-    end
-  end
-
   // one wait reason per tenant
   reg [WW-1:0] wait_reg[0:TN-1];
   wire [WW-1:0] condition[0:TN-1];
@@ -75,7 +61,7 @@ module wbl_l2_wake (
       assign condition[g] = {
         !walk_busy[g],
         release_wake[g] && !through_busy[g],
-        tag_event || tcl_wake[g] || (|tcl_recent_reg[g]),
+        tag_event || tcl_wake[g],
         line_event,
         (free_now && (free_tenant == g)) || (free_soon && (free_soon_tenant == g)),
         wbb_space_ok[g],
