@@ -344,7 +344,8 @@ ATOMIC
 TAG_STORE
   Sets the allocation tag of every sector in ``sectors`` to ``ptag``. ``be`` and
   ``data`` are ignored. Semantics RELAXED or RELEASE. A tag store is a write in
-  every respect of ordering and visibility.
+  every respect of ordering and visibility. It invalidates the L1's copy of the
+  sectors it touches.
 
 FENCE
   Semantics ACQUIRE, RELEASE or ACQ_REL at a scope. ``line``, ``sectors``,
@@ -404,7 +405,9 @@ Responses
    * - any
      - BUS_ERROR
      - A memory read needed by the request returned SLVERR or DECERR. A write
-       answered BUS_ERROR is not performed. ``sectors``, ``data`` and ``atags``
+       answered BUS_ERROR is not performed, except an acquire atomic whose
+       system-acquire markers were answered with an error, which has been
+       performed. ``sectors``, ``data`` and ``atags``
        are zero.
    * - any
      - REQ_ERROR
@@ -508,7 +511,8 @@ Release
   room.
   When a slice answers a marker with a status other than OKAY, the release is
   answered with the highest status among the eight answers and its own store
-  or atomic is not issued. At CTA scope a release needs no action.
+  or atomic is not issued. At CTA scope a release needs no action, but may wait in the L1 behind a GPU- or
+  SYS-scope release of another warp.
 
 Acquire
   A GPU-scope ACQUIRE or ACQ_REL load or atomic is performed at the slice and,
@@ -520,7 +524,8 @@ Acquire
   `Lines shared by tenants`_. The slice then clears those
   lines in 256 steps of one set each, every step taking a pipeline slot from
   the tenant's own share, and acknowledges a further system-acquire marker of
-  the tenant only after the last step. A step that finds its set changed by a
+  the tenant only after the last step. The walk's length follows the tenant's
+  weight share of the slice cycles and has no other bound. A step that finds its set changed by a
   tag write is repeated. After four repeats of one set in a row, the requests
   of every tenant to that set are replayed without effect until the step
   reads the set unchanged. A SYS-scope acquire load of a
@@ -541,7 +546,8 @@ Acquire
   An L1 runs one round of system-acquire markers at a time. While a SYS-scope
   acquire load or atomic of one warp waits for its acknowledgments, the other
   warps of the SM are answered as usual, and only a SYS-scope acquire of
-  another warp waits for the round to end. A load of another warp that misses
+  another warp waits for the round to end. A SYS-scope acquire fence holds the
+  SM's request port, for every warp, until it is answered. A load of another warp that misses
   in the L1 and hits in a slice that is not saturated is answered within 150
   cycles of being offered, whatever the state of the waiting acquire.
 
@@ -578,7 +584,8 @@ Ordering
    * - Same SM, same tenant, same line (any ops)
      - Performed in acceptance order. A load sees every earlier write of its
        own SM to the bytes it reads, and never a later one. Responses can still
-       return in any order.
+       return in any order. A load of another warp accepted while a GPU- or
+       SYS-scope acquire of the SM is in flight may return the L1's older copy.
    * - Same SM, different lines
      - No order between their effects, except as given by release and acquire.
    * - Different SMs, same line
@@ -638,6 +645,8 @@ from ``LL`` and the slice number ``s``:
 .. code-block:: text
 
    L[2:0] = s ^ LL[2:0] ^ LL[5:3] ^ LL[8:6] ^ LL[11:9]
+
+The L2 set of local line ``LL`` is ``LL[7:0]``.
 
 Each slice owns one HBM pseudo-channel, and its AXI port carries channel-local
 addresses. The data of local line ``LL`` is at ``{LL, 7'b0}``, its 64 B half
@@ -736,8 +745,8 @@ can return in any order. Each slice holds four probes, and the router holds up
 to four more for each slice, so eight probes can be outstanding to one slice.
 A host that keeps at most eight probes outstanding to each slice is never held
 at the port by the probes of another slice. A ninth probe to a slice with eight
-outstanding waits at the port, and the port takes nothing else until that
-slice accepts a probe. A reset discards every probe in flight without a
+outstanding is taken into the port's register, and the port then takes nothing
+else until that slice accepts a probe. A reset discards every probe in flight without a
 response.
 
 Registers
@@ -754,7 +763,8 @@ cycles.
 An access to an offset not listed in the tables below completes with
 ``PSLVERR`` high. Such a read returns zero and such a write has no effect.
 Writes to read-only registers and fields are ignored without error. Reserved
-fields read as zero. ``PSTRB`` applies to every writable field. A
+fields read as zero. ``PSTRB`` applies to every writable field.
+``FQ_POP`` and ``FQ_OVERFLOW`` act on any write, whatever ``PSTRB``. A
 configuration write reaches the ``cfg`` outputs in the last cycle of its
 transfer.
 
@@ -969,7 +979,8 @@ its AXI write address (channel-local, ``AWADDR`` of the failing burst) in
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``. When several slices report an error in the
 same cycle, the lowest slice number is recorded and MULTIPLE is set. A clear
 never loses an error: one that coincides with the clearing write is recorded
-after the clear.
+after the clear. SLICE and ERR_ADDR keep the last recorded error until the next
+one is recorded.
 ``ERR_ADDR_HI`` bits 4:0 hold address bits 36:32.
 
 ``FAULT_PENDING`` bit ``t`` (bits 7:0) is set while the fault queue of tenant
@@ -1146,7 +1157,7 @@ stays cached and clean. For SELECT 2 these are the tag lines numbered
 addresses that agree above bit 7), and for SELECT 0 and 1 every dirty tag line,
 because tag lines have no owner. An invalidate discards every
 selected line, dirty or clean, so data written to it and not yet in memory is
-lost. A line is selected when it is valid or has a fill in progress and:
+lost. An invalidate leaves the tag cache unchanged. A line is selected when it is valid or has a fill in progress and:
 
 * SELECT is 0 (every line of every tenant), or
 * SELECT is 1 and the line was filled by tenant ``TENANT``, or
@@ -1167,7 +1178,8 @@ Requests are served normally while a command runs, including requests of the
 selected tenant or range, in the order given in `Ordering`_. Each slice walks
 its 256 sets in order, one set per pick of the walk in its deficit
 round-robin, so the walk takes the share of slice cycles given by ``WEIGHT``
-against the tenants' weights. While a slice works on a set, a request of that
+against the tenants' weights. The walk's length follows ``WEIGHT``'s share of
+the slice cycles and has no other bound. While a slice works on a set, a request of that
 set to a selected line allocates no way and is served as a miss without
 installing the line, so no new fill of a selected line holds the walk. A slice
 leaves a set after the fills pending at its arrival have completed and at most
@@ -1210,7 +1222,8 @@ Each tenant has a queue of 32 fault records. A record that arrives when the
 queue is full is dropped and counted in ``FQ_OVERFLOW`` (16 bits, saturating
 at 0xFFFF). Records from the sixteen L1s are taken one per cycle in
 round-robin order, and a record offered by an L1 is taken within sixteen
-cycles, so one tenant's faults never hold back another tenant's.
+cycles, so one tenant's faults never hold back another tenant's. An L1 offers
+the fault record no later than the faulting answer.
 
 ``FQ_STATUS`` bits 5:0 give the number of records in the queue (0 to 32).
 The head record is read through three registers. Reading them does not
