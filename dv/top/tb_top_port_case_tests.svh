@@ -37,9 +37,12 @@
     if (rst_n && pc_store_watch && sm_rsp_valid[2] && sm_rsp_warp[6*2+:6] == 6'd1 &&
         (pc_mode_done >= 0 || (pc_mode_armed && pc_mode_write_now()))) begin
       automatic int id = int'(sm_rsp_id[8*2+:8]);
-      if (busy[2][id] && model.txns.exists(handle_of[2][id])) begin
-        if (sm_rsp_status[2*2+:2] == ST_OKAY) model.txns[handle_of[2][id]].mode = MODE_ASYNC;
-        if (sm_rsp_status[2*2+:2] == ST_TAG_FAULT) model.txns[handle_of[2][id]].mode = MODE_SYNC;
+      foreach (handles[2][id][k]) begin
+        automatic int handle = handles[2][id][k];
+        if (model.txns.exists(handle) && model.txns[handle].req.warp == 6'd1) begin
+          if (sm_rsp_status[2*2+:2] == ST_OKAY) model.txns[handle].mode = MODE_ASYNC;
+          if (sm_rsp_status[2*2+:2] == ST_TAG_FAULT) model.txns[handle].mode = MODE_SYNC;
+        end
       end
     end
   end
