@@ -213,7 +213,12 @@ failed by 1,129.8 ps on 9,421 endpoints at 9f5e74c and by 881.1 ps on 8,892 at
 c18e011). Two groups are left: the ingress read positions through the eligibility
 and the arbiter's grant into the deficits (23 endpoints, -89.5 ps), and the
 write-back buffer's reserve flags through the commit's space check into the MSHR
-allocation choice (31 endpoints, -47.4 ps). The whole design and both crossbars
+allocation choice (31 endpoints, -47.4 ps). With the response flit's async bit (554
+bits), `make synth DESIGN=wbl_l1` at 9ec7482 gave 168,408 cells and 42 macros at
++2.0 ps (worst to `s_req_ready`) and `make synth DESIGN=wbl_xbar_rsp` 97,585 cells at
++118.3 ps, both with no failing endpoint, and `wbl_l1_scope` was laid out again (table
+below, the RTL of 9ec7482). The slice, which registers the async bit through S5 and
+S6, was not synthesized again in this form. The whole design and both crossbars
 have not been synthesized whole in their landed form. The tables and the path
 groups are in `doc/implementation.rst`, with the cells and flops of every module of
 the slice and the L1.
@@ -248,7 +253,7 @@ no DRC violation and no negative slack in either corner:
 | unit | cells | die | nets | setup / hold WC | setup / hold BC |
 |---|---|---|---|---|---|
 | `wbl_probe_router` | 8,727 | 103 um square (10% utilization) | 7,510 | +65.3 / +35.8 ps | +296.2 / +22.8 ps |
-| `wbl_l1_scope` | 5,943 | 47 um square | 5,566 | +409.2 / +51.3 ps | +560.4 / +33.6 ps |
+| `wbl_l1_scope` | 5,935 | 47 um square | 5,565 | +409.9 / +53.2 ps | +560.2 / +34.4 ps |
 
 The probe router's netlist predates the FIFO pointer core that `wbl_fifo` now uses.
 `wbl_ctrl` (30,087 instances after CTS) was stopped twice in routing, because its pin
@@ -274,7 +279,7 @@ after CTS failed setup to its `m_grant` ports by 595.9 ps, so it was stopped the
 The blocks over 40,000 cells (`wbl_slice`, `wbl_l1`,
 `wbl_xbar_req`, `wbl_xbar_rsp`) are not laid out whole. The routed netlists of
 `wbl_probe_router` and `wbl_l1_scope` leave reset from unknown state with every control
-output known in Icarus (`make gates`), and that of `wbl_l1_scope` passes all 36 tests
+output known in Icarus (`make gates`), and that of `wbl_l1_scope` passes all 38 tests
 of the L1 testbench in place of its RTL (`make gates-unit`). The routed probe router passes
 the five probe tests of the top-level testbench in place of its RTL. The
 synthesized netlist of `wbl_ctrl` passes `apb_regs` and `maint_flush_all` inside the
@@ -298,6 +303,21 @@ Features not built:
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
 counted as failures):
+- `top/tag_store_victim_stream` and `top/tag_clean_fetch_bound`: tag stores to more
+  tag lines than a slice's tag cache holds leave some unanswered and the slice stops
+  (a hang). An MSHR waiting for its tag-line allocation is retried only on a tag-line
+  completion or a wake in its own allocation or rearm cycle, and the wake sent when the
+  tenant's victim slot is freed never retries it.
+- `top/inv_mshr_reserved`: a victim's miss beside seven tenants holding all 64 shared
+  MSHRs takes 2,829 cycles against 1,500 + 300 (1,551 alone). Its tag-line read waits
+  1,262 cycles for one of the slice's eight tag-line read places, and its other data
+  reads wait as long for shared fill-buffer lines, of which a tenant owns one.
+- `top/sys_acquire_behind_own_walk`: loads of warps 2 to 5 take up to 360 cycles
+  against 150 when warp 1's SYS acquire markers meet the walk of warp 0's acquire of
+  the same SM, for the cause of `top/sys_acquire_behind_walk` below.
+- `top/hit_bw_weight1_1tenant` and `top/hit_bw_weight1_8tenant`: with every WEIGHT at
+  1 the slices deliver 12.5% and 74.0% of 64 B per cycle against 85%, because a refill
+  of the deficit arbiters adds one weight per cycle.
 - `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 63.8% of its share
   beside the aggressors and 66.7% alone, so the limit is its own L1, not
   isolation. Its SM port is stalled about two thirds of the time, because a missing
