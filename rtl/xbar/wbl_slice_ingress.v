@@ -230,7 +230,7 @@ module wbl_slice_ingress (
   // the maintenance walker is one more input of the arbiter, above the tenant channels
   wbl_drr_arb #(
       .N        (CHANNELS + 1),
-      .DEFICIT_W(12)
+      .ROUND_W  (12)
   ) u_drr (
       .clk         (clk),
       .rst_n       (rst_n),
