@@ -16,3 +16,4 @@ dv/checkers/wbl_slice_probe_chk.sv
 dv/checkers/wbl_way_owner_chk.sv
 dv/checkers/wbl_l2_shared_chk.sv
 dv/checkers/wbl_l2_commit_cover_chk.sv
+dv/checkers/wbl_tag_wait_chk.sv

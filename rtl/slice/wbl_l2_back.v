@@ -34,7 +34,6 @@ module wbl_l2_back (
     output wire [`WBL_RSP_FLIT_W-1:0] m_push_flit1,
 
     // tag cache
-    input  wire [  `WBL_NUM_TENANT-1:0] s_tag_lookup_wake,
     output wire                         m_tag_update_valid,
     output wire [`WBL_LOCAL_LINE_W-1:0] m_tag_update_local,
     output wire [                  3:0] m_tag_update_sectors,
@@ -301,7 +300,7 @@ module wbl_l2_back (
       .free_soon              (free_soon),
       .free_soon_tenant       (free_soon_tenant),
       .tag_done_event         (tag_done_event),
-      .tag_lookup_wake        (s_tag_lookup_wake | tag_ready_wake),
+      .tag_ready_wake         (tag_ready_wake),
       .probe_block            (probe_block),
       .probe_release          (probe_release),
       .m_probe_acted          (probe_acted),

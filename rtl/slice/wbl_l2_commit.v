@@ -60,7 +60,7 @@ module wbl_l2_commit (
     input  wire                        free_soon,
     input  wire [   `WBL_TENANT_W-1:0] free_soon_tenant,
     input  wire                        tag_done_event,
-    input  wire [ `WBL_NUM_TENANT-1:0] tag_lookup_wake,
+    input  wire [ `WBL_NUM_TENANT-1:0] tag_ready_wake,
 
     // host probe
     input  wire probe_block,
@@ -574,7 +574,7 @@ module wbl_l2_commit (
       .free_soon       (free_soon),
       .free_soon_tenant(free_soon_tenant),
       .tag_done_event  (tag_done_event),
-      .tcl_wake        (tag_lookup_wake),
+      .tcl_wake        (tag_ready_wake),
       .wbb_space_ok    (wbb_space_ok),
       .egress_space_ok (egress_space_ok),
       .release_wake    (release_wake),

@@ -458,7 +458,6 @@ module wbl_l2_pipeline (
       .m_push_two             (m_push_two),
       .m_push_flit0           (m_push_flit0),
       .m_push_flit1           (m_push_flit1),
-      .s_tag_lookup_wake      (s_tag_lookup_wake),
       .m_tag_update_valid     (m_tag_update_valid),
       .m_tag_update_local     (m_tag_update_local),
       .m_tag_update_sectors   (m_tag_update_sectors),
