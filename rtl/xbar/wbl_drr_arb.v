@@ -22,6 +22,7 @@ module wbl_drr_arb #(
   localparam WEIGHT_W = `WBL_WEIGHT_W;
   localparam REST_W = WEIGHT_W + 1;
   localparam WHOLE_W = 5;
+  localparam SMALL_W = 5;
   localparam [ROUND_W-1:0] OWED_MAX = (1 << (ROUND_W - 2)) - 2;
   localparam [ROUND_W-1:0] OWED_FULL = OWED_MAX - 32;
 
@@ -92,10 +93,13 @@ module wbl_drr_arb #(
         amount = n[WEIGHT_W-1:0] << COST_SHIFT;
         whole_next[i][n] = {WHOLE_W{1'b0}};
         part_next[i][n]  = {REST_W{1'b0}};
-        if (weight != {WEIGHT_W{1'b0}}) begin
-          whole = amount / weight;
+        if (weight > amount) begin
+          part_next[i][n] = {1'b0, amount};
+        end else if (weight != {WEIGHT_W{1'b0}}) begin
+          // a weight that divides a charge is below 25, so a narrow divider suffices
+          whole = {{(WEIGHT_W - SMALL_W) {1'b0}}, amount[SMALL_W-1:0] / weight[SMALL_W-1:0]};
           whole_next[i][n] = whole[WHOLE_W-1:0];
-          part_next[i][n]  = {1'b0, amount % weight};
+          part_next[i][n]  = {{(REST_W - SMALL_W) {1'b0}}, amount[SMALL_W-1:0] % weight[SMALL_W-1:0]};
         end
       end
     end
