@@ -44,11 +44,9 @@ module wbl_l2_mshr_alloc #(
   assign a_id = id_reg[a_tenant];
 
   // The next choice forwards this cycle's allocation and free. Both name entries known early
-  // (the allocation takes a_id, the free names the queried entry), so the late valids only
-  // select between choices made with and without them.
-  wire free_counts = free_valid && !(alloc_valid && (a_id == free_id));
-
-  // shared entries
+  // (the allocation takes a_id, the free names the queried entry). The choice is formed for
+  // each of the four cases of the two valids, which come late from the commit decision, and
+  // the valids select one of them as the last step.
   wire [SH-1:0] shared_free = ~valid[N-1:RSV];
   wire [SH-1:0] shared_taken = (a_id >= RSV) ? ({{(SH - 1) {1'b0}}, 1'b1} << (a_id - RSV)) :
       {SH{1'b0}};
@@ -79,37 +77,56 @@ module wbl_l2_mshr_alloc #(
   wire free_shared = (free_id >= RSV) && (free_id < N);
   wire free_first_keep = free_shared && (!keep_any || (free_offset < keep_offset));
   wire free_first_take = free_shared && (!take_any || (free_offset < take_offset));
-  wire base_any = alloc_valid ? take_any : keep_any;
-  wire [IDW-1:0] base_offset = alloc_valid ? take_offset : keep_offset;
-  wire free_first = free_counts && (alloc_valid ? free_first_take : free_first_keep);
-  wire shared_any = base_any || free_first;
-  wire [IDW-1:0] shared_id = (free_first ? free_offset : base_offset) + RSV;
+  wire free_is_taken = (a_id == free_id);
 
-  // reserved entries, four per tenant
-  reg [TN-1:0] avail_next;
-  reg [IDW-1:0] id_next[0:TN-1];
+  // cases: bit 1 the allocation, bit 0 the free
+  reg [TN-1:0] avail_case[0:3];
+  reg [IDW-1:0] id_case[0:3][0:TN-1];
+  reg allocating;
+  reg free_counts;
+  reg base_any;
+  reg [IDW-1:0] base_offset;
+  reg free_first;
+  reg shared_any;
+  reg [IDW-1:0] shared_id;
   reg [IDW-1:0] slot;
   reg [3:0] rsv_free;
   reg [1:0] rsv_enc;
+  integer c;
   integer t;
   integer k;
   always @(*) begin
-    for (t = 0; t < TN; t = t + 1) begin
-      for (k = 0; k < 4; k = k + 1) begin
-        slot = {2'b00, t[2:0], k[1:0]};
-        rsv_free[k] = (!valid[slot] || (free_counts && (free_id == slot))) &&
-            !(alloc_valid && (a_id == slot));
+    for (c = 0; c < 4; c = c + 1) begin
+      allocating = c[1];
+      free_counts = c[0] && !(allocating && free_is_taken);
+
+      // shared entries
+      base_any = allocating ? take_any : keep_any;
+      base_offset = allocating ? take_offset : keep_offset;
+      free_first = free_counts && (allocating ? free_first_take : free_first_keep);
+      shared_any = base_any || free_first;
+      shared_id = (free_first ? free_offset : base_offset) + RSV;
+
+      // reserved entries, four per tenant
+      for (t = 0; t < TN; t = t + 1) begin
+        for (k = 0; k < 4; k = k + 1) begin
+          slot = {2'b00, t[2:0], k[1:0]};
+          rsv_free[k] = (!valid[slot] || (free_counts && (free_id == slot))) &&
+              !(allocating && (a_id == slot));
+        end
+        casez (rsv_free)
+          4'b???1: rsv_enc = 2'd0;
+          4'b??10: rsv_enc = 2'd1;
+          4'b?100: rsv_enc = 2'd2;
+          default: rsv_enc = 2'd3;
+        endcase
+        avail_case[c][t] = (|rsv_free) || shared_any;
+        id_case[c][t] = (|rsv_free) ? {2'b00, t[2:0], rsv_enc} : shared_id;
       end
-      casez (rsv_free)
-        4'b???1: rsv_enc = 2'd0;
-        4'b??10: rsv_enc = 2'd1;
-        4'b?100: rsv_enc = 2'd2;
-        default: rsv_enc = 2'd3;
-      endcase
-      avail_next[t] = (|rsv_free) || shared_any;
-      id_next[t] = (|rsv_free) ? {2'b00, t[2:0], rsv_enc} : shared_id;
     end
   end
+
+  wire [1:0] change = {alloc_valid, free_valid};
 
   integer t1;
   always @(posedge clk) begin
@@ -119,9 +136,9 @@ module wbl_l2_mshr_alloc #(
         id_reg[t1] <= {2'b00, t1[2:0], 2'b00};
       end
     end else begin
-      avail_reg <= avail_next;
+      avail_reg <= avail_case[change];
       for (t1 = 0; t1 < TN; t1 = t1 + 1) begin
-        id_reg[t1] <= id_next[t1];
+        id_reg[t1] <= id_case[change][t1];
       end
     end
   end
