@@ -227,7 +227,8 @@ module wbl_slice_ingress (
   assign keep_other = entry_valid_reg[!head_reg] && !entry_drop[!head_reg];
   assign fill_slot = keep_head ? !head_reg : head_reg;
 
-  // the maintenance walker is one more input of the arbiter, above the tenant channels
+  // The maintenance walker is one more input of the arbiter, above the tenant channels. Every
+  // grant is a pick, so the advance is tied high to keep the deficit update off the pick fanout.
   wbl_drr_arb #(
       .N        (CHANNELS + 1),
       .ROUND_W  (12)
@@ -237,7 +238,7 @@ module wbl_slice_ingress (
       .req         ({s_maint_req, eligible | walk_ok}),
       .backlog     ({s_maint_req, occupied | s_walk_request}),
       .enable      (pick_space),
-      .advance     (pick),
+      .advance     (1'b1),
       .cost        (2'd1),
       .charge_valid(charge_valid_reg),
       .charge_index({1'b0, charge_tenant_reg}),
