@@ -357,7 +357,11 @@ module wbl_l2_mshr #(
       .a_id       (a_id),
       .alloc_valid(c_alloc_valid),
       .free_valid (free_now),
-      .free_id    (freed_id)
+      .free_commit(c_free_valid),
+      .free_pop   (c_pop_valid),
+      .commit_id  (c_free_id),
+      .pop_id     (c_pop_id),
+      .inst_id    (c_inst_id)
   );
 
   // drain offer

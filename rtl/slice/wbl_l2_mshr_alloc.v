@@ -15,10 +15,15 @@ module wbl_l2_mshr_alloc #(
     output wire                     a_ok,
     output wire [    `L2M_ID_W-1:0] a_id,
 
-    // changes of the cycle
+    // changes of the cycle; a free takes the commit's entry, else the answered one, else the
+    // installed one
     input wire                 alloc_valid,
     input wire                 free_valid,
-    input wire [`L2M_ID_W-1:0] free_id
+    input wire                 free_commit,
+    input wire                 free_pop,
+    input wire [`L2M_ID_W-1:0] commit_id,
+    input wire [`L2M_ID_W-1:0] pop_id,
+    input wire [`L2M_ID_W-1:0] inst_id
 );
 
   localparam IDW = `L2M_ID_W;
@@ -43,10 +48,10 @@ module wbl_l2_mshr_alloc #(
   assign a_ok = quota_ok[a_tenant] && avail_reg[a_tenant];
   assign a_id = id_reg[a_tenant];
 
-  // The next choice forwards this cycle's allocation and free. Both name entries known early
-  // (the allocation takes a_id, the free names the queried entry). The choice is formed for
-  // each of the four cases of the two valids, which come late from the commit decision, and
-  // the valids select one of them as the last step.
+  // The next choice forwards this cycle's allocation and free. Every entry they can name is
+  // known early (the allocation takes a_id, a free one of three entry inputs). The choice is
+  // formed for each case of the allocation and of the free's source, and the valids, which
+  // come late from the commit decision, select one of them as the last step.
   wire [SH-1:0] shared_free = ~valid[N-1:RSV];
   wire [SH-1:0] shared_taken = (a_id >= RSV) ? ({{(SH - 1) {1'b0}}, 1'b1} << (a_id - RSV)) :
       {SH{1'b0}};
@@ -73,16 +78,13 @@ module wbl_l2_mshr_alloc #(
       .index(take_offset)
   );
 
-  wire [IDW-1:0] free_offset = free_id - RSV;
-  wire free_shared = (free_id >= RSV) && (free_id < N);
-  wire free_first_keep = free_shared && (!keep_any || (free_offset < keep_offset));
-  wire free_first_take = free_shared && (!take_any || (free_offset < take_offset));
-  wire free_is_taken = (a_id == free_id);
-
-  // cases: bit 1 the allocation, bit 0 the free
-  reg [TN-1:0] avail_case[0:3];
-  reg [IDW-1:0] id_case[0:3][0:TN-1];
+  // cases: bit 2 the allocation, bits 1:0 the free's source (none, commit, pop, install)
+  reg [TN-1:0] avail_case[0:7];
+  reg [IDW-1:0] id_case[0:7][0:TN-1];
   reg allocating;
+  reg [IDW-1:0] free_id;
+  reg [IDW-1:0] free_offset;
+  reg free_shared;
   reg free_counts;
   reg base_any;
   reg [IDW-1:0] base_offset;
@@ -96,14 +98,21 @@ module wbl_l2_mshr_alloc #(
   integer t;
   integer k;
   always @(*) begin
-    for (c = 0; c < 4; c = c + 1) begin
-      allocating = c[1];
-      free_counts = c[0] && !(allocating && free_is_taken);
+    for (c = 0; c < 8; c = c + 1) begin
+      allocating = c[2];
+      case (c[1:0])
+        2'd1: free_id = commit_id;
+        2'd2: free_id = pop_id;
+        default: free_id = inst_id;
+      endcase
+      free_counts = (c[1:0] != 2'd0) && !(allocating && (a_id == free_id));
 
       // shared entries
+      free_offset = free_id - RSV;
+      free_shared = (free_id >= RSV) && (free_id < N);
       base_any = allocating ? take_any : keep_any;
       base_offset = allocating ? take_offset : keep_offset;
-      free_first = free_counts && (allocating ? free_first_take : free_first_keep);
+      free_first = free_counts && free_shared && (!base_any || (free_offset < base_offset));
       shared_any = base_any || free_first;
       shared_id = (free_first ? free_offset : base_offset) + RSV;
 
@@ -126,7 +135,8 @@ module wbl_l2_mshr_alloc #(
     end
   end
 
-  wire [1:0] change = {alloc_valid, free_valid};
+  wire [1:0] source = !free_valid ? 2'd0 : free_commit ? 2'd1 : free_pop ? 2'd2 : 2'd3;
+  wire [2:0] change = {alloc_valid, source};
 
   integer t1;
   always @(posedge clk) begin
