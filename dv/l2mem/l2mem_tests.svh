@@ -1217,6 +1217,59 @@ task automatic test_wbb_full();
   end
 endtask
 
+// every fill-buffer line taken: the four own lines of each tenant and the 68 shared ones, with a
+// slow memory holding the read data back; later reads of every tenant wait until lines free
+task automatic test_fill_buffer_full();
+  int counts[TENANTS];
+  int id;
+  int full_cycles;
+  set_fixed_latency(1500);
+
+  // 13 reads for tenants 0 to 3 and 12 for tenants 4 to 7, interleaved
+  id = 0;
+  for (int round = 0; round < 13; round++) begin
+    for (int t = 0; t < TENANTS; t++) begin
+      if (round < 12 || t < 4) begin
+        read_line(7'(id), 30'(400000 + 5 * id), (id % 5 == 0) ? 2'b01 : 2'b11, 3'(t));
+        id++;
+      end
+    end
+  end
+  for (int k = 0; k < 2 * TENANTS; k++)
+    read_line(7'(100 + k), 30'(410000 + 3 * k), 2'b11, 3'(k % TENANTS));
+
+  while (reads_issued < 100 && cycle < 1000) @(posedge clk);
+  repeat (20) @(posedge clk);
+  for (int t = 0; t < TENANTS; t++) counts[t] = dut.u_axi_mgr.fill_count_reg[t];
+  for (int t = 0; t < TENANTS; t++) begin
+    if (counts[t] != ((t < 4) ? 13 : 12))
+      fail($sformatf("tenant %0d holds %0d fill-buffer lines, expected %0d", t, counts[t],
+                     (t < 4) ? 13 : 12));
+  end
+
+  // the buffer stays full until the first read data return
+  full_cycles = 0;
+  while (reads_done == 0 && cycle < 3000) begin
+    @(negedge clk);
+    if (&dut.u_axi_mgr.slot_busy_reg) begin
+      full_cycles++;
+      if (m_rd_space_ok != 8'h00)
+        fail($sformatf("space_ok %b with every fill-buffer line taken", m_rd_space_ok));
+    end
+  end
+  $display("fill buffer full for %0d cycles, %0d reads waiting", full_cycles, rd_q.size());
+  if (full_cycles < 1000) fail($sformatf("fill buffer full for only %0d cycles", full_cycles));
+  if (reads_issued != 100)
+    fail($sformatf("%0d reads accepted before any data returned, expected 100", reads_issued));
+
+  // the later reads take the freed lines and complete with the rest
+  wait_reads_idle(10000);
+  if (reads_done != 100 + 2 * TENANTS)
+    fail($sformatf("%0d reads done, expected %0d", reads_done, 100 + 2 * TENANTS));
+  repeat (4) @(posedge clk);
+  if (dut.u_axi_mgr.slot_busy_reg != '0) fail("fill-buffer lines still busy after every read");
+endtask
+
 initial begin
   string name;
   cfg_tag_base = TAG_BASE;
@@ -1254,6 +1307,7 @@ initial begin
     "tag_room_claim":      test_tag_room_claim();
     "wbb_full":            test_wbb_full();
     "tag_redirect_room":   test_tag_redirect_room();
+    "fill_buffer_full":    test_fill_buffer_full();
     default:               fail($sformatf("unknown test %s", name));
   endcase
   repeat (10) @(posedge clk);
