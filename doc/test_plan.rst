@@ -296,7 +296,7 @@ coverage run reports it. A point that stays at zero fails the coverage target.
 Directed tests for cover points
 -------------------------------
 
-Three cover points are not reached by the random tests or the top-level
+Four cover points are not reached by the random tests or the top-level
 tests, so each has a directed unit test. Each test checks its outcome against
 the reference model or the figures of the specification, whether or not its
 point is hit.
@@ -319,6 +319,15 @@ point is hit.
        the third tag line finds both tag-line entries taken. After the release
        the clean completes, every write reaches memory with the reference data
        and the three tag lines hold the stored tags.
+   * - ``dv/l2mem`` ``fill_buffer_full`` (``cp_fill_buffer_full``)
+     - With every read taking 1,500 cycles, tenants 0 to 3 queue 13 line
+       reads each and tenants 4 to 7 twelve each, interleaved, followed by
+       two more reads of every tenant.
+     - The first 100 reads are accepted, so every tenant holds its four
+       reserved lines and the 68 shared lines are taken. All 100 lines of the
+       fill buffer stay busy for at least 1,000 cycles, during which no tenant
+       has space and no further read is accepted. Once data return, the later
+       reads are accepted, and every fill carries the reference data.
    * - slice unit test ``flush_tenant_pending``
        (``cp_flush_tenant_pending``)
      - Tenants 2 and 3 write eight and four whole lines. A load of tenant 2
@@ -604,6 +613,17 @@ open.
        there.
      - As ``sys_acquire_other_warps``. The worst is printed as
        ``sys_acquire_behind_walk_cycles``.
+   * - ``sys_acquire_marker_entries``
+     - Two rounds while four other tenants keep slice 4 busy. SM 0 loads
+       three system lines of slice 2 with warps 1 to 3, SM 1 issues a SYS
+       acquire fence, which starts the walk of tenant 3, and the host writes
+       the lines. Warps 1 to 3 of SM 0 then issue SYS acquire loads of the
+       lines, and warp 4 issues a SYS acquire fence once the marker of the
+       first answered load has parked in slice 4.
+     - Each acquire load returns the host data and the fence is answered
+       OKAY. Slice 4 holds markers of SM 0 in both of its entries for that SM
+       at some point of each round, and no acquire of SM 0 is answered before
+       the walk in slice 4 has ended.
    * - ``sys_walk_tag_stream``
      - Tenant 0 issues two SYS acquire fences alone, then two more while SMs 4
        to 11 stream tenant 1's tag stores to eight lines it holds in set 0x5A

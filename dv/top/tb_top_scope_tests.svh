@@ -471,6 +471,96 @@
     wait_idle();
   endtask
 
+  // System acquires of four warps of sm 0 meet a walk in slice 4. The fence of warp 4 and the
+  // round of the first answered load park in both of the sm's entries there, and the l1 sends the
+  // markers of the other two loads only after that round, so none is answered before the walk ends.
+  bit entries_watch = 0;
+  bit slice4_walking = 0;
+  longint slice4_walk_end = 0;
+  int both_entries_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && entries_watch) begin
+      if (u_dut.g_slice[4].u_slice.u_pipeline.u_back.u_markers.valid_reg[1:0] == 2'b11)
+        both_entries_cycles++;
+      if (slice4_walking && !u_dut.g_slice[4].u_slice.u_pipeline.u_back.u_sys.walk_busy[3] &&
+          slice4_walk_end == 0)
+        slice4_walk_end = cycle;
+    end
+    slice4_walking <= u_dut.g_slice[4].u_slice.u_pipeline.u_back.u_sys.walk_busy[3];
+  end
+
+  task automatic t_sys_acquire_marker_entries();
+    logic [32:0] x[4];
+    logic [1023:0] host[4];
+    longint answered[5];
+    longint start;
+    bit waiting;
+    wbl_rsp_t rsp;
+    set_sys_window(3, SCOPE_REGION + 30'hE80, 16);
+    for (int w = 1; w <= 3; w++) x[w] = stim.ln(2, SCOPE_REGION + 30'hE80 + 30'(w));
+    aggressors_start(8, 4, 4, SCOPE_REGION + 30'h1280);
+    repeat (200) @(posedge clk);
+    for (int round = 0; round < 2; round++) begin
+      for (int w = 1; w <= 3; w++) do_req(0, stim.rq_load(3, w, x[w]), rsp);
+      do_req(1, stim.rq_fence(3, 1, SEM_ACQUIRE, SCOPE_SYS), rsp);
+      expect_okay(rsp, "system acquire that starts the walk");
+      for (int w = 1; w <= 3; w++) begin
+        host[w] = stim.random_line();
+        host_write(x[w], '1, host[w]);
+      end
+
+      // three acquire loads, and an acquire fence once the first load's marker has parked in
+      // slice 4, because the agent may offer the fence first and it holds the port
+      slice4_walk_end = 0;
+      both_entries_cycles = 0;
+      entries_watch = 1;
+      for (int w = 1; w <= 4; w++) begin
+        drop_warp(0, w);
+        answered[w] = 0;
+      end
+      start = cycle;
+      for (int w = 1; w <= 3; w++) push(0, stim.rq_load(3, w, x[w], 4'hf, SEM_ACQUIRE, SCOPE_SYS));
+      while (u_dut.g_slice[4].u_slice.u_pipeline.u_back.u_markers.valid_reg[1:0] == 2'b00 &&
+             slice4_walk_end == 0)
+        @(posedge clk);
+      if (slice4_walk_end != 0)
+        fail($sformatf("round %0d: no marker of sm 0 parked in slice 4 during the walk", round));
+      push(0, stim.rq_fence(3, 4, SEM_ACQUIRE, SCOPE_SYS));
+      do begin
+        @(posedge clk);
+        waiting = 0;
+        for (int w = 1; w <= 4; w++) begin
+          if (answered[w] == 0 && agents[0].responses[w].size() > 0) answered[w] = cycle;
+          if (answered[w] == 0) waiting = 1;
+        end
+      end while (waiting && cycle - start < 100_000);
+      entries_watch = 0;
+
+      for (int w = 1; w <= 3; w++) begin
+        take_rsp(0, w, rsp);
+        expect_okay(rsp, "system acquire load");
+        if (rsp.status == ST_OKAY && rsp.data !== host[w])
+          fail($sformatf("round %0d warp %0d: system acquire load missed the host write", round, w));
+      end
+      take_rsp(0, 4, rsp);
+      expect_okay(rsp, "system acquire fence");
+      $display("INFO round %0d: walk in slice 4 ended after %0d cycles, acquires answered after %0d %0d %0d %0d, both entries held %0d cycles",
+               round, slice4_walk_end - start, answered[1] - start, answered[2] - start,
+               answered[3] - start, answered[4] - start, both_entries_cycles);
+      if (both_entries_cycles == 0)
+        fail($sformatf("round %0d: slice 4 never held two markers of sm 0", round));
+      if (slice4_walk_end == 0) fail($sformatf("round %0d: the walk in slice 4 did not end", round));
+      for (int w = 1; w <= 4; w++) begin
+        if (answered[w] <= slice4_walk_end)
+          fail($sformatf("round %0d warp %0d: system acquire answered before the walk in slice 4 ended",
+                         round, w));
+      end
+    end
+    aggressors_stop();
+    wait_idle();
+  endtask
+
   // a tag store to a system line is seen by another sm through a system release and acquire,
   // and the release writes no tag line to memory
   task automatic t_pm_sys_tags();
@@ -1025,6 +1115,7 @@
       "pm_dr3_marker_ack": t_pm_dr3_marker_ack();
       "pm_dr3_walk_wait": t_pm_dr3_walk_wait();
       "pm_parked_marker_flip": t_pm_parked_marker_flip();
+      "sys_acquire_marker_entries": t_sys_acquire_marker_entries();
       "pm_sys_tags": t_pm_sys_tags();
       "cc_tag_store_vs_acquire": t_cc_tag_store_vs_acquire();
       "fig_sys_acquire_loaded": t_fig_sys_acquire_loaded();
