@@ -1251,6 +1251,48 @@ byte and tag must hold a write that no other performed write is ordered
 after. A seed that fails stays in ``dv/top/tests.txt`` and is listed in
 ``dv/known_failures.txt``.
 
+Stress tests of the tag stream
+------------------------------
+
+Both tests run traffic that the specification allows together against one
+slice's tag cache, with every response checked by the reference model and
+memory checked with tags after a final flush of every line. Requests are made
+a few at a time for each SM, so pointer tags follow the tag stores accepted so
+far. The seed chooses the memory timing, either that of
+``tag_store_victim_stream`` (reads of 20 to 60 cycles, write responses 150 to
+400 cycles later) or a random latency of 150 to 400 cycles, and ready stalls
+of up to 19%.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``stress_tag_tenants``
+     - Every tenant gets a random ``WEIGHT`` of 1 to 255 through an apply,
+       and a random check mode. Tenants 1 to 4 on three SMs each send tag
+       stores, GPU acquire loads, relaxed loads and stores to 256 tag lines
+       of slice 0 in overlapping windows of 112, twice the tag cache, and
+       loads and stores to sixteen data lines shared with tenant 0 on SMs 13
+       to 15. SM 12 (tenant 1) sends SYS acquire loads and SYS acquire fences
+       from warps 0 to 5 and relaxed loads from warps 6 to 11, and tenant 1
+       also stores to its system lines, some as SYS releases. The weight of a
+       random tenant is applied again under traffic.
+     - Every request is answered once with the model's data, tags and
+       status, and ``WEIGHT`` shows each applied value.
+   * - ``stress_tag_mode_switch``
+     - As ``stress_tag_tenants``, with tenants 1 to 4 in SYNC or ASYNC and
+       about a third of their stores given a wrong pointer tag. Every 200
+       to 800 cycles ``CHECK_MODE`` of one of them is switched between SYNC
+       and ASYNC. Their relaxed loads go only to lines whose tags never
+       change.
+     - As ``stress_tag_tenants``. A store accepted before its tenant's mode
+       write completed may follow either mode, and its check, data and
+       memory contents must agree with the mode its answer shows. At least
+       one store must be in flight across a mode write.
+
 Tests of the tag-line admission review
 --------------------------------------
 
