@@ -22,6 +22,20 @@ module wbl_apb_bfm (
   bit read_noise = 0;
   logic [31:0] noise_state = 32'h1357_9BDF;
 
+  // next value of every output
+  typedef struct packed {
+    logic        psel;
+    logic        penable;
+    logic        pwrite;
+    logic [11:0] paddr;
+    logic [31:0] pwdata;
+    logic [3:0]  pstrb;
+    logic [2:0]  pprot;
+  } drive_t;
+
+  drive_t drive;
+  event drive_step;
+
   initial begin
     m_apb_psel = 0;
     m_apb_penable = 0;
@@ -30,32 +44,48 @@ module wbl_apb_bfm (
     m_apb_pwdata = '0;
     m_apb_pstrb = '0;
     m_apb_pprot = '0;
+    drive = '0;
     transfers = 0;
     wait_states = 0;
+  end
+
+  // Verilator inlines the tasks below at every call site and tests a flag of every inlined
+  // nonblocking assignment in every cycle. The tasks therefore only update drive and trigger
+  // drive_step, and this block makes the assignments in the same time step.
+  always @(drive_step) begin
+    m_apb_psel <= drive.psel;
+    m_apb_penable <= drive.penable;
+    m_apb_pwrite <= drive.pwrite;
+    m_apb_paddr <= drive.paddr;
+    m_apb_pwdata <= drive.pwdata;
+    m_apb_pstrb <= drive.pstrb;
+    m_apb_pprot <= drive.pprot;
   end
 
   // PWDATA and PSTRB carry no meaning in a read, so they may take any value in any cycle
   task automatic drive_noise();
     noise_state = noise_state * 32'd1664525 + 32'd1013904223;
-    m_apb_pwdata <= {noise_state[31:1], ~m_apb_pwdata[0]};
-    m_apb_pstrb <= m_apb_pstrb + 4'd1;
+    drive.pwdata = {noise_state[31:1], ~m_apb_pwdata[0]};
+    drive.pstrb = m_apb_pstrb + 4'd1;
   endtask
 
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
     int waited;
     @(posedge clk);
-    m_apb_psel <= 1;
-    m_apb_penable <= 0;
-    m_apb_pwrite <= write;
-    m_apb_paddr <= addr;
-    m_apb_pwdata <= write ? wdata : 32'h0;
-    m_apb_pstrb <= write ? strb : 4'h0;
-    m_apb_pprot <= 3'b000;
+    drive.psel = 1;
+    drive.penable = 0;
+    drive.pwrite = write;
+    drive.paddr = addr;
+    drive.pwdata = write ? wdata : 32'h0;
+    drive.pstrb = write ? strb : 4'h0;
+    drive.pprot = 3'b000;
     if (!write && read_noise) drive_noise();
+    ->drive_step;
     @(posedge clk);
-    m_apb_penable <= 1;
+    drive.penable = 1;
     if (!write && read_noise) drive_noise();
+    ->drive_step;
     waited = 0;
     do begin
       @(posedge clk);
@@ -63,14 +93,18 @@ module wbl_apb_bfm (
         waited++;
         wait_states++;
         if (waited > MAX_WAIT) $fatal(1, "apb: no PREADY within %0d cycles at 0x%h", MAX_WAIT, addr);
-        if (!write && read_noise) drive_noise();
+        if (!write && read_noise) begin
+          drive_noise();
+          ->drive_step;
+        end
       end
     end while (!s_apb_pready);
     rdata = s_apb_prdata;
     slverr = s_apb_pslverr;
     transfers++;
-    m_apb_psel <= 0;
-    m_apb_penable <= 0;
+    drive.psel = 0;
+    drive.penable = 0;
+    ->drive_step;
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, output bit slverr);
