@@ -11,6 +11,11 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 UNITS = ["l1", "xbar", "slice", "l2mem", "ctrl", "amo", "lib", "top"]
 TARGET = 90.0
+# A counter in a loop body counts every iteration and the instances of a module share a point, so
+# one point can count thousands of times in a time slot (about 5,800 for the loop of wbl_first_set).
+# A count above this many per time slot of the run, or above 2^40, is stray memory, not a count.
+PER_SLOT = 1 << 16
+LARGEST = 1 << 40
 RECORD = re.compile(r"^C '((?:\x01[^\x01\x02]+\x02[^\x01\x02]*)+)' (\d+)$")
 
 
@@ -52,6 +57,20 @@ def read_points(path):
         yield fields, int(match.group(2))
 
 
+def implausible(path, points):
+    """The counts of a data file that its own run could not have reached."""
+    slots = sum(count for fields, count in points if fields["t"] == "run")
+    if not slots:
+        return [f"{path}: no count of time slots, so its counts cannot be checked"]
+    bound = min(slots * PER_SLOT, LARGEST)
+    wrong = [(count, fields) for fields, count in points if fields["t"] != "run" and count > bound]
+    problems = [f"{path}: {fields['f']}:{fields['l']} {fields['t']} {fields.get('h', '')} counts "
+                f"{count}, above {bound} ({slots} time slots)" for count, fields in wrong[:5]]
+    if len(wrong) > 5:
+        problems.append(f"{path}: {len(wrong) - 5} more counts above {bound}")
+    return problems
+
+
 def source_files():
     """The design's files, from the file lists under rtl/."""
     found, lists = [], [ROOT / "rtl" / "wbl.f"]
@@ -84,12 +103,15 @@ def main():
     merged = pathlib.Path(opts.merged) if opts.merged else data[0].parent / "merged.dat"
 
     # the merge skips lines it cannot read, so every file is read here first
+    problems = []
     try:
         for path in data:
-            for _ in read_points(path):
-                pass
+            problems += implausible(path, list(read_points(path)))
     except (Unreadable, UnicodeDecodeError, ValueError) as error:
         print(f"coverage: {error}")
+        return 1
+    if problems:
+        print("\n".join(f"coverage: {problem}" for problem in problems))
         return 1
 
     # merge with the standard tool, then read the one file it writes
@@ -103,6 +125,10 @@ def main():
         points = list(read_points(merged))
     except (Unreadable, UnicodeDecodeError, ValueError) as error:
         print(f"coverage: {error}")
+        return 1
+    problems = implausible(merged, points)
+    if problems:
+        print("\n".join(f"coverage: {problem}" for problem in problems))
         return 1
 
     # the instances of a point are merged, so a point counts once per source position

@@ -20,6 +20,9 @@ SECONDS_PATH = ROOT / "scripts" / "test_seconds.json"
 UNITS = ["top", "slice", "slice_smoke", "l2mem", "l1", "xbar", "ctrl", "amo"]
 WATCH_SECONDS = 900
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/common/coverage.vlt"]
+# a hierarchical block's counters are freed by its wrapper's final block, and Verilator's own
+# main writes the coverage after the final blocks, so coverage builds bring their own main
+COVERAGE_MAIN = ROOT / "dv" / "common" / "tb_main.cpp"
 
 # c++ optimisation of each testbench build
 # Testbenches whose tests are all short are compiled at -O0, the rest at -O1
@@ -93,7 +96,8 @@ def signature(commands, make_flags, build_dir):
     tools += subprocess.run(["c++", "--version"], capture_output=True, text=True).stdout
     words = []
     for cmd in commands:
-        words.append([w.replace(str(build_dir), "{build}") for i, w in enumerate(cmd)
+        words.append([w.replace(str(build_dir), "{build}").replace(str(ROOT), "{root}")
+                      for i, w in enumerate(cmd)
                       if "-Mdir" not in cmd[max(i - 1, 0):i + 1]
                       and "-j" not in cmd[max(i - 1, 0):i + 1]])
     return json.dumps({"tools": tools, "commands": words, "make": make_flags}, indent=1) + "\n"
@@ -163,7 +167,10 @@ def verilate(unit, build_dir, jobs, define=None, optimise=None, reuse=None, cove
                          "-Mdir", str(build_dir / f"V{module}")])
     wrappers = [str(build_dir / f"V{module}" / f"{module}.sv") for module in blocks]
     marks = [word for module in blocks for word in ("--hierarchical-block", f"{module},{module}")]
-    commands.append(["verilator", "--main", "--exe", *options, *wrappers, *sources,
+    main = ["--main"]
+    if coverage:
+        main = ["--cc", str(COVERAGE_MAIN), "-CFLAGS", f"-DWBL_MODEL=Vtb_{unit}"]
+    commands.append(["verilator", *main, "--exe", *options, *wrappers, *sources,
                      "-f", f"dv/{unit}/files.f", *marks, "--top-module", f"tb_{unit}",
                      "-Mdir", str(build_dir)])
     make_flags = [f"OPT_FAST={level}", "OPT_SLOW=-O0", f"OPT_GLOBAL={level}"]
