@@ -1404,8 +1404,8 @@ are not reported.
      - ``cp_negative_deficit``, ``cp_walk_charged``, ``cp_skid_full``,
        ``cp_skid_squash``, ``cp_skid_stale``
    * - ``wbl_l2_commit_cover_chk``
-     - squashes for each wait reason (``cp_squash_now`` to
-       ``cp_squash_walk``), ``cp_squash_and_wake``,
+     - squashes for each wait reason but the walk (``cp_squash_now`` to
+       ``cp_squash_writes``), ``cp_squash_and_wake``,
        ``cp_stale_pick_replayed``, ``cp_install_meets_younger_pick``,
        ``cp_targets_full``, ``cp_miss_without_way``, ``cp_set_all_owned``,
        ``cp_stale_mshr_parked``, ``cp_wait_on_stale_mshr``,

@@ -64,8 +64,8 @@ Signal                      Dir     Bits  Meaning
 ``m_tcl_alloc_ok``          out     1     Tenant may allocate the tag line now (S2)
 ``m_tcl_tags``              out     16    The local line's 16 tag bits (S3), valid after a
                                           hit
-``m_tcl_wake``              out     8     Wake pulse for channels that sleep on the tag
-                                          cache
+``m_tcl_wake``              out     8     Retry pulse for an MSHR whose lookup was
+                                          refused
 ``m_tcl_room``              out     8     Room pulse for MSHRs that wait for a tag-line
                                           allocation
 ``s_tcu_valid``             in      1     Tag store into a present tag line (S4)
@@ -454,8 +454,9 @@ tenant that stops looking up cannot block the others.
 
 ``m_tcl_wake[t]`` is pulsed for tenant *t* in the S4 cycle of each of its refused
 lookups and in the cycle after its victim slot is freed, and for all tenants with every
-``m_tcf_valid``. A channel that sleeps after a refusal or a low ``m_tcl_alloc_ok``
-therefore always tries again.
+``m_tcf_valid``. It retries MSHRs in their commit cycle only. It never wakes a channel,
+because a refused lookup of a killed slot would then replay the channel, whose new
+lookups of the same set refuse the waiting MSHR's next retry in turn.
 
 ``m_tcl_room[t]`` is pulsed for tenant *t* in the cycle after an event that can turn
 its ``m_tcl_alloc_ok`` high without a completion: its victim slot is freed, a fresh

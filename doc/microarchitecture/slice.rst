@@ -1069,14 +1069,15 @@ raises the wake when it holds. A wake in the squash cycle leaves the channel awa
    * - tag
      - a store or tag store whose tag line is missing, pending or refused, or a
        request meeting its tenant's tag-only MSHR
-     - a tag line completed in the last four cycles, ``m_tcl_wake[t]``, or a tag-only
-       MSHR of t made done without a completion
+     - a tag line completed in the last four cycles, or a tag-only MSHR of t made
+       done without a completion
    * - writes
      - system release marker with writes outstanding
      - ``m_tenant_busy[t]`` low
    * - walk
      - system-acquire marker while the tenant's walk runs and both parked entries of
-       its SM are taken
+       its SM are taken, which an L1 with one marker round per engine never causes
+       (``a_marker_room``)
      - the walk has ended
 
 A channel that squashed for want of an MSHR owns at least four live entries (its

@@ -93,8 +93,10 @@ module wbl_l2_commit_cover_chk (
   cover property (@(posedge clk) disable iff (!rst_n) squash && reason[`L2W_TAG]);
   cp_squash_writes :
   cover property (@(posedge clk) disable iff (!rst_n) squash && reason[`L2W_WRITES]);
-  cp_squash_walk :
-  cover property (@(posedge clk) disable iff (!rst_n) squash && reason[`L2W_WALK]);
+  // an l1 runs one marker round per engine, so its two parking entries always have room
+  a_marker_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !(squash && reason[`L2W_WALK]))
+  else $error("system-acquire marker found no parking entry of its sm");
 
   // slice pipeline
   cp_squash_and_wake :
