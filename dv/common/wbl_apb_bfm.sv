@@ -49,7 +49,7 @@ module wbl_apb_bfm (
     wait_states = 0;
   end
 
-  // Verilator inlines the tasks below at every call site and tests a flag of every inlined
+  // The simulator inlines the tasks below at every call site and tests a flag of every inlined
   // nonblocking assignment in every cycle. The tasks therefore only update drive and trigger
   // drive_step, and this block makes the assignments in the same time step.
   always @(drive_step) begin
