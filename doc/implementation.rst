@@ -1580,9 +1580,8 @@ cycle. The egress then showed an empty queue in 18 percent of the cycles
 because its pending writes, up to all eight, masked the bank of the head. This
 limit is in the egress write and read banks, not in the match.
 
-The masked round-robin pick of the crossbar is one module, ``wbl_rr_pick``, a
-prefix or per bit. ``wbl_drr_arb`` masks an order formed from registers
-instead. ``wbl_rr_arb`` keeps its own pick,
+The masked round-robin pick of the crossbar and of ``wbl_drr_arb`` is now one
+module, ``wbl_rr_pick``, a prefix or per bit. ``wbl_rr_arb`` keeps its own pick,
 because the units that use it were not synthesized again.
 
 The request crossbar was given its one further attempt. Each output checked the

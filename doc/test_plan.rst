@@ -214,11 +214,9 @@ The table gives the tests that check each rule.
      - credit lock for two-flit stores, tenant DRR at crossbar outputs
      - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights``, and crossbar
        unit tests ``store_lock``, ``store_starve``, ``xbar_drr_equal``,
-       ``xbar_drr_3to1``, ``drr_first_refill`` (a walker of weight 1
+       ``xbar_drr_3to1`` and ``drr_first_refill`` (a walker of weight 1
        requesting from the first cycle after reset is granted at once and
-       then in every cycle) and ``drr_small_weight_*`` (weights of 1 and a
-       mix of 1 and 255, a grant in every cycle in which a request waits and
-       picks shared by weight)
+       then every eighth cycle)
    * - S5
      - tag-line write-back pool, the victim slot of each tenant and the room
        claims of the tag lookups

@@ -116,13 +116,9 @@ The request crossbar outputs and the slice ingress use the same arbiter
 (``wbl_drr_arb``). Each tenant has a signed deficit, which is zero after
 reset. A tenant with a positive
 deficit is served, and the grants move round-robin among the positive
-requesters. When no eligible requester is positive, a new round starts. The
-refill adds to every tenant the weight times the number of rounds that the
-nearest requester needs to turn positive, and a grant is made in the same
-cycle among the requesters that this refill makes positive. A waiting request
-is therefore granted in every cycle whatever the weights, and every tenant
-gains the same number of weights in a refill, so the shares still follow the
-weights. With no eligible request a refill adds one weight.
+requesters. When no eligible requester is positive, every tenant is refilled
+by its weight in the same cycle, and a grant is made among the requesters that
+are positive after the refill.
 
 .. list-table:: Deficit rules
    :header-rows: 1
@@ -133,39 +129,26 @@ weights. With no eligible request a refill adds one weight.
      - minus 8 per flit (crossbar) or 8 per pick (ingress)
    * - ``s_charge`` (ingress)
      - minus 8
-   * - refill of *k* rounds, tenant backlogged
-     - plus *k* times the weight, at most twice the weight
-   * - refill of *k* rounds, tenant idle
-     - plus *k* times the weight, at most the weight
+   * - refill, deficit at or below zero
+     - plus the weight, so a debt is kept
+   * - refill, positive, tenant backlogged
+     - plus the weight, at most twice the weight
+   * - refill, positive, tenant idle
+     - set to the weight
 
-A debt is kept, because a refill that leaves a tenant at or below zero never
-reaches the limit. The limits of a refill are applied in the cycle after it.
-In that cycle a tenant that was charged in the refill cycle can still be seen
-with the credit it had before the limit, so it can overdraw by one grant. The
-debt is kept, and the long-run share does not change.
+Each arbiter copies ``cfg_weight`` into a register of its own, so a refill
+starts from flops and a new weight takes effect one cycle after it is written.
+In the request crossbar the four possible refill outcomes are computed from the
+registers with the late charge already subtracted, and the grant only selects
+among them.
 
-The arbiter keeps a deficit as the whole rounds that the tenant owes and a rest
-below one weight. A round counter advances by *k* at a refill, and each tenant
-holds the round at which it owes nothing, so the refill changes only the
-counter, and the requester nearest to positive is the one with the lowest such
-round, found by a compare of every pair of tenants. A charge of one to three
-picks is split into whole rounds and a rest by a table that is formed from the
-weights, so no division is made at run time. The weights are copied into a
-register of their own and the tables are formed from the copy, so a refill
-starts from flops and a new weight takes effect two cycles after it is written.
-A new weight keeps the rounds that a tenant owes and drops its rest. A tenant
-of weight 0 is never granted. Every charge outcome is formed from registers,
-and the grant only selects one. In the request crossbar the charge of a grant
-is applied a cycle late.
-
-Costs are eight times the flit count while a round adds the plain weight, so
+Costs are eight times the flit count while a refill adds the plain weight, so
 deficits are kept in eighths of a flit. A round therefore gives a tenant one
 eighth of its weight in flits, and the long-run share is still exactly
 proportional to the weights. The short rounds keep the heaviest tenant's run at
 the end of a round shorter than its credit loop, so the shape of the schedule
-never stalls it on credits. A tenant that owes more than 990 rounds at the
-ingress, or more than 30 at a crossbar output, is charged no further. A
-deficit at a crossbar output never owes more than 23 rounds.
+never stalls it on credits. Deficits saturate at the most negative value of the
+register (-2048 at the ingress, 256 picks of debt).
 
 A tenant counts as backlogged when it has work in hand, which is a request at
 this output for the crossbar and any uncommitted flit of its channel for the
@@ -499,10 +482,10 @@ from the offer of one input through an output's channel round-robin, credit
 check and tenant pick, the merge of the outputs' grants and the case select of
 another input's offer. Two cuts shorten it without a new stage. Each input
 registers its request per slice, so an output reads its requests without the
-slice compare. The deficit arbiter orders the tenants from registers, those
-with quantum left first and the others by the refills they need, each in
-round-robin order, and the requests only mask the order. Its pointer is kept
-inside ``wbl_drr_arb`` in place of a ``wbl_rr_arb`` instance. After
+slice compare. The deficit arbiter picks among the tenants with quantum left
+and among those that would have quantum after a refill at the same time, and
+whether any requester has quantum left only selects the pick. Its pointer is
+kept inside ``wbl_drr_arb`` in place of a ``wbl_rr_arb`` instance. After
 these changes ``wbl_xbar_rsp`` meets the clock with +157.2 ps and
 ``wbl_xbar_req`` fails by 55.8 ps (Implementation, Registered offer and
 response match).
@@ -582,12 +565,10 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
      - output share within 5 percent (relative) of the weight share
    * - ``ingress_drr``
      - four tenants, weights 8:16:24:16, pipeline ready 60 percent
-     - pick share within 5 percent, no cycle without a pick while a channel
-       is eligible
+     - pick share within 5 percent
    * - ``ingress_drr_charge``
      - as above, ready except for charges of tenant 2 in 20 percent of cycles
-     - share of picks and charges within 5 percent, tenant 2 below zero, no
-       cycle without a pick while a channel is eligible
+     - share of picks and charges within 5 percent, tenant 2 below zero
    * - ``store_starve``
      - one L1 sends two-flit stores, fifteen send loads on the same channel,
        one pick every other cycle
@@ -618,22 +599,8 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
    * - ``drr_first_refill``
      - the maintenance walker of one ingress, weight 1, requests alone from
        the first cycle after reset
-     - granted in that cycle and in every cycle after it, 64 grants in 64
-       cycles
-   * - ``drr_small_weight_equal``, ``drr_small_weight_equal_60``
-     - eight tenants of weight 1 on two L1s each, loads to slice 0, pipeline
-       ready 100 and 60 percent
-     - no cycle at an output or the ingress without a grant while a request
-       waits, picks in at least 95 percent of the ready cycles, pick share
-       within 5 percent
-   * - ``drr_small_weight_mix``
-     - tenants of weights 1 and 255 on eight L1s each, pipeline ready 60
-       percent, 40,000 cycles
-     - as above
-   * - ``drr_small_weight_ingress``
-     - as ``ingress_drr_charge`` with weights 1:2:3:2
-     - as ``ingress_drr_charge``, and no ingress cycle without a pick while a
-       channel is eligible
+     - granted in that cycle and then in every eighth cycle, eight grants in
+       64 cycles
    * - ``drr_alternate``
      - tenants 0 and 1 of weight 16 keep loads queued for slice 0 for 2,000
        cycles
@@ -654,14 +621,7 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
    * - ingress share, weights 8:16:24:16
      - 0.125, 0.250, 0.374, 0.250
    * - ingress share with charges, weights 8:16:24:16
-     - 0.126, 0.249, 0.375, 0.250 (tenant 2 down to -48, six picks of debt)
-   * - eight tenants of weight 1, pipeline ready 100 / 60 percent
-     - 1.000 / 0.598 picks per cycle, every share 0.125, no cycle without a
-       grant while a request waits
-   * - weights 1 and 255, pipeline ready 60 percent
-     - 0.604 picks per cycle, shares 0.0040 and 0.9960
-   * - ingress share with charges, weights 1:2:3:2
-     - 0.126, 0.251, 0.372, 0.251, busy 1.000
+     - 0.125, 0.250, 0.375, 0.250 (tenant 2 down to -56, seven picks of debt)
    * - two-flit store among fifteen loaders
      - 125 stores in 4000 cycles, longest wait 32 cycles
    * - starved store behind fourteen loads, a credit every 12 cycles

@@ -308,7 +308,17 @@ bind wbl_slice_ingress wbl_slice_ingress_chk u_wbl_slice_ingress_chk (
     .m_credit_valid  (m_credit_valid),
     .m_credit_tenant (m_credit_tenant),
     .m_credit_count  (m_credit_count),
-    .deficit_sign    (u_drr.in_debt),
+    .deficit_sign    ({
+      u_drr.deficit_reg[8][11],
+      u_drr.deficit_reg[7][11],
+      u_drr.deficit_reg[6][11],
+      u_drr.deficit_reg[5][11],
+      u_drr.deficit_reg[4][11],
+      u_drr.deficit_reg[3][11],
+      u_drr.deficit_reg[2][11],
+      u_drr.deficit_reg[1][11],
+      u_drr.deficit_reg[0][11]
+    }),
     .pick            (pick),
     .pick_channel    (pick_channel),
     .pick_pos        (pick_pos),

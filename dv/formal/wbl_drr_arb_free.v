@@ -5,7 +5,7 @@
 // deficit arithmetic.
 module wbl_drr_arb #(
     parameter N           = `WBL_NUM_TENANT,
-    parameter ROUND_W     = 12,
+    parameter DEFICIT_W   = 12,
     parameter COST_SHIFT  = 3,
     parameter LATE_CHARGE = 0
 ) (

@@ -20,12 +20,9 @@ UNITS = {
         "drop": ["dv/checkers/wbl_slice_ingress_chk.sv"],
         "patches": {
             "dv/xbar/xbar_tests.svh": [
-                (r"owed = int'\(\$signed\(g_slice\[0\]\.u_ingress\.u_drr\.due_reg\[t\] - "
-                 r"g_slice\[0\]\.u_ingress\.u_drr\.round_reg\)\);", "owed = 0;"),
-                (r"return -\(owed \* int'\(g_slice\[0\]\.u_ingress\.u_drr\.quantum_reg\[t\]\) \+\s*"
-                 r"int'\(g_slice\[0\]\.u_ingress\.u_drr\.rest_reg\[t\]\)\);", "return 0;"),
-                (r"if \(g_slice\[s\]\.u_ingress\.pick_space && [^\n]*\n[^\n]*\)\)\)", "if (1'b0)"),
-                (r"if \(drr_lost_in != 0\)", "if (1'b0)"),
+                (r"if \(\$signed\(g_slice\[0\]\.u_ingress\.u_drr\.deficit_reg\[2\]\) < lowest\)",
+                 "if (1'b0)"),
+                (r"lowest = g_slice\[0\]\.u_ingress\.u_drr\.deficit_reg\[2\];", "lowest = lowest;"),
                 (r"if \(lowest >= 0\) fail\(\"charges never drove tenant 2 below zero\"\);", ";"),
             ],
         },

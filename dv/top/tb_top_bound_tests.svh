@@ -111,25 +111,10 @@
   // lines when it is zero
   int walk_tag_own = 1;
 
-  // Tenant 2 (and with +walk_crowd up to six tenants from 2 on, each from an sm of its own) sends
-  // tag stores to the walked line beside tenant 1. A second channel on the line keeps stores
-  // committing there while tenant 1's squashed channel rewinds, so a store can again commit
-  // just ahead of a walk slot.
-  localparam int WALK_CROWD_MAX = 6;
-  int walk_crowd = 1;
-  bit walk_crowd_on = 0;
-
-  function automatic int walk_crowd_sm(input int i);
-    int sms[WALK_CROWD_MAX] = '{12, 13, 14, 15, 1, 2};
-    return sms[i];
-  endfunction
-
   initial begin
     void'($value$plusargs("stream_sms=%d", walk_stream_sms));
     void'($value$plusargs("stream_depth=%d", walk_stream_depth));
     void'($value$plusargs("walk_tag_own=%d", walk_tag_own));
-    void'($value$plusargs("walk_crowd=%d", walk_crowd));
-    if (walk_crowd > WALK_CROWD_MAX) walk_crowd = WALK_CROWD_MAX;
   end
 
   localparam int STREAM_LOADS = 0;
@@ -145,7 +130,6 @@
   task automatic walk_stream_start(input int kind, input bit own_tags = 0);
     walk_stream_on = 1;
     walk_stream_sent = 0;
-    walk_crowd_on = own_tags && walk_tag_own > 0;
     fork
       automatic int stream = kind;
       automatic int own = own_tags ? walk_tag_own : 0;
@@ -153,15 +137,6 @@
         int n[NSM];
         foreach (n[s]) n[s] = 0;
         while (walk_stream_on) begin
-          for (int i = 0; i < walk_crowd && walk_crowd_on; i++) begin
-            automatic int s = walk_crowd_sm(i);
-            while (agents[s].queued < walk_stream_depth) begin
-              push(s, stim.rq_tag_store(2 + i, n[s] % 48, walk_own_line(0, WALK_OWN - 1 - n[s] % own),
-                                        4'(1 << (n[s] % 4)), 4'(n[s] + i)));
-              n[s]++;
-              walk_stream_sent++;
-            end
-          end
           for (int s = 4; s < 4 + walk_stream_sms; s++) begin
             while (agents[s].queued < walk_stream_depth) begin
               automatic logic [32:0] l = walk_stream_line((s + n[s]) % 8);
@@ -189,9 +164,6 @@
     walk_stream_on = 0;
     @(posedge clk);
     for (int s = 4; s < 4 + walk_stream_sms; s++) drop_queued(s);
-    if (walk_crowd_on)
-      for (int i = 0; i < walk_crowd; i++) drop_queued(walk_crowd_sm(i));
-    walk_crowd_on = 0;
     wait_idle();
   endtask
 
@@ -277,12 +249,9 @@
     longint try_set_span;
     longint try_control_span;
     int try_stale;
-    wbl_rsp_t rsp;
     walk_set = WALK_SET;
     mem_set_latency(0, 0, walk_latency);
     walk_warm_stream_lines();
-    for (int i = 0; i < walk_crowd; i++)
-      do_req(walk_crowd_sm(i), stim.rq_tag_store(2 + i, 0, walk_own_line(0, WALK_OWN - 1), 4'hf, 4'h1), rsp);
     maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, 16);
 
     walk_dirty_own();

@@ -177,104 +177,16 @@ task automatic test_drr_alternate();
                    repeats, picks));
 endtask
 
-// cycles in which requests waited at an arbiter with room and none was granted
-int  drr_lost_out = 0;
-int  drr_lost_in = 0;
-bit  drr_watch = 0;
-
-for (genvar s = 0; s < SL; s++) begin : g_drr_watch
-  always @(posedge clk) begin
-    if (rst_n && drr_watch) begin
-      if (!u_req.g_output[s].u_output.hold_reg && (|u_req.g_output[s].u_output.channel_ok) &&
-          !(|u_req.g_output[s].u_output.tenant_grant))
-        drr_lost_out++;
-      if (g_slice[s].u_ingress.pick_space && !g_slice[s].u_ingress.pick &&
-          (maint_req[s] || (|(g_slice[s].u_ingress.eligible | g_slice[s].u_ingress.walk_ok))))
-        drr_lost_in++;
-    end
-  end
-end
-
-// deficit of a tenant at the ingress of slice 0, in eighths of a flit
-function automatic int ingress_deficit(int t);
-  int owed;
-  owed = int'($signed(g_slice[0].u_ingress.u_drr.due_reg[t] - g_slice[0].u_ingress.u_drr.round_reg));
-  return -(owed * int'(g_slice[0].u_ingress.u_drr.quantum_reg[t]) +
-           int'(g_slice[0].u_ingress.u_drr.rest_reg[t]));
-endfunction
-
-// Weights below the cost of one pick (eight) at the crossbar output and ingress of slice 0.
-// Every tenant keeps loads queued, so no arbiter may leave a cycle without a grant while a
-// request waits, and the slice picks in every cycle that the pipeline takes one. With +ready
-// below 100 the pipeline is the bottleneck, every channel stays full, and the picks follow the
-// weights.
-task automatic test_drr_small_weight();
-  int len, tenants, total, picked, ready;
-  int weight[TN];
-  int wsum;
-  real share, expected, rate, pick_rate;
-  string tag;
-  tenants = 8;
-  ready = 100;
-  void'($value$plusargs("tenants=%d", tenants));
-  void'($value$plusargs("ready=%d", ready));
-  wsum = 0;
-  for (int t = 0; t < TN; t++) begin
-    weight[t] = 1;
-    void'($value$plusargs($sformatf("w%0d=%%d", t), weight[t]));
-    cfg_weight[t*8+:8] = 8'(weight[t]);
-    if (t < tenants) wsum += weight[t];
-  end
-  setup_one_slice(tenants);
-  ready_rate[0] = ready;
-  commit_delay = 5;
-  gen_on = 1;
-  repeat (500) @(posedge clk);
-  window_open();
-  drr_watch = 1;
-  repeat (run_cycles) @(posedge clk);
-  drr_watch = 0;
-  window_close(len);
-  total = 0;
-  picked = 0;
-  for (int t = 0; t < tenants; t++) begin
-    total += win_flits[0][t];
-    picked += win_picks[0][t];
-  end
-  rate = real'(total) / real'(len);
-  pick_rate = real'(picked) / real'(len);
-  tag = $sformatf("drr_small_weight_%0d_tenants_ready_%0d", tenants, ready);
-  $display("FIGURE %s_output_flits_per_cycle %0.3f", tag, rate);
-  $display("FIGURE %s_ingress_picks_per_cycle %0.3f", tag, pick_rate);
-  $display("FIGURE %s_idle_output_cycles %0d", tag, drr_lost_out);
-  $display("FIGURE %s_idle_ingress_cycles %0d", tag, drr_lost_in);
-  if (drr_lost_out != 0)
-    fail($sformatf("outputs granted nothing in %0d cycles with a channel eligible", drr_lost_out));
-  if (drr_lost_in != 0)
-    fail($sformatf("the ingress picked nothing in %0d cycles with a channel eligible", drr_lost_in));
-  if (pick_rate < 0.95 * real'(ready) / 100.0)
-    fail($sformatf("the slice picked %0.3f requests per cycle at ready %0d%%", pick_rate, ready));
-  for (int t = 0; t < tenants; t++) begin
-    share = real'(win_picks[0][t]) / real'(picked);
-    expected = real'(weight[t]) / real'(wsum);
-    $display("FIGURE %s_share_t%0d_w%0d %0.4f", tag, t, weight[t], share);
-    if (!in_tolerance(share, expected, 0.05))
-      fail($sformatf("tenant %0d share %0.4f, expected %0.4f within 5%%", t, share, expected));
-  end
-  cfg_weight = {TN{8'd16}};
-endtask
-
 task automatic test_ingress_drr();
   int len, total;
   int weight[4] = '{8, 16, 24, 16};
   real share, expected;
   int wsum;
   string tag;
-  int lowest;
+  logic signed [11:0] lowest;
   setup_one_slice(4);
   wsum = 0;
   for (int t = 0; t < 4; t++) begin
-    void'($value$plusargs($sformatf("w%0d=%%d", t), weight[t]));
     cfg_weight[t*8+:8] = 8'(weight[t]);
     wsum += weight[t];
   end
@@ -285,16 +197,14 @@ task automatic test_ingress_drr();
   gen_on = 1;
   repeat (500) @(posedge clk);
   window_open();
-  drr_watch = 1;
   lowest = 0;
   for (int c = 0; c < run_cycles; c++) begin
     @(posedge clk);
-    if (ingress_deficit(2) < lowest) lowest = ingress_deficit(2);
+    if ($signed(g_slice[0].u_ingress.u_drr.deficit_reg[2]) < lowest)
+      lowest = g_slice[0].u_ingress.u_drr.deficit_reg[2];
   end
-  drr_watch = 0;
   window_close(len);
-  tag = (charge_rate > 0) ? "ingress_drr_charge" : "ingress_drr";
-  void'($value$plusargs("tag=%s", tag));
+  tag   = (charge_rate > 0) ? "ingress_drr_charge" : "ingress_drr";
   total = 0;
   for (int t = 0; t < 4; t++) total += win_picks[0][t] + win_charges[0][t];
   for (int t = 0; t < 4; t++) begin
@@ -305,11 +215,8 @@ task automatic test_ingress_drr();
       fail($sformatf("tenant %0d share %0.3f, expected %0.3f within 5%%", t, share, expected));
   end
   $display("FIGURE %s_busy_fraction %0.3f", tag, real'(total) / real'(len));
-  $display("FIGURE %s_idle_ingress_cycles %0d", tag, drr_lost_in);
-  if (drr_lost_in != 0)
-    fail($sformatf("the ingress picked nothing in %0d cycles with a channel eligible", drr_lost_in));
   if (charge_rate > 0) begin
-    $display("FIGURE %s_lowest_deficit_t2 %0d", tag, lowest);
+    $display("FIGURE ingress_drr_charge_lowest_deficit_t2 %0d", lowest);
     if (lowest >= 0) fail("charges never drove tenant 2 below zero");
   end
   charge_rate = 0;
@@ -520,11 +427,13 @@ task automatic test_drr_first_round();
 endtask
 
 // A walker of weight 1 requests alone from the first cycle after reset. Its deficit starts at
-// zero, so the refill of that cycle makes it positive and it is granted at once. A refill adds
-// as many weights as it needs to turn positive again, so it is granted in every cycle.
+// zero, so the refill of that cycle makes it positive and it is granted at once. Each grant costs
+// eight, so the next one follows eight refills later.
 task automatic test_drr_first_refill();
   int grants;
   int first;
+  int period;
+  period = 8;
   maint_weight = 8'd1;
   #0.1 rst_n = 1'b0;
   gen_on = 0;
@@ -534,12 +443,13 @@ task automatic test_drr_first_refill();
   maint_req[0] = 1'b1;
   grants = 0;
   first  = -1;
-  for (int c = 0; c < 64; c++) begin
+  for (int c = 0; c < 8 * period; c++) begin
     @(negedge clk);
     if (maint_grant[0]) begin
       if (first < 0) first = c;
+      if (c % period != 0) fail($sformatf("walker granted %0d cycles after its first request", c));
       grants++;
-    end else begin
+    end else if (c % period == 0) begin
       fail($sformatf("walker not granted %0d cycles after its first request", c));
     end
   end
@@ -574,7 +484,6 @@ task automatic run_test();
     "drr_first_round": test_drr_first_round();
     "drr_alternate": test_drr_alternate();
     "drr_first_refill": test_drr_first_refill();
-    "drr_small_weight": test_drr_small_weight();
     "rsp_rate": test_rsp_rate();
     "rsp_pair": test_rsp_pair();
     "egress_share": test_egress_share();

@@ -116,7 +116,7 @@ module wbl_xbar_req_output #(
   // tenant by deficit round-robin, charged per flit
   wbl_drr_arb #(
       .N          (TENANTS),
-      .ROUND_W    (8),
+      .DEFICIT_W  (11),
       .LATE_CHARGE(1)
   ) u_drr (
       .clk         (clk),
