@@ -156,8 +156,8 @@ Yices and Python 3 must be on the path.
 
 Each figure is printed by `make check` (or `make ci`) as a `FIGURE` line of the
 named test. The figures below are from `.ci/run` (`make ci` on eight cores) on a
-clean clone of commit fa45fa4 with an empty HOME, on a machine shared with a layout
-run for its first minutes.
+clean clone of commit d9e6e6d with an empty HOME, on a machine shared with a slice
+synthesis.
 
 | figure | target | measured | test |
 |---|---|---|---|
@@ -165,28 +165,29 @@ run for its first minutes.
 | Unloaded L2 hit at the SM port | at most 36 cycles | 30 cycles | `top/fig_l2_hit` |
 | Tag-check cost of an L2 hit (SYNC acquire against unchecked) | at most 2 cycles | 0 cycles | `top/fig_tag_check_cost` |
 | Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 93.4% | `top/fig_hit_bw_1tenant` |
-| Hit throughput, eight tenants of two SMs | at least 85% | 95.0% | `top/fig_hit_bw_8tenant` |
+| Hit throughput, eight tenants of two SMs | at least 85% | 94.7% | `top/fig_hit_bw_8tenant` |
 | Hit throughput of one slice, eight tenants | at least 0.85 flit/cycle | 0.998 | `slice/perf_hit_tput` |
-| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.9% to 100.1%, p99 at most 97 cycles (dirty evictions; 38 to 50 for the others); a victim on one SM 63.4% (missed), 64.9% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
-| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.8%, p99 42 cycles | `top/dr9_duplicate_miss` |
+| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.9% to 100.1%, p99 at most 95 cycles (dirty evictions; 39 to 48 for the others); a victim on one SM 63.3% (missed), 64.9% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
+| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 43 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.02 GB/s; 25.58 in the smoke bench (missed) | `slice/perf_miss_bw`, `slice_smoke/missbw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.14 GB/s | `top/fig_miss_bw` |
-| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.02 GB/s of data lines (missed, bounded by the L1 miss entries) | `top/fig_miss_bw_all_slices` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.13 GB/s | `top/fig_miss_bw` |
+| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.15 GB/s of data lines (missed, bounded by the L1 miss entries) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.79 GB/s | `l2mem/wb_bw` |
 | Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 6.16 GB/s on every slice | `top/fig_wb_bw` |
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
-| System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,062 cycles | `top/fig_sys_acquire_loaded` |
+| System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,064 cycles | `top/fig_sys_acquire_loaded` |
 | Other warps' loads and stores while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 47 cycles (1,210 on a copy without the L1's pass-by) | `top/sys_acquire_other_warps` |
 | The same, with the acquire's markers meeting the walks of an earlier acquire | at most 150 cycles | 46 cycles | `top/sys_acquire_behind_walk` |
 | Slice's answer to a system release after the writes ahead of it | at most 64 cycles | 15 cycles | `top/bound_sys_release_atomics` |
-| Victim miss in a tag-cache set kept full of aggressors' dirty tag lines | at most 2,000 cycles | 1,440 cycles (mean 577) | `top/dr7_isolation_tag_set` |
+| Victim miss beside seven tenants that hold all 64 shared MSHRs | at most 1,500 + 300 cycles | 1,553 cycles (1,551 alone) | `top/inv_mshr_reserved` |
+| Victim miss in a tag-cache set kept full of aggressors' dirty tag lines | at most 2,000 cycles | 1,424 cycles (mean 571) | `top/dr7_isolation_tag_set` |
 | Probe to a free slice while another slice is held busy | at most 400 cycles | 53 cycles | `top/probe_busy_slice` |
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.890 | `xbar/rsp_rate` |
 | Response crossbar, each slice to one L1 of its own | one flit per cycle | 1.000 | `xbar/rsp_pair` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
-| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.3% and 99.5%, every one of 65 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.2% and 99.4%, every one of 64 cover points hit | `make coverage` |
 
 ## Synthesis and layout
 
@@ -216,16 +217,14 @@ The blocks changed since were synthesized again one at a time with
 
 | block | commit | cells | macros | slack | failing endpoints |
 |---|---|---|---|---|---|
-| `wbl_slice` | da5842f | 580,741 | 140 | -277.2 ps | 234 |
+| `wbl_slice` | d9e6e6d | 568,847 | 140 | +37.2 ps | 0 |
 | `wbl_l1` | 9ec7482 | 168,408 | 42 | +2.0 ps | 0 |
 | `wbl_xbar_rsp` | da5842f | 97,585 | 0 | +118.3 ps | 0 |
 
-The slice fails on four groups: from the tag fetch's pending place claim through the
-place mask into the fetch round-robin and its fetch registers (132 endpoints,
--277.2 ps), the write-back buffer's reserve flags through the commit's space check
-into the MSHR allocation choice (64 endpoints), the ingress arrival flit into the
-eligibility (33 endpoints) and the ingress deficit rounds (5 endpoints). The slice
-RTL after da5842f adds only the four-cycle hold of the tag-lookup wake. The whole
+The slice meets 575 MHz with its worst path inside the AXI manager's offer
+registers (+37.2 ps). The MSHR allocation choice is formed for every case of the
+three ids a free can name and the late valids select it, and the ingress arbiter's
+advance is tied high because every grant is a pick. No other block changed. The whole
 design has not been synthesized whole since 4bf5ff5. The tables and the path groups
 of earlier runs are in `doc/implementation.rst`, with the cells and flops of every
 module of the slice and the L1.
@@ -314,11 +313,11 @@ counted as failures):
 - `top/hit_bw_weight1_1tenant` and `top/hit_bw_weight1_8tenant`: with every WEIGHT
   applied as 1 the slices deliver 12.5% and 74.0% of 64 B per cycle against 85%,
   because the deficit arbiters leave cycles idle at weights below 8 (see below).
-- `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 63.8% of its share
-  beside the aggressors and 66.7% alone, so the limit is its own L1, not
+- `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 63.3% of its share
+  beside the aggressors and 64.8% alone, so the limit is its own L1, not
   isolation. Its SM port is stalled about two thirds of the time, because a missing
   load takes two L1 pipeline slots (its request and its install).
-- `top/fig_miss_bw_all_slices`: 18.97 GB/s per slice against 25.6, bounded by the
+- `top/fig_miss_bw_all_slices`: 19.15 GB/s per slice against 25.6, bounded by the
   L1 miss entries (see below).
 - `slice_smoke/missbw`: the slice smoke bench's miss bandwidth window gives 25.58
   GB/s against 25.6 (25.60 before the MSHR fill buffer was read at an address from a
@@ -330,19 +329,23 @@ counted as failures):
   cycles after the fence, reads its line only 20 cycles after that write's response,
   so it never parks while the marker waits.
 Other weaknesses:
-- Timing: the slice fails by 277.2 ps on 234 endpoints at da5842f (`make synth
-  DESIGN=wbl_slice`, see Synthesis and layout). The worst group comes from the
-  per-tenant tag-read places: the place mask is selected in the cycle of the pick from
-  the pending claim and feeds the 128-line fetch round-robin. The others are the
-  write-back buffer's reserve flags into the MSHR allocation choice, which still takes
-  the free of its own cycle, and the ingress arrival flit and deficit rounds. Alone,
-  `wbl_l2_mshr` failed by 1.8 ps from `s_fill_id` to `s_fill_ready`, `wbl_wbb` by
-  58.2 ps from `s_push_local` to `m_gate_busy`, and `wbl_l2_mem` by 435.2 ps from the
-  port into the tag cache's S4 way choice, against the unit runs' port budgets, when
-  they were last run alone.
-- Miss bandwidth with all eight slices busy is 18.97 GB/s per slice of data-line beats
+- Timing: `wbl_slice` meets 575 MHz alone (`make synth DESIGN=wbl_slice`, +37.2 ps at
+  d9e6e6d). Alone, `wbl_l2_mshr` failed by 1.8 ps from `s_fill_id` to `s_fill_ready`,
+  `wbl_wbb` by 58.2 ps from `s_push_local` to `m_gate_busy`, and `wbl_l2_mem` by
+  435.2 ps from the port into the tag cache's S4 way choice, against the unit runs'
+  port budgets, when they were last run alone. Every slice run shows -2.0 ps of hold
+  at the best corner on a write-back buffer RAM's write data before clock tree
+  synthesis, which was not looked into.
+- A tag lookup refused for a same-set conflict may be refused by a lookup in S2 or S3
+  that a squash kills later, because the tag cache does not see the kill. Since
+  refusals no longer wake channels this cannot repeat without end, and
+  `wbl_tag_wait_chk` bounds an MSHR's wait for its allocation in a quiet tag cache.
+- The branch of `wbl_l1_miss` that marks a copy slot stale when a fill flit meets it
+  in its start state was hit by no test of the merged coverage run checked by hand
+  (the L1 unit bench and 20 top tests), so that path is not exercised there.
+- Miss bandwidth with all eight slices busy is 19.15 GB/s per slice of data-line beats
   against 25.6 (`top/fig_miss_bw_all_slices`). The sixteen L1s' 32 miss entries bound
-  it. In the 3,000-cycle window the L1s held 448 of their 512 misses on average,
+  it. In the 3,000-cycle window of a traced run at 18.97 GB/s the L1s held 448 of their 512 misses on average,
   counted from the request flit into the crossbar to the last response flit, which
   gives a round trip of 217 cycles there and 226 cycles from the SM port, 176 of them
   in the AXI read at 173 cycles of memory latency. 512 lines of 128 B in 226 cycles
@@ -498,14 +501,17 @@ Other weaknesses:
   A refill by as many rounds as the nearest requester needs was built and measured
   91.7% and 95.5% there, but with it `top/bound_maint_walk` and
   `top/maint_walk_tag_stream` no longer reached four stale maintenance-walk slots in a
-  row at any weight tried, so it is not in this RTL. With the
+  row. A second tenant's tag stores to the walked line brought `top/bound_maint_walk`
+  to the hold on one tree and not after the tag-wake change below, and
+  `top/maint_walk_tag_stream` met at most one stale slot in a row with one to three
+  further tenants. Such an arbiter also took 16,840 cells against 2,636 (`make synth
+  DESIGN=wbl_drr_arb`). It is therefore not in this RTL. With the
   stimulus of `top/bound_sys_walk_hold` at set 0, the second SYS acquire was answered
   2,064 cycles after the first with weights 1 and 1, against 1,202 from the bound of
   `top/bound_sys_walk` ((256 + 4 x 36) *W* / *w* + *W* + 400), and 1,037 against 1,003
   with weights 2 and 1. Neither setting is among the tries of a test.
-- CI time: the last `.ci/run` (empty HOME, clean clone of 177327e) took 1,182 s on
-  eight cores: 285 passed, 0 failed, 5 known failures, 26 of 26 mutant rows killed,
-  coverage target met (8,846 CPU seconds: builds 1,872, tests 5,715, lint,
-  elaboration, proofs and coverage 380, mutants 879). A machine of two cores needs
-  about 4,420 s at best, past the half hour aimed at. The measured results above are
-  from the run before it at fa45fa4, which differs only in the smoke bench's miss check.
+- CI time: the last `.ci/run` (empty HOME, clean clone of d9e6e6d) took 1,199 s on
+  eight cores: 303 passed, 0 failed, 6 known failures, 26 of 26 mutant rows killed,
+  coverage target met (8,057 CPU seconds: builds 1,785, tests 5,143, lint,
+  elaboration, proofs and coverage 313, mutants 817), over the 7,000 aimed at. A
+  machine of two cores needs about 4,030 s at best.
