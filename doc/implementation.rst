@@ -1223,7 +1223,7 @@ Before is commit dfc98ae.
 
 After the change one endpoint fails, from ``s_fill_id`` through the allocation
 flag of the beat's entry to ``s_fill_ready`` (-1.8 ps, depth 16), an
-input-to-output path that this round did not change. Before, that path was not
+input-to-output path that those changes did not touch. Before, that path was not
 among the failing ones. The register paths have +458.1 ps, the fill buffer write
 address +97.6 ps and ``free_now`` +477.3 ps (+51.1 ps before). The head target
 leaves the register file's read register through the forwarding multiplexers, and

@@ -473,10 +473,9 @@ Other weaknesses:
   with fill data that directly follows another one waits a cycle for its line.
   `slice/perf_miss_bw` gives 26.02 GB/s against 26.06 before, and the smoke bench's
   window 25.58 against 25.60 (`slice_smoke/missbw`, a known failure).
-- In `top/fig_isolation` the victim's p99 beside aggressors that evict dirty lines rose
-  from 47 to 97 cycles in this round (target 120). The tag-cache allocation stage and
-  the atomic push from registers each give 98 on their own branch, and the branches
-  without either give 47. The cause was not traced.
+- In `top/fig_isolation` the victim's p99 beside aggressors that evict dirty lines is
+  95 cycles against 120, and was 47 before the tag-cache allocation stage and the
+  atomic push from registers, each of which alone gave 98. The cause was not traced.
 - `free_now` of the MSHR file is formed in the cycle of the free, because the front
   marks the younger slots of the freed line in the same cycle, and the allocation
   choice and the entry's valid bit take it in that cycle too. Only the owned counts and
