@@ -574,7 +574,7 @@ module wbl_l2_commit (
       .free_soon       (free_soon),
       .free_soon_tenant(free_soon_tenant),
       .tag_done_event  (tag_done_event),
-      .tcl_wake        (tag_ready_wake),
+      .tag_ready_wake  (tag_ready_wake),
       .wbb_space_ok    (wbb_space_ok),
       .egress_space_ok (egress_space_ok),
       .release_wake    (release_wake),

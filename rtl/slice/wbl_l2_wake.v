@@ -17,7 +17,7 @@ module wbl_l2_wake (
     input wire                       free_soon,
     input wire [  `WBL_TENANT_W-1:0] free_soon_tenant,
     input wire                       tag_done_event,
-    input wire [`WBL_NUM_TENANT-1:0] tcl_wake,
+    input wire [`WBL_NUM_TENANT-1:0] tag_ready_wake,
     input wire [`WBL_NUM_TENANT-1:0] wbb_space_ok,
     input wire [`WBL_NUM_TENANT-1:0] egress_space_ok,
     input wire [`WBL_NUM_TENANT-1:0] release_wake,
@@ -61,7 +61,7 @@ module wbl_l2_wake (
       assign condition[g] = {
         !walk_busy[g],
         release_wake[g] && !through_busy[g],
-        tag_event || tcl_wake[g],
+        tag_event || tag_ready_wake[g],
         line_event,
         (free_now && (free_tenant == g)) || (free_soon && (free_soon_tenant == g)),
         wbb_space_ok[g],
