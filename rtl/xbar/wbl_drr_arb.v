@@ -24,7 +24,10 @@ module wbl_drr_arb #(
 
   reg signed [      DEFICIT_W-1:0] deficit_reg     [0:N-1];
   reg signed [      DEFICIT_W-1:0] deficit_next    [0:N-1];
-  reg        [N*`WBL_WEIGHT_W-1:0] weight_reg;
+  reg        [N*`WBL_WEIGHT_W-1:0] quantum_reg;
+  reg        [N*`WBL_WEIGHT_W-1:0] quantum_next;
+  reg        [  `WBL_WEIGHT_W-1:0] active_weight;
+  reg        [                2:0] scale;
   reg signed [         WIDE_W-1:0] debit_reg       [0:N-1];
   reg signed [         WIDE_W-1:0] debit_next      [0:N-1];
 
@@ -45,15 +48,55 @@ module wbl_drr_arb #(
   reg        [              N-1:0] pointer_reg;
   wire       [              N-1:0] positive_req;
   wire       [              N-1:0] refill_req;
+  wire       [              N-1:0] backlog_req;
   wire       [              N-1:0] positive_grant;
   wire       [              N-1:0] refill_grant;
+  wire       [              N-1:0] backlog_grant;
   wire       [              N-1:0] rr_grant;
   wire                             any_positive;
+  wire                             any_refill;
   wire                             refill;
 
-  // local copy of the weights, so the refill starts from flops
+  // The quanta of the backlogged requesters are the weights times one power of two, chosen so
+  // that the largest of them is at least two picks. A refill then brings a requester in credit
+  // whatever the weights, and the shares stay those of the weights. A requester that was idle
+  // keeps its plain weight, so no quantum overflows.
+  always @(*) begin : b_scale
+    integer i;
+
+    active_weight = {`WBL_WEIGHT_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (backlog[i]) begin
+        active_weight = active_weight | cfg_weight[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W];
+      end
+    end
+
+    if (|active_weight[`WBL_WEIGHT_W-1:4]) begin
+      scale = 3'd0;
+    end else if (active_weight[3]) begin
+      scale = 3'd1;
+    end else if (active_weight[2]) begin
+      scale = 3'd2;
+    end else if (active_weight[1]) begin
+      scale = 3'd3;
+    end else begin
+      scale = 3'd4;
+    end
+
+    for (i = 0; i < N; i = i + 1) begin
+      quantum_next[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W] = backlog[i] ?
+          (cfg_weight[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W] << scale) :
+          cfg_weight[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W];
+    end
+  end
+
+  // registered, so the refill starts from flops
   always @(posedge clk) begin
-    weight_reg <= cfg_weight;
+    if (!rst_n) begin
+      quantum_reg <= cfg_weight;
+    end else begin
+      quantum_reg <= quantum_next;
+    end
   end
 
   // quantum left now, and after a refill
@@ -64,20 +107,23 @@ module wbl_drr_arb #(
       positive[i] = (deficit_reg[i] > 0);
       current[i] = $signed({{2{deficit_reg[i][DEFICIT_W-1]}}, deficit_reg[i]});
       weight[i] =
-          $signed({{(WIDE_W - `WBL_WEIGHT_W) {1'b0}}, weight_reg[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]});
+          $signed({{(WIDE_W - `WBL_WEIGHT_W) {1'b0}}, quantum_reg[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]});
       refilled[i] = current[i] + weight[i];
       refill_positive[i] = (refilled[i] > 0);
       within_carry[i] = (refilled[i] <= (weight[i] <<< 1));
     end
   end
 
-  // A new round starts when no requester has quantum left. Both rounds are picked at once and
-  // the late request only selects one, to keep the round decision off the pick.
+  // A new round starts when no requester has quantum left. A requester still in debt after the
+  // refill is served in turn when no other has credit, so no cycle is left idle. The three picks
+  // run at once and the late requests only select one, to keep the round decision off the pick.
   assign positive_req = {N{enable}} & req & positive;
   assign refill_req = {N{enable}} & req & refill_positive;
+  assign backlog_req = {N{enable}} & req;
   assign any_positive = |(req & positive);
+  assign any_refill = |(req & refill_positive);
   assign refill = enable && !any_positive;
-  assign rr_grant = any_positive ? positive_grant : refill_grant;
+  assign rr_grant = any_positive ? positive_grant : any_refill ? refill_grant : backlog_grant;
   assign grant = rr_grant;
 
   wbl_rr_pick #(
@@ -94,6 +140,14 @@ module wbl_drr_arb #(
       .req  (refill_req),
       .mask (pointer_reg),
       .grant(refill_grant)
+  );
+
+  wbl_rr_pick #(
+      .N(N)
+  ) u_backlog_pick (
+      .req  (backlog_req),
+      .mask (pointer_reg),
+      .grant(backlog_grant)
   );
 
   // pointer moves past the granted requester
