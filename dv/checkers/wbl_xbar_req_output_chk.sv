@@ -167,5 +167,5 @@ bind wbl_xbar_req_output wbl_xbar_req_output_chk #(
     .s_credit_valid (s_credit_valid),
     .s_credit_tenant(s_credit_tenant),
     .s_credit_count (s_credit_count),
-    .weights        (u_drr.weight_reg)
+    .weights        (u_drr.cfg_weight)
 );

@@ -426,9 +426,8 @@ task automatic test_drr_first_round();
   cfg_weight = {TN{8'd16}};
 endtask
 
-// A walker of weight 1 requests alone from the first cycle after reset. Its deficit starts at
-// zero, so the refill of that cycle makes it positive and it is granted at once. Each grant costs
-// eight, so the next one follows eight refills later.
+// A walker of weight 1 requests alone from the first cycle after reset. It is granted at once,
+// and in every later cycle, because a requester that waits alone is served whatever its weight.
 task automatic test_drr_first_refill();
   int grants;
   int first;
@@ -447,9 +446,8 @@ task automatic test_drr_first_refill();
     @(negedge clk);
     if (maint_grant[0]) begin
       if (first < 0) first = c;
-      if (c % period != 0) fail($sformatf("walker granted %0d cycles after its first request", c));
       grants++;
-    end else if (c % period == 0) begin
+    end else begin
       fail($sformatf("walker not granted %0d cycles after its first request", c));
     end
   end
