@@ -1040,7 +1040,7 @@ Maintenance registers
    * - MAINT_CMD
      - 23:16
      - 16
-     - WEIGHT, the quantum of the walk in the deficit round-robin at every
+     - WEIGHT, the weight of the walk in the deficit round-robin at every
        slice input. A write of 0 is stored as 1.
    * - MAINT_BASE_LO, MAINT_BASE_HI
      - LO 31:7, HI 7:0
@@ -1110,8 +1110,10 @@ Per-tenant registers
    * - WEIGHT, SHADOW_WEIGHT
      - 7:0
      - 16
-     - Quantum of the tenant in the deficit round-robin at every slice input.
-       A write of 0 is stored as 1.
+     - Weight of the tenant in the deficit round-robin at every slice input.
+       Tenants with requests waiting at an input share it in proportion to
+       their weights, and the input takes a request in every cycle in which
+       one is eligible, at any weight. A write of 0 is stored as 1.
    * - QUOTA, SHADOW_QUOTA
      - 6:0
      - 68

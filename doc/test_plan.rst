@@ -215,8 +215,8 @@ The table gives the tests that check each rule.
      - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights``, and crossbar
        unit tests ``store_lock``, ``store_starve``, ``xbar_drr_equal``,
        ``xbar_drr_3to1`` and ``drr_first_refill`` (a walker of weight 1
-       requesting from the first cycle after reset is granted at once and
-       then every eighth cycle)
+       requesting alone from the first cycle after reset is granted in every
+       cycle)
    * - S5
      - tag-line write-back pool, the victim slot of each tenant and the room
        claims of the tag lookups

@@ -117,8 +117,10 @@ The request crossbar outputs and the slice ingress use the same arbiter
 reset. A tenant with a positive
 deficit is served, and the grants move round-robin among the positive
 requesters. When no eligible requester is positive, every tenant is refilled
-by its weight in the same cycle, and a grant is made among the requesters that
-are positive after the refill.
+by its quantum in the same cycle, and a grant is made among the requesters that
+are positive after the refill. If none is, the grant goes round-robin to any
+requester, which takes the cost as debt. The arbiter therefore grants in every
+cycle in which it is enabled and a requester is eligible, whatever the weights.
 
 .. list-table:: Deficit rules
    :header-rows: 1
@@ -130,25 +132,38 @@ are positive after the refill.
    * - ``s_charge`` (ingress)
      - minus 8
    * - refill, deficit at or below zero
-     - plus the weight, so a debt is kept
+     - plus the quantum, so a debt is kept
    * - refill, positive, tenant backlogged
-     - plus the weight, at most twice the weight
+     - plus the quantum, at most twice the quantum
    * - refill, positive, tenant idle
-     - set to the weight
+     - set to the quantum
 
-Each arbiter copies ``cfg_weight`` into a register of its own, so a refill
-starts from flops and a new weight takes effect one cycle after it is written.
+The quantum of a backlogged tenant is its weight shifted left by one amount
+common to every backlogged tenant, the smallest that brings the largest of
+their quanta to at least 16 (two picks). With any backlogged weight of 16 or
+more the quanta are the plain weights, and with every weight at 1 they are 16.
+An idle tenant's quantum is its plain weight, so no quantum exceeds 255. A
+common factor keeps every share proportional to the weights, while a refill
+brings the heaviest backlogged tenant back into credit unless it is more than
+two picks in debt, which only charges and late charges cause. The quanta are
+computed from ``cfg_weight`` and the backlog and registered, so a refill
+starts from flops. A new weight, or a change of the backlogged set, takes
+effect one cycle later.
+
 In the request crossbar the four possible refill outcomes are computed from the
 registers with the late charge already subtracted, and the grant only selects
-among them.
+among them. The three round-robin picks (among positive requesters, among
+those positive after a refill, and among all requesters) are made at once from
+the same pointer, and whether any requester is positive, before or after the
+refill, only selects one.
 
-Costs are eight times the flit count while a refill adds the plain weight, so
-deficits are kept in eighths of a flit. A round therefore gives a tenant one
-eighth of its weight in flits, and the long-run share is still exactly
-proportional to the weights. The short rounds keep the heaviest tenant's run at
-the end of a round shorter than its credit loop, so the shape of the schedule
-never stalls it on credits. Deficits saturate at the most negative value of the
-register (-2048 at the ingress, 256 picks of debt).
+Costs are eight times the flit count, so deficits are kept in eighths of a
+flit. A round gives a tenant one eighth of its quantum in flits, and the
+long-run share is exactly proportional to the weights. The short rounds keep
+the heaviest tenant's run at the end of a round shorter than its credit loop,
+so the shape of the schedule never stalls it on credits. Deficits saturate at
+the most negative value of the register (-2048 at the ingress, 256 picks of
+debt).
 
 A tenant counts as backlogged when it has work in hand, which is a request at
 this output for the crossbar and any uncommitted flit of its channel for the
@@ -388,8 +403,7 @@ by a flop of the neighbouring unit.
 
 Three cuts were made after the first synthesis. The head fields of every input
 buffer are registered. The deficit charge of the request crossbar is applied
-one cycle after the grant. Both arbiters refill from a registered copy of
-``cfg_weight``.
+one cycle after the grant. Both arbiters refill from registered quanta.
 
 .. list-table:: Worst slack at WC before placement (ps)
    :header-rows: 1
@@ -482,9 +496,9 @@ from the offer of one input through an output's channel round-robin, credit
 check and tenant pick, the merge of the outputs' grants and the case select of
 another input's offer. Two cuts shorten it without a new stage. Each input
 registers its request per slice, so an output reads its requests without the
-slice compare. The deficit arbiter picks among the tenants with quantum left
-and among those that would have quantum after a refill at the same time, and
-whether any requester has quantum left only selects the pick. Its pointer is
+slice compare. The deficit arbiter makes its three picks at once (see
+`Deficit round-robin`_), and whether any requester has quantum left only
+selects one. Its pointer is
 kept inside ``wbl_drr_arb`` in place of a ``wbl_rr_arb`` instance. After
 these changes ``wbl_xbar_rsp`` meets the clock with +157.2 ps and
 ``wbl_xbar_req`` fails by 55.8 ps (Implementation, Registered offer and
@@ -599,8 +613,7 @@ handshakes, reserve and push accounting and the two-cycle egress timing.
    * - ``drr_first_refill``
      - the maintenance walker of one ingress, weight 1, requests alone from
        the first cycle after reset
-     - granted in that cycle and then in every eighth cycle, eight grants in
-       64 cycles
+     - granted in that cycle and in every later one, 64 grants in 64 cycles
    * - ``drr_alternate``
      - tenants 0 and 1 of weight 16 keep loads queued for slice 0 for 2,000
        cycles
