@@ -1208,6 +1208,84 @@ move past a granted entry fails ``a_route`` in ``xbar/req_random`` and the
 ``a_pick_bound`` in ``xbar/xbar_drr_equal`` after 166 cycles and the ``bound``
 task at step 19.
 
+Deficit arbiter proof
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/drr_arb.sby`` checks ``wbl_drr_arb`` alone. The harness
+``dv/formal/wbl_drr_arb_formal.sv`` leaves every input free in every cycle,
+including the weights (0 to 255), the cost (0 to 3), the charge and reset,
+except that reset is asserted in the first cycle. In every cycle out of reset
+the grant must be at most one-hot and within the enabled requests, and a cycle
+with ``enable`` and any request must have a grant. A deficit must never rise by
+more than the quantum of the cycle before, and never fall more than 32 (a grant
+of three flits and a charge) below the lesser of its old value and zero, unless
+it stops at the most negative value of its register. A deficit that wrapped
+around would break one of these bounds.
+
+The tasks are proved for every reachable state by k-induction at depth 3
+(``smtbmc`` with Yices). Two helper assertions make the induction close: a
+deficit is at most 510, twice the largest quantum, and the late debit is
+between 0 and 32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Task
+     - Settings
+     - Result
+   * - ``ingress``, ``ingress9``
+     - *N* of 3 and 9, 12-bit deficits, debit in the cycle of the grant
+       (``LATE_CHARGE`` 0), as in the slice ingress
+     - Proved, 2 s or less each.
+   * - ``crossbar``, ``crossbar8``
+     - *N* of 3 and 8, 11-bit deficits, debit one cycle later
+       (``LATE_CHARGE`` 1), as in the request crossbar outputs
+     - Proved, 2 s or less each.
+   * - ``cover``
+     - as ``ingress``
+     - A grant to a requester whose deficit is still negative after the
+       refill, reached at step 2.
+
+Three faults were each tried once on a copy of ``wbl_drr_arb.v``. With the
+grant among requesters in debt removed, every task failed at step 1 on the
+grant in a cycle with requests. With the saturation after the debit removed,
+the ``ingress`` tasks were left undecided by the induction, and a bounded run
+of 80 cycles (``abc bmc3``) found the wrapped deficit at step 66. With the
+saturation of the kept deficit removed, the ``crossbar`` tasks were left
+undecided. An undecided task fails ``make formal``.
+
+The bound checker ``wbl_drr_arb_chk`` is bound to every instance of
+``wbl_drr_arb`` in the crossbar, slice, smoke and top-level testbenches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``a_onehot``, ``a_grant_requested``, ``a_work_conserving``
+     - The grant properties of the proof.
+   * - ``a_deficit_reset``
+     - Every deficit is zero in the cycle after a reset cycle.
+   * - ``a_quantum``
+     - Each quantum equals the requester's weight of the cycle before. For a
+       backlogged requester the weight is shifted left by the smallest amount
+       that brings the largest backlogged weight to at least 16, which the
+       checker finds on its own.
+   * - ``a_quantum_range``
+     - The weight of a backlogged requester shifted by the arbiter's scale is
+       at most 255.
+   * - ``a_no_wrap``
+     - The deficit bounds of the proof.
+
+The crossbar and slice lists passed with the checker bound (75 tests), the
+smoke list passed apart from its known failure, and the top-level tests
+``rand_shared``, ``fig_hit_bw_1tenant``, ``hit_bw_weight1_1tenant`` and
+``hit_bw_weight1_8tenant`` passed with it. The rest of the top-level lists was
+not run with the checker. The mutant rows on ``wbl_drr_arb.v`` (13, 16 and 35) were killed, rows 13 and 16
+by ``a_deficit_reset``.
+
 CI time
 ~~~~~~~
 
@@ -1403,6 +1481,8 @@ are not reported.
    * - ``wbl_slice_ingress_chk``
      - ``cp_negative_deficit``, ``cp_walk_charged``, ``cp_skid_full``,
        ``cp_skid_squash``, ``cp_skid_stale``
+   * - ``wbl_drr_arb_chk``
+     - ``cp_grant_in_debt``
    * - ``wbl_l2_commit_cover_chk``
      - squashes for each wait reason but the walk (``cp_squash_now`` to
        ``cp_squash_writes``), ``cp_squash_and_wake``,
@@ -1445,6 +1525,12 @@ for writes (``a_gpu_release_no_write_wait``) instead of covering it. The
 test plan's point for a dirty data victim and a dirty tag line evicted by one
 miss has no cover statement yet.
 
+Verilator names a checker by its parameters, so ``cp_grant_in_debt`` is
+reported once for the ingress setting and once for the crossbar setting, and
+each must be hit. In coverage runs of the crossbar list and of the slice and
+smoke lists, the ingress setting was hit 5,882 times, all in the slice and
+smoke tests, and the crossbar setting once, in the crossbar tests.
+
 Formal proofs
 -------------
 
@@ -1474,6 +1560,9 @@ bound checker, which every simulation of the unit runs.
    * - ``wake_reset_tag``
      - Mutant row 33, described under Equivalence proofs.
      - Unbounded (PDR), about 1 s.
+   * - ``drr_arb``
+     - ``wbl_drr_arb`` alone, described under Deficit arbiter proof.
+     - Unbounded (k-induction), about 3 s.
    * - ``slice_ingress_flits``
      - ``wbl_slice_ingress`` with two tenants of four flit positions
        (``wbl_small_tenants.vh``). A credited source sends one- and two-flit

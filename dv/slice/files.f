@@ -2,6 +2,7 @@
 +incdir+dv/slice
 -f dv/checkers/lib_chk.f
 -f dv/checkers/slice_chk.f
+dv/checkers/wbl_drr_arb_chk.sv
 dv/checkers/wbl_slice_ingress_chk.sv
 dv/checkers/wbl_slice_egress_chk.sv
 dv/checkers/wbl_l2_mem_chk.sv

@@ -5,6 +5,7 @@
 dv/checkers/wbl_xbar_req_chk.sv
 dv/checkers/wbl_xbar_req_output_chk.sv
 dv/checkers/wbl_xbar_rsp_chk.sv
+dv/checkers/wbl_drr_arb_chk.sv
 dv/checkers/wbl_slice_ingress_chk.sv
 dv/checkers/wbl_slice_egress_chk.sv
 dv/xbar/tb_xbar.vlt
