@@ -1216,8 +1216,9 @@ Deficit arbiter proof
 including the weights (0 to 255), the cost (0 to 3), the charge and reset,
 except that reset is asserted in the first cycle. In every cycle out of reset
 the grant must be at most one-hot and within the enabled requests, and a cycle
-with ``enable`` and any request must have a grant. A deficit must never rise by
-more than the quantum of the cycle before, and never fall more than 32 (a grant
+with ``enable`` and any request must have a grant. A deficit must never rise more
+than the quantum of the cycle before above the greater of its old value and
+zero, and never fall more than 32 (a grant
 of three flits and a charge) below the lesser of its old value and zero, unless
 it stops at the most negative value of its register. A deficit that wrapped
 around would break one of these bounds.

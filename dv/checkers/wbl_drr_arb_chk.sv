@@ -76,8 +76,9 @@ module wbl_drr_arb_chk #(
       zero[i] = (current == 0);
       in_debt[i] = (current + quantum < 0);
 
-      // a refill adds at most one quantum, and only a debit takes more than the deficit above zero
-      ceiling[i] = V'(current + quantum);
+      // a refill rises at most one quantum above the deficit or zero, and only a debit takes more
+      // than the deficit above zero
+      ceiling[i] = V'(((current > 0) ? current : 0) + quantum);
       bottom = ((current < 0) ? current : 0) - DEBIT_MAX;
       lowest[i] = V'((bottom < DEFICIT_MIN) ? DEFICIT_MIN : bottom);
     end

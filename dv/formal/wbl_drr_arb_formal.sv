@@ -82,7 +82,7 @@ module wbl_drr_arb_formal #(
       reg signed [WIDE_W-1:0] floor_reg;
 
       always @(posedge clk) begin
-        ceiling_reg <= deficit + quantum;
+        ceiling_reg <= ((deficit > 0) ? deficit : {WIDE_W{1'b0}}) + quantum;
         floor_reg   <= (below < DEFICIT_MIN) ? DEFICIT_MIN : below;
       end
 

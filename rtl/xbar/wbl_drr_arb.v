@@ -21,6 +21,7 @@ module wbl_drr_arb #(
 
   localparam WIDE_W = DEFICIT_W + 2;
   localparam signed [WIDE_W-1:0] DEFICIT_MIN = -(1 <<< (DEFICIT_W - 1));
+  localparam LIFT_SHIFT = 4;
 
   reg signed [      DEFICIT_W-1:0] deficit_reg     [0:N-1];
   reg signed [      DEFICIT_W-1:0] deficit_next    [0:N-1];
@@ -41,6 +42,8 @@ module wbl_drr_arb #(
   reg signed [         WIDE_W-1:0] refill_value    [0:N-1];
   reg signed [         WIDE_W-1:0] carry_value     [0:N-1];
   reg signed [         WIDE_W-1:0] reset_value     [0:N-1];
+  reg signed [         WIDE_W-1:0] lifted          [0:N-1];
+  reg signed [         WIDE_W-1:0] lift_value      [0:N-1];
   reg signed [         WIDE_W-1:0] charged;
   reg signed [         WIDE_W-1:0] debit;
   reg signed [         WIDE_W-1:0] late_debit;
@@ -56,6 +59,7 @@ module wbl_drr_arb #(
   wire                             any_positive;
   wire                             any_refill;
   wire                             refill;
+  wire                             lift;
 
   // The quanta of the backlogged requesters are the weights times one power of two, chosen so
   // that the largest of them is at least two picks. A refill then brings a requester in credit
@@ -123,6 +127,7 @@ module wbl_drr_arb #(
   assign any_positive = |(req & positive);
   assign any_refill = |(req & refill_positive);
   assign refill = enable && !any_positive;
+  assign lift = refill && (|req) && !any_refill;
   assign rr_grant = any_positive ? positive_grant : any_refill ? refill_grant : backlog_grant;
   assign grant = rr_grant;
 
@@ -191,15 +196,21 @@ module wbl_drr_arb #(
       end
       carry_value[i] = (weight[i] <<< 1) - late_debit;
       reset_value[i] = weight[i] - late_debit;
+      lifted[i] = current[i] + (weight[i] <<< LIFT_SHIFT);
+      lift_value[i] = ((lifted[i] > weight[i]) ? weight[i] : lifted[i]) - late_debit;
     end
   end
 
-  // refill keeps debt, and carries credit over for a backlogged tenant up to two quanta
+  // Refill keeps debt, and carries credit over for a backlogged tenant up to two quanta. When
+  // every requester stays in debt, the refill stands for sixteen rounds, each deficit at most one
+  // quantum, so that a requester served alone beside a heavier backlogged one runs up no debt.
   always @(*) begin : b_refill
     integer i;
 
     for (i = 0; i < N; i = i + 1) begin
-      if (refill && (!positive[i] || (backlog[i] && within_carry[i]))) begin
+      if (lift && !positive[i]) begin
+        charged = lift_value[i];
+      end else if (refill && (!positive[i] || (backlog[i] && within_carry[i]))) begin
         charged = refill_value[i];
       end else if (refill && backlog[i]) begin
         charged = carry_value[i];
