@@ -479,6 +479,7 @@ module tb_top;
   `include "tb_top_port_rule_tests.svh"
   `include "tb_top_port_case_tests.svh"
   `include "tb_top_stress_tests.svh"
+  `include "tb_top_share_tests.svh"
 
   // progress watchdog over everything the testbench can wait for
   // Any handshake that moves work on counts as progress (an sm response, a probe taken or

@@ -1377,6 +1377,7 @@
         if (!found) fork port_rule_test(test_name, found); join
         if (!found) fork port_case_test(test_name, found); join
         if (!found) fork stress_test(test_name, found); join
+        if (!found) fork share_test(test_name, found); join
         if (!found && probe_test_known(test_name)) begin
           fork run_probe_test(test_name); join
           found = 1;

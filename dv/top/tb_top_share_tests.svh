@@ -1,0 +1,280 @@
+  localparam logic [29:0] SHARE_REGION = REGION + 30'h180_0000;
+  localparam int SHARE_LINES = 1024;
+  localparam int SHARE_QUEUE = 4;
+  localparam int SHARE_LEAD = 1000;
+  localparam real SHARE_TOLERANCE = 0.05;
+  localparam real SHARE_RATE_FLOOR = 0.85;
+  localparam real SHARE_BACKLOG_FLOOR = 0.5;
+  localparam int SHARE_PAIR_WINDOW = 8192;
+  localparam int SHARE_EIGHT_WINDOW = 16384;
+
+  // A full-line load costs 16 at the slice input, its pick and the charged slot after it, and
+  // one pick is taken every second cycle. The weight-1 tenant beside weight 255 therefore gets
+  // one load in every 16 refills, 1/256 of the loads, and 16,384 cycles hold 32 of them at the
+  // full rate and 27 at the 0.85 floor.
+  localparam int SHARE_WIDE_WINDOW = 16384;
+
+  // Between two picks of the weight-1 tenant lie 16 refills, and one more when it was not
+  // eligible at its turn. The weight-255 tenant starts a round with at most two quanta (510)
+  // and, with the charges of two picks not yet applied, takes at most 34 picks of two slots.
+  // An answer can trail its pick by up to the 32 flits of the egress.
+  localparam int SHARE_WIDE_GAP = 17 * 34 * 2 + 32;
+
+  int share_slice = 0;
+  int share_tenant_of[NSM];
+  int share_weight_of[NUM_TENANT];
+  bit share_feed_on = 0;
+  bit share_window_on = 0;
+  longint share_cycles;
+  longint share_bytes[NUM_TENANT];
+  longint share_stalled[NUM_TENANT];
+  int share_gap_tenant = -1;
+  longint share_gap_last;
+  longint share_gap_worst;
+  longint share_gap_worst_end;
+  longint share_gap_start;
+  int share_gap_over;
+
+  initial begin
+    foreach (share_tenant_of[s]) share_tenant_of[s] = 0;
+    foreach (share_weight_of[t]) share_weight_of[t] = 0;
+  end
+
+  // held-back ports and the answers of the watched tenant, inside the window
+  always @(posedge clk) begin
+    if (rst_n && share_window_on) begin
+      for (int s = 0; s < NSM; s++) begin
+        if (sm_req_valid[s] && !sm_req_ready[s]) share_stalled[share_tenant_of[s]]++;
+        if (sm_rsp_valid[s] && share_tenant_of[s] == share_gap_tenant) begin
+          if (cycle - share_gap_last > SHARE_WIDE_GAP) share_gap_over++;
+          if (cycle - share_gap_last > share_gap_worst) begin
+            share_gap_worst = cycle - share_gap_last;
+            share_gap_worst_end = cycle - share_gap_start;
+          end
+          share_gap_last = cycle;
+        end
+      end
+    end
+  end
+
+  function automatic logic [32:0] share_line(input int k);
+    return stim.ln(share_slice, SHARE_REGION + 30'(k));
+  endfunction
+
+  function automatic int share_sms(input int t);
+    int n;
+    n = 0;
+    for (int s = 0; s < NSM; s++) if (share_tenant_of[s] == t) n++;
+    return n;
+  endfunction
+
+  function automatic int share_weight_sum();
+    int sum;
+    sum = 0;
+    for (int t = 0; t < NUM_TENANT; t++) sum += share_weight_of[t];
+    return sum;
+  endfunction
+
+  // every line of the stream warm in one slice and absent from every l1
+  task automatic share_setup(input int slice);
+    logic [7:0] applied;
+    share_slice = slice;
+    applied = '0;
+    for (int t = 0; t < NUM_TENANT; t++) begin
+      if (share_weight_of[t] > 0) begin
+        apb_write(treg(t, TREG_SHADOW_WEIGHT), 32'(share_weight_of[t]));
+        applied[t] = 1'b1;
+      end
+    end
+    apply_tenants(applied);
+    for (int t = 0; t < NUM_TENANT; t++)
+      if (applied[t])
+        expect_reg(treg(t, TREG_WEIGHT), 32'(share_weight_of[t]), $sformatf("WEIGHT[%0d] after the apply", t));
+
+    for (int k = 0; k < SHARE_LINES; k++)
+      push(k % NSM, stim.rq_load(share_tenant_of[k % NSM], k % 48, share_line(k)));
+    wait_idle();
+    for (int s = 0; s < NSM; s++) push(s, stim.rq_fence(share_tenant_of[s], 0, SEM_ACQUIRE, SCOPE_GPU));
+    wait_idle();
+  endtask
+
+  // Each sm walks all lines in turn from an offset of its own. An l1 set then sees eight lines
+  // in turn over its four ways, so no load hits the l1.
+  task automatic share_feed();
+    int next[NSM];
+    foreach (next[s]) next[s] = 0;
+    while (share_feed_on) begin
+      for (int s = 0; s < NSM; s++) begin
+        while (agents[s].queued < SHARE_QUEUE) begin
+          push(s, stim.rq_load(share_tenant_of[s], next[s] % 48,
+                               share_line((next[s] + s * 67) % SHARE_LINES)));
+          next[s]++;
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // stream from every sm, then count the answers of one window by tenant
+  task automatic share_run(input int window);
+    longint reads0;
+    longint start;
+    for (int s = 0; s < NSM; s++) set_gap(s, 0);
+    share_feed_on = 1;
+    fork
+      share_feed();
+    join_none
+    repeat (SHARE_LEAD) @(posedge clk);
+
+    for (int s = 0; s < NSM; s++) begin
+      agents[s].clear_stats();
+      agents[s].window_min_latency = 8;
+      agents[s].window_on = 1;
+    end
+    foreach (share_stalled[t]) share_stalled[t] = 0;
+    share_gap_last = cycle;
+    share_gap_start = cycle;
+    share_gap_worst = 0;
+    share_gap_worst_end = 0;
+    share_gap_over = 0;
+    reads0 = axi_reads();
+    start = cycle;
+    share_window_on = 1;
+    repeat (window) @(posedge clk);
+    share_window_on = 0;
+    share_cycles = cycle - start;
+    if (cycle - share_gap_last > SHARE_WIDE_GAP) share_gap_over++;
+    if (cycle - share_gap_last > share_gap_worst) begin
+      share_gap_worst = cycle - share_gap_last;
+      share_gap_worst_end = cycle - share_gap_start;
+    end
+
+    foreach (share_bytes[t]) share_bytes[t] = 0;
+    for (int s = 0; s < NSM; s++) begin
+      share_bytes[share_tenant_of[s]] += agents[s].window_bytes;
+      agents[s].window_on = 0;
+    end
+    if (axi_reads() != reads0)
+      fail($sformatf("%0d AXI reads inside the hit window, so it measured misses", axi_reads() - reads0));
+    share_feed_on = 0;
+    @(posedge clk);
+    for (int s = 0; s < NSM; s++) drop_queued(s);
+  endtask
+
+  // Rate of the slice, and the backlog of every streaming tenant. A port held back means its
+  // l1 has every miss entry busy, which is far more loads than the slice side of one channel
+  // holds, so a tenant held back in most of its sm cycles kept its channel full.
+  function automatic void share_report(input string name);
+    longint total;
+    real rate;
+    total = 0;
+    for (int t = 0; t < NUM_TENANT; t++) total += share_bytes[t];
+    rate = real'(total) / (64.0 * real'(share_cycles));
+    for (int t = 0; t < NUM_TENANT; t++) begin
+      automatic int sms = share_sms(t);
+      automatic real held;
+      automatic real share;
+      if (share_weight_of[t] == 0) continue;
+      held = real'(share_stalled[t]) / real'(sms * share_cycles);
+      share = (total == 0) ? 0.0 : real'(share_bytes[t]) / real'(total);
+      $display("FIGURE %s_tenant%0d_share_pct %0.2f", name, t, 100.0 * share);
+      $display("INFO %s: tenant %0d, WEIGHT %0d on %0d sms, %0d loads answered, %0.1f%% expected, ports held back %0.1f%% of sm cycles",
+               name, t, share_weight_of[t], sms, share_bytes[t] / 128,
+               100.0 * real'(share_weight_of[t]) / real'(share_weight_sum()), 100.0 * held);
+      if (held < SHARE_BACKLOG_FLOOR)
+        fail($sformatf("%s: tenant %0d held back in %0.1f%% of its sm cycles, so its channel may have run dry",
+                       name, t, 100.0 * held));
+    end
+    $display("FIGURE %s_rate_pct %0.1f", name, 100.0 * rate);
+    $display("INFO %s: %0d bytes from slice %0d in %0d cycles", name, total, share_slice, share_cycles);
+    if (rate < SHARE_RATE_FLOOR)
+      fail($sformatf("%s: slice %0d delivered %0.1f%% of 64 B per cycle, below %0.0f%%", name, share_slice,
+                     100.0 * rate, 100.0 * SHARE_RATE_FLOOR));
+  endfunction
+
+  function automatic void share_check_weights(input string name);
+    longint total;
+    real worst;
+    total = 0;
+    worst = 0.0;
+    for (int t = 0; t < NUM_TENANT; t++) total += share_bytes[t];
+    for (int t = 0; t < NUM_TENANT; t++) begin
+      automatic real expected;
+      automatic real seen;
+      automatic real error;
+      if (share_weight_of[t] == 0) continue;
+      expected = real'(share_weight_of[t]) / real'(share_weight_sum());
+      seen = (total == 0) ? 0.0 : real'(share_bytes[t]) / real'(total);
+      error = (seen > expected ? seen - expected : expected - seen) / expected;
+      if (error > worst) worst = error;
+      if (error > SHARE_TOLERANCE)
+        fail($sformatf("%s: tenant %0d of WEIGHT %0d received %0.2f%% of the data, expected %0.2f%% within %0.0f%% of it",
+                       name, t, share_weight_of[t], 100.0 * seen, 100.0 * expected, 100.0 * SHARE_TOLERANCE));
+    end
+    $display("FIGURE %s_worst_share_error_pct %0.1f", name, 100.0 * worst);
+  endfunction
+
+  // WEIGHT 1 on ten sms against WEIGHT 3 on six, so a share by sm would give 10:6
+  task automatic t_share_weight_low_pair();
+    share_weight_of[3] = 1;
+    share_weight_of[6] = 3;
+    for (int s = 0; s < NSM; s++) share_tenant_of[s] = (s < 10) ? 3 : 6;
+    share_setup(2);
+    share_run(SHARE_PAIR_WINDOW);
+    share_report("share_weight_low_pair");
+    share_check_weights("share_weight_low_pair");
+    wait_idle(2_000_000);
+  endtask
+
+  task automatic t_share_weight_low_eight();
+    int weights[NUM_TENANT] = '{1, 1, 2, 2, 3, 4, 5, 7};
+    for (int t = 0; t < NUM_TENANT; t++) share_weight_of[t] = weights[t];
+    for (int s = 0; s < NSM; s++) share_tenant_of[s] = s / 2;
+    share_setup(5);
+    share_run(SHARE_EIGHT_WINDOW);
+    share_report("share_weight_low_eight");
+    share_check_weights("share_weight_low_eight");
+    wait_idle(2_000_000);
+  endtask
+
+  // WEIGHT 1 on twelve sms against WEIGHT 255 on four. The floor on the weight-1 loads allows
+  // 64 loads of the other tenant for its carried deficit and its loads in flight, and three
+  // weight-1 loads for the window edges.
+  task automatic t_share_weight_wide();
+    longint total;
+    longint low;
+    longint floor_loads;
+    share_weight_of[1] = 1;
+    share_weight_of[4] = 255;
+    for (int s = 0; s < NSM; s++) share_tenant_of[s] = (s < 12) ? 1 : 4;
+    share_gap_tenant = 1;
+    share_setup(7);
+    share_run(SHARE_WIDE_WINDOW);
+    share_report("share_weight_wide");
+
+    total = (share_bytes[1] + share_bytes[4]) / 128;
+    low = share_bytes[1] / 128;
+    floor_loads = (total - 64) / 256 - 3;
+    $display("FIGURE share_weight_wide_weight1_loads %0d", low);
+    $display("FIGURE share_weight_wide_longest_gap_cycles %0d", share_gap_worst);
+    $display("INFO share_weight_wide: %0d of %0d loads for WEIGHT 1, %0d expected, at least %0d allowed, longest gap bound %0d cycles",
+             low, total, total / 256, floor_loads, SHARE_WIDE_GAP);
+    $display("INFO share_weight_wide: %0d gaps above the bound, the longest ending %0d cycles into the window",
+             share_gap_over, share_gap_worst_end);
+    if (low < floor_loads)
+      fail($sformatf("share_weight_wide: WEIGHT 1 received %0d of %0d loads, below %0d", low, total, floor_loads));
+    if (share_gap_worst > SHARE_WIDE_GAP)
+      fail($sformatf("share_weight_wide: WEIGHT 1 went %0d cycles without an answer, above %0d",
+                     share_gap_worst, SHARE_WIDE_GAP));
+    wait_idle(2_000_000);
+  endtask
+
+  task automatic share_test(input string name, output bit found);
+    found = 1;
+    case (name)
+      "share_weight_low_pair": t_share_weight_low_pair();
+      "share_weight_low_eight": t_share_weight_low_eight();
+      "share_weight_wide": t_share_weight_wide();
+      default: found = 0;
+    endcase
+  endtask
