@@ -198,6 +198,9 @@ module wbl_drr_arb #(
       reset_value[i] = weight[i] - late_debit;
       lifted[i] = current[i] + (weight[i] <<< LIFT_SHIFT);
       lift_value[i] = ((lifted[i] > weight[i]) ? weight[i] : lifted[i]) - late_debit;
+      if (lift_value[i] < DEFICIT_MIN) begin
+        lift_value[i] = DEFICIT_MIN;
+      end
     end
   end
 
