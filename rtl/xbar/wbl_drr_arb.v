@@ -127,7 +127,7 @@ module wbl_drr_arb #(
   assign any_positive = |(req & positive);
   assign any_refill = |(req & refill_positive);
   assign refill = enable && !any_positive;
-  assign lift = refill && (|req) && !any_refill;
+  assign lift = refill && !any_refill;
   assign rr_grant = any_positive ? positive_grant : any_refill ? refill_grant : backlog_grant;
   assign grant = rr_grant;
 
@@ -204,9 +204,10 @@ module wbl_drr_arb #(
     end
   end
 
-  // Refill keeps debt, and carries credit over for a backlogged tenant up to two quanta. When
-  // every requester stays in debt, the refill stands for sixteen rounds, each deficit at most one
-  // quantum, so that a requester served alone beside a heavier backlogged one runs up no debt.
+  // Refill keeps debt, and carries credit over for a backlogged tenant up to two quanta. When no
+  // requester is in credit after it, the refill stands for sixteen rounds, each deficit at most
+  // one quantum. A requester served alone, or charged while the input is idle, so takes no debt
+  // into the next busy period that its own quantum would repay only slowly.
   always @(*) begin : b_refill
     integer i;
 
