@@ -118,9 +118,9 @@ reset. A tenant with a positive
 deficit is served, and the grants move round-robin among the positive
 requesters. When no eligible requester is positive, every tenant is refilled
 by its quantum in the same cycle, and a grant is made among the requesters that
-are positive after the refill. If none is, the refill stands for sixteen rounds
-at once, with no deficit raised above one quantum, and the grant goes
-round-robin to any requester, which takes the cost as debt. The arbiter
+are positive after the refill. If none is, or no tenant requests, the refill
+stands for sixteen rounds at once, with no deficit raised above one quantum,
+and the grant goes round-robin to any requester, which takes the cost as debt. The arbiter
 therefore grants in every cycle in which it is enabled and a requester is
 eligible, whatever the weights.
 
@@ -139,7 +139,7 @@ eligible, whatever the weights.
      - plus the quantum, at most twice the quantum
    * - refill, positive, tenant idle
      - set to the quantum
-   * - refill with every requester still in debt, deficit at or below zero
+   * - refill with no requester in credit after it, deficit at or below zero
      - plus sixteen quanta, at most one quantum
 
 The quantum of a backlogged tenant is its weight shifted left by one amount
@@ -151,9 +151,11 @@ common factor keeps every share proportional to the weights, while a refill
 brings the heaviest backlogged tenant back into credit unless it is more than
 two picks in debt, which only charges and late charges cause. The sixteen-round
 refill stands in for the rounds that a deficit round-robin with instant rounds
-would run before one requester is in credit. Without it a light tenant served
-alone, beside a heavier one that is backlogged but not eligible, would run up
-debt at its small quantum and later wait for it to be repaid. The quanta are
+would run before one requester is in credit, or while none requests. Without
+it a light tenant would carry debt into a busy period and wait there for its
+small quantum to repay it. Such debt comes from picks served alone beside a
+heavier tenant that is backlogged but not eligible, and from charges of squashed
+picks that arrive while the input is idle. The quanta are
 computed from ``cfg_weight`` and the backlog and registered, so a refill
 starts from flops. A new weight, or a change of the backlogged set, takes
 effect one cycle later.
