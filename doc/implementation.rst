@@ -2475,6 +2475,50 @@ read from ``plru_set`` to ``plru_bits`` (+271.5 ps), the worst register path has
 (28,627 before) and 32 macros. The whole slice has not been synthesized with this
 change.
 
+Work-conserving deficit arbiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``wbl_drr_arb`` now scales the quanta of the backlogged requesters by a common
+power of two, grants a requester in debt when none is in credit after the
+refill, and lets such a refill stand for sixteen rounds (see the crossbar
+description). The quanta are registered, so the refill still starts from flops,
+and the third round-robin pick runs beside the other two. Each block was
+synthesized alone on the same flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 14 34
+
+   * - Block
+     - Commit
+     - Cells
+     - Worst slack (ps)
+     - Worst path
+   * - ``wbl_drr_arb`` (eight inputs)
+     - d8f0b4f
+     - 2,636
+     - +190.7
+     - ``enable`` to ``grant``
+   * - ``wbl_drr_arb`` (eight inputs)
+     - 10d7300
+     - 3,787
+     - +218.1
+     - ``enable`` to ``grant``
+   * - ``wbl_slice``
+     - 10d7300
+     - 570,739
+     - +37.2
+     - inside the AXI manager's offer registers, as before
+   * - ``wbl_xbar_req``
+     - 10d7300
+     - 235,784
+     - +175.3
+     - ``m_pop`` register of an output to ``s_flit_ready``, as before
+
+The slice had 568,847 cells at d9e6e6d. In the slice the arbiter has 4,164 cells
+and in each crossbar output about 4,120. An arbiter that refilled by as many
+rounds as the nearest requester needed took 16,840 cells alone and was not kept.
+
 Module split
 ~~~~~~~~~~~~
 
