@@ -31,6 +31,11 @@
                    30'(set_index == 0 ? WALK_SET : WALK_CONTROL_SET));
   endfunction
 
+  // lines of tenant 0 in the next set, which its loads beside the tag stores hit
+  function automatic logic [32:0] walk_load_line(input int k);
+    return line_of(3'd0, BOUND_REGION + 30'((96 + k) * 256) + 30'(WALK_SET + 1));
+  endfunction
+
   // lines of tenant 1 that its stores to the set take turns to allocate
   function automatic logic [32:0] walk_turn_line(input int k);
     return line_of(3'd0, BOUND_REGION + 30'((64 + k) * 256) + 30'(walk_set));
@@ -126,7 +131,10 @@
   // the slice and write no tag, tag stores that change a sector's tag, or whole-sector stores to
   // 32 lines of the set in turn. Tenant 1 has twelve ways there, so every store finds its line
   // absent and allocates it with a tag write. Beside a flush the tag stores go to the lines that
-  // the walk works on, since a walk slot is stale only when a write reaches its own way.
+  // the walk works on, since a walk slot is stale only when a write reaches its own way. Beside
+  // the tag stores, sms 1 and 2 keep gpu acquire loads of tenant 0 to lines of the next set
+  // queued, which fill the slots between the stores, so that a pick of the walker can follow a
+  // tag store directly.
   task automatic walk_stream_start(input int kind, input bit own_tags = 0);
     walk_stream_on = 1;
     walk_stream_sent = 0;
@@ -137,6 +145,13 @@
         int n[NSM];
         foreach (n[s]) n[s] = 0;
         while (walk_stream_on) begin
+          for (int s = 1; s < 3 && own > 0; s++) begin
+            while (agents[s].queued < walk_stream_depth) begin
+              push(s, stim.rq_load(0, n[s] % 48, walk_load_line((s + n[s]) % 8), 4'h1, SEM_ACQUIRE,
+                                   SCOPE_GPU));
+              n[s]++;
+            end
+          end
           for (int s = 4; s < 4 + walk_stream_sms; s++) begin
             while (agents[s].queued < walk_stream_depth) begin
               automatic logic [32:0] l = walk_stream_line((s + n[s]) % 8);
@@ -164,6 +179,7 @@
     walk_stream_on = 0;
     @(posedge clk);
     for (int s = 4; s < 4 + walk_stream_sms; s++) drop_queued(s);
+    for (int s = 1; s < 3; s++) drop_queued(s);
     wait_idle();
   endtask
 
@@ -249,9 +265,14 @@
     longint try_set_span;
     longint try_control_span;
     int try_stale;
+    int only;
+    int weight_stream;
+    int weight_walker;
+    wbl_rsp_t rsp;
     walk_set = WALK_SET;
     mem_set_latency(0, 0, walk_latency);
     walk_warm_stream_lines();
+    for (int k = 0; k < 8; k++) do_req(1, stim.rq_load(0, 0, walk_load_line(k)), rsp);
     maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, 16);
 
     walk_dirty_own();
@@ -268,11 +289,19 @@
     // the tag stores to the walked line are tried with the weights of stale_try_weight until the
     // walk meets four stale slots in a row, and every try keeps the bound
     stale_worst[1] = -1;
+    // +stale_try=k runs one try only, and its weights can be given as plusargs
+    only = -1;
+    void'($value$plusargs("stale_try=%d", only));
     for (int k = 0; k < STALE_TRIES && stale_worst[1] < 4; k++) begin
-      set_weight(1, stale_try_weight(k, 0));
-      maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, stale_try_weight(k, 1));
-      flush_beside_stream($sformatf("tag_stores try %0d (weights %0d and %0d)", k, stale_try_weight(k, 0),
-                                    stale_try_weight(k, 1)),
+      if (only >= 0 && k != only) continue;
+      weight_stream = stale_try_weight(k, 0);
+      weight_walker = stale_try_weight(k, 1);
+      void'($value$plusargs("stale_weight_stream=%d", weight_stream));
+      void'($value$plusargs("stale_weight_walker=%d", weight_walker));
+      set_weight(1, weight_stream);
+      maint_program(MAINT_FLUSH, SEL_TENANT, 0, '0, '0, weight_walker);
+      flush_beside_stream($sformatf("tag_stores try %0d (weights %0d and %0d)", k, weight_stream,
+                                    weight_walker),
                           STREAM_TAG_STORES, try_cycles, try_set_span, try_control_span, try_stale);
       walk_flush_checks("tag_stores", quiet_cycles, try_cycles, try_set_span, try_control_span);
       if (try_stale > stale_worst[1]) begin

@@ -62,8 +62,8 @@
   localparam int STALE_TRIES = 8;
 
   function automatic int stale_try_weight(input int k, input bit walker);
-    int stream[STALE_TRIES] = '{16, 1, 2, 4, 1, 16, 2, 8};
-    int walk[STALE_TRIES] = '{16, 16, 16, 16, 1, 1, 4, 2};
+    int stream[STALE_TRIES] = '{2, 16, 1, 2, 4, 1, 16, 2};
+    int walk[STALE_TRIES] = '{2, 16, 16, 16, 16, 1, 1, 4};
     return walker ? walk[k] : stream[k];
   endfunction
 
@@ -414,14 +414,24 @@
 
   // Tenant 0 has four dirty lines in set STREAM_SET of each of slices 0 to 3. Tenant t of 1 to 4
   // holds three lines of that set in slice t - 1 and streams tag stores from three sms to the last
-  // of tenant 0's lines there, the line the flush works on last in that slice.
+  // of tenant 0's lines there, the line the flush works on last in that slice. Tenant 0 also keeps
+  // gpu acquire loads to eight lines of the next set of slice 0 queued on sms 1 and 2. The arbiter
+  // never idles, so these loads fill the slots between the tag stores, and because tenant 0 comes
+  // before tenant 1 in the round-robin, a pick of the walker can follow a tag store directly.
   localparam int MAINT_STREAM_OWN = 4;
   localparam int MAINT_STREAM_SMS = 3;
   bit maint_tag_stream_on = 0;
   longint maint_tag_stream_count = 0;
   int maint_tag_stream_depth = 32;
+  int maint_load_sms = 2;
 
   initial void'($value$plusargs("maint_stream_depth=%d", maint_tag_stream_depth));
+  initial void'($value$plusargs("maint_load_sms=%d", maint_load_sms));
+
+  // lines of tenant 0 in the next set of slice 0, which its loads beside the stream hit
+  function automatic logic [32:0] maint_load_line(input int k);
+    return stim.ln(0, STREAM_REGION + 30'(k * 256) + 30'(STREAM_SET + 1));
+  endfunction
 
   function automatic logic [32:0] maint_walk_line(input int slice, input int k);
     return stim.ln(slice, STREAM_REGION + 30'(k * 256) + 30'(STREAM_SET));
@@ -442,6 +452,7 @@
       do_req(s, stim.rq_tag_store(t, 0, maint_walk_own_line(t - 1, MAINT_STREAM_OWN - 1), 4'hf, 4'h1),
              rsp);
     end
+    for (int k = 0; k < 8; k++) do_req(1, stim.rq_load(0, 0, maint_load_line(k)), rsp);
     wait_idle();
     maint_tag_stream_on = 1;
     maint_tag_stream_count = 0;
@@ -450,6 +461,13 @@
         int n[NSM];
         foreach (n[s]) n[s] = 0;
         while (maint_tag_stream_on) begin
+          for (int s = 1; s < 1 + maint_load_sms; s++) begin
+            while (agents[s].queued < maint_tag_stream_depth) begin
+              push(s, stim.rq_load(0, n[s] % 48, maint_load_line((s + n[s]) % 8), 4'h1, SEM_ACQUIRE,
+                                   SCOPE_GPU));
+              n[s]++;
+            end
+          end
           for (int s = 4; s < 4 + 4 * MAINT_STREAM_SMS; s++) begin
             automatic int t = 1 + (s - 4) / MAINT_STREAM_SMS;
             while (agents[s].queued < maint_tag_stream_depth) begin
@@ -477,6 +495,7 @@
     maint_tag_stream_on = 0;
     @(posedge clk);
     for (int s = 4; s < 4 + 4 * MAINT_STREAM_SMS; s++) drop_queued(s);
+    for (int s = 1; s < 1 + maint_load_sms; s++) drop_queued(s);
     wait_idle();
   endtask
 
