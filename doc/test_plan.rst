@@ -456,9 +456,13 @@ memory holds. Every line written is then loaded again and checked by the model.
        on last. A walk slot is stale when a tag write of its way commits one
        or two slots ahead of it, and tag stores of one tag line commit at
        least three slots apart, so each slice meets one streaming tenant.
-       The streamed flush is repeated with the stream and walker weights of up
-       to eight tries (1 and 1, 16 and 16, 1 and 16, 2 and 4, 16 and 1, 4
-       and 4, 2 and 1, 1 and 2) until the walk of slice 0 takes the hold.
+       Tenant 0 keeps GPU acquire loads of eight lines of the next set of
+       slice 0 queued on SMs 1 and 2. They fill the slots between the tag
+       stores, and tenant 0 comes before tenant 1 in the round-robin, so a
+       pick of the walker can follow a tag store directly. The streamed flush
+       is repeated with the stream and walker weights of up to eight tries (1
+       and 1, 16 and 16, 1 and 16, 2 and 4, 16 and 1, 4 and 4, 2 and 1, 1 and
+       2) until the walk of slice 0 takes the hold.
      - Every streamed flush completes within 30,000 cycles and meets at
        most six stale slots in a row in slice 0, one of them meets four and
        takes the hold, and every flushed line is in memory. The longest
@@ -1066,9 +1070,12 @@ line only.
        SMs 4 to 11 stream tenant 1's GPU acquire loads of its eight lines,
        whole-sector stores to 32 other lines of the set in turn (each
        allocates its line with a tag write of the set), or tag stores to the
-       last of tenant 0's lines there, the line the walk works on last. The
-       tag-store flush is repeated with the weights of the tries of
-       ``maint_walk_tag_stream`` until one meets four stale slots in a row.
+       last of tenant 0's lines there, the line the walk works on last, while
+       SMs 1 and 2 keep GPU acquire loads of tenant 0 to eight lines of set
+       0x3D queued. The tag-store flush is repeated with the weights of tenant
+       1 and the walker of up to eight tries (2 and 2, 16 and 16, 1 and 16, 2
+       and 16, 4 and 16, 1 and 1, 16 and 1, 2 and 4) until one meets four
+       stale slots in a row.
        The spacing of the flush's write-backs on the AXI port gives the walk
        slots spent per line in each set.
      - Beside the tag stores the walk meets four stale slots in a row in

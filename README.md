@@ -497,13 +497,17 @@ Other weaknesses:
   stale only when a tag write of what it reads commits one or two slots ahead of it, so
   the deficit round-robin's spacing of the walk and the stream decides. In
   `top/maint_walk_tag_stream` (each of tenants 1 to 4 streaming tag stores to the
-  walked line of its own slice) only the try with stream weight 2 and walker weight 1
-  met four stale slots in a row at slice 0, the seventh of eight. In
-  `top/bound_sys_walk_hold` (tenant 1's stores taking tenant 0's old ways) only set 0
-  with weights 1 and 4 rewound a set four times in a row, after five tries with
-  weights 16 and 16 at sets 4, 8, 12, 5 and 6 that rewound a set at most once.
-  `top/bound_sys_walk` restarts one walk step at a set, and a copy without the hold
-  passes it.
+  walked line of its own slice, tenant 0's acquire loads filling the other slots of
+  slice 0) only the try with stream weight 4 and walker weight 4 met four stale slots
+  in a row at slice 0, the sixth of eight. In `top/bound_maint_walk` a sweep of stream
+  and walker weights from 2 to 12 beside tenant 0's loads met four stale slots in a
+  row only at 2 and 2, now the first try. Without the loads, no setting of the sweep
+  of `top/maint_walk_tag_stream` (stream weights 1 to 32, walker weights 1 to 32)
+  met more than three. In `top/bound_sys_walk_hold` (tenant 1's stores taking
+  tenant 0's old ways) only set 0 with weights 1 and 4 rewound a set four times in a
+  row, after five tries with weights 16 and 16 at sets 4, 8, 12, 5 and 6 that rewound
+  a set at most once. `top/bound_sys_walk` restarts one walk step at a set, and a
+  copy without the hold passes it.
 - The bound of `top/bound_sys_walk` ((256 + 4 x 36) *W* / *w* + *W* + 400 cycles) was
   exceeded with the stimulus of `top/bound_sys_walk_hold` at set 0 and weights 1 and 1
   (2,064 cycles against 1,202) and at weights 2 and 1 (1,037 against 1,003) with the
