@@ -504,9 +504,10 @@ Other weaknesses:
   row only at 2 and 2, now the first try. Without the loads, no setting of the sweep
   of `top/maint_walk_tag_stream` (stream weights 1 to 32, walker weights 1 to 32)
   met more than three. In `top/bound_sys_walk_hold` (tenant 1's stores taking
-  tenant 0's old ways) only set 0 with weights 1 and 4 rewound a set four times in a
-  row, after five tries with weights 16 and 16 at sets 4, 8, 12, 5 and 6 that rewound
-  a set at most once. `top/bound_sys_walk` restarts one walk step at a set, and a
+  tenant 0's old ways) only the seventh try, at set 4 with weights 8 and 16, rewound a
+  set four times in a row, after five tries with weights 16 and 16 at sets 4, 8, 12, 5
+  and 6 that rewound a set at most once and one at set 0 with weights 1 and 4 that
+  rewound none. `top/bound_sys_walk` restarts one walk step at a set, and a
   copy without the hold passes it.
 - The bound of `top/bound_sys_walk` ((256 + 4 x 36) *W* / *w* + *W* + 400 cycles) was
   exceeded with the stimulus of `top/bound_sys_walk_hold` at set 0 and weights 1 and 1
