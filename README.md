@@ -158,8 +158,8 @@ Yices and Python 3 must be on the path.
 
 Each figure is printed by `make check` (or `make ci`) as a `FIGURE` line of the
 named test. The figures below are from `.ci/run` (`make ci` on eight cores) on a
-clean clone of commit d9e6e6d with an empty HOME, on a machine shared with a slice
-synthesis.
+clean clone of commit 86d5171 with an empty HOME, on a machine shared with a
+top-level build for its first 35 minutes.
 
 | figure | target | measured | test |
 |---|---|---|---|
@@ -167,25 +167,25 @@ synthesis.
 | Unloaded L2 hit at the SM port | at most 36 cycles | 30 cycles | `top/fig_l2_hit` |
 | Tag-check cost of an L2 hit (SYNC acquire against unchecked) | at most 2 cycles | 0 cycles | `top/fig_tag_check_cost` |
 | Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 93.4% | `top/fig_hit_bw_1tenant` |
-| Hit throughput, eight tenants of two SMs | at least 85% | 94.7% | `top/fig_hit_bw_8tenant` |
+| Hit throughput, eight tenants of two SMs | at least 85% | 94.8% | `top/fig_hit_bw_8tenant` |
 | Hit throughput with every WEIGHT at 1, one tenant on 16 SMs | at least 85% | 91.7% | `top/hit_bw_weight1_1tenant` |
 | Hit throughput with every WEIGHT at 1, eight tenants of two SMs | at least 85% | 95.6% | `top/hit_bw_weight1_8tenant` |
 | Hit shares of one slice, WEIGHTs 1 and 3 | 25% and 75% within 5% relative, at least 85% of 64 B/cycle | 25.00% and 75.00%, 100.0% | `top/share_weight_low_pair` |
 | Hit shares of one slice, eight tenants of WEIGHTs 1, 1, 2, 2, 3, 4, 5 and 7 | each weight/25 within 5% relative, at least 85% | worst error 0.2%, 100.0% | `top/share_weight_low_eight` |
 | Hit shares of one slice, WEIGHTs 1 and 255 | at least 28 loads of the weight-1 tenant in 16,384 cycles, no gap above 1,188 cycles, at least 85% | 32 loads, longest gap 512 cycles, 100.0% | `top/share_weight_wide` |
 | Hit throughput of one slice, eight tenants | at least 0.85 flit/cycle | 0.998 | `slice/perf_hit_tput` |
-| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.9% to 100.1%, p99 at most 95 cycles (dirty evictions; 39 to 48 for the others); a victim on one SM 63.3% (missed), 64.9% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
-| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 99.9%, p99 43 cycles | `top/dr9_duplicate_miss` |
+| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.8% to 100.1%, p99 at most 50 cycles (46 beside dirty evictions); a victim on one SM 63.6% (missed), 64.8% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
+| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 100.0%, p99 42 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
-| Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.02 GB/s; 25.58 in the smoke bench (missed) | `slice/perf_miss_bw`, `slice_smoke/missbw` |
-| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.13 GB/s | `top/fig_miss_bw` |
-| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 19.15 GB/s of data lines (missed, bounded by the L1 miss entries) | `top/fig_miss_bw_all_slices` |
+| Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.03 GB/s; 25.599 in the smoke bench (missed, printed 25.60) | `slice/perf_miss_bw`, `slice_smoke/missbw` |
+| Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.21 GB/s | `top/fig_miss_bw` |
+| Miss bandwidth per slice, all eight slices, from the SM ports | at least 25.6 GB/s | 18.97 GB/s of data lines (missed, bounded by the L1 miss entries) | `top/fig_miss_bw_all_slices` |
 | Memory side alone, line reads at 300 ns | at least 25.6 GB/s | 26.45 GB/s | `l2mem/miss_bw` |
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.79 GB/s | `l2mem/wb_bw` |
 | Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 6.16 GB/s on every slice | `top/fig_wb_bw` |
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
 | System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,064 cycles | `top/fig_sys_acquire_loaded` |
-| Other warps' loads and stores while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 47 cycles (1,210 on a copy without the L1's pass-by) | `top/sys_acquire_other_warps` |
+| Other warps' loads and stores while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 46 cycles (1,210 on a copy without the L1's pass-by) | `top/sys_acquire_other_warps` |
 | The same, with the acquire's markers meeting the walks of an earlier acquire | at most 150 cycles | 46 cycles | `top/sys_acquire_behind_walk` |
 | Slice's answer to a system release after the writes ahead of it | at most 64 cycles | 15 cycles | `top/bound_sys_release_atomics` |
 | Victim miss beside seven tenants that hold all 64 shared MSHRs | at most 1,500 + 300 cycles | 1,553 cycles (1,551 alone) | `top/inv_mshr_reserved` |
@@ -194,7 +194,7 @@ synthesis.
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.890 | `xbar/rsp_rate` |
 | Response crossbar, each slice to one L1 of its own | one flit per cycle | 1.000 | `xbar/rsp_pair` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
-| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.2% and 99.4%, every one of 64 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.3% and 99.4%, every one of 65 cover points hit | `make coverage` |
 
 ## Synthesis and layout
 
@@ -323,15 +323,15 @@ Features not built:
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
 counted as failures):
-- `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 63.3% of its share
+- `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 63.6% of its share
   beside the aggressors and 64.8% alone, so the limit is its own L1, not
   isolation. Its SM port is stalled about two thirds of the time, because a missing
   load takes two L1 pipeline slots (its request and its install).
-- `top/fig_miss_bw_all_slices`: 19.15 GB/s per slice against 25.6, bounded by the
+- `top/fig_miss_bw_all_slices`: 18.97 GB/s per slice against 25.6, bounded by the
   L1 miss entries (see below).
-- `slice_smoke/missbw`: the slice smoke bench's miss bandwidth window gives 25.58
-  GB/s against 25.6 (25.60 before the MSHR fill buffer was read at an address from a
-  register, see below). It printed the figure without checking it until now.
+- `slice_smoke/missbw`: the slice smoke bench's miss bandwidth window gives 25.599
+  GB/s (44.52 B per cycle, printed 25.60) against 25.6, because the MSHR fill buffer
+  is read at an address from a register (see below).
 - `top/pm_release_later_atomic`: the test of the release rule that a SYS release waits
   only for the writes ordered before it does not reach that rule. With no write
   outstanding the fence is answered before the later atomic misses. With a
@@ -340,7 +340,7 @@ counted as failures):
   so it never parks while the marker waits.
 Other weaknesses:
 - Timing: `wbl_slice` meets 575 MHz alone (`make synth DESIGN=wbl_slice`, +37.2 ps at
-  d9e6e6d). Alone, `wbl_l2_mshr` failed by 1.8 ps from `s_fill_id` to `s_fill_ready`,
+  10d7300). Alone, `wbl_l2_mshr` failed by 1.8 ps from `s_fill_id` to `s_fill_ready`,
   `wbl_wbb` by 58.2 ps from `s_push_local` to `m_gate_busy`, and `wbl_l2_mem` by
   435.2 ps from the port into the tag cache's S4 way choice, against the unit runs'
   port budgets, when they were last run alone. Every slice run shows -2.0 ps of hold
@@ -353,7 +353,7 @@ Other weaknesses:
 - The branch of `wbl_l1_miss` that marks a copy slot stale when a fill flit meets it
   in its start state was hit by no test of the merged coverage run checked by hand
   (the L1 unit bench and 20 top tests), so that path is not exercised there.
-- Miss bandwidth with all eight slices busy is 19.15 GB/s per slice of data-line beats
+- Miss bandwidth with all eight slices busy is 18.97 GB/s per slice of data-line beats
   against 25.6 (`top/fig_miss_bw_all_slices`). The sixteen L1s' 32 miss entries bound
   it. In the 3,000-cycle window of a traced run at 18.97 GB/s the L1s held 448 of their 512 misses on average,
   counted from the request flit into the crossbar to the last response flit, which
@@ -369,7 +369,7 @@ Other weaknesses:
 - The registered response match adds a cycle to every response. A slice and
   destination pair is matched again in the next cycle only while the egress flags a
   second flit in its queue, which gives one flit per cycle (`xbar/rsp_pair`).
-- `top/fig_wb_bw` gives 6.13 GB/s per slice, against 26.99 GB/s for the memory side
+- `top/fig_wb_bw` gives 6.16 GB/s per slice, against 26.79 GB/s for the memory side
   alone (`l2mem/wb_bw`). SM `s` sends its `k`-th store to slice `(s + k) mod 8`, so all
   eight slices write back at the same rate (250 beats each in the window). With every
   SM starting at slice 0 it was 5.88 GB/s, in the same 16,300 cycles for the 8,192
@@ -481,11 +481,8 @@ Other weaknesses:
   (603, 564).
 - The MSHR fill buffer is read at an address taken from a register, so a drain offer
   with fill data that directly follows another one waits a cycle for its line.
-  `slice/perf_miss_bw` gives 26.02 GB/s against 26.06 before, and the smoke bench's
-  window 25.58 against 25.60 (`slice_smoke/missbw`, a known failure).
-- In `top/fig_isolation` the victim's p99 beside aggressors that evict dirty lines is
-  95 cycles against 120, and was 47 before the tag-cache allocation stage and the
-  atomic push from registers, each of which alone gave 98. The cause was not traced.
+  `slice/perf_miss_bw` gives 26.03 GB/s, and the smoke bench's window 25.599
+  (`slice_smoke/missbw`, a known failure).
 - `free_now` of the MSHR file is formed in the cycle of the free, because the front
   marks the younger slots of the freed line in the same cycle, and the allocation
   choice and the entry's valid bit take it in that cycle too. Only the owned counts and
@@ -509,11 +506,12 @@ Other weaknesses:
   and 6 that rewound a set at most once and one at set 0 with weights 1 and 4 that
   rewound none. `top/bound_sys_walk` restarts one walk step at a set, and a
   copy without the hold passes it.
-- The bound of `top/bound_sys_walk` ((256 + 4 x 36) *W* / *w* + *W* + 400 cycles) was
-  exceeded with the stimulus of `top/bound_sys_walk_hold` at set 0 and weights 1 and 1
-  (2,064 cycles against 1,202) and at weights 2 and 1 (1,037 against 1,003) with the
-  earlier deficit arbiter, which left cycles idle at such weights. Those settings were
-  not run with the present arbiter and are not among the tries of a test.
+- The bound of `top/bound_sys_walk` ((256 + 4 x 36) *W* / *w* + *W* + 400 cycles) at
+  the lowest weights is met in single runs only, not in a test's tries: the set-0 try
+  of `top/bound_sys_walk_hold` run alone with weights 1 and 1 gave 422 cycles against
+  1,202 and with weights 2 and 1 403 against 1,003 (`+sys_hold_try=5
+  +sys_hold_weight_own=1 +sys_hold_weight_stream=1`, and 2 and 1, seed 1, at
+  86d5171), each with no rewind.
 - Verilator 5.052 reads `$past` of a signal declared inside a generate loop from the
   loop's first copy (seen in a small standalone test). `wbl_drr_arb_chk` avoids it,
   but `a_share_cap` of `wbl_slice_egress_chk` and `a_active_at_copy` and
