@@ -158,8 +158,8 @@ Yices and Python 3 must be on the path.
 
 Each figure is printed by `make check` (or `make ci`) as a `FIGURE` line of the
 named test. The figures below are from `.ci/run` (`make ci` on eight cores) on a
-clean clone of commit 86d5171 with an empty HOME, on a machine shared with a
-top-level build for its first 35 minutes.
+clean clone of commit 173bd9f with an empty HOME, on a machine that also ran two
+top-level tests at low priority for its first 20 minutes.
 
 | figure | target | measured | test |
 |---|---|---|---|
@@ -296,8 +296,8 @@ resizer's buffer limit). `wbl_l1_pipe` (6,791 pins on a die of about 163 um) had
 global routing had estimated -39.2 ps of setup and +25.2 ps of hold slack.
 `wbl_xbar_req_output` needs a die of about 288 um square for its 11,332 pins, and
 after CTS failed setup to its `m_grant` ports by 595.9 ps, so it was stopped there.
-The blocks over 40,000 cells (`wbl_slice`, `wbl_l1`,
-`wbl_xbar_req`, `wbl_xbar_rsp`) are not laid out whole. The routed netlists of
+No ECO or metal-change script or patch exists. The blocks over 40,000 cells
+(`wbl_slice`, `wbl_l1`, `wbl_xbar_req`, `wbl_xbar_rsp`) are not laid out whole. The routed netlists of
 `wbl_probe_router` and `wbl_l1_scope` leave reset from unknown state with every control
 output known in Icarus (`make gates`), and that of `wbl_l1_scope` passes all 38 tests
 of the L1 testbench in place of its RTL (`make gates-unit`). The routed probe router passes
@@ -519,8 +519,12 @@ Other weaknesses:
   every tenant with tenant 0's past value. They were not changed or checked further.
 - `make formal` with a `BUILD` other than `build` fails the two wake proofs, whose
   `.sby` files read the mutated copies from `build/formal`.
-- CI time: the last `.ci/run` (empty HOME, clean clone of d9e6e6d) took 1,199 s on
-  eight cores: 303 passed, 0 failed, 6 known failures, 26 of 26 mutant rows killed,
-  coverage target met (8,057 CPU seconds: builds 1,785, tests 5,143, lint,
-  elaboration, proofs and coverage 313, mutants 817), over the 7,000 aimed at. A
-  machine of two cores needs about 4,030 s at best.
+- CI time: the last `.ci/run` (empty HOME, clean clone of 173bd9f) took 2,317 s on
+  eight cores: 308 passed, 0 failed, 4 known failures, 26 of 26 mutant rows killed,
+  coverage target met, with 16,241 CPU seconds (builds 4,072, tests 9,861, lint,
+  elaboration, proofs and coverage 770, mutants 1,539), over the 7,000 aimed at. A
+  machine of two cores would need about 8,120 s at best, over CI's 120 minutes. The
+  same suite took 8,057 CPU seconds on the machine of an earlier run, and the 289
+  tests that ran in both took 1.9 times the seconds that `scripts/test_seconds.json`
+  records for them from there, so most of the rise is the machine; the three new
+  share tests take 160 s.
