@@ -21,7 +21,9 @@ module wbl_drr_arb #(
 
   localparam WIDE_W = DEFICIT_W + 2;
   localparam signed [WIDE_W-1:0] DEFICIT_MIN = -(1 <<< (DEFICIT_W - 1));
-  localparam LIFT_SHIFT = 4;
+
+  // cycles a backlogged requester may stay ineligible and still hold the round open
+  localparam STALL_W = 4;
 
   reg signed [      DEFICIT_W-1:0] deficit_reg     [0:N-1];
   reg signed [      DEFICIT_W-1:0] deficit_next    [0:N-1];
@@ -31,19 +33,16 @@ module wbl_drr_arb #(
   reg        [                2:0] scale;
   reg signed [         WIDE_W-1:0] debit_reg       [0:N-1];
   reg signed [         WIDE_W-1:0] debit_next      [0:N-1];
+  reg        [        STALL_W-1:0] stall_reg       [0:N-1];
 
   reg        [              N-1:0] positive;
   reg        [              N-1:0] refill_positive;
-  reg        [              N-1:0] within_carry;
-  reg signed [         WIDE_W-1:0] refilled        [0:N-1];
+  reg        [              N-1:0] stalled;
   reg signed [         WIDE_W-1:0] current         [0:N-1];
   reg signed [         WIDE_W-1:0] weight          [0:N-1];
+  reg signed [         WIDE_W-1:0] refilled        [0:N-1];
   reg signed [         WIDE_W-1:0] keep_value      [0:N-1];
   reg signed [         WIDE_W-1:0] refill_value    [0:N-1];
-  reg signed [         WIDE_W-1:0] carry_value     [0:N-1];
-  reg signed [         WIDE_W-1:0] reset_value     [0:N-1];
-  reg signed [         WIDE_W-1:0] lifted          [0:N-1];
-  reg signed [         WIDE_W-1:0] lift_value      [0:N-1];
   reg signed [         WIDE_W-1:0] charged;
   reg signed [         WIDE_W-1:0] debit;
   reg signed [         WIDE_W-1:0] late_debit;
@@ -51,19 +50,20 @@ module wbl_drr_arb #(
   reg        [              N-1:0] pointer_reg;
   wire       [              N-1:0] positive_req;
   wire       [              N-1:0] refill_req;
-  wire       [              N-1:0] backlog_req;
+  wire       [              N-1:0] debt_req;
   wire       [              N-1:0] positive_grant;
   wire       [              N-1:0] refill_grant;
-  wire       [              N-1:0] backlog_grant;
+  wire       [              N-1:0] debt_grant;
   wire       [              N-1:0] rr_grant;
+  wire       [              N-1:0] holding;
   wire                             any_positive;
+  wire                             any_holding;
   wire                             any_refill;
   wire                             refill;
-  wire                             lift;
 
   // The quanta of the backlogged requesters are the weights times one power of two, chosen so
-  // that the largest of them is at least two picks. A refill then brings a requester in credit
-  // whatever the weights, and the shares stay those of the weights. A requester that was idle
+  // that the largest of them is at least two picks, and the shares stay those of the weights.
+  // A requester alone is then never in debt, whatever its weight. A requester that was idle
   // keeps its plain weight, so no quantum overflows.
   always @(*) begin : b_scale
     integer i;
@@ -109,26 +109,31 @@ module wbl_drr_arb #(
 
     for (i = 0; i < N; i = i + 1) begin
       positive[i] = (deficit_reg[i] > 0);
+      stalled[i] = &stall_reg[i];
       current[i] = $signed({{2{deficit_reg[i][DEFICIT_W-1]}}, deficit_reg[i]});
       weight[i] =
           $signed({{(WIDE_W - `WBL_WEIGHT_W) {1'b0}}, quantum_reg[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]});
       refilled[i] = current[i] + weight[i];
       refill_positive[i] = (refilled[i] > 0);
-      within_carry[i] = (refilled[i] <= (weight[i] <<< 1));
     end
   end
 
-  // A new round starts when no requester has quantum left. A requester still in debt after the
-  // refill is served in turn when no other has credit, so no cycle is left idle. The three picks
-  // run at once and the late requests only select one, to keep the round decision off the pick.
+  // A round ends, and every deficit is refilled, only when no requester with a request waiting
+  // holds credit, eligible in this cycle or not. Until then an eligible requester in debt is
+  // granted in turn when no eligible requester is in credit, so no cycle is left idle, and the
+  // cost stays as its debt. A requester that has had a request waiting but not eligible for
+  // fifteen cycles no longer holds the round open, so the others keep their shares by weight
+  // while it waits. The three picks run at once and the late requests only select one.
+  assign holding = backlog & positive & ~stalled;
   assign positive_req = {N{enable}} & req & positive;
   assign refill_req = {N{enable}} & req & refill_positive;
-  assign backlog_req = {N{enable}} & req;
+  assign debt_req = {N{enable}} & req;
   assign any_positive = |(req & positive);
+  assign any_holding = |holding;
   assign any_refill = |(req & refill_positive);
-  assign refill = enable && !any_positive;
-  assign lift = refill && !any_refill;
-  assign rr_grant = any_positive ? positive_grant : any_refill ? refill_grant : backlog_grant;
+  assign refill = enable && !any_positive && !any_holding;
+  assign rr_grant = any_positive ? positive_grant :
+      (!any_holding && any_refill) ? refill_grant : debt_grant;
   assign grant = rr_grant;
 
   wbl_rr_pick #(
@@ -149,10 +154,10 @@ module wbl_drr_arb #(
 
   wbl_rr_pick #(
       .N(N)
-  ) u_backlog_pick (
-      .req  (backlog_req),
+  ) u_debt_pick (
+      .req  (debt_req),
       .mask (pointer_reg),
-      .grant(backlog_grant)
+      .grant(debt_grant)
   );
 
   // pointer moves past the granted requester
@@ -161,6 +166,19 @@ module wbl_drr_arb #(
       pointer_reg <= {N{1'b1}};
     end else if (advance && (|rr_grant)) begin
       pointer_reg <= ~((rr_grant << 1) - 1'b1);
+    end
+  end
+
+  // cycles with a request waiting and none eligible, saturating
+  always @(posedge clk) begin : b_stall
+    integer i;
+
+    for (i = 0; i < N; i = i + 1) begin
+      if (!rst_n || !backlog[i] || req[i]) begin
+        stall_reg[i] <= {STALL_W{1'b0}};
+      end else if (!stalled[i]) begin
+        stall_reg[i] <= stall_reg[i] + 1'b1;
+      end
     end
   end
 
@@ -180,49 +198,36 @@ module wbl_drr_arb #(
     end
   end
 
-  // the four refill outcomes, debited before the late select
+  // A refill adds the quantum to a deficit at or below zero, so a debt is kept, and brings a
+  // positive deficit down to one quantum at most. A requester in credit is refilled only when
+  // it has no request waiting or has stalled, so what it leaves is credit it could not use.
   always @(*) begin : b_outcome
     integer i;
 
     for (i = 0; i < N; i = i + 1) begin
       late_debit = (LATE_CHARGE != 0) ? debit_reg[i] : {WIDE_W{1'b0}};
       keep_value[i] = current[i] - late_debit;
-      refill_value[i] = refilled[i] - late_debit;
+      if (!positive[i]) begin
+        refill_value[i] = refilled[i] - late_debit;
+      end else if (current[i] > weight[i]) begin
+        refill_value[i] = weight[i] - late_debit;
+      end else begin
+        refill_value[i] = current[i] - late_debit;
+      end
       if (keep_value[i] < DEFICIT_MIN) begin
         keep_value[i] = DEFICIT_MIN;
       end
       if (refill_value[i] < DEFICIT_MIN) begin
         refill_value[i] = DEFICIT_MIN;
       end
-      carry_value[i] = (weight[i] <<< 1) - late_debit;
-      reset_value[i] = weight[i] - late_debit;
-      lifted[i] = current[i] + (weight[i] <<< LIFT_SHIFT);
-      lift_value[i] = ((lifted[i] > weight[i]) ? weight[i] : lifted[i]) - late_debit;
-      if (lift_value[i] < DEFICIT_MIN) begin
-        lift_value[i] = DEFICIT_MIN;
-      end
     end
   end
 
-  // Refill keeps debt, and carries credit over for a backlogged tenant up to two quanta. When no
-  // requester is in credit after it, the refill stands for sixteen rounds, each deficit at most
-  // one quantum. A requester served alone, or charged while the input is idle, so takes no debt
-  // into the next busy period that its own quantum would repay only slowly.
   always @(*) begin : b_refill
     integer i;
 
     for (i = 0; i < N; i = i + 1) begin
-      if (lift && !positive[i]) begin
-        charged = lift_value[i];
-      end else if (refill && (!positive[i] || (backlog[i] && within_carry[i]))) begin
-        charged = refill_value[i];
-      end else if (refill && backlog[i]) begin
-        charged = carry_value[i];
-      end else if (refill) begin
-        charged = reset_value[i];
-      end else begin
-        charged = keep_value[i];
-      end
+      charged = refill ? refill_value[i] : keep_value[i];
       if (LATE_CHARGE == 0) begin
         charged = charged - debit_next[i];
         if (charged < DEFICIT_MIN) begin
