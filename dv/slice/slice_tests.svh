@@ -1158,6 +1158,9 @@ task automatic t_reset_mid_walk();
     marker(0, `WBL_SEM_ACQUIRE, `WBL_SCOPE_SYS);
     random_ops(100, 4, 0);
     wait_cycles(350 + 40 * round);
+
+    // the second acquire's walk may start a few cycles after the first one ends
+    for (int k = 0; k < 32 && !u_slice.u_pipeline.u_back.walk_busy[0]; k++) wait_cycles(1);
     if (!u_slice.u_pipeline.u_back.walk_busy[0]) fail("walk already over at reset");
     rst_n <= 0;
     wait_cycles(2);

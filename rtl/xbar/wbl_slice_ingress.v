@@ -120,7 +120,7 @@ module wbl_slice_ingress (
   // eligibility
   reg     [     CHANNELS-1:0] head_two;
   reg     [     CHANNELS-1:0] eligible;
-  reg     [     CHANNELS-1:0] occupied;
+  reg     [     CHANNELS-1:0] waiting;
   wire    [       CHANNELS:0] drr_grant;
   wire    [     CHANNELS-1:0] grant;
   wire                        maint_grant;
@@ -185,7 +185,7 @@ module wbl_slice_ingress (
       // the read position one flit ahead is kept in a register, so the flits left are known
       // from two compares with no subtraction before the arbiter
       head_two[c] = two_reg[c][read_reg[c][IDX_W-1:0]];
-      occupied[c] = (alloc_reg[c] != commit_reg[c]);
+      waiting[c] = (alloc_reg[c] != read_reg[c]);
       eligible[c] = !asleep_reg[c] && (visible_reg[c] != read_reg[c]) &&
           (!head_two[c] || (visible_reg[c] != read_ahead_reg[c]));
 
@@ -236,7 +236,7 @@ module wbl_slice_ingress (
       .clk         (clk),
       .rst_n       (rst_n),
       .req         ({s_maint_req, eligible | walk_ok}),
-      .backlog     ({s_maint_req, occupied | s_walk_request}),
+      .backlog     ({s_maint_req, waiting | s_walk_request}),
       .enable      (pick_space),
       .advance     (1'b1),
       .cost        (2'd1),
