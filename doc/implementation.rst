@@ -2478,12 +2478,13 @@ change.
 Work-conserving deficit arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``wbl_drr_arb`` now scales the quanta of the backlogged requesters by a common
-power of two, grants a requester in debt when none is in credit after the
-refill, and lets such a refill stand for sixteen rounds (see the crossbar
-description). The quanta are registered, so the refill still starts from flops,
-and the third round-robin pick runs beside the other two. Each block was
-synthesized alone on the same flow.
+At 10d7300 ``wbl_drr_arb`` scaled the quanta of the backlogged requesters by a
+common power of two, granted a requester in debt when none was in credit after
+the refill, and let such a refill stand for sixteen rounds. The quanta are
+registered, so the refill starts from flops, and the third round-robin pick
+runs beside the other two. Each block was synthesized alone on the same flow.
+None of these runs is of the arbiter given in the crossbar description, which
+keeps every debt at a refill and counts the stalled cycles of each requester.
 
 .. list-table::
    :header-rows: 1

@@ -1112,8 +1112,9 @@ Per-tenant registers
      - 16
      - Weight of the tenant in the deficit round-robin at every slice input.
        Tenants with requests waiting at an input share it in proportion to
-       their weights, and the input takes a request in every cycle in which
-       one is eligible, at any weight. A write of 0 is stored as 1.
+       their weights, whatever the size of their requests and however their
+       eligibility comes and goes. The input takes a request in every cycle
+       in which one is eligible, at any weight. A write of 0 is stored as 1.
    * - QUOTA, SHADOW_QUOTA
      - 6:0
      - 68
@@ -1186,11 +1187,13 @@ recorded in ``ERR_STATUS`` and the command still completes.
 
 Requests are served normally while a command runs, including requests of the
 selected tenant or range, in the order given in `Ordering`_. Each slice walks
-its 256 sets in order, one set per pick of the walk in its deficit
-round-robin, so the walk takes the share of slice cycles given by ``WEIGHT``
-against the tenants' weights. The walk's length follows ``WEIGHT``'s share of
-the slice cycles and has no other bound. While a slice works on a set, a request of that
-set to a selected line allocates no way and is served as a miss without
+its 256 sets in order, one set per pick of the walk, which is one more
+requester in the deficit round-robin of the slice input. While the walk has a
+set to offer, it shares the slice's picks with the tenants that have requests
+waiting, in proportion to ``WEIGHT`` and their weights, however their
+eligibility comes and goes. The walk's length follows that share and has no
+other bound. While a slice works on a set, a request of that set to a selected
+line allocates no way and is served as a miss without
 installing the line, so no new fill of a selected line holds the walk. A slice
 leaves a set after the fills pending at its arrival have completed and at most
 one walk slot per way, plus one slot for each retry when the line changed under

@@ -113,16 +113,62 @@ Deficit round-robin
 -------------------
 
 The request crossbar outputs and the slice ingress use the same arbiter
-(``wbl_drr_arb``). Each tenant has a signed deficit, which is zero after
-reset. A tenant with a positive
-deficit is served, and the grants move round-robin among the positive
-requesters. When no eligible requester is positive, every tenant is refilled
-by its quantum in the same cycle, and a grant is made among the requesters that
-are positive after the refill. If none is, or no tenant requests, the refill
-stands for sixteen rounds at once, with no deficit raised above one quantum,
-and the grant goes round-robin to any requester, which takes the cost as debt. The arbiter
-therefore grants in every cycle in which it is enabled and a requester is
-eligible, whatever the weights.
+(``wbl_drr_arb``). Each requester has a signed deficit, which is zero after
+reset, and a quantum derived from its weight. A requester is eligible when it
+can be granted in this cycle, and backlogged when it has a request waiting,
+eligible or not.
+
+.. list-table:: Arbiter instances
+   :header-rows: 1
+
+   * -
+     - request crossbar output
+     - slice ingress
+   * - requesters
+     - eight tenant channels
+     - eight tenant channels and the maintenance walker
+   * - eligible
+     - the channel's candidate requests and has its credits
+     - the channel is eligible for a pick or offers a walk step, or the
+       walker requests
+   * - backlogged
+     - an input requests this output for the tenant
+     - the channel holds an uncommitted flit or its tenant's walk requests a
+       step, or the walker requests
+   * - enabled
+     - every cycle except the one after a store's grant
+     - while an entry of the pick skid is free at the start of the cycle
+   * - cost
+     - 8 per flit
+     - 8 per pick
+   * - deficit
+     - 11 bits, floor -1024
+     - 12 bits, floor -2048
+
+In an enabled cycle in which a requester is eligible, the grant goes, in this
+order of priority:
+
+#. round-robin to an eligible requester in credit (deficit above zero),
+#. when no requester holds the round open, the round ends, every deficit is
+   refilled in the same cycle, and the grant goes round-robin to an eligible
+   requester that is in credit after the refill,
+#. otherwise, or when no eligible requester is in credit after the refill,
+   round-robin to an eligible requester out of credit, which takes the cost as
+   debt.
+
+The round-robin pointer moves past each granted requester. The arbiter
+therefore grants in every enabled cycle in which a requester is eligible, at
+any weight.
+
+A requester holds the round open while it is backlogged and in credit,
+whether it is eligible in that cycle or not. It stops holding the round once
+it has been backlogged without being eligible for 15 cycles in a row. Each
+requester counts these cycles in a 4-bit saturating counter, which is cleared
+when the requester is eligible or not backlogged. A short loss of eligibility
+(a cycle without a channel credit, or a bank taken by the staged flit at the
+ingress) therefore does not end a round, and a long wait (a channel asleep
+after a squash, or a tenant blocked toward a full slice) does not hold up the
+rounds of the other requesters.
 
 .. list-table:: Deficit rules
    :header-rows: 1
@@ -130,56 +176,50 @@ eligible, whatever the weights.
    * - event
      - deficit change
    * - grant
-     - minus 8 per flit (crossbar) or 8 per pick (ingress)
+     - minus the cost
    * - ``s_charge`` (ingress)
      - minus 8
    * - refill, deficit at or below zero
-     - plus the quantum, so a debt is kept
-   * - refill, positive, tenant backlogged
-     - plus the quantum, at most twice the quantum
-   * - refill, positive, tenant idle
+     - plus the quantum
+   * - refill, deficit above the quantum
      - set to the quantum
-   * - refill with no requester in credit after it, deficit at or below zero
-     - plus sixteen quanta, at most one quantum
+   * - refill, deficit above zero and at most the quantum
+     - none
+   * - any result below the floor
+     - held at the floor
 
-The quantum of a backlogged tenant is its weight shifted left by one amount
-common to every backlogged tenant, the smallest that brings the largest of
-their quanta to at least 16 (two picks). With any backlogged weight of 16 or
-more the quanta are the plain weights, and with every weight at 1 they are 16.
-An idle tenant's quantum is its plain weight, so no quantum exceeds 255. A
-common factor keeps every share proportional to the weights, while a refill
-brings the heaviest backlogged tenant back into credit unless it is more than
-two picks in debt, which only charges and late charges cause. The sixteen-round
-refill stands in for the rounds that a deficit round-robin with instant rounds
-would run before one requester is in credit, or while none requests. Without
-it a light tenant would carry debt into a busy period and wait there for its
-small quantum to repay it. Such debt comes from picks served alone beside a
-heavier tenant that is backlogged but not eligible, and from charges of squashed
-picks that arrive while the input is idle. The quanta are
-computed from ``cfg_weight`` and the backlog and registered, so a refill
-starts from flops. A new weight, or a change of the backlogged set, takes
-effect one cycle later.
+A refill keeps every debt, which is repaid out of later quanta. Only a
+requester that is not backlogged, or has stopped holding the round, can be in
+credit at a refill, so the credit it loses is credit it could not use. A refill
+also takes place in every enabled cycle in which no requester holds the round,
+with or without a request, so an idle requester repays its debt and then keeps
+at most one quantum.
 
-In the request crossbar the four possible refill outcomes are computed from the
-registers with the late charge already subtracted, and the grant only selects
-among them. The three round-robin picks (among positive requesters, among
-those positive after a refill, and among all requesters) are made at once from
-the same pointer, and whether any requester is positive, before or after the
-refill, only selects one.
+The quantum of a backlogged requester is its weight shifted left by one amount
+common to every backlogged requester, the smallest (0 to 4) that brings the
+largest of their quanta to at least 16 (two picks). With any backlogged weight
+of 16 or more the quanta are the plain weights, and with every weight at 1 they
+are 16. The quantum of a requester that is not backlogged is its plain weight,
+so no quantum exceeds 255. The common factor keeps every share proportional to
+the weights. The quanta are computed from ``cfg_weight`` and the backlog and
+registered, so a refill starts from flops. A new weight, or a change of the
+backlogged set, takes effect one cycle later.
+
+A tenant that is granted in debt while a heavier tenant is briefly not eligible
+repays that grant in later rounds. Over time every backlogged tenant therefore
+receives its weight over the sum of the backlogged tenants' weights, whatever
+the size of its requests (one or two flits, a pick alone or a pick and a
+charge) and however its eligibility comes and goes.
 
 Costs are eight times the flit count, so deficits are kept in eighths of a
-flit. A round gives a tenant one eighth of its quantum in flits, and the
-long-run share is exactly proportional to the weights. The short rounds keep
-the heaviest tenant's run at the end of a round shorter than its credit loop,
-so the shape of the schedule never stalls it on credits. Deficits saturate at
-the most negative value of the register (-2048 at the ingress, 256 picks of
-debt).
-
-A tenant counts as backlogged when it has work in hand, which is a request at
-this output for the crossbar and any uncommitted flit of its channel for the
-ingress. Its unused deficit is carried into the next round up to two quanta,
-which makes up for rounds in which it was briefly blocked. A tenant that is
-blocked for good never delays a refill, so it never holds up another tenant.
+flit, and a round gives a tenant one eighth of its quantum in flits. In the
+request crossbar the deficit after a refill and the deficit without one are
+both computed from the registers with the late charge already subtracted, and
+the refill decision only selects between them. The three round-robin picks
+(among eligible requesters in credit, among those in credit after a refill,
+and among all eligible requesters) are made at once from the same pointer.
+Whether any eligible requester is in credit and whether any requester holds
+the round only select one of them.
 
 Slice ingress
 -------------
@@ -507,9 +547,8 @@ check and tenant pick, the merge of the outputs' grants and the case select of
 another input's offer. Two cuts shorten it without a new stage. Each input
 registers its request per slice, so an output reads its requests without the
 slice compare. The deficit arbiter makes its three picks at once (see
-`Deficit round-robin`_), and whether any requester has quantum left only
-selects one. Its pointer is
-kept inside ``wbl_drr_arb`` in place of a ``wbl_rr_arb`` instance. After
+`Deficit round-robin`_), and the decision of the round only selects one. Its
+pointer is kept inside ``wbl_drr_arb`` in place of a ``wbl_rr_arb`` instance. After
 these changes ``wbl_xbar_rsp`` meets the clock with +157.2 ps and
 ``wbl_xbar_req`` fails by 55.8 ps (Implementation, Registered offer and
 response match).

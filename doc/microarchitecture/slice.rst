@@ -1256,7 +1256,7 @@ Maintenance walk
 
 The walker (``wbl_slice_maint``) takes the command fields when the tenant manager's
 start pulse arrives and walks the 256 sets in order. It is a ninth input of the
-ingress deficit round-robin, above the eight tenant channels, with the quantum
+ingress deficit round-robin, above the eight tenant channels, with the weight
 ``MAINT_CMD.WEIGHT``. Its grant leaves the ingress as a pick marked ``maint``, which
 S0 turns into a maintenance slot carrying only the set number. This walk is separate
 from the per-tenant system walk, which is a pick of its own tenant.
