@@ -133,7 +133,7 @@ eligible or not.
        walker requests
    * - backlogged
      - an input requests this output for the tenant
-     - the channel holds an uncommitted flit or its tenant's walk requests a
+     - the channel holds a flit not yet picked, or its tenant's walk requests a
        step, or the walker requests
    * - enabled
      - every cycle except the one after a store's grant
