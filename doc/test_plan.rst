@@ -214,7 +214,8 @@ The table gives the tests that check each rule.
      - credit lock for two-flit stores, tenant DRR at crossbar outputs
      - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights``, and crossbar
        unit tests ``store_lock``, ``store_starve``, ``xbar_drr_equal``,
-       ``xbar_drr_3to1`` and ``drr_first_refill`` (a walker of weight 1
+       ``xbar_drr_3to1``, ``drr_stalled_holder``, ``ingress_stalled_holder``,
+       ``ingress_store_3to1`` and ``drr_first_refill`` (a walker of weight 1
        requesting alone from the first cycle after reset is granted in every
        cycle)
    * - S5
@@ -864,11 +865,39 @@ Directed tests from the design review
 
 Rules S1, S3 and S6 are also checked at unit level by ``dv/l2mem``
 ``fill_hang`` and ``dv/xbar`` ``store_starve``, ``store_lock``,
-``xbar_drr_equal`` and ``xbar_drr_3to1``. In ``store_lock`` a two-flit store
-of SM 15 reaches the head of its channel with fewer than two credits, and SMs
-1 to 14 then offer one load each in index order while the slice frees one
-credit every 12 cycles. The store must arrive within 48 cycles. Without the
-lock every load would take a credit ahead of it.
+``xbar_drr_equal``, ``xbar_drr_3to1``, ``drr_stalled_holder``,
+``ingress_stalled_holder`` and ``ingress_store_3to1``. In ``store_lock`` a
+two-flit store of SM 15 reaches the head of its channel with fewer than two
+credits, and SMs 1 to 14 then offer one load each in index order while the
+slice frees one credit every 12 cycles. The store must arrive within 48
+cycles. Without the lock every load would take a credit ahead of it.
+
+The next three tests check that a tenant which waits at an input without
+being eligible leaves the other tenants their weighted shares. In
+``drr_stalled_holder`` tenants 0, 1 and 2, of weights 8, 1 and 16, stream
+whole-line stores to slice 0. The slice holds back the commits of tenant 0 for
+400 cycles and then commits normally for 300, eight times over, so tenant 0
+spends its credits and then waits at the crossbar output without them. In
+``ingress_stalled_holder`` the same tenants send loads, the pipeline takes a
+pick in 60 percent of cycles, and tenant 0 is put to sleep at the slice input
+for 400 cycles of every 1,000, twelve times over, by a squash of its oldest
+pick. In ``ingress_store_3to1`` tenants 0 and 1, of weights 48 and 16, stream
+whole-line stores to slice 0 while the pipeline takes a pick in 40 percent of
+cycles, so a store's channel is often not eligible in the cycle after its
+pick.
+
+While tenant 0 lacks credit or sleeps, tenants 1 and 2 must share the output
+flits or the picks 1:16, and at other times the three tenants must share them
+8:1:16. The stores of ``ingress_store_3to1`` must be picked 3:1. Every share
+must lie within 5 percent (relative) of the weight share, and the arbiter under
+test must grant in every cycle in which it is enabled and has an eligible
+requester. ``drr_stalled_holder`` also requires at least 0.99 flit per cycle
+at the output. On a copy of the arbiter in which a requester that waits
+without being eligible holds the round open for as long as it waits, instead
+of for 15 cycles, tenant 1 took 0.494 of the output in ``drr_stalled_holder``
+and 0.493 of the picks in ``ingress_stalled_holder``. With the arbiter that ended a round whenever no
+eligible requester was in credit, tenant 0 of ``ingress_store_3to1`` took
+0.567 of the stores.
 
 .. list-table::
    :header-rows: 1

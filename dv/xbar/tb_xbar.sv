@@ -222,6 +222,8 @@ module tb_xbar;
   bit no_commit[SL][TN];
   int charge_rate = 0;  // percent
   int charge_who = 0;
+  int sleep_tenant = -1;  // one squash of this tenant's oldest pick on slice 0
+  int sleep_cycles = 0;
 
   // statistics
   int generated = 0;
@@ -463,7 +465,19 @@ module tb_xbar;
         // squash a younger in-flight request of another tenant
         squash_valid[s] <= 1'b0;
         wake_now = '0;
-        if (squash_rate > 0 && $urandom_range(0, 999) < squash_rate) begin
+        if (s == 0 && sleep_tenant >= 0) begin
+          int t;
+          t = sleep_tenant;
+          if (t != commit_t && inflight[s][t].size() > 0 && wake_due[s][t] == 0) begin
+            squash_valid[s]  <= 1'b1;
+            squash_tenant[s] <= 3'(t);
+            squash_slot[s]   <= inflight[s][t][0].slot;
+            inflight[s][t].delete();
+            pick_index[s][t] = 0;
+            wake_due[s][t] = cycle + sleep_cycles;
+            sleep_tenant = -1;
+          end
+        end else if (squash_rate > 0 && $urandom_range(0, 999) < squash_rate) begin
           int t, j;
           t = $urandom_range(0, TN - 1);
           if (t != commit_t && inflight[s][t].size() > 0 && wake_due[s][t] == 0) begin

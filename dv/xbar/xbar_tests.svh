@@ -458,6 +458,227 @@ task automatic test_drr_first_refill();
   repeat (20) @(posedge clk);
 endtask
 
+// cycles in which the tenant arbiters of output 0 and slice 0 had an eligible requester, and
+// those of them with a grant
+int output_eligible = 0;
+int output_granted = 0;
+int ingress_eligible = 0;
+int ingress_granted = 0;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (u_req.g_output[0].u_output.u_drr.enable && (|u_req.g_output[0].u_output.u_drr.req)) begin
+      output_eligible++;
+      if (|u_req.g_output[0].u_output.u_drr.grant) output_granted++;
+    end
+    if (g_slice[0].u_ingress.u_drr.enable && (|g_slice[0].u_ingress.u_drr.req)) begin
+      ingress_eligible++;
+      if (|g_slice[0].u_ingress.u_drr.grant) ingress_granted++;
+    end
+  end
+end
+
+task automatic arbiters_clear();
+  output_eligible  = 0;
+  output_granted   = 0;
+  ingress_eligible = 0;
+  ingress_granted  = 0;
+endtask
+
+task automatic check_granted(string tag, int eligible, int granted);
+  $display("FIGURE %s_granted_fraction %0.4f", tag, (eligible > 0) ? real'(granted) / real'(eligible) : 0.0);
+  if (eligible == 0) fail($sformatf("%s: no cycle with an eligible requester", tag));
+  else if (granted != eligible)
+    fail($sformatf("%s: %0d of %0d cycles with an eligible requester had no grant", tag,
+                   eligible - granted, eligible));
+endtask
+
+// shares of up to three tenants against their weights, each within 5 percent, weight 0 left out
+task automatic check_shares(string tag, int count[3], int weight[3]);
+  int total, wsum;
+  real share, expected;
+  total = 0;
+  wsum  = 0;
+  for (int t = 0; t < 3; t++) begin
+    if (weight[t] != 0) total += count[t];
+    wsum += weight[t];
+  end
+  for (int t = 0; t < 3; t++) begin
+    if (weight[t] == 0) continue;
+    share = (total > 0) ? real'(count[t]) / real'(total) : 0.0;
+    expected = real'(weight[t]) / real'(wsum);
+    $display("FIGURE %s_share_t%0d_w%0d %0.4f", tag, t, weight[t], share);
+    if (!in_tolerance(share, expected, 0.05))
+      fail($sformatf("%s: tenant %0d share %0.4f (%0d of %0d), expected %0.4f within 5%%", tag, t,
+                     share, count[t], total, expected));
+  end
+endtask
+
+// Tenant 0 keeps requests waiting at output 0, but its commits are held back for 400 cycles at
+// a time, so it spends its credits and then waits there without them. Every tenant sends
+// whole-line stores, so the single commit port catches up with the held commits soon after
+// their release. With loads it stays saturated and tenant 2 runs short of credits. A flit counts
+// as stalled when tenant 0 held fewer than two credits in its arbitration cycle.
+task automatic test_drr_stalled_holder();
+  int weight[3] = '{8, 1, 16};
+  int stalled[3] = '{0, 0, 0};
+  int running[3] = '{0, 0, 0};
+  int stalled_cycles;
+  int flits;
+  int phases;
+  int stall_length;
+  int run_length;
+  int len;
+  logic [2:0] no_credit;
+  real rate;
+  phases = 8;
+  stall_length = 400;
+  run_length = 300;
+  for (int t = 0; t < 3; t++) cfg_weight[t*8+:8] = 8'(weight[t]);
+  setup_one_slice(3);
+  for (int i = 0; i < SM; i++) gen_kind[i] = 2;
+  commit_delay = 2;
+  gen_on = 1;
+  repeat (500) @(posedge clk);
+
+  no_credit = '0;
+  stalled_cycles = 0;
+  flits = 0;
+  len = 0;
+  arbiters_clear();
+  for (int p = 0; p < phases; p++) begin
+    for (int c = 0; c < stall_length + run_length; c++) begin
+      no_commit[0][0] = (c < stall_length);
+      @(posedge clk);
+      len++;
+      no_credit = {no_credit[1:0], credit_mon[0][0] < 2};
+      if (no_credit[2]) stalled_cycles++;
+      if (xq_valid[0]) begin
+        automatic int tenant = xq_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB];
+        flits++;
+        if (tenant < 3) begin
+          if (no_credit[2]) stalled[tenant]++;
+          else running[tenant]++;
+        end
+      end
+    end
+  end
+  no_commit[0][0] = 0;
+
+  rate = real'(flits) / real'(len);
+  $display("tenant 0 without credit in %0d of %0d cycles, %0d of its flits counted as stalled",
+           stalled_cycles, len, stalled[0]);
+  $display("FIGURE drr_stalled_holder_output_flits_per_cycle %0.3f", rate);
+  if (stalled_cycles < phases * stall_length / 2)
+    fail($sformatf("tenant 0 was without credit in only %0d cycles", stalled_cycles));
+  check_shares("drr_stalled_holder_stalled", '{0, stalled[1], stalled[2]}, '{0, weight[1], weight[2]});
+  check_shares("drr_stalled_holder_running", running, weight);
+  check_granted("drr_stalled_holder_output", output_eligible, output_granted);
+  if (rate < 0.99) fail($sformatf("output 0 carried %0.3f flits per cycle, below 0.99", rate));
+endtask
+
+// Tenant 0 is put to sleep at slice 0 for 400 cycles at a time by a squash of its oldest pick,
+// which leaves its channel holding flits. The pipeline takes a pick in 60 percent of cycles, so
+// tenants 1 and 2 keep picks waiting at the input throughout.
+task automatic test_ingress_stalled_holder();
+  int weight[3] = '{8, 1, 16};
+  int asleep[3] = '{0, 0, 0};
+  int awake[3] = '{0, 0, 0};
+  int asleep_cycles;
+  int ready_cycles;
+  int taken;
+  int phases;
+  int stall_length;
+  int run_length;
+  real rate;
+  phases = 12;
+  stall_length = 400;
+  run_length = 600;
+  for (int t = 0; t < 3; t++) cfg_weight[t*8+:8] = 8'(weight[t]);
+  setup_one_slice(3);
+  ready_rate[0] = 60;
+  commit_delay = 3;
+  gen_on = 1;
+  repeat (500) @(posedge clk);
+
+  asleep_cycles = 0;
+  ready_cycles = 0;
+  taken = 0;
+  arbiters_clear();
+  for (int p = 0; p < phases; p++) begin
+    sleep_cycles = stall_length;
+    sleep_tenant = 0;
+    for (int c = 0; c < stall_length + run_length; c++) begin
+      bit sleeping;
+      @(posedge clk);
+      sleeping = (wake_due[0][0] != 0);
+      if (sleeping) asleep_cycles++;
+      if (pick_ready[0]) begin
+        ready_cycles++;
+        if (pick_valid[0]) taken++;
+      end
+      if (pick_valid[0] && pick_ready[0] && !pick_maint[0] &&
+          !(squash_valid[0] && squash_tenant[0] == pick_tenant[0]) && pick_tenant[0] < 3) begin
+        if (sleeping) asleep[pick_tenant[0]]++;
+        else awake[pick_tenant[0]]++;
+      end
+    end
+  end
+
+  rate = real'(taken) / real'(ready_cycles);
+  $display("tenant 0 asleep in %0d cycles, %0d of its picks counted as asleep", asleep_cycles,
+           asleep[0]);
+  $display("FIGURE ingress_stalled_holder_picks_per_ready_cycle %0.3f", rate);
+  if (asleep_cycles < phases * stall_length * 9 / 10)
+    fail($sformatf("tenant 0 was asleep in only %0d cycles", asleep_cycles));
+  if (asleep[0] != 0) fail("tenant 0 was picked while asleep");
+  check_shares("ingress_stalled_holder_asleep", '{0, asleep[1], asleep[2]}, '{0, weight[1], weight[2]});
+  check_shares("ingress_stalled_holder_awake", awake, weight);
+  check_granted("ingress_stalled_holder_input", ingress_eligible, ingress_granted);
+endtask
+
+// Tenants 0 and 1, of weights 48 and 16, stream whole-line stores to slice 0, whose pipeline
+// takes a pick in 40 percent of cycles, so both keep stores waiting at the input. The ready is
+// random because only two ready cycles in a row make the arbiter choose in the cycle after a
+// store's pick, when that store's channel is not eligible. A fixed period never does.
+task automatic test_ingress_store_3to1();
+  int weight[3] = '{48, 16, 0};
+  int ready_cycles;
+  int taken;
+  int len;
+  real rate;
+  cfg_weight[7:0]  = 8'(weight[0]);
+  cfg_weight[15:8] = 8'(weight[1]);
+  setup_one_slice(2);
+  for (int i = 0; i < SM; i++) gen_kind[i] = 2;
+  ready_rate[0] = 40;
+  commit_delay = 3;
+  gen_on = 1;
+  repeat (500) @(posedge clk);
+
+  window_open();
+  ready_cycles = 0;
+  taken = 0;
+  arbiters_clear();
+  repeat (run_cycles) begin
+    @(posedge clk);
+    if (pick_ready[0]) begin
+      ready_cycles++;
+      if (pick_valid[0]) taken++;
+    end
+  end
+  window_close(len);
+
+  rate = real'(taken) / real'(ready_cycles);
+  $display("FIGURE ingress_store_3to1_arrival_share_t0 %0.4f",
+           real'(win_flits[0][0]) / real'(win_flits[0][0] + win_flits[0][1]));
+  $display("FIGURE ingress_store_3to1_picks_per_ready_cycle %0.3f", rate);
+  if (win_picks[0][0] + win_picks[0][1] < len / 4)
+    fail($sformatf("only %0d stores picked in %0d cycles", win_picks[0][0] + win_picks[0][1], len));
+  check_shares("ingress_store_3to1", '{win_picks[0][0], win_picks[0][1], 0}, weight);
+  check_granted("ingress_store_3to1_input", ingress_eligible, ingress_granted);
+endtask
+
 // checks after every request and response has drained
 task automatic post_checks();
   if (test == "req_blocked" && credit_mon[0][0] != 0)
@@ -482,6 +703,9 @@ task automatic run_test();
     "drr_first_round": test_drr_first_round();
     "drr_alternate": test_drr_alternate();
     "drr_first_refill": test_drr_first_refill();
+    "drr_stalled_holder": test_drr_stalled_holder();
+    "ingress_stalled_holder": test_ingress_stalled_holder();
+    "ingress_store_3to1": test_ingress_store_3to1();
     "rsp_rate": test_rsp_rate();
     "rsp_pair": test_rsp_pair();
     "egress_share": test_egress_share();
