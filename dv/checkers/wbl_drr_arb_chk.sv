@@ -126,7 +126,7 @@ bind wbl_drr_arb wbl_drr_arb_chk #(
     .clk       (clk),
     .rst_n     (rst_n),
     .req       (req),
-    .backlog   (backlog),
+    .backlog   (active),
     .enable    (enable),
     .cfg_weight(cfg_weight),
     .quanta    (quantum_reg),

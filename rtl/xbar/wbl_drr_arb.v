@@ -22,8 +22,10 @@ module wbl_drr_arb #(
   localparam WIDE_W = DEFICIT_W + 2;
   localparam signed [WIDE_W-1:0] DEFICIT_MIN = -(1 <<< (DEFICIT_W - 1));
 
-  // cycles a backlogged requester may stay ineligible and still hold the round open
+  // A requester ineligible for STALL_LIMIT cycles with a request waiting stops holding the
+  // round open.
   localparam STALL_W = 4;
+  localparam [STALL_W-1:0] STALL_LIMIT = 4'd15;
 
   reg signed [      DEFICIT_W-1:0] deficit_reg     [0:N-1];
   reg signed [      DEFICIT_W-1:0] deficit_next    [0:N-1];
@@ -32,7 +34,8 @@ module wbl_drr_arb #(
   reg        [  `WBL_WEIGHT_W-1:0] active_weight;
   reg        [                2:0] scale;
   reg signed [         WIDE_W-1:0] debit_reg       [0:N-1];
-  reg signed [         WIDE_W-1:0] debit_next      [0:N-1];
+  reg signed [         WIDE_W-1:0] grant_debit     [0:N-1];
+  reg signed [         WIDE_W-1:0] charge_debit    [0:N-1];
   reg        [        STALL_W-1:0] stall_reg       [0:N-1];
 
   reg        [              N-1:0] positive;
@@ -40,37 +43,37 @@ module wbl_drr_arb #(
   reg        [              N-1:0] stalled;
   reg signed [         WIDE_W-1:0] current         [0:N-1];
   reg signed [         WIDE_W-1:0] weight          [0:N-1];
-  reg signed [         WIDE_W-1:0] refilled        [0:N-1];
+  reg signed [         WIDE_W-1:0] base            [0:N-1];
   reg signed [         WIDE_W-1:0] keep_value      [0:N-1];
   reg signed [         WIDE_W-1:0] refill_value    [0:N-1];
-  reg signed [         WIDE_W-1:0] charged;
-  reg signed [         WIDE_W-1:0] debit;
-  reg signed [         WIDE_W-1:0] late_debit;
 
   reg        [              N-1:0] pointer_reg;
+  wire       [              N-1:0] active;
+  wire       [              N-1:0] holding;
   wire       [              N-1:0] positive_req;
   wire       [              N-1:0] refill_req;
-  wire       [              N-1:0] debt_req;
+  wire       [              N-1:0] any_req;
   wire       [              N-1:0] positive_grant;
   wire       [              N-1:0] refill_grant;
-  wire       [              N-1:0] debt_grant;
+  wire       [              N-1:0] turn_grant;
   wire       [              N-1:0] rr_grant;
-  wire       [              N-1:0] holding;
   wire                             any_positive;
   wire                             any_holding;
   wire                             any_refill;
   wire                             refill;
 
-  // The quanta of the backlogged requesters are the weights times one power of two, chosen so
-  // that the largest of them is at least two picks, and the shares stay those of the weights.
-  // A requester alone is then never in debt, whatever its weight. A requester that was idle
-  // keeps its plain weight, so no quantum overflows.
+  // The quanta of the requesters with a request waiting, stalled ones aside, are the weights
+  // times one power of two, chosen so that the largest of them is at least two picks. The
+  // shares stay those of the weights. Every other requester keeps its plain weight, so no
+  // quantum overflows.
+  assign active = backlog & ~stalled;
+
   always @(*) begin : b_scale
     integer i;
 
     active_weight = {`WBL_WEIGHT_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      if (backlog[i]) begin
+      if (active[i]) begin
         active_weight = active_weight | cfg_weight[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W];
       end
     end
@@ -88,7 +91,7 @@ module wbl_drr_arb #(
     end
 
     for (i = 0; i < N; i = i + 1) begin
-      quantum_next[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W] = backlog[i] ?
+      quantum_next[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W] = active[i] ?
           (cfg_weight[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W] << scale) :
           cfg_weight[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W];
     end
@@ -103,37 +106,36 @@ module wbl_drr_arb #(
     end
   end
 
-  // quantum left now, and after a refill
+  // credit now, and after a refill
   always @(*) begin : b_quantum
     integer i;
 
     for (i = 0; i < N; i = i + 1) begin
       positive[i] = (deficit_reg[i] > 0);
-      stalled[i] = &stall_reg[i];
+      stalled[i] = (stall_reg[i] == STALL_LIMIT);
       current[i] = $signed({{2{deficit_reg[i][DEFICIT_W-1]}}, deficit_reg[i]});
       weight[i] =
           $signed({{(WIDE_W - `WBL_WEIGHT_W) {1'b0}}, quantum_reg[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]});
-      refilled[i] = current[i] + weight[i];
-      refill_positive[i] = (refilled[i] > 0);
+      refill_positive[i] = (current[i] + weight[i] > 0);
     end
   end
 
-  // A round ends, and every deficit is refilled, only when no requester with a request waiting
-  // holds credit, eligible in this cycle or not. Until then an eligible requester in debt is
-  // granted in turn when no eligible requester is in credit, so no cycle is left idle, and the
-  // cost stays as its debt. A requester that has had a request waiting but not eligible for
-  // fifteen cycles no longer holds the round open, so the others keep their shares by weight
-  // while it waits. The three picks run at once and the late requests only select one.
-  assign holding = backlog & positive & ~stalled;
+  // A round ends, and every deficit is refilled, only when no requester holds credit with a
+  // request waiting, eligible in this cycle or not. Until then an eligible requester in debt
+  // is granted in turn when no eligible requester is in credit, so no cycle is left idle, and
+  // it keeps the cost as debt. A requester that stalls no longer holds the round open, so the
+  // others keep their shares by weight while it waits. The three picks run at once and the
+  // late requests only select one.
+  assign holding = active & positive;
   assign positive_req = {N{enable}} & req & positive;
   assign refill_req = {N{enable}} & req & refill_positive;
-  assign debt_req = {N{enable}} & req;
+  assign any_req = {N{enable}} & req;
   assign any_positive = |(req & positive);
   assign any_holding = |holding;
   assign any_refill = |(req & refill_positive);
   assign refill = enable && !any_positive && !any_holding;
   assign rr_grant = any_positive ? positive_grant :
-      (!any_holding && any_refill) ? refill_grant : debt_grant;
+      (!any_holding && any_refill) ? refill_grant : turn_grant;
   assign grant = rr_grant;
 
   wbl_rr_pick #(
@@ -154,10 +156,10 @@ module wbl_drr_arb #(
 
   wbl_rr_pick #(
       .N(N)
-  ) u_debt_pick (
-      .req  (debt_req),
+  ) u_turn_pick (
+      .req  (any_req),
       .mask (pointer_reg),
-      .grant(debt_grant)
+      .grant(turn_grant)
   );
 
   // pointer moves past the granted requester
@@ -182,57 +184,57 @@ module wbl_drr_arb #(
     end
   end
 
-  // debit of this cycle's grant and charge
+  // debits of this cycle's grant and charge
   always @(*) begin : b_debit
     integer i;
 
     for (i = 0; i < N; i = i + 1) begin
-      debit = {WIDE_W{1'b0}};
+      grant_debit[i] = {WIDE_W{1'b0}};
+      charge_debit[i] = {WIDE_W{1'b0}};
       if (advance && rr_grant[i]) begin
-        debit = debit + ($signed({{(WIDE_W - 2) {1'b0}}, cost}) <<< COST_SHIFT);
+        grant_debit[i] = $signed({{(WIDE_W - 2) {1'b0}}, cost}) <<< COST_SHIFT;
       end
       if (charge_valid && (charge_index == i[$clog2(N)-1:0])) begin
-        debit = debit + (1 <<< COST_SHIFT);
+        charge_debit[i] = 1 <<< COST_SHIFT;
       end
-      debit_next[i] = debit;
     end
   end
 
-  // A refill adds the quantum to a deficit at or below zero, so a debt is kept, and brings a
-  // positive deficit down to one quantum at most. A requester in credit is refilled only when
-  // it has no request waiting or has stalled, so what it leaves is credit it could not use.
+  // The debits already due, the late grant debit and the charge, are taken before the refill,
+  // so a refill sees what the requester owes. The refill adds the quantum to a deficit at or
+  // below zero, so a debt is repaid in later rounds, and brings a positive deficit down to
+  // one quantum at most. Neither value depends on the grant.
   always @(*) begin : b_outcome
     integer i;
 
     for (i = 0; i < N; i = i + 1) begin
-      late_debit = (LATE_CHARGE != 0) ? debit_reg[i] : {WIDE_W{1'b0}};
-      keep_value[i] = current[i] - late_debit;
-      if (!positive[i]) begin
-        refill_value[i] = refilled[i] - late_debit;
-      end else if (current[i] > weight[i]) begin
-        refill_value[i] = weight[i] - late_debit;
+      base[i] = current[i] - charge_debit[i];
+      if (LATE_CHARGE != 0) begin
+        base[i] = base[i] - debit_reg[i];
+      end
+      if (base[i] > weight[i]) begin
+        refill_value[i] = weight[i];
+      end else if (base[i] > 0) begin
+        refill_value[i] = base[i];
       end else begin
-        refill_value[i] = current[i] - late_debit;
+        refill_value[i] = base[i] + weight[i];
       end
-      if (keep_value[i] < DEFICIT_MIN) begin
-        keep_value[i] = DEFICIT_MIN;
-      end
-      if (refill_value[i] < DEFICIT_MIN) begin
-        refill_value[i] = DEFICIT_MIN;
-      end
+      keep_value[i] = base[i];
     end
   end
 
+  // the grant debit lands now, or in the next cycle with LATE_CHARGE
   always @(*) begin : b_refill
     integer i;
+    reg signed [WIDE_W-1:0] charged;
 
     for (i = 0; i < N; i = i + 1) begin
       charged = refill ? refill_value[i] : keep_value[i];
       if (LATE_CHARGE == 0) begin
-        charged = charged - debit_next[i];
-        if (charged < DEFICIT_MIN) begin
-          charged = DEFICIT_MIN;
-        end
+        charged = charged - grant_debit[i];
+      end
+      if (charged < DEFICIT_MIN) begin
+        charged = DEFICIT_MIN;
       end
       deficit_next[i] = $signed(charged[DEFICIT_W-1:0]);
     end
@@ -247,7 +249,7 @@ module wbl_drr_arb #(
         debit_reg[i]   <= {WIDE_W{1'b0}};
       end else begin
         deficit_reg[i] <= deficit_next[i];
-        debit_reg[i]   <= (LATE_CHARGE != 0) ? debit_next[i] : {WIDE_W{1'b0}};
+        debit_reg[i]   <= (LATE_CHARGE != 0) ? grant_debit[i] : {WIDE_W{1'b0}};
       end
     end
   end
