@@ -179,7 +179,7 @@ rounds of the other requesters.
      - minus the cost
    * - ``s_charge`` (ingress)
      - minus 8
-   * - refill, deficit at or below zero
+   * - refill, deficit at or below zero after the debits already due
      - plus the quantum
    * - refill, deficit above the quantum
      - set to the quantum
@@ -188,22 +188,26 @@ rounds of the other requesters.
    * - any result below the floor
      - held at the floor
 
-A refill keeps every debt, which is repaid out of later quanta. Only a
+A refill classifies each deficit after the debits already due (the late grant
+debit in the crossbar and ``s_charge`` at the ingress), so a requester whose
+last grant has not yet been charged is refilled as the debtor it is. A refill
+keeps every debt, which is repaid out of later quanta. Only a
 requester that is not backlogged, or has stopped holding the round, can be in
 credit at a refill, so the credit it loses is credit it could not use. A refill
 also takes place in every enabled cycle in which no requester holds the round,
 with or without a request, so an idle requester repays its debt and then keeps
 at most one quantum.
 
-The quantum of a backlogged requester is its weight shifted left by one amount
-common to every backlogged requester, the smallest (0 to 4) that brings the
-largest of their quanta to at least 16 (two picks). With any backlogged weight
-of 16 or more the quanta are the plain weights, and with every weight at 1 they
-are 16. The quantum of a requester that is not backlogged is its plain weight,
-so no quantum exceeds 255. The common factor keeps every share proportional to
-the weights. The quanta are computed from ``cfg_weight`` and the backlog and
-registered, so a refill starts from flops. A new weight, or a change of the
-backlogged set, takes effect one cycle later.
+The quantum of a backlogged requester that has not stalled is its weight
+shifted left by one amount common to all such requesters, the smallest (0 to 4)
+that brings the largest of their quanta to at least 16 (two picks). With any of
+their weights at 16 or more the quanta are the plain weights, and with every
+weight at 1 they are 16. The quantum of any other requester is its plain
+weight, so no quantum exceeds 255. The common factor keeps every share
+proportional to the weights, and a stalled heavy requester does not shrink the
+quanta of the others. The quanta are computed from ``cfg_weight``, the backlog
+and the stall counts and registered, so a refill starts from flops. A new
+weight, or a change of the backlogged set, takes effect one cycle later.
 
 A tenant that is granted in debt while a heavier tenant is briefly not eligible
 repays that grant in later rounds. Over time every backlogged tenant therefore
@@ -212,10 +216,10 @@ the size of its requests (one or two flits, a pick alone or a pick and a
 charge) and however its eligibility comes and goes.
 
 Costs are eight times the flit count, so deficits are kept in eighths of a
-flit, and a round gives a tenant one eighth of its quantum in flits. In the
-request crossbar the deficit after a refill and the deficit without one are
-both computed from the registers with the late charge already subtracted, and
-the refill decision only selects between them. The three round-robin picks
+flit, and a round gives a tenant one eighth of its quantum in flits. The deficit after a
+refill and the deficit without one are both computed from the registers and
+the charge with the debits already due subtracted, and the refill decision only
+selects between them. The three round-robin picks
 (among eligible requesters in credit, among those in credit after a refill,
 and among all eligible requesters) are made at once from the same pointer.
 Whether any eligible requester is in credit and whether any requester holds
