@@ -196,9 +196,9 @@ module wbl_slice_ingress (
       end
 
       // A walk step is a pick of its tenant that reads no bank, taking turns with the channel. A
-      // second step may follow one still in the skid, because a tenant left out of the request in
-      // that cycle ends the round early and gets one step per round of every tenant. The skid
-      // holds no more than one untaken step of a tenant when the arbiter runs.
+      // second step may follow one still in the skid, so the tenant stays eligible while its walk
+      // has steps left. The skid holds no more than one untaken step of a tenant when the arbiter
+      // runs.
       walk_waiting[c] =
           (entry_valid_reg[0] && entry_walk_reg[0] && (entry_tenant_reg[0] == c[`WBL_TENANT_W-1:0])) ||
           (entry_valid_reg[1] && entry_walk_reg[1] && (entry_tenant_reg[1] == c[`WBL_TENANT_W-1:0]));
