@@ -1493,3 +1493,38 @@ and 400 cycles unless a fixed value is given.
        second run offers the same victim load with every other SM quiet
        (``isolation_nine_sm_alone``), which gives the victim's own limit.
      - as ``fig_isolation``, in both runs
+   * - ``share_pair_store_8_24_a``, ``_b``, ``_c``
+     - Way masks and quotas at their defaults, ``WEIGHT`` 8 for tenant 1 and
+       24 for tenant 2 through the shadow registers and an apply. 64 lines of
+       slice 1 are loaded into the L2, 32 by each tenant. Tenant 1 runs on
+       SMs 0 to 7 and tenant 2 on SMs 8 to 15, and every SM keeps four
+       relaxed whole-line stores (all 128 byte enables) queued at its port,
+       each to one of its tenant's 32 lines drawn from the test's ``+seed``
+       (101, 211 and 307). Answers are counted by tenant over 4,096 cycles
+       after a lead of 1,000. Either tenant alone is answered at one store
+       every two cycles.
+     - Each tenant's part of the answers is its weight over the sum of the
+       two (25% and 75%) within 5% of that share. The window must measure
+       what it names: at least 85% of one whole-line store every two cycles,
+       the ports of each tenant held back in at least half of its SM cycles,
+       and no AXI read. The arbiter of c3c90ee gave 33.35% and 66.65% at
+       seeds 101 and 211 and 50% and 50% at 307.
+   * - ``share_pair_store_48_16_a``, ``_b``, ``_c``
+     - As ``share_pair_store_8_24_a`` on slice 4, with ``WEIGHT`` 48 for
+       tenant 1 and 16 for tenant 2, at seeds 401, 503 and 601.
+     - 75% and 25%, as ``share_pair_store_8_24_a``. The arbiter of c3c90ee
+       gave 50% and 50% at seeds 401 and 503 and 66.70% and 33.30% at 601.
+   * - ``share_pair_store_1_3_a``, ``_b``, ``_c``
+     - As ``share_pair_store_8_24_a`` on slice 3, with ``WEIGHT`` 1 for
+       tenant 1 and 3 for tenant 2, at seeds 701, 809 and 907.
+     - 25% and 75%, as ``share_pair_store_8_24_a``. The arbiter of c3c90ee
+       gave 33.3% and 66.7% at every seed.
+   * - ``share_pair_load_1_16_a``, ``_b``, ``_c``
+     - As ``share_pair_store_8_24_a`` on slice 6, with ``WEIGHT`` 1 for
+       tenant 1 and 16 for tenant 2, at seeds 1009, 1103 and 1201, but every
+       request is a GPU-scope acquire load of one sector, line and sector
+       drawn from the seed. These loads bypass the L1, and either tenant
+       alone is answered at one load per cycle.
+     - 5.88% and 94.12% within 5% of each, at least 85% of one load per
+       cycle, the backlog and no AXI read as ``share_pair_store_8_24_a``. The
+       arbiter of c3c90ee gave 12.5% and 87.5% at every seed.

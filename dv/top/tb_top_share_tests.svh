@@ -20,6 +20,18 @@
   // An answer can trail its pick by up to the 32 flits of the egress.
   localparam int SHARE_WIDE_GAP = 17 * 34 * 2 + 32;
 
+  // Two tenants on one slice, eight sms each, over 32 warm lines of their own, with single-sector
+  // GPU acquire loads or relaxed whole-line stores (see the pair tests below)
+  localparam int PAIR_NONE = 0;
+  localparam int PAIR_LOADS = 1;
+  localparam int PAIR_STORES = 2;
+  localparam int PAIR_LINES = 32;
+  localparam int PAIR_WINDOW = 4096;
+
+  int share_pair_kind = PAIR_NONE;
+  int pair_first = 1;
+  int pair_second = 2;
+
   int share_slice = 0;
   int share_tenant_of[NSM];
   int share_weight_of[NUM_TENANT];
@@ -27,6 +39,7 @@
   bit share_window_on = 0;
   longint share_cycles;
   longint share_bytes[NUM_TENANT];
+  longint share_answers[NUM_TENANT];
   longint share_stalled[NUM_TENANT];
   int share_gap_tenant = -1;
   longint share_gap_last;
@@ -75,10 +88,9 @@
     return sum;
   endfunction
 
-  // every line of the stream warm in one slice and absent from every l1
-  task automatic share_setup(input int slice);
+  // the WEIGHT of every tenant given one, through the shadow registers and an apply
+  task automatic share_apply_weights();
     logic [7:0] applied;
-    share_slice = slice;
     applied = '0;
     for (int t = 0; t < NUM_TENANT; t++) begin
       if (share_weight_of[t] > 0) begin
@@ -90,7 +102,12 @@
     for (int t = 0; t < NUM_TENANT; t++)
       if (applied[t])
         expect_reg(treg(t, TREG_WEIGHT), 32'(share_weight_of[t]), $sformatf("WEIGHT[%0d] after the apply", t));
+  endtask
 
+  // every line of the stream warm in one slice and absent from every l1
+  task automatic share_setup(input int slice);
+    share_slice = slice;
+    share_apply_weights();
     for (int k = 0; k < SHARE_LINES; k++)
       push(k % NSM, stim.rq_load(share_tenant_of[k % NSM], k % 48, share_line(k)));
     wait_idle();
@@ -122,7 +139,8 @@
     for (int s = 0; s < NSM; s++) set_gap(s, 0);
     share_feed_on = 1;
     fork
-      share_feed();
+      if (share_pair_kind == PAIR_NONE) share_feed();
+      else pair_feed();
     join_none
     repeat (SHARE_LEAD) @(posedge clk);
 
@@ -150,8 +168,10 @@
     end
 
     foreach (share_bytes[t]) share_bytes[t] = 0;
+    foreach (share_answers[t]) share_answers[t] = 0;
     for (int s = 0; s < NSM; s++) begin
       share_bytes[share_tenant_of[s]] += agents[s].window_bytes;
+      share_answers[share_tenant_of[s]] += agents[s].window_answers;
       agents[s].window_on = 0;
     end
     if (axi_reads() != reads0)
@@ -193,23 +213,29 @@
   endfunction
 
   function automatic void share_check_weights(input string name);
+    share_check_counts(name, share_bytes, "the data");
+  endfunction
+
+  // every weighted tenant's part of the counts against its weight over the sum of the weights
+  function automatic void share_check_counts(input string name, input longint counts[NUM_TENANT],
+                                             input string what);
     longint total;
     real worst;
     total = 0;
     worst = 0.0;
-    for (int t = 0; t < NUM_TENANT; t++) total += share_bytes[t];
+    for (int t = 0; t < NUM_TENANT; t++) total += counts[t];
     for (int t = 0; t < NUM_TENANT; t++) begin
       automatic real expected;
       automatic real seen;
       automatic real error;
       if (share_weight_of[t] == 0) continue;
       expected = real'(share_weight_of[t]) / real'(share_weight_sum());
-      seen = (total == 0) ? 0.0 : real'(share_bytes[t]) / real'(total);
+      seen = (total == 0) ? 0.0 : real'(counts[t]) / real'(total);
       error = (seen > expected ? seen - expected : expected - seen) / expected;
       if (error > worst) worst = error;
       if (error > SHARE_TOLERANCE)
-        fail($sformatf("%s: tenant %0d of WEIGHT %0d received %0.2f%% of the data, expected %0.2f%% within %0.0f%% of it",
-                       name, t, share_weight_of[t], 100.0 * seen, 100.0 * expected, 100.0 * SHARE_TOLERANCE));
+        fail($sformatf("%s: tenant %0d of WEIGHT %0d received %0.2f%% of %s, expected %0.2f%% within %0.0f%% of it",
+                       name, t, share_weight_of[t], 100.0 * seen, what, 100.0 * expected, 100.0 * SHARE_TOLERANCE));
     end
     $display("FIGURE %s_worst_share_error_pct %0.1f", name, 100.0 * worst);
   endfunction
@@ -269,12 +295,123 @@
     wait_idle(2_000_000);
   endtask
 
+  // Pair tests. Tenant 1 runs on sms 0 to 7 and tenant 2 on sms 8 to 15, way masks and quotas at
+  // their defaults. Each tenant has 32 lines of one slice, warm in the l2 before the stream, and
+  // every sm keeps four requests queued at its port, each to a line of its tenant drawn from the
+  // test's seed: single-sector GPU acquire loads, which bypass the l1 and cost one slice cycle, or
+  // relaxed whole-line stores, two flits and two slice cycles. Either tenant alone is answered at
+  // the slice's full rate, so with both backlogged the answers split as the weights.
+  function automatic logic [32:0] pair_line(input int t);
+    return share_line((t == pair_first ? 0 : PAIR_LINES) + stim.urand(PAIR_LINES));
+  endfunction
+
+  function automatic wbl_req_t pair_req(input int s, input int n);
+    automatic int t = share_tenant_of[s];
+    if (share_pair_kind == PAIR_STORES)
+      return stim.rq_store(t, n % NUM_WARP, pair_line(t), '1, stim.random_line());
+    return stim.rq_load(t, n % NUM_WARP, pair_line(t), 4'b0001 << stim.urand(4), SEM_ACQUIRE, SCOPE_GPU);
+  endfunction
+
+  task automatic pair_feed();
+    int next[NSM];
+    foreach (next[s]) next[s] = 0;
+    while (share_feed_on) begin
+      for (int s = 0; s < NSM; s++) begin
+        while (agents[s].queued < SHARE_QUEUE) begin
+          push(s, pair_req(s, next[s]));
+          next[s]++;
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // the 64 lines warm in the l2, each loaded by an sm of the tenant that uses it
+  task automatic pair_setup(input int slice, input int kind, input int w_first, input int w_second);
+    share_slice = slice;
+    share_pair_kind = kind;
+    share_weight_of[pair_first] = w_first;
+    share_weight_of[pair_second] = w_second;
+    for (int s = 0; s < NSM; s++) share_tenant_of[s] = (s < NSM / 2) ? pair_first : pair_second;
+    share_apply_weights();
+    for (int k = 0; k < 2 * PAIR_LINES; k++) begin
+      automatic int s = (k < PAIR_LINES) ? k % 8 : 8 + k % 8;
+      push(s, stim.rq_load(share_tenant_of[s], k % NUM_WARP, share_line(k)));
+    end
+    wait_idle();
+    for (int s = 0; s < NSM; s++) push(s, stim.rq_fence(share_tenant_of[s], 0, SEM_ACQUIRE, SCOPE_GPU));
+    wait_idle();
+  endtask
+
+  // Shares of the answers, with the checks that the window measured what it names: the slice
+  // near its full rate (one load per cycle, or one whole-line store every second cycle), both
+  // tenants held back at their ports in most of their sm cycles, and no AXI read (share_run).
+  function automatic void pair_report(input string name);
+    longint total;
+    int cost;
+    real rate;
+    string what;
+    cost = (share_pair_kind == PAIR_STORES) ? 2 : 1;
+    what = (share_pair_kind == PAIR_STORES) ? "stores" : "loads";
+    total = share_answers[pair_first] + share_answers[pair_second];
+    rate = real'(total * cost) / real'(share_cycles);
+    for (int i = 0; i < 2; i++) begin
+      automatic int t = (i == 0) ? pair_first : pair_second;
+      automatic real held = real'(share_stalled[t]) / real'(share_sms(t) * share_cycles);
+      automatic real share = (total == 0) ? 0.0 : real'(share_answers[t]) / real'(total);
+      automatic real expected = real'(share_weight_of[t]) / real'(share_weight_sum());
+      $display("FIGURE %s_tenant%0d_share_pct %0.2f", name, t, 100.0 * share);
+      $display("INFO %s: tenant %0d, WEIGHT %0d on %0d sms, %0d %s answered (%0.0f per 3,000 cycles), %0.2f%% expected (%0.0f per 3,000 cycles at the full rate), ports held back %0.1f%% of sm cycles",
+               name, t, share_weight_of[t], share_sms(t), share_answers[t], what,
+               3000.0 * real'(share_answers[t]) / real'(share_cycles), 100.0 * expected,
+               3000.0 / real'(cost) * expected, 100.0 * held);
+      if (held < SHARE_BACKLOG_FLOOR)
+        fail($sformatf("%s: tenant %0d held back in %0.1f%% of its sm cycles, so it may not have been backlogged",
+                       name, t, 100.0 * held));
+    end
+    $display("FIGURE %s_rate_pct %0.1f", name, 100.0 * rate);
+    $display("INFO %s: %0d %s answered by slice %0d in %0d cycles, %0.1f%% of one slice cycle each %0d",
+             name, total, what, share_slice, share_cycles, 100.0 * rate, cost);
+    if (rate < SHARE_RATE_FLOOR)
+      fail($sformatf("%s: slice %0d answered %0.1f%% of its full rate of %s, below %0.0f%%", name, share_slice,
+                     100.0 * rate, what, 100.0 * SHARE_RATE_FLOOR));
+    share_check_counts(name, share_answers, what);
+  endfunction
+
+  // +pair_window=N sets the window in cycles
+  task automatic t_share_pair(input string name, input int slice, input int kind, input int w_first,
+                              input int w_second);
+    int window;
+    window = PAIR_WINDOW;
+    void'($value$plusargs("pair_window=%d", window));
+    pair_setup(slice, kind, w_first, w_second);
+    share_run(window);
+    pair_report(name);
+    wait_idle(2_000_000);
+  endtask
+
+  // a pair test runs at several seeds, each line of tests.txt under its own name: the case's
+  // name with a suffix _a, _b and so on
+  function automatic string share_case_of(input string name);
+    automatic int n = name.len();
+    if (n > 2 && name[n-2] == "_" && name[n-1] >= "a" && name[n-1] <= "z") return name.substr(0, n - 3);
+    return name;
+  endfunction
+
   task automatic share_test(input string name, output bit found);
     found = 1;
     case (name)
       "share_weight_low_pair": t_share_weight_low_pair();
       "share_weight_low_eight": t_share_weight_low_eight();
       "share_weight_wide": t_share_weight_wide();
-      default: found = 0;
+      default: begin
+        case (share_case_of(name))
+          "share_pair_store_8_24": t_share_pair(name, 1, PAIR_STORES, 8, 24);
+          "share_pair_store_48_16": t_share_pair(name, 4, PAIR_STORES, 48, 16);
+          "share_pair_store_1_3": t_share_pair(name, 3, PAIR_STORES, 1, 3);
+          "share_pair_load_1_16": t_share_pair(name, 6, PAIR_LOADS, 1, 16);
+          default: found = 0;
+        endcase
+      end
     endcase
   endtask
