@@ -78,7 +78,7 @@ module wbl_drr_arb_chk #(
 
       // a refill rises at most one quantum above the deficit or zero, and only a debit takes more
       // than the deficit above zero
-      ceiling[i] = V'(((current > 0) ? current : 0) + quantum);
+      ceiling[i] = V'(((current > 0) ? current : 0) + (quantum << 4));
       bottom = ((current < 0) ? current : 0) - DEBIT_MAX;
       lowest[i] = V'((bottom < DEFICIT_MIN) ? DEFICIT_MIN : bottom);
     end

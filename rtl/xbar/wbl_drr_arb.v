@@ -21,11 +21,14 @@ module wbl_drr_arb #(
 
   localparam WIDE_W = DEFICIT_W + 2;
   localparam signed [WIDE_W-1:0] DEFICIT_MIN = -(1 <<< (DEFICIT_W - 1));
+  localparam signed [WIDE_W-1:0] DEFICIT_MAX = (1 <<< (DEFICIT_W - 1)) - 1;
 
   // A requester ineligible for STALL_LIMIT cycles with a request waiting stops holding the
-  // round open.
+  // round open. A refill passes at most 2^ROUND_SHIFT quanta of debt, and adds that many
+  // quanta at once when one round brings no eligible requester into credit.
   localparam STALL_W = 4;
   localparam [STALL_W-1:0] STALL_LIMIT = 4'd15;
+  localparam ROUND_SHIFT = 4;
 
   reg signed [      DEFICIT_W-1:0] deficit_reg     [0:N-1];
   reg signed [      DEFICIT_W-1:0] deficit_next    [0:N-1];
@@ -41,26 +44,32 @@ module wbl_drr_arb #(
   reg        [              N-1:0] positive;
   reg        [              N-1:0] refill_positive;
   reg        [              N-1:0] stalled;
+  reg        [              N-1:0] deep;
   reg signed [         WIDE_W-1:0] current         [0:N-1];
   reg signed [         WIDE_W-1:0] weight          [0:N-1];
   reg signed [         WIDE_W-1:0] base            [0:N-1];
   reg signed [         WIDE_W-1:0] keep_value      [0:N-1];
   reg signed [         WIDE_W-1:0] refill_value    [0:N-1];
+  reg signed [         WIDE_W-1:0] lift_value      [0:N-1];
 
   reg        [              N-1:0] pointer_reg;
   wire       [              N-1:0] active;
   wire       [              N-1:0] holding;
   wire       [              N-1:0] positive_req;
   wire       [              N-1:0] refill_req;
+  wire       [              N-1:0] shallow_req;
   wire       [              N-1:0] any_req;
   wire       [              N-1:0] positive_grant;
   wire       [              N-1:0] refill_grant;
+  wire       [              N-1:0] shallow_grant;
   wire       [              N-1:0] turn_grant;
   wire       [              N-1:0] rr_grant;
   wire                             any_positive;
   wire                             any_holding;
   wire                             any_refill;
+  wire                             any_shallow;
   wire                             refill;
+  wire                             lift;
 
   // The quanta of the requesters with a request waiting, stalled ones aside, are the weights
   // times one power of two, chosen so that the largest of them is at least two picks. The
@@ -117,25 +126,30 @@ module wbl_drr_arb #(
       weight[i] =
           $signed({{(WIDE_W - `WBL_WEIGHT_W) {1'b0}}, quantum_reg[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]});
       refill_positive[i] = (current[i] + weight[i] > 0);
+      deep[i] = (current[i] < (3 <<< COST_SHIFT) - (weight[i] <<< ROUND_SHIFT));
     end
   end
 
   // A round ends, and every deficit is refilled, only when no requester holds credit with a
   // request waiting, eligible in this cycle or not. Until then an eligible requester in debt
   // is granted in turn when no eligible requester is in credit, so no cycle is left idle, and
-  // it keeps the cost as debt. A requester that stalls no longer holds the round open, so the
-  // others keep their shares by weight while it waits. The three picks run at once and the
-  // late requests only select one.
+  // it keeps the cost as debt. A requester more than sixteen quanta in debt takes such a turn
+  // only when every eligible requester is, so the turns follow the weights. A requester that
+  // stalls no longer holds the round open, so the others keep their shares by weight while it
+  // waits. The four picks run at once and the late requests only select one.
   assign holding = active & positive;
   assign positive_req = {N{enable}} & req & positive;
   assign refill_req = {N{enable}} & req & refill_positive;
+  assign shallow_req = {N{enable}} & req & ~deep;
   assign any_req = {N{enable}} & req;
   assign any_positive = |(req & positive);
   assign any_holding = |holding;
   assign any_refill = |(req & refill_positive);
+  assign any_shallow = |(req & ~deep);
   assign refill = enable && !any_positive && !any_holding;
+  assign lift = refill && (|req) && !any_refill;
   assign rr_grant = any_positive ? positive_grant :
-      (!any_holding && any_refill) ? refill_grant : turn_grant;
+      (!any_holding && any_refill) ? refill_grant : any_shallow ? shallow_grant : turn_grant;
   assign grant = rr_grant;
 
   wbl_rr_pick #(
@@ -152,6 +166,14 @@ module wbl_drr_arb #(
       .req  (refill_req),
       .mask (pointer_reg),
       .grant(refill_grant)
+  );
+
+  wbl_rr_pick #(
+      .N(N)
+  ) u_shallow_pick (
+      .req  (shallow_req),
+      .mask (pointer_reg),
+      .grant(shallow_grant)
   );
 
   wbl_rr_pick #(
@@ -201,23 +223,34 @@ module wbl_drr_arb #(
   end
 
   // The debits already due, the late grant debit and the charge, are taken before the refill,
-  // so a refill sees what the requester owes. The refill adds the quantum to a deficit at or
-  // below zero, so a debt is repaid in later rounds, and brings a positive deficit down to
-  // one quantum at most. Neither value depends on the grant.
+  // so a refill sees what the requester owes. A refill adds one quantum to a deficit at or below
+  // zero, or sixteen when one would bring no eligible requester into credit, which are the
+  // rounds a deficit round-robin would run before the next grant. Every requester gets the
+  // same rounds, so the shares stay those of the weights. At most sixteen quanta of debt pass
+  // a refill, so a requester served in debt waits a bounded number of rounds. A positive
+  // deficit is brought down to one quantum at most. None of the values depends on the grant.
   always @(*) begin : b_outcome
     integer i;
+    reg signed [WIDE_W-1:0] owed;
 
     for (i = 0; i < N; i = i + 1) begin
       base[i] = current[i] - charge_debit[i];
       if (LATE_CHARGE != 0) begin
         base[i] = base[i] - debit_reg[i];
       end
+      owed = (base[i] < -(weight[i] <<< ROUND_SHIFT)) ? -(weight[i] <<< ROUND_SHIFT) : base[i];
       if (base[i] > weight[i]) begin
         refill_value[i] = weight[i];
+        lift_value[i] = weight[i];
       end else if (base[i] > 0) begin
         refill_value[i] = base[i];
+        lift_value[i] = base[i];
       end else begin
-        refill_value[i] = base[i] + weight[i];
+        refill_value[i] = owed + weight[i];
+        lift_value[i] = owed + (weight[i] <<< ROUND_SHIFT);
+      end
+      if (lift_value[i] > DEFICIT_MAX) begin
+        lift_value[i] = DEFICIT_MAX;
       end
       keep_value[i] = base[i];
     end
@@ -229,7 +262,7 @@ module wbl_drr_arb #(
     reg signed [WIDE_W-1:0] charged;
 
     for (i = 0; i < N; i = i + 1) begin
-      charged = refill ? refill_value[i] : keep_value[i];
+      charged = lift ? lift_value[i] : refill ? refill_value[i] : keep_value[i];
       if (LATE_CHARGE == 0) begin
         charged = charged - grant_debit[i];
       end
