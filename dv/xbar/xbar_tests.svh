@@ -679,6 +679,72 @@ task automatic test_ingress_store_3to1();
   check_granted("ingress_store_3to1_input", ingress_eligible, ingress_granted);
 endtask
 
+// Tenant 0 streams whole-line stores from SMs 0 to 5, tenants 1 and 2 stream loads from SMs 6
+// to 10 and 11 to 15, all to slice 0, whose pipeline is ready in every cycle. Shares are taken
+// in flits, two for a store pick and one for a load pick.
+task automatic test_ingress_store_beside_loads();
+  int weight[3] = '{8, 1, 16};
+  int size[3] = '{2, 1, 1};
+  int picked[3];
+  int arrived[3];
+  int queued[3] = '{0, 0, 0};
+  int waiting[3] = '{0, 0, 0};
+  int eligible[3] = '{0, 0, 0};
+  int output_waiting[3] = '{0, 0, 0};
+  int output_eligible_cycles[3] = '{0, 0, 0};
+  int len;
+  int total;
+  string tag;
+  void'($value$plusargs("w0=%d", weight[0]));
+  void'($value$plusargs("w1=%d", weight[1]));
+  void'($value$plusargs("w2=%d", weight[2]));
+  for (int t = 0; t < 3; t++) cfg_weight[t*8+:8] = 8'(weight[t]);
+  if (!$value$plusargs("test=%s", tag)) tag = "ingress_store_beside_loads";
+  setup_one_slice(3);
+  for (int i = 0; i < SM; i++) gen_kind[i] = (gen_tenant[i] == 0) ? 2 : 1;
+  commit_delay = 5;
+  gen_on = 1;
+  repeat (500) @(posedge clk);
+
+  window_open();
+  arbiters_clear();
+  repeat (run_cycles) begin
+    @(posedge clk);
+    for (int t = 0; t < 3; t++) begin
+      for (int i = 0; i < SM; i++) begin
+        if (gen_tenant[i] == t && l1_queue[i].size() != 0) begin
+          queued[t]++;
+          break;
+        end
+      end
+      if (g_slice[0].u_ingress.u_drr.backlog[t]) waiting[t]++;
+      if (g_slice[0].u_ingress.u_drr.req[t]) eligible[t]++;
+      if (u_req.g_output[0].u_output.u_drr.backlog[t]) output_waiting[t]++;
+      if (u_req.g_output[0].u_output.u_drr.req[t]) output_eligible_cycles[t]++;
+    end
+  end
+  window_close(len);
+
+  total = 0;
+  for (int t = 0; t < 3; t++) begin
+    picked[t] = win_picks[0][t] * size[t];
+    arrived[t] = win_flits[0][t];
+    total += picked[t];
+  end
+  for (int t = 0; t < 3; t++) begin
+    $display("tenant %0d: %0d flits picked, %0d arrived; cycles of %0d queued at the l1s %0d, backlogged and eligible at output 0 %0d and %0d, at the slice input %0d and %0d",
+             t, picked[t], arrived[t], len, queued[t], output_waiting[t], output_eligible_cycles[t],
+             waiting[t], eligible[t]);
+    $display("FIGURE %s_arrival_share_t%0d %0.4f", tag, t, real'(arrived[t]) / real'(arrived[0] + arrived[1] + arrived[2]));
+    if (queued[t] < len * 99 / 100)
+      fail($sformatf("tenant %0d had a request queued at its l1s in only %0d of %0d cycles", t, queued[t], len));
+  end
+  $display("FIGURE %s_flits_per_cycle %0.3f", tag, real'(total) / real'(len));
+  check_shares(tag, picked, weight);
+  check_granted({tag, "_input"}, ingress_eligible, ingress_granted);
+  check_granted({tag, "_output"}, output_eligible, output_granted);
+endtask
+
 // checks after every request and response has drained
 task automatic post_checks();
   if (test == "req_blocked" && credit_mon[0][0] != 0)
@@ -706,6 +772,7 @@ task automatic run_test();
     "drr_stalled_holder": test_drr_stalled_holder();
     "ingress_stalled_holder": test_ingress_stalled_holder();
     "ingress_store_3to1": test_ingress_store_3to1();
+    "ingress_store_beside_loads": test_ingress_store_beside_loads();
     "rsp_rate": test_rsp_rate();
     "rsp_pair": test_rsp_pair();
     "egress_share": test_egress_share();
