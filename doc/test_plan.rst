@@ -215,7 +215,8 @@ The table gives the tests that check each rule.
      - ``sr3_two_flit_store_starve``, ``sr6_xbar_weights``, and crossbar
        unit tests ``store_lock``, ``store_starve``, ``xbar_drr_equal``,
        ``xbar_drr_3to1``, ``drr_stalled_holder``, ``ingress_stalled_holder``,
-       ``ingress_store_3to1`` and ``drr_first_refill`` (a walker of weight 1
+       ``ingress_store_3to1``, ``ingress_store_beside_loads``,
+       ``ingress_store_beside_loads_equal`` and ``drr_first_refill`` (a walker of weight 1
        requesting alone from the first cycle after reset is granted in every
        cycle)
    * - S5
@@ -866,7 +867,8 @@ Directed tests from the design review
 Rules S1, S3 and S6 are also checked at unit level by ``dv/l2mem``
 ``fill_hang`` and ``dv/xbar`` ``store_starve``, ``store_lock``,
 ``xbar_drr_equal``, ``xbar_drr_3to1``, ``drr_stalled_holder``,
-``ingress_stalled_holder`` and ``ingress_store_3to1``. In ``store_lock`` a
+``ingress_stalled_holder``, ``ingress_store_3to1`` and
+``ingress_store_beside_loads``. In ``store_lock`` a
 two-flit store of SM 15 reaches the head of its channel with fewer than two
 credits, and SMs 1 to 14 then offer one load each in index order while the
 slice frees one credit every 12 cycles. The store must arrive within 48
@@ -898,6 +900,19 @@ of for 15 cycles, tenant 1 took 0.494 of the output in ``drr_stalled_holder``
 and 0.493 of the picks in ``ingress_stalled_holder``. With the arbiter that ended a round whenever no
 eligible requester was in credit, tenant 0 of ``ingress_store_3to1`` took
 0.567 of the stores.
+
+``ingress_store_beside_loads`` mixes request sizes at one input. Tenant 0
+streams whole-line stores from SMs 0 to 5, and tenants 1 and 2 stream loads
+from SMs 6 to 10 and 11 to 15, all to slice 0, whose pipeline takes a pick in
+every cycle. Every source keeps requests queued, so all three tenants stay
+backlogged. With weights 8, 1 and 16 tenant 0 must receive 0.32 of the flits
+picked at the slice input, a store counting two flits and a load one, tenant 1
+0.04 and tenant 2 0.64, each within 5 percent (relative). Every source must
+have a request queued in at least 99 percent of the 4,000 measured cycles, and
+both the output arbiter and the ingress arbiter must grant in every enabled
+cycle with an eligible requester. ``ingress_store_beside_loads_equal`` repeats
+the test with every weight at 16, where each tenant must receive a third of the
+flits.
 
 .. list-table::
    :header-rows: 1
@@ -960,6 +975,18 @@ eligible requester was in credit, tenant 0 of ``ingress_store_3to1`` took
        at the end.
      - Tenant 1 receives at least 90% of three quarters of the slice input
        bandwidth in flits (67.5% of the flits of both tenants).
+   * - ``share_store_beside_loads``, ``share_store_beside_loads_equal``
+     - Way masks and quotas keep their reset values, and 64 lines of slice 4,
+       four for each SM, are loaded into the L2 first. Tenant 1 on SMs 0 to 5
+       sends relaxed whole-line stores, and tenants 2 and 3 on SMs 6 to 10 and
+       11 to 15 send single-sector GPU-scope acquire loads, each SM to its own
+       lines and with four requests queued. The weights of tenants 1, 2 and 3
+       are 8, 1 and 16, or 16 in every tenant for the second test. Answers are
+       counted over 4,096 cycles after a lead of 1,000, as flits of the slice
+       input, two for a store and one for a load.
+     - Every tenant receives its weight over the sum of the three weights of
+       the flits within 5% of it, no AXI read is accepted in the window, and
+       each tenant's ports are held back in at least half of its SM cycles.
    * - ``dr7_tag_store_read_error``
      - On slices 1 and 5, line A is present in the L2 and its tag line has
        been pushed out of the tag cache by sixteen tag lines of the same

@@ -275,6 +275,140 @@
       "share_weight_low_pair": t_share_weight_low_pair();
       "share_weight_low_eight": t_share_weight_low_eight();
       "share_weight_wide": t_share_weight_wide();
+      "share_store_beside_loads": t_share_store_beside_loads(8, 1, 16);
+      "share_store_beside_loads_equal": t_share_store_beside_loads(16, 16, 16);
       default: found = 0;
     endcase
+  endtask
+
+  localparam logic [29:0] MIXED_REGION = REGION + 30'h190_0000;
+  localparam int MIXED_SLICE = 4;
+  localparam int MIXED_LINES_PER_SM = 4;
+  localparam int MIXED_WINDOW = 4096;
+
+  bit mixed_feed_on = 0;
+  longint mixed_answers[NSM];
+  longint mixed_input_flits[NUM_TENANT];
+  longint mixed_credits[NUM_TENANT];
+
+  // request port of the slice, for the report only
+  wire mixed_flit_valid = u_dut.g_slice[MIXED_SLICE].u_slice.s_req_flit_valid;
+  wire [2:0] mixed_flit_tenant =
+      u_dut.g_slice[MIXED_SLICE].u_slice.s_req_flit[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB];
+  wire mixed_credit_valid = u_dut.g_slice[MIXED_SLICE].u_slice.m_req_credit_valid;
+  wire [2:0] mixed_credit_tenant = u_dut.g_slice[MIXED_SLICE].u_slice.m_req_credit_tenant;
+  wire [1:0] mixed_credit_count = u_dut.g_slice[MIXED_SLICE].u_slice.m_req_credit_count;
+
+  always @(posedge clk) begin
+    if (rst_n && share_window_on) begin
+      for (int s = 0; s < NSM; s++) if (sm_rsp_valid[s]) mixed_answers[s]++;
+      if (mixed_flit_valid) mixed_input_flits[mixed_flit_tenant]++;
+      if (mixed_credit_valid) mixed_credits[mixed_credit_tenant] += mixed_credit_count;
+    end
+  end
+
+  function automatic logic [32:0] mixed_line(input int s, input int k);
+    return stim.ln(MIXED_SLICE, MIXED_REGION + 30'(s * MIXED_LINES_PER_SM + k % MIXED_LINES_PER_SM));
+  endfunction
+
+  // tenant 1 sends whole-line stores, the others single-sector loads that bypass the l1
+  function automatic wbl_req_t mixed_request(input int s, input int n);
+    int t;
+    t = share_tenant_of[s];
+    if (t == 1) return stim.rq_store(t, n % 48, mixed_line(s, n), '1, stim.random_line());
+    return stim.rq_load(t, n % 48, mixed_line(s, n), 4'b0001 << ((n / 4) % 4), SEM_ACQUIRE, SCOPE_GPU);
+  endfunction
+
+  task automatic mixed_feed();
+    int next[NSM];
+    foreach (next[s]) next[s] = 0;
+    while (mixed_feed_on) begin
+      for (int s = 0; s < NSM; s++) begin
+        while (agents[s].queued < SHARE_QUEUE) begin
+          push(s, mixed_request(s, next[s]));
+          next[s]++;
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Shares are counted in flits of the slice input, two for an acknowledged store and one for
+  // an answered load. Every answer of the window comes from the slice, because the stores are
+  // written through and the acquire loads bypass the l1.
+  task automatic t_share_store_beside_loads(input int weight1, input int weight2, input int weight3);
+    longint flits[NUM_TENANT];
+    longint total;
+    longint reads0;
+    longint start;
+    longint length;
+    real worst;
+
+    share_weight_of[1] = weight1;
+    share_weight_of[2] = weight2;
+    share_weight_of[3] = weight3;
+    for (int s = 0; s < NSM; s++) share_tenant_of[s] = (s < 6) ? 1 : (s < 11) ? 2 : 3;
+
+    // weights
+    for (int t = 1; t <= 3; t++) apb_write(treg(t, TREG_SHADOW_WEIGHT), 32'(share_weight_of[t]));
+    apply_tenants(8'b0000_1110);
+    for (int t = 1; t <= 3; t++)
+      expect_reg(treg(t, TREG_WEIGHT), 32'(share_weight_of[t]), $sformatf("WEIGHT[%0d] after the apply", t));
+
+    // the 64 lines warm in the l2
+    for (int s = 0; s < NSM; s++)
+      for (int k = 0; k < MIXED_LINES_PER_SM; k++)
+        push(s, stim.rq_load(share_tenant_of[s], k, mixed_line(s, k)));
+    wait_idle();
+
+    // stream, then count one window
+    for (int s = 0; s < NSM; s++) set_gap(s, 0);
+    mixed_feed_on = 1;
+    fork
+      mixed_feed();
+    join_none
+    repeat (SHARE_LEAD) @(posedge clk);
+
+    foreach (mixed_answers[s]) mixed_answers[s] = 0;
+    foreach (mixed_input_flits[t]) mixed_input_flits[t] = 0;
+    foreach (mixed_credits[t]) mixed_credits[t] = 0;
+    foreach (share_stalled[t]) share_stalled[t] = 0;
+    reads0 = axi_reads();
+    start = cycle;
+    share_window_on = 1;
+    repeat (MIXED_WINDOW) @(posedge clk);
+    share_window_on = 0;
+    length = cycle - start;
+    if (axi_reads() != reads0)
+      fail($sformatf("%s: %0d AXI reads inside the window, so it measured misses", test_name, axi_reads() - reads0));
+    mixed_feed_on = 0;
+    @(posedge clk);
+    for (int s = 0; s < NSM; s++) drop_queued(s);
+
+    // shares by weight and the backlog of every tenant
+    foreach (flits[t]) flits[t] = 0;
+    for (int s = 0; s < NSM; s++) flits[share_tenant_of[s]] += mixed_answers[s] * ((share_tenant_of[s] == 1) ? 2 : 1);
+    total = flits[1] + flits[2] + flits[3];
+    worst = 0.0;
+    for (int t = 1; t <= 3; t++) begin
+      automatic real expected = real'(share_weight_of[t]) / real'(weight1 + weight2 + weight3);
+      automatic real seen = (total == 0) ? 0.0 : real'(flits[t]) / real'(total);
+      automatic real error = (seen > expected ? seen - expected : expected - seen) / expected;
+      automatic real held = real'(share_stalled[t]) / real'(share_sms(t) * length);
+      if (error > worst) worst = error;
+      $display("FIGURE %s_tenant%0d_share_pct %0.2f", test_name, t, 100.0 * seen);
+      $display("INFO %s: tenant %0d, WEIGHT %0d on %0d sms, %0d flits answered, %0.2f%% expected, ports held back %0.1f%% of sm cycles",
+               test_name, t, share_weight_of[t], share_sms(t), flits[t], 100.0 * expected, 100.0 * held);
+      $display("INFO %s: tenant %0d, %0d flits reached the slice input and %0d credits came back from it",
+               test_name, t, mixed_input_flits[t], mixed_credits[t]);
+      if (error > SHARE_TOLERANCE)
+        fail($sformatf("%s: tenant %0d of WEIGHT %0d received %0.2f%% of the flits, expected %0.2f%% within %0.0f%% of it",
+                       test_name, t, share_weight_of[t], 100.0 * seen, 100.0 * expected, 100.0 * SHARE_TOLERANCE));
+      if (held < SHARE_BACKLOG_FLOOR)
+        fail($sformatf("%s: tenant %0d held back in %0.1f%% of its sm cycles, so it may not have stayed backlogged",
+                       test_name, t, 100.0 * held));
+    end
+    $display("FIGURE %s_worst_share_error_pct %0.1f", test_name, 100.0 * worst);
+    $display("FIGURE %s_flits_per_cycle %0.3f", test_name, real'(total) / real'(length));
+    wait_idle(2_000_000);
   endtask
