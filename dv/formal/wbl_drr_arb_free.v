@@ -19,10 +19,14 @@ module wbl_drr_arb #(
     input  wire                       charge_valid,
     input  wire [      $clog2(N)-1:0] charge_index,
     input  wire [N*`WBL_WEIGHT_W-1:0] cfg_weight,
-    output wire [              N-1:0] grant
+    output wire [              N-1:0] grant,
+    output wire [              N-1:0] credit
 );
 
   (* anyseq *) reg [N-1:0] choice;
+  (* anyseq *) reg [N-1:0] any_credit;
+
+  assign credit = any_credit;
 
   assign grant = enable ? (choice & req) : {N{1'b0}};
 

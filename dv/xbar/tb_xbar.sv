@@ -222,6 +222,9 @@ module tb_xbar;
   bit no_commit[SL][TN];
   int charge_rate = 0;  // percent
   int charge_who = 0;
+  bit line_gap = 0;  // a two-flit pick takes the next pipeline slot too, charged to its tenant
+  bit gap_due[SL];
+  int gap_tenant[SL];
   int sleep_tenant = -1;  // one squash of this tenant's oldest pick on slice 0
   int sleep_cycles = 0;
 
@@ -379,6 +382,7 @@ module tb_xbar;
       for (int s = 0; s < SL; s++) begin
         int commit_t;
         bit charge_now;
+        bit gap_now;
         logic [TN-1:0] wake_now;
 
         // arrivals at the slice
@@ -424,6 +428,10 @@ module tb_xbar;
           if (wake_due[s][t] != 0) fail("pick of a sleeping channel");
           check_pick(s, sr);
           pick_index[s][t]++;
+          if (line_gap && pick_flits[s] == 2) begin
+            gap_due[s] = 1'b1;
+            gap_tenant[s] = t;
+          end
           e.serial = sr;
           e.slot = pick_slot[s];
           e.flits = pick_flits[s];
@@ -499,12 +507,20 @@ module tb_xbar;
         end
         wake[s] <= wake_now;
 
-        // fills charged to one tenant take the pipeline slot
+        // fills charged to one tenant take the pipeline slot, as does the second slot of a line
         charge_now = (charge_rate > 0) && ($urandom_range(0, 99) < charge_rate);
-        charge_valid[s]  <= charge_now;
-        charge_tenant[s] <= 3'(charge_who);
-        if (charge_now) charges[s][charge_who]++;
-        if (charge_now) pick_ready[s] <= 1'b0;
+        gap_now = gap_due[s];
+        gap_due[s] = 1'b0;
+        if (gap_now) begin
+          charge_valid[s]  <= 1'b1;
+          charge_tenant[s] <= 3'(gap_tenant[s]);
+          charges[s][gap_tenant[s]]++;
+        end else begin
+          charge_valid[s]  <= charge_now;
+          charge_tenant[s] <= 3'(charge_who);
+          if (charge_now) charges[s][charge_who]++;
+        end
+        if (charge_now || gap_now) pick_ready[s] <= 1'b0;
         else if (ready_period > 1) pick_ready[s] <= (cycle % ready_period) == 0;
         else pick_ready[s] <= ($urandom_range(0, 99) < ready_rate[s]);
       end

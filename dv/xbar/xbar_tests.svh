@@ -680,7 +680,8 @@ task automatic test_ingress_store_3to1();
 endtask
 
 // Tenant 0 streams whole-line stores from SMs 0 to 5, tenants 1 and 2 stream loads from SMs 6
-// to 10 and 11 to 15, all to slice 0, whose pipeline is ready in every cycle. Shares are taken
+// to 10 and 11 to 15, all to slice 0. Its pipeline is ready in every cycle except the second
+// slot of a store, which it charges to the store's tenant as the slice does. Shares are taken
 // in flits, two for a store pick and one for a load pick.
 task automatic test_ingress_store_beside_loads();
   int weight[3] = '{8, 1, 16};
@@ -703,6 +704,7 @@ task automatic test_ingress_store_beside_loads();
   setup_one_slice(3);
   for (int i = 0; i < SM; i++) gen_kind[i] = (gen_tenant[i] == 0) ? 2 : 1;
   commit_delay = 5;
+  line_gap = 1;
   gen_on = 1;
   repeat (500) @(posedge clk);
 

@@ -16,7 +16,8 @@ module wbl_drr_arb #(
     input  wire                       charge_valid,
     input  wire [      $clog2(N)-1:0] charge_index,
     input  wire [N*`WBL_WEIGHT_W-1:0] cfg_weight,
-    output wire [              N-1:0] grant
+    output wire [              N-1:0] grant,
+    output wire [              N-1:0] credit
 );
 
   localparam WIDE_W = DEFICIT_W + 2;
@@ -151,6 +152,7 @@ module wbl_drr_arb #(
   assign rr_grant = any_positive ? positive_grant :
       (!any_holding && any_refill) ? refill_grant : any_shallow ? shallow_grant : turn_grant;
   assign grant = rr_grant;
+  assign credit = positive;
 
   wbl_rr_pick #(
       .N(N)

@@ -121,7 +121,9 @@ module wbl_slice_ingress (
   reg     [     CHANNELS-1:0] head_two;
   reg     [     CHANNELS-1:0] eligible;
   reg     [     CHANNELS-1:0] waiting;
+  reg     [     CHANNELS-1:0] store_due;
   wire    [       CHANNELS:0] drr_grant;
+  wire    [       CHANNELS:0] drr_credit;
   wire    [     CHANNELS-1:0] grant;
   wire                        maint_grant;
   reg     [     CHANNELS-1:0] walk_waiting;
@@ -195,6 +197,19 @@ module wbl_slice_ingress (
         eligible[c] = 1'b0;
       end
 
+      store_due[c] = !asleep_reg[c] && head_two[c] && (visible_reg[c] != read_reg[c]) &&
+          (visible_reg[c] != read_ahead_reg[c]) && drr_credit[c];
+    end
+
+    // A whole-line store reads both banks, so it waits for the staged flit to be written.
+    // Reads of single flits at every cycle would keep the stage full for good, so while a
+    // tenant in credit has a store at its head, the other channels' reads wait and the stage
+    // drains.
+    if (|store_due) begin
+      eligible = eligible & store_due;
+    end
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
       // A walk step is a pick of its tenant that reads no bank, taking turns with the channel. A
       // second step may follow one still in the skid, so the tenant stays eligible while its walk
       // has steps left. The skid holds no more than one untaken step of a tenant when the arbiter
@@ -243,7 +258,8 @@ module wbl_slice_ingress (
       .charge_valid(charge_valid_reg),
       .charge_index({1'b0, charge_tenant_reg}),
       .cfg_weight  ({cfg_maint_weight, cfg_weight}),
-      .grant       (drr_grant)
+      .grant       (drr_grant),
+      .credit      (drr_credit)
   );
 
   assign grant = drr_grant[CHANNELS-1:0];

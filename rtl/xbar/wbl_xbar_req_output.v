@@ -129,7 +129,8 @@ module wbl_xbar_req_output #(
       .charge_valid(1'b0),
       .charge_index({$clog2(TENANTS) {1'b0}}),
       .cfg_weight  (cfg_weight),
-      .grant       (tenant_grant)
+      .grant       (tenant_grant),
+      .credit      ()
   );
 
   assign granted = |tenant_grant;
