@@ -562,7 +562,7 @@ module tb_slice_smoke;
   // why tenant 0 is below its quota while misses wait in its channel
   int below_asleep = 0, below_blocked = 0, below_nopick = 0, below_pickflow = 0;
   always @(posedge clk) begin
-    if (probe && rst_n && u_dut.u_pipeline.u_lookup.u_mshr.u_tenants.owned_reg[0] < 7'd68 && u_dut.u_ingress.occupied[0]) begin
+    if (probe && rst_n && u_dut.u_pipeline.u_lookup.u_mshr.u_tenants.owned_reg[0] < 7'd68 && u_dut.u_ingress.waiting[0]) begin
       if (u_dut.u_ingress.asleep_reg[0]) below_asleep++;
       else if (u_dut.pick_valid && !u_dut.pick_ready) below_blocked++;
       else if (!u_dut.pick_valid) below_nopick++;
