@@ -4,7 +4,8 @@ module wbl_drr_arb #(
     parameter N           = `WBL_NUM_TENANT,
     parameter DEFICIT_W   = 12,
     parameter COST_SHIFT  = 3,
-    parameter LATE_CHARGE = 0
+    parameter LATE_CHARGE = 0,
+    parameter DEBT_LIMIT  = 1
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -58,6 +59,7 @@ module wbl_drr_arb #(
   wire       [              N-1:0] holding;
   wire       [              N-1:0] positive_req;
   wire       [              N-1:0] refill_req;
+  wire       [              N-1:0] shallow;
   wire       [              N-1:0] shallow_req;
   wire       [              N-1:0] any_req;
   wire       [              N-1:0] positive_grant;
@@ -127,30 +129,33 @@ module wbl_drr_arb #(
       weight[i] =
           $signed({{(WIDE_W - `WBL_WEIGHT_W) {1'b0}}, quantum_reg[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]});
       refill_positive[i] = (current[i] + weight[i] > 0);
-      deep[i] = (current[i] < (3 <<< COST_SHIFT) - (weight[i] <<< ROUND_SHIFT));
+      deep[i] = (DEBT_LIMIT != 0) &&
+          (current[i] < (3 <<< COST_SHIFT) - (weight[i] <<< ROUND_SHIFT));
     end
   end
 
   // A round ends, and every deficit is refilled, only when no requester holds credit with a
   // request waiting, eligible in this cycle or not. Until then an eligible requester in debt
   // is granted in turn when no eligible requester is in credit, so no cycle is left idle, and
-  // it keeps the cost as debt. A requester more than sixteen quanta in debt takes such a turn
-  // only when every eligible requester is, so the turns follow the weights. A requester that
-  // stalls no longer holds the round open, so the others keep their shares by weight while it
-  // waits. The four picks run at once and the late requests only select one.
+  // it keeps the cost as debt. The turn goes first to the requesters in credit after a refill
+  // of this cycle and then, with DEBT_LIMIT, to those not more than sixteen quanta in debt, so
+  // the turns follow the weights. A requester that stalls no longer holds the round open, so
+  // the others keep their shares by weight while it waits. The four picks run at once and the
+  // late requests only select one.
   assign holding = active & positive;
   assign positive_req = {N{enable}} & req & positive;
   assign refill_req = {N{enable}} & req & refill_positive;
-  assign shallow_req = {N{enable}} & req & ~deep;
+  assign shallow = (DEBT_LIMIT != 0) ? ~deep : {N{1'b1}};
+  assign shallow_req = {N{enable}} & req & shallow;
   assign any_req = {N{enable}} & req;
   assign any_positive = |(req & positive);
   assign any_holding = |holding;
   assign any_refill = |(req & refill_positive);
-  assign any_shallow = |(req & ~deep);
+  assign any_shallow = |(req & shallow);
   assign refill = enable && !any_positive && !any_holding;
   assign lift = refill && (|req) && !any_refill;
-  assign rr_grant = any_positive ? positive_grant :
-      (!any_holding && any_refill) ? refill_grant : any_shallow ? shallow_grant : turn_grant;
+  assign rr_grant = any_positive ? positive_grant : (!any_holding && any_refill) ? refill_grant :
+      any_shallow ? shallow_grant : turn_grant;
   assign grant = rr_grant;
   assign credit = positive;
 
@@ -240,7 +245,8 @@ module wbl_drr_arb #(
       if (LATE_CHARGE != 0) begin
         base[i] = base[i] - debit_reg[i];
       end
-      owed = (base[i] < -(weight[i] <<< ROUND_SHIFT)) ? -(weight[i] <<< ROUND_SHIFT) : base[i];
+      owed = ((DEBT_LIMIT != 0) && (base[i] < -(weight[i] <<< ROUND_SHIFT))) ?
+          -(weight[i] <<< ROUND_SHIFT) : base[i];
       if (base[i] > weight[i]) begin
         refill_value[i] = weight[i];
         lift_value[i] = weight[i];

@@ -134,7 +134,6 @@ module wbl_slice_ingress (
   wire                        pick;
   wire                        pick_two;
   wire    [        POS_W-1:0] pick_pos;
-  wire    [        IDX_W-2:0] second_row;
   wire                        pick_space;
   reg     [              1:0] entry_drop;
   wire                        keep_head;
@@ -147,6 +146,8 @@ module wbl_slice_ingress (
   reg     [              1:0] bank_stage_write;
   reg     [              1:0] bank_arrival_write;
   reg     [       ADDR_W-1:0] bank_read_addr     [         0:1];
+  reg     [       ADDR_W-1:0] channel_addr       [0:CHANNELS-1][0:1];
+  reg     [     CHANNELS-1:0] channel_reads      [         0:1];
 
   wire    [`WBL_TENANT_W-1:0] arrival_channel;
   wire    [        IDX_W-1:0] arrival_index;
@@ -281,8 +282,6 @@ module wbl_slice_ingress (
   assign pick_walk = |(grant & walk_sel);
   assign pick_two = head_two[pick_channel];
   assign pick_pos = read_reg[pick_channel];
-  assign second_row = !pick_pos[0] ? pick_pos[IDX_W-1:1] :
-      (pick_pos[IDX_W-1:1] == LAST_ROW) ? {(IDX_W - 1) {1'b0}} : pick_pos[IDX_W-1:1] + 1'b1;
 
   // bank use: the read first, then the staged flit, then the arriving flit
   assign arrival_channel = arrive_flit_reg[`WBL_RQ_TENANT_MSB:`WBL_RQ_TENANT_LSB];
@@ -292,19 +291,35 @@ module wbl_slice_ingress (
   assign stage_may_wait = !stage_waited_reg &&
       (!arrive_valid_reg || ((arrival_channel != stage_channel_reg) && (arrival_bank != stage_bank_reg)));
 
-  always @(*) begin
-    bank_read = 2'b00;
-    if ((|grant) && !pick_walk) begin
-      bank_read[pick_pos[0]] = 1'b1;
-      if (pick_two) begin
-        bank_read[!pick_pos[0]] = 1'b1;
-      end
+  // Each channel's bank addresses and bank use are formed from its registers ahead of the
+  // grant, which then only selects them. Both banks are addressed every cycle, so no entry
+  // of the array holds its value.
+  always @(*) begin : b_read
+    integer c;
+    reg [IDX_W-2:0] row;
+    reg [IDX_W-2:0] next_row;
+
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      row = read_reg[c][IDX_W-1:1];
+      next_row = !read_reg[c][0] ? row : (row == LAST_ROW) ? {(IDX_W - 1) {1'b0}} : row + 1'b1;
+      channel_addr[c][0] = row_addr(c[`WBL_TENANT_W-1:0], read_reg[c][0] ? next_row : row);
+      channel_addr[c][1] = row_addr(c[`WBL_TENANT_W-1:0], read_reg[c][0] ? row : next_row);
+      channel_reads[0][c] = !walk_sel[c] && (!read_reg[c][0] || head_two[c]);
+      channel_reads[1][c] = !walk_sel[c] && (read_reg[c][0] || head_two[c]);
     end
-    // both banks are addressed every cycle, so no entry of the array holds its value
-    bank_read_addr[0] = pick_pos[0] ? row_addr(pick_channel, second_row) :
-        row_addr(pick_channel, pick_pos[IDX_W-1:1]);
-    bank_read_addr[1] = pick_pos[0] ? row_addr(pick_channel, pick_pos[IDX_W-1:1]) :
-        row_addr(pick_channel, second_row);
+
+    bank_read = 2'b00;
+    bank_read_addr[0] = {ADDR_W{1'b0}};
+    bank_read_addr[1] = {ADDR_W{1'b0}};
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      bank_read[0] = bank_read[0] || (grant[c] && channel_reads[0][c]);
+      bank_read[1] = bank_read[1] || (grant[c] && channel_reads[1][c]);
+      bank_read_addr[0] = bank_read_addr[0] | (channel_addr[c][0] & {ADDR_W{grant[c]}});
+      bank_read_addr[1] = bank_read_addr[1] | (channel_addr[c][1] & {ADDR_W{grant[c]}});
+    end
+  end
+
+  always @(*) begin
     bank_stage_write = 2'b00;
     bank_stage_write[stage_bank_reg] = stage_valid_reg && !bank_read[stage_bank_reg];
   end

@@ -117,7 +117,8 @@ module wbl_xbar_req_output #(
   wbl_drr_arb #(
       .N          (TENANTS),
       .DEFICIT_W  (11),
-      .LATE_CHARGE(1)
+      .LATE_CHARGE(1),
+      .DEBT_LIMIT (0)
   ) u_drr (
       .clk         (clk),
       .rst_n       (rst_n),
