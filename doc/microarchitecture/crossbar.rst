@@ -152,9 +152,11 @@ order of priority:
 #. when no requester holds the round open, the round ends, every deficit is
    refilled in the same cycle, and the grant goes round-robin to an eligible
    requester that is in credit after the refill,
-#. otherwise, or when no eligible requester is in credit after the refill,
-   round-robin to an eligible requester out of credit, which takes the cost as
-   debt.
+#. otherwise round-robin to an eligible requester out of credit, which takes
+   the cost as debt. At the slice ingress such a turn goes to a requester that
+   is less than sixteen quanta in debt after the cost (a deficit of at least
+   24 minus sixteen quanta before it) when one is eligible, and to any eligible
+   requester only when none is.
 
 The round-robin pointer moves past each granted requester. The arbiter
 therefore grants in every enabled cycle in which a requester is eligible, at
@@ -170,6 +172,14 @@ ingress) therefore does not end a round, and a long wait (a channel asleep
 after a squash, or a tenant blocked toward a full slice) does not hold up the
 rounds of the other requesters.
 
+When a round ends in a cycle with an eligible requester and one quantum brings
+none of the eligible requesters into credit, sixteen quanta are added at once.
+These are rounds that a deficit round-robin would run before its next grant,
+and every requester receives the same number of them, so the shares stay those
+of the weights. A refill also takes place in every enabled cycle in which no
+requester holds the round, with or without a request, so an idle requester
+repays its debt and then keeps at most one quantum.
+
 .. list-table:: Deficit rules
    :header-rows: 1
 
@@ -180,23 +190,36 @@ rounds of the other requesters.
    * - ``s_charge`` (ingress)
      - minus 8
    * - refill, deficit at or below zero after the debits already due
-     - plus the quantum
+     - plus the quantum, or sixteen quanta when one brings no eligible
+       requester into credit
+   * - the same at the slice ingress, deficit below minus sixteen quanta
+     - first raised to minus sixteen quanta
    * - refill, deficit above the quantum
      - set to the quantum
    * - refill, deficit above zero and at most the quantum
      - none
-   * - any result below the floor
+   * - result above the range
+     - held at the largest value
+   * - result below the floor
      - held at the floor
 
 A refill classifies each deficit after the debits already due (the late grant
 debit in the crossbar and ``s_charge`` at the ingress), so a requester whose
-last grant has not yet been charged is refilled as the debtor it is. A refill
-keeps every debt, which is repaid out of later quanta. Only a
+last grant has not yet been charged is refilled as the debtor it is. Only a
 requester that is not backlogged, or has stopped holding the round, can be in
-credit at a refill, so the credit it loses is credit it could not use. A refill
-also takes place in every enabled cycle in which no requester holds the round,
-with or without a request, so an idle requester repays its debt and then keeps
-at most one quantum.
+credit at a refill, so the credit it loses is credit it could not use.
+
+A tenant that is granted in debt while a heavier tenant is briefly not
+eligible repays that grant in later rounds. In the request crossbar every debt
+is kept, so the flits that reach a slice follow the weights whatever the size
+of the requests and however the channel credits come and go. At the slice
+ingress a debt passes a refill only up to sixteen quanta, so a light tenant
+granted in debt beside a heavy one waits at most seventeen rounds for its next
+pick, and a turn in debt goes to a requester clear of that limit first, so the
+turns among requesters in debt follow the weights. The ingress takes the
+requests that the crossbar has let through, so together the two keep each
+tenant's share of a slice at its weight over the sum of the backlogged
+tenants' weights.
 
 The quantum of a backlogged requester that has not stalled is its weight
 shifted left by one amount common to all such requesters, the smallest (0 to 4)
@@ -209,21 +232,17 @@ quanta of the others. The quanta are computed from ``cfg_weight``, the backlog
 and the stall counts and registered, so a refill starts from flops. A new
 weight, or a change of the backlogged set, takes effect one cycle later.
 
-A tenant that is granted in debt while a heavier tenant is briefly not eligible
-repays that grant in later rounds. Over time every backlogged tenant therefore
-receives its weight over the sum of the backlogged tenants' weights, whatever
-the size of its requests (one or two flits, a pick alone or a pick and a
-charge) and however its eligibility comes and goes.
-
 Costs are eight times the flit count, so deficits are kept in eighths of a
-flit, and a round gives a tenant one eighth of its quantum in flits. The deficit after a
-refill and the deficit without one are both computed from the registers and
-the charge with the debits already due subtracted, and the refill decision only
-selects between them. The three round-robin picks
-(among eligible requesters in credit, among those in credit after a refill,
-and among all eligible requesters) are made at once from the same pointer.
-Whether any eligible requester is in credit and whether any requester holds
-the round only select one of them.
+flit, and a round gives a tenant one eighth of its quantum in flits. The
+deficits after a refill, after sixteen refills and without one are computed
+from the registers and the charge with the debits already due subtracted, and
+the decisions only select among them. The four round-robin picks (among
+eligible requesters in credit, among those in credit after a refill, among
+those clear of the debt limit, and among all eligible requesters) are made at
+once from the same pointer, and whether any requester of each set is eligible
+only selects one of them. In the crossbar the third set holds every requester.
+The arbiter reports which requesters are in credit on ``credit``, which the
+slice ingress uses for whole-line stores.
 
 Slice ingress
 -------------
@@ -277,16 +296,22 @@ Pick
 ~~~~
 
 A channel is eligible for a pick when it is awake, has a readable request (two
-readable flits for a store) and its bank is not taken by the staged flit. The
-deficit round-robin chooses among eligible channels whenever one of the two
-entries of the pick skid is free at the start of the cycle, and each pick is
-charged to its tenant. The RAM read is issued in the same cycle and the pick is
-offered on ``m_pick_*`` from the next cycle. Both bank outputs are copied into
-the entry in that cycle, because a later write to the bank would disturb the RAM
-output, and the entry offers its copy while it waits. The skid offers its
-entries in pick order, and ``m_pick_ready`` changes only the skid control.
-Charges on ``s_charge`` are registered and reach the deficits one cycle after
-their slot.
+readable flits for a store) and its bank is not taken by the staged flit. A
+whole-line store reads both banks, so it waits until no flit is staged. Reads of
+single flits in every cycle would keep the stage occupied for good, so while a
+tenant in credit has a readable store at the head of its channel, the other
+channels are not eligible and the stage drains, normally in one or two cycles.
+The store's tenant then takes its pick in turn with any other tenant in the same
+state. The deficit round-robin chooses among eligible channels whenever one of
+the two entries of the pick skid is free at the start of the cycle, and each
+pick is charged to its tenant. Each channel's two bank addresses and the banks
+it would read are formed from its registers ahead of the grant, which then only
+selects them. The RAM read is issued in the same cycle and the pick is offered
+on ``m_pick_*`` from the next cycle. Both bank outputs are copied into the entry
+in that cycle, because a later write to the bank would disturb the RAM output,
+and the entry offers its copy while it waits. The skid offers its entries in
+pick order, and ``m_pick_ready`` changes only the skid control. Charges on
+``s_charge`` are registered and reach the deficits one cycle after their slot.
 
 Eligibility needs no subtraction of positions. Each channel keeps its read
 position and, in a second register, the position one flit ahead of it. The channel
