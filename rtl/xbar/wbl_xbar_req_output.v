@@ -40,6 +40,10 @@ module wbl_xbar_req_output #(
   wire [        TENANTS-1:0] channel_ok;
   wire [        TENANTS-1:0] starved_store;
   wire [        TENANTS-1:0] channel_busy;
+  // the deficit signs are used at the slice input only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        TENANTS-1:0] tenant_credit;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [       CREDIT_W-1:0] credits        [0:TENANTS-1];
   wire [        TENANTS-1:0] tenant_grant;
   reg  [             SM-1:0] selected;
@@ -131,7 +135,7 @@ module wbl_xbar_req_output #(
       .charge_index({$clog2(TENANTS) {1'b0}}),
       .cfg_weight  (cfg_weight),
       .grant       (tenant_grant),
-      .credit      ()
+      .credit      (tenant_credit)
   );
 
   assign granted = |tenant_grant;
