@@ -26,8 +26,8 @@ module wbl_drr_arb #(
   localparam signed [WIDE_W-1:0] DEFICIT_MAX = (1 <<< (DEFICIT_W - 1)) - 1;
 
   // A requester ineligible for STALL_LIMIT cycles with a request waiting stops holding the
-  // round open. A refill passes at most 2^ROUND_SHIFT quanta of debt, and adds that many
-  // quanta at once when one round brings no eligible requester into credit.
+  // round open. A refill adds 2^ROUND_SHIFT quanta at once when one round brings no eligible
+  // requester into credit.
   localparam STALL_W = 4;
   localparam [STALL_W-1:0] STALL_LIMIT = 4'd15;
   localparam ROUND_SHIFT = 4;
@@ -38,6 +38,9 @@ module wbl_drr_arb #(
   reg        [N*`WBL_WEIGHT_W-1:0] quantum_next;
   reg        [  `WBL_WEIGHT_W-1:0] active_weight;
   reg        [                2:0] scale;
+  reg        [                2:0] top_bit;
+  reg        [                2:0] debt_shift;
+  reg        [                2:0] debt_shift_reg;
   reg signed [         WIDE_W-1:0] debit_reg       [0:N-1];
   reg signed [         WIDE_W-1:0] grant_debit     [0:N-1];
   reg signed [         WIDE_W-1:0] charge_debit    [0:N-1];
@@ -90,6 +93,13 @@ module wbl_drr_arb #(
       end
     end
 
+    top_bit = 3'd0;
+    for (i = 0; i < `WBL_WEIGHT_W; i = i + 1) begin
+      if (active_weight[i]) begin
+        top_bit = i[2:0];
+      end
+    end
+
     if (|active_weight[`WBL_WEIGHT_W-1:4]) begin
       scale = 3'd0;
     end else if (active_weight[3]) begin
@@ -102,6 +112,11 @@ module wbl_drr_arb #(
       scale = 3'd4;
     end
 
+    // The debt a refill passes, in quanta, is 2048 over the largest quantum rounded down to a
+    // power of two, 16 to 128, so that repaying it takes about the same time at any weights.
+    // The largest quantum's top bit (top_bit + scale) is 4 to 7.
+    debt_shift = 3'd3 - (top_bit + scale - 3'd4) + 3'd4;
+
     for (i = 0; i < N; i = i + 1) begin
       quantum_next[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W] = active[i] ?
           (cfg_weight[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W] << scale) :
@@ -113,8 +128,10 @@ module wbl_drr_arb #(
   always @(posedge clk) begin
     if (!rst_n) begin
       quantum_reg <= cfg_weight;
+      debt_shift_reg <= 3'd7;
     end else begin
       quantum_reg <= quantum_next;
+      debt_shift_reg <= debt_shift;
     end
   end
 
@@ -130,7 +147,7 @@ module wbl_drr_arb #(
           $signed({{(WIDE_W - `WBL_WEIGHT_W) {1'b0}}, quantum_reg[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]});
       refill_positive[i] = (current[i] + weight[i] > 0);
       deep[i] = (DEBT_LIMIT != 0) &&
-          (current[i] < (3 <<< COST_SHIFT) - (weight[i] <<< ROUND_SHIFT));
+          (current[i] < (3 <<< COST_SHIFT) - (weight[i] <<< debt_shift_reg));
     end
   end
 
@@ -245,8 +262,8 @@ module wbl_drr_arb #(
       if (LATE_CHARGE != 0) begin
         base[i] = base[i] - debit_reg[i];
       end
-      owed = ((DEBT_LIMIT != 0) && (base[i] < -(weight[i] <<< ROUND_SHIFT))) ?
-          -(weight[i] <<< ROUND_SHIFT) : base[i];
+      owed = ((DEBT_LIMIT != 0) && (base[i] < -(weight[i] <<< debt_shift_reg))) ?
+          -(weight[i] <<< debt_shift_reg) : base[i];
       if (base[i] > weight[i]) begin
         refill_value[i] = weight[i];
         lift_value[i] = weight[i];
@@ -257,7 +274,9 @@ module wbl_drr_arb #(
         refill_value[i] = owed + weight[i];
         lift_value[i] = owed + (weight[i] <<< ROUND_SHIFT);
       end
-      if (lift_value[i] > DEFICIT_MAX) begin
+      if (!active[i] && (lift_value[i] > weight[i])) begin
+        lift_value[i] = weight[i];
+      end else if (lift_value[i] > DEFICIT_MAX) begin
         lift_value[i] = DEFICIT_MAX;
       end
       keep_value[i] = base[i];

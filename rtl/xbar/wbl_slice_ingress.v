@@ -247,7 +247,8 @@ module wbl_slice_ingress (
   // grant is a pick, so the advance is tied high to keep the deficit update off the pick fanout.
   wbl_drr_arb #(
       .N        (CHANNELS + 1),
-      .DEFICIT_W(12)
+      .DEFICIT_W(12),
+      .DEBT_LIMIT(1)
   ) u_drr (
       .clk         (clk),
       .rst_n       (rst_n),
