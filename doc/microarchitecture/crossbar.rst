@@ -154,8 +154,8 @@ order of priority:
    requester that is in credit after the refill,
 #. otherwise round-robin to an eligible requester out of credit, which takes
    the cost as debt. At the slice ingress such a turn goes to a requester that
-   is less than sixteen quanta in debt after the cost (a deficit of at least
-   24 minus sixteen quanta before it) when one is eligible, and to any eligible
+   stays within the debt limit below after the cost (a deficit of at least 24
+   minus the limit before it) when one is eligible, and to any eligible
    requester only when none is.
 
 The round-robin pointer moves past each granted requester. The arbiter
@@ -175,8 +175,9 @@ rounds of the other requesters.
 When a round ends in a cycle with an eligible requester and one quantum brings
 none of the eligible requesters into credit, sixteen quanta are added at once.
 These are rounds that a deficit round-robin would run before its next grant,
-and every requester receives the same number of them, so the shares stay those
-of the weights. A refill also takes place in every enabled cycle in which no
+and every backlogged requester receives the same number of them, so the shares
+stay those of the weights. A requester that is not backlogged keeps at most one
+quantum of them. A refill also takes place in every enabled cycle in which no
 requester holds the round, with or without a request, so an idle requester
 repays its debt and then keeps at most one quantum.
 
@@ -192,8 +193,8 @@ repays its debt and then keeps at most one quantum.
    * - refill, deficit at or below zero after the debits already due
      - plus the quantum, or sixteen quanta when one brings no eligible
        requester into credit
-   * - the same at the slice ingress, deficit below minus sixteen quanta
-     - first raised to minus sixteen quanta
+   * - the same at the slice ingress, deficit below the debt limit
+     - first raised to the debt limit
    * - refill, deficit above the quantum
      - set to the quantum
    * - refill, deficit above zero and at most the quantum
@@ -213,13 +214,17 @@ A tenant that is granted in debt while a heavier tenant is briefly not
 eligible repays that grant in later rounds. In the request crossbar every debt
 is kept, so the flits that reach a slice follow the weights whatever the size
 of the requests and however the channel credits come and go. At the slice
-ingress a debt passes a refill only up to sixteen quanta, so a light tenant
-granted in debt beside a heavy one waits at most seventeen rounds for its next
-pick, and a turn in debt goes to a requester clear of that limit first, so the
-turns among requesters in debt follow the weights. The ingress takes the
-requests that the crossbar has let through, so together the two keep each
-tenant's share of a slice at its weight over the sum of the backlogged
-tenants' weights.
+ingress a debt passes a refill only down to a limit of 2048 divided by the
+largest quantum of the backlogged requesters, rounded down to a power of two
+(16 to 128 quanta), registered with the quanta. Repaying the limit therefore
+takes about the same number of cycles at any weights, which bounds the wait of
+a light tenant granted in debt beside a heavy one (a weight-1 tenant beside a
+weight-255 tenant waits at most seventeen rounds). A turn in debt goes to a
+requester within the limit first, so the turns among requesters in debt follow
+the weights. Over time every backlogged tenant receives its weight over the sum
+of the backlogged tenants' weights, whatever the size of its requests (one or
+two flits, a pick alone or a pick and a charge) and however its eligibility
+comes and goes.
 
 The quantum of a backlogged requester that has not stalled is its weight
 shifted left by one amount common to all such requesters, the smallest (0 to 4)
