@@ -15,9 +15,11 @@
   localparam int SHARE_WIDE_WINDOW = 16384;
 
   // Between two picks of the weight-1 tenant lie 16 refills, and one more when it was not
-  // eligible at its turn. The weight-255 tenant starts a round with at most two quanta (510)
-  // and, with the charges of two picks not yet applied, takes at most 34 picks of two slots.
-  // An answer can trail its pick by up to the 32 flits of the egress.
+  // eligible at its turn. Beside a weight of 255 the slice input passes at most sixteen quanta
+  // of debt through a refill, so a pick taken in debt does not lengthen that. The weight-255
+  // tenant starts a round with at most one quantum, and 34 picks of two slots cover it with
+  // the charges of two picks not yet applied. An answer can trail its pick by up to the 32
+  // flits of the egress.
   localparam int SHARE_WIDE_GAP = 17 * 34 * 2 + 32;
 
   // Two tenants on one slice, eight sms each, over 32 warm lines of their own, with single-sector
