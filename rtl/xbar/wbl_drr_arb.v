@@ -24,6 +24,7 @@ module wbl_drr_arb #(
   localparam WIDE_W = DEFICIT_W + 2;
   localparam signed [WIDE_W-1:0] DEFICIT_MIN = -(1 <<< (DEFICIT_W - 1));
   localparam signed [WIDE_W-1:0] DEFICIT_MAX = (1 <<< (DEFICIT_W - 1)) - 1;
+  localparam [`WBL_WEIGHT_W+6:0] LIMIT_MAX = (1 << (DEFICIT_W - 1)) - 1;
 
   // A requester ineligible for STALL_LIMIT cycles with a request waiting stops holding the
   // round open. A refill adds 2^ROUND_SHIFT quanta at once when one round brings no eligible
@@ -40,7 +41,8 @@ module wbl_drr_arb #(
   reg        [                2:0] scale;
   reg        [                2:0] top_bit;
   reg        [                2:0] debt_shift;
-  reg        [                2:0] debt_shift_reg;
+  reg        [              N-1:0] active_reg;
+  reg signed [         WIDE_W-1:0] limit_reg       [0:N-1];
   reg signed [         WIDE_W-1:0] debit_reg       [0:N-1];
   reg signed [         WIDE_W-1:0] grant_debit     [0:N-1];
   reg signed [         WIDE_W-1:0] charge_debit    [0:N-1];
@@ -128,10 +130,27 @@ module wbl_drr_arb #(
   always @(posedge clk) begin
     if (!rst_n) begin
       quantum_reg <= cfg_weight;
-      debt_shift_reg <= 3'd7;
+      active_reg <= {N{1'b0}};
     end else begin
       quantum_reg <= quantum_next;
-      debt_shift_reg <= debt_shift;
+      active_reg <= active;
+    end
+  end
+
+  // debt limits, registered with the quanta
+  always @(posedge clk) begin : b_limit
+    integer i;
+    reg [`WBL_WEIGHT_W+6:0] limit;
+
+    for (i = 0; i < N; i = i + 1) begin
+      limit = {7'd0, quantum_next[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]} << debt_shift;
+      if (!rst_n || (DEBT_LIMIT == 0)) begin
+        limit_reg[i] <= {WIDE_W{1'b0}};
+      end else if (limit > LIMIT_MAX) begin
+        limit_reg[i] <= DEFICIT_MAX;
+      end else begin
+        limit_reg[i] <= $signed(limit[WIDE_W-1:0]);
+      end
     end
   end
 
@@ -146,8 +165,7 @@ module wbl_drr_arb #(
       weight[i] =
           $signed({{(WIDE_W - `WBL_WEIGHT_W) {1'b0}}, quantum_reg[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W]});
       refill_positive[i] = (current[i] + weight[i] > 0);
-      deep[i] = (DEBT_LIMIT != 0) &&
-          (current[i] < (3 <<< COST_SHIFT) - (weight[i] <<< debt_shift_reg));
+      deep[i] = (DEBT_LIMIT != 0) && (current[i] < (3 <<< COST_SHIFT) - limit_reg[i]);
     end
   end
 
@@ -246,24 +264,24 @@ module wbl_drr_arb #(
     end
   end
 
-  // The debits already due, the late grant debit and the charge, are taken before the refill,
-  // so a refill sees what the requester owes. A refill adds one quantum to a deficit at or below
-  // zero, or sixteen when one would bring no eligible requester into credit, which are the
-  // rounds a deficit round-robin would run before the next grant. Every requester gets the
-  // same rounds, so the shares stay those of the weights. At most sixteen quanta of debt pass
-  // a refill, so a requester served in debt waits a bounded number of rounds. A positive
-  // deficit is brought down to one quantum at most. None of the values depends on the grant.
+  // The late grant debit is taken before the refill, so a refill sees what the requester owes.
+  // A refill adds one quantum to a deficit at or below zero, or sixteen when one would bring no
+  // eligible requester into credit, which are the rounds a deficit round-robin would run before
+  // the next grant. Every backlogged requester gets the same rounds, so the shares stay those
+  // of the weights, and an idle one keeps at most one quantum. With DEBT_LIMIT the debt that
+  // passes a refill is limited, so a requester served in debt waits a bounded number of rounds.
+  // A positive deficit is brought down to one quantum at most. The values come from registers
+  // alone, and the charge and the grant only subtract from the chosen one.
   always @(*) begin : b_outcome
     integer i;
     reg signed [WIDE_W-1:0] owed;
 
     for (i = 0; i < N; i = i + 1) begin
-      base[i] = current[i] - charge_debit[i];
+      base[i] = current[i];
       if (LATE_CHARGE != 0) begin
         base[i] = base[i] - debit_reg[i];
       end
-      owed = ((DEBT_LIMIT != 0) && (base[i] < -(weight[i] <<< debt_shift_reg))) ?
-          -(weight[i] <<< debt_shift_reg) : base[i];
+      owed = ((DEBT_LIMIT != 0) && (base[i] < -limit_reg[i])) ? -limit_reg[i] : base[i];
       if (base[i] > weight[i]) begin
         refill_value[i] = weight[i];
         lift_value[i] = weight[i];
@@ -274,7 +292,7 @@ module wbl_drr_arb #(
         refill_value[i] = owed + weight[i];
         lift_value[i] = owed + (weight[i] <<< ROUND_SHIFT);
       end
-      if (!active[i] && (lift_value[i] > weight[i])) begin
+      if (!active_reg[i] && (lift_value[i] > weight[i])) begin
         lift_value[i] = weight[i];
       end else if (lift_value[i] > DEFICIT_MAX) begin
         lift_value[i] = DEFICIT_MAX;
@@ -283,13 +301,13 @@ module wbl_drr_arb #(
     end
   end
 
-  // the grant debit lands now, or in the next cycle with LATE_CHARGE
+  // the charge lands now, and the grant debit now or in the next cycle with LATE_CHARGE
   always @(*) begin : b_refill
     integer i;
     reg signed [WIDE_W-1:0] charged;
 
     for (i = 0; i < N; i = i + 1) begin
-      charged = lift ? lift_value[i] : refill ? refill_value[i] : keep_value[i];
+      charged = (lift ? lift_value[i] : refill ? refill_value[i] : keep_value[i]) - charge_debit[i];
       if (LATE_CHARGE == 0) begin
         charged = charged - grant_debit[i];
       end
