@@ -122,6 +122,7 @@ module wbl_slice_ingress (
   reg     [     CHANNELS-1:0] eligible;
   reg     [     CHANNELS-1:0] waiting;
   reg     [     CHANNELS-1:0] store_due;
+  reg     [     CHANNELS-1:0] due_reg;
   wire    [       CHANNELS:0] drr_grant;
   wire    [       CHANNELS:0] drr_credit;
   wire    [     CHANNELS-1:0] grant;
@@ -205,9 +206,9 @@ module wbl_slice_ingress (
     // A whole-line store reads both banks, so it waits for the staged flit to be written.
     // Reads of single flits at every cycle would keep the stage full for good, so while a
     // tenant in credit has a store at its head, the other channels' reads wait and the stage
-    // drains.
-    if (|store_due) begin
-      eligible = eligible & store_due;
+    // drains. The choice is registered to keep the deficits off the arbiter's requests.
+    if (|due_reg) begin
+      eligible = eligible & due_reg;
     end
 
     for (c = 0; c < CHANNELS; c = c + 1) begin
@@ -356,6 +357,15 @@ module wbl_slice_ingress (
       );
     end
   endgenerate
+
+  // stores due, less the channel picked now
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      due_reg <= {CHANNELS{1'b0}};
+    end else begin
+      due_reg <= store_due & ~grant;
+    end
+  end
 
   // channel pointers
   always @(posedge clk) begin : b_step_3
