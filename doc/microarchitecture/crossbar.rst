@@ -306,17 +306,20 @@ whole-line store reads both banks, so it waits until no flit is staged. Reads of
 single flits in every cycle would keep the stage occupied for good, so while a
 tenant in credit has a readable store at the head of its channel, the other
 channels are not eligible and the stage drains, normally in one or two cycles.
-The store's tenant then takes its pick in turn with any other tenant in the same
-state. The deficit round-robin chooses among eligible channels whenever one of
-the two entries of the pick skid is free at the start of the cycle, and each
-pick is charged to its tenant. Each channel's two bank addresses and the banks
-it would read are formed from its registers ahead of the grant, which then only
-selects them. The RAM read is issued in the same cycle and the pick is offered
-on ``m_pick_*`` from the next cycle. Both bank outputs are copied into the entry
-in that cycle, because a later write to the bank would disturb the RAM output,
-and the entry offers its copy while it waits. The skid offers its entries in
-pick order, and ``m_pick_ready`` changes only the skid control. Charges on
-``s_charge`` are registered and reach the deficits one cycle after their slot.
+That choice is registered, so it applies from the cycle after the store is
+found, less a channel picked in that cycle, and keeps the deficits off the
+arbiter's requests. The store's tenant then takes its pick in turn with any
+other tenant in the same state. The deficit round-robin chooses among eligible
+channels whenever one of the two entries of the pick skid is free at the start
+of the cycle, and each pick is charged to its tenant. Each channel's two bank
+addresses and the banks it would read are formed from its registers ahead of the
+grant, which then only selects them. The RAM read is issued in the same cycle
+and the pick is offered on ``m_pick_*`` from the next cycle. Both bank outputs
+are copied into the entry in that cycle, because a later write to the bank would
+disturb the RAM output, and the entry offers its copy while it waits. The skid
+offers its entries in pick order, and ``m_pick_ready`` changes only the skid
+control. Charges on ``s_charge`` are registered and reach the deficits one cycle
+after their slot.
 
 Eligibility needs no subtraction of positions. Each channel keeps its read
 position and, in a second register, the position one flit ahead of it. The channel
