@@ -2475,16 +2475,18 @@ read from ``plru_set`` to ``plru_bits`` (+271.5 ps), the worst register path has
 (28,627 before) and 32 macros. The whole slice has not been synthesized with this
 change.
 
-Work-conserving deficit arbiter
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Deficit arbiter
+~~~~~~~~~~~~~~~
 
-At 10d7300 ``wbl_drr_arb`` scaled the quanta of the backlogged requesters by a
-common power of two, granted a requester in debt when none was in credit after
-the refill, and let such a refill stand for sixteen rounds. The quanta are
-registered, so the refill starts from flops, and the third round-robin pick
-runs beside the other two. Each block was synthesized alone on the same flow.
-None of these runs is of the arbiter given in the crossbar description, which
-keeps every debt at a refill and counts the stalled cycles of each requester.
+``wbl_drr_arb`` keeps its quanta, the debt limits of the slice input and the set
+of requesters that are backlogged and not stalled in registers, so the refill,
+sixteen-round and keep values are formed from registers alone, and the charge
+and the grant debit only subtract from the chosen one. Its four round-robin
+picks run beside one another and the late requests select one. At the slice
+input the choice of whole-line stores due is registered, so the deficits do not
+lead into the eligibility, and each channel's two bank addresses and bank use
+are formed ahead of the grant. The blocks were synthesized alone with
+``make synth DESIGN=<block>``.
 
 .. list-table::
    :header-rows: 1
@@ -2495,30 +2497,29 @@ keeps every debt at a refill and counts the stalled cycles of each requester.
      - Cells
      - Worst slack (ps)
      - Worst path
-   * - ``wbl_drr_arb`` (eight inputs)
-     - d8f0b4f
-     - 2,636
-     - +190.7
+   * - ``wbl_drr_arb`` (eight inputs, debt limit on)
+     - daa1380
+     - 7,777
+     - +142.4
      - ``enable`` to ``grant``
-   * - ``wbl_drr_arb`` (eight inputs)
-     - 10d7300
-     - 3,787
-     - +218.1
-     - ``enable`` to ``grant``
+   * - ``wbl_slice_ingress``
+     - 25159f0
+     - 42,919
+     - +31.6
+     - ``head_reg`` to ``m_pick_maint``, outside the arbiter
    * - ``wbl_slice``
-     - 10d7300
-     - 570,739
-     - +37.2
-     - inside the AXI manager's offer registers, as before
+     - 25159f0
+     - 573,194 (8,657 in the ingress arbiter)
+     - +54.0
+     - inside the AXI manager's offer registers; +167.1 through the arbiter
    * - ``wbl_xbar_req``
-     - 10d7300
-     - 235,784
+     - daa1380
+     - 240,142 (4,763 in an output's arbiter)
      - +175.3
-     - ``m_pop`` register of an output to ``s_flit_ready``, as before
+     - ``m_pop`` register of an output to ``s_flit_ready``
 
-The slice had 568,847 cells at d9e6e6d. In the slice the arbiter has 4,164 cells
-and in each crossbar output about 4,120. An arbiter that refilled by as many
-rounds as the nearest requester needed took 16,840 cells alone and was not kept.
+An arbiter that refilled by as many rounds as the nearest requester needed took
+16,840 cells alone, so the refill adds one round or sixteen at once.
 
 Module split
 ~~~~~~~~~~~~

@@ -38,7 +38,13 @@ Verilog-2005 for one 575 MHz clock, with ASAP7 as the reference flow.
   per-tenant deficit round-robin at every output, the flit selected one cycle after
   the grant. The deficit arbiters of the crossbar and the slice ingress grant in every
   cycle in which a request is eligible, at any weight from 1 to 255, with shares in
-  proportion to the weights. A lock keeps a two-flit store from starving. Each input
+  proportion to the weights whatever the size of the requests and however their
+  eligibility comes and goes. A round stays open while a tenant in credit waits, a
+  tenant that waits 15 cycles without being eligible no longer holds it, and debt is
+  kept (at the slice input down to a limit that bounds a light tenant's wait). A lock
+  keeps a two-flit store from starving at a crossbar output, and at a slice input a
+  tenant in credit with a whole-line store at its head has the other reads wait a cycle
+  or two for the staged flit to drain. Each input
   shows the outputs a registered offer, so every output arbitrates from registers. Response
   crossbar with a separable allocator whose match is registered, so the grant to a
   slice leaves a flop, at one cycle more on every response. A slice and destination
@@ -169,10 +175,13 @@ top-level tests at low priority for its first 20 minutes.
 | Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 93.4% | `top/fig_hit_bw_1tenant` |
 | Hit throughput, eight tenants of two SMs | at least 85% | 94.8% | `top/fig_hit_bw_8tenant` |
 | Hit throughput with every WEIGHT at 1, one tenant on 16 SMs | at least 85% | 91.7% | `top/hit_bw_weight1_1tenant` |
-| Hit throughput with every WEIGHT at 1, eight tenants of two SMs | at least 85% | 95.6% | `top/hit_bw_weight1_8tenant` |
+| Hit throughput with every WEIGHT at 1, eight tenants of two SMs | at least 85% | 95.1% | `top/hit_bw_weight1_8tenant` |
 | Hit shares of one slice, WEIGHTs 1 and 3 | 25% and 75% within 5% relative, at least 85% of 64 B/cycle | 25.00% and 75.00%, 100.0% | `top/share_weight_low_pair` |
 | Hit shares of one slice, eight tenants of WEIGHTs 1, 1, 2, 2, 3, 4, 5 and 7 | each weight/25 within 5% relative, at least 85% | worst error 0.2%, 100.0% | `top/share_weight_low_eight` |
 | Hit shares of one slice, WEIGHTs 1 and 255 | at least 28 loads of the weight-1 tenant in 16,384 cycles, no gap above 1,188 cycles, at least 85% | 32 loads, longest gap 512 cycles, 100.0% | `top/share_weight_wide` |
+| Shares of one slice, two tenants of eight SMs: whole-line stores at WEIGHTs 8 and 24, 48 and 16, 1 and 3, single-sector loads at 1 and 16, three seeds each | each weight share within 5% relative, at least 85% of the slice's rate | 25.00/75.00%, 75.00/25.00%, 25.00/75.00%, 5.88/94.12% at every seed, 100.0% | `top/share_pair_*` |
+| Shares of one slice, whole-line stores of WEIGHT 8 beside single-sector loads of WEIGHTs 1 and 16, and all at 16 | weight share of the flits within 5% relative | SHARE_MIXED | `top/share_store_beside_loads`, `top/share_store_beside_loads_equal` |
+| Shares of a crossbar output and of a slice input, WEIGHTs 1 and 16, while a third tenant waits 400 cycles at a time without being eligible | 5.88% within 5% relative | 5.86% and 5.84% | `xbar/drr_stalled_holder`, `xbar/ingress_stalled_holder` |
 | Hit throughput of one slice, eight tenants | at least 0.85 flit/cycle | 0.998 | `slice/perf_hit_tput` |
 | Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.8% to 100.1%, p99 at most 50 cycles (46 beside dirty evictions); a victim on one SM 63.6% (missed), 64.8% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
 | Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 100.0%, p99 42 cycles | `top/dr9_duplicate_miss` |
@@ -224,17 +233,18 @@ The blocks changed since were synthesized again one at a time with
 
 | block | commit | cells | macros | slack | failing endpoints |
 |---|---|---|---|---|---|
-| `wbl_slice` | 10d7300 | 570,739 | 140 | +37.2 ps | 0 |
+| `wbl_slice` | 25159f0 | 573,194 | 140 | +54.0 ps | 0 |
 | `wbl_l1` | 9ec7482 | 168,408 | 42 | +2.0 ps | 0 |
-| `wbl_xbar_req` | 10d7300 | 235,784 | 0 | +175.3 ps | 0 |
+| `wbl_xbar_req` | daa1380 | 240,142 | 0 | +175.3 ps | 0 |
 | `wbl_xbar_rsp` | da5842f | 97,585 | 0 | +118.3 ps | 0 |
 
 The slice meets 575 MHz with its worst path inside the AXI manager's offer
-registers (+37.2 ps), and the request crossbar with its worst path from an
-output's `m_pop` register to `s_flit_ready` (+175.3 ps, +265.5 ps between
-registers). The deficit arbiter takes 4,164 cells in the slice ingress and about
-4,120 at each crossbar output, and alone (`make synth DESIGN=wbl_drr_arb`, eight
-inputs) 3,787 cells with +218.1 ps, against 2,636 cells and +190.7 ps before. The MSHR allocation choice is formed for every case of the
+registers (+54.0 ps; +167.1 ps on the worst path through the deficit arbiter), and
+the request crossbar with its worst path from an output's `m_pop` register to
+`s_flit_ready` (+175.3 ps, +221.7 ps between registers). The deficit arbiter takes
+8,657 cells in the slice ingress and 4,763 at each crossbar output, and alone
+(`make synth DESIGN=wbl_drr_arb`, eight inputs, debt limit on) 7,777 cells with
++142.4 ps; `wbl_slice_ingress` alone meets with +31.6 ps (`head_reg` to `m_pick_maint`). The MSHR allocation choice is formed for every case of the
 three ids a free can name and the late valids select it, and the ingress arbiter's
 advance is tied high because every grant is a pick. No other block changed since
 those runs. The whole
@@ -492,26 +502,20 @@ Other weaknesses:
   S1 did before.
 - The walk holds are reached only at a few weight settings. A walk slot or step is
   stale only when a tag write of what it reads commits one or two slots ahead of it, so
-  the deficit round-robin's spacing of the walk and the stream decides. In
-  `top/maint_walk_tag_stream` (each of tenants 1 to 4 streaming tag stores to the
-  walked line of its own slice, tenant 0's acquire loads filling the other slots of
-  slice 0) only the try with stream weight 4 and walker weight 4 met four stale slots
-  in a row at slice 0, the sixth of eight. In `top/bound_maint_walk` a sweep of stream
-  and walker weights from 2 to 12 beside tenant 0's loads met four stale slots in a
-  row only at 2 and 2, now the first try. Without the loads, no setting of the sweep
-  of `top/maint_walk_tag_stream` (stream weights 1 to 32, walker weights 1 to 32)
-  met more than three. In `top/bound_sys_walk_hold` (tenant 1's stores taking
-  tenant 0's old ways) only the seventh try, at set 4 with weights 8 and 16, rewound a
-  set four times in a row, after five tries with weights 16 and 16 at sets 4, 8, 12, 5
-  and 6 that rewound a set at most once and one at set 0 with weights 1 and 4 that
-  rewound none. `top/bound_sys_walk` restarts one walk step at a set, and a
-  copy without the hold passes it.
+  the deficit round-robin's spacing of the walk and the stream decides. On the tree of
+  the last full top-level run, `top/maint_walk_tag_stream` met four stale slots in a row
+  at slice 0 in its first try (weights 1 and 1), `top/bound_maint_walk` in its first try
+  (2 and 2), and `top/bound_sys_walk_hold` rewound a set four times in a row only in its
+  seventh try (set 4, weights 8 and 16), after six tries that rewound a set at most once.
+  That seventh try run alone rewinds nothing, because it depends on the state the
+  earlier tries leave. `top/bound_sys_walk` restarts one walk step at a set, and a copy
+  without the hold passes it.
 - The bound of `top/bound_sys_walk` ((256 + 4 x 36) *W* / *w* + *W* + 400 cycles) at
   the lowest weights is met in single runs only, not in a test's tries: the set-0 try
-  of `top/bound_sys_walk_hold` run alone with weights 1 and 1 gave 422 cycles against
+  of `top/bound_sys_walk_hold` run alone with weights 1 and 1 gave 406 cycles against
   1,202 and with weights 2 and 1 403 against 1,003 (`+sys_hold_try=5
   +sys_hold_weight_own=1 +sys_hold_weight_stream=1`, and 2 and 1, seed 1, at
-  86d5171), each with no rewind.
+  daa1380), each with no rewind.
 - Verilator 5.052 reads `$past` of a signal declared inside a generate loop from the
   loop's first copy (seen in a small standalone test). `wbl_drr_arb_chk` avoids it,
   but `a_share_cap` of `wbl_slice_egress_chk` and `a_active_at_copy` and
