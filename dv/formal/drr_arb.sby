@@ -17,7 +17,7 @@ ingress9: depth 3
 crossbar: depth 3
 crossbar8: depth 3
 cover: mode cover
-cover: depth 8
+cover: depth 24
 
 [engines]
 smtbmc yices
