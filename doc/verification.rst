@@ -1214,19 +1214,72 @@ Deficit arbiter proof
 ``dv/formal/drr_arb.sby`` checks ``wbl_drr_arb`` alone. The harness
 ``dv/formal/wbl_drr_arb_formal.sv`` leaves every input free in every cycle,
 including the weights (0 to 255), the cost (0 to 3), the charge and reset,
-except that reset is asserted in the first cycle. In every cycle out of reset
-the grant must be at most one-hot and within the enabled requests, and a cycle
-with ``enable`` and any request must have a grant. A deficit must never rise more
-than the quantum of the cycle before above the greater of its old value and
-zero, and never fall more than 32 (a grant
-of three flits and a charge) below the lesser of its old value and zero, unless
-it stops at the most negative value of its register. A deficit that wrapped
-around would break one of these bounds.
+except that reset is asserted in the first cycle.
 
-The tasks are proved for every reachable state by k-induction at depth 3
-(``smtbmc`` with Yices). Two helper assertions make the induction close: a
-deficit is at most 510, twice the largest quantum, and the late debit is
-between 0 and 32.
+The deficit properties are stated in terms of the round. A requester holds the
+round open while it has a request waiting (``backlog``) and a positive deficit
+and is not stalled. It is stalled once it has had ``backlog`` without ``req``
+for 15 consecutive cycles, and the count starts again with ``req`` or when
+``backlog`` falls. A round ends in a cycle with ``enable`` in which no eligible
+requester is in credit and none holds the round open. The harness and the
+checker keep their own stall counts from ``req`` and ``backlog``. A requester's
+debit is 8 for each flit of its grant (with ``advance``) and 8 for a charge. It
+is taken from the deficit in the same cycle at ``LATE_CHARGE`` 0 and one cycle
+later at ``LATE_CHARGE`` 1.
+
+Every property is checked in every cycle out of reset. The deficit and quantum
+properties compare each requester's values with those of the cycle before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - Property
+     - Rule
+     - Checker assertion
+   * - Grant
+     - The grant is at most one-hot and within the enabled requests, and a
+       cycle with ``enable`` and any request has a grant.
+     - ``a_onehot``, ``a_grant_requested``, ``a_work_conserving``
+   * - Grant order
+     - When an eligible requester is in credit, the grant goes to one in
+       credit. At a round end, when an eligible requester is in credit after
+       the refill, the grant goes to one of those.
+     - ``a_credit_first``, ``a_refill_credit_first``
+   * - Quantum
+     - Each quantum is the requester's weight of the cycle before. For a
+       backlogged requester it is shifted left by the smallest amount that
+       brings the largest backlogged weight to at least 16, and the result is
+       at most 255.
+     - ``a_quantum``, ``a_quantum_range``
+   * - Rise
+     - A positive deficit never rises. A deficit at or below zero rises by at
+       most its quantum.
+     - ``a_rise``
+   * - Fall
+     - A deficit falls at most by its debit below the lesser of its old value
+       and zero, unless it stops at the most negative value of its register.
+     - ``a_fall``
+   * - Round end
+     - A deficit rises only in a cycle in which the round ended.
+     - ``a_rise_at_round_end``
+   * - Debt kept
+     - A deficit at or below zero with ``backlog`` is raised above zero only
+       to its old value plus its quantum less its debit.
+     - ``a_debt_kept``
+   * - Refill
+     - At a round end a deficit at or below zero becomes its old value plus
+       its quantum, and a positive deficit the lesser of itself and its
+       quantum, in both cases less its debit and saturating.
+     - ``a_refill``
+
+A deficit that wrapped around would break the rise or the fall bound. The
+tasks are proved for every reachable state by k-induction at depth 3
+(``smtbmc`` with Yices). Helper assertions make the induction close. They
+state that a deficit is at most 255 (the largest quantum), that the harness's
+stall counts and late debits equal the arbiter's ``stall_reg`` and
+``debit_reg``, and that a late debit is at most 32 (a grant of three flits and
+a charge).
 
 .. list-table::
    :header-rows: 1
@@ -1244,48 +1297,100 @@ between 0 and 32.
        (``LATE_CHARGE`` 1), as in the request crossbar outputs
      - Proved, 2 s or less each.
    * - ``cover``
-     - as ``ingress``
-     - A grant to a requester whose deficit is still negative after the
-       refill, reached at step 2.
+     - as ``ingress``, 24 cycles
+     - All three covers reached, 1 s.
 
-Three faults were each tried once on a copy of ``wbl_drr_arb.v``. With the
-grant among requesters in debt removed, every task failed at step 1 on the
-grant in a cycle with requests. With the saturation after the debit removed,
-the ``ingress`` tasks were left undecided by the induction, and a bounded run
-of 80 cycles (``abc bmc3``) found the wrapped deficit at step 66. With the
-saturation of the kept deficit removed, the ``crossbar`` tasks were left
-undecided. An undecided task fails ``make formal``.
+The cover task reaches a grant to a requester whose deficit is still negative
+after the refill (step 2), a grant to a requester at or below zero while
+another requester holds the round open (step 2), and a round end while a
+backlogged requester with a positive deficit is stalled (step 16).
 
-The bound checker ``wbl_drr_arb_chk`` is bound to every instance of
-``wbl_drr_arb`` in the crossbar, slice, smoke and top-level testbenches.
+Each of the following faults was tried once on a copy of ``wbl_drr_arb.v``.
+Every task that the fault reaches ended UNKNOWN or FAIL, and either fails
+``make formal``. The tasks of the other setting stayed proved for the two
+saturation faults. Bounded runs of the same harness (``smtbmc`` with Yices
+unless stated) gave the first failing step.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 60
 
-   * - Assertion
-     - Property
-   * - ``a_onehot``, ``a_grant_requested``, ``a_work_conserving``
-     - The grant properties of the proof.
-   * - ``a_deficit_reset``
-     - Every deficit is zero in the cycle after a reset cycle.
-   * - ``a_quantum``
-     - Each quantum equals the requester's weight of the cycle before. For a
-       backlogged requester the weight is shifted left by the smallest amount
-       that brings the largest backlogged weight to at least 16, which the
-       checker finds on its own.
-   * - ``a_quantum_range``
-     - The weight of a backlogged requester shifted by the arbiter's scale is
-       at most 255.
-   * - ``a_no_wrap``
-     - The deficit bounds of the proof.
+   * - Fault
+     - First failure
+   * - The round ends whenever no eligible requester is in credit, although
+       an ineligible requester holds the round open.
+     - Round end, at step 3 in all four tasks.
+   * - When no eligible requester would be in credit after the refill, every
+       deficit at or below zero is lifted to at most one quantum.
+     - Refill, at step 3 (``ingress``, ``ingress9``) and step 4
+       (``crossbar``, ``crossbar8``), and the rise bound with it at
+       ``crossbar``. With
+       the refill property taken out of the harness, the rise bound, and at
+       ``crossbar`` also debt kept.
+   * - A backlogged positive deficit is carried up to two quanta at a refill.
+     - Rise and refill at ``ingress``, and the 255 helper at ``crossbar`` and
+       ``ingress9``, at step 17 (``crossbar8`` was not run bounded). A
+       requester must first stall for 15 cycles.
+   * - No grant among the requesters in debt.
+     - Grant, at step 1 in all four tasks.
+   * - No saturation after the debit at ``LATE_CHARGE`` 0.
+     - Induction undecided at ``ingress`` and ``ingress9``. A bounded run of
+       80 cycles (``abc bmc3``) found the wrapped deficit at step 66.
+   * - No saturation of the kept deficit.
+     - Induction undecided at ``crossbar`` and ``crossbar8``. A bounded run of
+       80 cycles (``abc bmc3``) found the wrapped deficit at step 35.
 
-The crossbar and slice lists passed with the checker bound (75 tests), the
-smoke list passed apart from its known failure, and the top-level tests
-``rand_shared``, ``fig_hit_bw_1tenant``, ``hit_bw_weight1_1tenant`` and
-``hit_bw_weight1_8tenant`` passed with it. The rest of the top-level lists was
-not run with the checker. The mutant rows on ``wbl_drr_arb.v`` (13, 16 and 35) were killed, rows 13 and 16
-by ``a_deficit_reset``.
+The bound checker ``wbl_drr_arb_chk`` is bound to every instance of
+``wbl_drr_arb`` in the crossbar, slice, smoke and top-level testbenches. It
+states the properties of the proof as the concurrent assertions named in the
+first table, with its stall counts and debits computed from the arbiter's
+ports, and adds ``a_deficit_reset`` (every deficit is zero in the cycle after a
+reset cycle). Its values for the next cycle are kept at module level, because
+Verilator 5.052 reads ``$past`` of a signal declared in a generate loop from the
+loop's first copy. Its cover points ``cp_grant_in_debt``,
+``cp_debt_grant_held_open`` and ``cp_stall_ends_hold`` are the three covers of
+the cover task.
+
+With the checker bound, the crossbar list (17 tests) and the slice list (58)
+passed, and the smoke list passed apart from its known failure. The top-level
+tests ``rand_shared``, ``fig_hit_bw_1tenant``, ``hit_bw_weight1_1tenant`` and
+``hit_bw_weight1_8tenant`` passed with it, and the rest of the top-level lists
+was not run with this checker. On copies of the arbiter with the first three
+faults above, the round-end fault failed ``a_rise_at_round_end`` in 8 of the 17
+crossbar tests, the lift failed ``a_rise`` in 9 and the carry failed ``a_rise``
+in 5.
+
+Every mutant row on ``wbl_drr_arb.v`` was killed by its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 24 26
+
+   * - Row
+     - Fault
+     - Test
+     - Failed check
+   * - 13
+     - Deficits and late debits cleared out of reset instead of in it.
+     - ``xbar/ingress_drr``
+     - ``a_deficit_reset``
+   * - 16
+     - Deficits reset to -1.
+     - ``xbar/drr_first_refill``
+     - ``a_deficit_reset``
+   * - 35
+     - Round-robin pointer set out of reset instead of in it.
+     - ``xbar/drr_alternate``
+     - the test's check that the picks alternate
+   * - 36
+     - The round ends whenever no eligible requester is in credit.
+     - ``xbar/drr_first_round``
+     - ``a_rise_at_round_end``
+   * - 37
+     - The stall count never advances, so a stalled requester keeps holding
+       the round open.
+     - ``xbar/reset_mid``
+     - ``a_refill``
 
 CI time
 ~~~~~~~
@@ -1483,7 +1588,8 @@ are not reported.
      - ``cp_negative_deficit``, ``cp_walk_charged``, ``cp_skid_full``,
        ``cp_skid_squash``, ``cp_skid_stale``
    * - ``wbl_drr_arb_chk``
-     - ``cp_grant_in_debt``
+     - ``cp_grant_in_debt``, ``cp_debt_grant_held_open``,
+       ``cp_stall_ends_hold``
    * - ``wbl_l2_commit_cover_chk``
      - squashes for each wait reason but the walk (``cp_squash_now`` to
        ``cp_squash_writes``), ``cp_squash_and_wake``,
@@ -1526,11 +1632,28 @@ for writes (``a_gpu_release_no_write_wait``) instead of covering it. The
 test plan's point for a dirty data victim and a dirty tag line evicted by one
 miss has no cover statement yet.
 
-Verilator names a checker by its parameters, so ``cp_grant_in_debt`` is
-reported once for the ingress setting and once for the crossbar setting, and
-each must be hit. In coverage runs of the crossbar list and of the slice and
-smoke lists, the ingress setting was hit 5,882 times, all in the slice and
-smoke tests, and the crossbar setting once, in the crossbar tests.
+Verilator names a checker by its parameters, so each cover point of
+``wbl_drr_arb_chk`` is reported once for the ingress setting and once for the
+crossbar setting, and each must be hit. One coverage run of the crossbar, slice
+and smoke lists gave these counts. The crossbar setting is reached in the
+crossbar tests only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cover point
+     - Ingress setting
+     - Crossbar setting
+   * - ``cp_grant_in_debt``
+     - 23,068
+     - 6,025
+   * - ``cp_debt_grant_held_open``
+     - 33,981
+     - 7,591
+   * - ``cp_stall_ends_hold``
+     - 210,947
+     - 21,394
 
 Formal proofs
 -------------
@@ -1563,7 +1686,7 @@ bound checker, which every simulation of the unit runs.
      - Unbounded (PDR), about 1 s.
    * - ``drr_arb``
      - ``wbl_drr_arb`` alone, described under Deficit arbiter proof.
-     - Unbounded (k-induction), about 3 s.
+     - Unbounded (k-induction), about 2 s.
    * - ``slice_ingress_flits``
      - ``wbl_slice_ingress`` with two tenants of four flit positions
        (``wbl_small_tenants.vh``). A credited source sends one- and two-flit
