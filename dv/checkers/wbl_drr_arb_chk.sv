@@ -19,12 +19,16 @@ module wbl_drr_arb_chk #(
     input wire        [N*`WBL_WEIGHT_W-1:0] quanta,
     input wire        [                2:0] scale,
     input wire signed [      DEFICIT_W-1:0] deficits  [0:N-1],
-    input wire        [              N-1:0] grant
+    input wire        [              N-1:0] grant,
+    input wire        [              N-1:0] credit
 );
 
   localparam int W = `WBL_WEIGHT_W;
   localparam int DEFICIT_MIN = -(1 << (DEFICIT_W - 1));
+  localparam int DEFICIT_MAX = (1 << (DEFICIT_W - 1)) - 1;
   localparam logic [3:0] STALL_CYCLES = 4'd15;
+  localparam int ROUNDS = 16;
+  localparam int COST_MAX = 3 << COST_SHIFT;
 
   a_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
@@ -38,23 +42,10 @@ module wbl_drr_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) enable && (|req) |-> (|grant))
   else $error("drr: requests %b waiting with no grant", req);
 
-  // common scale: the smallest shift that brings the largest backlogged weight to two picks
-  int largest;
-  int common_scale;
-
-  always_comb begin
-    largest = 0;
-    for (int i = 0; i < N; i++) begin
-      if (backlog[i] && int'(cfg_weight[i*W+:W]) > largest) largest = int'(cfg_weight[i*W+:W]);
-    end
-    common_scale = 0;
-    if (largest != 0) begin
-      while ((largest << common_scale) < 16) common_scale++;
-    end
-  end
-
   // own stall count, from the requests alone
   logic [N-1:0][3:0] stall_count;
+  logic [N-1:0]      stalled;
+  logic [N-1:0]      active;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < N; i++) begin
@@ -66,25 +57,63 @@ module wbl_drr_arb_chk #(
     end
   end
 
-  // debit of the grant and charge of this cycle, and the one that lands a cycle late
-  logic [N-1:0][7:0] debit;
-  logic [N-1:0][7:0] debit_prev;
+  always_comb begin
+    for (int i = 0; i < N; i++) stalled[i] = (stall_count[i] == STALL_CYCLES);
+    active = backlog & ~stalled;
+  end
+
+  // common scale: the smallest shift that brings the largest active weight to two picks
+  int largest;
+  int common_scale;
+
+  always_comb begin
+    largest = 0;
+    for (int i = 0; i < N; i++) begin
+      if (active[i] && int'(cfg_weight[i*W+:W]) > largest) largest = int'(cfg_weight[i*W+:W]);
+    end
+    common_scale = 0;
+    if (largest != 0) begin
+      while ((largest << common_scale) < 16) common_scale++;
+    end
+  end
+
+  // debits of the grant and the charge, and the grant debit that lands a cycle late
+  logic [N-1:0][5:0] grant_debit;
+  logic [N-1:0][5:0] grant_debit_prev;
+  logic [N-1:0][5:0] charge_debit;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      debit[i] = '0;
-      if (advance && grant[i]) debit[i] = debit[i] + (8'(cost) << COST_SHIFT);
-      if (charge_valid && int'(charge_index) == i) debit[i] = debit[i] + (8'd1 << COST_SHIFT);
+      grant_debit[i] = (advance && grant[i]) ? 6'(cost) << COST_SHIFT : '0;
+      charge_debit[i] = (charge_valid && int'(charge_index) == i) ? 6'd1 << COST_SHIFT : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      debit_prev <= '0;
+      grant_debit_prev <= '0;
     end else begin
-      debit_prev <= debit;
+      grant_debit_prev <= grant_debit;
     end
   end
+
+  // own round-robin start: the requester after the last grant that advanced
+  int start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start <= 0;
+    end else if (advance && (|grant)) begin
+      for (int i = 0; i < N; i++) if (grant[i]) start <= (i + 1) % N;
+    end
+  end
+
+  function automatic logic [N-1:0] first_from(logic [N-1:0] set, int from);
+    for (int k = 0; k < N; k++) begin
+      if (set[(from+k)%N]) return N'(1) << ((from + k) % N);
+    end
+    return '0;
+  endfunction
 
   // Values for the next cycle are packed at module level. $past of a signal declared in a
   // generate loop reads the first iteration's signal under Verilator 5.052.
@@ -92,53 +121,83 @@ module wbl_drr_arb_chk #(
 
   logic [N-1:0][V-1:0] deficit;
   logic [N-1:0][V-1:0] expected;
-  logic [N-1:0][V-1:0] ceiling;
-  logic [N-1:0][V-1:0] lowest;
+  logic [N-1:0][V-1:0] keep_value;
   logic [N-1:0][V-1:0] refill_value;
+  logic [N-1:0][V-1:0] lift_value;
   logic [N-1:0]        positive;
+  logic [N-1:0]        in_credit;
   logic [N-1:0]        credit_after;
-  logic [N-1:0]        stalled;
+  logic [N-1:0]        deep;
   logic [N-1:0]        holding;
-  logic [N-1:0]        debt_waiting;
   logic [N-1:0]        zero;
   logic [N-1:0]        in_debt;
+  logic [N-1:0]        chosen;
+  logic [N-1:0]        expected_grant;
   logic                round_end;
+  logic                lift;
+  logic                shallow_turn;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
       int weight;
       int quantum;
       int current;
-      int applied;
+      int base;
+      int owed;
+      int after;
       int refilled;
-      int bottom;
+      int lifted;
 
       weight = int'(cfg_weight[i*W+:W]);
       quantum = int'(quanta[i*W+:W]);
       current = int'(deficits[i]);
-      applied = (LATE_CHARGE != 0) ? int'(debit_prev[i]) : int'(debit[i]);
       deficit[i] = V'(current);
-      expected[i] = V'(backlog[i] ? weight << common_scale : weight);
+      expected[i] = V'(active[i] ? weight << common_scale : weight);
       positive[i] = (current > 0);
       credit_after[i] = (current + quantum > 0);
-      stalled[i] = (stall_count[i] == STALL_CYCLES);
-      debt_waiting[i] = backlog[i] && (current <= 0);
+      deep[i] = (current - COST_MAX < -ROUNDS * quantum);
       zero[i] = (current == 0);
       in_debt[i] = (current + quantum < 0);
 
-      // a positive deficit only falls, and one at or below zero rises by its quantum at most
-      ceiling[i] = V'((current > 0) ? current : current + quantum);
-      bottom = ((current < 0) ? current : 0) - applied;
-      lowest[i] = V'((bottom < DEFICIT_MIN) ? DEFICIT_MIN : bottom);
-
-      refilled = ((current > 0) ? ((current > quantum) ? quantum : current) : current + quantum)
-          - applied;
-      refill_value[i] = V'((refilled < DEFICIT_MIN) ? DEFICIT_MIN : refilled);
+      // the debits already due come off before a refill, the grant's after it
+      base = current - int'(charge_debit[i]) - ((LATE_CHARGE != 0) ? int'(grant_debit_prev[i]) : 0);
+      after = (LATE_CHARGE != 0) ? 0 : int'(grant_debit[i]);
+      in_credit[i] = (base > 0);
+      owed = (base < -ROUNDS * quantum) ? -ROUNDS * quantum : base;
+      if (base > 0) begin
+        refilled = (base > quantum) ? quantum : base;
+        lifted = refilled;
+      end else begin
+        refilled = owed + quantum;
+        lifted = owed + ROUNDS * quantum;
+        if (lifted > DEFICIT_MAX) lifted = DEFICIT_MAX;
+      end
+      keep_value[i] = V'((base - after < DEFICIT_MIN) ? DEFICIT_MIN : base - after);
+      refill_value[i] = V'((refilled - after < DEFICIT_MIN) ? DEFICIT_MIN : refilled - after);
+      lift_value[i] = V'((lifted - after < DEFICIT_MIN) ? DEFICIT_MIN : lifted - after);
     end
 
-    holding = backlog & positive & ~stalled;
+    holding = active & positive;
     round_end = enable && !(|(req & positive)) && !(|holding);
+    lift = round_end && (|req) && !(|(req & credit_after));
+
+    shallow_turn = 1'b0;
+    if (|(req & positive)) begin
+      chosen = req & positive;
+    end else if (!(|holding) && (|(req & credit_after))) begin
+      chosen = req & credit_after;
+    end else if (|(req & ~deep)) begin
+      chosen = req & ~deep;
+      shallow_turn = enable;
+    end else begin
+      chosen = req;
+    end
+    expected_grant = enable ? first_from(chosen, start) : '0;
   end
+
+  a_credit_out :
+  assert property (@(posedge clk) disable iff (!rst_n) credit == positive)
+  else $error("drr: credit %b, deficits positive %b", credit, positive);
 
   // grant order
   a_credit_first :
@@ -151,10 +210,20 @@ module wbl_drr_arb_chk #(
       round_end && (|(req & credit_after)) |-> (|(grant & credit_after)))
   else $error("drr: grant %b at a round end passes over %b", grant, req & credit_after);
 
+  a_shallow_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shallow_turn |-> (|(grant & ~deep)))
+  else $error("drr: grant %b in debt passes over the requests clear of the debt bound %b",
+              grant, req & ~deep);
+
+  a_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n) grant == expected_grant)
+  else $error("drr: grant %b, expected %b from requester %0d", grant, expected_grant, start);
+
   for (genvar i = 0; i < N; i++) begin : g_requester
     a_quantum_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        backlog[i] |-> (int'(cfg_weight[i*W+:W]) << scale) <= 255)
+        active[i] |-> (int'(cfg_weight[i*W+:W]) << scale) <= 255)
     else $error("drr: requester %0d quantum %0d << %0d above 255", i, cfg_weight[i*W+:W], scale);
 
     a_quantum :
@@ -164,26 +233,13 @@ module wbl_drr_arb_chk #(
 
     a_rise :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $past(rst_n) |-> $signed(deficit[i]) <= $signed($past(ceiling[i])))
+        $past(rst_n) && $past(in_credit[i]) |-> $signed(deficit[i]) <= $signed($past(deficit[i])))
     else
       $error(
-          "drr: requester %0d deficit %0d rose from %0d above %0d",
+          "drr: requester %0d deficit rose from %0d to %0d in credit",
           i,
-          deficits[i],
           $signed($past(deficit[i])),
-          $signed($past(ceiling[i]))
-      );
-
-    a_fall :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $past(rst_n) |-> $signed(deficit[i]) >= $signed($past(lowest[i])))
-    else
-      $error(
-          "drr: requester %0d deficit %0d fell from %0d below %0d",
-          i,
-          deficits[i],
-          $signed($past(deficit[i])),
-          $signed($past(lowest[i]))
+          deficits[i]
       );
 
     a_rise_at_round_end :
@@ -198,22 +254,21 @@ module wbl_drr_arb_chk #(
           $past(holding)
       );
 
-    a_debt_kept :
+    a_keep :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $past(rst_n) && $past(debt_waiting[i]) && ($signed(deficit[i]) > 0)
-        |-> deficit[i] == $past(refill_value[i]))
+        $past(rst_n) && !$past(round_end) |-> deficit[i] == $past(keep_value[i]))
     else
       $error(
-          "drr: requester %0d deficit %0d raised to %0d, expected %0d",
+          "drr: requester %0d deficit %0d became %0d in the round, expected %0d",
           i,
           $signed($past(deficit[i])),
           deficits[i],
-          $signed($past(refill_value[i]))
+          $signed($past(keep_value[i]))
       );
 
     a_refill :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $past(rst_n) && $past(round_end) |-> deficit[i] == $past(refill_value[i]))
+        $past(rst_n) && $past(round_end) && !$past(lift) |-> deficit[i] == $past(refill_value[i]))
     else
       $error(
           "drr: requester %0d deficit %0d refilled to %0d, expected %0d",
@@ -221,6 +276,18 @@ module wbl_drr_arb_chk #(
           $signed($past(deficit[i])),
           deficits[i],
           $signed($past(refill_value[i]))
+      );
+
+    a_lift :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && $past(lift) |-> deficit[i] == $past(lift_value[i]))
+    else
+      $error(
+          "drr: requester %0d deficit %0d lifted to %0d, expected %0d",
+          i,
+          $signed($past(deficit[i])),
+          deficits[i],
+          $signed($past(lift_value[i]))
       );
   end
 
@@ -236,6 +303,13 @@ module wbl_drr_arb_chk #(
 
   cp_stall_ends_hold :
   cover property (@(posedge clk) disable iff (!rst_n) round_end && (|(backlog & positive & stalled)));
+
+  cp_lift :
+  cover property (@(posedge clk) disable iff (!rst_n) lift);
+
+  cp_deep_turn_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      shallow_turn && (|(first_from(req, start) & deep)));
 
 endmodule
 
@@ -258,5 +332,6 @@ bind wbl_drr_arb wbl_drr_arb_chk #(
     .quanta      (quantum_reg),
     .scale       (scale),
     .deficits    (deficit_reg),
-    .grant       (grant)
+    .grant       (grant),
+    .credit      (credit)
 );
