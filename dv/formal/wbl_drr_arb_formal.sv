@@ -20,14 +20,17 @@ module wbl_drr_arb_formal #(
 );
 
   localparam W = `WBL_WEIGHT_W;
-  localparam WIDE_W = DEFICIT_W + 2;
-  localparam signed [WIDE_W-1:0] DEFICIT_MIN = -(1 <<< (DEFICIT_W - 1));
+  localparam X = DEFICIT_W + 4;
+  localparam signed [X-1:0] DEFICIT_MIN = -(1 <<< (DEFICIT_W - 1));
+  localparam signed [X-1:0] DEFICIT_MAX = (1 <<< (DEFICIT_W - 1)) - 1;
   localparam STALL_CYCLES = 15;
+  localparam ROUNDS = 16;
 
-  // a grant of three flits and a charge in one cycle
-  localparam DEBIT_MAX = 32;
+  // a grant of three flits
+  localparam signed [X-1:0] COST_MAX = 24;
 
   wire [N-1:0] grant;
+  wire [N-1:0] credit;
   reg          init_reg = 1'b1;
   wire         rst_n;
 
@@ -52,10 +55,43 @@ module wbl_drr_arb_formal #(
       .charge_valid(charge_valid),
       .charge_index(charge_index),
       .cfg_weight  (cfg_weight),
-      .grant       (grant)
+      .grant       (grant),
+      .credit      (credit)
   );
 
-  // common scale of the backlogged weights
+  // first member of set from requester from on, wrapping
+  function [N-1:0] first_from;
+    input [N-1:0] set;
+    input [3:0] from;
+    integer k;
+    integer j;
+    begin
+      first_from = {N{1'b0}};
+      for (k = N - 1; k >= 0; k = k - 1) begin
+        j = (from + k) % N;
+        if (set[j]) begin
+          first_from = {{(N - 1) {1'b0}}, 1'b1} << j;
+        end
+      end
+    end
+  endfunction
+
+  // harness stall counts, from the requests alone
+  wire [N-1:0] positive;
+  wire [N-1:0] credit_after;
+  wire [N-1:0] deep;
+  wire [N-1:0] stalled;
+  wire [N-1:0] active;
+  wire [N-1:0] holding;
+  wire         round_end;
+  wire         lift;
+
+  assign active = backlog & ~stalled;
+  assign holding = active & positive;
+  assign round_end = enable && !(|(req & positive)) && !(|holding);
+  assign lift = round_end && (|req) && !(|(req & credit_after));
+
+  // common scale of the active weights
   reg [W-1:0] largest;
   reg [  2:0] common_scale;
 
@@ -64,7 +100,7 @@ module wbl_drr_arb_formal #(
 
     largest = {W{1'b0}};
     for (k = 0; k < N; k = k + 1) begin
-      if (backlog[k] && (cfg_weight[k*W+:W] > largest)) begin
+      if (active[k] && (cfg_weight[k*W+:W] > largest)) begin
         largest = cfg_weight[k*W+:W];
       end
     end
@@ -76,21 +112,43 @@ module wbl_drr_arb_formal #(
     end
   end
 
-  // round state, from the harness's own stall counts
-  wire [N-1:0] positive;
-  wire [N-1:0] credit_after;
-  wire [N-1:0] stalled;
-  wire [N-1:0] holding;
-  wire         round_end;
-  reg          round_end_reg;
-  reg          active_reg = 1'b0;
+  // grant class and round-robin start
+  reg [N-1:0] chosen;
+  reg         shallow_turn;
+  reg [  3:0] start_reg;
+  reg         round_end_reg;
+  reg         lift_reg;
+  reg         active_reg = 1'b0;
 
-  assign holding = backlog & positive & ~stalled;
-  assign round_end = enable && !(|(req & positive)) && !(|holding);
+  always @(*) begin
+    shallow_turn = 1'b0;
+    if (|(req & positive)) begin
+      chosen = req & positive;
+    end else if (!(|holding) && (|(req & credit_after))) begin
+      chosen = req & credit_after;
+    end else if (|(req & ~deep)) begin
+      chosen = req & ~deep;
+      shallow_turn = enable;
+    end else begin
+      chosen = req;
+    end
+  end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_start
+    integer k;
+
+    if (!rst_n) begin
+      start_reg <= 4'd0;
+    end else if (advance && (|grant)) begin
+      for (k = 0; k < N; k = k + 1) begin
+        if (grant[k]) begin
+          start_reg <= (k + 1) % N;
+        end
+      end
+    end
     active_reg    <= rst_n;
     round_end_reg <= round_end;
+    lift_reg      <= lift;
   end
 
   // grant
@@ -101,6 +159,19 @@ module wbl_drr_arb_formal #(
       assert (!(enable && (|req)) || (|grant));
       assert (!(enable && (|(req & positive))) || (|(grant & positive)));
       assert (!(round_end && (|(req & credit_after))) || (|(grant & credit_after)));
+      assert (!shallow_turn || (|(grant & ~deep)));
+      assert (grant == (enable ? first_from(chosen, start_reg) : {N{1'b0}}));
+      assert (credit == positive);
+    end
+  end
+
+  // Helpers for the induction: the round-robin start and the pointer of the arbiter agree,
+  // and so do the stall counts and late debits.
+  always @(*) begin
+    if (!init_reg) begin
+      assert (start_reg < N);
+      assert ((u_arb.pointer_reg == ({N{1'b1}} << start_reg))
+          || ((start_reg == 0) && (u_arb.pointer_reg == {N{1'b0}})));
     end
   end
 
@@ -110,38 +181,36 @@ module wbl_drr_arb_formal #(
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_requester
-      wire signed [WIDE_W-1:0] deficit = u_arb.deficit_reg[i];
-      wire        [     W-1:0] weight = cfg_weight[i*W+:W];
-      wire signed [WIDE_W-1:0] quantum =
-          $signed({{(WIDE_W - W) {1'b0}}, u_arb.quantum_reg[i*W+:W]});
-      reg         [       3:0] stall_count_reg;
-      reg         [       5:0] debit;
-      reg         [       5:0] debit_prev_reg;
-      wire signed [WIDE_W-1:0] applied =
-          $signed({{(WIDE_W - 6) {1'b0}}, (LATE_CHARGE != 0) ? debit_prev_reg : debit});
-      wire signed [WIDE_W-1:0] below = ((deficit < 0) ? deficit : {WIDE_W{1'b0}}) - applied;
-      wire signed [WIDE_W-1:0] refilled =
-          ((deficit > 0) ? ((deficit > quantum) ? quantum : deficit) : deficit + quantum) - applied;
-      reg signed  [WIDE_W-1:0] deficit_prev_reg;
-      reg signed  [WIDE_W-1:0] ceiling_reg;
-      reg signed  [WIDE_W-1:0] floor_reg;
-      reg signed  [WIDE_W-1:0] refill_reg;
-      reg                      debt_waiting_reg;
-      reg         [   W+3:0] expected_reg;
+      wire signed [X-1:0] deficit = u_arb.deficit_reg[i];
+      wire        [W-1:0] weight = cfg_weight[i*W+:W];
+      wire signed [X-1:0] quantum = $signed({{(X - W) {1'b0}}, u_arb.quantum_reg[i*W+:W]});
+      wire signed [X-1:0] debt_floor = -(quantum * ROUNDS);
+      wire signed [X-1:0] grant_debit =
+          (advance && grant[i]) ? $signed({{(X - 5) {1'b0}}, cost, 3'd0}) : 0;
+      wire signed [X-1:0] charge_debit = (charge_valid && (charge_index == i)) ? 8 : 0;
+      reg         [  3:0] stall_count_reg;
+      reg         [  4:0] grant_debit_prev_reg;
+      wire signed [X-1:0] base = deficit - charge_debit -
+          ((LATE_CHARGE != 0) ? $signed({{(X - 5) {1'b0}}, grant_debit_prev_reg}) : 0);
+      wire signed [X-1:0] after = (LATE_CHARGE != 0) ? 0 : grant_debit;
+      wire signed [X-1:0] owed = (base < debt_floor) ? debt_floor : base;
+      wire signed [X-1:0] capped = (base > quantum) ? quantum : base;
+      wire signed [X-1:0] refilled = ((base > 0) ? capped : owed + quantum) - after;
+      wire signed [X-1:0] lift_sum = owed + quantum * ROUNDS;
+      wire signed [X-1:0] lifted =
+          ((base > 0) ? capped : (lift_sum > DEFICIT_MAX) ? DEFICIT_MAX : lift_sum) - after;
+      wire signed [X-1:0] kept = base - after;
+      reg signed  [X-1:0] deficit_prev_reg;
+      reg                 in_credit_reg;
+      reg signed  [X-1:0] keep_reg;
+      reg signed  [X-1:0] refill_reg;
+      reg signed  [X-1:0] lift_value_reg;
+      reg         [W+3:0] expected_reg;
 
       assign positive[i] = (deficit > 0);
       assign credit_after[i] = (deficit + quantum > 0);
+      assign deep[i] = (deficit - COST_MAX < debt_floor);
       assign stalled[i] = (stall_count_reg == STALL_CYCLES);
-
-      always @(*) begin
-        debit = 6'd0;
-        if (advance && grant[i]) begin
-          debit = debit + {1'b0, cost, 3'd0};
-        end
-        if (charge_valid && (charge_index == i)) begin
-          debit = debit + 6'd8;
-        end
-      end
 
       always @(posedge clk) begin
         if (!rst_n || !backlog[i] || req[i]) begin
@@ -149,39 +218,35 @@ module wbl_drr_arb_formal #(
         end else if (!stalled[i]) begin
           stall_count_reg <= stall_count_reg + 1'b1;
         end
-        debit_prev_reg   <= rst_n ? debit : 6'd0;
-        deficit_prev_reg <= deficit;
-        ceiling_reg      <= (deficit > 0) ? deficit : deficit + quantum;
-        floor_reg        <= (below < DEFICIT_MIN) ? DEFICIT_MIN : below;
-        refill_reg       <= (refilled < DEFICIT_MIN) ? DEFICIT_MIN : refilled;
-        debt_waiting_reg <= backlog[i] && (deficit <= 0);
-        expected_reg     <= backlog[i] ? ({4'd0, weight} << common_scale) : {4'd0, weight};
+        grant_debit_prev_reg <= rst_n ? grant_debit[4:0] : 5'd0;
+        deficit_prev_reg     <= deficit;
+        in_credit_reg        <= (base > 0);
+        keep_reg             <= (kept < DEFICIT_MIN) ? DEFICIT_MIN : kept;
+        refill_reg           <= (refilled < DEFICIT_MIN) ? DEFICIT_MIN : refilled;
+        lift_value_reg       <= (lifted < DEFICIT_MIN) ? DEFICIT_MIN : lifted;
+        expected_reg         <= active[i] ? ({4'd0, weight} << common_scale) : {4'd0, weight};
       end
 
       // deficit and quantum of the next cycle
       always @(*) begin
         if (rst_n) begin
-          assert (!backlog[i] || (({4'd0, weight} << u_arb.scale) <= 255));
+          assert (!active[i] || (({4'd0, weight} << u_arb.scale) <= 255));
         end
         if (rst_n && active_reg) begin
           assert ({4'd0, u_arb.quantum_reg[i*W+:W]} == expected_reg);
-          assert (deficit <= ceiling_reg);
-          assert (deficit >= floor_reg);
+          assert (!in_credit_reg || (deficit <= deficit_prev_reg));
           assert (!(deficit > deficit_prev_reg) || round_end_reg);
-          assert (!(debt_waiting_reg && (deficit > 0)) || (deficit == refill_reg));
-          assert (!round_end_reg || (deficit == refill_reg));
+          assert (round_end_reg || (deficit == keep_reg));
+          assert (!round_end_reg || lift_reg || (deficit == refill_reg));
+          assert (!lift_reg || (deficit == lift_value_reg));
         end
       end
 
-      // Helpers for the induction: a deficit is at most the largest quantum, and the stall
-      // count and late debit of the harness are those of the arbiter. All hold from the first
-      // cycle after reset.
       always @(*) begin
         if (!init_reg) begin
-          assert (deficit <= 255);
-          assert (debit_prev_reg <= DEBIT_MAX);
           assert (stall_count_reg == u_arb.stall_reg[i]);
-          assert (u_arb.debit_reg[i] == ((LATE_CHARGE != 0) ? $signed({1'b0, debit_prev_reg}) : 0));
+          assert (u_arb.debit_reg[i] ==
+              ((LATE_CHARGE != 0) ? $signed({{(DEFICIT_W - 3) {1'b0}}, grant_debit_prev_reg}) : 0));
         end
       end
 
@@ -194,6 +259,8 @@ module wbl_drr_arb_formal #(
       cover (|debt_grant);
       cover ((|(grant & ~positive)) && (|holding));
       cover (round_end && (|(backlog & positive & stalled)));
+      cover (lift);
+      cover (shallow_turn && (|(first_from(req, start_reg) & deep)));
     end
   end
 
