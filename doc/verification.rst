@@ -1193,11 +1193,18 @@ requires every delivered flit to be the oldest of one of them. With the count
 ``a_conserved`` this shows that no flit is lost, duplicated or altered. The
 simulation bound depends on the weights (in eighths of a flit). For a tenant of
 weight *w* among *N* tenants of weights *w*\ :sub:`u` it is
-(⌈24/*w*⌉ + 1) · (1 + Σ\ :sub:`u≠t` (2 *w*\ :sub:`u`/8 + 3)) + 2 *N* cycles,
-because a deficit is never below -23 and one refill adds the weight, and every
-other tenant uses at most 2 *w*\ :sub:`u`/8 + 3 cycles of a round. It is 28
-cycles at the size of the proof, so the proof is the tighter of the two. A
-tenant of weight 0 is never refilled and is not checked.
+(⌈24/*w*⌉ + 1) · (1 + Σ\ :sub:`u≠t` (2 *w*\ :sub:`u`/8 + 3)) + 2 *N* cycles.
+The formula was derived for an earlier arbiter, in which a deficit was never
+below -23 and one refill added the weight, with every other tenant using at
+most 2 *w*\ :sub:`u`/8 + 3 cycles of a round. That is no longer true. The
+current arbiter grants turns in debt while the round is held open and keeps up
+to sixteen quanta of debt through a refill, and a cover run of the deficit
+arbiter harness at the crossbar setting (described under Deficit arbiter
+proof), with covers on one deficit added, reached -100 at step 5 and -300 at
+step 12. The bound is therefore an observed one. The crossbar list (22 tests)
+met it with the current arbiter, and the ``bound`` task, run again with the
+current arbiter, passed to 30 cycles in 41 s. It is 28 cycles at the size of
+the proof. A tenant of weight 0 is never refilled and is not checked.
 
 Each check was run once against a copy of the RTL with its mechanism broken.
 A store that takes one credit instead of two fails ``a_credits`` in
@@ -1216,16 +1223,24 @@ Deficit arbiter proof
 including the weights (0 to 255), the cost (0 to 3), the charge and reset,
 except that reset is asserted in the first cycle.
 
-The deficit properties are stated in terms of the round. A requester holds the
-round open while it has a request waiting (``backlog``) and a positive deficit
-and is not stalled. It is stalled once it has had ``backlog`` without ``req``
-for 15 consecutive cycles, and the count starts again with ``req`` or when
-``backlog`` falls. A round ends in a cycle with ``enable`` in which no eligible
-requester is in credit and none holds the round open. The harness and the
-checker keep their own stall counts from ``req`` and ``backlog``. A requester's
-debit is 8 for each flit of its grant (with ``advance``) and 8 for a charge. It
-is taken from the deficit in the same cycle at ``LATE_CHARGE`` 0 and one cycle
-later at ``LATE_CHARGE`` 1.
+The properties are stated in terms of the round. A requester is active while
+it has a request waiting (``backlog``) and is not stalled. It is stalled once it
+has had ``backlog`` without ``req`` for 15 consecutive cycles, and the count
+starts again with ``req`` or when ``backlog`` falls. An active requester with a
+positive deficit holds the round open. A round ends in a cycle with ``enable``
+in which no eligible requester is in credit and none holds the round open. The
+round end is a lift when some requester is eligible and none would be in credit
+after one quantum. A requester is deep when a grant of three flits would take
+its deficit below sixteen quanta of debt, that is when the deficit less 24 is
+below -16 times its quantum.
+
+A requester's debit is 8 for each flit of its grant (with ``advance``) and 8 for
+a charge. The charge, and at ``LATE_CHARGE`` 1 the grant debit of the cycle
+before, are due before a refill; the tables call the deficit less these debits
+its base. The grant debit of the cycle is taken after the refill at
+``LATE_CHARGE`` 0 and in the next cycle at ``LATE_CHARGE`` 1. The harness and
+the checker keep their own stall counts, debits and round-robin position from
+the arbiter's ports.
 
 Every property is checked in every cycle out of reset. The deficit and quantum
 properties compare each requester's values with those of the cycle before.
@@ -1239,47 +1254,62 @@ properties compare each requester's values with those of the cycle before.
      - Checker assertion
    * - Grant
      - The grant is at most one-hot and within the enabled requests, and a
-       cycle with ``enable`` and any request has a grant.
-     - ``a_onehot``, ``a_grant_requested``, ``a_work_conserving``
+       cycle with ``enable`` and any request has a grant. ``credit`` is set for
+       the requesters with a positive deficit.
+     - ``a_onehot``, ``a_grant_requested``, ``a_work_conserving``,
+       ``a_credit_out``
    * - Grant order
-     - When an eligible requester is in credit, the grant goes to one in
-       credit. At a round end, when an eligible requester is in credit after
-       the refill, the grant goes to one of those.
-     - ``a_credit_first``, ``a_refill_credit_first``
+     - The grant goes to an eligible requester in credit if there is one.
+       Failing that it goes, at a round end, to one in credit after one
+       quantum, failing that to one that is not deep, and else to any eligible
+       requester. Within that set it goes to the first requester after the
+       last grant with ``advance``, in round-robin order.
+     - ``a_credit_first``, ``a_refill_credit_first``, ``a_shallow_first``,
+       ``a_round_robin``
    * - Quantum
-     - Each quantum is the requester's weight of the cycle before. For a
-       backlogged requester it is shifted left by the smallest amount that
-       brings the largest backlogged weight to at least 16, and the result is
-       at most 255.
+     - Each quantum is the requester's weight of the cycle before. For an
+       active requester it is shifted left by the smallest amount that brings
+       the largest active weight to at least 16, and the result is at most
+       255.
      - ``a_quantum``, ``a_quantum_range``
    * - Rise
-     - A positive deficit never rises. A deficit at or below zero rises by at
-       most its quantum.
+     - A deficit whose base is positive never rises.
      - ``a_rise``
-   * - Fall
-     - A deficit falls at most by its debit below the lesser of its old value
-       and zero, unless it stops at the most negative value of its register.
-     - ``a_fall``
    * - Round end
-     - A deficit rises only in a cycle in which the round ended.
+     - A deficit rises only in a cycle in which the round ended, so never
+       while an active requester held credit.
      - ``a_rise_at_round_end``
-   * - Debt kept
-     - A deficit at or below zero with ``backlog`` is raised above zero only
-       to its old value plus its quantum less its debit.
-     - ``a_debt_kept``
+   * - Keep
+     - Outside a round end a deficit becomes its base less the grant debit of
+       the cycle, saturating at the most negative value of its register.
+     - ``a_keep``
    * - Refill
-     - At a round end a deficit at or below zero becomes its old value plus
-       its quantum, and a positive deficit the lesser of itself and its
-       quantum, in both cases less its debit and saturating.
+     - At a round end that is not a lift, a base above the quantum becomes the
+       quantum and a positive base is kept. A base at or below zero is first
+       raised to -16 quanta if it is below, and then the quantum is added. The
+       grant debit of the cycle is taken off and the result saturates.
      - ``a_refill``
+   * - Lift
+     - At a lift the same holds with sixteen quanta added in place of one, and
+       the sum capped at the largest value of the register.
+     - ``a_lift``
 
-A deficit that wrapped around would break the rise or the fall bound. The
-tasks are proved for every reachable state by k-induction at depth 3
-(``smtbmc`` with Yices). Helper assertions make the induction close. They
-state that a deficit is at most 255 (the largest quantum), that the harness's
-stall counts and late debits equal the arbiter's ``stall_reg`` and
-``debit_reg``, and that a late debit is at most 32 (a grant of three flits and
-a charge).
+The rise rule is stated for a positive base rather than a positive deficit,
+because a debit due before the refill can take a positive deficit to zero or
+below, and the refill then treats it as a debt. A deficit of 1 charged 8 at a
+round end with a quantum of 16 becomes 9. The keep, refill and lift rules give
+the next deficit exactly, so a wrapped deficit fails one of them. A deficit
+after a lift may exceed the quantum, up to sixteen quanta, and is brought down
+to one quantum at the next round end.
+
+The tasks are proved for every reachable state by k-induction at depth 3
+(``smtbmc`` with Yices). Helper assertions make the induction close. They state
+that the harness's stall counts and late debits equal the arbiter's
+``stall_reg`` and ``debit_reg``, and that the harness's round-robin position is
+the one that the arbiter's ``pointer_reg`` encodes. Each task was run on its own
+with ``sby -f drr_arb.sby <task>`` on the shared machine, with the times below,
+and ``python3 dv/formal/run.py --out build/formal drr_arb`` passed all five in
+15 s.
 
 .. list-table::
    :header-rows: 1
@@ -1291,76 +1321,88 @@ a charge).
    * - ``ingress``, ``ingress9``
      - *N* of 3 and 9, 12-bit deficits, debit in the cycle of the grant
        (``LATE_CHARGE`` 0), as in the slice ingress
-     - Proved, 2 s or less each.
+     - Proved, 2 s and 9 s.
    * - ``crossbar``, ``crossbar8``
      - *N* of 3 and 8, 11-bit deficits, debit one cycle later
        (``LATE_CHARGE`` 1), as in the request crossbar outputs
-     - Proved, 2 s or less each.
+     - Proved, 1 s and 5 s.
    * - ``cover``
      - as ``ingress``, 24 cycles
-     - All three covers reached, 1 s.
+     - All five covers reached, 1 s.
 
-The cover task reaches a grant to a requester whose deficit is still negative
-after the refill (step 2), a grant to a requester at or below zero while
-another requester holds the round open (step 2), and a round end while a
-backlogged requester with a positive deficit is stalled (step 16).
+The cover task reaches a lift (step 1), a grant to a requester whose deficit is
+still negative after one quantum (step 2), a grant to a requester at or below
+zero while another requester holds the round open (step 2), a turn skipped for
+a deep requester, in which the round-robin order over all eligible requesters
+would pick a deep one and a requester clear of the bound is granted (step 2),
+and a round end while a backlogged requester with a positive deficit is stalled
+(step 16).
 
-Each of the following faults was tried once on a copy of ``wbl_drr_arb.v``.
-Every task that the fault reaches ended UNKNOWN or FAIL, and either fails
-``make formal``. The tasks of the other setting stayed proved for the two
-saturation faults. Bounded runs of the same harness (``smtbmc`` with Yices
-unless stated) gave the first failing step.
+Each of the following faults was tried once on a copy of ``wbl_drr_arb.v`` with
+the ``ingress`` and ``crossbar`` tasks. A bounded run of the same harness to 30
+cycles (``smtbmc`` with Yices) gave the first failing step and the properties
+that fail there. Every proof that the fault reaches ended FAIL, or UNKNOWN
+where the table says that the induction was undecided, and either fails
+``make formal``.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - Fault
-     - First failure
-   * - The round ends whenever no eligible requester is in credit, although
-       an ineligible requester holds the round open.
-     - Round end, at step 3 in all four tasks.
-   * - When no eligible requester would be in credit after the refill, every
-       deficit at or below zero is lifted to at most one quantum.
-     - Refill, at step 3 (``ingress``, ``ingress9``) and step 4
-       (``crossbar``, ``crossbar8``), and the rise bound with it at
-       ``crossbar``. With
-       the refill property taken out of the harness, the rise bound, and at
-       ``crossbar`` also debt kept.
-   * - A backlogged positive deficit is carried up to two quanta at a refill.
-     - Rise and refill at ``ingress``, and the 255 helper at ``crossbar`` and
-       ``ingress9``, at step 17 (``crossbar8`` was not run bounded). A
-       requester must first stall for 15 cycles.
-   * - No grant among the requesters in debt.
-     - Grant, at step 1 in all four tasks.
-   * - No saturation after the debit at ``LATE_CHARGE`` 0.
-     - Induction undecided at ``ingress`` and ``ingress9``. A bounded run of
-       80 cycles (``abc bmc3``) found the wrapped deficit at step 66.
-   * - No saturation of the kept deficit.
-     - Induction undecided at ``crossbar`` and ``crossbar8``. A bounded run of
-       80 cycles (``abc bmc3``) found the wrapped deficit at step 35.
+     - Result
+   * - The round ends whenever no eligible requester is in credit, although an
+       ineligible requester holds the round open (mutant row 36).
+     - Induction undecided in both tasks. Keep at step 3, and round end with it
+       at ``crossbar``.
+   * - Stalled requesters hold the round open.
+     - Induction undecided in both tasks. Grant order at step 16.
+   * - A lift adds one quantum.
+     - Lift, at step 2 in both tasks.
+   * - A lift is not capped at the largest deficit.
+     - Lift, at step 2 in both tasks.
+   * - A lift also when no requester is eligible.
+     - Refill, at step 2 in both tasks.
+   * - No floor of sixteen quanta of debt.
+     - Refill at ``ingress`` and lift at ``crossbar``, at step 2.
+   * - No deep rule, so a turn in debt goes to the next eligible requester.
+     - Grant order, at step 2 in both tasks.
+   * - A requester is deep at one quantum of debt instead of sixteen (mutant
+       row 38).
+     - Grant order, at step 2 in both tasks.
+   * - The stall count never advances (mutant row 37).
+     - The stall-count helper, at step 2 in both tasks.
+   * - The late debit is taken after the refill.
+     - Induction undecided at ``crossbar``, refill at step 3. ``ingress`` has
+       no late debit and stayed proved.
 
 The bound checker ``wbl_drr_arb_chk`` is bound to every instance of
 ``wbl_drr_arb`` in the crossbar, slice, smoke and top-level testbenches. It
 states the properties of the proof as the concurrent assertions named in the
-first table, with its stall counts and debits computed from the arbiter's
-ports, and adds ``a_deficit_reset`` (every deficit is zero in the cycle after a
-reset cycle). Its values for the next cycle are kept at module level, because
-Verilator 5.052 reads ``$past`` of a signal declared in a generate loop from the
-loop's first copy. Its cover points ``cp_grant_in_debt``,
-``cp_debt_grant_held_open`` and ``cp_stall_ends_hold`` are the three covers of
-the cover task.
+first table, with its stall counts, debits and round-robin position computed
+from the arbiter's ports, and adds ``a_deficit_reset`` (every deficit is zero
+in the cycle after a reset cycle). Its values for the next cycle are kept at
+module level, because Verilator 5.052 reads ``$past`` of a signal declared in a
+generate loop from the loop's first copy. Its cover points ``cp_lift``,
+``cp_grant_in_debt``, ``cp_debt_grant_held_open``, ``cp_deep_turn_skipped`` and
+``cp_stall_ends_hold`` are the five covers of the cover task.
 
-With the checker bound, the crossbar list (17 tests) and the slice list (58)
-passed, and the smoke list passed apart from its known failure. The top-level
-tests ``rand_shared``, ``fig_hit_bw_1tenant``, ``hit_bw_weight1_1tenant`` and
-``hit_bw_weight1_8tenant`` passed with it, and the rest of the top-level lists
-was not run with this checker. On copies of the arbiter with the first three
-faults above, the round-end fault failed ``a_rise_at_round_end`` in 8 of the 17
-crossbar tests, the lift failed ``a_rise`` in 9 and the carry failed ``a_rise``
-in 5.
+With the checker bound, the crossbar list (22 tests) and the slice list (58)
+passed, and the smoke list passed apart from its known failure. In the
+top-level list (162 tests) no assertion of the checker failed: 155 tests
+passed, three failed as listed known failures, and four failed their own
+checks. These are ``share_pair_load_1_16_a``, ``_b`` and ``_c``, in which the
+tenant of weight 1 received 16.67% of the loads against 5.88% within 5%, and
+``maint_walk_tag_stream``, in which the walk never met a set kept stale
+(its check asks for at least four stale slots in a row and one hold). On
+copies of the arbiter with four of the faults above, the crossbar list failed
+as follows: a lift of one quantum failed ``a_lift`` in 11 of the 22 tests, no
+floor of sixteen quanta failed ``a_lift`` in 3, no deep rule failed
+``a_shallow_first`` in 4, and stalled requesters holding the round open failed
+7 (``a_lift`` in 4, ``a_refill`` in 2 and ``a_round_robin`` in 1).
 
-Every mutant row on ``wbl_drr_arb.v`` was killed by its test.
+``python3 scripts/mutants.py run --jobs 3 --ids 13,16,35,36,37,38`` killed
+every mutant row on ``wbl_drr_arb.v``, each with its test, in 96 s.
 
 .. list-table::
    :header-rows: 1
@@ -1381,16 +1423,21 @@ Every mutant row on ``wbl_drr_arb.v`` was killed by its test.
    * - 35
      - Round-robin pointer set out of reset instead of in it.
      - ``xbar/drr_alternate``
-     - the test's check that the picks alternate
+     - ``a_round_robin``
    * - 36
      - The round ends whenever no eligible requester is in credit.
      - ``xbar/drr_first_round``
-     - ``a_rise_at_round_end``
+     - ``a_keep``
    * - 37
      - The stall count never advances, so a stalled requester keeps holding
        the round open.
      - ``xbar/reset_mid``
      - ``a_refill``
+   * - 38
+     - A requester is deep at one quantum of debt instead of sixteen, so a
+       requester in debt gives up its turn too early.
+     - ``xbar/ingress_store_beside_loads``
+     - ``a_shallow_first``
 
 CI time
 ~~~~~~~
@@ -1588,8 +1635,8 @@ are not reported.
      - ``cp_negative_deficit``, ``cp_walk_charged``, ``cp_skid_full``,
        ``cp_skid_squash``, ``cp_skid_stale``
    * - ``wbl_drr_arb_chk``
-     - ``cp_grant_in_debt``, ``cp_debt_grant_held_open``,
-       ``cp_stall_ends_hold``
+     - ``cp_lift``, ``cp_grant_in_debt``, ``cp_debt_grant_held_open``,
+       ``cp_deep_turn_skipped``, ``cp_stall_ends_hold``
    * - ``wbl_l2_commit_cover_chk``
      - squashes for each wait reason but the walk (``cp_squash_now`` to
        ``cp_squash_writes``), ``cp_squash_and_wake``,
@@ -1635,8 +1682,9 @@ miss has no cover statement yet.
 Verilator names a checker by its parameters, so each cover point of
 ``wbl_drr_arb_chk`` is reported once for the ingress setting and once for the
 crossbar setting, and each must be hit. One coverage run of the crossbar, slice
-and smoke lists gave these counts. The crossbar setting is reached in the
-crossbar tests only.
+and smoke lists (``python3 scripts/run_tests.py --jobs 3 --units
+xbar,slice,slice_smoke --coverage``) gave these counts. The crossbar setting is
+reached in the crossbar tests only.
 
 .. list-table::
    :header-rows: 1
@@ -1645,15 +1693,21 @@ crossbar tests only.
    * - Cover point
      - Ingress setting
      - Crossbar setting
+   * - ``cp_lift``
+     - 2,100
+     - 318
    * - ``cp_grant_in_debt``
-     - 23,068
-     - 6,025
+     - 8,375
+     - 3,362
    * - ``cp_debt_grant_held_open``
-     - 33,981
-     - 7,591
+     - 16,629
+     - 6,244
+   * - ``cp_deep_turn_skipped``
+     - 134
+     - 63
    * - ``cp_stall_ends_hold``
-     - 210,947
-     - 21,394
+     - 184,428
+     - 23,626
 
 Formal proofs
 -------------
@@ -1686,7 +1740,7 @@ bound checker, which every simulation of the unit runs.
      - Unbounded (PDR), about 1 s.
    * - ``drr_arb``
      - ``wbl_drr_arb`` alone, described under Deficit arbiter proof.
-     - Unbounded (k-induction), about 2 s.
+     - Unbounded (k-induction), about 15 s.
    * - ``slice_ingress_flits``
      - ``wbl_slice_ingress`` with two tenants of four flit positions
        (``wbl_small_tenants.vh``). A credited source sends one- and two-flit
