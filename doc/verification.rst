@@ -1193,11 +1193,18 @@ requires every delivered flit to be the oldest of one of them. With the count
 ``a_conserved`` this shows that no flit is lost, duplicated or altered. The
 simulation bound depends on the weights (in eighths of a flit). For a tenant of
 weight *w* among *N* tenants of weights *w*\ :sub:`u` it is
-(⌈24/*w*⌉ + 1) · (1 + Σ\ :sub:`u≠t` (2 *w*\ :sub:`u`/8 + 3)) + 2 *N* cycles,
-because a deficit is never below -23 and one refill adds the weight, and every
-other tenant uses at most 2 *w*\ :sub:`u`/8 + 3 cycles of a round. It is 28
-cycles at the size of the proof, so the proof is the tighter of the two. A
-tenant of weight 0 is never refilled and is not checked.
+(⌈24/*w*⌉ + 1) · (1 + Σ\ :sub:`u≠t` (2 *w*\ :sub:`u`/8 + 3)) + 2 *N* cycles.
+The formula was derived for an earlier arbiter, in which a deficit was never
+below -23 and one refill added the weight, with every other tenant using at
+most 2 *w*\ :sub:`u`/8 + 3 cycles of a round. That is no longer true. The
+current arbiter grants turns in debt while the round is held open and keeps up
+to sixteen quanta of debt through a refill, and a cover run of the deficit
+arbiter harness at the crossbar setting (described under Deficit arbiter
+proof), with covers on one deficit added, reached -100 at step 5 and -300 at
+step 12. The bound is therefore an observed one. The crossbar list (22 tests)
+met it with the current arbiter, and the ``bound`` task, run again with the
+current arbiter, passed to 30 cycles in 41 s. It is 28 cycles at the size of
+the proof. A tenant of weight 0 is never refilled and is not checked.
 
 Each check was run once against a copy of the RTL with its mechanism broken.
 A store that takes one credit instead of two fails ``a_credits`` in
@@ -1214,19 +1221,95 @@ Deficit arbiter proof
 ``dv/formal/drr_arb.sby`` checks ``wbl_drr_arb`` alone. The harness
 ``dv/formal/wbl_drr_arb_formal.sv`` leaves every input free in every cycle,
 including the weights (0 to 255), the cost (0 to 3), the charge and reset,
-except that reset is asserted in the first cycle. In every cycle out of reset
-the grant must be at most one-hot and within the enabled requests, and a cycle
-with ``enable`` and any request must have a grant. A deficit must never rise more
-than the quantum of the cycle before above the greater of its old value and
-zero, and never fall more than 32 (a grant
-of three flits and a charge) below the lesser of its old value and zero, unless
-it stops at the most negative value of its register. A deficit that wrapped
-around would break one of these bounds.
+except that reset is asserted in the first cycle.
+
+The properties are stated in terms of the round. A requester is active while
+it has a request waiting (``backlog``) and is not stalled. It is stalled once it
+has had ``backlog`` without ``req`` for 15 consecutive cycles, and the count
+starts again with ``req`` or when ``backlog`` falls. An active requester with a
+positive deficit holds the round open. A round ends in a cycle with ``enable``
+in which no eligible requester is in credit and none holds the round open. The
+round end is a lift when some requester is eligible and none would be in credit
+after one quantum. A requester is deep when a grant of three flits would take
+its deficit below sixteen quanta of debt, that is when the deficit less 24 is
+below -16 times its quantum.
+
+A requester's debit is 8 for each flit of its grant (with ``advance``) and 8 for
+a charge. The charge, and at ``LATE_CHARGE`` 1 the grant debit of the cycle
+before, are due before a refill; the tables call the deficit less these debits
+its base. The grant debit of the cycle is taken after the refill at
+``LATE_CHARGE`` 0 and in the next cycle at ``LATE_CHARGE`` 1. The harness and
+the checker keep their own stall counts, debits and round-robin position from
+the arbiter's ports.
+
+Every property is checked in every cycle out of reset. The deficit and quantum
+properties compare each requester's values with those of the cycle before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - Property
+     - Rule
+     - Checker assertion
+   * - Grant
+     - The grant is at most one-hot and within the enabled requests, and a
+       cycle with ``enable`` and any request has a grant. ``credit`` is set for
+       the requesters with a positive deficit.
+     - ``a_onehot``, ``a_grant_requested``, ``a_work_conserving``,
+       ``a_credit_out``
+   * - Grant order
+     - The grant goes to an eligible requester in credit if there is one.
+       Failing that it goes, at a round end, to one in credit after one
+       quantum, failing that to one that is not deep, and else to any eligible
+       requester. Within that set it goes to the first requester after the
+       last grant with ``advance``, in round-robin order.
+     - ``a_credit_first``, ``a_refill_credit_first``, ``a_shallow_first``,
+       ``a_round_robin``
+   * - Quantum
+     - Each quantum is the requester's weight of the cycle before. For an
+       active requester it is shifted left by the smallest amount that brings
+       the largest active weight to at least 16, and the result is at most
+       255.
+     - ``a_quantum``, ``a_quantum_range``
+   * - Rise
+     - A deficit whose base is positive never rises.
+     - ``a_rise``
+   * - Round end
+     - A deficit rises only in a cycle in which the round ended, so never
+       while an active requester held credit.
+     - ``a_rise_at_round_end``
+   * - Keep
+     - Outside a round end a deficit becomes its base less the grant debit of
+       the cycle, saturating at the most negative value of its register.
+     - ``a_keep``
+   * - Refill
+     - At a round end that is not a lift, a base above the quantum becomes the
+       quantum and a positive base is kept. A base at or below zero is first
+       raised to -16 quanta if it is below, and then the quantum is added. The
+       grant debit of the cycle is taken off and the result saturates.
+     - ``a_refill``
+   * - Lift
+     - At a lift the same holds with sixteen quanta added in place of one, and
+       the sum capped at the largest value of the register.
+     - ``a_lift``
+
+The rise rule is stated for a positive base rather than a positive deficit,
+because a debit due before the refill can take a positive deficit to zero or
+below, and the refill then treats it as a debt. A deficit of 1 charged 8 at a
+round end with a quantum of 16 becomes 9. The keep, refill and lift rules give
+the next deficit exactly, so a wrapped deficit fails one of them. A deficit
+after a lift may exceed the quantum, up to sixteen quanta, and is brought down
+to one quantum at the next round end.
 
 The tasks are proved for every reachable state by k-induction at depth 3
-(``smtbmc`` with Yices). Two helper assertions make the induction close: a
-deficit is at most 510, twice the largest quantum, and the late debit is
-between 0 and 32.
+(``smtbmc`` with Yices). Helper assertions make the induction close. They state
+that the harness's stall counts and late debits equal the arbiter's
+``stall_reg`` and ``debit_reg``, and that the harness's round-robin position is
+the one that the arbiter's ``pointer_reg`` encodes. Each task was run on its own
+with ``sby -f drr_arb.sby <task>`` on the shared machine, with the times below,
+and ``python3 dv/formal/run.py --out build/formal drr_arb`` passed all five in
+15 s.
 
 .. list-table::
    :header-rows: 1
@@ -1238,54 +1321,123 @@ between 0 and 32.
    * - ``ingress``, ``ingress9``
      - *N* of 3 and 9, 12-bit deficits, debit in the cycle of the grant
        (``LATE_CHARGE`` 0), as in the slice ingress
-     - Proved, 2 s or less each.
+     - Proved, 2 s and 9 s.
    * - ``crossbar``, ``crossbar8``
      - *N* of 3 and 8, 11-bit deficits, debit one cycle later
        (``LATE_CHARGE`` 1), as in the request crossbar outputs
-     - Proved, 2 s or less each.
+     - Proved, 1 s and 5 s.
    * - ``cover``
-     - as ``ingress``
-     - A grant to a requester whose deficit is still negative after the
-       refill, reached at step 2.
+     - as ``ingress``, 24 cycles
+     - All five covers reached, 1 s.
 
-Three faults were each tried once on a copy of ``wbl_drr_arb.v``. With the
-grant among requesters in debt removed, every task failed at step 1 on the
-grant in a cycle with requests. With the saturation after the debit removed,
-the ``ingress`` tasks were left undecided by the induction, and a bounded run
-of 80 cycles (``abc bmc3``) found the wrapped deficit at step 66. With the
-saturation of the kept deficit removed, the ``crossbar`` tasks were left
-undecided. An undecided task fails ``make formal``.
+The cover task reaches a lift (step 1), a grant to a requester whose deficit is
+still negative after one quantum (step 2), a grant to a requester at or below
+zero while another requester holds the round open (step 2), a turn skipped for
+a deep requester, in which the round-robin order over all eligible requesters
+would pick a deep one and a requester clear of the bound is granted (step 2),
+and a round end while a backlogged requester with a positive deficit is stalled
+(step 16).
 
-The bound checker ``wbl_drr_arb_chk`` is bound to every instance of
-``wbl_drr_arb`` in the crossbar, slice, smoke and top-level testbenches.
+Each of the following faults was tried once on a copy of ``wbl_drr_arb.v`` with
+the ``ingress`` and ``crossbar`` tasks. A bounded run of the same harness to 30
+cycles (``smtbmc`` with Yices) gave the first failing step and the properties
+that fail there. Every proof that the fault reaches ended FAIL, or UNKNOWN
+where the table says that the induction was undecided, and either fails
+``make formal``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 60
 
-   * - Assertion
-     - Property
-   * - ``a_onehot``, ``a_grant_requested``, ``a_work_conserving``
-     - The grant properties of the proof.
-   * - ``a_deficit_reset``
-     - Every deficit is zero in the cycle after a reset cycle.
-   * - ``a_quantum``
-     - Each quantum equals the requester's weight of the cycle before. For a
-       backlogged requester the weight is shifted left by the smallest amount
-       that brings the largest backlogged weight to at least 16, which the
-       checker finds on its own.
-   * - ``a_quantum_range``
-     - The weight of a backlogged requester shifted by the arbiter's scale is
-       at most 255.
-   * - ``a_no_wrap``
-     - The deficit bounds of the proof.
+   * - Fault
+     - Result
+   * - The round ends whenever no eligible requester is in credit, although an
+       ineligible requester holds the round open (mutant row 36).
+     - Induction undecided in both tasks. Keep at step 3, and round end with it
+       at ``crossbar``.
+   * - Stalled requesters hold the round open.
+     - Induction undecided in both tasks. Grant order at step 16.
+   * - A lift adds one quantum.
+     - Lift, at step 2 in both tasks.
+   * - A lift is not capped at the largest deficit.
+     - Lift, at step 2 in both tasks.
+   * - A lift also when no requester is eligible.
+     - Refill, at step 2 in both tasks.
+   * - No floor of sixteen quanta of debt.
+     - Refill at ``ingress`` and lift at ``crossbar``, at step 2.
+   * - No deep rule, so a turn in debt goes to the next eligible requester.
+     - Grant order, at step 2 in both tasks.
+   * - A requester is deep at one quantum of debt instead of sixteen (mutant
+       row 38).
+     - Grant order, at step 2 in both tasks.
+   * - The stall count never advances (mutant row 37).
+     - The stall-count helper, at step 2 in both tasks.
+   * - The late debit is taken after the refill.
+     - Induction undecided at ``crossbar``, refill at step 3. ``ingress`` has
+       no late debit and stayed proved.
 
-The crossbar and slice lists passed with the checker bound (75 tests), the
-smoke list passed apart from its known failure, and the top-level tests
-``rand_shared``, ``fig_hit_bw_1tenant``, ``hit_bw_weight1_1tenant`` and
-``hit_bw_weight1_8tenant`` passed with it. The rest of the top-level lists was
-not run with the checker. The mutant rows on ``wbl_drr_arb.v`` (13, 16 and 35) were killed, rows 13 and 16
-by ``a_deficit_reset``.
+The bound checker ``wbl_drr_arb_chk`` is bound to every instance of
+``wbl_drr_arb`` in the crossbar, slice, smoke and top-level testbenches. It
+states the properties of the proof as the concurrent assertions named in the
+first table, with its stall counts, debits and round-robin position computed
+from the arbiter's ports, and adds ``a_deficit_reset`` (every deficit is zero
+in the cycle after a reset cycle). Its values for the next cycle are kept at
+module level, because Verilator 5.052 reads ``$past`` of a signal declared in a
+generate loop from the loop's first copy. Its cover points ``cp_lift``,
+``cp_grant_in_debt``, ``cp_debt_grant_held_open``, ``cp_deep_turn_skipped`` and
+``cp_stall_ends_hold`` are the five covers of the cover task.
+
+With the checker bound, the crossbar list (22 tests) and the slice list (58)
+passed, and the smoke list passed apart from its known failure. In the
+top-level list (162 tests) no assertion of the checker failed: 155 tests
+passed, three failed as listed known failures, and four failed their own
+checks. These are ``share_pair_load_1_16_a``, ``_b`` and ``_c``, in which the
+tenant of weight 1 received 16.67% of the loads against 5.88% within 5%, and
+``maint_walk_tag_stream``, in which the walk never met a set kept stale
+(its check asks for at least four stale slots in a row and one hold). On
+copies of the arbiter with four of the faults above, the crossbar list failed
+as follows: a lift of one quantum failed ``a_lift`` in 11 of the 22 tests, no
+floor of sixteen quanta failed ``a_lift`` in 3, no deep rule failed
+``a_shallow_first`` in 4, and stalled requesters holding the round open failed
+7 (``a_lift`` in 4, ``a_refill`` in 2 and ``a_round_robin`` in 1).
+
+``python3 scripts/mutants.py run --jobs 3 --ids 13,16,35,36,37,38`` killed
+every mutant row on ``wbl_drr_arb.v``, each with its test, in 96 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 24 26
+
+   * - Row
+     - Fault
+     - Test
+     - Failed check
+   * - 13
+     - Deficits and late debits cleared out of reset instead of in it.
+     - ``xbar/ingress_drr``
+     - ``a_deficit_reset``
+   * - 16
+     - Deficits reset to -1.
+     - ``xbar/drr_first_refill``
+     - ``a_deficit_reset``
+   * - 35
+     - Round-robin pointer set out of reset instead of in it.
+     - ``xbar/drr_alternate``
+     - ``a_round_robin``
+   * - 36
+     - The round ends whenever no eligible requester is in credit.
+     - ``xbar/drr_first_round``
+     - ``a_keep``
+   * - 37
+     - The stall count never advances, so a stalled requester keeps holding
+       the round open.
+     - ``xbar/reset_mid``
+     - ``a_refill``
+   * - 38
+     - A requester is deep at one quantum of debt instead of sixteen, so a
+       requester in debt gives up its turn too early.
+     - ``xbar/ingress_store_beside_loads``
+     - ``a_shallow_first``
 
 CI time
 ~~~~~~~
@@ -1483,7 +1635,8 @@ are not reported.
      - ``cp_negative_deficit``, ``cp_walk_charged``, ``cp_skid_full``,
        ``cp_skid_squash``, ``cp_skid_stale``
    * - ``wbl_drr_arb_chk``
-     - ``cp_grant_in_debt``
+     - ``cp_lift``, ``cp_grant_in_debt``, ``cp_debt_grant_held_open``,
+       ``cp_deep_turn_skipped``, ``cp_stall_ends_hold``
    * - ``wbl_l2_commit_cover_chk``
      - squashes for each wait reason but the walk (``cp_squash_now`` to
        ``cp_squash_writes``), ``cp_squash_and_wake``,
@@ -1526,11 +1679,35 @@ for writes (``a_gpu_release_no_write_wait``) instead of covering it. The
 test plan's point for a dirty data victim and a dirty tag line evicted by one
 miss has no cover statement yet.
 
-Verilator names a checker by its parameters, so ``cp_grant_in_debt`` is
-reported once for the ingress setting and once for the crossbar setting, and
-each must be hit. In coverage runs of the crossbar list and of the slice and
-smoke lists, the ingress setting was hit 5,882 times, all in the slice and
-smoke tests, and the crossbar setting once, in the crossbar tests.
+Verilator names a checker by its parameters, so each cover point of
+``wbl_drr_arb_chk`` is reported once for the ingress setting and once for the
+crossbar setting, and each must be hit. One coverage run of the crossbar, slice
+and smoke lists (``python3 scripts/run_tests.py --jobs 3 --units
+xbar,slice,slice_smoke --coverage``) gave these counts. The crossbar setting is
+reached in the crossbar tests only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cover point
+     - Ingress setting
+     - Crossbar setting
+   * - ``cp_lift``
+     - 2,100
+     - 318
+   * - ``cp_grant_in_debt``
+     - 8,375
+     - 3,362
+   * - ``cp_debt_grant_held_open``
+     - 16,629
+     - 6,244
+   * - ``cp_deep_turn_skipped``
+     - 134
+     - 63
+   * - ``cp_stall_ends_hold``
+     - 184,428
+     - 23,626
 
 Formal proofs
 -------------
@@ -1563,7 +1740,7 @@ bound checker, which every simulation of the unit runs.
      - Unbounded (PDR), about 1 s.
    * - ``drr_arb``
      - ``wbl_drr_arb`` alone, described under Deficit arbiter proof.
-     - Unbounded (k-induction), about 3 s.
+     - Unbounded (k-induction), about 15 s.
    * - ``slice_ingress_flits``
      - ``wbl_slice_ingress`` with two tenants of four flit positions
        (``wbl_small_tenants.vh``). A credited source sends one- and two-flit
