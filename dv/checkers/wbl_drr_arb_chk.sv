@@ -4,7 +4,8 @@ module wbl_drr_arb_chk #(
     parameter int N           = `WBL_NUM_TENANT,
     parameter int DEFICIT_W   = 12,
     parameter int COST_SHIFT  = 3,
-    parameter int LATE_CHARGE = 0
+    parameter int LATE_CHARGE = 0,
+    parameter int DEBT_LIMIT  = 1
 ) (
     input wire                              clk,
     input wire                              rst_n,
@@ -18,6 +19,7 @@ module wbl_drr_arb_chk #(
     input wire        [N*`WBL_WEIGHT_W-1:0] cfg_weight,
     input wire        [N*`WBL_WEIGHT_W-1:0] quanta,
     input wire        [                2:0] scale,
+    input wire        [                2:0] debt_shift,
     input wire signed [      DEFICIT_W-1:0] deficits  [0:N-1],
     input wire        [              N-1:0] grant,
     input wire        [              N-1:0] credit
@@ -65,6 +67,7 @@ module wbl_drr_arb_chk #(
   // common scale: the smallest shift that brings the largest active weight to two picks
   int largest;
   int common_scale;
+  int top_bit;
 
   always_comb begin
     largest = 0;
@@ -74,6 +77,21 @@ module wbl_drr_arb_chk #(
     common_scale = 0;
     if (largest != 0) begin
       while ((largest << common_scale) < 16) common_scale++;
+    end
+    top_bit = 4;
+    for (int b = 5; b < 8; b++) begin
+      if (((largest << common_scale) >> b) != 0) top_bit = b;
+    end
+  end
+
+  // debt limit as a shift of the quantum, from the cycle before
+  int limit_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_shift <= 7;
+    end else begin
+      limit_shift <= 11 - top_bit;
     end
   end
 
@@ -128,6 +146,9 @@ module wbl_drr_arb_chk #(
   logic [N-1:0]        in_credit;
   logic [N-1:0]        credit_after;
   logic [N-1:0]        deep;
+  logic [N-1:0]        floored;
+  logic [N-1:0]        weighted;
+  logic [N-1:0]        idle_capped;
   logic [N-1:0]        holding;
   logic [N-1:0]        zero;
   logic [N-1:0]        in_debt;
@@ -147,6 +168,7 @@ module wbl_drr_arb_chk #(
       int after;
       int refilled;
       int lifted;
+      int limit;
 
       weight = int'(cfg_weight[i*W+:W]);
       quantum = int'(quanta[i*W+:W]);
@@ -155,7 +177,9 @@ module wbl_drr_arb_chk #(
       expected[i] = V'(active[i] ? weight << common_scale : weight);
       positive[i] = (current > 0);
       credit_after[i] = (current + quantum > 0);
-      deep[i] = (current - COST_MAX < -ROUNDS * quantum);
+      limit = quantum << limit_shift;
+      weighted[i] = (quantum != 0);
+      deep[i] = (DEBT_LIMIT != 0) && (current - COST_MAX < -limit);
       zero[i] = (current == 0);
       in_debt[i] = (current + quantum < 0);
 
@@ -163,14 +187,21 @@ module wbl_drr_arb_chk #(
       base = current - int'(charge_debit[i]) - ((LATE_CHARGE != 0) ? int'(grant_debit_prev[i]) : 0);
       after = (LATE_CHARGE != 0) ? 0 : int'(grant_debit[i]);
       in_credit[i] = (base > 0);
-      owed = (base < -ROUNDS * quantum) ? -ROUNDS * quantum : base;
+      owed = ((DEBT_LIMIT != 0) && (base < -limit)) ? -limit : base;
+      floored[i] = (owed != base) && weighted[i];
+      idle_capped[i] = 1'b0;
       if (base > 0) begin
         refilled = (base > quantum) ? quantum : base;
         lifted = refilled;
       end else begin
         refilled = owed + quantum;
         lifted = owed + ROUNDS * quantum;
-        if (lifted > DEFICIT_MAX) lifted = DEFICIT_MAX;
+        if (!active[i] && lifted > quantum) begin
+          lifted = quantum;
+          idle_capped[i] = 1'b1;
+        end else if (lifted > DEFICIT_MAX) begin
+          lifted = DEFICIT_MAX;
+        end
       end
       keep_value[i] = V'((base - after < DEFICIT_MIN) ? DEFICIT_MIN : base - after);
       refill_value[i] = V'((refilled - after < DEFICIT_MIN) ? DEFICIT_MIN : refilled - after);
@@ -291,6 +322,11 @@ module wbl_drr_arb_chk #(
       );
   end
 
+  a_debt_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      DEBT_LIMIT == 0 || int'(debt_shift) == limit_shift)
+  else $error("drr: debt shift %0d, expected %0d", debt_shift, limit_shift);
+
   a_deficit_reset :
   assert property (@(posedge clk) !rst_n |=> (&zero))
   else $error("drr: deficits not zero after reset");
@@ -307,9 +343,19 @@ module wbl_drr_arb_chk #(
   cp_lift :
   cover property (@(posedge clk) disable iff (!rst_n) lift);
 
-  cp_deep_turn_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      shallow_turn && (|(first_from(req, start) & deep)));
+  // no deep requester and no floor without the debt limit
+  if (DEBT_LIMIT != 0) begin : g_limit
+    cp_deep_turn_skipped :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        shallow_turn && (|(first_from(req, start) & deep & weighted)));
+
+    cp_debt_floor :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        round_end && (|floored) && limit_shift != 4);
+  end
+
+  cp_idle_lift_capped :
+  cover property (@(posedge clk) disable iff (!rst_n) lift && (|idle_capped));
 
 endmodule
 
@@ -317,7 +363,8 @@ bind wbl_drr_arb wbl_drr_arb_chk #(
     .N          (N),
     .DEFICIT_W  (DEFICIT_W),
     .COST_SHIFT (COST_SHIFT),
-    .LATE_CHARGE(LATE_CHARGE)
+    .LATE_CHARGE(LATE_CHARGE),
+    .DEBT_LIMIT (DEBT_LIMIT)
 ) u_wbl_drr_arb_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -331,6 +378,7 @@ bind wbl_drr_arb wbl_drr_arb_chk #(
     .cfg_weight  (cfg_weight),
     .quanta      (quantum_reg),
     .scale       (scale),
+    .debt_shift  (debt_shift_reg),
     .deficits    (deficit_reg),
     .grant       (grant),
     .credit      (credit)
