@@ -1,5 +1,6 @@
-# Deficit arbiter alone with free inputs. Proved unbounded by k-induction at depth 3, at the
-# ingress settings (N 3 and 9) and the crossbar settings (N 3 and 8).
+# Deficit arbiter alone with free inputs, by k-induction at depth 3, at the ingress settings
+# (N 3 and 9, debt limit) and the crossbar settings (N 3 and 8, no limit). The cover task takes
+# the properties as assumptions, so that every cover is reached by the intended arithmetic.
 [tasks]
 ingress
 ingress9
@@ -23,16 +24,17 @@ cover: depth 24
 smtbmc yices
 
 [script]
-ingress: read_slang -I. -G N=3 -G DEFICIT_W=12 -G LATE_CHARGE=0 wbl_rr_pick.v wbl_drr_arb.v wbl_drr_arb_formal.sv --top wbl_drr_arb_formal
-ingress9: read_slang -I. -G N=9 -G DEFICIT_W=12 -G LATE_CHARGE=0 wbl_rr_pick.v wbl_drr_arb.v wbl_drr_arb_formal.sv --top wbl_drr_arb_formal
-crossbar: read_slang -I. -G N=3 -G DEFICIT_W=11 -G LATE_CHARGE=1 wbl_rr_pick.v wbl_drr_arb.v wbl_drr_arb_formal.sv --top wbl_drr_arb_formal
-crossbar8: read_slang -I. -G N=8 -G DEFICIT_W=11 -G LATE_CHARGE=1 wbl_rr_pick.v wbl_drr_arb.v wbl_drr_arb_formal.sv --top wbl_drr_arb_formal
-cover: read_slang -I. -G N=3 -G DEFICIT_W=12 -G LATE_CHARGE=0 wbl_rr_pick.v wbl_drr_arb.v wbl_drr_arb_formal.sv --top wbl_drr_arb_formal
+ingress: read_slang -I. -G N=3 -G DEFICIT_W=12 -G LATE_CHARGE=0 -G DEBT_LIMIT=1 wbl_rr_pick.v wbl_drr_arb.v wbl_drr_arb_formal.sv --top wbl_drr_arb_formal
+ingress9: read_slang -I. -G N=9 -G DEFICIT_W=12 -G LATE_CHARGE=0 -G DEBT_LIMIT=1 wbl_rr_pick.v wbl_drr_arb.v wbl_drr_arb_formal.sv --top wbl_drr_arb_formal
+crossbar: read_slang -I. -G N=3 -G DEFICIT_W=11 -G LATE_CHARGE=1 -G DEBT_LIMIT=0 wbl_rr_pick.v wbl_drr_arb.v wbl_drr_arb_formal.sv --top wbl_drr_arb_formal
+crossbar8: read_slang -I. -G N=8 -G DEFICIT_W=11 -G LATE_CHARGE=1 -G DEBT_LIMIT=0 wbl_rr_pick.v wbl_drr_arb.v wbl_drr_arb_formal.sv --top wbl_drr_arb_formal
+cover: read_slang -I. -G N=3 -G DEFICIT_W=12 -G LATE_CHARGE=0 -G DEBT_LIMIT=1 wbl_rr_pick.v wbl_drr_arb.v wbl_drr_arb_formal.sv --top wbl_drr_arb_formal
 prep -top wbl_drr_arb_formal
 flatten
 memory_map
 opt -full
 opt_clean -purge
+cover: chformal -assert2assume
 
 [files]
 ../../rtl/include/wbl_defs.vh

@@ -5,7 +5,8 @@
 module wbl_drr_arb_formal #(
     parameter N           = 3,
     parameter DEFICIT_W   = 12,
-    parameter LATE_CHARGE = 0
+    parameter LATE_CHARGE = 0,
+    parameter DEBT_LIMIT  = 1
 ) (
     input wire                       clk,
     input wire                       reset,
@@ -20,7 +21,7 @@ module wbl_drr_arb_formal #(
 );
 
   localparam W = `WBL_WEIGHT_W;
-  localparam X = DEFICIT_W + 4;
+  localparam X = DEFICIT_W + 6;
   localparam signed [X-1:0] DEFICIT_MIN = -(1 <<< (DEFICIT_W - 1));
   localparam signed [X-1:0] DEFICIT_MAX = (1 <<< (DEFICIT_W - 1)) - 1;
   localparam STALL_CYCLES = 15;
@@ -43,7 +44,8 @@ module wbl_drr_arb_formal #(
   wbl_drr_arb #(
       .N          (N),
       .DEFICIT_W  (DEFICIT_W),
-      .LATE_CHARGE(LATE_CHARGE)
+      .LATE_CHARGE(LATE_CHARGE),
+      .DEBT_LIMIT (DEBT_LIMIT)
   ) u_arb (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -91,9 +93,11 @@ module wbl_drr_arb_formal #(
   assign round_end = enable && !(|(req & positive)) && !(|holding);
   assign lift = round_end && (|req) && !(|(req & credit_after));
 
-  // common scale of the active weights
+  // common scale of the active weights, and the debt limit as a shift of the quantum
   reg [W-1:0] largest;
   reg [  2:0] common_scale;
+  reg [  2:0] top_bit;
+  reg [  2:0] shift_reg;
 
   always @(*) begin : b_scale
     integer k;
@@ -110,6 +114,16 @@ module wbl_drr_arb_formal #(
         common_scale = common_scale + 1'b1;
       end
     end
+    top_bit = 3'd4;
+    for (k = 5; k < 8; k = k + 1) begin
+      if ((({4'd0, largest} << common_scale) >> k) != 0) begin
+        top_bit = k;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    shift_reg <= rst_n ? 4'd11 - top_bit : 3'd7;
   end
 
   // grant class and round-robin start
@@ -162,6 +176,7 @@ module wbl_drr_arb_formal #(
       assert (!shallow_turn || (|(grant & ~deep)));
       assert (grant == (enable ? first_from(chosen, start_reg) : {N{1'b0}}));
       assert (credit == positive);
+      assert ((DEBT_LIMIT == 0) || (u_arb.debt_shift_reg == shift_reg));
     end
   end
 
@@ -176,6 +191,9 @@ module wbl_drr_arb_formal #(
   end
 
   wire [N-1:0] debt_grant;
+  wire [N-1:0] weighted;
+  wire [N-1:0] floor_hit;
+  wire [N-1:0] idle_lift;
 
   genvar i;
 
@@ -184,7 +202,7 @@ module wbl_drr_arb_formal #(
       wire signed [X-1:0] deficit = u_arb.deficit_reg[i];
       wire        [W-1:0] weight = cfg_weight[i*W+:W];
       wire signed [X-1:0] quantum = $signed({{(X - W) {1'b0}}, u_arb.quantum_reg[i*W+:W]});
-      wire signed [X-1:0] debt_floor = -(quantum * ROUNDS);
+      wire signed [X-1:0] debt_floor = -(quantum <<< shift_reg);
       wire signed [X-1:0] grant_debit =
           (advance && grant[i]) ? $signed({{(X - 5) {1'b0}}, cost, 3'd0}) : 0;
       wire signed [X-1:0] charge_debit = (charge_valid && (charge_index == i)) ? 8 : 0;
@@ -193,12 +211,15 @@ module wbl_drr_arb_formal #(
       wire signed [X-1:0] base = deficit - charge_debit -
           ((LATE_CHARGE != 0) ? $signed({{(X - 5) {1'b0}}, grant_debit_prev_reg}) : 0);
       wire signed [X-1:0] after = (LATE_CHARGE != 0) ? 0 : grant_debit;
-      wire signed [X-1:0] owed = (base < debt_floor) ? debt_floor : base;
+      wire                floored = (DEBT_LIMIT != 0) && (base < debt_floor);
+      wire signed [X-1:0] owed = floored ? debt_floor : base;
       wire signed [X-1:0] capped = (base > quantum) ? quantum : base;
       wire signed [X-1:0] refilled = ((base > 0) ? capped : owed + quantum) - after;
       wire signed [X-1:0] lift_sum = owed + quantum * ROUNDS;
+      wire                idle_capped = !active[i] && (lift_sum > quantum);
+      wire signed [X-1:0] lift_cap = active[i] ? DEFICIT_MAX : quantum;
       wire signed [X-1:0] lifted =
-          ((base > 0) ? capped : (lift_sum > DEFICIT_MAX) ? DEFICIT_MAX : lift_sum) - after;
+          ((base > 0) ? capped : (lift_sum > lift_cap) ? lift_cap : lift_sum) - after;
       wire signed [X-1:0] kept = base - after;
       reg signed  [X-1:0] deficit_prev_reg;
       reg                 in_credit_reg;
@@ -209,7 +230,7 @@ module wbl_drr_arb_formal #(
 
       assign positive[i] = (deficit > 0);
       assign credit_after[i] = (deficit + quantum > 0);
-      assign deep[i] = (deficit - COST_MAX < debt_floor);
+      assign deep[i] = (DEBT_LIMIT != 0) && (deficit - COST_MAX < debt_floor);
       assign stalled[i] = (stall_count_reg == STALL_CYCLES);
 
       always @(posedge clk) begin
@@ -251,6 +272,9 @@ module wbl_drr_arb_formal #(
       end
 
       assign debt_grant[i] = grant[i] && (deficit + quantum < 0);
+      assign weighted[i] = (quantum != 0);
+      assign floor_hit[i] = floored && weighted[i];
+      assign idle_lift[i] = (base <= 0) && idle_capped;
     end
   endgenerate
 
@@ -260,7 +284,9 @@ module wbl_drr_arb_formal #(
       cover ((|(grant & ~positive)) && (|holding));
       cover (round_end && (|(backlog & positive & stalled)));
       cover (lift);
-      cover (shallow_turn && (|(first_from(req, start_reg) & deep)));
+      cover (shallow_turn && (|(first_from(req, start_reg) & deep & weighted)));
+      cover (round_end && (|floor_hit) && (shift_reg != 3'd4));
+      cover (lift && (|idle_lift));
     end
   end
 
