@@ -108,9 +108,10 @@ module wbl_xbar_req_output_chk #(
           held
       );
 
-    // Pick bound of an eligible tenant. Its deficit is at least -23 and one refill adds its weight,
-    // so it is positive after ceil(24 / weight) refills. Every other tenant uses at most
-    // 2 * weight / 8 + 3 cycles per round, and the round-robin then reaches it within N - 1 picks.
+    // Pick bound of an eligible tenant, an observed one. Its formula took a deficit of at least
+    // -23, one refill adding the weight and at most 2 * weight / 8 + 3 cycles per other tenant
+    // and round. The arbiter keeps every debt here and a lift adds sixteen quanta, so none of
+    // that holds.
     int weight;
     int refills;
     int round;
