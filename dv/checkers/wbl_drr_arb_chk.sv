@@ -19,7 +19,7 @@ module wbl_drr_arb_chk #(
     input wire        [N*`WBL_WEIGHT_W-1:0] cfg_weight,
     input wire        [N*`WBL_WEIGHT_W-1:0] quanta,
     input wire        [                2:0] scale,
-    input wire        [                2:0] debt_shift,
+    input wire signed [     DEFICIT_W+1:0] limits    [0:N-1],
     input wire signed [      DEFICIT_W-1:0] deficits  [0:N-1],
     input wire        [              N-1:0] grant,
     input wire        [              N-1:0] credit
@@ -84,14 +84,17 @@ module wbl_drr_arb_chk #(
     end
   end
 
-  // debt limit as a shift of the quantum, from the cycle before
+  // debt limit as a shift of the quantum, and the active set, from the cycle before
   int limit_shift;
+  logic [N-1:0] active_prev;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       limit_shift <= 7;
+      active_prev <= '0;
     end else begin
       limit_shift <= 11 - top_bit;
+      active_prev <= active;
     end
   end
 
@@ -142,6 +145,7 @@ module wbl_drr_arb_chk #(
   logic [N-1:0][V-1:0] keep_value;
   logic [N-1:0][V-1:0] refill_value;
   logic [N-1:0][V-1:0] lift_value;
+  logic [N-1:0][V-1:0] limit_value;
   logic [N-1:0]        positive;
   logic [N-1:0]        in_credit;
   logic [N-1:0]        credit_after;
@@ -178,14 +182,16 @@ module wbl_drr_arb_chk #(
       positive[i] = (current > 0);
       credit_after[i] = (current + quantum > 0);
       limit = quantum << limit_shift;
+      if (limit > DEFICIT_MAX) limit = DEFICIT_MAX;
+      limit_value[i] = V'((DEBT_LIMIT != 0) ? limit : 0);
       weighted[i] = (quantum != 0);
       deep[i] = (DEBT_LIMIT != 0) && (current - COST_MAX < -limit);
       zero[i] = (current == 0);
       in_debt[i] = (current + quantum < 0);
 
-      // the debits already due come off before a refill, the grant's after it
-      base = current - int'(charge_debit[i]) - ((LATE_CHARGE != 0) ? int'(grant_debit_prev[i]) : 0);
-      after = (LATE_CHARGE != 0) ? 0 : int'(grant_debit[i]);
+      // the late grant debit comes off before a refill, the charge and the grant's after it
+      base = current - ((LATE_CHARGE != 0) ? int'(grant_debit_prev[i]) : 0);
+      after = int'(charge_debit[i]) + ((LATE_CHARGE != 0) ? 0 : int'(grant_debit[i]));
       in_credit[i] = (base > 0);
       owed = ((DEBT_LIMIT != 0) && (base < -limit)) ? -limit : base;
       floored[i] = (owed != base) && weighted[i];
@@ -196,7 +202,7 @@ module wbl_drr_arb_chk #(
       end else begin
         refilled = owed + quantum;
         lifted = owed + ROUNDS * quantum;
-        if (!active[i] && lifted > quantum) begin
+        if (!active_prev[i] && lifted > quantum) begin
           lifted = quantum;
           idle_capped[i] = 1'b1;
         end else if (lifted > DEFICIT_MAX) begin
@@ -322,10 +328,13 @@ module wbl_drr_arb_chk #(
       );
   end
 
-  a_debt_shift :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      DEBT_LIMIT == 0 || int'(debt_shift) == limit_shift)
-  else $error("drr: debt shift %0d, expected %0d", debt_shift, limit_shift);
+  for (genvar i = 0; i < N; i++) begin : g_limit_value
+    a_debt_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) |-> V'(limits[i]) == limit_value[i])
+    else $error("drr: requester %0d debt limit %0d, expected %0d", i, limits[i],
+                $signed(limit_value[i]));
+  end
 
   a_deficit_reset :
   assert property (@(posedge clk) !rst_n |=> (&zero))
@@ -378,7 +387,7 @@ bind wbl_drr_arb wbl_drr_arb_chk #(
     .cfg_weight  (cfg_weight),
     .quanta      (quantum_reg),
     .scale       (scale),
-    .debt_shift  (debt_shift_reg),
+    .limits      (limit_reg),
     .deficits    (deficit_reg),
     .grant       (grant),
     .credit      (credit)

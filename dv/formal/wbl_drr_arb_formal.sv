@@ -122,8 +122,11 @@ module wbl_drr_arb_formal #(
     end
   end
 
+  reg [N-1:0] active_prev;
+
   always @(posedge clk) begin
     shift_reg <= rst_n ? 4'd11 - top_bit : 3'd7;
+    active_prev <= rst_n ? active : {N{1'b0}};
   end
 
   // grant class and round-robin start
@@ -176,7 +179,6 @@ module wbl_drr_arb_formal #(
       assert (!shallow_turn || (|(grant & ~deep)));
       assert (grant == (enable ? first_from(chosen, start_reg) : {N{1'b0}}));
       assert (credit == positive);
-      assert ((DEBT_LIMIT == 0) || (u_arb.debt_shift_reg == shift_reg));
     end
   end
 
@@ -202,22 +204,25 @@ module wbl_drr_arb_formal #(
       wire signed [X-1:0] deficit = u_arb.deficit_reg[i];
       wire        [W-1:0] weight = cfg_weight[i*W+:W];
       wire signed [X-1:0] quantum = $signed({{(X - W) {1'b0}}, u_arb.quantum_reg[i*W+:W]});
-      wire signed [X-1:0] debt_floor = -(quantum <<< shift_reg);
+      wire signed [X+7:0] shifted = $signed({8'd0, quantum}) <<< shift_reg;
+      wire signed [X-1:0] limit =
+          (DEBT_LIMIT == 0) ? 0 : (shifted > DEFICIT_MAX) ? DEFICIT_MAX : shifted[X-1:0];
+      wire signed [X-1:0] debt_floor = -limit;
       wire signed [X-1:0] grant_debit =
           (advance && grant[i]) ? $signed({{(X - 5) {1'b0}}, cost, 3'd0}) : 0;
       wire signed [X-1:0] charge_debit = (charge_valid && (charge_index == i)) ? 8 : 0;
       reg         [  3:0] stall_count_reg;
       reg         [  4:0] grant_debit_prev_reg;
-      wire signed [X-1:0] base = deficit - charge_debit -
+      wire signed [X-1:0] base = deficit -
           ((LATE_CHARGE != 0) ? $signed({{(X - 5) {1'b0}}, grant_debit_prev_reg}) : 0);
-      wire signed [X-1:0] after = (LATE_CHARGE != 0) ? 0 : grant_debit;
+      wire signed [X-1:0] after = charge_debit + ((LATE_CHARGE != 0) ? 0 : grant_debit);
       wire                floored = (DEBT_LIMIT != 0) && (base < debt_floor);
       wire signed [X-1:0] owed = floored ? debt_floor : base;
       wire signed [X-1:0] capped = (base > quantum) ? quantum : base;
       wire signed [X-1:0] refilled = ((base > 0) ? capped : owed + quantum) - after;
       wire signed [X-1:0] lift_sum = owed + quantum * ROUNDS;
-      wire                idle_capped = !active[i] && (lift_sum > quantum);
-      wire signed [X-1:0] lift_cap = active[i] ? DEFICIT_MAX : quantum;
+      wire                idle_capped = !active_prev[i] && (lift_sum > quantum);
+      wire signed [X-1:0] lift_cap = active_prev[i] ? DEFICIT_MAX : quantum;
       wire signed [X-1:0] lifted =
           ((base > 0) ? capped : (lift_sum > lift_cap) ? lift_cap : lift_sum) - after;
       wire signed [X-1:0] kept = base - after;
@@ -255,6 +260,7 @@ module wbl_drr_arb_formal #(
         end
         if (rst_n && active_reg) begin
           assert ({4'd0, u_arb.quantum_reg[i*W+:W]} == expected_reg);
+          assert (u_arb.limit_reg[i] == limit);
           assert (!in_credit_reg || (deficit <= deficit_prev_reg));
           assert (!(deficit > deficit_prev_reg) || round_end_reg);
           assert (round_end_reg || (deficit == keep_reg));

@@ -7,7 +7,8 @@ module wbl_drr_arb #(
     parameter N           = `WBL_NUM_TENANT,
     parameter DEFICIT_W   = 12,
     parameter COST_SHIFT  = 3,
-    parameter LATE_CHARGE = 0
+    parameter LATE_CHARGE = 0,
+    parameter DEBT_LIMIT  = 1
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
