@@ -1230,15 +1230,19 @@ starts again with ``req`` or when ``backlog`` falls. An active requester with a
 positive deficit holds the round open. A round ends in a cycle with ``enable``
 in which no eligible requester is in credit and none holds the round open. The
 round end is a lift when some requester is eligible and none would be in credit
-after one quantum. A requester is deep when a grant of three flits would take
-its deficit below sixteen quanta of debt, that is when the deficit less 24 is
-below -16 times its quantum.
+after one quantum. With ``DEBT_LIMIT`` (the ingress tasks) each requester has a
+debt limit, its quantum shifted left by 11 less the top bit of the largest
+active quantum (16 to 128 quanta), capped at the largest deficit and registered
+with the quanta. A requester is deep when a grant of three flits would take its
+deficit below the limit, that is when the deficit less 24 is below minus the
+limit. Without ``DEBT_LIMIT`` (the crossbar tasks) there is no limit and no
+requester is deep.
 
 A requester's debit is 8 for each flit of its grant (with ``advance``) and 8 for
-a charge. The charge, and at ``LATE_CHARGE`` 1 the grant debit of the cycle
-before, are due before a refill; the tables call the deficit less these debits
-its base. The grant debit of the cycle is taken after the refill at
-``LATE_CHARGE`` 0 and in the next cycle at ``LATE_CHARGE`` 1. The harness and
+a charge. At ``LATE_CHARGE`` 1 the grant debit of the cycle before is due before
+a refill; the tables call the deficit less that debit its base. The charge is
+taken after the refill, and so is the grant debit of the cycle at
+``LATE_CHARGE`` 0; at ``LATE_CHARGE`` 1 it lands in the next cycle. The harness and
 the checker keep their own stall counts, debits and round-robin position from
 the arbiter's ports.
 
@@ -1270,8 +1274,8 @@ properties compare each requester's values with those of the cycle before.
      - Each quantum is the requester's weight of the cycle before. For an
        active requester it is shifted left by the smallest amount that brings
        the largest active weight to at least 16, and the result is at most
-       255.
-     - ``a_quantum``, ``a_quantum_range``
+       255. Each debt limit is the one given above for the cycle before.
+     - ``a_quantum``, ``a_quantum_range``, ``a_debt_limit``
    * - Rise
      - A deficit whose base is positive never rises.
      - ``a_rise``
@@ -1280,24 +1284,27 @@ properties compare each requester's values with those of the cycle before.
        while an active requester held credit.
      - ``a_rise_at_round_end``
    * - Keep
-     - Outside a round end a deficit becomes its base less the grant debit of
-       the cycle, saturating at the most negative value of its register.
+     - Outside a round end a deficit becomes its base less the charge and the
+       grant debit of the cycle, saturating at the most negative value of its
+       register.
      - ``a_keep``
    * - Refill
      - At a round end that is not a lift, a base above the quantum becomes the
        quantum and a positive base is kept. A base at or below zero is first
-       raised to -16 quanta if it is below, and then the quantum is added. The
-       grant debit of the cycle is taken off and the result saturates.
+       raised to minus the debt limit if it is below (``DEBT_LIMIT`` only), and
+       then the quantum is added. The charge and the grant debit of the cycle
+       are taken off and the result saturates.
      - ``a_refill``
    * - Lift
-     - At a lift the same holds with sixteen quanta added in place of one, and
-       the sum capped at the largest value of the register.
+     - At a lift the same holds with sixteen quanta added in place of one. The
+       sum is capped at one quantum for a requester that was not active in the
+       cycle before and at the largest value of the register otherwise.
      - ``a_lift``
 
 The rise rule is stated for a positive base rather than a positive deficit,
-because a debit due before the refill can take a positive deficit to zero or
-below, and the refill then treats it as a debt. A deficit of 1 charged 8 at a
-round end with a quantum of 16 becomes 9. The keep, refill and lift rules give
+because at ``LATE_CHARGE`` 1 the late grant debit can take a positive deficit to
+zero or below before the refill, which then treats it as a debt. A deficit of 1
+with a late debit of 8 at a round end with a quantum of 16 becomes 9. The keep, refill and lift rules give
 the next deficit exactly, so a wrapped deficit fails one of them. A deficit
 after a lift may exceed the quantum, up to sixteen quanta, and is brought down
 to one quantum at the next round end.
@@ -1306,10 +1313,8 @@ The tasks are proved for every reachable state by k-induction at depth 3
 (``smtbmc`` with Yices). Helper assertions make the induction close. They state
 that the harness's stall counts and late debits equal the arbiter's
 ``stall_reg`` and ``debit_reg``, and that the harness's round-robin position is
-the one that the arbiter's ``pointer_reg`` encodes. Each task was run on its own
-with ``sby -f drr_arb.sby <task>`` on the shared machine, with the times below,
-and ``python3 dv/formal/run.py --out build/formal drr_arb`` passed all five in
-15 s.
+the one that the arbiter's ``pointer_reg`` encodes. ``python3 dv/formal/run.py --out <folder> drr_arb`` passed all five tasks in
+16 s on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1320,26 +1325,31 @@ and ``python3 dv/formal/run.py --out build/formal drr_arb`` passed all five in
      - Result
    * - ``ingress``, ``ingress9``
      - *N* of 3 and 9, 12-bit deficits, debit in the cycle of the grant
-       (``LATE_CHARGE`` 0), as in the slice ingress
-     - Proved, 2 s and 9 s.
+       (``LATE_CHARGE`` 0), ``DEBT_LIMIT`` 1, as in the slice ingress
+     - Proved.
    * - ``crossbar``, ``crossbar8``
      - *N* of 3 and 8, 11-bit deficits, debit one cycle later
-       (``LATE_CHARGE`` 1), as in the request crossbar outputs
-     - Proved, 1 s and 5 s.
+       (``LATE_CHARGE`` 1), ``DEBT_LIMIT`` 0, as in the request crossbar
+       outputs
+     - Proved.
    * - ``cover``
      - as ``ingress``, 24 cycles
-     - All five covers reached, 1 s.
+     - Every cover reached.
 
-The cover task reaches a lift (step 1), a grant to a requester whose deficit is
-still negative after one quantum (step 2), a grant to a requester at or below
-zero while another requester holds the round open (step 2), a turn skipped for
-a deep requester, in which the round-robin order over all eligible requesters
-would pick a deep one and a requester clear of the bound is granted (step 2),
-and a round end while a backlogged requester with a positive deficit is stalled
-(step 16).
+The cover task reaches a lift, a lift capped at one quantum for a requester
+that was not active, a grant to a requester whose deficit is still negative
+after one quantum, a grant to a requester at or below zero while another
+requester holds the round open, a turn skipped for a deep requester (the
+round-robin order over all eligible requesters would pick a deep one and a
+requester within the limit is granted), a refill that raises a debt to a limit
+other than sixteen quanta, and a round end while a backlogged requester with a
+positive deficit is stalled.
 
-Each of the following faults was tried once on a copy of ``wbl_drr_arb.v`` with
-the ``ingress`` and ``crossbar`` tasks. A bounded run of the same harness to 30
+Each of the following faults was tried once on a copy of ``wbl_drr_arb.v`` at
+commit 42f7467, an earlier form whose debt floor was sixteen quanta at every
+instance, with the ``ingress`` and ``crossbar`` tasks of that commit. They were
+not tried again on the present form, whose mutant rows 13, 16, 35 to 38 and the
+five proof tasks were run on it. A bounded run of the same harness to 30
 cycles (``smtbmc`` with Yices) gave the first failing step and the properties
 that fail there. Every proof that the fault reaches ended FAIL, or UNKNOWN
 where the table says that the induction was undecided, and either fails
@@ -1635,8 +1645,9 @@ are not reported.
      - ``cp_negative_deficit``, ``cp_walk_charged``, ``cp_skid_full``,
        ``cp_skid_squash``, ``cp_skid_stale``
    * - ``wbl_drr_arb_chk``
-     - ``cp_lift``, ``cp_grant_in_debt``, ``cp_debt_grant_held_open``,
-       ``cp_deep_turn_skipped``, ``cp_stall_ends_hold``
+     - ``cp_lift``, ``cp_idle_lift_capped``, ``cp_grant_in_debt``,
+       ``cp_debt_grant_held_open``, ``cp_deep_turn_skipped``,
+       ``cp_debt_floor``, ``cp_stall_ends_hold``
    * - ``wbl_l2_commit_cover_chk``
      - squashes for each wait reason but the walk (``cp_squash_now`` to
        ``cp_squash_writes``), ``cp_squash_and_wake``,
@@ -1740,7 +1751,7 @@ bound checker, which every simulation of the unit runs.
      - Unbounded (PDR), about 1 s.
    * - ``drr_arb``
      - ``wbl_drr_arb`` alone, described under Deficit arbiter proof.
-     - Unbounded (k-induction), about 15 s.
+     - Unbounded (k-induction), about 16 s.
    * - ``slice_ingress_flits``
      - ``wbl_slice_ingress`` with two tenants of four flit positions
        (``wbl_small_tenants.vh``). A credited source sends one- and two-flit
