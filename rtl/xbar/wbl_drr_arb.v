@@ -117,7 +117,7 @@ module wbl_drr_arb #(
     // The debt a refill passes, in quanta, is 2048 over the largest quantum rounded down to a
     // power of two, 16 to 128, so that repaying it takes about the same time at any weights.
     // The largest quantum's top bit (top_bit + scale) is 4 to 7.
-    debt_shift = 3'd3 - (top_bit + scale - 3'd4) + 3'd4;
+    debt_shift = 3'd7 - (top_bit + scale - 3'd4);
 
     for (i = 0; i < N; i = i + 1) begin
       quantum_next[i*`WBL_WEIGHT_W+:`WBL_WEIGHT_W] = active[i] ?
@@ -173,7 +173,7 @@ module wbl_drr_arb #(
   // request waiting, eligible in this cycle or not. Until then an eligible requester in debt
   // is granted in turn when no eligible requester is in credit, so no cycle is left idle, and
   // it keeps the cost as debt. The turn goes first to the requesters in credit after a refill
-  // of this cycle and then, with DEBT_LIMIT, to those not more than sixteen quanta in debt, so
+  // of this cycle and then, with DEBT_LIMIT, to those that stay within their debt limit, so
   // the turns follow the weights. A requester that stalls no longer holds the round open, so
   // the others keep their shares by weight while it waits. The four picks run at once and the
   // late requests only select one.
