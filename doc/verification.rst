@@ -1197,13 +1197,13 @@ weight *w* among *N* tenants of weights *w*\ :sub:`u` it is
 The formula was derived for an earlier arbiter, in which a deficit was never
 below -23 and one refill added the weight, with every other tenant using at
 most 2 *w*\ :sub:`u`/8 + 3 cycles of a round. That is no longer true. The
-current arbiter grants turns in debt while the round is held open and keeps up
-to sixteen quanta of debt through a refill, and a cover run of the deficit
-arbiter harness at the crossbar setting (described under Deficit arbiter
-proof), with covers on one deficit added, reached -100 at step 5 and -300 at
-step 12. The bound is therefore an observed one. The crossbar list (22 tests)
-met it with the current arbiter, and the ``bound`` task, run again with the
-current arbiter, passed to 30 cycles in 41 s. It is 28 cycles at the size of
+current arbiter grants turns in debt while the round is held open and, at the
+crossbar outputs, keeps every debt, and a cover run of the deficit arbiter
+harness at the crossbar setting of commit 42f7467 (described under Deficit
+arbiter proof), with covers on one deficit added, reached -100 at step 5 and
+-300 at step 12. The bound is therefore an observed one. The crossbar list (22
+tests) met it with the current arbiter, and the three ``xbar_req`` tasks,
+``bound`` among them, passed with it in 60 s. It is 28 cycles at the size of
 the proof. A tenant of weight 0 is never refilled and is not checked.
 
 Each check was run once against a copy of the RTL with its mechanism broken.
@@ -1397,22 +1397,21 @@ generate loop from the loop's first copy. Its cover points ``cp_lift``,
 ``cp_grant_in_debt``, ``cp_debt_grant_held_open``, ``cp_deep_turn_skipped`` and
 ``cp_stall_ends_hold`` are the five covers of the cover task.
 
-With the checker bound, the crossbar list (22 tests) and the slice list (58)
-passed, and the smoke list passed apart from its known failure. In the
-top-level list (162 tests) no assertion of the checker failed: 155 tests
-passed, three failed as listed known failures, and four failed their own
-checks. These are ``share_pair_load_1_16_a``, ``_b`` and ``_c``, in which the
-tenant of weight 1 received 16.67% of the loads against 5.88% within 5%, and
-``maint_walk_tag_stream``, in which the walk never met a set kept stale
-(its check asks for at least four stale slots in a row and one hold). On
-copies of the arbiter with four of the faults above, the crossbar list failed
-as follows: a lift of one quantum failed ``a_lift`` in 11 of the 22 tests, no
-floor of sixteen quanta failed ``a_lift`` in 3, no deep rule failed
+With the checker bound to the present arbiter, the crossbar list (22 tests) and
+the slice list (58) passed, and the smoke list passed apart from its known
+failure; the top-level list ran with it in ``make ci``. On copies of the arbiter
+of commit 42f7467 with four of the faults above, the crossbar list failed as
+follows: a lift of one quantum failed ``a_lift`` in 11 of the 22 tests, no floor
+of sixteen quanta failed ``a_lift`` in 3, no deep rule failed
 ``a_shallow_first`` in 4, and stalled requesters holding the round open failed
-7 (``a_lift`` in 4, ``a_refill`` in 2 and ``a_round_robin`` in 1).
+7 (``a_lift`` in 4, ``a_refill`` in 2 and ``a_round_robin`` in 1). With the debt
+limit or the deep rule removed from the present slice input, the crossbar list
+still passes; ``top/share_weight_wide`` fails without the limit (a longest gap
+of 4,621 cycles against 1,188, seen on an earlier form with no limit at either
+instance).
 
-``python3 scripts/mutants.py run --jobs 3 --ids 13,16,35,36,37,38`` killed
-every mutant row on ``wbl_drr_arb.v``, each with its test, in 96 s.
+``python3 scripts/mutants.py run --ids 13,16,35,36,37,38`` killed every mutant
+row on ``wbl_drr_arb.v`` of the present file, each with its test.
 
 .. list-table::
    :header-rows: 1
@@ -1444,10 +1443,10 @@ every mutant row on ``wbl_drr_arb.v``, each with its test, in 96 s.
      - ``xbar/reset_mid``
      - ``a_refill``
    * - 38
-     - A requester is deep at one quantum of debt instead of sixteen, so a
-       requester in debt gives up its turn too early.
-     - ``xbar/ingress_store_beside_loads``
-     - ``a_shallow_first``
+     - A requester is deep at one quantum of debt instead of at its debt
+       limit, so a requester in debt gives up its turn too early.
+     - ``xbar/ingress_drr_charge``
+     - ``a_round_robin``
 
 CI time
 ~~~~~~~
