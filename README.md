@@ -164,8 +164,9 @@ Yices and Python 3 must be on the path.
 
 Each figure is printed by `make check` (or `make ci`) as a `FIGURE` line of the
 named test. The figures below are from `.ci/run` (`make ci` on eight cores) on a
-clean clone of commit 173bd9f with an empty HOME, on a machine that also ran two
-top-level tests at low priority for its first 20 minutes.
+clean clone of commit ab1c6c3 with an empty HOME. After it only a comment and an
+equivalent rewrite of one expression of `wbl_drr_arb.v`, the README and the
+verification manual changed.
 
 | figure | target | measured | test |
 |---|---|---|---|
@@ -173,18 +174,18 @@ top-level tests at low priority for its first 20 minutes.
 | Unloaded L2 hit at the SM port | at most 36 cycles | 30 cycles | `top/fig_l2_hit` |
 | Tag-check cost of an L2 hit (SYNC acquire against unchecked) | at most 2 cycles | 0 cycles | `top/fig_tag_check_cost` |
 | Hit throughput, one tenant on 16 SMs | at least 85% of 64 B/cycle per slice | 93.4% | `top/fig_hit_bw_1tenant` |
-| Hit throughput, eight tenants of two SMs | at least 85% | 94.8% | `top/fig_hit_bw_8tenant` |
+| Hit throughput, eight tenants of two SMs | at least 85% | 94.7% | `top/fig_hit_bw_8tenant` |
 | Hit throughput with every WEIGHT at 1, one tenant on 16 SMs | at least 85% | 91.7% | `top/hit_bw_weight1_1tenant` |
-| Hit throughput with every WEIGHT at 1, eight tenants of two SMs | at least 85% | 95.1% | `top/hit_bw_weight1_8tenant` |
+| Hit throughput with every WEIGHT at 1, eight tenants of two SMs | at least 85% | 95.3% | `top/hit_bw_weight1_8tenant` |
 | Hit shares of one slice, WEIGHTs 1 and 3 | 25% and 75% within 5% relative, at least 85% of 64 B/cycle | 25.00% and 75.00%, 100.0% | `top/share_weight_low_pair` |
 | Hit shares of one slice, eight tenants of WEIGHTs 1, 1, 2, 2, 3, 4, 5 and 7 | each weight/25 within 5% relative, at least 85% | worst error 0.2%, 100.0% | `top/share_weight_low_eight` |
 | Hit shares of one slice, WEIGHTs 1 and 255 | at least 28 loads of the weight-1 tenant in 16,384 cycles, no gap above 1,188 cycles, at least 85% | 32 loads, longest gap 512 cycles, 100.0% | `top/share_weight_wide` |
-| Shares of one slice, two tenants of eight SMs: whole-line stores at WEIGHTs 8 and 24, 48 and 16, 1 and 3, single-sector loads at 1 and 16, three seeds each | each weight share within 5% relative, at least 85% of the slice's rate | 25.00/75.00%, 75.00/25.00%, 25.00/75.00%, 5.88/94.12% at every seed, 100.0% | `top/share_pair_*` |
-| Shares of one slice, whole-line stores of WEIGHT 8 beside single-sector loads of WEIGHTs 1 and 16, and all at 16 | weight share of the flits within 5% relative | SHARE_MIXED | `top/share_store_beside_loads`, `top/share_store_beside_loads_equal` |
-| Shares of a crossbar output and of a slice input, WEIGHTs 1 and 16, while a third tenant waits 400 cycles at a time without being eligible | 5.88% within 5% relative | 5.86% and 5.84% | `xbar/drr_stalled_holder`, `xbar/ingress_stalled_holder` |
+| Shares of one slice, two tenants of eight SMs: whole-line stores at WEIGHTs 8 and 24, 48 and 16, 1 and 3, single-sector loads at 1 and 16, three seeds each | each weight share within 5% relative, at least 85% of the slice's rate | 25.00/75.00%, 75.00/25.00%, 25.00/75.00% (24.95/75.05% at one seed), 5.88/94.12%, 100.0% at every seed | `top/share_pair_*` |
+| Shares of one slice, whole-line stores of WEIGHT 8 beside single-sector loads of WEIGHTs 1 and 16, and all at 16 | weight share of the flits within 5% relative | 32.04/3.99/63.98% at 0.943 flit/cycle, 33.33% each at 0.938 | `top/share_store_beside_loads`, `top/share_store_beside_loads_equal` |
+| Shares of a crossbar output and of a slice input, WEIGHTs 1 and 16, while a third tenant waits hundreds of cycles at a time without being eligible | 5.88% within 5% relative | 5.86% and 5.84% | `xbar/drr_stalled_holder`, `xbar/ingress_stalled_holder` |
 | Hit throughput of one slice, eight tenants | at least 0.85 flit/cycle | 0.998 | `slice/perf_hit_tput` |
-| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.8% to 100.1%, p99 at most 50 cycles (46 beside dirty evictions); a victim on one SM 63.6% (missed), 64.8% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
-| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 100.0%, p99 42 cycles | `top/dr9_duplicate_miss` |
+| Victim share beside seven all-miss aggressors | at least 90%, p99 hit at most 120 cycles | 99.8% to 100.0%, p99 at most 75 cycles (beside write-arounds; 50 beside dirty evictions); a victim on one SM 63.9% (missed), 64.8% alone | `top/fig_isolation`, `top/fig_isolation_nine_sm` |
+| Victim share beside aggressors repeating loads to lines they miss | at least 90%, p99 at most 120 cycles | 100.0%, p99 49 cycles | `top/dr9_duplicate_miss` |
 | Response rate of a tenant beside one that holds the slice's shared egress pool | its weight share (0.421 flit/cycle in the test) | 1.000 flit/cycle | `slice/egress_share` |
 | Miss bandwidth of one slice at 300 ns | at least 25.6 GB/s | 26.03 GB/s; 25.599 in the smoke bench (missed, printed 25.60) | `slice/perf_miss_bw`, `slice_smoke/missbw` |
 | Miss bandwidth of one slice at 300 ns, from the SM ports | at least 25.6 GB/s | 26.21 GB/s | `top/fig_miss_bw` |
@@ -193,17 +194,17 @@ top-level tests at low priority for its first 20 minutes.
 | Write-back bandwidth, one tenant, 300 ns, memory side alone | reported | 26.79 GB/s | `l2mem/wb_bw` |
 | Write-back bandwidth per slice from the SM ports, dirty evictions, 300 ns | reported | 6.16 GB/s on every slice | `top/fig_wb_bw` |
 | Tag-cache hit rate, sequential stream | at least 95% | 96.9% | `top/fig_tag_cache`, `l2mem/tag_hit_rate` |
-| System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,064 cycles | `top/fig_sys_acquire_loaded` |
-| Other warps' loads and stores while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 46 cycles (1,210 on a copy without the L1's pass-by) | `top/sys_acquire_other_warps` |
+| System acquire of one tenant while seven saturate its slice | bound from the tenant's weight (2,576 cycles) | 2,076 cycles | `top/fig_sys_acquire_loaded` |
+| Other warps' loads and stores while one warp's SYS acquire waits on a loaded slice | at most 150 cycles | 47 cycles (1,210 on a copy without the L1's pass-by) | `top/sys_acquire_other_warps` |
 | The same, with the acquire's markers meeting the walks of an earlier acquire | at most 150 cycles | 46 cycles | `top/sys_acquire_behind_walk` |
 | Slice's answer to a system release after the writes ahead of it | at most 64 cycles | 15 cycles | `top/bound_sys_release_atomics` |
 | Victim miss beside seven tenants that hold all 64 shared MSHRs | at most 1,500 + 300 cycles | 1,553 cycles (1,551 alone) | `top/inv_mshr_reserved` |
-| Victim miss in a tag-cache set kept full of aggressors' dirty tag lines | at most 2,000 cycles | 1,424 cycles (mean 571) | `top/dr7_isolation_tag_set` |
+| Victim miss in a tag-cache set kept full of aggressors' dirty tag lines | at most 2,000 cycles | 1,117 cycles (mean 583) | `top/dr7_isolation_tag_set` |
 | Probe to a free slice while another slice is held busy | at most 400 cycles | 53 cycles | `top/probe_busy_slice` |
 | Response crossbar, all 16 destinations busy | at least 0.85 flit/cycle per slice | 0.890 | `xbar/rsp_rate` |
 | Response crossbar, each slice to one L1 of its own | one flit per cycle | 1.000 | `xbar/rsp_pair` |
 | One tenant channel through the request crossbar | one flit per cycle | 1.000 | `xbar/req_rate` |
-| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.3% and 99.4%, every one of 65 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL (Verilator points) | at least 90% | 99.4% and 99.4%, every one of 76 cover points hit | `make coverage` |
 
 ## Synthesis and layout
 
@@ -333,7 +334,7 @@ Features not built:
 
 Failing tests (listed in `dv/known_failures.txt`, run by `make check` and reported, not
 counted as failures):
-- `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 63.6% of its share
+- `top/fig_isolation_nine_sm`: a victim tenant on one SM receives 63.9% of its share
   beside the aggressors and 64.8% alone, so the limit is its own L1, not
   isolation. Its SM port is stalled about two thirds of the time, because a missing
   load takes two L1 pipeline slots (its request and its install).
@@ -523,12 +524,9 @@ Other weaknesses:
   every tenant with tenant 0's past value. They were not changed or checked further.
 - `make formal` with a `BUILD` other than `build` fails the two wake proofs, whose
   `.sby` files read the mutated copies from `build/formal`.
-- CI time: the last `.ci/run` (empty HOME, clean clone of 173bd9f) took 2,317 s on
-  eight cores: 308 passed, 0 failed, 4 known failures, 26 of 26 mutant rows killed,
-  coverage target met, with 16,241 CPU seconds (builds 4,072, tests 9,861, lint,
-  elaboration, proofs and coverage 770, mutants 1,539), over the 7,000 aimed at. A
-  machine of two cores would need about 8,120 s at best, over CI's 120 minutes. The
-  same suite took 8,057 CPU seconds on the machine of an earlier run, and the 289
-  tests that ran in both took 1.9 times the seconds that `scripts/test_seconds.json`
-  records for them from there, so most of the rise is the machine; the three new
-  share tests take 160 s.
+- CI time: the last `.ci/run` (empty HOME, clean clone of ab1c6c3) took 1,861 s on
+  eight cores: 327 passed, 0 failed, 4 known failures, 29 of 29 mutant rows killed,
+  coverage target met, with 10,202 CPU seconds (builds 2,427, tests 6,225, lint,
+  elaboration, proofs and coverage 482, mutants 1,067), over the 7,000 aimed at. A
+  machine of two cores would need about 5,101 s at best, inside CI's 120 minutes
+  but with little margin. Reducing it was not taken on.
