@@ -904,7 +904,8 @@ eligible requester was in credit, tenant 0 of ``ingress_store_3to1`` took
 ``ingress_store_beside_loads`` mixes request sizes at one input. Tenant 0
 streams whole-line stores from SMs 0 to 5, and tenants 1 and 2 stream loads
 from SMs 6 to 10 and 11 to 15, all to slice 0, whose pipeline takes a pick in
-every cycle. Every source keeps requests queued, so all three tenants stay
+every cycle except the second slot of a store, which it charges to the store's
+tenant as the slice does (the bench's ``line_gap``). Every source keeps requests queued, so all three tenants stay
 backlogged. With weights 8, 1 and 16 tenant 0 must receive 0.32 of the flits
 picked at the slice input, a store counting two flits and a load one, tenant 1
 0.04 and tenant 2 0.64, each within 5 percent (relative). Every source must
